@@ -1,0 +1,385 @@
+Interface
+=========
+
+Hamadan-MIMO detects uplink layers and precodes downlink layers for a
+64-antenna base station. You control it through a 32-bit AXI4-Lite slave and
+one level interrupt, and you move data through five 512-bit AXI4-Stream ports.
+Everything runs on one clock with one synchronous, active-low reset.
+
+You describe each job, one slot's allocation in one direction, with a
+descriptor and push it onto an eight-entry queue. The block then takes the
+job's channel estimates and samples group by group, computes MMSE weights for
+each group, and returns LLRs or equalized symbols. Every job ends with exactly
+one end-of-job beat on its output port, whether it completed or not.
+
+This release builds the uplink in exact (Cholesky) mode. The downlink
+precoder and the weighted Jacobi mode are described by the descriptor and the
+ports, but a push that selects either is refused with reason NOT_BUILT.
+
+Ports
+-----
+
+=====================  =====  ==========  =====================================
+Port                   Dir    Width       Content
+=====================  =====  ==========  =====================================
+``clk``                in     1           575 MHz clock
+``rst_n``              in     1           synchronous reset, active low
+``s_axil_*``           slave  32 data     registers, 12-bit byte address
+``irq``                out    1           level interrupt
+``s_axis_ce_*``        in     512         channel estimates, both directions
+``s_axis_rx_*``        in     512         uplink antenna samples
+``s_axis_sym_*``       in     512         downlink layer symbols
+``m_axis_tx_*``        out    512         downlink precoded antenna samples
+``m_axis_llr_*``       out    512         uplink LLRs or equalized symbols
+=====================  =====  ==========  =====================================
+
+The AXI4-Lite slave has the signals ``awaddr[11:0]``, ``awprot[2:0]``,
+``awvalid``, ``awready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``,
+``wready``, ``bresp[1:0]``, ``bvalid``, ``bready``, ``araddr[11:0]``,
+``arprot[2:0]``, ``arvalid``, ``arready``, ``rdata[31:0]``, ``rresp[1:0]``,
+``rvalid`` and ``rready``. ``awprot`` and ``arprot`` are ignored.
+
+Every stream has ``tvalid``, ``tready``, ``tdata[511:0]``, ``tuser`` and
+``tlast``. The input ports have a 24-bit ``tuser``, and the two output ports
+have a 32-bit ``tuser`` and a 64-bit ``tkeep``. The input ports have no
+``tkeep``, and every input beat is a full beat.
+
+The top level takes the parameters ``NUM_ANT`` (64) and ``NUM_LAYERS`` (16).
+The datapath builds at 16, 32 or 64 antennas and 2, 4, 8 or 16 layers.
+
+Data formats
+------------
+
+Samples, estimates and symbols are 16-bit I and 16-bit Q two's complement.
+Lane k of a beat occupies ``tdata[32k+31:32k]``, with I in the low half. A
+beat holds 16 antennas, one antenna block. Antenna block b holds antennas
+16b to 16b+15, and a block is active when at least one of its antennas is
+enabled in the job's mask. Lanes of disabled antennas are ignored on input and
+treated as zero.
+
+TUSER
+-----
+
+===========  ========  ====================================================
+Bits         Field     Meaning
+===========  ========  ====================================================
+[7:0]        TAG       job tag
+[17:8]       GROUP     group index within the job, from 0
+[21:18]      SYMBOL    OFDM symbol index within the group, 0 to 13
+[22]         EOJ       end-of-job beat (outputs only)
+[23]         NS        the group's near-singular flag (outputs only)
+[27:24]      STATUS    end-of-job status code (outputs only)
+[31:28]      --        zero on outputs
+===========  ========  ====================================================
+
+Input ports use bits [21:0] of a 24-bit ``tuser``, and bits [23:22] are
+ignored. The CE port ignores SYMBOL.
+
+End-of-job status codes:
+
+=====  ========  ===========================================================
+Code   Name      Meaning
+=====  ========  ===========================================================
+0      OK        every group completed
+1      ABORT     aborted by software
+2      TAG       a beat with another tag ended the job
+3      INDEX     a beat of the job carried an unexpected group or symbol
+4      SHORT     TLAST came before the group's expected beat count
+5      LONG      no TLAST at the group's expected beat count
+=====  ========  ===========================================================
+
+Beat order
+----------
+
+A group spans S subcarriers (12, 24 or 48) and 14 symbols, so it holds 14S
+resource elements. Let nb be the number of active blocks and L the layer
+count.
+
+============  ==================================  ==========================
+Port          Order within a group                Beats per group
+============  ==================================  ==========================
+CE            for each active block in ascending  nb * L
+              order, one beat per layer in
+              ascending order
+RX            symbol, then subcarrier, then       14 * S * nb
+              active block; a resource element
+              is nb consecutive beats
+SYM           symbol, then subcarrier; lane l     14 * S
+              holds layer l
+TX            one beat per active block per       14 * S * nb
+              resource element
+LLR           per resource element, in RX order   14 * S * beats per element
+============  ==================================  ==========================
+
+On the uplink the CE beat of block b and layer l holds column l of H for
+antennas 16b to 16b+15. On the downlink it holds row l of H for the same
+antennas, which by reciprocity is the same data. TLAST marks the last beat of
+each group on every input port.
+
+On the LLR port each resource element starts a new beat. In LLR mode the
+element's LLRs are packed 64 per beat as described in the arithmetic chapter
+(layer 0 first, bit 0 first within a symbol), and TKEEP marks the bytes used.
+In equalized-symbol mode each element is one beat, lane l holds layer l as
+16-bit I/Q at F=12, lanes at or above L are zero, and TKEEP covers 4L bytes.
+The SYMBOL field of an output beat is the symbol of its element. TLAST marks
+the last beat of each group.
+
+The end-of-job beat follows the job's last data beat on the job's output
+port. It has TLAST set, ``tdata`` zero, ``tkeep`` zero, TAG set, EOJ set,
+GROUP, SYMBOL and NS zero, and the status code in STATUS.
+
+Register map
+------------
+
+All registers are 32 bits wide at word-aligned byte addresses. Unlisted bits
+read as zero and ignore writes.
+
+======  ==============  ======  ===========================================
+Offset  Name            Access  Content
+======  ==============  ======  ===========================================
+0x000   ID              RO      0x484D0100
+0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
+                                queue depth (8), [24] uplink exact built,
+                                [25] downlink built, [26] Jacobi built
+0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
+0x00C   STATUS          RO      [0] BUSY, [7:4] queue level, [9:8] banks in
+                                use, [15:12] job contexts in use
+0x010   IRQ_STATUS      W1C     [0] DONE, [1] REFUSED, [2] JOB_ERROR,
+                                [3] LOST
+0x014   IRQ_ENABLE      RW      same bits as IRQ_STATUS (reset 0)
+0x018   ERROR           W1C     [3:0] REASON (RO), [8] REFUSED, [9] LOST
+0x020   PUSH            WO/RO   write: push the staged descriptor; read:
+                                [3:0] reason of the last push (0 accepted),
+                                [8] a push has happened since reset
+0x024   QUEUE_LEVEL     RO      [3:0] jobs in the queue, dead ones included
+0x028   ABORT           WO      [7:0] tag of the job to abort
+0x02C   WIN_STATUS      RO      [7:0] CE window tag, [15:8] RX window tag,
+                                [23:16] SYM window tag, [24] CE open,
+                                [25] RX open, [26] SYM open
+0x030   WIN_CLOSE       WO      [0] close CE window, [1] RX, [2] SYM
+0x040   CMP_LEVEL       RO      [3:0] records in the completion FIFO
+0x044   CMP_HEAD        RO      [7:0] tag, [11:8] status, [12] direction,
+                                [31] valid
+0x048   CMP_CYCLES      RO      cycles from admission to end-of-job beat
+0x04C   CMP_SAT         RO      saturated LLRs
+0x050   CMP_GROUPS      RO      [15:0] near-singular groups, [31:16] groups
+                                output
+0x054   CMP_ERRORS      RO      [15:0] port errors, [31:16] stray beats
+0x058   CMP_POP         WO      write: drop the head record
+0x100   D_CONTROL       RW      descriptor word 0, see below
+0x104   D_GROUPS        RW      [9:0] group count
+0x108   D_MASK_LO       RW      antenna mask, antennas 31 to 0
+0x10C   D_MASK_HI       RW      antenna mask, antennas 63 to 32
+0x110   D_MOD           RW      [2l+1:2l] modulation of layer l
+0x114   D_REG           RW      regularization σ² (uplink) or α (downlink)
+0x118   D_JACOBI        RW      [15:0] Jacobi weight, unsigned F=15
+0x11C   D_LLR_SCALE     RW      [15:0] LLR scale, unsigned F=8
+0x120   D_POWER0..7     RW      two layers per word: [15:0] layer 2i,
+        (to 0x13C)              [31:16] layer 2i+1, unsigned F=14
+======  ==============  ======  ===========================================
+
+A read from an address that is not listed returns zero with SLVERR, and a
+write to one is ignored with SLVERR. Every listed address answers OKAY.
+Writes to read-only registers are ignored. Byte strobes are honoured in
+read-write registers. A write to PUSH, ABORT, WIN_CLOSE or CMP_POP acts when
+any byte strobe is set. The slave accepts the address and data of a write in
+either order, takes one transfer per channel at a time, and holds each
+response until you accept it.
+
+``irq`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is
+set. DONE is set when a completion record is written, REFUSED when a push is
+refused, JOB_ERROR when a job ends with a status other than OK, and LOST when
+a completion record is lost because the FIFO is full. ERROR.REFUSED and
+ERROR.LOST are sticky until you write one to them. ERROR.REASON holds the
+reason of the most recent refused push and clears with REFUSED.
+
+Descriptor
+----------
+
+You write the descriptor into the staging registers and then write PUSH. The
+staging registers keep their values, so you only rewrite what changes between
+jobs. A write to a staging register affects only pushes that come after it.
+
+D_CONTROL holds:
+
+=======  ==========  =====================================================
+Bits     Field       Meaning
+=======  ==========  =====================================================
+[7:0]    TAG         job tag, any value
+[8]      DIR         0 uplink, 1 downlink
+[9]      MODE        0 exact Cholesky, 1 weighted Jacobi
+[11:10]  ITER        Jacobi iterations minus one (1 to 4)
+[13:12]  GSIZE       0: 12, 1: 24, 2: 48 subcarriers per group
+[14]     OUTSEL      0 LLRs, 1 equalized symbols (uplink)
+[20:16]  LAYERS      layer count L, 1 to 16
+=======  ==========  =====================================================
+
+Modulation codes are 0 QPSK, 1 16-QAM, 2 64-QAM and 3 256-QAM. Only layers
+below L are used. The group count is 1 to 1023. D_REG is unsigned, in units of
+the squared estimate LSB. The Jacobi weight ω is 1 to 32768 (ω at most one),
+the LLR scale is 1 to 65535 LLR LSBs per nat times 256, and a downlink layer
+power is 1 to 65535.
+
+A push is refused when any of the following holds. The reason reported is the
+first in the table that applies.
+
+====  ============  ==========================================================
+Code  Reason        Condition
+====  ============  ==========================================================
+1     QUEUE_FULL    eight jobs are queued
+2     RANGE         GSIZE is 3, the group count is 0, L is 0 or above
+                    NUM_LAYERS, a mask bit at or above NUM_ANT is set, the
+                    LLR scale is 0, or, for Jacobi mode, the weight is 0 or
+                    above 32768, or, for the downlink, the power of a layer
+                    below L is 0
+3     DL_JACOBI     downlink with Jacobi mode
+4     NOT_BUILT     downlink or Jacobi mode, which this release lacks
+5     FEW_ANT       fewer than 8 antennas are enabled
+6     LAYERS        L is above the number of enabled antennas
+7     POWER         downlink, and the largest layer power is above 251 times
+                    the smallest (a 24 dB spread)
+8     TAG_USED      the tag equals that of a queued job or of a job whose
+                    context is in use
+9     TAG_WINDOW    the tag equals that of an open discard window on any port
+====  ============  ==========================================================
+
+A refused push never becomes a job. It sets ERROR.REFUSED and its reason and
+IRQ_STATUS.REFUSED.
+
+Jobs
+----
+
+The block admits the queue head when CTRL.ENABLE is set, one of the two
+configuration banks is free and one of the four job contexts is free. Jobs are
+admitted, processed and retired in queue order. A bank is released when the
+job's last group has left ingest and the weight build, so the next job's bank
+is loaded while the current job is still being applied. A context is freed
+when the job's end-of-job beat has left and no stage holds any more of the
+job's work.
+
+A job aborted while still queued is dead. It leaves the queue in its turn,
+takes a context but no bank, ends at once with status ABORT on every port it
+uses, and its end-of-job beat follows the previous job's on its output port.
+
+Input port rules
+----------------
+
+The three input ports are independent flows. The CE port serves every job,
+the RX port uplink jobs and the SYM port downlink jobs. Each port works
+through the admitted jobs that use it in queue order. The job a port is
+working on is its head. A job must be pushed before you send any of its beats.
+
+A beat is judged in this order:
+
+1. If a discard window is open on the port and the beat's tag is the
+   window's tag, or is not the tag of any queued or admitted job that uses the
+   port and has not finished on it (a live tag), the beat is dropped. A
+   beat with a live tag closes the window and is judged by the rules below.
+2. If the port has no head, TREADY is low until a job that uses the port is
+   admitted.
+3. If the beat's tag is not the head's tag, the head ends with status TAG and
+   opens a discard window on this port, and the beat is judged again from
+   step 1. This holds both before and after the head's first beat, so a job
+   whose beats all carry a wrong tag ends instead of blocking later jobs.
+4. If its group index is not the expected group, or on the RX and SYM ports
+   its symbol index is not the symbol of the expected resource element, the
+   head ends with status INDEX and the beat is dropped.
+5. If TLAST is set before the group's beat count, the head ends with status
+   SHORT. If TLAST is clear on the group's last beat, the head ends with
+   status LONG. In both cases the beat is dropped.
+6. Otherwise the beat is accepted. After the last beat of its last group the
+   job has finished on this port and the next job becomes the head.
+
+A job that ends early, by a port error or by an abort, opens a discard window
+with its tag on every port that it uses and has not finished. A port holds at
+most one window, and a new window replaces an older one. While a window is
+open TREADY stays high, even with no head, so leftover beats never block the
+port. WIN_STATUS shows the open windows, and a write to WIN_CLOSE closes them.
+A beat dropped while its port waits for the head's first beat is counted as a
+stray beat of the head.
+
+Two limits hold back the input ports. The CE port accepts the first beat of a
+group only while the predicted time until the apply stage is free for that
+group, counting the apply work queued in the W slots and any weight build
+still ahead of it, is at most 780 cycles. This keeps every group within the
+latency target under load while still letting one group's weights be built
+ahead. The sample buffer holds 1,344 beats, so you must offer a group's
+channel estimates no later than 1,344 sample beats into that group, or the RX
+port stalls waiting for estimates that never come.
+
+Abort and kill
+--------------
+
+A write to ABORT with a tag marks a queued job with that tag dead, or kills an
+admitted job with that tag whose end-of-job beat has not been presented. An
+abort of a tag that matches neither is ignored. A kill, a port error or a
+dead job all have the same effect on the outputs: the job's output is a
+prefix of whole resource elements of its normal output, possibly empty and
+possibly complete, followed by its end-of-job beat with the status. The data
+beats that do appear are exactly those of the normal output. The first event
+that ends a job sets its status, and ABORT wins over a port error in the same
+cycle. Errors on two ports in the same cycle report the lower-numbered port
+(CE, then RX, then SYM). Other jobs are never affected.
+
+Completion records and statistics
+---------------------------------
+
+When a job's end-of-job beat leaves, its completion record is written to an
+eight-entry FIFO. If the FIFO is full the record is lost and LOST is set.
+
+===============  =========================================================
+Statistic        Counted
+===============  =========================================================
+cycles           from the cycle the job is admitted to the cycle its
+                 end-of-job beat is accepted
+saturated LLRs   output LLRs clamped to ±127, or equalized-symbol parts
+                 clamped to 16 bits
+near-singular    groups with a clamped pivot whose last beat was output
+groups output    groups whose last beat was output
+port errors      port error events of the job
+stray beats      beats dropped while a port waited for the job's first beat
+===============  =========================================================
+
+Counters saturate at their full-scale value.
+
+Reset
+-----
+
+While ``rst_n`` is low, every ready and valid output of the block is low,
+``irq`` is low, and no transfer is accepted on any port. Reset clears the
+queue, both banks, all job contexts, all discard windows, the completion
+FIFO, the sticky errors, IRQ_STATUS, IRQ_ENABLE, CTRL and every staging
+register, and discards every beat held inside the block. In the first cycle
+after ``rst_n`` returns high, AWREADY, WREADY and ARREADY are high and a
+register access is accepted. The stream inputs keep TREADY low until a job
+that uses them is admitted, so a beat offered in that cycle waits.
+
+Ordering of meeting requests
+----------------------------
+
+Where two requests meet on one resource in one cycle, the outcome is fixed
+below, or both outcomes are allowed.
+
+=======================================  =====================================
+Requests                                 Outcome
+=======================================  =====================================
+Abort of a job in the cycle of its last  Either outcome. If the end-of-job
+output beat, or later                    beat has not yet been presented it
+                                         carries ABORT after the complete
+                                         output. Otherwise the abort is
+                                         ignored and the status is OK.
+Abort of a retired or unknown tag        Ignored. No status or interrupt.
+Abort in the cycle the job is admitted   The job ends with ABORT and produces
+                                         no data beats.
+Push in the cycle a full queue pops      Refused with QUEUE_FULL. The level at
+                                         the start of the cycle counts.
+Push of a tag whose context is freed in  Refused with TAG_USED. The state at
+the same cycle                           the start of the cycle counts.
+Kill while the job's groups are only in  The job ends with its status and no
+ingest                                   data beats, and its windows open.
+Window close in the cycle a beat with    The beat is dropped and the window
+the window's tag arrives                 closes.
+Staging writes around a push             Writes take effect in the order the
+                                         slave accepts them. A push uses the
+                                         staging values written before it.
+=======================================  =====================================

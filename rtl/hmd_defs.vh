@@ -1,0 +1,202 @@
+// Hamadan-MIMO shared definitions
+
+`ifndef HMD_DEFS_VH
+`define HMD_DEFS_VH
+
+// Stream geometry
+`define HMD_BEAT_W          512
+`define HMD_KEEP_W          64
+`define HMD_LANES           16
+`define HMD_IQ_W            16
+`define HMD_MAX_ANT         64
+`define HMD_MAX_LAYERS      16
+`define HMD_MAX_BLOCKS      4
+
+// Input TUSER
+`define HMD_UIN_W           24
+`define HMD_U_TAG_LSB       0
+`define HMD_U_TAG_W         8
+`define HMD_U_GROUP_LSB     8
+`define HMD_U_GROUP_W       10
+`define HMD_U_SYMBOL_LSB    18
+`define HMD_U_SYMBOL_W      4
+
+// Output TUSER adds the end-of-job flag, near-singular flag and status
+`define HMD_UOUT_W          32
+`define HMD_U_EOJ_BIT       22
+`define HMD_U_NS_BIT        23
+`define HMD_U_STATUS_LSB    24
+`define HMD_U_STATUS_W      4
+
+// End-of-job status codes
+`define HMD_ST_OK           4'd0
+`define HMD_ST_ABORT        4'd1
+`define HMD_ST_TAG          4'd2
+`define HMD_ST_INDEX        4'd3
+`define HMD_ST_SHORT        4'd4
+`define HMD_ST_LONG         4'd5
+
+// Push refusal reasons, in priority order
+`define HMD_RSN_W           4
+`define HMD_RSN_NONE        4'd0
+`define HMD_RSN_QUEUE_FULL  4'd1
+`define HMD_RSN_RANGE       4'd2
+`define HMD_RSN_DL_JACOBI   4'd3
+`define HMD_RSN_NOT_BUILT   4'd4
+`define HMD_RSN_FEW_ANT     4'd5
+`define HMD_RSN_LAYERS      4'd6
+`define HMD_RSN_POWER       4'd7
+`define HMD_RSN_TAG_USED    4'd8
+`define HMD_RSN_TAG_WINDOW  4'd9
+
+// Modulation codes
+`define HMD_MOD_QPSK        2'd0
+`define HMD_MOD_QAM16       2'd1
+`define HMD_MOD_QAM64       2'd2
+`define HMD_MOD_QAM256      2'd3
+
+// Group size codes
+`define HMD_GS_12           2'd0
+`define HMD_GS_24           2'd1
+`define HMD_GS_48           2'd2
+`define HMD_SYMBOLS         14
+
+// Directions and modes
+`define HMD_DIR_UL          1'b0
+`define HMD_DIR_DL          1'b1
+`define HMD_MODE_EXACT      1'b0
+`define HMD_MODE_JACOBI     1'b1
+
+// Packed descriptor
+`define HMD_D_TAG_LSB       0
+`define HMD_D_TAG_W         8
+`define HMD_D_DIR_BIT       8
+`define HMD_D_MODE_BIT      9
+`define HMD_D_ITER_LSB      10
+`define HMD_D_ITER_W        2
+`define HMD_D_GSIZE_LSB     12
+`define HMD_D_GSIZE_W       2
+`define HMD_D_OUTSEL_BIT    14
+`define HMD_D_LAYERS_LSB    15
+`define HMD_D_LAYERS_W      5
+`define HMD_D_GROUPS_LSB    20
+`define HMD_D_GROUPS_W      10
+`define HMD_D_MASK_LSB      30
+`define HMD_D_MASK_W        64
+`define HMD_D_MOD_LSB       94
+`define HMD_D_MOD_W         32
+`define HMD_D_REG_LSB       126
+`define HMD_D_REG_W         32
+`define HMD_D_JW_LSB        158
+`define HMD_D_JW_W          16
+`define HMD_D_LLRS_LSB      174
+`define HMD_D_LLRS_W        16
+`define HMD_D_POWER_LSB     190
+`define HMD_D_POWER_W       256
+`define HMD_DESC_W          446
+
+// Job contexts, banks and group tokens
+`define HMD_CTX_W           2
+`define HMD_NUM_CTX         4
+`define HMD_NUM_BANKS       2
+`define HMD_QUEUE_DEPTH     8
+`define HMD_SEQ_W           4
+
+`define HMD_T_BANK_BIT      0
+`define HMD_T_CTX_LSB       1
+`define HMD_T_TAG_LSB       3
+`define HMD_T_GROUP_LSB     11
+`define HMD_T_FIRST_BIT     21
+`define HMD_T_LAST_BIT      22
+`define HMD_T_SEQ_LSB       23
+`define HMD_TOK_W           27
+
+// Ports of the input side
+`define HMD_PORT_CE         2'd0
+`define HMD_PORT_RX         2'd1
+`define HMD_PORT_SYM        2'd2
+
+// Apply admission limit and sample buffer
+`define HMD_CE_GATE_CYCLES  780
+`define HMD_SAMPLE_BEATS    1344
+
+// Reciprocal unit
+`define HMD_RCP_IN_W        32
+`define HMD_RCP_MANT_W      24
+`define HMD_RCP_EXP_W       5
+`define HMD_RCP_TAG_W       8
+
+// Weight build arithmetic
+`define HMD_ACC_W           40
+`define HMD_CHOL_W          18
+`define HMD_WORK_W          24
+`define HMD_W_MANT_W        16
+`define HMD_BFP_EXP_W       5
+`define HMD_SHIFT_W         6
+`define HMD_PIVOT_MIN       33'd65536
+`define HMD_ARR_LAT         8
+`define HMD_LLR_SAT         127
+
+// Register map (byte addresses)
+`define HMD_R_ID            12'h000
+`define HMD_R_CONFIG        12'h004
+`define HMD_R_CTRL          12'h008
+`define HMD_R_STATUS        12'h00C
+`define HMD_R_IRQ_STATUS    12'h010
+`define HMD_R_IRQ_ENABLE    12'h014
+`define HMD_R_ERROR         12'h018
+`define HMD_R_PUSH          12'h020
+`define HMD_R_QUEUE_LEVEL   12'h024
+`define HMD_R_ABORT         12'h028
+`define HMD_R_WIN_STATUS    12'h02C
+`define HMD_R_WIN_CLOSE     12'h030
+`define HMD_R_CMP_LEVEL     12'h040
+`define HMD_R_CMP_HEAD      12'h044
+`define HMD_R_CMP_CYCLES    12'h048
+`define HMD_R_CMP_SAT       12'h04C
+`define HMD_R_CMP_GROUPS    12'h050
+`define HMD_R_CMP_ERRORS    12'h054
+`define HMD_R_CMP_POP       12'h058
+`define HMD_R_D_CONTROL     12'h100
+`define HMD_R_D_GROUPS      12'h104
+`define HMD_R_D_MASK_LO     12'h108
+`define HMD_R_D_MASK_HI     12'h10C
+`define HMD_R_D_MOD         12'h110
+`define HMD_R_D_REG         12'h114
+`define HMD_R_D_JACOBI      12'h118
+`define HMD_R_D_LLR_SCALE   12'h11C
+`define HMD_R_D_POWER0      12'h120
+
+`define HMD_ID_VALUE        32'h484D_0100
+`define HMD_CMP_DEPTH       8
+
+// Interrupt causes
+`define HMD_IRQ_DONE_BIT    0
+`define HMD_IRQ_REFUSED_BIT 1
+`define HMD_IRQ_ERROR_BIT   2
+`define HMD_IRQ_LOST_BIT    3
+
+// W slot record
+`define HMD_R_CTX_LSB       0
+`define HMD_R_TAG_LSB       2
+`define HMD_R_GROUP_LSB     10
+`define HMD_R_FIRST_BIT     20
+`define HMD_R_LAST_BIT      21
+`define HMD_R_DIR_BIT       22
+`define HMD_R_MODE_BIT      23
+`define HMD_R_LAYERS_LSB    24
+`define HMD_R_BLOCKS_LSB    29
+`define HMD_R_MOD_LSB       33
+`define HMD_R_OUTSEL_BIT    65
+`define HMD_R_NS_BIT        66
+`define HMD_R_GSIZE_LSB     67
+`define HMD_REC_W           69
+
+// Demap parameters per layer: 1/mu mantissa and exponent, LLR multiplier and shift
+`define HMD_P_MG_LSB        0
+`define HMD_P_KG_LSB        24
+`define HMD_P_CM_LSB        29
+`define HMD_P_CS_LSB        45
+`define HMD_PRM_W           51
+
+`endif
