@@ -142,8 +142,9 @@ Offset  Name            Access  Content
                                 queue depth (8), [24] uplink exact built,
                                 [25] downlink built, [26] Jacobi built
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
-0x00C   STATUS          RO      [0] BUSY, [7:4] queue level, [9:8] banks in
-                                use, [15:12] job contexts in use
+0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
+                                is in use), [7:4] queue level, [9:8] banks
+                                in use, [15:12] job contexts in use
 0x010   IRQ_STATUS      W1C     [0] DONE, [1] REFUSED, [2] JOB_ERROR,
                                 [3] LOST
 0x014   IRQ_ENABLE      RW      same bits as IRQ_STATUS (reset 0)
@@ -178,18 +179,20 @@ Offset  Name            Access  Content
         (to 0x13C)              [31:16] layer 2i+1, unsigned F=14
 ======  ==============  ======  ===========================================
 
-A read from an address that is not listed returns zero with SLVERR, and a
-write to one is ignored with SLVERR. Every listed address answers OKAY.
-Writes to read-only registers are ignored. Byte strobes are honoured in
-read-write registers. A write to PUSH, ABORT, WIN_CLOSE or CMP_POP acts when
+Address bits [1:0] are ignored. A read from an address that is not listed
+returns zero with SLVERR, and a write to one is ignored with SLVERR. Every listed address answers OKAY.
+Writes to read-only registers are ignored, and write-only registers other
+than PUSH read as zero. Byte strobes are honoured in read-write and
+write-one-to-clear registers. A write to PUSH, ABORT, WIN_CLOSE or CMP_POP acts when
 any byte strobe is set. The slave accepts the address and data of a write in
 either order, takes one transfer per channel at a time, and holds each
 response until you accept it.
 
 ``irq`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is
 set. DONE is set when a completion record is written, REFUSED when a push is
-refused, JOB_ERROR when a job ends with a status other than OK, and LOST when
-a completion record is lost because the FIFO is full. ERROR.REFUSED and
+refused, JOB_ERROR when the end-of-job beat of a job with a status other
+than OK leaves, and LOST when a completion record is lost because the FIFO
+is full. A lost record does not set DONE. ERROR.REFUSED and
 ERROR.LOST are sticky until you write one to them. ERROR.REASON holds the
 reason of the most recent refused push and clears with REFUSED.
 
@@ -259,7 +262,8 @@ job's work.
 
 A job aborted while still queued is dead. It leaves the queue in its turn,
 takes a context but no bank, ends at once with status ABORT on every port it
-uses, and its end-of-job beat follows the previous job's on its output port.
+uses, opening its discard windows, and its end-of-job beat follows the
+previous job's on its output port. Until then its tag stays live.
 
 Input port rules
 ----------------
@@ -294,9 +298,10 @@ A job that ends early, by a port error or by an abort, opens a discard window
 with its tag on every port that it uses and has not finished. A port holds at
 most one window, and a new window replaces an older one. While a window is
 open TREADY stays high, even with no head, so leftover beats never block the
-port. WIN_STATUS shows the open windows, and a write to WIN_CLOSE closes them.
+port. WIN_STATUS shows the open windows, with a tag field of zero while its
+window is closed, and a write to WIN_CLOSE closes them.
 A beat dropped while its port waits for the head's first beat is counted as a
-stray beat of the head.
+stray beat of the head. A beat dropped by rules 4 and 5 is not a stray beat.
 
 Two limits hold back the input ports. The CE port accepts the first beat of a
 group only while the predicted time until the apply stage is free for that
@@ -326,6 +331,7 @@ Completion records and statistics
 
 When a job's end-of-job beat leaves, its completion record is written to an
 eight-entry FIFO. If the FIFO is full the record is lost and LOST is set.
+While the FIFO is empty the CMP registers read as zero.
 
 ===============  =========================================================
 Statistic        Counted

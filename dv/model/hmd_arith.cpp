@@ -1,0 +1,488 @@
+// Uplink exact-mode arithmetic
+
+#include "hmd_arith.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+#include <stdexcept>
+
+namespace hmd {
+
+namespace {
+
+constexpr int kMantBits = 24;
+constexpr int kCholBits = 18;
+constexpr int kWorkBits = 24;
+constexpr int kAccBits = 40;
+constexpr int kWeightBits = 16;
+constexpr int kSymbolBits = 16;
+constexpr int64_t kPivotMin = int64_t(1) << 16;
+constexpr int64_t kLlrMax = 127;
+
+Wide shift_left(Wide x, int n) {
+    return x * (Wide(1) << n);
+}
+
+// Floor division by 2^n, exact for negative values
+Wide floor_shift(Wide x, int n) {
+    Wide scale = Wide(1) << n;
+    Wide q = x / scale;
+    if (q * scale != x && x < 0) {
+        q -= 1;
+    }
+    return q;
+}
+
+int64_t narrow(Wide x) {
+    if (x > Wide(INT64_MAX) || x < Wide(INT64_MIN)) {
+        throw std::overflow_error("hmd model value exceeds 64 bits");
+    }
+    return int64_t(x);
+}
+
+Wide rnd_wide(Wide x, int shift) {
+    if (shift <= 0) {
+        return shift_left(x, -shift);
+    }
+    return floor_shift(x + (Wide(1) << (shift - 1)), shift);
+}
+
+Wide sat_wide(Wide x, int bits) {
+    Wide hi = (Wide(1) << (bits - 1)) - 1;
+    Wide lo = -(Wide(1) << (bits - 1));
+    return x > hi ? hi : (x < lo ? lo : x);
+}
+
+Cx cmul(const Cx& a, const Cx& b) {
+    return Cx{a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+}
+
+Cx conj(const Cx& a) {
+    return Cx{a.re, -a.im};
+}
+
+Cx rnd_sat(const Cx& a, int shift, int bits) {
+    return Cx{sat(rnd_wide(a.re, shift), bits), sat(rnd_wide(a.im, shift), bits)};
+}
+
+// Scale a wide complex sum by an unsigned mantissa and round
+Cx scale_sat(const Cx& a, uint32_t mant, int shift, int bits) {
+    return Cx{sat(rnd_wide(Wide(a.re) * mant, shift), bits),
+              sat(rnd_wide(Wide(a.im) * mant, shift), bits)};
+}
+
+void check_acc(const Cx& a, int bits) {
+    int64_t lim = int64_t(1) << (bits - 1);
+    if (a.re >= lim || a.re < -lim || a.im >= lim || a.im < -lim) {
+        throw std::overflow_error("hmd model accumulator exceeds its width");
+    }
+}
+
+RecipTable build_recip_table() {
+    RecipTable t{};
+    t.bound[0] = 1u << 21;
+    for (int i = 1; i < kRecipSegments; i++) {
+        double point = std::pow(4.0, double(i) / kRecipSegments);
+        t.bound[i] = uint32_t(std::llround(256.0 * point)) << 13;
+    }
+    t.bound[kRecipSegments] = 1u << 23;
+
+    for (int s = 0; s < kRecipSegments; s++) {
+        t.x0[s] = uint32_t((uint64_t(t.bound[s]) + t.bound[s + 1]) / 2);
+        double x0 = double(t.x0[s]) / double(1 << 22);
+        double one = double(1 << 24);
+        t.recip[s][0] = int32_t(std::llround(one / x0));
+        t.recip[s][1] = int32_t(std::llround(-one / (x0 * x0)));
+        t.recip[s][2] = int32_t(std::llround(one / (x0 * x0 * x0)));
+        t.rsqrt[s][0] = int32_t(std::llround(one * std::pow(x0, -0.5)));
+        t.rsqrt[s][1] = int32_t(std::llround(-0.5 * one * std::pow(x0, -1.5)));
+        t.rsqrt[s][2] = int32_t(std::llround(0.375 * one * std::pow(x0, -2.5)));
+    }
+    return t;
+}
+
+uint32_t taylor(const std::array<int32_t, 3>& c, int64_t t) {
+    int64_t u = c[1] + rnd(Wide(c[2]) * t, 22);
+    int64_t w = c[0] + rnd(Wide(u) * t, 22);
+    return uint32_t(usat(rnd_wide(w, 2), kMantBits));
+}
+
+}  // namespace
+
+int64_t rnd(Wide x, int shift) {
+    return narrow(rnd_wide(x, shift));
+}
+
+int64_t sat(Wide x, int bits) {
+    return narrow(sat_wide(x, bits));
+}
+
+int64_t usat(Wide x, int bits) {
+    Wide hi = (Wide(1) << bits) - 1;
+    return narrow(x > hi ? hi : (x < 0 ? Wide(0) : x));
+}
+
+int bitlen(uint64_t x) {
+    int n = 0;
+    while (x != 0) {
+        n++;
+        x >>= 1;
+    }
+    return n;
+}
+
+const RecipTable& recip_table() {
+    static const RecipTable table = build_recip_table();
+    return table;
+}
+
+RecipOut recip(uint32_t v) {
+    RecipOut out{0, (1u << kMantBits) - 1, (1u << kMantBits) - 1, true};
+    if (v == 0) {
+        return out;
+    }
+
+    // Normalize to (0.5, 2]
+    int k = 0;
+    while (k < 16 && uint64_t(v) > (uint64_t(2) << (2 * k))) {
+        k++;
+    }
+    uint64_t xi = uint64_t(floor_shift(Wide(v) << 22, 2 * k));
+
+    // Find the segment
+    const RecipTable& table = recip_table();
+    int s = 0;
+    for (int i = 1; i < kRecipSegments; i++) {
+        if (xi >= table.bound[i]) {
+            s = i;
+        }
+    }
+
+    // Evaluate both polynomials
+    int64_t t = int64_t(xi) - int64_t(table.x0[s]);
+    out.k = k;
+    out.mr = taylor(table.recip[s], t);
+    out.ms = taylor(table.rsqrt[s], t);
+    out.zero = false;
+    return out;
+}
+
+namespace {
+
+std::vector<std::vector<Cx>> masked_estimates(const GroupIn& in) {
+    std::vector<std::vector<Cx>> h(in.num_ant, std::vector<Cx>(in.layers, Cx{0, 0}));
+    for (int k = 0; k < in.num_ant; k++) {
+        if ((in.mask >> k) & 1) {
+            for (int l = 0; l < in.layers; l++) {
+                h[k][l] = in.h[k][l];
+            }
+        }
+    }
+    return h;
+}
+
+}  // namespace
+
+WeightOut gram_stage(const GroupIn& in) {
+    const int layers = in.layers;
+    const int ants = in.num_ant;
+    if (layers < 1 || layers > 16 || ants < 1 || ants > 64 || int(in.h.size()) < ants) {
+        throw std::invalid_argument("weight_build: bad group size");
+    }
+
+    WeightOut w{};
+    w.layers = layers;
+    w.num_ant = ants;
+    w.mask = in.mask;
+    w.reg = in.reg;
+    w.near_singular = false;
+    std::vector<std::vector<Cx>> h = masked_estimates(in);
+
+    // Form the Gram matrix
+    w.G.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    for (int i = 0; i < layers; i++) {
+        for (int j = i; j < layers; j++) {
+            Cx acc{0, 0};
+            for (int k = 0; k < ants; k++) {
+                Cx p = cmul(conj(h[k][i]), h[k][j]);
+                acc.re += p.re;
+                acc.im += p.im;
+            }
+            if (i == j) {
+                acc.re += in.reg;
+            }
+            check_acc(acc, kAccBits);
+            w.G[i][j] = acc;
+        }
+    }
+
+    // Pick the block exponent
+    uint64_t peak = 0;
+    for (int i = 0; i < layers; i++) {
+        peak = std::max<uint64_t>(peak, uint64_t(w.G[i][i].re));
+    }
+    int p = bitlen(peak);
+    w.f = int(floor_shift(p - 16 + 1, 1));
+
+    w.A.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    for (int i = 0; i < layers; i++) {
+        for (int j = i; j < layers; j++) {
+            w.A[i][j] = rnd_sat(w.G[i][j], 2 * w.f, kCholBits);
+        }
+    }
+    return w;
+}
+
+void cholesky_stage(WeightOut& w) {
+    const int layers = w.layers;
+    w.near_singular = false;
+    w.d.assign(layers, 0);
+    w.piv.assign(layers, RecipOut{});
+    w.L.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    for (int j = 0; j < layers; j++) {
+        for (int i = j; i < layers; i++) {
+            // The lower triangle of A is the conjugate of the upper
+            Cx a = conj(w.A[j][i]);
+            a.re *= int64_t(1) << 16;
+            a.im *= int64_t(1) << 16;
+            for (int k = 0; k < j; k++) {
+                Cx p = cmul(w.L[i][k], conj(w.L[j][k]));
+                a.re -= p.re;
+                a.im -= p.im;
+            }
+
+            if (i == j) {
+                int64_t pivot = a.re;
+                if (pivot < kPivotMin) {
+                    pivot = kPivotMin;
+                    w.near_singular = true;
+                }
+                pivot = std::min<int64_t>(pivot, 0xFFFFFFFFll);
+                w.d[j] = pivot;
+                w.piv[j] = recip(uint32_t(pivot));
+            } else {
+                Cx ar = rnd_sat(a, 12, 24);
+                w.L[i][j] = scale_sat(ar, w.piv[j].ms, 10 + w.piv[j].k, kCholBits);
+            }
+        }
+    }
+}
+
+void substitution_stage(const GroupIn& in, WeightOut& w) {
+    const int layers = w.layers;
+    const int ants = w.num_ant;
+    std::vector<std::vector<Cx>> h = masked_estimates(in);
+
+    // Forward substitution over antenna and identity columns
+    const int cols = ants + layers;
+    w.Z.assign(layers, std::vector<Cx>(cols, Cx{0, 0}));
+    for (int c = 0; c < cols; c++) {
+        for (int l = 0; l < layers; l++) {
+            Wide sre;
+            Wide sim;
+            if (c < ants) {
+                Cx b = conj(h[c][l]);
+                sre = shift_left(b.re, 23 - w.f);
+                sim = shift_left(b.im, 23 - w.f);
+            } else {
+                sre = (c - ants == l) ? (Wide(1) << 31) : 0;
+                sim = 0;
+            }
+            for (int j = 0; j < l; j++) {
+                Cx p = cmul(w.L[l][j], w.Z[j][c]);
+                sre -= p.re;
+                sim -= p.im;
+            }
+            Cx sr{sat(rnd_wide(sre, 9), 32), sat(rnd_wide(sim, 9), 32)};
+            w.Z[l][c] = scale_sat(sr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+        }
+    }
+
+    // Diagonal of the inverse
+    w.dd.assign(layers, 0);
+    for (int m = 0; m < layers; m++) {
+        Wide sum = 0;
+        for (int l = 0; l < layers; l++) {
+            const Cx& z = w.Z[l][ants + m];
+            sum += Wide(z.re) * z.re + Wide(z.im) * z.im;
+        }
+        w.dd[m] = uint32_t(usat(rnd_wide(sum, 14), 32));
+    }
+
+    // Backward substitution
+    w.Wf.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int k = 0; k < ants; k++) {
+        for (int l = layers - 1; l >= 0; l--) {
+            Wide tre = Wide(w.Z[l][k].re) << 16;
+            Wide tim = Wide(w.Z[l][k].im) << 16;
+            for (int j = l + 1; j < layers; j++) {
+                Cx p = cmul(conj(w.L[j][l]), w.Wf[j][k]);
+                tre -= p.re;
+                tim -= p.im;
+            }
+            Cx tr{sat(rnd_wide(tre, 9), 32), sat(rnd_wide(tim, 9), 32)};
+            w.Wf[l][k] = scale_sat(tr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+        }
+    }
+
+    // Row exponents and mantissas
+    w.e.assign(layers, 0);
+    w.sh.assign(layers, 0);
+    w.Wm.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int l = 0; l < layers; l++) {
+        uint64_t peak_row = 0;
+        for (int k = 0; k < ants; k++) {
+            if ((w.mask >> k) & 1) {
+                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(w.Wf[l][k].re)));
+                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(w.Wf[l][k].im)));
+            }
+        }
+        w.e[l] = std::max(0, bitlen(peak_row) - 15);
+        for (int k = 0; k < ants; k++) {
+            w.Wm[l][k] = rnd_sat(w.Wf[l][k], w.e[l], kWeightBits);
+        }
+        w.sh[l] = w.f + 11 - w.e[l];
+    }
+}
+
+WeightOut weight_build(const GroupIn& in) {
+    WeightOut w = gram_stage(in);
+    cholesky_stage(w);
+    substitution_stage(in, w);
+    return w;
+}
+
+LayerParams layer_params(uint32_t dd, int f, uint32_t reg, uint32_t llr_scale) {
+    LayerParams prm{};
+    const int64_t one = int64_t(1) << 24;
+
+    // Normalized variance, gain and interference
+    prm.s2 = uint32_t(usat(rnd_wide(reg, 2 * f - 16), 32));
+    int64_t eta = std::min<int64_t>(one, rnd(Wide(prm.s2) * dd, 24));
+    int64_t mu = one - eta;
+    int64_t nu2 = std::max<int64_t>(1, rnd(Wide(mu) * eta, 24));
+    int64_t muc = std::max<int64_t>(1, mu);
+    prm.eta = uint32_t(eta);
+    prm.mu = uint32_t(mu);
+    prm.nu2 = uint64_t(nu2);
+
+    RecipOut gain = recip(uint32_t(muc));
+    RecipOut noise = recip(uint32_t(nu2));
+    prm.mg = gain.mr;
+    prm.kg = gain.k;
+    prm.mn = noise.mr;
+    prm.kn = noise.k;
+
+    // LLR multiplier
+    int64_t c1 = rnd(Wide(mu) * mu, 24);
+    int64_t c2 = rnd(Wide(c1) * noise.mr, 22);
+    int64_t c3 = c2 * int64_t(llr_scale);
+    int ce = std::max(0, bitlen(uint64_t(c3)) - 16);
+    prm.cm = uint32_t(std::min<int64_t>(0xFFFF, rnd(c3, ce)));
+    prm.cs = 32 + 2 * noise.k - ce;
+    return prm;
+}
+
+int bits_per_symbol(int mod_code) {
+    return 2 * (mod_code + 1);
+}
+
+int gray_level(int levels_bits, unsigned code) {
+    // Innermost bit first: n_1 = 1 - 2c, n_m = (1 - 2c0) * (2^(m-1) - n_(m-1))
+    int n = 1 - 2 * int((code >> (levels_bits - 1)) & 1);
+    for (int i = levels_bits - 2; i >= 0; i--) {
+        int sign = 1 - 2 * int((code >> i) & 1);
+        n = sign * ((1 << (levels_bits - 1 - i)) - n);
+    }
+    return n;
+}
+
+int64_t level_position(int mod_code, int level) {
+    static const double kNorm[4] = {2.0, 10.0, 42.0, 170.0};
+    return std::llround(level * 4096.0 / std::sqrt(kNorm[mod_code]));
+}
+
+namespace {
+
+// Positions P(n) indexed by the label bits of one dimension
+struct LevelTable {
+    std::array<std::array<int64_t, 16>, 4> position;
+
+    LevelTable() : position() {
+        for (int mod_code = 0; mod_code < 4; mod_code++) {
+            int m = bits_per_symbol(mod_code) / 2;
+            for (unsigned code = 0; code < (1u << m); code++) {
+                position[mod_code][code] = level_position(mod_code, gray_level(m, code));
+            }
+        }
+    }
+};
+
+const LevelTable& level_table() {
+    static const LevelTable table;
+    return table;
+}
+
+}  // namespace
+
+int64_t llr_distance(int mod_code, int ci, int64_t z) {
+    const int m = bits_per_symbol(mod_code) / 2;
+    const std::array<int64_t, 16>& position = level_table().position[mod_code];
+    int64_t best[2] = {INT64_MAX, INT64_MAX};
+    for (unsigned code = 0; code < (1u << m); code++) {
+        int64_t diff = z - position[code];
+        int64_t dist = diff * diff;
+        int bit = (code >> ci) & 1;
+        best[bit] = std::min(best[bit], dist);
+    }
+    return best[1] - best[0];
+}
+
+ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
+               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y) {
+    ReOut out{};
+    const int layers = w.layers;
+    out.xa.assign(layers, Cx{0, 0});
+    out.z.assign(layers, Cx{0, 0});
+
+    for (int l = 0; l < layers; l++) {
+        // Apply the row
+        Cx acc{0, 0};
+        for (int k = 0; k < w.num_ant; k++) {
+            if ((w.mask >> k) & 1) {
+                Cx p = cmul(w.Wm[l][k], y[k]);
+                acc.re += p.re;
+                acc.im += p.im;
+            }
+        }
+        check_acc(acc, kAccBits);
+        out.xa[l] = rnd_sat(acc, w.sh[l], kSymbolBits);
+
+        // Remove the bias
+        const LayerParams& prm = params[l];
+        Wide zre = rnd_wide(Wide(out.xa[l].re) * prm.mg, 2 * prm.kg - 2);
+        Wide zim = rnd_wide(Wide(out.xa[l].im) * prm.mg, 2 * prm.kg - 2);
+        out.z[l] = Cx{sat(zre, kSymbolBits), sat(zim, kSymbolBits)};
+        if (symbol_out) {
+            out.saturated += (out.z[l].re != zre) + (out.z[l].im != zim);
+            continue;
+        }
+
+        // Max-log LLRs, b0 first
+        const int q = bits_per_symbol(mod[l]);
+        for (int i = 0; i < q; i++) {
+            int64_t part = (i % 2 == 0) ? out.z[l].re : out.z[l].im;
+            int64_t dist = llr_distance(mod[l], i / 2, part);
+            int64_t value = rnd(Wide(dist) * prm.cm, prm.cs);
+            if (value > kLlrMax || value < -kLlrMax) {
+                out.saturated++;
+                value = value > 0 ? kLlrMax : -kLlrMax;
+            }
+            out.llr.push_back(int(value));
+        }
+    }
+    return out;
+}
+
+}  // namespace hmd

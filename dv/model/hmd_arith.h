@@ -1,0 +1,144 @@
+// Uplink exact-mode arithmetic
+
+#ifndef HMD_ARITH_H
+#define HMD_ARITH_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace hmd {
+
+// Every function below follows the Arithmetic chapter of the specification
+// bit for bit. Integers carry their own binary point (F=n), as the chapter
+// names it next to each value.
+
+__extension__ typedef __int128 Wide;
+
+// Rounding and clamping operators
+int64_t rnd(Wide x, int shift);
+int64_t sat(Wide x, int bits);
+int64_t usat(Wide x, int bits);
+int bitlen(uint64_t x);
+
+struct Cx {
+    int64_t re;
+    int64_t im;
+};
+
+// Reciprocal and inverse square root
+//   1/v       ~ mr * 2^(-22 - 2k)
+//   1/sqrt(v) ~ ms * 2^(-22 - k)
+// A zero input gives k = 0, mr = ms = 2^24 - 1 and sets zero.
+struct RecipOut {
+    int k;
+    uint32_t mr;
+    uint32_t ms;
+    bool zero;
+};
+
+constexpr int kRecipSegments = 18;
+
+struct RecipTable {
+    std::array<uint32_t, kRecipSegments + 1> bound;  // b[0..18], F=22
+    std::array<uint32_t, kRecipSegments> x0;         // expansion points, F=22
+    std::array<std::array<int32_t, 3>, kRecipSegments> recip;  // c0, c1, c2, F=24
+    std::array<std::array<int32_t, 3>, kRecipSegments> rsqrt;  // c0, c1, c2, F=24
+};
+
+const RecipTable& recip_table();
+RecipOut recip(uint32_t v);
+
+// Weight build of one group
+//   h[ant][layer]  16-bit I/Q channel estimates, num_ant rows, layers columns
+//   mask           antenna mask, bit k for antenna k; inactive antennas are zeroed
+//   reg            regularization, unsigned, squared estimate LSBs
+struct GroupIn {
+    int layers;
+    uint64_t mask;
+    uint32_t reg;
+    int num_ant;
+    std::vector<std::vector<Cx>> h;
+};
+
+struct WeightOut {
+    std::vector<std::vector<Cx>> G;   // G[i][j], i <= j, 40-bit exact, reg on the diagonal
+    int f;                            // block floating point exponent
+    std::vector<std::vector<Cx>> A;   // A[i][j], i <= j, 18-bit at F=16
+    std::vector<int64_t> d;           // clamped pivots, F=32
+    std::vector<RecipOut> piv;        // inverse square root of each pivot
+    std::vector<std::vector<Cx>> L;   // L[i][j], i > j, 18-bit at F=16
+    std::vector<std::vector<Cx>> Z;   // Z[l][c], antenna columns then identity column num_ant + m
+    std::vector<uint32_t> dd;         // dd[m], diagonal of the inverse, F=16
+    std::vector<std::vector<Cx>> Wf;  // Wf[l][k], 24-bit at F=15
+    std::vector<int> e;               // row exponents
+    std::vector<std::vector<Cx>> Wm;  // Wm[l][k], 16-bit mantissas
+    std::vector<int> sh;              // apply shift per row, signed
+    bool near_singular;
+
+    // Copied from the input for the apply step
+    int layers;
+    int num_ant;
+    uint64_t mask;
+    uint32_t reg;
+};
+
+WeightOut weight_build(const GroupIn& in);
+
+// The same build in its three stages, for unit testbenches
+//   gram_stage          G, f and A, plus the copied input fields
+//   cholesky_stage      d, piv, L and near_singular from A and layers
+//   substitution_stage  Z, dd, Wf, e, Wm and sh
+WeightOut gram_stage(const GroupIn& in);
+void cholesky_stage(WeightOut& w);
+void substitution_stage(const GroupIn& in, WeightOut& w);
+
+// Gain and variance of one layer
+//   mg, kg   1/mu = mg * 2^(2 - 2kg)
+//   cm, cs   LLR multiplier and shift
+// llr_scale is the descriptor field LLRS (F=8). The three-argument form used
+// by the unit testbenches takes LLRS = 1.0 (256).
+struct LayerParams {
+    uint32_t mg;
+    int kg;
+    uint32_t cm;
+    int cs;
+
+    // Intermediate values, for debug and unit checks
+    uint32_t s2;
+    uint32_t eta;
+    uint32_t mu;
+    uint64_t nu2;
+    uint32_t mn;
+    int kn;
+};
+
+LayerParams layer_params(uint32_t dd, int f, uint32_t reg, uint32_t llr_scale = 256);
+
+// Gray labeling
+//   mod code 0..3 gives Q = 2, 4, 6, 8 bits per symbol
+int bits_per_symbol(int mod_code);
+int gray_level(int levels_bits, unsigned code);     // n for m bits c0..c(m-1), c0 in bit 0
+int64_t level_position(int mod_code, int level);    // P(n) at F=12
+
+// One-dimensional max-log LLR of bit ci (0 <= ci < m) before scaling, F=24
+int64_t llr_distance(int mod_code, int ci, int64_t z);
+
+// Apply and demap of one resource element
+//   y[ant]  16-bit I/Q samples, num_ant entries; inactive antennas are zeroed
+//   mod[l]  modulation code of layer l
+// llr holds the LLRs numbered as in LLR packing. saturated counts saturated
+// LLRs, or saturated parts of z when symbol_out is set.
+struct ReOut {
+    std::vector<Cx> xa;
+    std::vector<Cx> z;
+    std::vector<int> llr;
+    int saturated;
+};
+
+ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
+               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y);
+
+}  // namespace hmd
+
+#endif

@@ -1,0 +1,1560 @@
+// Transaction-level reference model
+
+#include "hmd_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <sstream>
+
+namespace hmd {
+
+namespace {
+
+constexpr int kQueueDepth = 8;
+constexpr int kContexts = 4;
+constexpr int kBanks = 2;
+constexpr int kCmpDepth = 8;
+constexpr int kSymbols = 14;
+constexpr int kLanes = 16;
+constexpr int kBeatBytes = 64;
+constexpr uint32_t kDControlMask = 0x001F7FFF;
+constexpr uint64_t kNever = ~uint64_t(0);
+
+int popcount64(uint64_t x) {
+    int n = 0;
+    while (x != 0) {
+        x &= x - 1;
+        n++;
+    }
+    return n;
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+    uint32_t mask = 0;
+    for (int i = 0; i < 4; i++) {
+        if ((strb >> i) & 1) {
+            mask |= 0xFFu << (8 * i);
+        }
+    }
+    return mask;
+}
+
+uint32_t sat_count(uint64_t value, int bits) {
+    uint64_t top = (uint64_t(1) << bits) - 1;
+    return uint32_t(std::min(value, top));
+}
+
+std::string hex(uint64_t value) {
+    char text[32];
+    std::snprintf(text, sizeof(text), "0x%llx", (unsigned long long)value);
+    return text;
+}
+
+const char* status_name(int status) {
+    static const char* names[] = {"OK", "ABORT", "TAG", "INDEX", "SHORT", "LONG"};
+    return (status >= 0 && status <= 5) ? names[status] : "?";
+}
+
+}  // namespace
+
+bool operator==(const Beat& a, const Beat& b) {
+    return a.data == b.data && a.keep == b.keep && a.user == b.user && a.last == b.last;
+}
+
+std::string to_string(const Beat& beat) {
+    std::ostringstream text;
+    text << "user " << hex(beat.user) << " keep " << hex(beat.keep) << " last " << beat.last
+         << " data";
+    for (int lane = kLanes - 1; lane >= 0; lane--) {
+        char word[12];
+        std::snprintf(word, sizeof(word), " %08x", beat.data[lane]);
+        text << word;
+    }
+    return text.str();
+}
+
+int Descriptor::subcarriers() const {
+    return 12 << gsize_code;
+}
+
+int Descriptor::mod_of(int layer) const {
+    return int((mod >> (2 * layer)) & 3);
+}
+
+std::vector<int> Descriptor::active_blocks(int num_ant) const {
+    std::vector<int> blocks;
+    for (int b = 0; b * kLanes < num_ant; b++) {
+        if ((mask >> (b * kLanes)) & 0xFFFF) {
+            blocks.push_back(b);
+        }
+    }
+    return blocks;
+}
+
+// Internal state
+
+struct Group {
+    std::vector<std::vector<Cx>> h;
+    int ce_beats = 0;
+    bool built = false;
+    WeightOut weights;
+    std::vector<LayerParams> params;
+    std::vector<std::vector<Cx>> y;
+    int rx_beats = 0;
+};
+
+struct PortProgress {
+    int group = 0;
+    int beat = 0;
+    bool first = false;      // the job's first beat arrived
+    bool finished = false;   // all groups arrived
+    bool closed = false;     // the job ended before finishing the port
+    bool shadow_done = false;
+};
+
+struct Job {
+    int index = 0;
+    Descriptor d;
+    uint64_t push_cycle = 0;
+    std::vector<int> blocks;
+    bool uses[kInPorts] = {false, false, false};
+    int out_port = kOutLlr;
+
+    bool admitted = false;
+    uint64_t admit_latest = kNever;
+    bool dead = false;
+    bool bank_released = false;
+    bool context_freed = false;
+
+    bool ended = false;
+    int status = kStOk;
+    unsigned allowed = 0;     // bit per status
+    uint64_t end_cycle = 0;
+    uint64_t abort_cycle = kNever;
+    int end_port = -1;        // port of the error that ended the job
+
+    PortProgress port[kInPorts];
+
+    std::map<int, std::unique_ptr<Group>> groups;
+    int gen_group = 0;
+    int gen_element = 0;
+    std::vector<ExpectedBeat> out;
+    std::vector<uint32_t> out_saturated;
+    size_t consumed = 0;
+    uint64_t last_data_cycle = 0;
+    bool eoj_seen = false;
+
+    uint32_t saturated = 0;
+    uint32_t ns_groups = 0;
+    uint32_t groups_out = 0;
+    uint32_t port_errors_min = 0;
+    uint32_t port_errors_max = 0;
+    uint32_t stray_min = 0;
+    uint32_t stray_max = 0;
+
+    bool input_complete() const {
+        for (int p = 0; p < kInPorts; p++) {
+            if (uses[p] && !port[p].finished) {
+                return false;
+            }
+        }
+        return true;
+    }
+    bool output_complete() const {
+        return input_complete() && gen_group == d.groups && consumed == out.size();
+    }
+};
+
+struct Window {
+    bool open = false;
+    int tag = 0;
+    uint64_t changed = kNever;   // cycle of the last open or close
+    int closed_tag = -1;       // tag of the window closed by WIN_CLOSE last
+    uint64_t closed_at = kNever;
+    bool loose = false;        // a dead job may open a window at an unseen time
+};
+
+struct IrqBit {
+    bool value = false;
+    bool uncertain = false;
+    uint64_t changed = kNever;
+};
+
+struct Model::State {
+    ModelConfig config;
+    std::vector<std::unique_ptr<Job>> jobs;   // every pushed job since reset, queue order
+    size_t first_live = 0;                    // jobs before it have left the output port
+    size_t first_draining = 0;                // jobs before it have freed their context
+
+    // Registers
+    uint32_t ctrl = 0;
+    uint64_t enable_last = 0;
+    bool enable_ever = false;
+    uint32_t irq_enable = 0;
+    uint64_t irq_enable_changed = kNever;
+    IrqBit irq[4];
+    bool error_refused = false;
+    bool error_lost = false;
+    uint64_t error_lost_changed = kNever;
+    int error_reason = 0;
+    int push_reason = 0;
+    bool push_done = false;
+    uint32_t staging_control = 0;
+    uint32_t staging_groups = 0;
+    uint32_t staging_mask_lo = 0;
+    uint32_t staging_mask_hi = 0;
+    uint32_t staging_mod = 0;
+    uint32_t staging_reg = 0;
+    uint32_t staging_jacobi = 0;
+    uint32_t staging_llr_scale = 0;
+    std::array<uint32_t, 8> staging_power{};
+
+    Window window[kInPorts];
+    std::deque<Completion> cmp;
+    uint64_t cmp_changed = kNever;
+
+    std::vector<std::string> errors;
+    std::string last_error;
+    uint64_t now = 0;
+    bool settled_any = false;
+    uint64_t settled_cycle = 0;
+    uint64_t retired = 0;
+    uint64_t checked = 0;
+    uint64_t pushed = 0;
+
+    // Diagnostics
+    void fail(const std::string& text) {
+        last_error = "cycle " + std::to_string(now) + ": " + text;
+        errors.push_back(last_error);
+    }
+
+    // An event close enough to now that the block may not have acted on it
+    bool recent_at(uint64_t at, uint64_t cycle) const {
+        if (cycle == kNever || (settled_any && cycle <= settled_cycle)) {
+            return false;
+        }
+        return at <= cycle + uint64_t(config.race_cycles);
+    }
+
+    bool recent(uint64_t cycle) const {
+        return recent_at(now, cycle);
+    }
+
+    // Job lookup
+    Job* find_live(int tag) {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            if (job.d.tag == tag && !job.eoj_seen) {
+                return &job;
+            }
+        }
+        return nullptr;
+    }
+
+    void advance_retired() {
+        while (first_live < jobs.size() && jobs[first_live]->eoj_seen) {
+            Job& job = *jobs[first_live];
+            job.groups.clear();
+            job.out.clear();
+            job.out.shrink_to_fit();
+            job.out_saturated.clear();
+            job.out_saturated.shrink_to_fit();
+            first_live++;
+        }
+        while (first_draining < first_live && jobs[first_draining]->context_freed) {
+            first_draining++;
+        }
+    }
+
+    // Admission bound
+    //
+    // The highest job index the block can have admitted by now: contexts are
+    // possibly free once the end-of-job beat has left, and banks once the
+    // job's inputs are complete or it has ended.
+    size_t admit_limit() const {
+        int contexts = 0;
+        int banks = 0;
+        size_t i = first_live;
+        for (; i < jobs.size() && jobs[i]->admitted; i++) {
+            const Job& job = *jobs[i];
+            contexts += job.eoj_seen ? 0 : 1;
+            banks += (!job.dead && !job.bank_released && !job.input_complete() && !job.ended) ? 1 : 0;
+        }
+        for (; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            bool enabled = (ctrl & 1) || (enable_ever && enable_last >= job.push_cycle);
+            if (!enabled || contexts >= kContexts || (!job.dead && banks >= kBanks)) {
+                break;
+            }
+            contexts++;
+            banks += (!job.dead && !job.ended) ? 1 : 0;
+        }
+        return i;
+    }
+
+    size_t committed_limit() const {
+        size_t i = first_live;
+        while (i < jobs.size() && jobs[i]->admitted) {
+            i++;
+        }
+        return i;
+    }
+
+    // Record that the block has admitted every job up to index. With check
+    // clear the admission may still be pending, as for a beat that a discard
+    // window let in ahead of its job.
+    void commit_admission(size_t index, uint64_t cycle, bool check = true) {
+        if (index >= jobs.size() || jobs[index]->admitted) {
+            return;
+        }
+        size_t limit = admit_limit();
+        if (check && index >= limit) {
+            fail("job tag " + std::to_string(jobs[index]->d.tag) +
+                 " acts as admitted, but the queue, banks, contexts or ENABLE forbid its admission");
+        }
+        for (size_t i = first_live; i <= index; i++) {
+            Job& job = *jobs[i];
+            if (job.admitted) {
+                continue;
+            }
+            job.admitted = true;
+            job.admit_latest = check ? cycle : kNever;
+            if (job.dead) {
+                open_windows(job, cycle);
+            }
+        }
+        admit_dead_run(index + 1, cycle);
+    }
+
+    // A dead job at the head of the queue is taken as admitted at once while
+    // ENABLE is set and a context is surely free, because its windows decide
+    // the fate of stray beats that arrive before the next job's first beat.
+    void admit_dead_run(size_t from, uint64_t cycle) {
+        for (size_t i = from; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            if (job.admitted) {
+                continue;
+            }
+            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || committed_limit() != i) {
+                return;
+            }
+            job.admitted = true;
+            job.admit_latest = kNever;
+            open_windows(job, cycle);
+        }
+    }
+
+    int contexts_held() const {
+        int held = 0;
+        for (size_t i = first_draining; i < jobs.size(); i++) {
+            held += (jobs[i]->admitted && !jobs[i]->context_freed) ? 1 : 0;
+        }
+        return held;
+    }
+
+    // Windows
+    void open_windows(Job& job, uint64_t cycle) {
+        for (int p = 0; p < kInPorts; p++) {
+            if (job.uses[p] && !job.port[p].finished) {
+                job.port[p].closed = true;
+                Window& win = window[p];
+                win.open = true;
+                win.tag = job.d.tag;
+                win.changed = cycle;
+            }
+        }
+        refresh_window_loose();
+    }
+
+    void close_window(int p, uint64_t cycle, bool by_write) {
+        Window& win = window[p];
+        if (win.open && by_write) {
+            win.closed_tag = win.tag;
+            win.closed_at = cycle;
+        }
+        win.open = false;
+        win.changed = cycle;
+    }
+
+    void refresh_window_loose() {
+        for (int p = 0; p < kInPorts; p++) {
+            window[p].loose = false;
+        }
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.dead && !job.admitted) {
+                for (int p = 0; p < kInPorts; p++) {
+                    window[p].loose = window[p].loose || job.uses[p];
+                }
+            }
+        }
+    }
+
+    bool is_live(int p, int tag) const {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.d.tag == tag && job.uses[p] && !job.port[p].finished && !job.port[p].closed) {
+                return true;
+            }
+        }
+        return false;
+    }
+
+    Job* port_head(int p) {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            if (job.uses[p] && !job.port[p].finished && !job.port[p].closed) {
+                return &job;
+            }
+        }
+        return nullptr;
+    }
+
+    // Job end
+    void end_job(Job& job, int status, uint64_t cycle, int error_port) {
+        if (job.ended) {
+            return;
+        }
+        job.ended = true;
+        job.status = status;
+        job.allowed |= 1u << status;
+        job.end_cycle = cycle;
+        job.end_port = error_port;
+        if (error_port >= 0) {
+            job.port_errors_min++;
+            job.port_errors_max++;
+        }
+        if (!job.dead || job.admitted) {
+            open_windows(job, cycle);
+        }
+        if (status != kStOk) {
+            irq[2].uncertain = true;
+            irq[2].changed = cycle;
+        }
+    }
+
+    // Data path
+    Group& group_of(Job& job, int g) {
+        std::unique_ptr<Group>& grp = job.groups[g];
+        if (!grp) {
+            grp.reset(new Group());
+            grp->h.assign(config.num_ant, std::vector<Cx>(job.d.layers, Cx{0, 0}));
+            int elements = kSymbols * job.d.subcarriers();
+            grp->y.assign(elements, std::vector<Cx>(config.num_ant, Cx{0, 0}));
+        }
+        return *grp;
+    }
+
+    static Cx lane_value(uint32_t word) {
+        return Cx{int16_t(word & 0xFFFF), int16_t(word >> 16)};
+    }
+
+    void take_data(Job& job, int p, int g, int beat_index, const Beat& beat) {
+        const int nb = int(job.blocks.size());
+        const int layers = job.d.layers;
+        Group& grp = group_of(job, g);
+        if (p == kPortCe) {
+            int block = job.blocks[beat_index / layers];
+            int layer = beat_index % layers;
+            for (int k = 0; k < kLanes; k++) {
+                int ant = block * kLanes + k;
+                if (ant < config.num_ant) {
+                    grp.h[ant][layer] = lane_value(beat.data[k]);
+                }
+            }
+            grp.ce_beats++;
+            if (grp.ce_beats == nb * layers) {
+                build(job, grp);
+            }
+        } else if (p == kPortRx) {
+            int element = beat_index / nb;
+            int block = job.blocks[beat_index % nb];
+            for (int k = 0; k < kLanes; k++) {
+                int ant = block * kLanes + k;
+                if (ant < config.num_ant) {
+                    grp.y[element][ant] = lane_value(beat.data[k]);
+                }
+            }
+            grp.rx_beats++;
+        }
+        generate(job);
+    }
+
+    void build(Job& job, Group& grp) {
+        GroupIn in{job.d.layers, job.d.mask, job.d.reg, config.num_ant, grp.h};
+        grp.weights = weight_build(in);
+        grp.params.clear();
+        for (int l = 0; l < job.d.layers; l++) {
+            grp.params.push_back(layer_params(grp.weights.dd[l], grp.weights.f, job.d.reg,
+                                              job.d.llr_scale));
+        }
+        grp.built = true;
+        grp.h.clear();
+    }
+
+    void generate(Job& job) {
+        const int nb = int(job.blocks.size());
+        const int elements = kSymbols * job.d.subcarriers();
+        while (job.gen_group < job.d.groups) {
+            auto it = job.groups.find(job.gen_group);
+            if (it == job.groups.end()) {
+                return;
+            }
+            Group& grp = *it->second;
+            if (!grp.built || grp.rx_beats < (job.gen_element + 1) * nb) {
+                return;
+            }
+            emit_element(job, grp, job.gen_group, job.gen_element);
+            job.gen_element++;
+            if (job.gen_element == elements) {
+                job.groups.erase(it);
+                job.gen_group++;
+                job.gen_element = 0;
+            }
+        }
+    }
+
+    void emit_element(Job& job, Group& grp, int g, int element) {
+        const Descriptor& d = job.d;
+        std::vector<int> mods(d.layers);
+        for (int l = 0; l < d.layers; l++) {
+            mods[l] = d.mod_of(l);
+        }
+        ReOut res = apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
+
+        const int symbol = element / d.subcarriers();
+        const bool group_end = element == kSymbols * d.subcarriers() - 1;
+        const uint32_t user = uint32_t(d.tag) | (uint32_t(g) << kUserGroupLsb) |
+                              (uint32_t(symbol) << kUserSymbolLsb) |
+                              (uint32_t(grp.weights.near_singular) << kUserNsBit);
+        std::vector<Beat> beats;
+
+        if (d.symbols_out) {
+            Beat beat;
+            for (int l = 0; l < d.layers; l++) {
+                beat.data[l] = (uint32_t(res.z[l].re) & 0xFFFF) | (uint32_t(res.z[l].im) << 16);
+            }
+            beat.keep = d.layers == kLanes ? ~uint64_t(0) : (uint64_t(1) << (4 * d.layers)) - 1;
+            beats.push_back(beat);
+        } else {
+            const int count = int(res.llr.size());
+            for (int first = 0; first < count; first += kBeatBytes) {
+                Beat beat;
+                int used = std::min(kBeatBytes, count - first);
+                for (int n = 0; n < used; n++) {
+                    uint32_t byte = uint32_t(res.llr[first + n]) & 0xFF;
+                    beat.data[n / 4] |= byte << (8 * (n % 4));
+                }
+                beat.keep = used == kBeatBytes ? ~uint64_t(0) : (uint64_t(1) << used) - 1;
+                beats.push_back(beat);
+            }
+        }
+
+        for (size_t i = 0; i < beats.size(); i++) {
+            ExpectedBeat exp;
+            exp.beat = beats[i];
+            exp.beat.user = user;
+            exp.element_end = i + 1 == beats.size();
+            exp.beat.last = group_end && exp.element_end;
+            exp.tag = d.tag;
+            exp.group = g;
+            job.out.push_back(exp);
+            job.out_saturated.push_back(exp.element_end ? uint32_t(res.saturated) : 0);
+        }
+    }
+
+    // Input judgment against one job
+    //
+    // Returns the status of a port error, or kStOk when the beat is data.
+    int judge(const Job& job, int p, const Beat& beat) const {
+        const PortProgress& pp = job.port[p];
+        const int group = int((beat.user >> kUserGroupLsb) & 0x3FF);
+        const int symbol = int((beat.user >> kUserSymbolLsb) & 0xF);
+        const int nb = int(job.blocks.size());
+        int count = 0;
+        int expected_symbol = 0;
+        if (p == kPortCe) {
+            count = nb * job.d.layers;
+        } else if (p == kPortRx) {
+            count = kSymbols * job.d.subcarriers() * nb;
+            expected_symbol = (pp.beat / nb) / job.d.subcarriers();
+        } else {
+            count = kSymbols * job.d.subcarriers();
+            expected_symbol = pp.beat / job.d.subcarriers();
+        }
+        if (group != pp.group || (p != kPortCe && symbol != expected_symbol)) {
+            return kStIndex;
+        }
+        bool last_beat = pp.beat == count - 1;
+        if (beat.last && !last_beat) {
+            return kStShort;
+        }
+        if (!beat.last && last_beat) {
+            return kStLong;
+        }
+        return kStOk;
+    }
+
+    void advance_port(Job& job, int p) {
+        PortProgress& pp = job.port[p];
+        const int nb = int(job.blocks.size());
+        int count = p == kPortCe ? nb * job.d.layers
+                                 : kSymbols * job.d.subcarriers() * (p == kPortRx ? nb : 1);
+        pp.first = true;
+        pp.beat++;
+        if (pp.beat == count) {
+            pp.beat = 0;
+            pp.group++;
+            if (pp.group == job.d.groups) {
+                pp.finished = true;
+            }
+        }
+    }
+
+    // A job that ended within the race window may still have been alive in
+    // the block. Judge the beat as the live job would have, so that its
+    // output may run on and its status may be the port error instead.
+    void shadow(int p, const Beat& beat) {
+        const int tag = int(beat.user & 0xFF);
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished) {
+                continue;
+            }
+            if (!pp.closed) {
+                return;
+            }
+            if (!job.admitted || pp.shadow_done || !recent(job.end_cycle) || job.end_port == p) {
+                continue;
+            }
+            int status = tag == job.d.tag ? judge(job, p, beat) : kStTag;
+            if (status != kStOk) {
+                job.allowed |= 1u << status;
+                job.port_errors_max++;
+                pp.shadow_done = true;
+            } else if (job.out_port == kOutLlr) {
+                int g = pp.group;
+                int index = pp.beat;
+                advance_port(job, p);
+                take_data(job, p, g, index, beat);
+            }
+            return;
+        }
+    }
+
+    // Completion records
+    void write_record(Job& job, uint64_t cycle, int status) {
+        Completion rec;
+        rec.tag = job.d.tag;
+        rec.status = status;
+        rec.downlink = job.d.downlink;
+        uint64_t admit_late = std::min(job.admit_latest, cycle);
+        uint64_t slack = uint64_t(config.race_cycles);
+        rec.cycles_max = cycle - job.push_cycle + slack;
+        rec.cycles_min = cycle - admit_late > slack ? cycle - admit_late - slack : 0;
+        rec.cycles_min = std::min<uint64_t>(rec.cycles_min, 0xFFFFFFFFull);
+        rec.cycles_max = std::min<uint64_t>(rec.cycles_max, 0xFFFFFFFFull);
+        rec.saturated = job.saturated;
+        rec.ns_groups = sat_count(job.ns_groups, 16);
+        rec.groups_out = sat_count(job.groups_out, 16);
+        rec.port_errors_min = sat_count(job.port_errors_min, 16);
+        rec.port_errors_max = sat_count(job.port_errors_max, 16);
+        rec.stray_min = sat_count(job.stray_min, 16);
+        rec.stray_max = sat_count(job.stray_max, 16);
+        rec.written = cycle;
+        if (int(cmp.size()) == kCmpDepth) {
+            error_lost = true;
+            error_lost_changed = cycle;
+            set_irq(3, cycle);
+            irq[0].uncertain = true;
+        } else {
+            cmp.push_back(rec);
+            set_irq(0, cycle);
+        }
+        cmp_changed = cycle;
+    }
+
+    void set_irq(int bit, uint64_t cycle) {
+        irq[bit].value = true;
+        irq[bit].changed = cycle;
+    }
+
+    bool job_error_pending() const {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.ended && !job.eoj_seen && (job.allowed & ~1u)) {
+                return true;
+            }
+        }
+        return false;
+    }
+
+    // Register decode
+    bool listed(uint32_t addr) const {
+        switch (addr) {
+        case kRegId: case kRegConfig: case kRegCtrl: case kRegStatus: case kRegIrqStatus:
+        case kRegIrqEnable: case kRegError: case kRegPush: case kRegQueueLevel: case kRegAbort:
+        case kRegWinStatus: case kRegWinClose: case kRegCmpLevel: case kRegCmpHead:
+        case kRegCmpCycles: case kRegCmpSat: case kRegCmpGroups: case kRegCmpErrors:
+        case kRegCmpPop: case kRegDControl: case kRegDGroups: case kRegDMaskLo: case kRegDMaskHi:
+        case kRegDMod: case kRegDReg: case kRegDJacobi: case kRegDLlrScale:
+            return true;
+        default:
+            return addr >= kRegDPower0 && addr < kRegDPower0 + 32 && (addr & 3) == 0;
+        }
+    }
+
+    Descriptor staged() const {
+        Descriptor d;
+        d.tag = uint8_t(staging_control & 0xFF);
+        d.downlink = (staging_control >> 8) & 1;
+        d.jacobi = (staging_control >> 9) & 1;
+        d.iterations = int((staging_control >> 10) & 3) + 1;
+        d.gsize_code = int((staging_control >> 12) & 3);
+        d.symbols_out = (staging_control >> 14) & 1;
+        d.layers = int((staging_control >> 16) & 0x1F);
+        d.groups = int(staging_groups & 0x3FF);
+        d.mask = (uint64_t(staging_mask_hi) << 32) | staging_mask_lo;
+        d.mod = staging_mod;
+        d.reg = staging_reg;
+        d.jacobi_weight = staging_jacobi & 0xFFFF;
+        d.llr_scale = staging_llr_scale & 0xFFFF;
+        for (int i = 0; i < 8; i++) {
+            d.power[2 * i] = staging_power[i] & 0xFFFF;
+            d.power[2 * i + 1] = staging_power[i] >> 16;
+        }
+        return d;
+    }
+
+    // Push checks that depend on the descriptor alone
+    int static_reason(const Descriptor& d) const {
+        uint64_t valid_mask = config.num_ant >= 64 ? ~uint64_t(0) : (uint64_t(1) << config.num_ant) - 1;
+        bool range = d.gsize_code == 3 || d.groups == 0 || d.layers == 0 ||
+                     d.layers > config.num_layers || (d.mask & ~valid_mask) != 0 || d.llr_scale == 0;
+        if (d.jacobi && (d.jacobi_weight == 0 || d.jacobi_weight > 32768)) {
+            range = true;
+        }
+        if (d.downlink) {
+            for (int l = 0; l < d.layers && l < 16; l++) {
+                range = range || d.power[l] == 0;
+            }
+        }
+        if (range) {
+            return kRsnRange;
+        }
+        if (d.downlink && d.jacobi) {
+            return kRsnDlJacobi;
+        }
+        if (d.downlink || d.jacobi) {
+            return kRsnNotBuilt;
+        }
+        int enabled = popcount64(d.mask);
+        if (enabled < 8) {
+            return kRsnFewAnt;
+        }
+        if (d.layers > enabled) {
+            return kRsnLayers;
+        }
+        if (d.downlink) {
+            uint32_t lo = 0xFFFF;
+            uint32_t hi = 0;
+            for (int l = 0; l < d.layers; l++) {
+                lo = std::min(lo, d.power[l]);
+                hi = std::max(hi, d.power[l]);
+            }
+            if (hi > 251 * lo) {
+                return kRsnPower;
+            }
+        }
+        return kRsnNone;
+    }
+
+    int queued_uncommitted() const {
+        return int(jobs.size() - committed_limit());
+    }
+
+    // Jobs that may still have been queued at a past cycle, because their
+    // admission was proven only later
+    int queued_at(uint64_t cycle) const {
+        int count = 0;
+        for (size_t i = 0; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            bool proven = job.admitted && job.admit_latest != kNever && job.admit_latest <= cycle;
+            count += proven ? 0 : 1;
+        }
+        return count;
+    }
+
+    int queued_min() const {
+        return int(jobs.size() - admit_limit());
+    }
+
+    void push(uint64_t cycle, int observed) {
+        Descriptor d = staged();
+        const int tag = d.tag;
+
+        // Allowed outcomes in priority order
+        std::vector<int> allowed;
+        bool certain = false;
+        auto consider = [&](bool possible, bool sure, int reason) {
+            if (certain || !possible) {
+                return;
+            }
+            allowed.push_back(reason);
+            certain = sure;
+        };
+        consider(queued_at(cycle) >= kQueueDepth, queued_min() >= kQueueDepth, kRsnQueueFull);
+        int fixed = static_reason(d);
+        consider(fixed != kRsnNone, true, fixed);
+
+        bool used_sure = false;
+        bool used_maybe = false;
+        for (size_t i = first_draining; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.d.tag == tag && !job.context_freed) {
+                used_maybe = true;
+                used_sure = used_sure || !job.eoj_seen;
+            }
+        }
+        consider(used_maybe, used_sure, kRsnTagUsed);
+
+        bool window_sure = false;
+        bool window_maybe = false;
+        for (int p = 0; p < kInPorts; p++) {
+            const Window& win = window[p];
+            bool nominal = win.open && win.tag == tag;
+            bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
+                          (win.open && win.tag == tag && recent(win.changed));
+            window_sure = window_sure || (nominal && !racing);
+            window_maybe = window_maybe || nominal || racing || (win.loose && dead_tag_on(p, tag));
+        }
+        consider(window_maybe, window_sure, kRsnTagWindow);
+        consider(true, true, kRsnNone);
+
+        int reason = observed;
+        if (observed < 0) {
+            if (allowed.size() != 1) {
+                fail("push outcome depends on timing inside the block; pass the PUSH read-back");
+                reason = allowed.front();
+            } else {
+                reason = allowed.front();
+            }
+        } else if (std::find(allowed.begin(), allowed.end(), observed) == allowed.end()) {
+            std::string list;
+            for (int r : allowed) {
+                list += " " + std::to_string(r);
+            }
+            fail("push of tag " + std::to_string(tag) + " gave reason " + std::to_string(observed) +
+                 ", allowed:" + list);
+        }
+
+        push_done = true;
+        push_reason = reason;
+        if (reason != kRsnNone) {
+            error_refused = true;
+            error_reason = reason;
+            set_irq(1, cycle);
+            return;
+        }
+
+        // The push fitted, so enough jobs had left the queue
+        int excess = queued_uncommitted() - (kQueueDepth - 1);
+        if (excess > 0) {
+            commit_admission(committed_limit() + size_t(excess) - 1, cycle);
+        }
+        for (size_t i = first_draining; i < jobs.size(); i++) {
+            if (jobs[i]->d.tag == tag) {
+                jobs[i]->context_freed = true;
+            }
+        }
+        advance_retired();
+
+        std::unique_ptr<Job> job(new Job());
+        job->index = int(pushed);
+        job->d = d;
+        job->push_cycle = cycle;
+        job->blocks = d.active_blocks(config.num_ant);
+        job->uses[kPortCe] = true;
+        job->uses[kPortRx] = !d.downlink;
+        job->uses[kPortSym] = d.downlink;
+        job->out_port = d.downlink ? kOutTx : kOutLlr;
+        jobs.push_back(std::move(job));
+        pushed++;
+    }
+
+    bool dead_tag_on(int p, int tag) const {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.dead && !job.admitted && job.uses[p] && job.d.tag == tag) {
+                return true;
+            }
+        }
+        return false;
+    }
+
+    void abort(uint64_t cycle, int tag) {
+        Job* job = find_live(tag);
+        if (job == nullptr) {
+            return;
+        }
+        job->abort_cycle = std::min(job->abort_cycle, cycle);
+        if (job->ended) {
+            // A port error in the race window may have come second
+            if (recent(job->end_cycle)) {
+                job->allowed |= 1u << kStAbort;
+                job->port_errors_min = 0;
+            }
+            return;
+        }
+        if (!job->admitted) {
+            // Dead until the block admits it; its windows open then
+            job->dead = true;
+            end_job(*job, kStAbort, cycle, -1);
+            admit_dead_run(size_t(job->index), cycle);
+            refresh_window_loose();
+            return;
+        }
+        end_job(*job, kStAbort, cycle, -1);
+    }
+};
+
+// Public interface
+
+Model::Model(const ModelConfig& config) : state_(new State()) {
+    state_->config = config;
+}
+
+Model::~Model() = default;
+
+void Model::reset(uint64_t cycle) {
+    ModelConfig config = state_->config;
+    std::vector<std::string> errors = state_->errors;
+    std::string last = state_->last_error;
+    uint64_t checked = state_->checked;
+    state_.reset(new State());
+    state_->config = config;
+    state_->errors = errors;
+    state_->last_error = last;
+    state_->checked = checked;
+    state_->now = cycle;
+}
+
+int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, int push_reason) {
+    State& s = *state_;
+    s.now = cycle;
+    addr &= 0xFFC;
+    if (!s.listed(addr)) {
+        return kRespSlverr;
+    }
+    const uint32_t mask = strobe_mask(strb);
+    auto merge = [&](uint32_t& reg, uint32_t writable) {
+        reg = (reg & ~(mask & writable)) | (data & mask & writable);
+    };
+
+    switch (addr) {
+    case kRegCtrl: {
+        bool was = s.ctrl & 1;
+        merge(s.ctrl, 1);
+        if (was || (s.ctrl & 1)) {
+            s.enable_last = cycle;
+            s.enable_ever = true;
+        }
+        s.admit_dead_run(s.committed_limit(), cycle);
+        break;
+    }
+    case kRegIrqStatus:
+        for (int bit = 0; bit < 4; bit++) {
+            if ((data & mask) >> bit & 1) {
+                s.irq[bit].value = false;
+                s.irq[bit].changed = cycle;
+                s.irq[bit].uncertain = bit == 2 && s.job_error_pending();
+            }
+        }
+        break;
+    case kRegIrqEnable:
+        merge(s.irq_enable, 0xF);
+        s.irq_enable_changed = cycle;
+        break;
+    case kRegError:
+        if ((data & mask) >> 8 & 1) {
+            s.error_refused = false;
+            s.error_reason = 0;
+        }
+        if ((data & mask) >> 9 & 1) {
+            s.error_lost = false;
+            s.error_lost_changed = cycle;
+        }
+        break;
+    case kRegPush:
+        if (strb != 0) {
+            s.push(cycle, push_reason);
+        }
+        break;
+    case kRegAbort:
+        if (strb != 0) {
+            s.abort(cycle, int(data & 0xFF));
+        }
+        break;
+    case kRegWinClose:
+        if (strb != 0) {
+            for (int p = 0; p < kInPorts; p++) {
+                if ((data >> p) & 1) {
+                    s.close_window(p, cycle, true);
+                }
+            }
+        }
+        break;
+    case kRegCmpPop:
+        if (strb != 0 && !s.cmp.empty()) {
+            s.cmp.pop_front();
+            s.cmp_changed = cycle;
+        }
+        break;
+    case kRegDControl:
+        merge(s.staging_control, kDControlMask);
+        break;
+    case kRegDGroups:
+        merge(s.staging_groups, 0x3FF);
+        break;
+    case kRegDMaskLo:
+        merge(s.staging_mask_lo, ~0u);
+        break;
+    case kRegDMaskHi:
+        merge(s.staging_mask_hi, ~0u);
+        break;
+    case kRegDMod:
+        merge(s.staging_mod, ~0u);
+        break;
+    case kRegDReg:
+        merge(s.staging_reg, ~0u);
+        break;
+    case kRegDJacobi:
+        merge(s.staging_jacobi, 0xFFFF);
+        break;
+    case kRegDLlrScale:
+        merge(s.staging_llr_scale, 0xFFFF);
+        break;
+    default:
+        if (addr >= kRegDPower0) {
+            merge(s.staging_power[(addr - kRegDPower0) / 4], ~0u);
+        }
+        break;
+    }
+    return kRespOkay;
+}
+
+bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
+    State& s = *state_;
+    s.now = cycle;
+    addr &= 0xFFC;
+    const size_t errors_before = s.errors.size();
+    auto expect = [&](const char* what, uint64_t got, uint64_t lo, uint64_t hi) {
+        if (got < lo || got > hi) {
+            s.fail(std::string("read ") + what + " = " + std::to_string(got) + ", expected " +
+                   (lo == hi ? std::to_string(lo) : std::to_string(lo) + ".." + std::to_string(hi)));
+        }
+    };
+    auto exact = [&](const char* what, uint32_t want) {
+        if (data != want) {
+            s.fail(std::string("read ") + what + " = " + hex(data) + ", expected " + hex(want));
+        }
+    };
+
+    if (!s.listed(addr)) {
+        if (resp != kRespSlverr || data != 0) {
+            s.fail("read of unlisted address " + hex(addr) + " must return zero with SLVERR");
+        }
+        return s.errors.size() == errors_before;
+    }
+    if (resp != kRespOkay) {
+        s.fail("read of " + hex(addr) + " must answer OKAY");
+    }
+
+    switch (addr) {
+    case kRegId:
+        exact("ID", kIdValue);
+        break;
+    case kRegConfig:
+        exact("CONFIG", uint32_t(s.config.num_ant) | (uint32_t(s.config.num_layers) << 8) |
+                            (uint32_t(kQueueDepth) << 16) | (1u << 24));
+        break;
+    case kRegCtrl:
+        exact("CTRL", s.ctrl);
+        break;
+    case kRegStatus: {
+        size_t limit = s.admit_limit();
+        size_t committed = s.committed_limit();
+        int level = int((data >> 4) & 0xF);
+        expect("STATUS queue level", level, s.jobs.size() - limit, s.jobs.size() - committed);
+        int banks_lo = 0;
+        int banks_hi = 0;
+        int contexts_lo = 0;
+        int contexts_hi = 0;
+        for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
+            const Job& job = *s.jobs[i];
+            bool holds_bank = !job.dead && !job.bank_released;
+            if (job.admitted && !job.eoj_seen) {
+                contexts_lo++;
+            }
+            if (i < limit && !job.context_freed) {
+                contexts_hi++;
+            }
+            if (job.admitted && holds_bank && !job.input_complete() && !job.ended) {
+                banks_lo++;
+            }
+            if (i < limit && holds_bank) {
+                banks_hi++;
+            }
+        }
+        expect("STATUS banks", (data >> 8) & 3, banks_lo, std::min(banks_hi, kBanks));
+        expect("STATUS contexts", (data >> 12) & 0xF, contexts_lo, std::min(contexts_hi, kContexts));
+        if (data & 0xFFFF0C0E) {
+            s.fail("read STATUS has reserved bits set: " + hex(data));
+        }
+        if (level < int(s.jobs.size() - committed) && level >= int(s.jobs.size() - limit)) {
+            s.commit_admission(s.jobs.size() - level - 1, cycle);
+        }
+        break;
+    }
+    case kRegIrqStatus: {
+        for (int bit = 0; bit < 4; bit++) {
+            const IrqBit& b = s.irq[bit];
+            bool got = (data >> bit) & 1;
+            if (got != b.value && !b.uncertain && !s.recent(b.changed)) {
+                s.fail("read IRQ_STATUS bit " + std::to_string(bit) + " = " + std::to_string(got));
+            }
+        }
+        if (data & ~0xFu) {
+            s.fail("read IRQ_STATUS has reserved bits set");
+        }
+        break;
+    }
+    case kRegIrqEnable:
+        exact("IRQ_ENABLE", s.irq_enable);
+        break;
+    case kRegError: {
+        uint32_t want = uint32_t(s.error_reason) | (uint32_t(s.error_refused) << 8) |
+                        (uint32_t(s.error_lost) << 9);
+        uint32_t care = s.recent(s.error_lost_changed) ? ~(1u << 9) : ~0u;
+        if ((data & care) != (want & care)) {
+            s.fail("read ERROR = " + hex(data) + ", expected " + hex(want));
+        }
+        break;
+    }
+    case kRegPush:
+        exact("PUSH", uint32_t(s.push_reason) | (uint32_t(s.push_done) << 8));
+        break;
+    case kRegQueueLevel: {
+        size_t limit = s.admit_limit();
+        size_t committed = s.committed_limit();
+        expect("QUEUE_LEVEL", data, s.jobs.size() - limit, s.jobs.size() - committed);
+        if (data < s.jobs.size() - committed && data >= s.jobs.size() - limit) {
+            s.commit_admission(s.jobs.size() - data - 1, cycle);
+        }
+        break;
+    }
+    case kRegAbort:
+    case kRegWinClose:
+    case kRegCmpPop:
+        exact("write-only register", 0);
+        break;
+    case kRegWinStatus:
+        for (int p = 0; p < kInPorts; p++) {
+            const Window& win = s.window[p];
+            if (win.loose || s.recent(win.changed)) {
+                continue;
+            }
+            bool open = (data >> (24 + p)) & 1;
+            if (open != win.open) {
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open));
+            } else if (open && int((data >> (8 * p)) & 0xFF) != win.tag) {
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " +
+                       std::to_string((data >> (8 * p)) & 0xFF) + ", expected " +
+                       std::to_string(win.tag));
+            }
+        }
+        if (data & 0xF8000000u) {
+            s.fail("read WIN_STATUS has reserved bits set");
+        }
+        break;
+    case kRegCmpLevel:
+        if (s.recent(s.cmp_changed)) {
+            expect("CMP_LEVEL", data, s.cmp.empty() ? 0 : s.cmp.size() - 1, s.cmp.size() + 1);
+        } else {
+            exact("CMP_LEVEL", uint32_t(s.cmp.size()));
+        }
+        break;
+    case kRegCmpHead:
+    case kRegCmpCycles:
+    case kRegCmpSat:
+    case kRegCmpGroups:
+    case kRegCmpErrors: {
+        if (s.recent(s.cmp_changed)) {
+            break;
+        }
+        if (s.cmp.empty()) {
+            if (addr == kRegCmpHead && (data >> 31)) {
+                s.fail("read CMP_HEAD valid with an empty completion FIFO");
+            }
+            break;
+        }
+        const Completion& rec = s.cmp.front();
+        if (addr == kRegCmpHead) {
+            exact("CMP_HEAD", uint32_t(rec.tag) | (uint32_t(rec.status) << 8) |
+                                  (uint32_t(rec.downlink) << 12) | (1u << 31));
+        } else if (addr == kRegCmpCycles) {
+            expect("CMP_CYCLES", data, rec.cycles_min, rec.cycles_max);
+        } else if (addr == kRegCmpSat) {
+            exact("CMP_SAT", rec.saturated);
+        } else if (addr == kRegCmpGroups) {
+            exact("CMP_GROUPS", rec.ns_groups | (rec.groups_out << 16));
+        } else {
+            expect("CMP_ERRORS port errors", data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
+            expect("CMP_ERRORS stray beats", data >> 16, rec.stray_min, rec.stray_max);
+        }
+        break;
+    }
+    case kRegDControl:
+        exact("D_CONTROL", s.staging_control);
+        break;
+    case kRegDGroups:
+        exact("D_GROUPS", s.staging_groups);
+        break;
+    case kRegDMaskLo:
+        exact("D_MASK_LO", s.staging_mask_lo);
+        break;
+    case kRegDMaskHi:
+        exact("D_MASK_HI", s.staging_mask_hi);
+        break;
+    case kRegDMod:
+        exact("D_MOD", s.staging_mod);
+        break;
+    case kRegDReg:
+        exact("D_REG", s.staging_reg);
+        break;
+    case kRegDJacobi:
+        exact("D_JACOBI", s.staging_jacobi);
+        break;
+    case kRegDLlrScale:
+        exact("D_LLR_SCALE", s.staging_llr_scale);
+        break;
+    default:
+        exact("D_POWER", s.staging_power[(addr - kRegDPower0) / 4]);
+        break;
+    }
+    return s.errors.size() == errors_before;
+}
+
+InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
+    State& s = *state_;
+    s.now = cycle;
+    InResult res;
+    const int tag = int(beat.user & 0xFF);
+    if (p < 0 || p >= kInPorts) {
+        s.fail("input on unknown port " + std::to_string(p));
+        return res;
+    }
+    const std::string where = std::string(p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM") +
+                              " beat tag " + std::to_string(tag);
+
+    s.shadow(p, beat);
+    const bool window_ready = s.window[p].open;
+
+    // Each pass either settles the beat or ends one job, so the loop is bounded
+    for (size_t pass = 0; pass <= s.jobs.size() + 1; pass++) {
+        Window& win = s.window[p];
+
+        // Discard window
+        if (win.open) {
+            if (tag == win.tag || !s.is_live(p, tag)) {
+                Job* next = s.port_head(p);
+                if (next != nullptr && !next->dead && !next->port[p].first) {
+                    next->stray_max++;
+                    next->stray_min += next->admitted ? 1 : 0;
+                    res.tag = next->d.tag;
+                }
+                res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
+                return res;
+            }
+            s.close_window(p, cycle, false);
+        } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
+            res.fate = InFate::kDropped;
+            return res;
+        }
+
+        // Head of the port
+        Job* head = s.port_head(p);
+        if (head == nullptr) {
+            if (win.loose || s.recent(win.changed)) {
+                res.fate = InFate::kDropped;
+                return res;
+            }
+            s.fail(where + " accepted with no job for the port and no discard window");
+            res.fate = InFate::kIllegal;
+            return res;
+        }
+        s.commit_admission(size_t(head->index), cycle, !window_ready);
+        if (head->dead) {
+            continue;
+        }
+
+        // Tag, index and length
+        if (tag != head->d.tag) {
+            s.end_job(*head, kStTag, cycle, p);
+            res.ended_tag = head->d.tag;
+            res.ended_status = kStTag;
+            continue;
+        }
+        int status = s.judge(*head, p, beat);
+        if (status != kStOk) {
+            s.end_job(*head, status, cycle, p);
+            res.fate = InFate::kEnded;
+            res.ended_tag = head->d.tag;
+            res.ended_status = status;
+            return res;
+        }
+
+        int g = head->port[p].group;
+        int index = head->port[p].beat;
+        s.advance_port(*head, p);
+        s.take_data(*head, p, g, index, beat);
+        res.fate = InFate::kAccepted;
+        res.tag = head->d.tag;
+        return res;
+    }
+    s.fail(where + " could not be judged");
+    return res;
+}
+
+bool Model::output(uint64_t cycle, int port, const Beat& beat) {
+    State& s = *state_;
+    s.now = cycle;
+    s.checked++;
+    const size_t errors_before = s.errors.size();
+    const char* name = port == kOutLlr ? "LLR" : "TX";
+
+    Job* job = nullptr;
+    for (size_t i = s.first_live; i < s.jobs.size(); i++) {
+        if (s.jobs[i]->out_port == port && !s.jobs[i]->eoj_seen) {
+            job = s.jobs[i].get();
+            break;
+        }
+    }
+    if (job == nullptr) {
+        s.fail(std::string(name) + " beat with no job expected: " + to_string(beat));
+        return false;
+    }
+    s.commit_admission(size_t(job->index), cycle);
+    const std::string who = std::string(name) + " job tag " + std::to_string(job->d.tag);
+
+    // End-of-job beat
+    if ((beat.user >> kUserEojBit) & 1) {
+        int status = int((beat.user >> kUserStatusLsb) & 0xF);
+        bool blank = beat.keep == 0 && beat.last;
+        for (uint32_t word : beat.data) {
+            blank = blank && word == 0;
+        }
+        uint32_t fixed = beat.user & ~(0xFu << kUserStatusLsb);
+        if (!blank || fixed != (uint32_t(job->d.tag) | (1u << kUserEojBit))) {
+            s.fail(who + " end-of-job beat malformed: " + to_string(beat));
+        }
+
+        bool at_boundary = job->consumed == 0 || job->out[job->consumed - 1].element_end;
+        if (!job->ended) {
+            if (status != kStOk || !job->output_complete()) {
+                s.fail(who + " ended with " + status_name(status) + " after " +
+                       std::to_string(job->consumed) + " of " + std::to_string(job->out.size()) +
+                       " beats, but the job has neither ended nor completed");
+            }
+        } else {
+            // An abort at or after the last data beat may leave the status OK
+            bool ok_allowed = job->output_complete() && job->abort_cycle != kNever &&
+                              job->last_data_cycle <= job->abort_cycle + s.config.race_cycles;
+            bool allowed = ((job->allowed >> status) & 1) || (status == kStOk && ok_allowed);
+            if (!allowed) {
+                std::string list;
+                for (int st = 0; st <= kStLong; st++) {
+                    if ((job->allowed >> st) & 1) {
+                        list += std::string(" ") + status_name(st);
+                    }
+                }
+                s.fail(who + " ended with " + status_name(status) + ", allowed" + list +
+                       (ok_allowed ? " OK" : ""));
+            }
+            if (!at_boundary) {
+                s.fail(who + " ended inside a resource element");
+            }
+        }
+
+        job->eoj_seen = true;
+        s.retired++;
+        if (status != kStOk) {
+            s.set_irq(2, cycle);
+        }
+        s.irq[2].uncertain = s.job_error_pending();
+        s.write_record(*job, cycle, status);
+        s.advance_retired();
+        return s.errors.size() == errors_before;
+    }
+
+    // Data beat
+    if (job->consumed >= job->out.size()) {
+        s.fail(who + " data beat " + std::to_string(job->consumed) + " beyond the expected " +
+               std::to_string(job->out.size()) + ": " + to_string(beat));
+        return false;
+    }
+    const ExpectedBeat& want = job->out[job->consumed];
+    if (!(want.beat == beat)) {
+        s.fail(who + " beat " + std::to_string(job->consumed) + " mismatch\n  got  " +
+               to_string(beat) + "\n  want " + to_string(want.beat));
+        job->consumed++;
+        return false;
+    }
+    job->saturated = uint32_t(std::min<uint64_t>(uint64_t(job->saturated) +
+                                                      job->out_saturated[job->consumed],
+                                                  0xFFFFFFFFull));
+    if (want.beat.last) {
+        job->groups_out++;
+        job->ns_groups += (want.beat.user >> kUserNsBit) & 1;
+    }
+    job->consumed++;
+    job->last_data_cycle = cycle;
+    return true;
+}
+
+bool Model::irq_allowed(uint64_t cycle, bool level) const {
+    const State& s = *state_;
+    if (s.recent_at(cycle, s.irq_enable_changed)) {
+        return true;
+    }
+    bool must = false;
+    bool may = false;
+    for (int bit = 0; bit < 4; bit++) {
+        const IrqBit& b = s.irq[bit];
+        bool enabled = (s.irq_enable >> bit) & 1;
+        bool loose = b.uncertain || s.recent_at(cycle, b.changed);
+        if (enabled && b.value && !loose) {
+            must = true;
+        }
+        if (enabled && (b.value || loose)) {
+            may = true;
+        }
+    }
+    return level ? may : !must;
+}
+
+void Model::settle(uint64_t cycle) {
+    State& s = *state_;
+    s.now = cycle;
+    for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
+        Job& job = *s.jobs[i];
+        if (job.eoj_seen) {
+            job.context_freed = true;
+        }
+        if (job.admitted && (job.input_complete() || job.ended)) {
+            job.bank_released = true;
+        }
+    }
+    s.advance_retired();
+    size_t limit = s.admit_limit();
+    if (limit > s.committed_limit()) {
+        s.commit_admission(limit - 1, cycle);
+    }
+    s.refresh_window_loose();
+    s.irq[2].uncertain = s.job_error_pending();
+    s.settled_any = true;
+    s.settled_cycle = cycle;
+}
+
+std::vector<std::string> Model::outstanding() const {
+    const State& s = *state_;
+    std::vector<std::string> owed;
+    size_t limit = s.admit_limit();
+    for (size_t i = s.first_live; i < s.jobs.size() && i < limit; i++) {
+        const Job& job = *s.jobs[i];
+        if (job.eoj_seen) {
+            continue;
+        }
+        std::string tag = "job tag " + std::to_string(job.d.tag);
+        if (job.consumed < job.out.size() && !job.ended) {
+            owed.push_back(tag + " owes " + std::to_string(job.out.size() - job.consumed) +
+                           " data beats");
+        }
+        if (job.ended || job.input_complete()) {
+            owed.push_back(tag + " owes its end-of-job beat");
+        }
+    }
+    return owed;
+}
+
+std::vector<ExpectedBeat> Model::expected(int port) const {
+    const State& s = *state_;
+    std::vector<ExpectedBeat> list;
+    for (size_t i = s.first_live; i < s.jobs.size(); i++) {
+        const Job& job = *s.jobs[i];
+        if (job.out_port != port || job.eoj_seen) {
+            continue;
+        }
+        list.insert(list.end(), job.out.begin() + long(job.consumed), job.out.end());
+        if (!job.ended && !job.input_complete()) {
+            break;
+        }
+        ExpectedBeat eoj;
+        eoj.tag = job.d.tag;
+        eoj.end_of_job = true;
+        eoj.element_end = true;
+        eoj.beat.last = true;
+        eoj.beat.user = uint32_t(job.d.tag) | (1u << kUserEojBit) |
+                        (uint32_t(job.ended ? job.status : kStOk) << kUserStatusLsb);
+        list.push_back(eoj);
+    }
+    return list;
+}
+
+void Model::note_admitted(uint64_t cycle, int tag) {
+    State& s = *state_;
+    s.now = cycle;
+    for (size_t i = s.first_live; i < s.jobs.size(); i++) {
+        if (s.jobs[i]->d.tag == tag && !s.jobs[i]->eoj_seen) {
+            s.commit_admission(i, cycle);
+            return;
+        }
+    }
+    s.fail("admission hint for tag " + std::to_string(tag) + " with no such job");
+}
+
+std::vector<Completion> Model::completions() const {
+    return std::vector<Completion>(state_->cmp.begin(), state_->cmp.end());
+}
+
+const std::string& Model::last_error() const {
+    return state_->last_error;
+}
+
+const std::vector<std::string>& Model::errors() const {
+    return state_->errors;
+}
+
+int Model::error_count() const {
+    return int(state_->errors.size());
+}
+
+uint64_t Model::jobs_pushed() const {
+    return state_->pushed;
+}
+
+uint64_t Model::jobs_retired() const {
+    return state_->retired;
+}
+
+uint64_t Model::beats_checked() const {
+    return state_->checked;
+}
+
+Descriptor Model::staged() const {
+    return state_->staged();
+}
+
+}  // namespace hmd
