@@ -1,0 +1,12 @@
+// Hamadan-MIMO RTL
+// One file a line, relative to the repository root. The Makefile skips a
+// listed file that does not exist yet.
++incdir+rtl
+
+// Primitives
+rtl/hmd_ram_sp.v
+rtl/hmd_ram_1r1w.v
+rtl/hmd_skid.v
+rtl/hmd_fifo.v
+rtl/hmd_cmul.v
+rtl/hmd_add_tree.v

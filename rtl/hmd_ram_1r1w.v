@@ -1,0 +1,36 @@
+// One-read one-write RAM
+
+module hmd_ram_1r1w #(
+    parameter DEPTH = 256,
+    parameter WIDTH = 32,
+    // Derived, leave at default
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire                  clk,
+    input  wire                  we,
+    input  wire [ADDR_WIDTH-1:0] waddr,
+    input  wire [     WIDTH-1:0] wdata,
+    input  wire                  re,
+    input  wire [ADDR_WIDTH-1:0] raddr,
+    output reg  [     WIDTH-1:0] rdata
+);
+
+  reg [WIDTH-1:0] word_reg[0:DEPTH-1];
+
+  // Write the word
+  always @(posedge clk) begin
+    if (we) begin
+      word_reg[waddr] <= wdata;
+    end
+  end
+
+  // Read the word
+  // A read of the address being written in the same cycle returns the old
+  // word. rdata holds its value while re is low.
+  always @(posedge clk) begin
+    if (re) begin
+      rdata <= word_reg[raddr];
+    end
+  end
+
+endmodule
