@@ -10,3 +10,7 @@ rtl/hmd_skid.v
 rtl/hmd_fifo.v
 rtl/hmd_cmul.v
 rtl/hmd_add_tree.v
+
+// Weight build
+rtl/hmd_recip.v
+rtl/hmd_wbuf.v

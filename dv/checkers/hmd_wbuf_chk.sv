@@ -1,0 +1,160 @@
+// W slot buffer checker
+
+module hmd_wbuf_chk #(
+    parameter int NUM_ANT = 64,
+    parameter int NUM_LAYERS = 16
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bld_claim,
+    input logic       bld_slot_free,
+    input logic       bld_rec_we,
+    input logic       bld_rec_slot,
+    input logic       bld_we,
+    input logic       bld_slot,
+    input logic [3:0] bld_row,
+    input logic [1:0] bld_block,
+    input logic       bld_shift_we,
+    input logic [3:0] bld_shift_row,
+    input logic       bld_ns_set,
+    input logic       bld_done,
+    input logic       bld_abandon,
+    input logic       prm_we,
+    input logic       prm_slot,
+    input logic [3:0] prm_layer,
+    input logic       prm_done,
+    input logic       app_valid,
+    input logic       app_slot,
+    input logic       app_take,
+    input logic       app_release,
+    input logic       app_release_slot,
+    input logic [3:0] slot_state_reg,
+    input logic [1:0] rec_valid_reg,
+    input logic [1:0] killed,
+    input logic       oldest_reg
+);
+
+  localparam int NUM_BLOCKS = NUM_ANT / 16;
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] BUILDING = 2'd1;
+  localparam logic [1:0] READY = 2'd2;
+  localparam logic [1:0] IN_USE = 2'd3;
+
+  function automatic logic [1:0] state_of(logic slot);
+    return slot_state_reg[slot*2+:2];
+  endfunction
+
+  function automatic logic open_slot(logic slot);
+    return state_of(slot) != READY && state_of(slot) != IN_USE;
+  endfunction
+
+  // Build side
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_claim |-> bld_slot_free);
+
+  a_coef_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_we |-> open_slot(bld_slot));
+
+  a_shift_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_shift_we |-> open_slot(bld_slot));
+
+  a_ns_set_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_ns_set |-> open_slot(bld_slot));
+
+  a_rec_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> open_slot(bld_rec_slot));
+
+  a_prm_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) prm_we |-> open_slot(prm_slot));
+
+  a_done_building :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_done |-> state_of(bld_slot) == BUILDING);
+
+  a_abandon_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_abandon |-> open_slot(bld_slot));
+
+  a_prm_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) prm_done |-> open_slot(prm_slot));
+
+  a_coef_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_we |-> 32'(bld_row) < NUM_LAYERS && 32'(bld_block) < NUM_BLOCKS);
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_shift_we |-> 32'(bld_shift_row) < NUM_LAYERS);
+
+  a_prm_range :
+  assert property (@(posedge clk) disable iff (!rst_n) prm_we |-> 32'(prm_layer) < NUM_LAYERS);
+
+  // Apply side
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_valid);
+
+  a_offer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) app_valid |-> state_of(
+      app_slot
+  ) == READY && !killed[app_slot]);
+
+  a_release_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) app_release |-> state_of(
+      app_release_slot
+  ) == IN_USE);
+
+  // Build order
+  // The oldest slot is in use whenever any slot is.
+  a_oldest_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_state_reg != '0 |-> state_of(
+      oldest_reg
+  ) != FREE);
+
+  // Slot states
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    localparam logic SLOT = 1'(slot);
+
+    a_from_free :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == FREE |=> state_of(
+        SLOT
+    ) inside {FREE, BUILDING});
+
+    a_from_building :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == BUILDING |=> state_of(
+        SLOT
+    ) != IN_USE);
+
+    a_from_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == READY |=> state_of(
+        SLOT
+    ) != BUILDING);
+
+    a_from_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == IN_USE |=> state_of(
+        SLOT
+    ) inside {IN_USE, FREE});
+
+    a_ready_has_record :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == READY |-> rec_valid_reg[slot]);
+
+    a_killed_ready_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        SLOT
+    ) == READY && killed[slot] |=> state_of(
+        SLOT
+    ) == FREE);
+  end
+
+endmodule
+
+bind hmd_wbuf hmd_wbuf_chk #(
+    .NUM_ANT(NUM_ANT),
+    .NUM_LAYERS(NUM_LAYERS)
+) u_wbuf_chk (.*);

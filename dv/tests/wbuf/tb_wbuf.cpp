@@ -1,0 +1,500 @@
+// W slot buffer testbench
+
+#include <array>
+#include <deque>
+
+#include "../prim_common/prim_tb.h"
+#include "Vhmd_wbuf.h"
+
+namespace {
+
+constexpr int kNumAnt = TB_NUM_ANT;
+constexpr int kNumLayers = TB_NUM_LAYERS;
+constexpr int kNumBlocks = kNumAnt / 16;
+constexpr int kSlots = 2;
+constexpr int kRows = 16;
+constexpr int kMaxBlocks = 4;
+constexpr int kBeatWords = 16;
+constexpr int kCycles = 300000;
+
+// Record fields
+constexpr int kRecWidth = 69;
+constexpr int kRecCtxLsb = 0;
+constexpr int kRecBlocksLsb = 29;
+constexpr int kRecNsBit = 66;
+constexpr int kRecGsizeLsb = 67;
+constexpr int kPrmWidth = 51;
+constexpr int kShiftWidth = 6;
+
+enum State { kFree = 0, kBuilding = 1, kReady = 2, kInUse = 3 };
+
+using Record = std::array<uint32_t, 3>;
+using Beat = std::array<uint32_t, kBeatWords>;
+
+template <typename Words>
+uint64_t get_bits(const Words& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    const int position = lsb + bit;
+    value |= static_cast<uint64_t>((words[position / 32] >> (position % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+template <typename Words>
+void set_bits(Words& words, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    const int position = lsb + bit;
+    const uint32_t mask = uint32_t{1} << (position % 32);
+    if ((value >> bit) & 1) {
+      words[position / 32] |= mask;
+    } else {
+      words[position / 32] &= ~mask;
+    }
+  }
+}
+
+// Slot rules of the W buffer, kept apart from the RTL
+struct Slot {
+  State state = kFree;
+  bool w_done = false;
+  bool prm_done = false;
+  bool rec_valid = false;
+  bool ns = false;
+  Record rec{};
+  uint32_t cycles = 0;
+  std::array<std::array<Beat, kMaxBlocks>, kRows> coef{};
+  std::array<std::array<bool, kMaxBlocks>, kRows> coef_written{};
+  std::array<uint32_t, kRows> shift{};
+  std::array<bool, kRows> shift_written{};
+  std::array<uint64_t, kRows> prm{};
+  std::array<bool, kRows> prm_written{};
+};
+
+struct Inputs {
+  uint8_t kill = 0;
+  bool claim = false;
+  bool rec_we = false;
+  int rec_slot = 0;
+  Record rec{};
+  bool we = false;
+  int slot = 0;
+  int row = 0;
+  int block = 0;
+  Beat wdata{};
+  bool shift_we = false;
+  int shift_row = 0;
+  uint32_t shift = 0;
+  bool ns_set = false;
+  bool done = false;
+  bool abandon = false;
+  bool prm_we = false;
+  int prm_slot = 0;
+  int prm_layer = 0;
+  uint64_t prm_data = 0;
+  bool prm_done = false;
+  bool take = false;
+  int rd_slot = 0;
+  int rd_block = 0;
+  bool release = false;
+  int release_slot = 0;
+  uint32_t remaining = 0;
+};
+
+class Reference {
+ public:
+  std::array<Slot, kSlots> slot;
+  std::deque<int> order;  // slots in use, in claim order
+
+  bool killed(int index, uint8_t kill) const {
+    const Slot& s = slot[index];
+    return s.rec_valid && ((kill >> get_bits(s.rec, kRecCtxLsb, 2)) & 1);
+  }
+
+  bool slot_free() const { return slot[0].state == kFree || slot[1].state == kFree; }
+  int claim_slot() const { return slot[0].state == kFree ? 0 : 1; }
+
+  // The first slot in claim order that apply has not taken
+  int candidate() const {
+    for (const int index : order) {
+      if (slot[index].state == kBuilding || slot[index].state == kReady) return index;
+    }
+    return -1;
+  }
+
+  bool app_valid(uint8_t kill) const {
+    const int index = candidate();
+    return index >= 0 && slot[index].state == kReady && !killed(index, kill);
+  }
+
+  Record app_rec() const {
+    Record rec = slot[candidate()].rec;
+    if (slot[candidate()].ns) set_bits(rec, kRecNsBit, 1, 1);
+    return rec;
+  }
+
+  static uint32_t group_cycles(const Record& rec) {
+    const uint64_t gsize = get_bits(rec, kRecGsizeLsb, 2);
+    const uint32_t subcarriers = gsize == 0 ? 12 : gsize == 1 ? 24 : 48;
+    const uint32_t blocks = __builtin_popcountll(get_bits(rec, kRecBlocksLsb, 4));
+    return 14 * subcarriers * blocks;
+  }
+
+  uint32_t queued(const Inputs& in) const {
+    uint32_t total = in.remaining;
+    for (int index = 0; index < kSlots; ++index) {
+      if (slot[index].state == kReady && !killed(index, in.kill)) total += slot[index].cycles;
+    }
+    return total > 0xFFFF ? 0xFFFF : total;
+  }
+
+  // One clock edge
+  void step(const Inputs& in) {
+    const bool valid = app_valid(in.kill);
+    const int offered = candidate();
+    const int claimed = (in.claim && slot_free()) ? claim_slot() : -1;
+    std::array<State, kSlots> next{};
+
+    for (int index = 0; index < kSlots; ++index) {
+      Slot& s = slot[index];
+      const bool open = s.state == kBuilding || index == claimed;
+      const bool rec_hit = in.rec_we && in.rec_slot == index && open;
+      const bool ns_hit = in.ns_set && in.slot == index && open;
+      const bool is_killed = killed(index, in.kill);
+      next[index] = s.state;
+
+      // Data written while BUILDING only
+      if (s.state == kBuilding) {
+        if (in.we && in.slot == index) {
+          s.coef[in.row][in.block] = in.wdata;
+          s.coef_written[in.row][in.block] = true;
+        }
+        if (in.shift_we && in.slot == index) {
+          s.shift[in.shift_row] = in.shift;
+          s.shift_written[in.shift_row] = true;
+        }
+        if (in.prm_we && in.prm_slot == index) {
+          s.prm[in.prm_layer] = in.prm_data;
+          s.prm_written[in.prm_layer] = true;
+        }
+      }
+
+      switch (s.state) {
+        case kFree:
+          if (index == claimed) {
+            next[index] = kBuilding;
+            s.w_done = false;
+            s.prm_done = false;
+            s.rec_valid = false;
+            s.ns = false;
+          }
+          break;
+        case kBuilding:
+          s.w_done = s.w_done || (in.done && in.slot == index);
+          s.prm_done = s.prm_done || (in.prm_done && in.prm_slot == index);
+          if (in.abandon && in.slot == index) {
+            next[index] = kFree;
+          } else if (is_killed && s.w_done) {
+            next[index] = kFree;
+          } else if (s.w_done && s.prm_done) {
+            next[index] = kReady;
+          }
+          break;
+        case kReady:
+          if (is_killed) {
+            next[index] = kFree;
+          } else if (in.take && valid && offered == index) {
+            next[index] = kInUse;
+          }
+          break;
+        case kInUse:
+          if (in.release && in.release_slot == index) next[index] = kFree;
+          break;
+      }
+
+      if (rec_hit) {
+        s.rec = in.rec;
+        s.rec_valid = true;
+        s.cycles = group_cycles(in.rec);
+      }
+      if (ns_hit) s.ns = true;
+    }
+
+    for (int index = 0; index < kSlots; ++index) {
+      if (slot[index].state != kFree && next[index] == kFree) {
+        for (auto it = order.begin(); it != order.end(); ++it) {
+          if (*it == index) {
+            order.erase(it);
+            break;
+          }
+        }
+      }
+      slot[index].state = next[index];
+    }
+    if (claimed >= 0) order.push_back(claimed);
+  }
+};
+
+// Build, parameter and apply clients that follow the slot protocol
+class Clients {
+ public:
+  explicit Clients(PrimBench& bench) : bench_(bench) {}
+
+  Inputs draw(const Reference& ref) {
+    Inputs in;
+
+    // Kill levels come and go per context
+    for (int ctx = 0; ctx < 4; ++ctx) {
+      if (kill_left_[ctx] > 0) {
+        --kill_left_[ctx];
+      } else if (bench_.chance(0.002)) {
+        kill_left_[ctx] = static_cast<int>(bench_.uniform(1, 60));
+      }
+      if (kill_left_[ctx] > 0) in.kill |= 1 << ctx;
+    }
+
+    // Claims, sometimes with the record in the same cycle
+    if (ref.slot_free() && bench_.chance(0.05)) {
+      in.claim = true;
+      if (bench_.chance(0.5)) {
+        in.rec_we = true;
+        in.rec_slot = ref.claim_slot();
+        in.rec = random_record();
+      }
+    }
+
+    // Build writes go to one BUILDING slot
+    std::vector<int> building;
+    for (int index = 0; index < kSlots; ++index) {
+      if (ref.slot[index].state == kBuilding) building.push_back(index);
+    }
+    if (!building.empty()) {
+      const int index = building[bench_.uniform(0, building.size() - 1)];
+      const Slot& s = ref.slot[index];
+      in.slot = index;
+      if (ref.killed(index, in.kill) && !s.w_done) {
+        in.abandon = bench_.chance(0.3);
+      } else {
+        if (!s.rec_valid && !in.rec_we && bench_.chance(0.3)) {
+          in.rec_we = true;
+          in.rec_slot = index;
+          in.rec = random_record();
+        }
+        if (bench_.chance(0.6)) {
+          in.we = true;
+          in.row = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+          in.block = static_cast<int>(bench_.uniform(0, kNumBlocks - 1));
+          for (uint32_t& word : in.wdata) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
+        }
+        if (bench_.chance(0.3)) {
+          in.shift_we = true;
+          in.shift_row = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+          in.shift = static_cast<uint32_t>(bench_.uniform(0, 63));
+        }
+        in.ns_set = bench_.chance(0.01);
+        in.done = s.rec_valid && !s.w_done && bench_.chance(0.04);
+      }
+    }
+
+    // Parameter writes go to any BUILDING slot
+    if (!building.empty()) {
+      const int index = building[bench_.uniform(0, building.size() - 1)];
+      const Slot& s = ref.slot[index];
+      in.prm_slot = index;
+      if (!s.prm_done) {
+        in.prm_we = bench_.chance(0.5);
+        in.prm_layer = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+        in.prm_data = bench_.uniform(0, (uint64_t{1} << kPrmWidth) - 1);
+        in.prm_done = bench_.chance(0.04);
+      }
+    }
+
+    // Apply
+    in.take = ref.app_valid(in.kill) && bench_.chance(0.2);
+    for (int index = 0; index < kSlots; ++index) {
+      if (ref.slot[index].state == kInUse && bench_.chance(0.02)) {
+        in.release = true;
+        in.release_slot = index;
+      }
+    }
+    in.rd_slot = static_cast<int>(bench_.uniform(0, 1));
+    in.rd_block = static_cast<int>(bench_.uniform(0, 3));
+    in.remaining = bench_.chance(0.02) ? 0xFFFF : static_cast<uint32_t>(bench_.uniform(0, 3000));
+    return in;
+  }
+
+ private:
+  Record random_record() {
+    Record rec{};
+    for (uint32_t& word : rec) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
+    set_bits(rec, kRecWidth, 96 - kRecWidth, 0);
+    return rec;
+  }
+
+  PrimBench& bench_;
+  std::array<int, 4> kill_left_{};
+};
+
+void drive(Vhmd_wbuf& top, const Inputs& in) {
+  top.kill = in.kill;
+  top.bld_claim = in.claim;
+  top.bld_rec_we = in.rec_we;
+  top.bld_rec_slot = in.rec_slot;
+  for (int word = 0; word < 3; ++word) top.bld_rec[word] = in.rec[word];
+  top.bld_we = in.we;
+  top.bld_slot = in.slot;
+  top.bld_row = in.row;
+  top.bld_block = in.block;
+  for (int word = 0; word < kBeatWords; ++word) top.bld_wdata[word] = in.wdata[word];
+  top.bld_shift_we = in.shift_we;
+  top.bld_shift_row = in.shift_row;
+  top.bld_shift = in.shift;
+  top.bld_ns_set = in.ns_set;
+  top.bld_done = in.done;
+  top.bld_abandon = in.abandon;
+  top.prm_we = in.prm_we;
+  top.prm_slot = in.prm_slot;
+  top.prm_layer = in.prm_layer;
+  top.prm_data = in.prm_data;
+  top.prm_done = in.prm_done;
+  top.app_take = in.take;
+  top.app_rd_slot = in.rd_slot;
+  top.app_rd_block = in.rd_block;
+  top.app_release = in.release;
+  top.app_release_slot = in.release_slot;
+  top.app_remaining = in.remaining;
+}
+
+struct Coverage {
+  uint64_t claims = 0;
+  uint64_t takes = 0;
+  uint64_t releases = 0;
+  uint64_t ready_killed = 0;
+  uint64_t building_killed = 0;
+  uint64_t abandons = 0;
+  uint64_t both_used = 0;
+  uint64_t waiting_in_order = 0;
+  uint64_t data_checks = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  PrimBench bench(argc, argv);
+  Vhmd_wbuf top(bench.context());
+  Reference ref;
+  Clients clients(bench);
+  Coverage coverage;
+
+  std::printf("[wbuf] %d antennas, %d layers\n", kNumAnt, kNumLayers);
+  top.rst_n = 0;
+  drive(top, Inputs{});
+  for (int cycle = 0; cycle < 4; ++cycle) bench.tick(top);
+  top.rst_n = 1;
+
+  // The registered outputs follow the inputs of the cycle before
+  uint32_t expected_queued = 0;
+  Inputs previous;
+  Reference before = ref;
+
+  for (int cycle = 0; cycle < kCycles; ++cycle) {
+    const Inputs in = clients.draw(ref);
+    drive(top, in);
+    top.eval();
+
+    // Outputs of the current state
+    bench.check(top.bld_slot_free == ref.slot_free(), "bld_slot_free %d, expected %d", top.bld_slot_free,
+                ref.slot_free());
+    if (ref.slot_free()) {
+      bench.check(top.bld_claim_slot == ref.claim_slot(), "bld_claim_slot %d, expected %d", top.bld_claim_slot,
+                  ref.claim_slot());
+    }
+    const bool valid = ref.app_valid(in.kill);
+    bench.check(top.app_valid == valid, "app_valid %d, expected %d", top.app_valid, valid);
+    if (valid) {
+      bench.check(top.app_slot == ref.candidate(), "app_slot %d, expected %d", top.app_slot, ref.candidate());
+      const Record rec = ref.app_rec();
+      bool same = true;
+      for (int bit = 0; bit < kRecWidth; ++bit) {
+        same = same && get_bits(top.app_rec, bit, 1) == get_bits(rec, bit, 1);
+      }
+      bench.check(same, "app_rec of slot %d differs", ref.candidate());
+    }
+    if (cycle > 0) {
+      bench.check(top.queued_apply_cycles == expected_queued, "queued_apply_cycles %u, expected %u",
+                  top.queued_apply_cycles, expected_queued);
+    }
+
+    // Read port, registered from the previous cycle
+    if (cycle > 0) {
+      const Slot& s = before.slot[previous.rd_slot];
+      for (int layer = 0; layer < kNumLayers; ++layer) {
+        const bool stored = previous.rd_block < kNumBlocks;
+        if (stored && !s.coef_written[layer][previous.rd_block]) continue;
+        for (int word = 0; word < kBeatWords; ++word) {
+          const uint32_t want = stored ? s.coef[layer][previous.rd_block][word] : 0;
+          const uint32_t seen = top.app_rd_coef[layer * kBeatWords + word];
+          bench.check(seen == want, "coefficient slot %d layer %d block %d word %d: 0x%08x, expected 0x%08x",
+                      previous.rd_slot, layer, previous.rd_block, word, seen, want);
+        }
+        ++coverage.data_checks;
+      }
+      for (int row = 0; row < kRows; ++row) {
+        const bool used = row < kNumLayers;
+        if (!used || s.shift_written[row]) {
+          const uint64_t want = used ? s.shift[row] : 0;
+          const uint64_t seen = get_bits(top.app_shift_vec, row * kShiftWidth, kShiftWidth);
+          bench.check(seen == want, "shift slot %d row %d: %llu, expected %llu", previous.rd_slot, row,
+                      static_cast<unsigned long long>(seen), static_cast<unsigned long long>(want));
+        }
+        if (!used || s.prm_written[row]) {
+          const uint64_t want = used ? s.prm[row] : 0;
+          const uint64_t seen = get_bits(top.app_prm_vec, row * kPrmWidth, kPrmWidth);
+          bench.check(seen == want, "parameters slot %d layer %d differ", previous.rd_slot, row);
+        }
+      }
+    }
+
+    // Coverage
+    for (int index = 0; index < kSlots; ++index) {
+      if (ref.slot[index].state == kReady && ref.killed(index, in.kill)) ++coverage.ready_killed;
+      if (ref.slot[index].state == kBuilding && ref.killed(index, in.kill)) ++coverage.building_killed;
+    }
+    if (ref.slot[0].state != kFree && ref.slot[1].state != kFree) ++coverage.both_used;
+    if (!valid && ref.candidate() >= 0) {
+      const int other = 1 - ref.candidate();
+      if (ref.slot[other].state == kReady) ++coverage.waiting_in_order;
+    }
+    coverage.claims += in.claim;
+    coverage.takes += in.take;
+    coverage.releases += in.release;
+    coverage.abandons += in.abandon;
+
+    // Clock edge
+    before = ref;
+    expected_queued = ref.queued(in);
+    previous = in;
+    ref.step(in);
+    bench.tick(top);
+
+    if ((cycle + 1) % 50000 == 0) bench.progress("random slot traffic");
+  }
+
+  std::printf("[wbuf] %llu claims, %llu takes, %llu releases, %llu abandons\n",
+              static_cast<unsigned long long>(coverage.claims), static_cast<unsigned long long>(coverage.takes),
+              static_cast<unsigned long long>(coverage.releases),
+              static_cast<unsigned long long>(coverage.abandons));
+  std::printf("[wbuf] killed while READY %llu, while BUILDING %llu, both slots in use %llu, "
+              "waiting in build order %llu, %llu coefficient reads\n",
+              static_cast<unsigned long long>(coverage.ready_killed),
+              static_cast<unsigned long long>(coverage.building_killed),
+              static_cast<unsigned long long>(coverage.both_used),
+              static_cast<unsigned long long>(coverage.waiting_in_order),
+              static_cast<unsigned long long>(coverage.data_checks));
+  bench.check(coverage.takes > 1000 && coverage.releases > 1000, "too few takes and releases");
+  bench.check(coverage.ready_killed > 20 && coverage.building_killed > 20 && coverage.abandons > 20,
+              "too few kills");
+  bench.check(coverage.both_used > 10000 && coverage.waiting_in_order > 100, "too little slot contention");
+  bench.check(coverage.data_checks > 100000, "too few coefficient reads");
+  return bench.finish(1000000);
+}

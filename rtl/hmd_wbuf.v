@@ -1,0 +1,392 @@
+// W slot double buffer
+
+`include "hmd_defs.vh"
+
+module hmd_wbuf #(
+    parameter NUM_ANT = 64,
+    parameter NUM_LAYERS = 16
+) (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire [                             3:0] kill,
+    input  wire                                    bld_claim,
+    output wire                                    bld_slot_free,
+    output wire                                    bld_claim_slot,
+    input  wire                                    bld_rec_we,
+    input  wire                                    bld_rec_slot,
+    input  wire [                  `HMD_REC_W-1:0] bld_rec,
+    input  wire                                    bld_we,
+    input  wire                                    bld_slot,
+    input  wire [                             3:0] bld_row,
+    input  wire [                             1:0] bld_block,
+    input  wire [                 `HMD_BEAT_W-1:0] bld_wdata,
+    input  wire                                    bld_shift_we,
+    input  wire [                             3:0] bld_shift_row,
+    input  wire [                `HMD_SHIFT_W-1:0] bld_shift,
+    input  wire                                    bld_ns_set,
+    input  wire                                    bld_done,
+    input  wire                                    bld_abandon,
+    input  wire                                    prm_we,
+    input  wire                                    prm_slot,
+    input  wire [                             3:0] prm_layer,
+    input  wire [                  `HMD_PRM_W-1:0] prm_data,
+    input  wire                                    prm_done,
+    output wire                                    app_valid,
+    output wire                                    app_slot,
+    output wire [                  `HMD_REC_W-1:0] app_rec,
+    input  wire                                    app_take,
+    input  wire                                    app_rd_slot,
+    input  wire [                             1:0] app_rd_block,
+    output wire [      NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
+    output wire [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec,
+    output wire [  `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
+    input  wire                                    app_release,
+    input  wire                                    app_release_slot,
+    input  wire [                            15:0] app_remaining,
+    output wire [                            15:0] queued_apply_cycles
+);
+
+  localparam NUM_BLOCKS = NUM_ANT / `HMD_LANES;
+  localparam SLOTS = 2;
+  localparam BEAT_W = `HMD_BEAT_W;
+  localparam REC_W = `HMD_REC_W;
+  localparam PRM_W = `HMD_PRM_W;
+  localparam SHIFT_W = `HMD_SHIFT_W;
+  localparam ROWS = `HMD_MAX_LAYERS;
+  localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS;
+  localparam CTX_W = `HMD_CTX_W;
+  localparam BLOCKS_W = `HMD_R_MOD_LSB - `HMD_R_BLOCKS_LSB;
+  localparam GSIZE_W = `HMD_REC_W - `HMD_R_GSIZE_LSB;
+  localparam CYCLES_W = 16;
+  localparam GROUP_CYCLES_W = 12;
+  localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};
+
+  // Slot states
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
+  localparam [STATE_W-1:0] SLOT_BUILDING = 2'd1;
+  localparam [STATE_W-1:0] SLOT_READY = 2'd2;
+  localparam [STATE_W-1:0] SLOT_IN_USE = 2'd3;
+
+  // Apply cycles per active block of one group, 14 symbols by S subcarriers
+  localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_12 = `HMD_SYMBOLS * 12;
+  localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_24 = `HMD_SYMBOLS * 24;
+  localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_48 = `HMD_SYMBOLS * 48;
+
+  genvar slot_index;
+  genvar row;
+  genvar block;
+
+  integer                            slot;
+  integer                            queued_slot;
+
+  // Control registers
+  reg     [       SLOTS*STATE_W-1:0] slot_state_reg;
+  reg     [       SLOTS*STATE_W-1:0] slot_state_next;
+  reg     [               SLOTS-1:0] w_done_reg;
+  reg     [               SLOTS-1:0] w_done_next;
+  reg     [               SLOTS-1:0] prm_done_reg;
+  reg     [               SLOTS-1:0] prm_done_next;
+  reg     [               SLOTS-1:0] rec_valid_reg;
+  reg     [               SLOTS-1:0] rec_valid_next;
+  reg     [               SLOTS-1:0] ns_reg;
+  reg     [               SLOTS-1:0] ns_next;
+  reg                                oldest_reg;
+  reg                                oldest_next;
+  reg     [            CYCLES_W-1:0] queued_apply_cycles_reg;
+
+  // Slot records
+  reg     [         SLOTS*REC_W-1:0] rec_reg;
+  reg     [SLOTS*GROUP_CYCLES_W-1:0] group_cycles_reg;
+  reg     [               REC_W-1:0] app_rec_value;
+
+  // Per-slot conditions
+  wire    [               SLOTS-1:0] is_free;
+  wire    [               SLOTS-1:0] is_building;
+  wire    [               SLOTS-1:0] is_ready;
+  wire    [               SLOTS-1:0] is_pending;
+  wire    [               SLOTS-1:0] killed;
+  wire    [               SLOTS-1:0] claim_hit;
+  wire    [               SLOTS-1:0] rec_hit;
+  wire    [               SLOTS-1:0] done_hit;
+  wire    [               SLOTS-1:0] abandon_hit;
+  wire    [               SLOTS-1:0] ns_hit;
+  wire    [               SLOTS-1:0] prm_done_hit;
+  wire    [               SLOTS-1:0] take_hit;
+  wire    [               SLOTS-1:0] release_hit;
+  wire    [               SLOTS-1:0] not_free_next;
+
+  wire                               candidate;
+
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_condition
+      wire [STATE_W-1:0] state;
+      wire [  CTX_W-1:0] ctx;
+
+      assign state = slot_state_reg[slot_index*STATE_W+:STATE_W];
+      assign ctx = rec_reg[slot_index*REC_W+`HMD_R_CTX_LSB+:CTX_W];
+
+      assign is_free[slot_index] = (state == SLOT_FREE);
+      assign is_building[slot_index] = (state == SLOT_BUILDING);
+      assign is_ready[slot_index] = (state == SLOT_READY);
+      assign is_pending[slot_index] = is_building[slot_index] || is_ready[slot_index];
+      assign killed[slot_index] = rec_valid_reg[slot_index] && kill[ctx];
+
+      assign claim_hit[slot_index] = bld_claim && is_free[slot_index] && (bld_claim_slot == slot_index);
+      assign rec_hit[slot_index] = bld_rec_we && (bld_rec_slot == slot_index)
+          && (is_building[slot_index] || claim_hit[slot_index]);
+      assign done_hit[slot_index] = bld_done && (bld_slot == slot_index);
+      assign abandon_hit[slot_index] = bld_abandon && (bld_slot == slot_index);
+      assign ns_hit[slot_index] = bld_ns_set && (bld_slot == slot_index)
+          && (is_building[slot_index] || claim_hit[slot_index]);
+      assign prm_done_hit[slot_index] = prm_done && (prm_slot == slot_index);
+      assign take_hit[slot_index] = app_take && app_valid && (app_slot == slot_index);
+      assign release_hit[slot_index] = app_release && (app_release_slot == slot_index);
+      assign not_free_next[slot_index] = (slot_state_next[slot_index*STATE_W+:STATE_W] != SLOT_FREE);
+    end
+  endgenerate
+
+  // Build side
+  // A claim takes the lowest free slot.
+  assign bld_slot_free  = |is_free;
+  assign bld_claim_slot = !is_free[0];
+
+  // Slot state machines
+  // A READY slot of a killed context is freed at once. A BUILDING slot of a
+  // killed context is freed by bld_abandon, or when bld_done has been seen,
+  // because the parameter step of a dropped group may never finish.
+  always @(*) begin
+    slot_state_next = slot_state_reg;
+    w_done_next     = w_done_reg;
+    prm_done_next   = prm_done_reg;
+    rec_valid_next  = rec_valid_reg;
+    ns_next         = ns_reg;
+
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      case (slot_state_reg[slot*STATE_W+:STATE_W])
+        SLOT_FREE: begin
+          if (claim_hit[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_BUILDING;
+            w_done_next[slot]                      = 1'b0;
+            prm_done_next[slot]                    = 1'b0;
+            rec_valid_next[slot]                   = rec_hit[slot];
+            ns_next[slot]                          = ns_hit[slot];
+          end
+        end
+
+        SLOT_BUILDING: begin
+          w_done_next[slot]    = w_done_reg[slot] || done_hit[slot];
+          prm_done_next[slot]  = prm_done_reg[slot] || prm_done_hit[slot];
+          rec_valid_next[slot] = rec_valid_reg[slot] || rec_hit[slot];
+          ns_next[slot]        = ns_reg[slot] || ns_hit[slot];
+
+          if (abandon_hit[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+          end else if (killed[slot] && w_done_next[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+          end else if (w_done_next[slot] && prm_done_next[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_READY;
+          end
+        end
+
+        SLOT_READY: begin
+          if (killed[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+          end else if (take_hit[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_IN_USE;
+          end
+        end
+
+        SLOT_IN_USE: begin
+          if (release_hit[slot]) begin
+            slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Build order
+  // oldest_reg names the slot claimed first among the slots in use. A slot
+  // claimed while the other is free or being freed becomes the oldest.
+  always @(*) begin
+    oldest_next = oldest_reg;
+
+    if (claim_hit[0] && !not_free_next[1]) begin
+      oldest_next = 1'b0;
+    end else if (claim_hit[1] && !not_free_next[0]) begin
+      oldest_next = 1'b1;
+    end else if (!not_free_next[oldest_reg] && not_free_next[!oldest_reg]) begin
+      oldest_next = !oldest_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_state_reg <= {SLOTS{SLOT_FREE}};
+      w_done_reg     <= {SLOTS{1'b0}};
+      prm_done_reg   <= {SLOTS{1'b0}};
+      rec_valid_reg  <= {SLOTS{1'b0}};
+      ns_reg         <= {SLOTS{1'b0}};
+      oldest_reg     <= 1'b0;
+    end else begin
+      slot_state_reg <= slot_state_next;
+      w_done_reg     <= w_done_next;
+      prm_done_reg   <= prm_done_next;
+      rec_valid_reg  <= rec_valid_next;
+      ns_reg         <= ns_next;
+      oldest_reg     <= oldest_next;
+    end
+  end
+
+  // Apply hand-over
+  // Slots go to apply in build order. The oldest slot that apply has not
+  // taken yet is offered once it is READY, unless its context is killed.
+  assign candidate = is_pending[oldest_reg] ? oldest_reg : !oldest_reg;
+  assign app_valid = is_ready[candidate] && !killed[candidate];
+  assign app_slot  = candidate;
+  assign app_rec   = app_rec_value;
+
+  // The near-singular flag can be raised after the record is written
+  always @(*) begin
+    app_rec_value = rec_reg[candidate*REC_W+:REC_W];
+    app_rec_value[`HMD_R_NS_BIT] = app_rec_value[`HMD_R_NS_BIT] || ns_reg[candidate];
+  end
+
+  // Records
+  // The apply cycles of the group are worked out when its record arrives.
+  wire [BLOCKS_W-1:0] rec_blocks;
+  wire [2:0] rec_block_count;
+
+  reg [GROUP_CYCLES_W-1:0] rec_block_cycles;
+  reg [GROUP_CYCLES_W-1:0] rec_group_cycles;
+
+  assign rec_blocks = bld_rec[`HMD_R_BLOCKS_LSB+:BLOCKS_W];
+  assign rec_block_count = {2'b00, rec_blocks[0]} + {2'b00, rec_blocks[1]}
+      + {2'b00, rec_blocks[2]} + {2'b00, rec_blocks[3]};
+
+  always @(*) begin
+    case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
+      `HMD_GS_12: rec_block_cycles = BLOCK_CYCLES_12;
+      `HMD_GS_24: rec_block_cycles = BLOCK_CYCLES_24;
+      default: rec_block_cycles = BLOCK_CYCLES_48;
+    endcase
+  end
+
+  always @(*) begin
+    case (rec_block_count)
+      3'd1: rec_group_cycles = rec_block_cycles;
+      3'd2: rec_group_cycles = {rec_block_cycles[GROUP_CYCLES_W-2:0], 1'b0};
+      3'd3: rec_group_cycles = rec_block_cycles + {rec_block_cycles[GROUP_CYCLES_W-2:0], 1'b0};
+      3'd4: rec_group_cycles = {rec_block_cycles[GROUP_CYCLES_W-3:0], 2'b00};
+      default: rec_group_cycles = {GROUP_CYCLES_W{1'b0}};
+    endcase
+  end
+
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_record
+      always @(posedge clk) begin
+        if (rec_hit[slot_index]) begin
+          rec_reg[slot_index*REC_W+:REC_W] <= bld_rec;
+          group_cycles_reg[slot_index*GROUP_CYCLES_W+:GROUP_CYCLES_W] <= rec_group_cycles;
+        end
+      end
+    end
+  endgenerate
+
+  // Queued apply work
+  // A READY slot counts until apply takes it, and the IN_USE slot counts
+  // through app_remaining.
+  reg [CYCLES_W:0] queued_sum;
+
+  always @(*) begin
+    queued_sum = {1'b0, app_remaining};
+    for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
+      if (is_ready[queued_slot] && !killed[queued_slot]) begin
+        queued_sum = queued_sum + {5'd0, group_cycles_reg[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_apply_cycles_reg <= {CYCLES_W{1'b0}};
+    end else if (queued_sum > CYCLES_MAX) begin
+      queued_apply_cycles_reg <= {CYCLES_W{1'b1}};
+    end else begin
+      queued_apply_cycles_reg <= queued_sum[CYCLES_W-1:0];
+    end
+  end
+
+  assign queued_apply_cycles = queued_apply_cycles_reg;
+
+  // Coefficient, shift and parameter storage
+  // Every word is a register of its own, written only while its slot is
+  // BUILDING. The read port registers the words of app_rd_slot and
+  // app_rd_block for all layers.
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      if (row < NUM_LAYERS) begin : g_layer
+        wire [SLOTS*BLOCK_SLOTS*BEAT_W-1:0] words;
+        wire [SLOTS*SHIFT_W-1:0] shifts;
+        wire [SLOTS*PRM_W-1:0] params;
+
+        reg [BEAT_W-1:0] rd_coef_reg;
+        reg [SHIFT_W-1:0] rd_shift_reg;
+        reg [PRM_W-1:0] rd_prm_reg;
+
+        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+          reg [SHIFT_W-1:0] shift_reg;
+          reg [  PRM_W-1:0] prm_reg;
+
+          for (block = 0; block < BLOCK_SLOTS; block = block + 1) begin : g_block
+            if (block < NUM_BLOCKS) begin : g_stored
+              reg [BEAT_W-1:0] coef_reg;
+
+              always @(posedge clk) begin
+                if (bld_we && is_building[slot_index] && (bld_slot == slot_index) && (bld_row == row)
+                    && (bld_block == block)) begin
+                  coef_reg <= bld_wdata;
+                end
+              end
+
+              assign words[(slot_index*BLOCK_SLOTS+block)*BEAT_W+:BEAT_W] = coef_reg;
+            end else begin : g_absent
+              assign words[(slot_index*BLOCK_SLOTS+block)*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+            end
+          end
+
+          always @(posedge clk) begin
+            if (bld_shift_we && is_building[slot_index] && (bld_slot == slot_index) && (bld_shift_row == row)) begin
+              shift_reg <= bld_shift;
+            end
+          end
+
+          always @(posedge clk) begin
+            if (prm_we && is_building[slot_index] && (prm_slot == slot_index) && (prm_layer == row)) begin
+              prm_reg <= prm_data;
+            end
+          end
+
+          assign shifts[slot_index*SHIFT_W+:SHIFT_W] = shift_reg;
+          assign params[slot_index*PRM_W+:PRM_W] = prm_reg;
+        end
+
+        // Read port
+        always @(posedge clk) begin
+          rd_coef_reg  <= words[{app_rd_slot, app_rd_block}*BEAT_W+:BEAT_W];
+          rd_shift_reg <= shifts[app_rd_slot*SHIFT_W+:SHIFT_W];
+          rd_prm_reg   <= params[app_rd_slot*PRM_W+:PRM_W];
+        end
+
+        assign app_rd_coef[row*BEAT_W+:BEAT_W] = rd_coef_reg;
+        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = rd_shift_reg;
+        assign app_prm_vec[row*PRM_W+:PRM_W] = rd_prm_reg;
+      end else begin : g_unused
+        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+        assign app_prm_vec[row*PRM_W+:PRM_W] = {PRM_W{1'b0}};
+      end
+    end
+  endgenerate
+
+endmodule

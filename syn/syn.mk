@@ -1,0 +1,51 @@
+# Unit synthesis and timing
+#
+#   make syn-unit UNIT=hmd_recip [SYN_PARAMS="-GNUM_ANT=16 -GNUM_LAYERS=4"]
+#
+# The netlist and reports go to $(BUILD_DIR)/syn/<unit>/. The unit is read
+# with every file of rtl/hmd.f, so that its submodules are found.
+
+UNIT       ?=
+SYN_PARAMS ?=
+STA        ?= sta
+
+SYN_DIR      = $(BUILD_DIR)/syn
+SYN_LIB_DIR  = $(SYN_DIR)/lib
+SYN_SDC      = syn/hmd.sdc
+
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LIBS    = asap7sc7p5t_AO_RVT_SS_nldm_211120 \
+                asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+                asap7sc7p5t_OA_RVT_SS_nldm_211120 \
+                asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+                asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+SYN_LIBS      = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_LIBS)))
+
+.PHONY: syn-unit
+
+syn-unit: $(SYN_LIBS)
+	@test -n "$(UNIT)" || { echo "syn-unit: set UNIT, for example UNIT=hmd_recip"; exit 1; }
+	@test -f rtl/$(UNIT).v || { echo "syn-unit: rtl/$(UNIT).v not found"; exit 1; }
+	@test -f $(SYN_SDC) || { echo "syn-unit: $(SYN_SDC) not found"; exit 1; }
+	@rm -rf $(SYN_DIR)/$(UNIT) && mkdir -p $(SYN_DIR)/$(UNIT)
+	@echo "[syn $(UNIT)] synthesizing, log in $(SYN_DIR)/$(UNIT)/yosys.log"
+	@SYN_UNIT=$(UNIT) SYN_PARAMS="$(SYN_PARAMS)" SYN_INCDIR=$(RTL_INCDIR) \
+	    SYN_FILES="$(sort $(RTL_FILES) rtl/$(UNIT).v)" SYN_LIBS="$(SYN_LIBS)" \
+	    SYN_OUT=$(SYN_DIR)/$(UNIT) \
+	    $(YOSYS) -q -l $(SYN_DIR)/$(UNIT)/yosys.log -c syn/syn_unit.tcl \
+	    || { tail -n 30 $(SYN_DIR)/$(UNIT)/yosys.log; echo "FAIL syn $(UNIT) (synthesis)"; exit 1; }
+	@echo "[syn $(UNIT)] timing at the slow corner"
+	@SYN_UNIT=$(UNIT) SYN_LIBS="$(SYN_LIBS)" SYN_SDC=$(SYN_SDC) SYN_OUT=$(SYN_DIR)/$(UNIT) \
+	    $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $(SYN_DIR)/$(UNIT)/sta.log 2>&1 \
+	    || { tail -n 30 $(SYN_DIR)/$(UNIT)/sta.log; echo "FAIL syn $(UNIT) (timing)"; exit 1; }
+	@grep -h "^\[syn" $(SYN_DIR)/$(UNIT)/cells.txt $(SYN_DIR)/$(UNIT)/sta.log
+	@grep -q "setup slack .* met" $(SYN_DIR)/$(UNIT)/sta.log \
+	    || { echo "FAIL syn $(UNIT) (setup violated, see $(SYN_DIR)/$(UNIT)/timing.rpt)"; exit 1; }
+
+# Slow-corner Liberty files, unpacked for ABC
+$(SYN_LIB_DIR)/%.lib:
+	@test -n "$(FLOW_HOME)" || { echo "syn-unit: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_LIB_DIR)
+	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gunzip -c $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
+	    elif [ -f $(ASAP7_LIB_DIR)/$*.lib ]; then cp $(ASAP7_LIB_DIR)/$*.lib $@; \
+	    else echo "syn-unit: $* not found in $(ASAP7_LIB_DIR)"; exit 1; fi
