@@ -1,0 +1,886 @@
+// Transaction model against the interface rules
+
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hmd_model.h"
+
+namespace {
+
+using hmd::Beat;
+using hmd::InFate;
+using hmd::Model;
+
+int failures = 0;
+
+void check(bool ok, const std::string& what) {
+    std::printf("  %-66s %s\n", what.c_str(), ok ? "ok" : "FAIL");
+    if (!ok) {
+        failures++;
+    }
+}
+
+// Job settings for the staging registers
+struct Job {
+    int tag = 1;
+    bool downlink = false;
+    bool jacobi = false;
+    int gsize = 0;
+    bool symbols = false;
+    int layers = 2;
+    int groups = 1;
+    uint64_t mask = 0xFF;
+    uint32_t mod = 0;
+    uint32_t reg = 4000;
+    uint32_t weight = 16384;
+    uint32_t llr_scale = 64;
+    uint32_t power = 0x40004000;
+
+    int subcarriers() const { return 12 << gsize; }
+    int blocks() const {
+        int n = 0;
+        for (int b = 0; b < 4; b++) {
+            n += ((mask >> (16 * b)) & 0xFFFF) ? 1 : 0;
+        }
+        return n;
+    }
+    int rx_per_group() const { return 14 * subcarriers() * blocks(); }
+};
+
+// Random channel and samples of one job, kept for the reference packing
+struct JobData {
+    Job job;
+    std::vector<std::vector<std::vector<hmd::Cx>>> h;   // [group][ant][layer]
+    std::vector<std::vector<std::vector<hmd::Cx>>> y;   // [group][element][ant]
+    std::vector<std::vector<Beat>> ce;
+    std::vector<std::vector<Beat>> rx;
+};
+
+uint32_t pack_iq(const hmd::Cx& v) {
+    return (uint32_t(v.re) & 0xFFFF) | (uint32_t(v.im) << 16);
+}
+
+JobData make_data(const Job& job, std::mt19937_64& rng) {
+    std::normal_distribution<double> normal(0.0, 1400.0);
+    auto sample = [&]() {
+        double v = std::round(normal(rng));
+        return int64_t(std::max(-32768.0, std::min(32767.0, v)));
+    };
+    JobData data;
+    data.job = job;
+    std::vector<int> blocks;
+    for (int b = 0; b < 4; b++) {
+        if ((job.mask >> (16 * b)) & 0xFFFF) {
+            blocks.push_back(b);
+        }
+    }
+    const int elements = 14 * job.subcarriers();
+    for (int g = 0; g < job.groups; g++) {
+        std::vector<std::vector<hmd::Cx>> h(64, std::vector<hmd::Cx>(job.layers));
+        for (auto& row : h) {
+            for (auto& v : row) {
+                v = hmd::Cx{sample(), sample()};
+            }
+        }
+        std::vector<Beat> ce;
+        for (size_t bi = 0; bi < blocks.size(); bi++) {
+            for (int l = 0; l < job.layers; l++) {
+                Beat beat;
+                for (int k = 0; k < 16; k++) {
+                    beat.data[k] = pack_iq(h[16 * blocks[bi] + k][l]);
+                }
+                beat.user = uint32_t(job.tag) | (uint32_t(g) << 8);
+                ce.push_back(beat);
+            }
+        }
+        ce.back().last = true;
+
+        std::vector<std::vector<hmd::Cx>> y(elements, std::vector<hmd::Cx>(64));
+        std::vector<Beat> rx;
+        for (int e = 0; e < elements; e++) {
+            for (int b : blocks) {
+                Beat beat;
+                for (int k = 0; k < 16; k++) {
+                    y[e][16 * b + k] = hmd::Cx{sample() * 3, sample() * 3};
+                    beat.data[k] = pack_iq(y[e][16 * b + k]);
+                }
+                beat.user = uint32_t(job.tag) | (uint32_t(g) << 8) |
+                            (uint32_t(e / job.subcarriers()) << 18);
+                rx.push_back(beat);
+            }
+        }
+        rx.back().last = true;
+        data.h.push_back(h);
+        data.y.push_back(y);
+        data.ce.push_back(ce);
+        data.rx.push_back(rx);
+    }
+    return data;
+}
+
+// Output beats of a job, packed here from the arithmetic entry points
+struct Reference {
+    std::vector<Beat> beats;
+    std::vector<bool> element_end;
+    uint32_t saturated = 0;
+    int ns_groups = 0;
+};
+
+Reference reference(const JobData& data) {
+    const Job& job = data.job;
+    Reference ref;
+    std::vector<int> mods;
+    for (int l = 0; l < job.layers; l++) {
+        mods.push_back(int((job.mod >> (2 * l)) & 3));
+    }
+    for (int g = 0; g < job.groups; g++) {
+        hmd::GroupIn in{job.layers, job.mask, job.reg, 64, data.h[g]};
+        hmd::WeightOut w = hmd::weight_build(in);
+        std::vector<hmd::LayerParams> params;
+        for (int l = 0; l < job.layers; l++) {
+            params.push_back(hmd::layer_params(w.dd[l], w.f, job.reg, job.llr_scale));
+        }
+        ref.ns_groups += w.near_singular;
+        const int elements = 14 * job.subcarriers();
+        for (int e = 0; e < elements; e++) {
+            hmd::ReOut out = hmd::apply_re(w, params, mods, job.symbols, data.y[g][e]);
+            ref.saturated += out.saturated;
+            uint32_t user = uint32_t(job.tag) | (uint32_t(g) << 8) |
+                            (uint32_t(e / job.subcarriers()) << 18) | (uint32_t(w.near_singular) << 23);
+            std::vector<Beat> beats;
+            if (job.symbols) {
+                Beat beat;
+                for (int l = 0; l < job.layers; l++) {
+                    beat.data[l] = pack_iq(out.z[l]);
+                    beat.keep |= uint64_t(0xF) << (4 * l);
+                }
+                beats.push_back(beat);
+            } else {
+                std::vector<uint8_t> bytes;
+                for (int v : out.llr) {
+                    bytes.push_back(uint8_t(int8_t(v)));
+                }
+                for (size_t first = 0; first < bytes.size(); first += 64) {
+                    Beat beat;
+                    for (size_t n = first; n < bytes.size() && n < first + 64; n++) {
+                        size_t byte = n - first;
+                        beat.data[byte / 4] |= uint32_t(bytes[n]) << (8 * (byte % 4));
+                        beat.keep |= uint64_t(1) << byte;
+                    }
+                    beats.push_back(beat);
+                }
+            }
+            for (size_t i = 0; i < beats.size(); i++) {
+                beats[i].user = user;
+                beats[i].last = e == elements - 1 && i + 1 == beats.size();
+                ref.beats.push_back(beats[i]);
+                ref.element_end.push_back(i + 1 == beats.size());
+            }
+        }
+    }
+    return ref;
+}
+
+// Drives the model the way a testbench would, one transfer per cycle
+struct Host {
+    Model model;
+    uint64_t cycle = 10;
+    int expected_errors = 0;
+
+    explicit Host(hmd::ModelConfig config = hmd::ModelConfig()) : model(config) {}
+
+    void tick(int n = 1) { cycle += uint64_t(n); }
+
+    int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+        tick();
+        return model.write(cycle, addr, data, strb);
+    }
+
+    bool read(uint32_t addr, uint32_t data, int resp = hmd::kRespOkay) {
+        tick();
+        return model.read(cycle, addr, data, resp);
+    }
+
+    void stage(const Job& job) {
+        uint32_t control = uint32_t(job.tag) | (uint32_t(job.downlink) << 8) |
+                           (uint32_t(job.jacobi) << 9) | (uint32_t(job.gsize) << 12) |
+                           (uint32_t(job.symbols) << 14) | (uint32_t(job.layers) << 16);
+        write(hmd::kRegDControl, control);
+        write(hmd::kRegDGroups, uint32_t(job.groups));
+        write(hmd::kRegDMaskLo, uint32_t(job.mask));
+        write(hmd::kRegDMaskHi, uint32_t(job.mask >> 32));
+        write(hmd::kRegDMod, job.mod);
+        write(hmd::kRegDReg, job.reg);
+        write(hmd::kRegDJacobi, job.weight);
+        write(hmd::kRegDLlrScale, job.llr_scale);
+        for (int i = 0; i < 8; i++) {
+            write(hmd::kRegDPower0 + 4 * uint32_t(i), job.power);
+        }
+    }
+
+    // Push with the reason the block would report
+    void push(const Job& job, int reason) {
+        stage(job);
+        tick();
+        model.write(cycle, hmd::kRegPush, 1, 0xF, reason);
+    }
+
+    hmd::InResult send(int port, const Beat& beat) {
+        tick();
+        return model.input(cycle, port, beat);
+    }
+
+    int send_all(int port, const std::vector<Beat>& beats, size_t count = ~size_t(0)) {
+        int accepted = 0;
+        for (size_t i = 0; i < beats.size() && i < count; i++) {
+            accepted += send(port, beats[i]).fate == InFate::kAccepted;
+        }
+        return accepted;
+    }
+
+    void send_job(const JobData& data) {
+        for (int g = 0; g < data.job.groups; g++) {
+            send_all(hmd::kPortCe, data.ce[g]);
+            send_all(hmd::kPortRx, data.rx[g]);
+        }
+    }
+
+    // Play the expected LLR beats back as the block's output
+    int drain(int limit = 1 << 30) {
+        int count = 0;
+        for (const hmd::ExpectedBeat& exp : model.expected(hmd::kOutLlr)) {
+            if (count == limit) {
+                break;
+            }
+            tick();
+            model.output(cycle, hmd::kOutLlr, exp.beat);
+            count++;
+        }
+        quiet();
+        return count;
+    }
+
+    // Let every race window close before the next check
+    void quiet() { tick(20); }
+
+    void pop() {
+        write(hmd::kRegCmpPop, 1);
+        quiet();
+    }
+
+    bool eoj(int tag, int status) {
+        Beat beat;
+        beat.last = true;
+        beat.user = uint32_t(tag) | (1u << hmd::kUserEojBit) | (uint32_t(status) << hmd::kUserStatusLsb);
+        tick();
+        bool ok = model.output(cycle, hmd::kOutLlr, beat);
+        quiet();
+        return ok;
+    }
+
+    // Checks that no error was raised since the last call
+    bool clean() {
+        bool ok = model.error_count() == expected_errors;
+        if (!ok) {
+            std::printf("    model: %s\n", model.last_error().c_str());
+        }
+        expected_errors = model.error_count();
+        return ok;
+    }
+
+    // Checks that the last step raised at least one error
+    bool flagged() {
+        bool ok = model.error_count() > expected_errors;
+        expected_errors = model.error_count();
+        return ok;
+    }
+};
+
+Job base_job(int tag) {
+    Job job;
+    job.tag = tag;
+    return job;
+}
+
+void test_registers() {
+    std::printf("registers\n");
+    Host host;
+    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x01081040) && host.clean(),
+          "ID and CONFIG");
+    host.read(hmd::kRegId, 0x484D0101);
+    check(host.flagged(), "wrong ID flagged");
+    check(host.write(0x034, 1) == hmd::kRespSlverr && host.read(0x034, 0, hmd::kRespSlverr) &&
+              host.clean(),
+          "unlisted address answers SLVERR and reads zero");
+    host.read(0x034, 0, hmd::kRespOkay);
+    check(host.flagged(), "OKAY from an unlisted address flagged");
+    host.write(hmd::kRegDControl, 0xFFFFFFFF);
+    check(host.read(hmd::kRegDControl, 0x001F7FFF) && host.clean(), "D_CONTROL keeps its fields only");
+    host.write(hmd::kRegDReg, 0);
+    host.write(hmd::kRegDReg, 0x12345678, 0x5);
+    check(host.read(hmd::kRegDReg, 0x00340078) && host.clean(), "byte strobes honoured");
+    host.write(hmd::kRegIrqEnable, 0xFF);
+    host.write(hmd::kRegCtrl, 0xFFFF);
+    check(host.read(hmd::kRegIrqEnable, 0xF) && host.read(hmd::kRegCtrl, 1) && host.clean(),
+          "IRQ_ENABLE and CTRL widths");
+    check(host.read(hmd::kRegPush, 0) && host.read(hmd::kRegAbort, 0) && host.read(hmd::kRegCmpHead, 0) &&
+              host.read(hmd::kRegCmpLevel, 0) && host.clean(),
+          "reset values of PUSH, ABORT and the completion FIFO");
+}
+
+void test_refusals() {
+    std::printf("push refusals\n");
+    Host host;
+    struct Case {
+        const char* name;
+        std::function<void(Job&)> edit;
+        int reason;
+    };
+    const std::vector<Case> cases = {
+        {"group count 0", [](Job& j) { j.groups = 0; }, hmd::kRsnRange},
+        {"GSIZE 3", [](Job& j) { j.gsize = 3; }, hmd::kRsnRange},
+        {"no layers", [](Job& j) { j.layers = 0; }, hmd::kRsnRange},
+        {"17 layers", [](Job& j) { j.layers = 17; }, hmd::kRsnRange},
+        {"LLR scale 0", [](Job& j) { j.llr_scale = 0; }, hmd::kRsnRange},
+        {"Jacobi weight 0", [](Job& j) { j.jacobi = true; j.weight = 0; }, hmd::kRsnRange},
+        {"Jacobi weight above one", [](Job& j) { j.jacobi = true; j.weight = 32769; }, hmd::kRsnRange},
+        {"downlink power 0", [](Job& j) { j.downlink = true; j.power = 0x40000000; }, hmd::kRsnRange},
+        {"downlink Jacobi", [](Job& j) { j.downlink = true; j.jacobi = true; }, hmd::kRsnDlJacobi},
+        {"downlink", [](Job& j) { j.downlink = true; }, hmd::kRsnNotBuilt},
+        {"uplink Jacobi", [](Job& j) { j.jacobi = true; }, hmd::kRsnNotBuilt},
+        {"downlink before few antennas", [](Job& j) { j.downlink = true; j.mask = 1; }, hmd::kRsnNotBuilt},
+        {"seven antennas", [](Job& j) { j.mask = 0x7F; }, hmd::kRsnFewAnt},
+        {"seven antennas, eight layers", [](Job& j) { j.mask = 0x7F; j.layers = 8; }, hmd::kRsnFewAnt},
+        {"nine layers on eight antennas", [](Job& j) { j.layers = 9; }, hmd::kRsnLayers},
+    };
+    for (const Case& c : cases) {
+        Job job = base_job(1);
+        c.edit(job);
+        host.push(job, c.reason);
+        check(host.clean() && host.read(hmd::kRegPush, uint32_t(c.reason) | 0x100) &&
+                  host.read(hmd::kRegError, uint32_t(c.reason) | 0x100) && host.clean(),
+              std::string(c.name) + " refused with " + std::to_string(c.reason));
+    }
+
+    // Wrong reason is caught
+    {
+        Host other;
+        Job job = base_job(1);
+        job.layers = 9;
+        other.push(job, hmd::kRsnFewAnt);
+        check(other.flagged(), "wrong refusal reason flagged");
+    }
+
+    // Queue and tags, nothing admitted while ENABLE is clear
+    host.push(base_job(1), hmd::kRsnNone);
+    host.push(base_job(1), hmd::kRsnTagUsed);
+    check(host.clean(), "second push of a queued tag refused with TAG_USED");
+    for (int tag = 2; tag <= 8; tag++) {
+        host.push(base_job(tag), hmd::kRsnNone);
+    }
+    check(host.read(hmd::kRegQueueLevel, 8) && host.read(hmd::kRegStatus, 8 << 4) && host.clean(),
+          "eight jobs queued");
+    host.read(hmd::kRegQueueLevel, 7);
+    check(host.flagged(), "queue level 7 flagged while nothing can be admitted");
+    Job bad = base_job(9);
+    bad.groups = 0;
+    host.push(bad, hmd::kRsnQueueFull);
+    check(host.clean(), "full queue refused with QUEUE_FULL before RANGE");
+    host.write(hmd::kRegError, 0x100);
+    check(host.read(hmd::kRegError, 0) && host.read(hmd::kRegIrqStatus, hmd::kIrqRefused) && host.clean(),
+          "ERROR clears, IRQ_STATUS keeps REFUSED");
+    host.write(hmd::kRegIrqEnable, hmd::kIrqRefused);
+    host.tick(20);
+    check(host.model.irq_allowed(host.cycle, true) && !host.model.irq_allowed(host.cycle, false),
+          "irq high with REFUSED enabled");
+    host.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
+    host.tick(20);
+    check(!host.model.irq_allowed(host.cycle, true), "irq low after the cause is cleared");
+
+    // Reduced build
+    hmd::ModelConfig small;
+    small.num_ant = 16;
+    small.num_layers = 4;
+    Host reduced(small);
+    Job high = base_job(3);
+    high.mask = 0x1FFFF;
+    reduced.push(high, hmd::kRsnRange);
+    Job many = base_job(4);
+    many.mask = 0xFFFF;
+    many.layers = 5;
+    reduced.push(many, hmd::kRsnRange);
+    check(reduced.clean() && reduced.read(hmd::kRegConfig, 0x01080410) && reduced.clean(),
+          "reduced build refuses antenna 16 and layer 5");
+}
+
+void test_data_path(std::mt19937_64& rng) {
+    std::printf("data path\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    std::vector<Job> jobs;
+    Job a = base_job(10);
+    a.mask = 0x00FF00000000FFFFull;
+    a.layers = 3;
+    a.mod = 0x30 | 0x4;
+    a.groups = 2;
+    jobs.push_back(a);
+    Job b = base_job(11);
+    b.mask = ~0ull;
+    b.layers = 16;
+    b.mod = 0xFFFFFFFF;
+    b.reg = 20000;
+    b.llr_scale = 16;
+    jobs.push_back(b);
+    Job c = base_job(12);
+    c.mask = 0xFFFF0000;
+    c.layers = 4;
+    c.symbols = true;
+    c.gsize = 1;
+    c.mod = 0xAA;
+    jobs.push_back(c);
+
+    for (const Job& job : jobs) {
+        JobData data = make_data(job, rng);
+        host.push(job, hmd::kRsnNone);
+        // Samples of the first group run ahead of its estimates
+        host.send_all(hmd::kPortRx, data.rx[0], 40);
+        int accepted = host.send_all(hmd::kPortCe, data.ce[0]);
+        std::vector<Beat> rest(data.rx[0].begin() + 40, data.rx[0].end());
+        accepted += host.send_all(hmd::kPortRx, rest) + 40;
+        for (int g = 1; g < job.groups; g++) {
+            accepted += host.send_all(hmd::kPortCe, data.ce[g]);
+            accepted += host.send_all(hmd::kPortRx, data.rx[g]);
+        }
+        int total = job.groups * (job.blocks() * job.layers + job.rx_per_group());
+        check(accepted == total && host.clean(), "tag " + std::to_string(job.tag) + ": every input beat accepted");
+
+        Reference ref = reference(data);
+        std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutLlr);
+        bool same = exp.size() == ref.beats.size() + 1;
+        for (size_t i = 0; same && i < ref.beats.size(); i++) {
+            same = exp[i].beat == ref.beats[i] && exp[i].element_end == ref.element_end[i];
+        }
+        same = same && exp.back().end_of_job;
+        check(same, "tag " + std::to_string(job.tag) + ": " + std::to_string(ref.beats.size()) +
+                        " beats match the reference packing");
+
+        int beats = host.drain();
+        check(beats == int(exp.size()) && host.clean(), "tag " + std::to_string(job.tag) + ": output played back");
+        uint32_t head = uint32_t(job.tag) | (1u << 31);
+        check(host.read(hmd::kRegCmpLevel, 1) && host.read(hmd::kRegCmpHead, head) &&
+                  host.read(hmd::kRegCmpSat, ref.saturated) &&
+                  host.read(hmd::kRegCmpGroups, uint32_t(ref.ns_groups) | (uint32_t(job.groups) << 16)) &&
+                  host.read(hmd::kRegCmpErrors, 0) && host.clean(),
+              "tag " + std::to_string(job.tag) + ": completion record, " + std::to_string(ref.saturated) +
+                  " saturated");
+        host.read(hmd::kRegCmpSat, ref.saturated + 1);
+        check(host.flagged(), "tag " + std::to_string(job.tag) + ": wrong saturation count flagged");
+        host.pop();
+        check(host.read(hmd::kRegIrqStatus, hmd::kIrqDone) && host.clean(), "DONE raised");
+        host.write(hmd::kRegIrqStatus, 0xF);
+    }
+
+    // Corrupted output is caught
+    Job d = base_job(13);
+    JobData data = make_data(d, rng);
+    host.push(d, hmd::kRsnNone);
+    host.send_job(data);
+    std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutLlr);
+    Beat wrong = exp[5].beat;
+    wrong.data[0] ^= 0x100;
+    host.drain(5);
+    host.tick();
+    host.model.output(host.cycle, hmd::kOutLlr, wrong);
+    check(host.flagged(), "flipped LLR bit flagged");
+    Beat nolast = exp[6].beat;
+    nolast.last = !nolast.last;
+    host.tick();
+    host.model.output(host.cycle, hmd::kOutLlr, nolast);
+    check(host.flagged(), "wrong TLAST flagged");
+    host.eoj(13, hmd::kStOk);
+    check(host.flagged(), "OK end-of-job before the output is complete flagged");
+}
+
+void test_port_errors(std::mt19937_64& rng) {
+    std::printf("port errors and discard windows\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    // Foreign tag before the first beat ends the job
+    Job a = base_job(20);
+    JobData da = make_data(a, rng);
+    host.push(a, hmd::kRsnNone);
+    Beat foreign = da.ce[0][0];
+    foreign.user = (foreign.user & ~0xFFu) | 99;
+    hmd::InResult r = host.send(hmd::kPortCe, foreign);
+    check(r.fate == InFate::kEnded && r.ended_tag == 20 && r.ended_status == hmd::kStTag && host.clean(),
+          "foreign tag ends the head with TAG");
+    host.tick(20);
+    check(host.read(hmd::kRegWinStatus, 20 | (20 << 8) | (3u << 24)) && host.clean(),
+          "CE and RX windows open with the job's tag");
+    r = host.send(hmd::kPortRx, da.rx[0][0]);
+    check(r.fate == InFate::kDropped && host.clean(), "leftover beat of the ended job dropped");
+    host.push(a, hmd::kRsnTagUsed);
+    check(host.clean(), "tag of a job before its end-of-job beat refused with TAG_USED");
+    check(host.eoj(20, hmd::kStTag) && host.clean(), "end-of-job beat with TAG");
+    host.push(a, hmd::kRsnTagWindow);
+    check(host.clean(), "tag with an open window may be refused with TAG_WINDOW");
+    check(host.read(hmd::kRegCmpHead, 20 | (hmd::kStTag << 8) | (1u << 31)) &&
+              host.read(hmd::kRegCmpErrors, 1) && host.read(hmd::kRegIrqStatus, 0x7) && host.clean(),
+          "record counts one port error, JOB_ERROR raised");
+    host.pop();
+
+    // A live beat closes the window and the next job counts a stray beat
+    Job b = base_job(21);
+    b.groups = 2;
+    JobData db = make_data(b, rng);
+    host.push(b, hmd::kRsnNone);
+    r = host.send(hmd::kPortCe, db.ce[0][0]);
+    check(r.fate == InFate::kAccepted && r.tag == 21 && host.clean(), "next job's beat closes the CE window");
+    r = host.send(hmd::kPortRx, da.rx[0][1]);
+    check(r.fate == InFate::kDropped && r.tag == 21, "old beat on RX counted as stray of the head");
+    host.tick(20);
+    check(host.read(hmd::kRegWinStatus, (20 << 8) | (1u << 25)) && host.clean(), "RX window still open");
+    host.send_all(hmd::kPortCe, std::vector<Beat>(db.ce[0].begin() + 1, db.ce[0].end()));
+    host.send_all(hmd::kPortRx, db.rx[0]);
+    host.send_all(hmd::kPortCe, db.ce[1]);
+
+    // Short group in the second group
+    std::vector<Beat> shortened(db.rx[1].begin(), db.rx[1].begin() + 30);
+    shortened.back().last = true;
+    host.send_all(hmd::kPortRx, std::vector<Beat>(shortened.begin(), shortened.end() - 1));
+    r = host.send(hmd::kPortRx, shortened.back());
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStShort && host.clean(), "early TLAST ends with SHORT");
+    std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutLlr);
+    check(exp.size() == 168 + 29 + 1, "output holds group 0 and the 29 complete elements of group 1");
+    host.drain(168 + 10);
+    check(host.eoj(21, hmd::kStShort) && host.clean(), "prefix of whole elements then SHORT accepted");
+    check(host.read(hmd::kRegCmpHead, 21 | (hmd::kStShort << 8) | (1u << 31)) &&
+              host.read(hmd::kRegCmpGroups, 1u << 16) && host.read(hmd::kRegCmpErrors, (1u << 16) | 1) &&
+              host.clean(),
+          "record: one group output, one port error, one stray beat");
+    host.read(hmd::kRegCmpErrors, 1);
+    check(host.flagged(), "stray count 0 flagged once the head was known admitted");
+    host.pop();
+    host.write(hmd::kRegWinClose, 7);
+    host.tick(20);
+    check(host.read(hmd::kRegWinStatus, 0) && host.clean(), "WIN_CLOSE closes every window");
+
+    // Wrong group index and missing TLAST
+    Job c = base_job(22);
+    JobData dc = make_data(c, rng);
+    host.push(c, hmd::kRsnNone);
+    Beat regroup = dc.ce[0][0];
+    regroup.user |= 1u << 8;
+    r = host.send(hmd::kPortCe, regroup);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStIndex, "wrong group ends with INDEX");
+    check(host.eoj(22, hmd::kStIndex) && host.clean(), "INDEX end-of-job with no data");
+
+    Job d = base_job(23);
+    JobData dd = make_data(d, rng);
+    host.push(d, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, dd.ce[0]);
+    Beat unmarked = dd.rx[0].back();
+    unmarked.last = false;
+    host.send_all(hmd::kPortRx, std::vector<Beat>(dd.rx[0].begin(), dd.rx[0].end() - 1));
+    r = host.send(hmd::kPortRx, unmarked);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStLong, "missing TLAST ends with LONG");
+    host.drain();
+    check(host.model.outstanding().empty() && host.clean(), "LONG job played back in full");
+
+    // Wrong symbol index on RX
+    Job e = base_job(24);
+    JobData de = make_data(e, rng);
+    host.push(e, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, de.ce[0]);
+    host.send_all(hmd::kPortRx, de.rx[0], 12);
+    Beat resymbol = de.rx[0][12];
+    resymbol.user &= ~(0xFu << 18);
+    r = host.send(hmd::kPortRx, resymbol);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStIndex, "wrong symbol ends with INDEX");
+    host.eoj(24, hmd::kStAbort);
+    check(host.flagged(), "ABORT status for an INDEX job flagged");
+
+    // No job for the port
+    Host idle;
+    Job f = base_job(30);
+    JobData df = make_data(f, rng);
+    r = idle.send(hmd::kPortRx, df.rx[0][0]);
+    check(r.fate == InFate::kIllegal && idle.flagged(), "beat accepted with no job flagged");
+}
+
+void test_aborts(std::mt19937_64& rng) {
+    std::printf("abort and kill\n");
+    Host host;
+
+    // Dead job keeps its place on the output port
+    Job a = base_job(40);
+    Job b = base_job(41);
+    Job c = base_job(42);
+    JobData da = make_data(a, rng);
+    JobData dc = make_data(c, rng);
+    host.push(a, hmd::kRsnNone);
+    host.push(b, hmd::kRsnNone);
+    host.push(c, hmd::kRsnNone);
+    host.write(hmd::kRegAbort, 41);
+    host.write(hmd::kRegAbort, 77);
+    check(host.read(hmd::kRegQueueLevel, 3) && host.read(hmd::kRegIrqStatus, 0) && host.clean(),
+          "abort of a queued job and of an unknown tag");
+    host.write(hmd::kRegCtrl, 1);
+    host.send_job(da);
+    host.send_job(dc);
+    std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutLlr);
+    bool order = exp.size() == 168 * 2 + 3 && exp[168].end_of_job && exp[169].end_of_job &&
+                 exp[169].tag == 41 && ((exp[169].beat.user >> 24) & 0xF) == hmd::kStAbort;
+    check(order, "dead job's ABORT beat follows the previous job's end-of-job beat");
+    host.drain();
+    check(host.clean() && host.read(hmd::kRegCmpLevel, 3) && host.clean(), "three records");
+    host.pop();
+    check(host.read(hmd::kRegCmpHead, 41 | (hmd::kStAbort << 8) | (1u << 31)) && host.clean(),
+          "dead job's record carries ABORT");
+    host.pop();
+    host.pop();
+
+    // Kill in the middle of the output
+    Job d = base_job(43);
+    d.groups = 2;
+    JobData dd = make_data(d, rng);
+    host.push(d, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, dd.ce[0]);
+    host.send_all(hmd::kPortRx, dd.rx[0]);
+    host.send_all(hmd::kPortCe, dd.ce[1]);
+    host.send_all(hmd::kPortRx, dd.rx[1], 50);
+    host.drain(100);
+    host.write(hmd::kRegAbort, 43);
+    host.tick(20);
+    hmd::InResult r = host.send(hmd::kPortRx, dd.rx[1][50]);
+    check(r.fate == InFate::kDropped && host.clean(), "killed job's later beat dropped");
+    host.drain(80);
+    check(host.eoj(43, hmd::kStAbort) && host.clean(), "prefix then ABORT accepted");
+    check(host.read(hmd::kRegCmpGroups, 1u << 16) && host.clean(), "killed job counts one group output");
+    host.pop();
+
+    // Kill just after the abort still lets in-flight beats count
+    Job e = base_job(44);
+    JobData de = make_data(e, rng);
+    host.push(e, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, de.ce[0]);
+    host.send_all(hmd::kPortRx, de.rx[0], 20);
+    host.tick();
+    host.model.write(host.cycle, hmd::kRegAbort, 44);
+    host.send_all(hmd::kPortRx, std::vector<Beat>(de.rx[0].begin() + 20, de.rx[0].begin() + 24));
+    check(host.model.expected(hmd::kOutLlr).size() == 24 + 1 && host.clean(),
+          "beats inside the race window extend the allowed prefix");
+    host.drain(24);
+    check(host.eoj(44, hmd::kStAbort) && host.clean(), "extended prefix accepted");
+
+    // Abort after the last data beat: either status
+    for (int status : {hmd::kStOk, hmd::kStAbort}) {
+        Job f = base_job(45 + status);
+        JobData df = make_data(f, rng);
+        host.push(f, hmd::kRsnNone);
+        host.send_job(df);
+        host.drain(168);
+        host.write(hmd::kRegAbort, uint32_t(f.tag));
+        check(host.eoj(f.tag, status) && host.clean(),
+              std::string("abort after the output, end-of-job ") + (status ? "ABORT" : "OK") + " accepted");
+    }
+
+    // Abort well before the output: OK is wrong
+    Job g = base_job(50);
+    JobData dg = make_data(g, rng);
+    host.push(g, hmd::kRsnNone);
+    host.send_job(dg);
+    host.drain(10);
+    host.write(hmd::kRegAbort, 50);
+    host.tick(50);
+    host.drain(158);
+    host.eoj(50, hmd::kStOk);
+    check(host.flagged(), "OK after an early abort flagged");
+
+    // End inside a resource element
+    Host split;
+    split.write(hmd::kRegCtrl, 1);
+    Job h = base_job(51);
+    h.mask = 0xFFFF;
+    h.layers = 16;
+    h.mod = 0xFFFFFFFF;
+    JobData dh = make_data(h, rng);
+    split.push(h, hmd::kRsnNone);
+    split.send_job(dh);
+    split.drain(3);
+    split.write(hmd::kRegAbort, 51);
+    split.eoj(51, hmd::kStAbort);
+    check(split.flagged(), "end-of-job after half a resource element flagged");
+}
+
+void test_dead_window_and_reset(std::mt19937_64& rng) {
+    std::printf("dead job window and reset\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    Job a = base_job(80);
+    Job b = base_job(81);
+    JobData da = make_data(a, rng);
+    host.push(a, hmd::kRsnNone);
+    host.push(b, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, da.ce[0]);
+    host.write(hmd::kRegAbort, 81);
+    host.quiet();
+    Beat stray = da.rx[0][0];
+    stray.user = (stray.user & ~0xFFu) | 200;
+    hmd::InResult r = host.send(hmd::kPortRx, stray);
+    check(r.fate == InFate::kDropped && r.tag == 80 && host.clean(),
+          "dead job's window drops a stray beat before the head's first RX beat");
+    host.send_all(hmd::kPortRx, da.rx[0]);
+    host.drain();
+    check(host.model.outstanding().empty() && host.read(hmd::kRegCmpErrors, 1u << 16) && host.clean(),
+          "head completes with one stray beat, dead job ends");
+
+    host.push(base_job(82), hmd::kRsnNone);
+    host.tick();
+    host.model.reset(host.cycle);
+    host.quiet();
+    check(host.read(hmd::kRegPush, 0) && host.read(hmd::kRegQueueLevel, 0) && host.read(hmd::kRegCtrl, 0) &&
+              host.read(hmd::kRegCmpLevel, 0) && host.read(hmd::kRegDControl, 0) && host.clean(),
+          "reset clears the queue, records and staging registers");
+    host.push(base_job(82), hmd::kRsnNone);
+    check(host.clean() && host.read(hmd::kRegQueueLevel, 1) && host.clean(), "tag free again after reset");
+}
+
+void test_completion_fifo(std::mt19937_64& rng) {
+    std::printf("completion FIFO\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    host.write(hmd::kRegIrqEnable, hmd::kIrqLost);
+    for (int i = 0; i < 9; i++) {
+        Job job = base_job(60 + i);
+        JobData data = make_data(job, rng);
+        host.push(job, hmd::kRsnNone);
+        host.send_job(data);
+        host.drain();
+        host.tick(10);
+        host.model.settle(host.cycle);
+    }
+    check(host.clean() && host.read(hmd::kRegCmpLevel, 8) && host.read(hmd::kRegError, 0x200) &&
+              host.read(hmd::kRegIrqStatus, hmd::kIrqDone | hmd::kIrqLost) && host.clean(),
+          "ninth record lost, LOST raised");
+    check(host.model.irq_allowed(host.cycle, true) && !host.model.irq_allowed(host.cycle, false),
+          "irq high with LOST enabled");
+    check(host.read(hmd::kRegCmpHead, 60 | (1u << 31)) && host.clean(), "oldest record at the head");
+    host.read(hmd::kRegCmpCycles, 0xFFFFFF);
+    check(host.flagged(), "impossible cycle count flagged");
+    host.write(hmd::kRegError, 0x200);
+    host.pop();
+    host.tick(20);
+    check(host.read(hmd::kRegCmpLevel, 7) && host.read(hmd::kRegCmpHead, 61 | (1u << 31)) &&
+              host.read(hmd::kRegError, 0) && host.clean(),
+          "pop and LOST clear");
+
+    // Settle resolves the queue and contexts
+    check(host.read(hmd::kRegStatus, 0) && host.read(hmd::kRegQueueLevel, 0) && host.clean(),
+          "idle STATUS after settle");
+    Job job = base_job(70);
+    JobData data = make_data(job, rng);
+    host.push(job, hmd::kRsnNone);
+    host.send_job(data);
+    host.tick(100);
+    host.model.settle(host.cycle);
+    check(!host.model.outstanding().empty(), "settle lists the output still owed");
+    host.drain();
+    check(host.model.outstanding().empty() && host.clean(), "nothing owed after the output");
+}
+
+// Random job mix played back through the model's own expectation
+void test_random_mix(std::mt19937_64& rng) {
+    std::printf("random job mix\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    std::uniform_int_distribution<int> percent(0, 99);
+    const int jobs = 60;
+    int aborted = 0;
+    int corrupted = 0;
+
+    for (int i = 0; i < jobs; i++) {
+        Job job = base_job(100 + i);
+        int blocks = 1 + percent(rng) % 2;
+        job.mask = blocks == 1 ? 0xFFFFull << (16 * (percent(rng) % 4)) : 0x0000FFFF0000FFFFull;
+        job.mask &= ~(uint64_t(percent(rng) % 8) << (16 * (blocks - 1)));
+        job.layers = 1 + percent(rng) % 8;
+        job.mod = uint32_t(rng());
+        job.groups = 1 + percent(rng) % 3;
+        job.symbols = percent(rng) < 25;
+        job.llr_scale = 1 + uint32_t(percent(rng)) * 4;
+        JobData data = make_data(job, rng);
+        host.push(job, hmd::kRsnNone);
+
+        // Choose one mishap for some jobs
+        int mishap = percent(rng);
+        int total = 0;
+        for (int g = 0; g < job.groups; g++) {
+            total += int(data.ce[g].size() + data.rx[g].size());
+        }
+        int at = percent(rng) * total / 100;
+        int sent = 0;
+        for (int g = 0; g < job.groups; g++) {
+            for (int port : {hmd::kPortCe, hmd::kPortRx}) {
+                const std::vector<Beat>& beats = port == hmd::kPortCe ? data.ce[g] : data.rx[g];
+                for (const Beat& beat : beats) {
+                    if (sent++ == at && mishap < 30) {
+                        if (mishap < 10) {
+                            host.write(hmd::kRegAbort, uint32_t(job.tag));
+                            aborted++;
+                        } else {
+                            Beat bad = beat;
+                            if (mishap < 20) {
+                                bad.user = (bad.user & ~0xFFu) | 7;
+                            } else {
+                                bad.last = !bad.last;
+                            }
+                            host.send(port, bad);
+                            corrupted++;
+                        }
+                    }
+                    host.send(port, beat);
+                    if (percent(rng) < 3) {
+                        host.drain(percent(rng) % 40);
+                    }
+                }
+            }
+        }
+        if (percent(rng) < 50) {
+            host.drain();
+            host.model.settle(host.cycle);
+        }
+        if (host.model.completions().size() > 4) {
+            host.pop();
+        }
+    }
+    host.drain();
+    host.model.settle(host.cycle);
+    host.drain();
+    std::printf("  %d jobs, %d aborted, %d with a corrupted beat, %llu output beats checked\n", jobs, aborted,
+                corrupted, (unsigned long long)host.model.beats_checked());
+    check(host.clean(), "model accepts its own output under aborts and port errors");
+    check(host.model.outstanding().empty() && host.model.jobs_retired() == uint64_t(jobs),
+          "every job retired, nothing owed");
+}
+
+}  // namespace
+
+int main() {
+    std::mt19937_64 rng(424242);
+    test_registers();
+    test_refusals();
+    test_data_path(rng);
+    test_port_errors(rng);
+    test_aborts(rng);
+    test_dead_window_and_reset(rng);
+    test_completion_fifo(rng);
+    test_random_mix(rng);
+    std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
+    return failures ? 1 : 0;
+}
