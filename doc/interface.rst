@@ -295,8 +295,11 @@ A beat is judged in this order:
    job has finished on this port and the next job becomes the head.
 
 A job that ends early, by a port error or by an abort, opens a discard window
-with its tag on every port that it uses and has not finished. A port holds at
-most one window, and a new window replaces an older one. While a window is
+with its tag on every port that it uses and has not finished. The window opens
+when the port reaches the job, which is at once if the job is the port's head
+and otherwise when every earlier job has finished on that port, so that the
+earlier jobs' own beats cannot close it too soon. A port holds at most one
+window, and a new window replaces an older one. While a window is
 open TREADY stays high, even with no head, so leftover beats never block the
 port. WIN_STATUS shows the open windows, with a tag field of zero while its
 window is closed, and a write to WIN_CLOSE closes them.

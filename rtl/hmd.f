@@ -14,3 +14,9 @@ rtl/hmd_add_tree.v
 // Weight build
 rtl/hmd_recip.v
 rtl/hmd_wbuf.v
+
+// Input ports
+rtl/hmd_ingest_port.v
+rtl/hmd_ce_gate.v
+rtl/hmd_sample_buf.v
+rtl/hmd_ingest.v

@@ -1,0 +1,117 @@
+// Ingest checker
+
+module hmd_ingest_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         m_ce_valid,
+    input logic         m_ce_ready,
+    input logic [511:0] m_ce_data,
+    input logic [ 26:0] m_ce_tok,
+    input logic [  1:0] m_ce_block,
+    input logic [  3:0] m_ce_layer,
+    input logic         m_ce_last,
+    input logic         m_samp_valid,
+    input logic [  1:0] m_samp_ctx,
+    input logic         samp_re_first,
+    input logic [  3:0] kill,
+    input logic [  3:0] admitted,
+    input logic [  2:0] order_count_reg,
+    input logic         s_axis_ce_tready,
+    input logic         s_axis_rx_tready,
+    input logic         s_axis_sym_tready
+);
+
+  logic [  1:0] ce_ctx;
+  logic [545:0] ce_payload;
+  logic [545:0] ce_payload_old;
+  logic [  1:0] ce_ctx_old;
+  logic         ce_waiting_old;
+
+  assign ce_ctx = m_ce_tok[2:1];
+  assign ce_payload = {m_ce_last, m_ce_layer, m_ce_block, m_ce_tok, m_ce_data};
+
+  always_ff @(posedge clk) begin
+    ce_payload_old <= ce_payload;
+    ce_ctx_old     <= ce_ctx;
+    ce_waiting_old <= m_ce_valid && !m_ce_ready;
+  end
+
+  // Ready low in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axis_ce_tready && !s_axis_rx_tready && !s_axis_sym_tready &&
+          !m_ce_valid && !m_samp_valid);
+
+  default disable iff (!rst_n);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Channel estimates to the Gram stage
+  // A beat waiting for the Gram stage stays unless its context is killed.
+  a_ce_held :
+  assert property (ce_waiting_old |->
+      kill[ce_ctx_old] || (m_ce_valid && (ce_payload == ce_payload_old)));
+
+  a_ce_not_killed :
+  assert property (m_ce_valid |-> !kill[ce_ctx]);
+
+  // No killed element starts
+  a_samp_not_killed :
+  assert property (m_samp_valid && samp_re_first |-> !kill[m_samp_ctx]);
+
+  // One admission a cycle
+  a_one_admission :
+  assert property ($onehot0(admitted));
+
+  a_order_depth :
+  assert property (order_count_reg <= 3'd4);
+
+endmodule
+
+bind hmd_ingest hmd_ingest_chk u_ingest_chk (.*);
+
+bind hmd_ingest hmd_axis_chk #(
+    .DATA_W(512),
+    .USER_W(24),
+    .KEEP_W(1)
+) u_ce_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(s_axis_ce_tvalid),
+    .tready(s_axis_ce_tready),
+    .tdata (s_axis_ce_tdata),
+    .tuser (s_axis_ce_tuser),
+    .tlast (s_axis_ce_tlast),
+    .tkeep (1'b1)
+);
+
+bind hmd_ingest hmd_axis_chk #(
+    .DATA_W(512),
+    .USER_W(24),
+    .KEEP_W(1)
+) u_rx_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(s_axis_rx_tvalid),
+    .tready(s_axis_rx_tready),
+    .tdata (s_axis_rx_tdata),
+    .tuser (s_axis_rx_tuser),
+    .tlast (s_axis_rx_tlast),
+    .tkeep (1'b1)
+);
+
+bind hmd_ingest hmd_axis_chk #(
+    .DATA_W(512),
+    .USER_W(24),
+    .KEEP_W(1)
+) u_sym_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(s_axis_sym_tvalid),
+    .tready(s_axis_sym_tready),
+    .tdata (s_axis_sym_tdata),
+    .tuser (s_axis_sym_tuser),
+    .tlast (s_axis_sym_tlast),
+    .tkeep (1'b1)
+);

@@ -1,0 +1,1793 @@
+// Ingest unit testbench
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "../prim_common/prim_tb.h"
+#include "Vhmd_ingest.h"
+
+#ifndef TB_NUM_ANT
+#define TB_NUM_ANT 64
+#endif
+
+namespace {
+
+constexpr int kNumAnt = TB_NUM_ANT;
+constexpr int kNumBlocks = kNumAnt / 16;
+constexpr int kNumCtx = 4;
+constexpr int kQueueDepth = 8;
+constexpr int kPorts = 3;
+constexpr int kCe = 0;
+constexpr int kRx = 1;
+constexpr int kSym = 2;
+constexpr int kUplink = 0;
+constexpr int kDownlink = 1;
+constexpr int kSymbols = 14;
+constexpr int kGateLimit = 780;
+constexpr int kBufferBeats = 1344;
+
+enum Status { kOk = 0, kAbort = 1, kTag = 2, kIndex = 3, kShort = 4, kLong = 5 };
+
+const char* const kPortName[kPorts] = {"CE", "RX", "SYM"};
+const char* const kStatusName[6] = {"OK", "ABORT", "TAG", "INDEX", "SHORT", "LONG"};
+
+using Data = std::array<uint32_t, 16>;
+
+// Job description, as pushed
+struct Spec {
+  int tag = 0;
+  int dir = kUplink;
+  int layers = 1;
+  uint64_t mask = 0;
+  int gsize = 0;
+  int groups = 1;
+};
+
+int subcarriers(const Spec& spec) { return spec.gsize == 0 ? 12 : spec.gsize == 1 ? 24 : 48; }
+
+std::vector<int> active_blocks(const Spec& spec) {
+  std::vector<int> blocks;
+  for (int block = 0; block < kNumBlocks; ++block) {
+    if ((spec.mask >> (16 * block)) & 0xffff) blocks.push_back(block);
+  }
+  return blocks;
+}
+
+uint32_t lane_enable(const Spec& spec, int block) {
+  return static_cast<uint32_t>((spec.mask >> (16 * block)) & 0xffff);
+}
+
+Data mask_lanes(const Data& data, uint32_t enable) {
+  Data out{};
+  for (int lane = 0; lane < 16; ++lane) out[lane] = ((enable >> lane) & 1) ? data[lane] : 0;
+  return out;
+}
+
+bool uses_port(int dir, int port) {
+  return port == kCe || (port == kRx ? dir == kUplink : dir == kDownlink);
+}
+
+// Where a beat sits in its group, by the beat-order rules
+struct Position {
+  int symbol = 0;
+  int block = 0;
+  int layer = 0;
+  bool element_first = false;
+  bool element_last = false;
+  bool group_last = false;
+};
+
+int beats_per_group(const Spec& spec, int port) {
+  const int blocks = static_cast<int>(active_blocks(spec).size());
+  if (port == kCe) return blocks * spec.layers;
+  if (port == kRx) return kSymbols * subcarriers(spec) * blocks;
+  return kSymbols * subcarriers(spec);
+}
+
+Position position(const Spec& spec, int port, int beat) {
+  const std::vector<int> blocks = active_blocks(spec);
+  const int nb = static_cast<int>(blocks.size());
+  Position pos;
+  pos.group_last = beat == beats_per_group(spec, port) - 1;
+  if (port == kCe) {
+    pos.block = blocks[beat / spec.layers];
+    pos.layer = beat % spec.layers;
+  } else if (port == kRx) {
+    pos.symbol = beat / (subcarriers(spec) * nb);
+    pos.block = blocks[beat % nb];
+    pos.element_first = beat % nb == 0;
+    pos.element_last = beat % nb == nb - 1;
+  } else {
+    pos.symbol = beat / subcarriers(spec);
+    pos.element_first = true;
+    pos.element_last = true;
+  }
+  return pos;
+}
+
+uint32_t make_tuser(int tag, int group, int symbol) {
+  return static_cast<uint32_t>((tag & 0xff) | ((group & 0x3ff) << 8) | ((symbol & 0xf) << 18));
+}
+
+int tuser_tag(uint32_t tuser) { return tuser & 0xff; }
+int tuser_group(uint32_t tuser) { return (tuser >> 8) & 0x3ff; }
+int tuser_symbol(uint32_t tuser) { return (tuser >> 18) & 0xf; }
+
+struct Beat {
+  Data data{};
+  uint32_t tuser = 0;
+  bool tlast = false;
+  int job = -1;
+};
+
+// Expected beats at the two outputs
+struct CeBeat {
+  int job;
+  Data data;
+  int bank, ctx, tag, group, first, last, seq;
+  int block, layer;
+  bool group_last;
+};
+
+struct SampleBeat {
+  Data data;
+  int ctx, group, symbol, block;
+  bool element_first, element_last, group_last, job_last;
+};
+
+struct PortProgress {
+  bool ended = false;
+  bool finished = false;
+  bool started = false;
+  int status = kOk;
+  int group = 0;
+  int beat = 0;
+  int done_reports = 0;
+  int expect_status = -1;
+};
+
+struct Job {
+  int id = 0;
+  Spec spec;
+  bool pushed = false;
+  bool queued = false;
+  bool dead = false;
+  bool admitted = false;
+  bool freed = false;
+  int ctx = -1;
+  int bank = 0;
+  bool has_bank = false;
+  uint64_t admit_cycle = 0;
+  uint64_t free_at = 0;
+  bool kill_raised = false;
+  bool kill_wanted = false;
+  uint64_t kill_cycle = 0;
+  bool checked = false;
+  bool port_done[kPorts] = {false, false, false};
+  PortProgress port[kPorts];
+  int ce_groups_started = 0;
+  int ce_groups_reported = 0;
+  int ce_group_seq = 0;
+  std::vector<SampleBeat> samples;
+  size_t samples_taken = 0;
+  bool samples_skipped = false;
+  bool expect_complete = false;
+  bool uses(int port) const { return uses_port(spec.dir, port); }
+  int writer() const { return spec.dir == kUplink ? kRx : kSym; }
+};
+
+struct Driver {
+  std::deque<Beat> script;
+  bool offering = false;
+  Beat current;
+  double rate = 1.0;
+  bool paused = false;
+};
+
+// What one cycle looked like before its clock edge
+struct Cycle {
+  bool offered[kPorts];
+  bool transfer[kPorts];
+  Beat beat[kPorts];
+  bool kill[kNumCtx];
+  int ctx_job[kNumCtx];
+  bool head_valid[kPorts];
+  int head_ctx[kPorts];
+  bool win_close[kPorts];
+  bool ce_fire;
+  CeBeat ce;
+  bool samp_fire;
+  SampleBeat samp;
+  bool gate_ok_before;
+};
+
+struct Reports {
+  bool job_done[kPorts];
+  int job_done_ctx[kPorts];
+  bool err[kPorts];
+  int err_ctx[kPorts];
+  int err_status[kPorts];
+  bool stray[kPorts];
+  bool stray_valid[kPorts];
+  int stray_ctx[kPorts];
+  bool win_open[kPorts];
+  int win_tag[kPorts];
+  bool group_done;
+  int group_ctx;
+};
+
+struct Window {
+  bool open = false;
+  int tag = 0;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) : bench_(argc, argv), top_(new Vhmd_ingest(bench_.context())) {
+    const std::string path = argv[0];
+    name_ = path.substr(path.find_last_of('/') + 1);
+  }
+
+  const char* name() const { return name_.c_str(); }
+
+  PrimBench& base() { return bench_; }
+
+  // Stimulus helpers
+  Data random_data() {
+    Data data;
+    for (auto& word : data) word = static_cast<uint32_t>(bench_.uniform(0, 0xffffffffu));
+    return data;
+  }
+
+  uint64_t random_mask(int min_blocks, int max_blocks, bool sparse) {
+    for (;;) {
+      uint64_t mask = 0;
+      const int blocks = static_cast<int>(bench_.uniform(min_blocks, max_blocks));
+      std::vector<int> order;
+      for (int block = 0; block < kNumBlocks; ++block) order.push_back(block);
+      for (int i = kNumBlocks - 1; i > 0; --i) {
+        std::swap(order[i], order[bench_.uniform(0, i)]);
+      }
+      for (int i = 0; i < blocks; ++i) {
+        const uint64_t bits = sparse ? bench_.uniform(1, 0xffff) : 0xffff;
+        mask |= bits << (16 * order[i]);
+      }
+      if (__builtin_popcountll(mask) >= 8) return mask;
+    }
+  }
+
+  int fresh_tag() {
+    for (int tries = 0; tries < 512; ++tries) {
+      const int tag = next_tag_;
+      next_tag_ = (next_tag_ + 1) % 0xe0;
+      if (!tag_in_use(tag)) return tag;
+    }
+    bench_.check(false, "no free tag");
+    return 0;
+  }
+
+  bool tag_in_use(int tag) {
+    for (const Job& job : jobs_) {
+      if (job.pushed && !job.freed && job.spec.tag == tag) return true;
+    }
+    for (int port = 0; port < kPorts; ++port) {
+      if (window_[port].open && window_[port].tag == tag) return true;
+    }
+    return false;
+  }
+
+  Spec random_spec(int dir, int max_gsize, int max_groups, bool sparse) {
+    Spec spec;
+    spec.tag = fresh_tag();
+    spec.dir = dir;
+    spec.mask = random_mask(1, kNumBlocks, sparse);
+    const int enabled = __builtin_popcountll(spec.mask);
+    spec.layers = static_cast<int>(bench_.uniform(1, std::min(16, enabled)));
+    spec.gsize = static_cast<int>(bench_.uniform(0, max_gsize));
+    spec.groups = static_cast<int>(bench_.uniform(1, max_groups));
+    return spec;
+  }
+
+  int add_job(const Spec& spec) {
+    Job job;
+    job.id = static_cast<int>(jobs_.size());
+    job.spec = spec;
+    jobs_.push_back(job);
+    return job.id;
+  }
+
+  Job& job(int id) { return jobs_[id]; }
+
+  // Beats of a job on one port, every field right
+  std::vector<Beat> beats(int id, int port) {
+    const Job& job = jobs_[id];
+    std::vector<Beat> out;
+    const int count = beats_per_group(job.spec, port);
+    for (int group = 0; group < job.spec.groups; ++group) {
+      for (int beat = 0; beat < count; ++beat) {
+        const Position pos = position(job.spec, port, beat);
+        Beat b;
+        b.data = random_data();
+        b.job = id;
+        // The CE port ignores SYMBOL and every input port ignores TUSER[23:22]
+        const int symbol = port == kCe ? static_cast<int>(bench_.uniform(0, 15)) : pos.symbol;
+        b.tuser = make_tuser(job.spec.tag, group, symbol) |
+                  (static_cast<uint32_t>(bench_.uniform(0, 3)) << 22);
+        b.tlast = pos.group_last;
+        out.push_back(b);
+      }
+    }
+    return out;
+  }
+
+  void send(int port, const std::vector<Beat>& list) {
+    for (const Beat& b : list) driver_[port].script.push_back(b);
+  }
+
+  void send_job(int id) {
+    const Job& job = jobs_[id];
+    send(kCe, beats(id, kCe));
+    send(job.writer(), beats(id, job.writer()));
+  }
+
+  void push(int id) { push_list_.push_back(id); }
+
+  void abort(int id) { abort_list_.push_back(id); }
+
+  void close_window(int port) { win_close_next_[port] = true; }
+
+  // Run until everything is drained
+  bool run(const char* name, uint64_t limit, const std::function<void()>& hook = nullptr) {
+    const uint64_t start = bench_.cycle();
+    while (!drained()) {
+      if (hook) hook();
+      step();
+      if (bench_.cycle() - start > limit) {
+        bench_.check(false, "%s: not drained after %llu cycles", name,
+                     static_cast<unsigned long long>(limit));
+        dump();
+        return false;
+      }
+    }
+    finish_phase(name);
+    bench_.progress(name);
+    return true;
+  }
+
+  void reset(int cycles) {
+    top_->rst_n = 0;
+    for (int port = 0; port < kPorts; ++port) driver_[port].offering = false;
+    for (int cycle = 0; cycle < cycles; ++cycle) {
+      // Offer beats during reset, which must not be taken
+      set_port(kCe, true, random_data(), 0, false);
+      set_port(kRx, true, random_data(), 0, false);
+      set_port(kSym, true, random_data(), 0, false);
+      top_->m_ce_ready = 1;
+      top_->m_samp_ready = 1;
+      top_->eval();
+      bench_.check(!top_->s_axis_ce_tready && !top_->s_axis_rx_tready && !top_->s_axis_sym_tready,
+                   "TREADY high in reset");
+      bench_.check(!top_->m_ce_valid && !top_->m_samp_valid, "valid high in reset");
+      bench_.tick(*top_);
+    }
+    top_->rst_n = 1;
+    for (int port = 0; port < kPorts; ++port) window_[port] = Window();
+    gate_ok_before_ = false;
+    first_after_reset_ = true;
+    ce_seq_ = 0;
+  }
+
+  // Knobs
+  double ce_ready_rate = 1.0;
+  double samp_ready_rate = 1.0;
+  bool samp_hold = false;
+  int queued_cycles = 0;
+  int pending_cycles = 0;
+  // Free a killed job's context while its beats may still be in the buffer
+  bool free_killed_early = true;
+  bool admit_enable = true;
+
+  Driver& driver(int port) { return driver_[port]; }
+  int oldest_running() const {
+    for (int id : admit_order_) {
+      const Job& job = jobs_[id];
+      if (!job.freed && !job.kill_raised) return id;
+    }
+    return -1;
+  }
+  bool jobs_idle() const {
+    if (!push_list_.empty() || !queue_.empty()) return false;
+    for (const Job& job : jobs_) {
+      if (job.pushed && !job.freed) return false;
+    }
+    return true;
+  }
+  uint64_t cycle() const { return bench_.cycle(); }
+  uint64_t transfers(int port) const { return transfers_[port]; }
+  uint64_t samples_out() const { return samples_out_; }
+  uint64_t ce_out() const { return ce_out_; }
+  bool tready(int port) const {
+    return port == kCe ? top_->s_axis_ce_tready : port == kRx ? top_->s_axis_rx_tready
+                                                              : top_->s_axis_sym_tready;
+  }
+  bool window_open(int port) const { return window_[port].open; }
+  int window_tag(int port) const { return window_[port].tag; }
+  const Cycle& last_cycle() const { return last_; }
+  bool last_sample_element_first() const { return last_samp_first_; }
+
+  // Coverage
+  void count(const std::string& name) { ++coverage_[name]; }
+
+  void require(const std::string& name, uint64_t minimum) {
+    const uint64_t seen = coverage_.count(name) ? coverage_[name] : 0;
+    bench_.check(seen >= minimum, "coverage: %s seen %llu times, expected at least %llu",
+                 name.c_str(), static_cast<unsigned long long>(seen),
+                 static_cast<unsigned long long>(minimum));
+  }
+
+  void report_coverage() {
+    for (const auto& item : coverage_) {
+      std::printf("[%s] coverage %-32s %llu\n", name(), item.first.c_str(),
+                  static_cast<unsigned long long>(item.second));
+    }
+  }
+
+  int finish() {
+    top_->final();
+    return bench_.finish(200000);
+  }
+
+ private:
+  void set_port(int port, bool valid, const Data& data, uint32_t tuser, bool last) {
+    switch (port) {
+      case kCe:
+        top_->s_axis_ce_tvalid = valid;
+        for (int i = 0; i < 16; ++i) top_->s_axis_ce_tdata[i] = data[i];
+        top_->s_axis_ce_tuser = tuser;
+        top_->s_axis_ce_tlast = last;
+        break;
+      case kRx:
+        top_->s_axis_rx_tvalid = valid;
+        for (int i = 0; i < 16; ++i) top_->s_axis_rx_tdata[i] = data[i];
+        top_->s_axis_rx_tuser = tuser;
+        top_->s_axis_rx_tlast = last;
+        break;
+      default:
+        top_->s_axis_sym_tvalid = valid;
+        for (int i = 0; i < 16; ++i) top_->s_axis_sym_tdata[i] = data[i];
+        top_->s_axis_sym_tuser = tuser;
+        top_->s_axis_sym_tlast = last;
+        break;
+    }
+  }
+
+  // Sequencer stand-in outputs
+  int ctx_job(int ctx) const { return ctx_job_[ctx]; }
+
+  int port_head(int port) const {
+    int best = -1;
+    for (int id : admit_order_) {
+      const Job& job = jobs_[id];
+      if (!job.freed && job.uses(port) && !job.port_done[port]) {
+        best = id;
+        break;
+      }
+    }
+    return best;
+  }
+
+  void write_desc(int bank, const Spec& spec) {
+    std::array<uint32_t, 14> words{};
+    auto put = [&](int lsb, int width, uint64_t value) {
+      for (int bit = 0; bit < width; ++bit) {
+        if ((value >> bit) & 1) words[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+      }
+    };
+    put(0, 8, spec.tag);
+    put(8, 1, spec.dir);
+    put(12, 2, spec.gsize);
+    put(15, 5, spec.layers);
+    put(20, 10, spec.groups);
+    put(30, 64, spec.mask);
+    put(94, 32, bench_.uniform(0, 0xffffffffu));
+    put(126, 32, bench_.uniform(0, 0xffffffffu));
+    for (int i = 0; i < 14; ++i) {
+      if (bank == 0) {
+        top_->bank0_desc[i] = words[i];
+      } else {
+        top_->bank1_desc[i] = words[i];
+      }
+    }
+  }
+
+  void drive_sequencer() {
+    uint32_t ctx_valid = 0, ctx_tag = 0, ctx_dir = 0, kill = 0;
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      const int id = ctx_job_[ctx];
+      if (id < 0) continue;
+      const Job& job = jobs_[id];
+      ctx_valid |= 1u << ctx;
+      ctx_tag |= static_cast<uint32_t>(job.spec.tag) << (8 * ctx);
+      ctx_dir |= static_cast<uint32_t>(job.spec.dir) << ctx;
+      if (job.kill_raised) kill |= 1u << ctx;
+    }
+    top_->ctx_valid = ctx_valid;
+    top_->ctx_tag = ctx_tag;
+    top_->ctx_dir = ctx_dir;
+    top_->kill = kill;
+
+    uint32_t queue_valid = 0, queue_dir = 0;
+    uint64_t queue_tag = 0;
+    for (size_t slot = 0; slot < queue_.size(); ++slot) {
+      const Job& job = jobs_[queue_[slot]];
+      if (job.dead) continue;
+      queue_valid |= 1u << slot;
+      queue_dir |= static_cast<uint32_t>(job.spec.dir) << slot;
+      queue_tag |= static_cast<uint64_t>(job.spec.tag) << (8 * slot);
+    }
+    top_->queue_valid = queue_valid;
+    top_->queue_tag = queue_tag;
+    top_->queue_dir = queue_dir;
+
+    int heads[kPorts];
+    for (int port = 0; port < kPorts; ++port) heads[port] = port_head(port);
+    auto head = [&](int port, CData& valid, CData& ctx, CData& bank) {
+      valid = heads[port] >= 0;
+      ctx = heads[port] >= 0 ? jobs_[heads[port]].ctx : 0;
+      bank = heads[port] >= 0 ? jobs_[heads[port]].bank : 0;
+    };
+    head(kCe, top_->ce_job_valid, top_->ce_job_ctx, top_->ce_job_bank);
+    head(kRx, top_->rx_job_valid, top_->rx_job_ctx, top_->rx_job_bank);
+    head(kSym, top_->sym_job_valid, top_->sym_job_ctx, top_->sym_job_bank);
+  }
+
+  void drive_ports() {
+    for (int port = 0; port < kPorts; ++port) {
+      Driver& d = driver_[port];
+      const bool pushed = d.script.empty() || d.script.front().job < 0 ||
+                          jobs_[d.script.front().job].pushed;
+      if (!d.offering && !d.script.empty() && pushed && !d.paused && bench_.chance(d.rate)) {
+        d.offering = true;
+        d.current = d.script.front();
+        d.script.pop_front();
+      }
+      set_port(port, d.offering, d.current.data, d.current.tuser, d.current.tlast);
+    }
+  }
+
+  // One clock cycle
+  void step() {
+    drive_sequencer();
+    drive_ports();
+    top_->m_ce_ready = bench_.chance(ce_ready_rate);
+    top_->m_samp_ready = !samp_hold && bench_.chance(samp_ready_rate);
+    top_->queued_apply_cycles = queued_cycles;
+    top_->build_pending_cycles = pending_cycles;
+    uint32_t close = 0;
+    for (int port = 0; port < kPorts; ++port) {
+      if (win_close_next_[port]) close |= 1u << port;
+    }
+    top_->win_close = close;
+    top_->eval();
+
+    if (first_after_reset_) {
+      bench_.check(!top_->s_axis_ce_tready && !top_->s_axis_rx_tready && !top_->s_axis_sym_tready,
+                   "TREADY high in the first cycle after reset");
+      first_after_reset_ = false;
+    }
+
+    // Sample the cycle
+    Cycle c{};
+    for (int port = 0; port < kPorts; ++port) {
+      c.offered[port] = driver_[port].offering;
+      c.transfer[port] = driver_[port].offering && tready(port);
+      c.beat[port] = driver_[port].current;
+      c.win_close[port] = win_close_next_[port];
+      win_close_next_[port] = false;
+    }
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      c.ctx_job[ctx] = ctx_job_[ctx];
+      c.kill[ctx] = (top_->kill >> ctx) & 1;
+    }
+    c.head_valid[kCe] = top_->ce_job_valid;
+    c.head_ctx[kCe] = top_->ce_job_ctx;
+    c.head_valid[kRx] = top_->rx_job_valid;
+    c.head_ctx[kRx] = top_->rx_job_ctx;
+    c.head_valid[kSym] = top_->sym_job_valid;
+    c.head_ctx[kSym] = top_->sym_job_ctx;
+    c.gate_ok_before = gate_ok_before_;
+    gate_ok_before_ = queued_cycles + pending_cycles <= kGateLimit;
+
+    c.ce_fire = top_->m_ce_valid && top_->m_ce_ready;
+    if (c.ce_fire) {
+      for (int i = 0; i < 16; ++i) c.ce.data[i] = top_->m_ce_data[i];
+      const uint32_t tok = top_->m_ce_tok;
+      c.ce.bank = tok & 1;
+      c.ce.ctx = (tok >> 1) & 3;
+      c.ce.tag = (tok >> 3) & 0xff;
+      c.ce.group = (tok >> 11) & 0x3ff;
+      c.ce.first = (tok >> 21) & 1;
+      c.ce.last = (tok >> 22) & 1;
+      c.ce.seq = (tok >> 23) & 0xf;
+      c.ce.block = top_->m_ce_block;
+      c.ce.layer = top_->m_ce_layer;
+      c.ce.group_last = top_->m_ce_last;
+    }
+    if (top_->m_ce_valid) {
+      bench_.check(!c.kill[(top_->m_ce_tok >> 1) & 3], "CE beat offered for a killed context");
+    }
+
+    c.samp_fire = top_->m_samp_valid && top_->m_samp_ready;
+    if (top_->m_samp_valid || c.samp_fire) {
+      for (int i = 0; i < 16; ++i) c.samp.data[i] = top_->m_samp_data[i];
+      c.samp.ctx = top_->m_samp_ctx;
+      c.samp.group = top_->m_samp_group;
+      c.samp.symbol = top_->m_samp_symbol;
+      c.samp.block = top_->m_samp_block;
+      c.samp.element_last = top_->m_samp_re_last;
+      c.samp.group_last = top_->m_samp_group_last;
+      c.samp.job_last = top_->m_samp_job_last;
+    }
+
+    bench_.tick(*top_);
+    read_reports();
+
+    for (int port = 0; port < kPorts; ++port) model_port(port, c);
+    check_ce(c);
+    check_samples(c);
+    check_group_done();
+    update_sequencer(c);
+
+    for (int port = 0; port < kPorts; ++port) {
+      if (c.transfer[port]) {
+        driver_[port].offering = false;
+        ++transfers_[port];
+      }
+    }
+    if (c.samp_fire) ++samples_out_;
+    if (c.transfer[kSym] && c.offered[kSym]) count("SYM beat transferred");
+    if (c.offered[kRx] && !c.transfer[kRx] && !window_[kRx].open && used_full()) {
+      count("RX held by a full buffer");
+    }
+    if (c.ce_fire) ++ce_out_;
+    last_ = c;
+  }
+
+  void read_reports() {
+    Reports& r = reports_;
+    r.job_done[kCe] = top_->ce_job_done;
+    r.job_done_ctx[kCe] = top_->ce_job_done_ctx;
+    r.job_done[kRx] = top_->rx_job_done;
+    r.job_done_ctx[kRx] = top_->rx_job_done_ctx;
+    r.job_done[kSym] = top_->sym_job_done;
+    r.job_done_ctx[kSym] = top_->sym_job_done_ctx;
+    r.err[kCe] = top_->ce_err_valid;
+    r.err_ctx[kCe] = top_->ce_err_ctx;
+    r.err_status[kCe] = top_->ce_err_status;
+    r.err[kRx] = top_->rx_err_valid;
+    r.err_ctx[kRx] = top_->rx_err_ctx;
+    r.err_status[kRx] = top_->rx_err_status;
+    r.err[kSym] = top_->sym_err_valid;
+    r.err_ctx[kSym] = top_->sym_err_ctx;
+    r.err_status[kSym] = top_->sym_err_status;
+    r.stray[kCe] = top_->ce_stray;
+    r.stray_valid[kCe] = top_->ce_stray_ctx_valid;
+    r.stray_ctx[kCe] = top_->ce_stray_ctx;
+    r.stray[kRx] = top_->rx_stray;
+    r.stray_valid[kRx] = top_->rx_stray_ctx_valid;
+    r.stray_ctx[kRx] = top_->rx_stray_ctx;
+    r.stray[kSym] = top_->sym_stray;
+    r.stray_valid[kSym] = top_->sym_stray_ctx_valid;
+    r.stray_ctx[kSym] = top_->sym_stray_ctx;
+    for (int port = 0; port < kPorts; ++port) {
+      r.win_open[port] = (top_->win_open >> port) & 1;
+      r.win_tag[port] = (top_->win_tag >> (8 * port)) & 0xff;
+    }
+    r.group_done = top_->ce_group_done;
+    r.group_ctx = top_->ce_group_ctx;
+  }
+
+  // Port rules, from the interface specification
+  bool live(int port, int tag, const Cycle& c) const {
+    for (int id : queue_) {
+      const Job& job = jobs_[id];
+      if (!job.dead && job.uses(port) && job.spec.tag == tag) return true;
+    }
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      const int id = c.ctx_job[ctx];
+      if (id < 0) continue;
+      const Job& job = jobs_[id];
+      if (job.uses(port) && !job.port[port].ended && job.spec.tag == tag) return true;
+    }
+    return false;
+  }
+
+  // The oldest admitted job that uses the port and has not ended on it
+  int model_head(int port, uint64_t admitted_before) const {
+    for (int id : admit_order_) {
+      const Job& job = jobs_[id];
+      if (job.freed || !job.uses(port) || job.port[port].ended) continue;
+      if (job.admit_cycle >= admitted_before) return -1;
+      return id;
+    }
+    return -1;
+  }
+
+  void end_job(int id, int port, int status) {
+    Job& job = jobs_[id];
+    PortProgress& p = job.port[port];
+    p.ended = true;
+    p.status = status;
+    if (port == kCe && p.beat > 0) {
+      count("CE group cut short");
+      // A group cut short still takes a sequence number and a report
+      ce_seq_ = (ce_seq_ + 1) % 16;
+    }
+  }
+
+  void model_port(int port, const Cycle& c) {
+    Window& win = window_[port];
+    const Reports& r = reports_;
+    const uint64_t now = bench_.cycle() - 1;
+    const int head = model_head(port, now + 1);
+    const bool close = c.win_close[port];
+    bool expect_err = false;
+    int err_status = 0;
+    bool expect_done = false;
+
+    // A beat with a live tag closes the window, taken or not
+    bool live_close = false;
+    if (c.offered[port] && win.open) {
+      const int tag = tuser_tag(c.beat[port].tuser);
+      if (tag != win.tag && live(port, tag, c)) live_close = true;
+    }
+
+    bool dropped = false;
+    if (c.transfer[port]) {
+      const Beat& b = c.beat[port];
+      const int tag = tuser_tag(b.tuser);
+      if (win.open && (tag == win.tag || !live(port, tag, c))) {
+        dropped = true;
+        count(std::string(kPortName[port]) + " dropped");
+        const int stray_head = model_head(port, now);
+        const bool waiting = stray_head >= 0 && !jobs_[stray_head].port[port].started;
+        bench_.check(r.stray[port], "%s: dropped beat not reported as stray", kPortName[port]);
+        bench_.check(r.stray_valid[port] == waiting, "%s: stray charged %d, expected %d",
+                     kPortName[port], r.stray_valid[port], waiting);
+        if (waiting) count(std::string(kPortName[port]) + " stray of head");
+        if (!waiting && stray_head < 0) count(std::string(kPortName[port]) + " dropped, no head");
+        if (waiting && r.stray_valid[port]) {
+          bench_.check(r.stray_ctx[port] == jobs_[stray_head].ctx, "%s: stray charged to ctx %d",
+                       kPortName[port], r.stray_ctx[port]);
+        }
+      } else if (head < 0) {
+        bench_.check(false, "%s: beat tag %d taken with no head", kPortName[port], tag);
+      } else {
+        Job& job = jobs_[head];
+        PortProgress& p = job.port[port];
+        const Position pos = position(job.spec, port, p.beat);
+        bench_.check(!c.kill[job.ctx], "%s: beat taken for a killed head", kPortName[port]);
+        bench_.check(tag == job.spec.tag, "%s: beat tag %d taken by head tag %d",
+                     kPortName[port], tag, job.spec.tag);
+        const bool index_bad = tuser_group(b.tuser) != p.group ||
+                               (port != kCe && tuser_symbol(b.tuser) != pos.symbol);
+        if (index_bad || (b.tlast != pos.group_last)) {
+          err_status = index_bad ? kIndex : b.tlast ? kShort : kLong;
+          count(std::string(kPortName[port]) + " " + kStatusName[err_status]);
+          expect_err = true;
+          expect_done = true;
+          end_job(head, port, err_status);
+        } else {
+          accept(head, port, b, pos, c);
+          if (p.finished) expect_done = true;
+        }
+      }
+    }
+    if (!dropped) {
+      bench_.check(!r.stray[port], "%s: stray reported without a dropped beat", kPortName[port]);
+    }
+
+    // A TAG error is judged without a transfer
+    if (r.err[port] && r.err_status[port] == kTag) {
+      const Beat& b = c.beat[port];
+      const int tag = tuser_tag(b.tuser);
+      bool valid = c.offered[port] && !c.transfer[port] && head >= 0 &&
+                   jobs_[head].ctx == r.err_ctx[port] && tag != jobs_[head].spec.tag &&
+                   !c.kill[jobs_[head].ctx];
+      if (valid && win.open) valid = tag != win.tag && live(port, tag, c);
+      bench_.check(valid, "%s: TAG error on ctx %d not justified (beat tag %d)", kPortName[port],
+                   r.err_ctx[port], tag);
+      if (valid) {
+        count(std::string(kPortName[port]) + " TAG" +
+              (jobs_[head].port[port].started ? " after first beat" : " before first beat"));
+        end_job(head, port, kTag);
+        expect_done = true;
+      }
+    } else if (expect_err) {
+      bench_.check(r.err[port] && r.err_status[port] == err_status &&
+                       r.err_ctx[port] == jobs_[head].ctx,
+                   "%s: expected %s on ctx %d, got valid %d status %d ctx %d", kPortName[port],
+                   kStatusName[err_status], jobs_[head].ctx, r.err[port], r.err_status[port],
+                   r.err_ctx[port]);
+    } else {
+      bench_.check(!r.err[port], "%s: unexpected error %d on ctx %d", kPortName[port],
+                   r.err_status[port], r.err_ctx[port]);
+    }
+
+    if (expect_done) {
+      bench_.check(r.job_done[port] && r.job_done_ctx[port] == jobs_[head].ctx,
+                   "%s: job end of ctx %d not reported", kPortName[port], jobs_[head].ctx);
+    }
+
+    // Kills end jobs at once
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      if (!c.kill[ctx] || c.ctx_job[ctx] < 0) continue;
+      Job& job = jobs_[c.ctx_job[ctx]];
+      if (job.uses(port) && !job.port[port].ended) {
+        count(std::string(kPortName[port]) +
+              (job.id == head ? " kill of head" : " kill behind head"));
+        end_job(job.id, port, kAbort);
+      }
+    }
+
+    // Job-done reports
+    // A job that ended early opens its window in the cycle it is reported,
+    // which for a job killed before its turn is when the port reaches it.
+    int window_job = -1;
+    if (r.job_done[port]) {
+      const int ctx = r.job_done_ctx[port];
+      const int id = c.ctx_job[ctx];
+      bench_.check(c.head_valid[port] && c.head_ctx[port] == ctx,
+                   "%s: job done for ctx %d, which is not the head", kPortName[port], ctx);
+      bench_.check(id >= 0, "%s: job done for free ctx %d", kPortName[port], ctx);
+      if (id >= 0) {
+        Job& job = jobs_[id];
+        bench_.check(job.port[port].ended, "%s: job done for ctx %d before it ended",
+                     kPortName[port], ctx);
+        ++job.port[port].done_reports;
+        job.port_done[port] = true;
+        if (!job.port[port].finished) window_job = id;
+      }
+    }
+    if (window_job >= 0) {
+      win.open = true;
+      win.tag = jobs_[window_job].spec.tag;
+      count(std::string(kPortName[port]) + " window opened");
+    } else if (live_close && win.open) {
+      win.open = false;
+      count(std::string(kPortName[port]) + " window closed by live beat");
+    } else if (close && win.open) {
+      win.open = false;
+      count(std::string(kPortName[port]) + " window closed by register");
+    }
+    bench_.check(r.win_open[port] == win.open && (!win.open || r.win_tag[port] == win.tag),
+                 "%s: window %d tag %d, expected %d tag %d", kPortName[port], r.win_open[port],
+                 r.win_tag[port], win.open, win.tag);
+  }
+
+  void accept(int id, int port, const Beat& b, const Position& pos, const Cycle& c) {
+    Job& job = jobs_[id];
+    PortProgress& p = job.port[port];
+    const bool group_first = p.beat == 0;
+    const bool job_last = pos.group_last && p.group == job.spec.groups - 1;
+    if (port == kCe) {
+      if (group_first) {
+        bench_.check(c.gate_ok_before, "CE: first beat of group %d taken with the gate shut",
+                     p.group);
+        job.ce_group_seq = ce_seq_;
+        ++job.ce_groups_started;
+      }
+      CeBeat e;
+      e.job = id;
+      e.data = mask_lanes(b.data, lane_enable(job.spec, pos.block));
+      e.bank = job.bank;
+      e.ctx = job.ctx;
+      e.tag = job.spec.tag;
+      e.group = p.group;
+      e.first = p.group == 0;
+      e.last = p.group == job.spec.groups - 1;
+      e.seq = job.ce_group_seq;
+      e.block = pos.block;
+      e.layer = pos.layer;
+      e.group_last = pos.group_last;
+      ce_expect_.push_back(e);
+      if (pos.group_last) ce_seq_ = (ce_seq_ + 1) % 16;
+    } else {
+      SampleBeat s;
+      s.data = port == kRx ? mask_lanes(b.data, lane_enable(job.spec, pos.block)) : b.data;
+      s.ctx = job.ctx;
+      s.group = p.group;
+      s.symbol = pos.symbol;
+      s.block = pos.block;
+      s.element_first = pos.element_first;
+      s.element_last = pos.element_last;
+      s.group_last = pos.group_last;
+      s.job_last = job_last;
+      job.samples.push_back(s);
+    }
+    p.started = true;
+    if (pos.group_last) {
+      p.beat = 0;
+      ++p.group;
+    } else {
+      ++p.beat;
+    }
+    if (job_last) {
+      p.finished = true;
+      p.ended = true;
+    }
+  }
+
+  // Channel estimates at the Gram stage
+  void check_ce(const Cycle& c) {
+    if (!c.ce_fire) return;
+    while (!ce_expect_.empty()) {
+      const CeBeat e = ce_expect_.front();
+      ce_expect_.pop_front();
+      const bool match = e.data == c.ce.data && e.bank == c.ce.bank && e.ctx == c.ce.ctx &&
+                         e.tag == c.ce.tag && e.group == c.ce.group && e.first == c.ce.first &&
+                         e.last == c.ce.last && e.seq == c.ce.seq && e.block == c.ce.block &&
+                         e.layer == c.ce.layer && e.group_last == c.ce.group_last;
+      if (match) return;
+      if (jobs_[e.job].kill_raised) {
+        count("CE beat dropped after kill");
+        continue;
+      }
+      bench_.check(false,
+                   "CE beat mismatch: got ctx %d tag %d group %d block %d layer %d seq %d, "
+                   "expected ctx %d tag %d group %d block %d layer %d seq %d%s",
+                   c.ce.ctx, c.ce.tag, c.ce.group, c.ce.block, c.ce.layer, c.ce.seq, e.ctx, e.tag,
+                   e.group, e.block, e.layer, e.seq, e.data == c.ce.data ? "" : " (data differs)");
+      return;
+    }
+    bench_.check(false, "CE beat with nothing expected");
+  }
+
+  void check_group_done() {
+    if (!reports_.group_done) return;
+    const int id = ctx_job_[reports_.group_ctx];
+    bench_.check(id >= 0, "group done for a free context %d", reports_.group_ctx);
+    if (id < 0) return;
+    Job& job = jobs_[id];
+    ++job.ce_groups_reported;
+    bench_.check(job.ce_groups_reported <= job.ce_groups_started,
+                 "more group reports than groups for ctx %d", job.ctx);
+  }
+
+  // Samples at the apply stage, in job order
+  void check_samples(const Cycle& c) {
+    if (!c.samp_fire) return;
+    const SampleBeat& got = c.samp;
+    if (!samp_element_open_) {
+      bench_.check(!c.kill[got.ctx], "sample element of killed ctx %d presented", got.ctx);
+    }
+    for (;;) {
+      if (samp_job_ >= admit_order_.size()) {
+        bench_.check(false, "sample beat with no job left");
+        return;
+      }
+      Job& job = jobs_[admit_order_[samp_job_]];
+      const bool boundary = job.samples_taken == 0 ||
+                            job.samples[job.samples_taken - 1].element_last;
+      if (job.samples_taken < job.samples.size()) {
+        const SampleBeat& e = job.samples[job.samples_taken];
+        const bool match = e.data == got.data && e.ctx == got.ctx && e.group == got.group &&
+                           e.symbol == got.symbol && e.block == got.block &&
+                           e.element_last == got.element_last && e.group_last == got.group_last &&
+                           e.job_last == got.job_last;
+        if (match) {
+          // A killed job's element never starts once the kill is up
+          bench_.check(!(job.kill_raised && e.element_first),
+                       "element of job tag %d started after its kill (ctx %d, freed %d, kill "
+                       "now %d, beat %zu of %zu)",
+                       job.spec.tag, job.ctx, job.freed, c.kill[job.ctx], job.samples_taken,
+                       job.samples.size());
+          ++job.samples_taken;
+          samp_element_open_ = !e.element_last;
+          last_samp_first_ = e.element_first;
+          if (e.job_last) ++samp_job_;
+          return;
+        }
+      }
+      const PortProgress& w = job.port[job.writer()];
+      if (job.kill_raised && boundary && w.ended) {
+        if (job.samples_taken < job.samples.size()) count("samples skipped after kill");
+        job.samples_skipped = true;
+        ++samp_job_;
+        continue;
+      }
+      if (w.finished && job.samples_taken == job.samples.size()) {
+        ++samp_job_;
+        continue;
+      }
+      bench_.check(false,
+                   "sample mismatch in job %d (tag %d): got ctx %d group %d symbol %d block %d "
+                   "last %d/%d/%d, beat %zu of %zu",
+                   job.id, job.spec.tag, got.ctx, got.group, got.symbol, got.block,
+                   got.element_last, got.group_last, got.job_last, job.samples_taken,
+                   job.samples.size());
+      return;
+    }
+  }
+
+  bool samples_settled(const Job& job) const {
+    if (!job.uses(kRx) && !job.uses(kSym)) return true;
+    if (job.samples_taken == job.samples.size() && job.port[job.writer()].finished) return true;
+    if (job.kill_raised) {
+      if (free_killed_early) return !(samp_element_open_ && current_sample_job() == job.id);
+      return job.samples_skipped || job.samples_taken == job.samples.size();
+    }
+    return false;
+  }
+
+  // Beats accepted on the writing ports and not yet out of the buffer
+  bool used_full() const {
+    uint64_t held = 0;
+    for (const Job& job : jobs_) {
+      if (job.admitted && !job.freed && !job.samples_skipped) {
+        held += job.samples.size() - job.samples_taken;
+      }
+    }
+    return held + 4 >= kBufferBeats;
+  }
+
+  int current_sample_job() const {
+    return samp_job_ < admit_order_.size() ? admit_order_[samp_job_] : -1;
+  }
+
+  // Sequencer stand-in state
+  void update_sequencer(const Cycle& c) {
+    const uint64_t now = bench_.cycle();
+    (void)c;
+
+    // Errors raise the kill level
+    for (int port = 0; port < kPorts; ++port) {
+      if (reports_.err[port]) {
+        const int id = ctx_job_[reports_.err_ctx[port]];
+        if (id >= 0) jobs_[id].kill_wanted = true;
+      }
+    }
+
+    // Push
+    while (!push_list_.empty() && queue_.size() < kQueueDepth) {
+      Job& job = jobs_[push_list_.front()];
+      push_list_.pop_front();
+      job.pushed = true;
+      job.queued = true;
+      queue_.push_back(job.id);
+    }
+
+    // Aborts
+    for (int id : abort_list_) {
+      Job& job = jobs_[id];
+      if (job.queued) {
+        job.dead = true;
+      } else if (job.admitted && !job.freed) {
+        job.kill_wanted = true;
+      }
+    }
+    abort_list_.clear();
+
+    // Raise at most one new kill a cycle, so that windows open one at a time
+    bool raised = false;
+    for (int ctx = 0; ctx < kNumCtx && !raised; ++ctx) {
+      const int id = ctx_job_[ctx];
+      if (id >= 0 && jobs_[id].kill_wanted && !jobs_[id].kill_raised) {
+        jobs_[id].kill_raised = true;
+        jobs_[id].kill_cycle = now;
+        raised = true;
+      }
+    }
+
+    // Free contexts and banks
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      const int id = ctx_job_[ctx];
+      if (id < 0) continue;
+      Job& job = jobs_[id];
+      bool ports_done = true;
+      for (int port = 0; port < kPorts; ++port) {
+        if (job.uses(port) && !job.port_done[port]) ports_done = false;
+      }
+      if (ports_done && job.has_bank) {
+        bank_job_[job.bank] = -1;
+        job.has_bank = false;
+      }
+      // A kill level is seen for at least one cycle before the context goes
+      const bool kill_seen = !job.kill_raised || now > job.kill_cycle + 1;
+      const bool ready = ports_done && kill_seen &&
+                         job.ce_groups_reported == job.ce_groups_started && samples_settled(job);
+      if (!ready) {
+        job.free_at = 0;
+        continue;
+      }
+      if (job.free_at == 0) job.free_at = now + bench_.uniform(0, 6);
+      if (now >= job.free_at) {
+        job.freed = true;
+        ctx_job_[ctx] = -1;
+        ctx_freed_cycle_[ctx] = now;
+      }
+    }
+
+    // Admit the queue head
+    if (admit_enable && !queue_.empty()) {
+      Job& job = jobs_[queue_.front()];
+      int ctx = -1;
+      for (int i = kNumCtx - 1; i >= 0; --i) {
+        if (ctx_job_[i] < 0 && ctx_freed_cycle_[i] < now) ctx = i;
+      }
+      int bank = -1;
+      for (int i = 1; i >= 0; --i) {
+        if (bank_job_[i] < 0) bank = i;
+      }
+      const bool ok = ctx >= 0 && (job.dead ? !raised : bank >= 0);
+      if (ok) {
+        queue_.pop_front();
+        job.queued = false;
+        job.admitted = true;
+        job.ctx = ctx;
+        job.admit_cycle = now;
+        ctx_job_[ctx] = job.id;
+        admit_order_.push_back(job.id);
+        if (job.dead) {
+          count("dead job admitted");
+          job.kill_raised = true;
+          job.kill_cycle = now;
+          job.bank = 0;
+        } else {
+          job.bank = bank;
+          job.has_bank = true;
+          bank_job_[bank] = job.id;
+          write_desc(bank, job.spec);
+        }
+      }
+    }
+  }
+
+  bool drained() const {
+    if (!push_list_.empty() || !queue_.empty()) return false;
+    for (int port = 0; port < kPorts; ++port) {
+      if (driver_[port].offering || !driver_[port].script.empty()) return false;
+    }
+    for (const Job& job : jobs_) {
+      if (job.pushed && !job.freed) return false;
+    }
+    return true;
+  }
+
+  void finish_phase(const char* name) {
+    for (Job& job : jobs_) {
+      if (job.checked || !job.pushed) continue;
+      job.checked = true;
+      for (int port = 0; port < kPorts; ++port) {
+        if (!job.uses(port)) continue;
+        const PortProgress& p = job.port[port];
+        bench_.check(p.done_reports == 1, "%s: job tag %d has %d done reports on %s", name,
+                     job.spec.tag, p.done_reports, kPortName[port]);
+        if (p.expect_status >= 0) {
+          bench_.check(p.status == p.expect_status && p.ended,
+                       "%s: job tag %d ended %s on %s, expected %s", name, job.spec.tag,
+                       kStatusName[p.status], kPortName[port], kStatusName[p.expect_status]);
+        }
+      }
+      if (job.expect_complete) {
+        bench_.check(!job.kill_raised && job.port[kCe].finished &&
+                         job.port[job.writer()].finished &&
+                         job.samples_taken == job.samples.size(),
+                     "%s: job tag %d did not complete (kill %d, CE %s, %s %s, samples %zu/%zu)",
+                     name, job.spec.tag, job.kill_raised, kStatusName[job.port[kCe].status],
+                     kPortName[job.writer()], kStatusName[job.port[job.writer()].status],
+                     job.samples_taken, job.samples.size());
+      }
+      bench_.check(job.ce_groups_reported == job.ce_groups_started,
+                   "%s: job tag %d has %d of %d group reports", name, job.spec.tag,
+                   job.ce_groups_reported, job.ce_groups_started);
+      if (!job.kill_raised) {
+        bench_.check(job.samples_taken == job.samples.size(),
+                     "%s: job tag %d delivered %zu of %zu samples", name, job.spec.tag,
+                     job.samples_taken, job.samples.size());
+      }
+    }
+    for (const CeBeat& e : ce_expect_) {
+      bench_.check(jobs_[e.job].kill_raised, "%s: CE beat of job tag %d never sent", name, e.tag);
+    }
+    ce_expect_.clear();
+  }
+
+  void dump() {
+    std::printf("state at cycle %llu\n", static_cast<unsigned long long>(bench_.cycle()));
+    for (int port = 0; port < kPorts; ++port) {
+      std::printf("  %s: script %zu offering %d tready %d window %d/%d\n", kPortName[port],
+                  driver_[port].script.size(), driver_[port].offering, tready(port),
+                  window_[port].open, window_[port].tag);
+    }
+    for (int ctx = 0; ctx < kNumCtx; ++ctx) {
+      const int id = ctx_job_[ctx];
+      if (id < 0) continue;
+      const Job& job = jobs_[id];
+      std::printf(
+          "  ctx %d: job %d tag %d dir %d kill %d done %d%d%d ended %d%d%d groups %d/%d "
+          "samples %zu/%zu\n",
+          ctx, id, job.spec.tag, job.spec.dir, job.kill_raised, job.port_done[0],
+          job.port_done[1], job.port_done[2], job.port[0].ended, job.port[1].ended,
+          job.port[2].ended, job.ce_groups_reported, job.ce_groups_started, job.samples_taken,
+          job.samples.size());
+    }
+    std::printf("  queue %zu, sample job %d\n", queue_.size(), current_sample_job());
+  }
+
+  PrimBench bench_;
+  std::unique_ptr<Vhmd_ingest> top_;
+  std::vector<Job> jobs_;
+  std::deque<int> queue_;
+  std::deque<int> push_list_;
+  std::vector<int> abort_list_;
+  std::vector<int> admit_order_;
+  int ctx_job_[kNumCtx] = {-1, -1, -1, -1};
+  uint64_t ctx_freed_cycle_[kNumCtx] = {0, 0, 0, 0};
+  int bank_job_[2] = {-1, -1};
+  Driver driver_[kPorts];
+  Window window_[kPorts];
+  bool win_close_next_[kPorts] = {false, false, false};
+  Reports reports_{};
+  Cycle last_{};
+  std::deque<CeBeat> ce_expect_;
+  int ce_seq_ = 0;
+  size_t samp_job_ = 0;
+  bool samp_element_open_ = false;
+  bool last_samp_first_ = false;
+  bool gate_ok_before_ = false;
+  bool first_after_reset_ = false;
+  int next_tag_ = 1;
+  uint64_t transfers_[kPorts] = {0, 0, 0};
+  uint64_t samples_out_ = 0;
+  uint64_t ce_out_ = 0;
+  std::map<std::string, uint64_t> coverage_;
+  std::string name_;
+};
+
+}  // namespace
+
+namespace {
+
+constexpr int kJunkTag = 0xf0;
+
+// Beat list edits
+void set_tag(std::vector<Beat>& list, size_t index, int tag) {
+  list[index].tuser = (list[index].tuser & ~0xffu) | static_cast<uint32_t>(tag);
+}
+
+void set_group(std::vector<Beat>& list, size_t index, int group) {
+  list[index].tuser = (list[index].tuser & ~(0x3ffu << 8)) | (static_cast<uint32_t>(group) << 8);
+}
+
+void set_symbol(std::vector<Beat>& list, size_t index, int symbol) {
+  list[index].tuser = (list[index].tuser & ~(0xfu << 18)) | (static_cast<uint32_t>(symbol) << 18);
+}
+
+void set_rates(Bench& tb, double in, double out) {
+  for (int port = 0; port < kPorts; ++port) tb.driver(port).rate = in;
+  tb.ce_ready_rate = out;
+  tb.samp_ready_rate = out;
+}
+
+Spec shaped(Bench& tb, int dir, int min_layers, int min_blocks, int gsize, int groups) {
+  Spec spec;
+  spec.tag = tb.fresh_tag();
+  spec.dir = dir;
+  spec.mask = tb.random_mask(std::min(min_blocks, kNumBlocks), kNumBlocks, false);
+  spec.layers = min_layers + static_cast<int>(tb.base().uniform(0, 16 - min_layers));
+  spec.gsize = gsize;
+  spec.groups = groups;
+  return spec;
+}
+
+int normal_job(Bench& tb, const Spec& spec) {
+  const int id = tb.add_job(spec);
+  tb.push(id);
+  tb.send_job(id);
+  tb.job(id).expect_complete = true;
+  return id;
+}
+
+// Normal uplink jobs of every shape
+void phase_normal(Bench& tb) {
+  set_rates(tb, 0.8, 0.8);
+  for (int i = 0; i < 8; ++i) normal_job(tb, tb.random_spec(kUplink, 1, 3, false));
+  tb.run("normal", 400000);
+}
+
+// Sparse antenna masks
+void phase_masking(Bench& tb) {
+  set_rates(tb, 0.9, 0.7);
+  for (int i = 0; i < 6; ++i) normal_job(tb, tb.random_spec(kUplink, 0, 2, true));
+  tb.run("masking", 400000);
+}
+
+// Every error on one port, each followed by a job that must complete
+void phase_errors(Bench& tb, int port) {
+  static const char* const kKind[7] = {"TAG first", "TAG later", "INDEX group", "INDEX other",
+                                       "SHORT",     "LONG",      "none"};
+  set_rates(tb, 0.8, 0.8);
+  for (int kind = 0; kind < 7; ++kind) {
+    const Spec spec = shaped(tb, kUplink, 2, 2, 0, 2);
+    const int id = tb.add_job(spec);
+    tb.push(id);
+    std::vector<Beat> list = tb.beats(id, port);
+    const size_t per_group = static_cast<size_t>(beats_per_group(spec, port));
+    int status = kOk;
+    switch (kind) {
+      case 0:
+        // Every beat carries a tag that no job has
+        for (size_t i = 0; i < list.size(); ++i) set_tag(list, i, kJunkTag);
+        status = kTag;
+        break;
+      case 1:
+        set_tag(list, per_group + 1, kJunkTag);
+        status = kTag;
+        break;
+      case 2:
+        set_group(list, per_group, 5);
+        status = kIndex;
+        break;
+      case 3:
+        if (port == kCe) {
+          set_group(list, 3, 1);
+        } else {
+          set_symbol(list, per_group / 2, 13);
+        }
+        status = kIndex;
+        break;
+      case 4:
+        list[2].tlast = true;
+        status = kShort;
+        break;
+      case 5:
+        list[per_group - 1].tlast = false;
+        status = kLong;
+        break;
+      default:
+        break;
+    }
+    const int other = port == kCe ? kRx : kCe;
+    tb.send(port, list);
+    tb.send(other, tb.beats(id, other));
+    tb.job(id).port[port].expect_status = status;
+    if (status == kOk) tb.job(id).expect_complete = true;
+    normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+    const std::string name = std::string(kPortName[port]) + " error " + kKind[kind];
+    tb.run(name.c_str(), 200000);
+  }
+}
+
+// Wrong-tag first beats end the waiting job, and they start the next one
+void phase_review_first_beats(Bench& tb) {
+  set_rates(tb, 0.8, 0.8);
+  const int first = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
+  const int second = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
+  tb.push(first);
+  tb.push(second);
+  tb.send(kCe, tb.beats(first, kCe));
+  tb.send(kCe, tb.beats(second, kCe));
+  tb.send(kRx, tb.beats(second, kRx));
+  tb.job(first).port[kRx].expect_status = kTag;
+  tb.job(second).expect_complete = true;
+  tb.run("review first beats", 200000);
+}
+
+// A corrupted tag mid-group ends the last uplink job, a downlink job follows
+void phase_review_downlink_after(Bench& tb) {
+  set_rates(tb, 0.8, 0.8);
+  const int uplink = tb.add_job(shaped(tb, kUplink, 1, 2, 1, 2));
+  const int downlink = tb.add_job(shaped(tb, kDownlink, 1, 1, 0, 2));
+  tb.push(uplink);
+  tb.push(downlink);
+  tb.send(kCe, tb.beats(uplink, kCe));
+  std::vector<Beat> rx = tb.beats(uplink, kRx);
+  set_tag(rx, rx.size() / 3, kJunkTag);
+  tb.send(kRx, rx);
+  tb.send_job(downlink);
+  tb.job(uplink).port[kRx].expect_status = kTag;
+  tb.job(downlink).expect_complete = true;
+  uint64_t dropped = 0;
+  uint64_t held = 0;
+  const uint64_t start = tb.transfers(kRx);
+  tb.run("review downlink after", 200000, [&]() {
+    // With the window open and no uplink head left, the rest of the job goes
+    // at once
+    if (tb.window_open(kRx) && tb.driver(kRx).offering) {
+      if (tb.tready(kRx)) {
+        ++dropped;
+      } else {
+        ++held;
+      }
+    }
+  });
+  tb.base().check(held == 0 && dropped > 0, "RX window held %llu beats, took %llu",
+                  static_cast<unsigned long long>(held), static_cast<unsigned long long>(dropped));
+  tb.base().check(tb.transfers(kRx) - start == rx.size(), "RX took %llu of %zu beats",
+                  static_cast<unsigned long long>(tb.transfers(kRx) - start), rx.size());
+}
+
+// Window close, live-tag close and a window with no head
+void phase_windows(Bench& tb) {
+  set_rates(tb, 0.8, 0.8);
+
+  // A closed window lets the next leftover beat end the waiting job
+  const int first = tb.add_job(shaped(tb, kUplink, 1, 2, 0, 1));
+  const int second = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
+  tb.push(first);
+  tb.push(second);
+  tb.send(kCe, tb.beats(first, kCe));
+  tb.send(kCe, tb.beats(second, kCe));
+  std::vector<Beat> rx = tb.beats(first, kRx);
+  rx[3].tlast = true;
+  std::vector<Beat> head(rx.begin(), rx.begin() + 4);
+  std::vector<Beat> rest(rx.begin() + 4, rx.end());
+  tb.send(kRx, head);
+  bool closed = false;
+  bool rest_sent = false;
+  tb.job(first).port[kRx].expect_status = kShort;
+  tb.job(second).port[kRx].expect_status = kTag;
+  tb.run("window close", 200000, [&]() {
+    if (!closed && tb.window_open(kRx) && tb.driver(kRx).script.empty() &&
+        !tb.driver(kRx).offering) {
+      tb.close_window(kRx);
+      closed = true;
+    } else if (closed && !rest_sent && !tb.window_open(kRx)) {
+      tb.send(kRx, rest);
+      tb.send(kRx, tb.beats(second, kRx));
+      rest_sent = true;
+    }
+  });
+  tb.base().check(closed && rest_sent, "window close not exercised");
+
+  // With no head at all, a window drops its job's beats with TREADY high
+  const int last = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 2));
+  tb.push(last);
+  tb.send(kCe, tb.beats(last, kCe));
+  std::vector<Beat> tail = tb.beats(last, kRx);
+  tail[5].tlast = true;
+  tb.send(kRx, tail);
+  tb.job(last).port[kRx].expect_status = kShort;
+  uint64_t held = 0;
+  tb.run("window without head", 200000, [&]() {
+    if (tb.window_open(kRx) && tb.driver(kRx).offering && !tb.tready(kRx)) ++held;
+  });
+  tb.base().check(held == 0, "RX held %llu beats with its window open",
+                  static_cast<unsigned long long>(held));
+  tb.close_window(kRx);
+  tb.close_window(kCe);
+  tb.run("window cleanup", 1000);
+}
+
+// The first beat of a group waits while the apply work ahead is too long
+void phase_gate(Bench& tb) {
+  set_rates(tb, 1.0, 1.0);
+  const int id = normal_job(tb, shaped(tb, kUplink, 4, 2, 0, 3));
+  const uint64_t per_group = static_cast<uint64_t>(beats_per_group(tb.job(id).spec, kCe));
+  const uint64_t start = tb.transfers(kCe);
+  uint64_t blocked = 0;
+  uint64_t mid_group_taken = 0;
+  uint64_t base = 0;
+  int stage = 0;
+  tb.queued_cycles = 700;
+  tb.pending_cycles = 81;
+  tb.run("CE gate", 200000, [&]() {
+    const uint64_t taken = tb.transfers(kCe) - start;
+    switch (stage) {
+      case 0:
+        // 781 cycles ahead: the first beat must wait
+        if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
+        if (blocked > 200) {
+          tb.base().check(taken == 0, "CE beat taken with the gate shut");
+          tb.pending_cycles = 80;
+          stage = 1;
+        }
+        break;
+      case 1:
+        // Exactly 780 admits the group, then shut it again mid-group
+        if (taken >= 2) {
+          tb.queued_cycles = 2000;
+          stage = 2;
+          base = taken;
+        }
+        break;
+      case 2:
+        if (taken >= per_group) {
+          mid_group_taken = taken - base;
+          stage = 3;
+          blocked = 0;
+        }
+        break;
+      case 3:
+        if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
+        if (blocked > 200) {
+          tb.base().check(taken == per_group, "second group started with the gate shut");
+          tb.queued_cycles = 0;
+          tb.pending_cycles = 0;
+          stage = 4;
+        }
+        break;
+      default:
+        break;
+    }
+  });
+  tb.base().check(stage == 4, "gate phase stopped at stage %d", stage);
+  tb.base().check(mid_group_taken + 2 >= per_group,
+                  "only %llu beats of the group flowed after the gate shut",
+                  static_cast<unsigned long long>(mid_group_taken));
+  tb.queued_cycles = 0;
+  tb.pending_cycles = 0;
+}
+
+// Long groups wrap the sample buffer
+void phase_wrap(Bench& tb) {
+  set_rates(tb, 1.0, 0.35);
+  for (int i = 0; i < 3; ++i) normal_job(tb, shaped(tb, kUplink, 1, kNumBlocks, 2, 2));
+  uint64_t stalled = 0;
+  tb.run("buffer wrap", 1000000, [&]() {
+    if (tb.driver(kRx).offering && !tb.tready(kRx) && !tb.window_open(kRx)) ++stalled;
+    tb.samp_ready_rate = (tb.cycle() / 3000) % 2 ? 1.0 : 0.35;
+  });
+  tb.base().check(stalled > 100, "RX never stalled on a full buffer (%llu)",
+                  static_cast<unsigned long long>(stalled));
+}
+
+// A kill while the apply stage is inside an element
+void phase_kill_element(Bench& tb) {
+  set_rates(tb, 1.0, 1.0);
+  const int victim = tb.add_job(shaped(tb, kUplink, 1, std::min(3, kNumBlocks), 0, 2));
+  tb.push(victim);
+  tb.send_job(victim);
+  const int after = normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+  (void)after;
+  int stage = 0;
+  uint64_t release = 0;
+  uint64_t out_at_kill = 0;
+  tb.run("kill inside element", 200000, [&]() {
+    const Job& job = tb.job(victim);
+    const size_t nb = active_blocks(job.spec).size();
+    if (stage == 0 && nb > 1 && job.samples_taken > 40 && tb.last_cycle().samp_fire &&
+        tb.last_sample_element_first()) {
+      tb.samp_hold = true;
+      tb.abort(victim);
+      out_at_kill = job.samples_taken;
+      release = tb.cycle() + 40;
+      stage = 1;
+    } else if (stage == 1 && tb.cycle() >= release) {
+      tb.samp_hold = false;
+      stage = 2;
+    }
+  });
+  const Job& job = tb.job(victim);
+  const size_t nb = active_blocks(job.spec).size();
+  tb.base().check(stage == 2, "kill inside an element not exercised");
+  tb.base().check(job.samples_taken == out_at_kill + nb - 1,
+                  "killed job delivered %zu beats after its kill, expected %zu",
+                  job.samples_taken - out_at_kill, nb - 1);
+}
+
+// Jobs aborted while queued and while running, and a tag reused once its
+// windows are closed
+void phase_aborts(Bench& tb) {
+  set_rates(tb, 0.7, 0.7);
+  tb.free_killed_early = false;
+  tb.admit_enable = false;
+  const int dead = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
+  normal_job(tb, shaped(tb, kUplink, 1, 2, 1, 2));
+  tb.push(dead);
+  tb.send_job(dead);
+  bool dead_marked = false;
+  const int running = tb.add_job(shaped(tb, kUplink, 2, 2, 0, 3));
+  tb.push(running);
+  tb.send_job(running);
+  normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+  bool aborted = false;
+  tb.run("aborts", 400000, [&]() {
+    if (!dead_marked && tb.job(dead).queued) {
+      tb.abort(dead);
+      dead_marked = true;
+    } else if (dead_marked && !tb.admit_enable && tb.job(dead).dead) {
+      tb.admit_enable = true;
+    }
+    if (!aborted && tb.job(running).port[kRx].group == 1) {
+      tb.abort(running);
+      aborted = true;
+    }
+  });
+  tb.base().check(tb.job(dead).dead && tb.job(dead).port[kCe].status == kAbort &&
+                      tb.job(dead).port[kRx].status == kAbort,
+                  "queued abort did not end the job");
+  tb.base().check(aborted, "running abort not exercised");
+
+  // Reuse the running job's tag after closing its windows
+  const int tag = tb.job(running).spec.tag;
+  for (int port = 0; port < kPorts; ++port) tb.close_window(port);
+  tb.run("close windows", 1000);
+  tb.base().check(!tb.tag_in_use(tag), "tag %d still held after its windows closed", tag);
+  Spec spec = shaped(tb, kUplink, 1, 1, 0, 1);
+  spec.tag = tag;
+  normal_job(tb, spec);
+  tb.run("tag reuse", 100000);
+  tb.free_killed_early = true;
+}
+
+// Uplink and downlink jobs share the sample buffer in job order
+void phase_mixed(Bench& tb) {
+  set_rates(tb, 0.8, 0.8);
+  for (int i = 0; i < 10; ++i) {
+    const int dir = tb.base().chance(0.5) ? kUplink : kDownlink;
+    normal_job(tb, tb.random_spec(dir, 1, 2, true));
+  }
+  tb.run("uplink and downlink", 600000);
+}
+
+// Random traffic with random errors and aborts
+void phase_random(Bench& tb, int jobs) {
+  std::vector<int> ids;
+  for (int i = 0; i < jobs; ++i) {
+    set_rates(tb, 0.5 + 0.5 * tb.base().chance(0.5), 0.5 + 0.5 * tb.base().chance(0.5));
+    const int dir = tb.base().chance(0.7) ? kUplink : kDownlink;
+    const Spec spec = tb.random_spec(dir, 1, 2, tb.base().chance(0.5));
+    const int id = tb.add_job(spec);
+    tb.push(id);
+    ids.push_back(id);
+    for (int port : {kCe, tb.job(id).writer()}) {
+      std::vector<Beat> list = tb.beats(id, port);
+      if (tb.base().chance(0.15)) {
+        const size_t at = tb.base().uniform(0, list.size() - 1);
+        switch (tb.base().uniform(0, 3)) {
+          case 0:
+            set_tag(list, at, kJunkTag + static_cast<int>(tb.base().uniform(0, 7)));
+            break;
+          case 1:
+            set_group(list, at, (tuser_group(list[at].tuser) + 1) % 4);
+            break;
+          case 2:
+            list[at].tlast = !list[at].tlast;
+            break;
+          default:
+            list.resize(at);
+            break;
+        }
+      }
+      tb.send(port, list);
+    }
+    if (tb.base().chance(0.1)) tb.abort(id);
+  }
+  size_t next_abort = 0;
+  uint64_t stuck = 0;
+  uint64_t last_moved = 0;
+  int sweepers = 0;
+  int recoveries = 0;
+  tb.run("random", 4000000, [&]() {
+    if (tb.base().chance(0.0005) && next_abort < ids.size()) {
+      tb.abort(ids[next_abort]);
+      next_abort += tb.base().uniform(1, 5);
+    }
+    if (tb.base().chance(0.0002)) tb.close_window(static_cast<int>(tb.base().uniform(0, 2)));
+
+    // Leftovers of an ended job wait for a head once their window has gone,
+    // and a cut-short job waits for beats that never come. With no job left,
+    // closing jobs take the leftovers or end the waiting job with TAG. With
+    // jobs left, software aborts the oldest one, as a host would.
+    const uint64_t moved = tb.transfers(kCe) + tb.transfers(kRx) + tb.transfers(kSym) +
+                           tb.samples_out() + tb.ce_out();
+    stuck = moved == last_moved ? stuck + 1 : 0;
+    last_moved = moved;
+    if (stuck > 3000) {
+      if (tb.jobs_idle()) {
+        for (int dir : {kUplink, kDownlink}) {
+          const int id = tb.add_job(tb.random_spec(dir, 0, 1, false));
+          tb.push(id);
+          tb.send_job(id);
+          ++sweepers;
+        }
+      } else {
+        const int id = tb.oldest_running();
+        if (id >= 0) tb.abort(id);
+        ++recoveries;
+      }
+      stuck = 0;
+    }
+  });
+  std::printf("[%s] random: %d closing jobs added, %d stuck jobs aborted\n", tb.name(), sweepers,
+              recoveries);
+}
+
+// Full rate on both sides of the buffer and on the CE port
+void phase_throughput(Bench& tb) {
+  set_rates(tb, 1.0, 1.0);
+  const int id = normal_job(tb, shaped(tb, kUplink, 16, kNumBlocks, 2, 2));
+  const Spec& spec = tb.job(id).spec;
+  uint64_t first_rx = 0, last_rx = 0, first_out = 0, last_out = 0;
+  uint64_t first_ce = 0, last_ce = 0;
+  tb.run("throughput", 100000, [&]() {
+    const Cycle& c = tb.last_cycle();
+    const uint64_t now = tb.cycle();
+    if (c.transfer[kRx]) {
+      if (!first_rx) first_rx = now;
+      last_rx = now;
+    }
+    if (c.samp_fire) {
+      if (!first_out) first_out = now;
+      last_out = now;
+    }
+    if (c.transfer[kCe]) {
+      if (!first_ce) first_ce = now;
+      last_ce = now;
+    }
+  });
+  const uint64_t rx_beats = static_cast<uint64_t>(beats_per_group(spec, kRx)) * spec.groups;
+  const uint64_t ce_beats = static_cast<uint64_t>(beats_per_group(spec, kCe)) * spec.groups;
+  tb.base().check(last_rx - first_rx + 1 <= rx_beats + 4, "RX took %llu cycles for %llu beats",
+                  static_cast<unsigned long long>(last_rx - first_rx + 1),
+                  static_cast<unsigned long long>(rx_beats));
+  tb.base().check(last_out - first_out + 1 <= rx_beats + 4,
+                  "samples took %llu cycles for %llu beats",
+                  static_cast<unsigned long long>(last_out - first_out + 1),
+                  static_cast<unsigned long long>(rx_beats));
+  tb.base().check(last_ce - first_ce + 1 <= ce_beats + 8, "CE took %llu cycles for %llu beats",
+                  static_cast<unsigned long long>(last_ce - first_ce + 1),
+                  static_cast<unsigned long long>(ce_beats));
+  std::printf("[%s] throughput: RX %llu beats in %llu cycles, samples out in %llu, "
+              "CE %llu in %llu\n",
+              tb.name(), static_cast<unsigned long long>(rx_beats),
+              static_cast<unsigned long long>(last_rx - first_rx + 1),
+              static_cast<unsigned long long>(last_out - first_out + 1),
+              static_cast<unsigned long long>(ce_beats),
+              static_cast<unsigned long long>(last_ce - first_ce + 1));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench tb(argc, argv);
+  tb.reset(8);
+  phase_throughput(tb);
+  phase_normal(tb);
+  phase_masking(tb);
+  phase_errors(tb, kCe);
+  phase_errors(tb, kRx);
+  phase_review_first_beats(tb);
+  phase_review_downlink_after(tb);
+  phase_windows(tb);
+  phase_gate(tb);
+  phase_kill_element(tb);
+  phase_aborts(tb);
+  phase_wrap(tb);
+  phase_mixed(tb);
+  tb.reset(4);
+  phase_random(tb, 60);
+
+  // Every rule must have been exercised
+  tb.report_coverage();
+  for (const char* port : {"CE", "RX"}) {
+    const std::string name(port);
+    for (const char* event : {" TAG before first beat", " TAG after first beat", " INDEX",
+                              " SHORT", " LONG", " dropped", " stray of head",
+                              " window opened", " window closed by live beat", " kill of head",
+                              " kill behind head"}) {
+      tb.require(name + event, 1);
+    }
+  }
+  tb.require("RX dropped, no head", 10);
+  tb.require("RX window closed by register", 1);
+  tb.require("SYM beat transferred", 1000);
+  tb.require("SYM window opened", 1);
+  tb.require("dead job admitted", 1);
+  tb.require("samples skipped after kill", 1);
+  tb.require("CE beat dropped after kill", 1);
+  tb.require("CE group cut short", 1);
+  tb.require("RX held by a full buffer", 100);
+  tb.base().check(tb.samples_out() > 10 * kBufferBeats, "only %llu sample beats out",
+                  static_cast<unsigned long long>(tb.samples_out()));
+  return tb.finish();
+}

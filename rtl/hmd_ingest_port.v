@@ -1,0 +1,552 @@
+// Input port checks
+
+`include "hmd_defs.vh"
+
+module hmd_ingest_port #(
+    parameter PORT    = 0,
+    parameter NUM_ANT = 64
+) (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     s_tvalid,
+    output wire                                     s_tready,
+    input  wire [                  `HMD_BEAT_W-1:0] s_tdata,
+    input  wire [                   `HMD_UIN_W-1:0] s_tuser,
+    input  wire                                     s_tlast,
+    input  wire                                     job_valid,
+    input  wire [                   `HMD_CTX_W-1:0] job_ctx,
+    input  wire                                     job_bank,
+    input  wire                                     oldest_valid,
+    input  wire [                   `HMD_CTX_W-1:0] oldest_ctx,
+    output wire                                     job_done,
+    output wire [                   `HMD_CTX_W-1:0] job_done_ctx,
+    input  wire [                  `HMD_DESC_W-1:0] bank0_desc,
+    input  wire [                  `HMD_DESC_W-1:0] bank1_desc,
+    input  wire [                 `HMD_NUM_CTX-1:0] kill,
+    input  wire [                 `HMD_NUM_CTX-1:0] ctx_valid,
+    input  wire [    `HMD_NUM_CTX*`HMD_U_TAG_W-1:0] ctx_tag,
+    input  wire [                 `HMD_NUM_CTX-1:0] ctx_dir,
+    input  wire [             `HMD_QUEUE_DEPTH-1:0] queue_valid,
+    input  wire [`HMD_QUEUE_DEPTH*`HMD_U_TAG_W-1:0] queue_tag,
+    input  wire [             `HMD_QUEUE_DEPTH-1:0] queue_dir,
+    output wire                                     err_valid,
+    output wire [                   `HMD_CTX_W-1:0] err_ctx,
+    output wire [              `HMD_U_STATUS_W-1:0] err_status,
+    output wire                                     stray,
+    output wire [                   `HMD_CTX_W-1:0] stray_ctx,
+    output wire                                     stray_ctx_valid,
+    output wire                                     win_open,
+    output wire [                 `HMD_U_TAG_W-1:0] win_tag,
+    input  wire                                     win_close,
+    input  wire                                     gate_open,
+    input  wire                                     beat_ready,
+    output wire                                     beat_valid,
+    output wire [                  `HMD_BEAT_W-1:0] beat_data,
+    output wire [                   `HMD_LANES-1:0] beat_lane_en,
+    output wire [                   `HMD_CTX_W-1:0] beat_ctx,
+    output wire                                     beat_bank,
+    output wire [                 `HMD_U_TAG_W-1:0] beat_tag,
+    output wire [               `HMD_U_GROUP_W-1:0] beat_group,
+    output wire [              `HMD_U_SYMBOL_W-1:0] beat_symbol,
+    output wire [                              1:0] beat_block,
+    output wire [                              3:0] beat_layer,
+    output wire                                     beat_re_first,
+    output wire                                     beat_re_last,
+    output wire                                     beat_group_last,
+    output wire                                     beat_first_group,
+    output wire                                     beat_last_group,
+    output wire                                     beat_job_last,
+    output wire                                     head_valid,
+    output wire [                   `HMD_CTX_W-1:0] head_ctx,
+    output wire                                     head_first,
+    output wire [                 `HMD_NUM_CTX-1:0] ended,
+    output wire                                     drop_valid,
+    output wire [                   `HMD_CTX_W-1:0] drop_ctx
+);
+
+  localparam TAG_W = `HMD_U_TAG_W;
+  localparam GROUP_W = `HMD_U_GROUP_W;
+  localparam SYMBOL_W = `HMD_U_SYMBOL_W;
+  localparam STATUS_W = `HMD_U_STATUS_W;
+  localparam CTX_W = `HMD_CTX_W;
+  localparam NUM_CTX = `HMD_NUM_CTX;
+  localparam QUEUE_DEPTH = `HMD_QUEUE_DEPTH;
+  localparam LANES = `HMD_LANES;
+  localparam MAX_ANT = `HMD_MAX_ANT;
+  localparam MAX_BLOCKS = `HMD_MAX_BLOCKS;
+  localparam BLOCK_W = 2;
+  localparam LAYER_W = 4;
+  localparam SUBCARRIER_W = 6;
+  localparam [SYMBOL_W-1:0] LAST_SYMBOL = `HMD_SYMBOLS - 1;
+  localparam IS_CE = (PORT == `HMD_PORT_CE);
+  localparam IS_SYM = (PORT == `HMD_PORT_SYM);
+  localparam [MAX_ANT-1:0] ANT_MASK = (NUM_ANT >= MAX_ANT) ? {MAX_ANT{1'b1}} :
+      ((({{(MAX_ANT - 1) {1'b0}}, 1'b1}) << NUM_ANT) - 1'b1);
+
+  // Head job
+  reg                        head_valid_reg;
+  reg     [       CTX_W-1:0] head_ctx_reg;
+  reg                        head_bank_reg;
+  reg     [       TAG_W-1:0] head_tag_reg;
+  reg                        head_started_reg;
+  reg     [     LAYER_W-1:0] layer_last_reg;
+  reg     [  MAX_BLOCKS-1:0] active_reg;
+  reg     [     BLOCK_W-1:0] first_block_reg;
+  reg     [SUBCARRIER_W-1:0] subcarrier_last_reg;
+  reg     [     GROUP_W-1:0] group_last_reg;
+  reg     [     MAX_ANT-1:0] mask_reg;
+
+  // Position within the group
+  reg     [     LAYER_W-1:0] layer_reg;
+  reg     [     LAYER_W-1:0] layer_next;
+  reg     [     BLOCK_W-1:0] block_reg;
+  reg     [     BLOCK_W-1:0] block_next;
+  reg     [SUBCARRIER_W-1:0] subcarrier_reg;
+  reg     [SUBCARRIER_W-1:0] subcarrier_next;
+  reg     [    SYMBOL_W-1:0] symbol_reg;
+  reg     [    SYMBOL_W-1:0] symbol_next;
+  reg     [     GROUP_W-1:0] group_reg;
+  reg     [     GROUP_W-1:0] group_next;
+  reg                        group_open_reg;
+  reg                        group_open_next;
+  reg                        started_next;
+
+  // Per-context progress on this port
+  reg     [     NUM_CTX-1:0] ended_reg;
+  reg     [     NUM_CTX-1:0] ended_next;
+  reg     [     NUM_CTX-1:0] reported_reg;
+  reg     [     NUM_CTX-1:0] reported_next;
+
+  // Discard window
+  reg                        win_open_reg;
+  reg                        win_open_next;
+  reg     [       TAG_W-1:0] win_tag_reg;
+  reg     [       TAG_W-1:0] win_tag_next;
+
+  // Reports
+  reg                        job_done_reg;
+  reg     [       CTX_W-1:0] job_done_ctx_reg;
+  reg                        err_valid_reg;
+  reg     [       CTX_W-1:0] err_ctx_reg;
+  reg     [    STATUS_W-1:0] err_status_reg;
+  reg                        stray_reg;
+  reg     [       CTX_W-1:0] stray_ctx_reg;
+  reg                        stray_ctx_valid_reg;
+  reg                        drop_valid_reg;
+  reg     [       CTX_W-1:0] drop_ctx_reg;
+
+  reg                        tag_live;
+  reg     [     NUM_CTX-1:0] other_kill;
+  reg     [    STATUS_W-1:0] error_status;
+  reg     [     BLOCK_W-1:0] next_block;
+  reg     [SUBCARRIER_W-1:0] load_subcarrier_last;
+
+  wire    [       TAG_W-1:0] in_tag;
+  wire    [     GROUP_W-1:0] in_group;
+  wire    [    SYMBOL_W-1:0] in_symbol;
+  wire                       window_drop;
+  wire                       live_close;
+  wire                       head_kill;
+  wire                       judge;
+  wire                       tag_error;
+  wire                       index_error;
+  wire                       short_error;
+  wire                       long_error;
+  wire                       error_event;
+  wire                       accept_ok;
+  wire                       can_take;
+  wire                       take;
+  wire                       layer_last;
+  wire                       block_last;
+  wire                       subcarrier_last;
+  wire                       symbol_last;
+  wire                       element_last;
+  wire                       group_end;
+  wire                       job_end;
+  wire                       finish;
+  wire                       head_end;
+  wire                       open_head;
+  wire                       open_late;
+  wire                       load;
+  wire                       late_done;
+  wire                       waiting;
+  wire    [  MAX_BLOCKS-1:0] above_blocks;
+  wire    [       LANES-1:0] lane_mask;
+  wire                       unused_bits;
+
+  wire    [ `HMD_DESC_W-1:0] load_desc;
+  wire    [             4:0] load_layers;
+  wire    [     GROUP_W-1:0] load_groups;
+  wire    [     MAX_ANT-1:0] load_mask;
+  wire    [  MAX_BLOCKS-1:0] load_active;
+  wire    [     BLOCK_W-1:0] load_first_block;
+
+  integer                    live_index;
+  integer                    kill_index;
+  integer                    flag_index;
+
+  genvar block;
+
+  function automatic uses_port;
+    input dir;
+    begin
+      if (IS_CE) begin
+        uses_port = 1'b1;
+      end else if (IS_SYM) begin
+        uses_port = (dir == `HMD_DIR_DL);
+      end else begin
+        uses_port = (dir == `HMD_DIR_UL);
+      end
+    end
+  endfunction
+
+  function automatic [BLOCK_W-1:0] lowest_block;
+    input [MAX_BLOCKS-1:0] blocks;
+    begin
+      casez (blocks)
+        4'b???1: lowest_block = 2'd0;
+        4'b??10: lowest_block = 2'd1;
+        4'b?100: lowest_block = 2'd2;
+        default: lowest_block = 2'd3;
+      endcase
+    end
+  endfunction
+
+  // Descriptor fields and TUSER bits that the port does not check
+  assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:`HMD_U_SYMBOL_LSB+SYMBOL_W], load_desc, load_layers};
+
+  assign in_tag    = s_tuser[`HMD_U_TAG_LSB+:TAG_W];
+  assign in_group  = s_tuser[`HMD_U_GROUP_LSB+:GROUP_W];
+  assign in_symbol = s_tuser[`HMD_U_SYMBOL_LSB+:SYMBOL_W];
+
+  // Decode the head's bank
+  assign load_desc   = job_bank ? bank1_desc : bank0_desc;
+  assign load_layers = load_desc[`HMD_D_LAYERS_LSB+:`HMD_D_LAYERS_W];
+  assign load_groups = load_desc[`HMD_D_GROUPS_LSB+:GROUP_W];
+  assign load_mask   = load_desc[`HMD_D_MASK_LSB+:MAX_ANT] & ANT_MASK;
+
+  generate
+    for (block = 0; block < MAX_BLOCKS; block = block + 1) begin : g_active
+      assign load_active[block] = |load_mask[block*LANES+:LANES];
+    end
+  endgenerate
+
+  assign load_first_block = lowest_block(load_active);
+
+  always @(*) begin
+    case (load_desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W])
+      `HMD_GS_12: load_subcarrier_last = 6'd11;
+      `HMD_GS_24: load_subcarrier_last = 6'd23;
+      default:    load_subcarrier_last = 6'd47;
+    endcase
+  end
+
+  // Live tags
+  always @(*) begin
+    tag_live = 1'b0;
+    for (live_index = 0; live_index < QUEUE_DEPTH; live_index = live_index + 1) begin
+      if (queue_valid[live_index] && uses_port(
+              queue_dir[live_index]
+          ) && (queue_tag[live_index*TAG_W+:TAG_W] == in_tag)) begin
+        tag_live = 1'b1;
+      end
+    end
+    for (live_index = 0; live_index < NUM_CTX; live_index = live_index + 1) begin
+      if (ctx_valid[live_index] && uses_port(
+              ctx_dir[live_index]
+          ) && !ended_reg[live_index] && (ctx_tag[live_index*TAG_W+:TAG_W] == in_tag)) begin
+        tag_live = 1'b1;
+      end
+    end
+  end
+
+  // Kills of jobs waiting behind the head
+  // Such a job ends at once, so its beats are no longer live, but its window
+  // opens only when the port comes to it. A window opened earlier would be
+  // closed by the head's own beats and then fail to drop the job's beats.
+  always @(*) begin
+    for (kill_index = 0; kill_index < NUM_CTX; kill_index = kill_index + 1) begin
+      other_kill[kill_index] = kill[kill_index] && ctx_valid[kill_index] &&
+          uses_port(ctx_dir[kill_index]) && !ended_reg[kill_index] &&
+          !(head_valid_reg && (head_ctx_reg == kill_index[CTX_W-1:0]));
+    end
+  end
+
+  // Position flags
+  assign above_blocks = active_reg & (4'b1110 << block_reg);
+  assign layer_last = (layer_reg == layer_last_reg);
+  assign block_last = (above_blocks == {MAX_BLOCKS{1'b0}});
+  assign subcarrier_last = (subcarrier_reg == subcarrier_last_reg);
+  assign symbol_last = (symbol_reg == LAST_SYMBOL);
+  assign element_last = IS_SYM || block_last;
+  assign group_end = IS_CE ? (layer_last && block_last) :
+      (element_last && subcarrier_last && symbol_last);
+  assign job_end = group_end && (group_reg == group_last_reg);
+
+  always @(*) begin
+    next_block = lowest_block(above_blocks);
+  end
+
+  // Judge the offered beat
+  // A beat whose head is killed in this cycle waits, so it is judged against
+  // the next head with the window that the kill opens.
+  assign window_drop = win_open_reg && ((in_tag == win_tag_reg) || !tag_live);
+  assign live_close = s_tvalid && win_open_reg && !window_drop;
+  assign head_kill = head_valid_reg && kill[head_ctx_reg];
+  assign judge = !window_drop && head_valid_reg && !head_kill;
+  assign tag_error = judge && (in_tag != head_tag_reg);
+  assign index_error = judge && !tag_error &&
+      ((in_group != group_reg) || (!IS_CE && (in_symbol != symbol_reg)));
+  assign short_error = judge && !tag_error && !index_error && s_tlast && !group_end;
+  assign long_error = judge && !tag_error && !index_error && !s_tlast && group_end;
+  assign accept_ok = judge && !tag_error && !index_error && !short_error && !long_error;
+  assign can_take = beat_ready && (group_open_reg || gate_open);
+  assign take = rst_n && s_tvalid && accept_ok && can_take;
+  assign error_event = s_tvalid && (tag_error || index_error || short_error || long_error);
+
+  always @(*) begin
+    if (tag_error) begin
+      error_status = `HMD_ST_TAG;
+    end else if (index_error) begin
+      error_status = `HMD_ST_INDEX;
+    end else if (short_error) begin
+      error_status = `HMD_ST_SHORT;
+    end else begin
+      error_status = `HMD_ST_LONG;
+    end
+  end
+
+  assign s_tready = rst_n &&
+      (window_drop || index_error || short_error || long_error || (accept_ok && can_take));
+
+  // Head changes
+  assign finish = take && job_end;
+  assign head_end = head_valid_reg && (head_kill || error_event || finish);
+  assign load      = !head_valid_reg && job_valid && ctx_valid[job_ctx] && !ended_reg[job_ctx] &&
+      !reported_reg[job_ctx] && !kill[job_ctx];
+  assign late_done = !head_valid_reg && job_valid && ended_reg[job_ctx] && !reported_reg[job_ctx];
+  assign waiting   = oldest_valid &&
+      !(head_valid_reg && (head_ctx_reg == oldest_ctx) && head_started_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else if (load) begin
+      head_valid_reg <= 1'b1;
+    end else if (head_end) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      head_ctx_reg        <= job_ctx;
+      head_bank_reg       <= job_bank;
+      head_tag_reg        <= ctx_tag[job_ctx*TAG_W+:TAG_W];
+      layer_last_reg      <= load_layers[LAYER_W-1:0] - 1'b1;
+      active_reg          <= load_active;
+      first_block_reg     <= load_first_block;
+      subcarrier_last_reg <= load_subcarrier_last;
+      group_last_reg      <= load_groups - 1'b1;
+      mask_reg            <= load_mask;
+    end
+  end
+
+  // Step through the group
+  always @(*) begin
+    layer_next      = layer_reg;
+    block_next      = block_reg;
+    subcarrier_next = subcarrier_reg;
+    symbol_next     = symbol_reg;
+    group_next      = group_reg;
+    group_open_next = group_open_reg;
+    started_next    = head_started_reg;
+
+    if (load) begin
+      layer_next      = {LAYER_W{1'b0}};
+      block_next      = load_first_block;
+      subcarrier_next = {SUBCARRIER_W{1'b0}};
+      symbol_next     = {SYMBOL_W{1'b0}};
+      group_next      = {GROUP_W{1'b0}};
+      group_open_next = 1'b0;
+      started_next    = 1'b0;
+    end else if (take) begin
+      started_next    = 1'b1;
+      group_open_next = !group_end;
+
+      if (IS_CE) begin
+        if (layer_last) begin
+          layer_next = {LAYER_W{1'b0}};
+          block_next = block_last ? first_block_reg : next_block;
+        end else begin
+          layer_next = layer_reg + 1'b1;
+        end
+      end else if (element_last) begin
+        block_next = first_block_reg;
+        if (subcarrier_last) begin
+          subcarrier_next    = {SUBCARRIER_W{1'b0}};
+          symbol_next = symbol_last ? {SYMBOL_W{1'b0}} : symbol_reg + 1'b1;
+        end else begin
+          subcarrier_next = subcarrier_reg + 1'b1;
+        end
+      end else begin
+        block_next = next_block;
+      end
+
+      if (group_end) begin
+        group_next = group_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      layer_reg        <= {LAYER_W{1'b0}};
+      block_reg        <= {BLOCK_W{1'b0}};
+      subcarrier_reg   <= {SUBCARRIER_W{1'b0}};
+      symbol_reg       <= {SYMBOL_W{1'b0}};
+      group_reg        <= {GROUP_W{1'b0}};
+      group_open_reg   <= 1'b0;
+      head_started_reg <= 1'b0;
+    end else begin
+      layer_reg        <= layer_next;
+      block_reg        <= block_next;
+      subcarrier_reg   <= subcarrier_next;
+      symbol_reg       <= symbol_next;
+      group_reg        <= group_next;
+      group_open_reg   <= group_open_next;
+      head_started_reg <= started_next;
+    end
+  end
+
+  // Track ended and reported jobs
+  // Both flags clear when the context is freed, ready for its next job.
+  always @(*) begin
+    for (flag_index = 0; flag_index < NUM_CTX; flag_index = flag_index + 1) begin
+      ended_next[flag_index]    = ended_reg[flag_index];
+      reported_next[flag_index] = reported_reg[flag_index];
+
+      if (other_kill[flag_index]) begin
+        ended_next[flag_index] = 1'b1;
+      end
+
+      if (head_end && (head_ctx_reg == flag_index[CTX_W-1:0])) begin
+        ended_next[flag_index]    = 1'b1;
+        reported_next[flag_index] = 1'b1;
+      end
+
+      if (late_done && (job_ctx == flag_index[CTX_W-1:0])) begin
+        reported_next[flag_index] = 1'b1;
+      end
+
+      if (!ctx_valid[flag_index]) begin
+        ended_next[flag_index]    = 1'b0;
+        reported_next[flag_index] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ended_reg    <= {NUM_CTX{1'b0}};
+      reported_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      ended_reg    <= ended_next;
+      reported_reg <= reported_next;
+    end
+  end
+
+  // Open and close the window
+  // Opening wins over a close in the same cycle.
+  assign open_head = head_valid_reg && (head_kill || error_event);
+  assign open_late = late_done;
+
+  always @(*) begin
+    win_open_next = win_open_reg;
+    win_tag_next  = win_tag_reg;
+
+    if (open_head) begin
+      win_open_next = 1'b1;
+      win_tag_next  = head_tag_reg;
+    end else if (open_late) begin
+      win_open_next = 1'b1;
+      win_tag_next  = ctx_tag[job_ctx*TAG_W+:TAG_W];
+    end else if (win_close || live_close) begin
+      win_open_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_open_reg <= 1'b0;
+      win_tag_reg  <= {TAG_W{1'b0}};
+    end else begin
+      win_open_reg <= win_open_next;
+      win_tag_reg  <= win_tag_next;
+    end
+  end
+
+  // Report events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_done_reg        <= 1'b0;
+      job_done_ctx_reg    <= {CTX_W{1'b0}};
+      err_valid_reg       <= 1'b0;
+      err_ctx_reg         <= {CTX_W{1'b0}};
+      err_status_reg      <= `HMD_ST_OK;
+      stray_reg           <= 1'b0;
+      stray_ctx_reg       <= {CTX_W{1'b0}};
+      stray_ctx_valid_reg <= 1'b0;
+      drop_valid_reg      <= 1'b0;
+      drop_ctx_reg        <= {CTX_W{1'b0}};
+    end else begin
+      job_done_reg        <= head_end || late_done;
+      job_done_ctx_reg    <= head_valid_reg ? head_ctx_reg : job_ctx;
+      err_valid_reg       <= head_valid_reg && !head_kill && error_event;
+      err_ctx_reg         <= head_ctx_reg;
+      err_status_reg      <= error_status;
+      stray_reg           <= s_tvalid && window_drop;
+      stray_ctx_reg       <= oldest_ctx;
+      stray_ctx_valid_reg <= s_tvalid && window_drop && waiting;
+      drop_valid_reg      <= open_head && group_open_reg;
+      drop_ctx_reg        <= head_ctx_reg;
+    end
+  end
+
+  // Accepted beat
+  assign lane_mask        = mask_reg[block_reg*LANES+:LANES];
+  assign beat_valid       = take;
+  assign beat_data        = s_tdata;
+  assign beat_lane_en     = IS_SYM ? {LANES{1'b1}} : lane_mask;
+  assign beat_ctx         = head_ctx_reg;
+  assign beat_bank        = head_bank_reg;
+  assign beat_tag         = head_tag_reg;
+  assign beat_group       = group_reg;
+  assign beat_symbol      = symbol_reg;
+  assign beat_block       = IS_SYM ? {BLOCK_W{1'b0}} : block_reg;
+  assign beat_layer       = layer_reg;
+  assign beat_re_first    = IS_SYM || (block_reg == first_block_reg);
+  assign beat_re_last     = element_last;
+  assign beat_group_last  = group_end;
+  assign beat_first_group = (group_reg == {GROUP_W{1'b0}});
+  assign beat_last_group  = (group_reg == group_last_reg);
+  assign beat_job_last    = job_end;
+
+  assign head_valid       = head_valid_reg;
+  assign head_ctx         = head_ctx_reg;
+  assign head_first       = !head_started_reg;
+  assign ended            = ended_reg;
+  assign job_done         = job_done_reg;
+  assign job_done_ctx     = job_done_ctx_reg;
+  assign err_valid        = err_valid_reg;
+  assign err_ctx          = err_ctx_reg;
+  assign err_status       = err_status_reg;
+  assign stray            = stray_reg;
+  assign stray_ctx        = stray_ctx_reg;
+  assign stray_ctx_valid  = stray_ctx_valid_reg;
+  assign win_open         = win_open_reg;
+  assign win_tag          = win_tag_reg;
+  assign drop_valid       = drop_valid_reg;
+  assign drop_ctx         = drop_ctx_reg;
+
+endmodule
