@@ -20,3 +20,12 @@ rtl/hmd_ingest_port.v
 rtl/hmd_ce_gate.v
 rtl/hmd_sample_buf.v
 rtl/hmd_ingest.v
+
+// Apply and output
+rtl/hmd_round_sat.v
+rtl/hmd_demap_mul.v
+rtl/hmd_demap_param.v
+rtl/hmd_demap_llr.v
+rtl/hmd_demap.v
+rtl/hmd_apply.v
+rtl/hmd_egress.v

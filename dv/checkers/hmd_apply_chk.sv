@@ -1,0 +1,87 @@
+// Apply checker
+
+module hmd_apply_chk #(
+    parameter int OUT_DEPTH = 32,
+    parameter int COUNT_W   = 7,
+    parameter int CREDIT_W  = 6
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [          3:0] kill,
+    input logic                 app_valid,
+    input logic                 app_take,
+    input logic                 app_release,
+    input logic                 app_release_slot,
+    input logic                 s_samp_valid,
+    input logic                 s_samp_ready,
+    input logic [          1:0] s_samp_ctx,
+    input logic [          9:0] s_samp_group,
+    input logic                 out_elem_done,
+    input logic [          1:0] out_elem_ctx,
+    input logic                 out_elem_entry,
+    input logic                 out_credit,
+    input logic                 active_reg,
+    input logic                 cur_slot_reg,
+    input logic [          1:0] cur_ctx_reg,
+    input logic [          9:0] cur_group_reg,
+    input logic                 boundary_reg,
+    input logic                 accept,
+    input logic                 take,
+    input logic                 start,
+    input logic                 stop,
+    input logic [ CREDIT_W-1:0] credit_reg,
+    input logic [4*COUNT_W-1:0] ctx_count_reg,
+    input logic [2*COUNT_W-1:0] entry_count_reg
+);
+
+  // Slot hand-over
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_valid && !active_reg);
+
+  a_release_not_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      app_release |-> !active_reg || (app_release_slot != cur_slot_reg));
+
+  // A processed beat belongs to the group of the slot it is applied with
+  a_beat_of_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> s_samp_ctx == cur_ctx_reg && s_samp_group == cur_group_reg);
+
+  // No element of a killed context is started
+  a_no_killed_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_samp_valid && s_samp_ready && start |-> !kill[s_samp_ctx]);
+
+  a_stop_on_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) active_reg && kill[cur_ctx_reg] |-> stop && !accept);
+
+  // Output buffer credits never exceed the buffer
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= CREDIT_W'(OUT_DEPTH));
+
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> credit_reg < CREDIT_W'(OUT_DEPTH));
+
+  // Elements leave only after they were counted in
+  for (genvar c = 0; c < 4; c++) begin : g_ctx
+    a_ctx_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_elem_done && out_elem_ctx == 2'(c) |-> ctx_count_reg[c*COUNT_W+:COUNT_W] != '0);
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_entry
+    a_entry_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_elem_done && out_elem_entry == 1'(e) |-> entry_count_reg[e*COUNT_W+:COUNT_W] != '0);
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{take, boundary_reg};
+
+endmodule
+
+bind hmd_apply hmd_apply_chk #(
+    .OUT_DEPTH(OUT_DEPTH),
+    .COUNT_W  (COUNT_W),
+    .CREDIT_W (CREDIT_W)
+) u_apply_chk (.*);

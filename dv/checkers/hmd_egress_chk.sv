@@ -1,0 +1,111 @@
+// Egress checker
+
+module hmd_egress_chk #(
+    parameter int DEPTH   = 32,
+    parameter int LEVEL_W = 6
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               s_beat_valid,
+    input logic [LEVEL_W-1:0] unread_reg,
+    input logic               read,
+    input logic               m_axis_llr_tvalid,
+    input logic               m_axis_llr_tready,
+    input logic [      511:0] m_axis_llr_tdata,
+    input logic [       63:0] m_axis_llr_tkeep,
+    input logic [       31:0] m_axis_llr_tuser,
+    input logic               m_axis_llr_tlast,
+    input logic               m_axis_tx_tvalid,
+    input logic               llr_head_valid,
+    input logic [        1:0] llr_head_ctx,
+    input logic               eoj_sent,
+    input logic [        1:0] eoj_ctx
+);
+
+  // The output buffer never overflows
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_beat_valid |-> unread_reg < LEVEL_W'(DEPTH) || read);
+
+  // Beat formats
+  a_eoj_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_llr_tvalid && m_axis_llr_tuser[22] |-> m_axis_llr_tlast && m_axis_llr_tkeep == '0
+                                                    && m_axis_llr_tdata == '0
+                                                    && m_axis_llr_tuser[21:8] == '0
+                                                    && m_axis_llr_tuser[31:28] == '0
+                                                    && !m_axis_llr_tuser[23]);
+
+  a_data_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_llr_tvalid && !m_axis_llr_tuser[22] |-> m_axis_llr_tkeep != '0
+                                                     && m_axis_llr_tuser[31:24] == '0);
+
+  a_tx_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tx_tvalid);
+
+  // One end-of-job beat per use of a context
+  // A context may send again only after the sequencer has moved its head
+  // off it.
+  logic [3:0] sent_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_reg <= '0;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (!llr_head_valid || llr_head_ctx != 2'(c)) begin
+          sent_reg[c] <= 1'b0;
+        end else if (eoj_sent && eoj_ctx == 2'(c)) begin
+          sent_reg[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_eoj :
+  assert property (@(posedge clk) disable iff (!rst_n) eoj_sent |-> !sent_reg[eoj_ctx]);
+
+  a_eoj_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eoj_sent |-> llr_head_valid && llr_head_ctx == eoj_ctx);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{m_axis_llr_tready, m_axis_llr_tuser[7:0]};
+
+endmodule
+
+bind hmd_egress hmd_egress_chk #(
+    .DEPTH  (DEPTH),
+    .LEVEL_W(LEVEL_W)
+) u_egress_chk (.*);
+
+bind hmd_egress hmd_axis_chk #(
+    .DATA_W(512),
+    .USER_W(32),
+    .KEEP_W(64)
+) u_llr_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_llr_tvalid),
+    .tready(m_axis_llr_tready),
+    .tdata (m_axis_llr_tdata),
+    .tuser (m_axis_llr_tuser),
+    .tlast (m_axis_llr_tlast),
+    .tkeep (m_axis_llr_tkeep)
+);
+
+bind hmd_egress hmd_axis_chk #(
+    .DATA_W(512),
+    .USER_W(32),
+    .KEEP_W(64)
+) u_tx_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_tx_tvalid),
+    .tready(m_axis_tx_tready),
+    .tdata (m_axis_tx_tdata),
+    .tuser (m_axis_tx_tuser),
+    .tlast (m_axis_tx_tlast),
+    .tkeep (m_axis_tx_tkeep)
+);

@@ -1,0 +1,1168 @@
+// Apply and output testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_apply_out.h"
+#include "hmd_arith.h"
+#include "verilated.h"
+
+#ifndef TB_NUM_ANT
+#define TB_NUM_ANT 64
+#endif
+#ifndef TB_NUM_LAYERS
+#define TB_NUM_LAYERS 16
+#endif
+
+namespace {
+
+constexpr int kNumAnt = TB_NUM_ANT;
+constexpr int kNumLayers = TB_NUM_LAYERS;
+constexpr int kNumBlocks = kNumAnt / 16;
+constexpr int kNumCtx = 4;
+constexpr int kStatusOk = 0;
+constexpr int kStatusAbort = 1;
+constexpr long kWatchdogCycles = 400000;
+
+// Record fields, as in hmd_defs.vh
+constexpr int kRecCtx = 0;
+constexpr int kRecTag = 2;
+constexpr int kRecGroup = 10;
+constexpr int kRecFirst = 20;
+constexpr int kRecLast = 21;
+constexpr int kRecLayers = 24;
+constexpr int kRecBlocks = 29;
+constexpr int kRecMod = 33;
+constexpr int kRecOutsel = 65;
+constexpr int kRecGsize = 67;
+
+int failures = 0;
+
+#define CHECK(cond, ...)                                 \
+    do {                                                 \
+        if (!(cond)) {                                   \
+            failures++;                                  \
+            if (failures <= 20) {                        \
+                std::printf("[apply_out] error: ");      \
+                std::printf(__VA_ARGS__);                \
+                std::printf("\n");                       \
+            }                                            \
+        }                                                \
+    } while (0)
+
+template <std::size_t N>
+void wide_put(VlWide<N>& w, int lsb, int width, uint64_t v) {
+    for (int i = 0; i < width; i++) {
+        const int b = lsb + i;
+        const uint32_t m = 1u << (b % 32);
+        if ((v >> i) & 1) {
+            w[b / 32] |= m;
+        } else {
+            w[b / 32] &= ~m;
+        }
+    }
+}
+
+template <std::size_t N>
+uint64_t wide_get(const VlWide<N>& w, int lsb, int width) {
+    uint64_t v = 0;
+    for (int i = 0; i < width; i++) {
+        const int b = lsb + i;
+        v |= uint64_t((w[b / 32] >> (b % 32)) & 1) << i;
+    }
+    return v;
+}
+
+template <std::size_t N>
+void wide_clear(VlWide<N>& w) {
+    for (std::size_t i = 0; i < N; i++) w[i] = 0;
+}
+
+int64_t sign_extend(uint64_t v, int width) {
+    const uint64_t m = uint64_t(1) << (width - 1);
+    return int64_t((v ^ m) - m);
+}
+
+struct Beat {
+    std::vector<uint8_t> data;  // 64 bytes
+    uint64_t keep;
+    uint32_t user;
+    bool last;
+};
+
+struct Element {
+    std::vector<hmd::Cx> y;  // kNumAnt samples, masked antennas zero
+    int symbol;
+    long in_cycle = -1;      // last sample beat taken
+    hmd::ReOut out;
+    std::vector<Beat> beats;
+};
+
+struct Group {
+    int index;
+    long request_cycle = -1;  // first parameter request taken
+    hmd::WeightOut w;
+    std::vector<uint32_t> dd;
+    int f;
+    uint32_t reg;
+    std::vector<hmd::LayerParams> params;
+    bool ns;
+    std::vector<Element> elements;
+};
+
+struct KillPlan {
+    bool enabled = false;
+    int element = 0;        // element index within the job
+    bool mid = false;       // after the first beat of that element
+    bool drain = false;     // keep presenting the element's remaining beats
+};
+
+struct Job {
+    int id;
+    uint8_t tag;
+    int ctx;
+    int layers;
+    std::vector<int> mod;
+    bool outsel;
+    uint64_t mask;
+    unsigned blocks;
+    std::vector<int> active_blocks;
+    int gsize;
+    int subcarriers;
+    uint16_t llrs;
+    std::vector<Group> groups;
+    KillPlan kill;
+    bool measure = false;
+    std::string name;
+
+    // Progress
+    bool admitted = false;
+    bool killed = false;
+    bool eoj_seen = false;
+    bool freed = false;
+    long elements_total = 0;
+    long elements_out = 0;
+    long beats_out = 0;
+    long sat_expected = 0;
+    long sat_seen = 0;
+    int ns_expected = 0;
+    int ns_seen = 0;
+    int groups_expected = 0;
+    int groups_seen = 0;
+    int group_done_seen = 0;
+    long first_out_cycle = -1;
+    long last_out_cycle = -1;
+    long ready_cycles = 0;
+    long idle_ready_cycles = 0;
+};
+
+std::mt19937_64 rng(7);
+
+int rand_int(int lo, int hi) {
+    return std::uniform_int_distribution<int>(lo, hi)(rng);
+}
+
+double rand_unit() {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+}
+
+double rand_normal() {
+    return std::normal_distribution<double>(0.0, 1.0)(rng);
+}
+
+int clamp16(double v) {
+    return int(std::max(-32768.0, std::min(32767.0, std::round(v))));
+}
+
+// Unit-power constellation value of one dimension
+double level_value(int mod, int index) {
+    const int m = mod + 1;
+    const int levels = 1 << m;
+    const double k[] = {2.0, 10.0, 42.0, 170.0};
+    return (2.0 * index - (levels - 1)) / std::sqrt(k[mod]);
+}
+
+// Build the expected output beats of one element
+void pack_element(const Job& job, const Group& group, Element& e, bool group_last) {
+    std::vector<uint8_t> bytes;
+    if (job.outsel) {
+        for (int l = 0; l < job.layers; l++) {
+            const uint32_t lane = (uint32_t(e.out.z[l].im & 0xFFFF) << 16) | uint32_t(e.out.z[l].re & 0xFFFF);
+            for (int i = 0; i < 4; i++) bytes.push_back(uint8_t(lane >> (8 * i)));
+        }
+    } else {
+        for (int v : e.out.llr) bytes.push_back(uint8_t(int8_t(v)));
+    }
+    const int count = int(bytes.size());
+    const int beats = (count + 63) / 64;
+    const uint32_t user = uint32_t(job.tag) | (uint32_t(group.index) << 8) | (uint32_t(e.symbol) << 18) |
+                          (uint32_t(group.ns) << 23);
+    for (int b = 0; b < beats; b++) {
+        Beat beat;
+        beat.data.assign(64, 0);
+        const int used = std::min(64, count - 64 * b);
+        for (int i = 0; i < used; i++) beat.data[i] = bytes[64 * b + i];
+        beat.keep = (used == 64) ? ~uint64_t(0) : ((uint64_t(1) << used) - 1);
+        beat.user = user;
+        beat.last = group_last && (b == beats - 1);
+        e.beats.push_back(beat);
+    }
+}
+
+// Channel, weights and samples of one group
+Group make_group(const Job& job, int index, bool realistic, bool rank_deficient) {
+    Group g;
+    g.index = index;
+    const int L = job.layers;
+
+    if (realistic) {
+        hmd::GroupIn in;
+        in.layers = L;
+        in.mask = job.mask;
+        in.num_ant = kNumAnt;
+        in.h.assign(kNumAnt, std::vector<hmd::Cx>(L, hmd::Cx{0, 0}));
+        const double scale = (L > 8) ? 600.0 : 1200.0;
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < L; l++) {
+                if (rank_deficient && l == L - 1 && L > 1) {
+                    in.h[k][l] = in.h[k][0];
+                } else if ((job.mask >> k) & 1) {
+                    in.h[k][l] = hmd::Cx{clamp16(scale * rand_normal()), clamp16(scale * rand_normal())};
+                }
+            }
+        }
+        const double snr = std::pow(10.0, rand_int(10, 30) / 10.0);
+        const double noise_var = rank_deficient ? 0.0 : 2.0 * scale * scale * L / snr;
+        in.reg = uint32_t(std::llround(noise_var));
+        g.w = hmd::weight_build(in);
+        g.dd = g.w.dd;
+        g.f = g.w.f;
+        g.reg = in.reg;
+        g.ns = g.w.near_singular;
+
+        // Samples y = H s + n
+        const int elements = 14 * job.subcarriers;
+        const double noise_std = std::sqrt(noise_var / 2.0);
+        for (int e = 0; e < elements; e++) {
+            std::vector<double> s_re(L), s_im(L);
+            for (int l = 0; l < L; l++) {
+                const int levels = 2 << job.mod[l];
+                s_re[l] = level_value(job.mod[l], rand_int(0, levels - 1));
+                s_im[l] = level_value(job.mod[l], rand_int(0, levels - 1));
+            }
+            Element el;
+            el.symbol = e / job.subcarriers;
+            el.y.assign(kNumAnt, hmd::Cx{0, 0});
+            for (int k = 0; k < kNumAnt; k++) {
+                if (!((job.mask >> k) & 1)) continue;
+                double yr = noise_std * rand_normal(), yi = noise_std * rand_normal();
+                for (int l = 0; l < L; l++) {
+                    const double hr = double(in.h[k][l].re), hi = double(in.h[k][l].im);
+                    yr += hr * s_re[l] - hi * s_im[l];
+                    yi += hr * s_im[l] + hi * s_re[l];
+                }
+                el.y[k] = hmd::Cx{clamp16(yr), clamp16(yi)};
+            }
+            g.elements.push_back(el);
+        }
+    } else {
+        // Random mantissas and shifts, to reach saturation and every rounding
+        g.w.layers = L;
+        g.w.num_ant = kNumAnt;
+        g.w.mask = job.mask;
+        g.w.reg = 0;
+        g.w.Wm.assign(L, std::vector<hmd::Cx>(kNumAnt, hmd::Cx{0, 0}));
+        g.w.sh.assign(L, 0);
+        const int span = rand_int(6, 15);
+        for (int l = 0; l < L; l++) {
+            for (int k = 0; k < kNumAnt; k++) {
+                g.w.Wm[l][k] = hmd::Cx{rand_int(-(1 << span), (1 << span) - 1),
+                                       rand_int(-(1 << span), (1 << span) - 1)};
+            }
+            g.w.sh[l] = (rand_unit() < 0.1) ? rand_int(-6, 4) : rand_int(10, 22);
+        }
+        g.f = rand_int(-8, 11);
+        g.reg = (rand_unit() < 0.2) ? 0u : uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0)));
+        for (int l = 0; l < L; l++) {
+            g.dd.push_back(uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0))));
+        }
+        g.ns = rand_unit() < 0.3;
+        const int elements = 14 * job.subcarriers;
+        for (int e = 0; e < elements; e++) {
+            Element el;
+            el.symbol = e / job.subcarriers;
+            el.y.assign(kNumAnt, hmd::Cx{0, 0});
+            for (int k = 0; k < kNumAnt; k++) {
+                if ((job.mask >> k) & 1) {
+                    el.y[k] = hmd::Cx{rand_int(-32768, 32767), rand_int(-32768, 32767)};
+                }
+            }
+            g.elements.push_back(el);
+        }
+    }
+
+    for (int l = 0; l < L; l++) {
+        g.params.push_back(hmd::layer_params(g.dd[l], g.f, g.reg, job.llrs));
+    }
+    for (std::size_t e = 0; e < g.elements.size(); e++) {
+        Element& el = g.elements[e];
+        el.out = hmd::apply_re(g.w, g.params, job.mod, job.outsel, el.y);
+        pack_element(job, g, el, e + 1 == g.elements.size());
+    }
+    return g;
+}
+
+struct JobSpec {
+    std::string name;
+    int layers;
+    int mod;  // -1: random per layer
+    bool outsel;
+    int ant_blocks;       // active blocks, -1 random mask
+    int gsize;
+    int groups;
+    bool realistic;
+    bool rank_deficient = false;
+    bool measure = false;
+};
+
+Job make_job(int id, const JobSpec& spec) {
+    Job job;
+    job.id = id;
+    job.name = spec.name;
+    job.tag = uint8_t(0x30 + id * 7);
+    job.ctx = id % kNumCtx;
+    job.layers = spec.layers;
+    for (int l = 0; l < 16; l++) job.mod.push_back(spec.mod >= 0 ? spec.mod : rand_int(0, 3));
+    job.outsel = spec.outsel;
+    if (spec.ant_blocks > 0) {
+        job.mask = 0;
+        for (int b = 0; b < spec.ant_blocks; b++) job.mask |= uint64_t(0xFFFF) << (16 * b);
+    } else {
+        // Random antennas, at least 8 and at least the layer count
+        do {
+            job.mask = 0;
+            const int blocks = rand_int(1, (1 << kNumBlocks) - 1);
+            for (int k = 0; k < kNumAnt; k++) {
+                if (((blocks >> (k / 16)) & 1) && rand_unit() < 0.8) job.mask |= uint64_t(1) << k;
+            }
+        } while (__builtin_popcountll(job.mask) < std::max(8, job.layers));
+    }
+    job.blocks = 0;
+    for (int b = 0; b < kNumBlocks; b++) {
+        if ((job.mask >> (16 * b)) & 0xFFFF) {
+            job.blocks |= 1u << b;
+            job.active_blocks.push_back(b);
+        }
+    }
+    job.gsize = spec.gsize;
+    job.subcarriers = 12 << spec.gsize;
+    // LLR scale from 1/256 to 8 LSBs per nat, so that some jobs saturate
+    job.llrs = uint16_t(std::max(1.0, std::exp(rand_unit() * std::log(2048.0))));
+    job.measure = spec.measure;
+    for (int g = 0; g < spec.groups; g++) {
+        job.groups.push_back(make_group(job, g, spec.realistic, spec.rank_deficient));
+    }
+    for (const Group& g : job.groups) job.elements_total += long(g.elements.size());
+    return job;
+}
+
+// Test bench state
+Vtb_apply_out* top = nullptr;
+long cycle = 0;
+std::vector<Job> jobs;
+double ready_probability = 1.0;
+double sample_probability = 1.0;
+double request_probability = 1.0;
+double chol_probability = 0.0;
+
+// Context use and kill levels
+int ctx_job[kNumCtx] = {-1, -1, -1, -1};
+bool kill_level[kNumCtx] = {false, false, false, false};
+int ctx_status[kNumCtx] = {0, 0, 0, 0};
+int next_admit = 0;
+
+// Build side: one group at a time, as hmd_chol
+struct SlotUse {
+    int job = -1;
+    int group = -1;
+    bool building = false;
+    bool w_done = false;
+    std::vector<bool> prm_written;
+    bool prm_done = false;
+};
+SlotUse slot_use[2];
+
+int build_job = 0;
+int build_group = 0;
+bool build_active = false;
+int build_slot = 0;
+int build_step = 0;
+int build_steps = 0;
+bool build_claim_pending = false;
+
+struct ParamRequest {
+    int job;
+    int group;
+    int slot;
+    int layer;
+    bool last;
+};
+std::deque<ParamRequest> requests;
+
+// Sample side, as hmd_ingest
+int samp_job = 0;
+int samp_group = 0;
+int samp_element = 0;
+int samp_beat = 0;
+bool samp_skip_job = false;
+bool samp_draining = false;
+
+// Output side
+int out_job = 0;
+long out_element = 0;   // element index within the job
+int out_beat = 0;       // beat within the element
+int out_group = 0;
+int out_group_element = 0;
+
+// Measurements
+long latency_min = -1;
+long latency_max = -1;
+long params_max = -1;
+
+// xa check
+int xa_job = 0;
+int xa_group = 0;
+int xa_element = 0;
+
+const Element& element_at(const Job& job, int group, int element) {
+    return job.groups[group].elements[element];
+}
+
+void raise_kill(Job& job) {
+    if (job.killed) return;
+    job.killed = true;
+    kill_level[job.ctx] = true;
+    ctx_status[job.ctx] = kStatusAbort;
+}
+
+// Admission: job j takes context j % 4 once the previous user freed it
+void admit() {
+    while (next_admit < int(jobs.size())) {
+        Job& job = jobs[next_admit];
+        if (ctx_job[job.ctx] >= 0) break;
+        ctx_job[job.ctx] = next_admit;
+        ctx_status[job.ctx] = kStatusOk;
+        kill_level[job.ctx] = false;
+        job.admitted = true;
+        if (job.kill.enabled && job.kill.element < 0) raise_kill(job);
+        next_admit++;
+    }
+}
+
+uint64_t record_word(const Job& job, const Group& g, int part) {
+    VlWide<3> rec;
+    wide_clear(rec);
+    wide_put(rec, kRecCtx, 2, job.ctx);
+    wide_put(rec, kRecTag, 8, job.tag);
+    wide_put(rec, kRecGroup, 10, g.index);
+    wide_put(rec, kRecFirst, 1, g.index == 0);
+    wide_put(rec, kRecLast, 1, g.index + 1 == int(job.groups.size()));
+    wide_put(rec, kRecLayers, 5, job.layers);
+    wide_put(rec, kRecBlocks, 4, job.blocks);
+    uint64_t mods = 0;
+    for (int l = 0; l < 16; l++) mods |= uint64_t(job.mod[l]) << (2 * l);
+    wide_put(rec, kRecMod, 32, mods);
+    wide_put(rec, kRecOutsel, 1, job.outsel);
+    wide_put(rec, kRecGsize, 2, job.gsize);
+    return part == 0 ? (uint64_t(rec[1]) << 32 | rec[0]) : rec[2];
+}
+
+// Everything the design presents in this cycle, before the clock edge
+void sample() {
+    // Parameter requests
+    if (top->prm_req_valid && top->prm_req_ready) {
+        Group& g = jobs[requests.front().job].groups[requests.front().group];
+        if (g.request_cycle < 0) g.request_cycle = cycle;
+        requests.pop_front();
+    }
+
+    // Parameter writes
+    if (top->prm_we) {
+        const int slot = top->prm_slot;
+        SlotUse& use = slot_use[slot];
+        CHECK(use.building && use.job >= 0, "prm_we to slot %d that is not being built", slot);
+        if (use.building && use.job >= 0) {
+            const Job& job = jobs[use.job];
+            const Group& g = job.groups[use.group];
+            const int layer = top->prm_layer;
+            CHECK(!kill_level[job.ctx], "prm_we for killed job %d", job.id);
+            CHECK(layer < job.layers && !use.prm_written[layer], "prm_we layer %d of job %d group %d", layer,
+                  job.id, g.index);
+            if (layer < job.layers) {
+                use.prm_written[layer] = true;
+                const hmd::LayerParams& p = g.params[layer];
+                const uint64_t data = top->prm_data;
+                const uint64_t expected = uint64_t(p.mg) | (uint64_t(p.kg) << 24) | (uint64_t(p.cm) << 29) |
+                                          (uint64_t(p.cs) << 45);
+                CHECK(data == expected, "job %d group %d layer %d params %013llx, model %013llx (dd %u f %d reg %u)",
+                      job.id, g.index, layer, (unsigned long long)data, (unsigned long long)expected, g.dd[layer],
+                      g.f, g.reg);
+            }
+        }
+    }
+    if (top->prm_done) {
+        SlotUse& use = slot_use[top->prm_slot];
+        CHECK(use.building && !use.prm_done, "prm_done for slot %d", int(top->prm_slot));
+        if (use.job >= 0) {
+            for (int l = 0; l < jobs[use.job].layers; l++) {
+                CHECK(use.prm_written[l], "prm_done before layer %d of job %d", l, use.job);
+            }
+        }
+        use.prm_done = true;
+        if (use.w_done) use.building = false;
+        if (use.job >= 0) {
+            Group& g = jobs[use.job].groups[use.group];
+            if (jobs[use.job].layers == kNumLayers) params_max = std::max(params_max, cycle - g.request_cycle + 1);
+        }
+    }
+
+    // Samples
+    if (top->samp_valid && top->samp_ready) {
+        Job& job = jobs[samp_job];
+        const int beats = int(job.active_blocks.size());
+        samp_beat++;
+        if (samp_beat == beats) {
+            job.groups[samp_group].elements[samp_element].in_cycle = cycle;
+            samp_beat = 0;
+            samp_draining = false;
+            samp_element++;
+            if (samp_element == int(job.groups[samp_group].elements.size())) {
+                samp_element = 0;
+                samp_group++;
+            }
+        }
+    }
+
+    // Sequencer pulses
+    if (top->app_group_done) {
+        const int j = ctx_job[top->app_group_ctx];
+        CHECK(j >= 0, "app_group_done for free context %d", int(top->app_group_ctx));
+        if (j >= 0) jobs[j].group_done_seen++;
+    }
+    if (top->sat_valid) {
+        const int j = ctx_job[top->sat_ctx];
+        CHECK(j >= 0, "sat_valid for free context");
+        if (j >= 0) jobs[j].sat_seen += top->sat_count;
+    }
+    if (top->ns_group) {
+        const int j = ctx_job[top->ns_ctx];
+        if (j >= 0) jobs[j].ns_seen++;
+    }
+    if (top->group_out) {
+        const int j = ctx_job[top->group_out_ctx];
+        if (j >= 0) jobs[j].groups_seen++;
+    }
+
+    // Equalized estimates
+    if (top->xa_valid) {
+        bool matched = false;
+        while (!matched && xa_job < int(jobs.size())) {
+            Job& job = jobs[xa_job];
+            if (xa_group >= int(job.groups.size())) {
+                xa_job++;
+                xa_group = 0;
+                xa_element = 0;
+                continue;
+            }
+            const Element& e = element_at(job, xa_group, xa_element);
+            bool same = true;
+            for (int l = 0; l < job.layers; l++) {
+                const int64_t re = sign_extend(wide_get(top->xa_data, 32 * l, 16), 16);
+                const int64_t im = sign_extend(wide_get(top->xa_data, 32 * l + 16, 16), 16);
+                if (re != e.out.xa[l].re || im != e.out.xa[l].im) same = false;
+            }
+            if (!same && job.killed) {
+                // A killed job stops at an element boundary
+                xa_job++;
+                xa_group = 0;
+                xa_element = 0;
+                continue;
+            }
+            CHECK(same, "xa of job %d group %d element %d differs from the model", job.id, xa_group, xa_element);
+            matched = true;
+            xa_element++;
+            if (xa_element == int(job.groups[xa_group].elements.size())) {
+                xa_element = 0;
+                xa_group++;
+            }
+        }
+        CHECK(matched, "xa with no element left to match");
+    }
+
+    // Port cycles that found no beat, while a measured job is streaming
+    if (out_job < int(jobs.size())) {
+        Job& job = jobs[out_job];
+        if (job.first_out_cycle >= 0 && out_element < job.elements_total) {
+            if (top->llr_tready) job.ready_cycles++;
+            if (top->llr_tready && !top->llr_tvalid) job.idle_ready_cycles++;
+        }
+    }
+
+    // LLR port
+    if (top->llr_tvalid && top->llr_tready) {
+        const uint32_t user = top->llr_tuser;
+        const bool eoj = (user >> 22) & 1;
+        CHECK(out_job < int(jobs.size()), "beat after the last job");
+        if (out_job < int(jobs.size())) {
+            Job& job = jobs[out_job];
+            if (eoj) {
+                const int status = (user >> 24) & 0xF;
+                CHECK((user & 0xFF) == job.tag, "end-of-job tag %02x, expected %02x", user & 0xFF, job.tag);
+                CHECK((user & 0xF0BFFF00u) == 0, "end-of-job TUSER %08x", user);
+                CHECK(top->llr_tlast, "end-of-job beat without TLAST");
+                CHECK(top->llr_tkeep == 0, "end-of-job TKEEP");
+                CHECK(wide_get(top->llr_tdata, 0, 64) == 0, "end-of-job TDATA");
+                CHECK(status == (job.killed ? kStatusAbort : kStatusOk), "job %d status %d", job.id, status);
+                CHECK(out_beat == 0, "job %d ended inside an element", job.id);
+                if (!job.killed) {
+                    CHECK(out_element == job.elements_total, "job %d ended after %ld of %ld elements", job.id,
+                          out_element, job.elements_total);
+                }
+                job.eoj_seen = true;
+                job.elements_out = out_element;
+                out_job++;
+                out_element = 0;
+                out_beat = 0;
+                out_group = 0;
+                out_group_element = 0;
+            } else if (out_group >= int(job.groups.size())) {
+                CHECK(false, "job %d data beat after its last element", job.id);
+            } else {
+                const Element& e = element_at(job, out_group, out_group_element);
+                const Beat& want = e.beats[out_beat];
+                bool data_ok = true;
+                for (int i = 0; i < 64; i++) {
+                    if (uint8_t(wide_get(top->llr_tdata, 8 * i, 8)) != want.data[i]) data_ok = false;
+                }
+                CHECK(data_ok, "job %d group %d element %d beat %d data differs from the model", job.id, out_group,
+                      out_group_element, out_beat);
+                CHECK(top->llr_tkeep == want.keep, "job %d element %d TKEEP %016llx, expected %016llx", job.id,
+                      out_group_element, (unsigned long long)top->llr_tkeep, (unsigned long long)want.keep);
+                CHECK(user == want.user, "job %d element %d TUSER %08x, expected %08x", job.id, out_group_element,
+                      user, want.user);
+                CHECK(bool(top->llr_tlast) == want.last, "job %d element %d TLAST", job.id, out_group_element);
+                if (job.first_out_cycle < 0) job.first_out_cycle = cycle;
+                if (out_beat == 0 && e.in_cycle >= 0) {
+                    const long latency = cycle - e.in_cycle;
+                    latency_min = (latency_min < 0) ? latency : std::min(latency_min, latency);
+                    latency_max = std::max(latency_max, latency);
+                }
+                job.last_out_cycle = cycle;
+                job.beats_out++;
+                out_beat++;
+                if (out_beat == int(e.beats.size())) {
+                    job.sat_expected += e.out.saturated;
+                    if (want.last) {
+                        job.groups_expected++;
+                        if (job.groups[out_group].ns) job.ns_expected++;
+                    }
+                    out_beat = 0;
+                    out_element++;
+                    out_group_element++;
+                    if (out_group_element == int(job.groups[out_group].elements.size())) {
+                        out_group_element = 0;
+                        out_group++;
+                    }
+                }
+            }
+        }
+    }
+    if (top->eoj_sent) {
+        CHECK(ctx_job[top->eoj_ctx] == out_job - 1, "eoj_sent for context %d", int(top->eoj_ctx));
+    }
+}
+
+// Build side state after the clock edge
+void step_build() {
+    top->bld_claim = 0;
+    top->bld_rec_we = 0;
+    top->bld_we = 0;
+    top->bld_shift_we = 0;
+    top->bld_ns_set = 0;
+    top->bld_done = 0;
+    top->bld_abandon = 0;
+
+    if (build_active) {
+        const Job& job = jobs[build_job];
+        const Group& g = job.groups[build_group];
+        if (kill_level[job.ctx]) {
+            // Dropped at once, as hmd_chol does
+            top->bld_abandon = 1;
+            top->bld_slot = build_slot;
+            slot_use[build_slot] = SlotUse();
+            requests.erase(std::remove_if(requests.begin(), requests.end(),
+                                          [&](const ParamRequest& r) { return r.job == build_job; }),
+                           requests.end());
+            build_active = false;
+        } else if (build_step < build_steps) {
+            const int blocks = int(job.active_blocks.size());
+            const int row = build_step / blocks;
+            const int block = job.active_blocks[build_step % blocks];
+            top->bld_we = 1;
+            top->bld_slot = build_slot;
+            top->bld_row = row;
+            top->bld_block = block;
+            for (int k = 0; k < 16; k++) {
+                const hmd::Cx w = g.w.Wm[row][16 * block + k];
+                wide_put(top->bld_wdata, 32 * k, 16, uint64_t(w.re) & 0xFFFF);
+                wide_put(top->bld_wdata, 32 * k + 16, 16, uint64_t(w.im) & 0xFFFF);
+            }
+            if (build_step < job.layers) {
+                top->bld_shift_we = 1;
+                top->bld_shift_row = build_step;
+                top->bld_shift = uint8_t(g.w.sh[build_step]) & 0x3F;
+            }
+            build_step++;
+        } else {
+            top->bld_done = 1;
+            top->bld_slot = build_slot;
+            if (g.ns) top->bld_ns_set = 1;
+            slot_use[build_slot].w_done = true;
+            if (slot_use[build_slot].prm_done) slot_use[build_slot].building = false;
+            build_active = false;
+            build_group++;
+        }
+        return;
+    }
+
+    // Next group
+    while (build_job < int(jobs.size()) && build_group >= int(jobs[build_job].groups.size())) {
+        build_job++;
+        build_group = 0;
+    }
+    if (build_job >= int(jobs.size()) || !jobs[build_job].admitted) return;
+    Job& job = jobs[build_job];
+    if (kill_level[job.ctx]) {
+        build_group = int(job.groups.size());
+        return;
+    }
+    if (!top->bld_slot_free) return;
+    const int slot = top->bld_claim_slot;
+    top->bld_claim = 1;
+    top->bld_rec_we = 1;
+    top->bld_rec_slot = slot;
+    const Group& g = job.groups[build_group];
+    const uint64_t low = record_word(job, g, 0);
+    const uint64_t high = record_word(job, g, 1);
+    top->bld_rec[0] = uint32_t(low);
+    top->bld_rec[1] = uint32_t(low >> 32);
+    top->bld_rec[2] = uint32_t(high);
+    slot_use[slot] = SlotUse();
+    slot_use[slot].job = build_job;
+    slot_use[slot].group = build_group;
+    slot_use[slot].building = true;
+    slot_use[slot].prm_written.assign(16, false);
+    for (int l = 0; l < job.layers; l++) {
+        requests.push_back(ParamRequest{build_job, build_group, slot, l, l + 1 == job.layers});
+    }
+    build_active = true;
+    build_slot = slot;
+    build_step = 0;
+    build_steps = job.layers * int(job.active_blocks.size());
+}
+
+void drive_requests() {
+    top->prm_req_valid = 0;
+    // Requests of a killed group are dropped, as hmd_chol drops the group
+    while (!requests.empty() && kill_level[jobs[requests.front().job].ctx]) requests.pop_front();
+    if (requests.empty() || rand_unit() >= request_probability) return;
+    const ParamRequest& r = requests.front();
+    const Job& job = jobs[r.job];
+    const Group& g = job.groups[r.group];
+    top->prm_req_valid = 1;
+    top->prm_req_slot = r.slot;
+    top->prm_req_layer = r.layer;
+    top->prm_req_dd = g.dd[r.layer];
+    top->prm_req_last = r.last;
+    top->prm_req_f = uint8_t(g.f) & 0x1F;
+    top->prm_req_reg = g.reg;
+    top->prm_req_ctx = job.ctx;
+    top->prm_req_llrs = job.llrs;
+}
+
+void drive_samples() {
+    top->samp_valid = 0;
+    while (samp_job < int(jobs.size())) {
+        Job& job = jobs[samp_job];
+        if (!job.admitted) return;
+        if (samp_group >= int(job.groups.size()) || (samp_skip_job && !samp_draining)) {
+            samp_job++;
+            samp_group = 0;
+            samp_element = 0;
+            samp_beat = 0;
+            samp_skip_job = false;
+            samp_draining = false;
+            continue;
+        }
+        break;
+    }
+    if (samp_job >= int(jobs.size())) return;
+    Job& job = jobs[samp_job];
+
+    // Kill plan: the sequencer raises kill once ingest reaches the element
+    long index = samp_element;
+    for (int g = 0; g < samp_group; g++) index += long(job.groups[g].elements.size());
+    if (job.kill.enabled && !job.killed && index == job.kill.element && samp_beat == (job.kill.mid ? 1 : 0)) {
+        raise_kill(job);
+    }
+    if (job.killed && !samp_skip_job) {
+        samp_skip_job = true;
+        samp_draining = job.kill.drain && samp_beat > 0;
+        if (!samp_draining) {
+            drive_samples();
+            return;
+        }
+    }
+
+    if (rand_unit() >= sample_probability) return;
+    const Group& g = job.groups[samp_group];
+    const Element& e = g.elements[samp_element];
+    const int beats = int(job.active_blocks.size());
+    const int block = job.active_blocks[samp_beat];
+    top->samp_valid = 1;
+    for (int k = 0; k < 16; k++) {
+        const hmd::Cx y = e.y[16 * block + k];
+        wide_put(top->samp_data, 32 * k, 16, uint64_t(y.re) & 0xFFFF);
+        wide_put(top->samp_data, 32 * k + 16, 16, uint64_t(y.im) & 0xFFFF);
+    }
+    top->samp_ctx = job.ctx;
+    top->samp_group = g.index;
+    top->samp_symbol = e.symbol;
+    top->samp_block = block;
+    top->samp_re_last = samp_beat + 1 == beats;
+    const bool group_last = samp_element + 1 == int(g.elements.size()) && samp_beat + 1 == beats;
+    top->samp_group_last = group_last;
+    top->samp_job_last = group_last && samp_group + 1 == int(job.groups.size());
+}
+
+// Contexts are freed once the end-of-job beat has left and nothing of the
+// job is left anywhere
+void step_contexts() {
+    for (int c = 0; c < kNumCtx; c++) {
+        const int j = ctx_job[c];
+        if (j < 0) continue;
+        Job& job = jobs[j];
+        if (!job.eoj_seen) continue;
+        if ((top->out_busy_ctx >> c) & 1) continue;
+        bool held = false;
+        for (const ParamRequest& r : requests) {
+            if (r.job == j) held = true;
+        }
+        if (build_active && build_job == j) held = true;
+        if (samp_job == j) held = true;
+        if (held) continue;
+        job.freed = true;
+        ctx_job[c] = -1;
+        kill_level[c] = false;
+    }
+    admit();
+
+    int head = -1;
+    for (int j = 0; j < int(jobs.size()); j++) {
+        if (jobs[j].admitted && !jobs[j].eoj_seen) {
+            head = j;
+            break;
+        }
+    }
+    top->llr_head_valid = head >= 0;
+    top->llr_head_ctx = head >= 0 ? jobs[head].ctx : 0;
+    uint32_t tags = 0;
+    uint32_t status = 0;
+    uint32_t kills = 0;
+    for (int c = 0; c < kNumCtx; c++) {
+        if (ctx_job[c] >= 0) tags |= uint32_t(jobs[ctx_job[c]].tag) << (8 * c);
+        status |= uint32_t(ctx_status[c]) << (4 * c);
+        kills |= uint32_t(kill_level[c]) << c;
+    }
+    top->ctx_tag = tags;
+    top->ctx_status = status;
+    top->kill = kills;
+}
+
+void drive() {
+    drive_samples();
+    step_contexts();
+    step_build();
+    drive_requests();
+    top->llr_tready = rand_unit() < ready_probability;
+    top->tx_tready = rand_unit() < 0.5;
+    top->chol_req_valid = rand_unit() < chol_probability;
+    top->chol_req_value = uint32_t(rng());
+}
+
+void tick() {
+    top->clk = 0;
+    top->eval();
+    sample();
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    if (top->rst_n) drive();
+}
+
+// Forget every job, as after a reset of the block
+void clear_bench() {
+    for (int c = 0; c < kNumCtx; c++) {
+        ctx_job[c] = -1;
+        kill_level[c] = false;
+        ctx_status[c] = kStatusOk;
+    }
+    next_admit = 0;
+    slot_use[0] = SlotUse();
+    slot_use[1] = SlotUse();
+    build_job = 0;
+    build_group = 0;
+    build_active = false;
+    build_step = 0;
+    build_steps = 0;
+    requests.clear();
+    samp_job = 0;
+    samp_group = 0;
+    samp_element = 0;
+    samp_beat = 0;
+    samp_skip_job = false;
+    samp_draining = false;
+    out_job = 0;
+    out_element = 0;
+    out_beat = 0;
+    out_group = 0;
+    out_group_element = 0;
+    xa_job = 0;
+    xa_group = 0;
+    xa_element = 0;
+}
+
+// Synchronous reset. Nothing may leave the block after the first edge.
+void reset() {
+    top->rst_n = 0;
+    top->llr_tready = 0;
+    top->samp_valid = 0;
+    top->prm_req_valid = 0;
+    top->bld_claim = 0;
+    top->bld_rec_we = 0;
+    top->bld_we = 0;
+    top->bld_shift_we = 0;
+    top->bld_ns_set = 0;
+    top->bld_done = 0;
+    top->bld_abandon = 0;
+    top->chol_req_valid = 0;
+    top->llr_head_valid = 0;
+    top->kill = 0;
+    for (int i = 0; i < 8; i++) {
+        top->llr_tready = rand_unit() < 0.5;
+        top->clk = 0;
+        top->eval();
+        if (i > 0) {
+            CHECK(!top->llr_tvalid && !top->eoj_sent, "LLR port active in reset");
+            CHECK(!top->prm_we && !top->prm_done && !top->app_group_done, "slot write in reset");
+        }
+        top->clk = 1;
+        top->eval();
+        cycle++;
+    }
+    top->rst_n = 1;
+    drive();
+}
+
+bool all_done() {
+    for (const Job& job : jobs) {
+        if (!job.freed) return false;
+    }
+    return true;
+}
+
+void run(const char* phase) {
+    const long start = cycle;
+    while (!all_done() && cycle - start < kWatchdogCycles && !Verilated::gotFinish()) {
+        tick();
+    }
+    CHECK(all_done(), "%s: watchdog after %ld cycles (output job %d, sample job %d)", phase, cycle - start, out_job,
+          samp_job);
+    std::printf("[apply_out] %s: %ld cycles\n", phase, cycle - start);
+}
+
+void report_jobs(int first) {
+    for (int j = first; j < int(jobs.size()); j++) {
+        Job& job = jobs[j];
+        std::printf("[apply_out]   job %2d %-22s L=%2d nb=%d %s%s: %ld/%ld elements, %ld beats, sat %ld\n", job.id,
+                    job.name.c_str(), job.layers, int(job.active_blocks.size()), job.outsel ? "symbols" : "LLRs",
+                    job.killed ? " killed" : "", job.elements_out, job.elements_total, job.beats_out, job.sat_seen);
+        CHECK(job.eoj_seen, "job %d has no end-of-job beat", job.id);
+        CHECK(job.sat_seen == job.sat_expected, "job %d saturation count %ld, model %ld", job.id, job.sat_seen,
+              job.sat_expected);
+        CHECK(job.ns_seen == job.ns_expected, "job %d near-singular groups %d, expected %d", job.id, job.ns_seen,
+              job.ns_expected);
+        CHECK(job.groups_seen == job.groups_expected, "job %d groups out %d, expected %d", job.id, job.groups_seen,
+              job.groups_expected);
+        if (!job.killed) {
+            CHECK(job.group_done_seen == int(job.groups.size()), "job %d app_group_done %d of %d", job.id,
+                  job.group_done_seen, int(job.groups.size()));
+        } else {
+            CHECK(job.group_done_seen <= int(job.groups.size()), "job %d app_group_done %d", job.id,
+                  job.group_done_seen);
+        }
+        if (job.measure && job.elements_out > 1) {
+            // The port was ready in ready_cycles of the window. A job that is
+            // limited by the port may lose none of them, and one that is
+            // limited by its blocks must keep to one element per nb cycles.
+            const long window = job.last_out_cycle - job.first_out_cycle + 1;
+            const double per_element = double(window) / double(job.elements_out);
+            const double port_share = double(job.ready_cycles) / double(window);
+            const double beats = double(job.beats_out) / double(job.elements_out);
+            const double limit = std::max(double(job.active_blocks.size()), beats / port_share) + 0.03;
+            std::printf("[apply_out]   job %2d throughput: %.3f cycles per element, port ready %.1f%%, "
+                        "%ld ready cycles without a beat (limit %.3f)\n",
+                        job.id, per_element, 100.0 * port_share, job.idle_ready_cycles, limit);
+            CHECK(per_element <= limit, "job %d takes %.3f cycles per element", job.id, per_element);
+        }
+    }
+}
+
+JobSpec random_spec() {
+    JobSpec spec;
+    spec.name = "random";
+    spec.layers = rand_int(1, kNumLayers);
+    spec.mod = -1;
+    spec.outsel = rand_unit() < 0.25;
+    spec.ant_blocks = -1;
+    spec.gsize = (rand_unit() < 0.15) ? 1 : 0;
+    spec.groups = rand_int(1, 3);
+    spec.realistic = rand_unit() < 0.5;
+    spec.rank_deficient = spec.realistic && spec.layers > 1 && rand_unit() < 0.15;
+    if (spec.rank_deficient) spec.name = "rank deficient";
+    return spec;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    Verilated::commandArgs(argc, argv);
+    uint64_t seed = 7;
+    for (int i = 1; i < argc; i++) {
+        if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+    }
+    rng.seed(seed);
+    top = new Vtb_apply_out;
+    std::printf("[apply_out] %d antennas, %d layers, seed %llu\n", kNumAnt, kNumLayers, (unsigned long long)seed);
+
+    // Throughput at full rate: samples always offered, LLR port ready 95%
+    const int full_blocks = kNumBlocks;
+    const int top_mod = 3;
+    std::printf("[apply_out] building throughput jobs\n");
+    jobs.push_back(make_job(0, JobSpec{"throughput full", kNumLayers, top_mod, false, full_blocks, 0, 2, true,
+                                       false, true}));
+    jobs.push_back(make_job(1, JobSpec{"throughput one block", std::min(4, kNumLayers), 1, false, 1, 0, 1, true,
+                                       false, true}));
+    jobs.push_back(make_job(2, JobSpec{"throughput two beats", kNumLayers, top_mod, false, 1, 0, 1, false, false,
+                                       true}));
+    jobs.push_back(make_job(3, JobSpec{"symbols full", kNumLayers, -1, true, full_blocks, 0, 1, true, false,
+                                       true}));
+    reset();
+    ready_probability = 0.95;
+    sample_probability = 1.0;
+    run("throughput");
+    report_jobs(0);
+
+    // Kills while the next group's weights are ready and while they are
+    // half built, each followed by a job that must come out bit-exact
+    std::printf("[apply_out] building kill jobs\n");
+    const int first_kill = int(jobs.size());
+    {
+        Job ready_kill = make_job(first_kill, JobSpec{"killed, next ready", kNumLayers, -1, false, full_blocks, 0,
+                                                      3, true});
+        ready_kill.kill.enabled = true;
+        ready_kill.kill.element = 100;
+        ready_kill.kill.mid = full_blocks > 1;
+        ready_kill.kill.drain = true;
+        jobs.push_back(ready_kill);
+        jobs.push_back(make_job(first_kill + 1, JobSpec{"after kill", kNumLayers, -1, false, full_blocks, 0, 1,
+                                                        true}));
+        Job build_kill = make_job(first_kill + 2, JobSpec{"killed, next building", kNumLayers, -1, true,
+                                                          full_blocks, 0, 3, false});
+        build_kill.kill.enabled = true;
+        build_kill.kill.element = int(build_kill.groups[0].elements.size()) + 1;
+        jobs.push_back(build_kill);
+        jobs.push_back(make_job(first_kill + 3, JobSpec{"after kill", std::max(1, kNumLayers / 2), -1, false,
+                                                        full_blocks, 0, 1, true}));
+        Job dead = make_job(first_kill + 4, JobSpec{"killed at admission", 2, -1, false, 1, 0, 1, false});
+        dead.kill.enabled = true;
+        dead.kill.element = -1;
+        jobs.push_back(dead);
+        jobs.push_back(make_job(first_kill + 5, JobSpec{"after kill", 2, -1, false, 1, 0, 1, false}));
+    }
+    ready_probability = 0.9;
+    sample_probability = 0.95;
+    run("kills");
+    report_jobs(first_kill);
+
+    // Random jobs with kills, backpressure and gaps
+    std::printf("[apply_out] building random jobs\n");
+    const int first_random = int(jobs.size());
+    for (int i = 0; i < 14; i++) {
+        Job job = make_job(first_random + i, random_spec());
+        if (i % 4 == 1) {
+            job.kill.enabled = true;
+            job.kill.element = rand_int(0, int(job.elements_total) - 1);
+            job.kill.mid = job.active_blocks.size() > 1 && rand_unit() < 0.5;
+            job.kill.drain = rand_unit() < 0.5;
+            job.name = job.kill.mid ? "killed mid element" : "killed";
+        } else if (i == 6) {
+            job.kill.enabled = true;
+            job.kill.element = -1;
+            job.name = "killed at admission";
+        }
+        jobs.push_back(job);
+    }
+    ready_probability = 0.6;
+    sample_probability = 0.8;
+    request_probability = 0.7;
+    chol_probability = 0.3;
+    run("random");
+    report_jobs(first_random);
+
+    std::printf("[apply_out] latency from the last sample beat to the first output beat: %ld to %ld cycles\n",
+                latency_min, latency_max);
+    std::printf("[apply_out] parameter step of %d layers: %ld cycles at most\n", kNumLayers, params_max);
+
+    // Reset in the middle of traffic, then jobs from a clean state
+    std::printf("[apply_out] reset under traffic\n");
+    jobs.clear();
+    clear_bench();
+    for (int i = 0; i < 3; i++) jobs.push_back(make_job(i, random_spec()));
+    const long reset_at = cycle + rand_int(300, 1500);
+    while (cycle < reset_at) tick();
+    std::printf("[apply_out] reset at output job %d, sample job %d\n", out_job, samp_job);
+    jobs.clear();
+    clear_bench();
+    for (int i = 0; i < 4; i++) jobs.push_back(make_job(i, random_spec()));
+    reset();
+    run("after reset");
+    report_jobs(0);
+
+    top->final();
+    delete top;
+    if (failures) {
+        std::printf("[apply_out] FAIL: %d errors\n", failures);
+        return 1;
+    }
+    std::printf("[apply_out] PASS\n");
+    return 0;
+}

@@ -1,0 +1,519 @@
+// Demapper parameter step
+
+`include "hmd_defs.vh"
+
+module hmd_demap_param (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire        [   `HMD_NUM_CTX-1:0] kill,
+    input  wire                              prm_req_valid,
+    output wire                              prm_req_ready,
+    input  wire                              prm_req_slot,
+    input  wire        [                3:0] prm_req_layer,
+    input  wire        [               31:0] prm_req_dd,
+    input  wire                              prm_req_last,
+    input  wire signed [                4:0] prm_req_f,
+    input  wire        [               31:0] prm_req_reg,
+    input  wire        [     `HMD_CTX_W-1:0] prm_req_ctx,
+    input  wire        [               15:0] prm_req_llrs,
+    output wire                              demap_req_valid,
+    input  wire                              demap_req_ready,
+    output wire        [  `HMD_RCP_IN_W-1:0] demap_req_value,
+    output wire        [ `HMD_RCP_TAG_W-1:0] demap_req_tag,
+    input  wire                              demap_rsp_valid,
+    input  wire        [ `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire        [ `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire        [`HMD_RCP_MANT_W-1:0] rsp_recip,
+    output wire                              prm_we,
+    output wire                              prm_slot,
+    output wire        [                3:0] prm_layer,
+    output wire        [     `HMD_PRM_W-1:0] prm_data,
+    output wire                              prm_done
+);
+
+  localparam LAYERS = `HMD_MAX_LAYERS;
+  localparam COUNT_W = 5;
+  localparam DEPTH = LAYERS;
+  localparam ONE_W = 25;
+  localparam MANT_W = `HMD_RCP_MANT_W;
+  localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam NU2_W = 24;
+  localparam REQUEST_W = 4 + ONE_W + NU2_W + ONE_W;
+  localparam C2_W = 27;
+  localparam C3_W = 43;
+  localparam SIDE_W = 4 + EXP_W + EXP_W + MANT_W;
+
+  // Pipeline depth from the request register to the request FIFO
+  localparam FRONT_STAGES = 9;
+  // From the launch register to the slot write
+  localparam BACK_STAGES = 9;
+
+  localparam [ONE_W-1:0] ONE = 25'd1 << 24;
+  localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
+
+  // Track the group
+  reg                   group_live_reg;
+  reg                   group_last_reg;
+  reg                   group_drop_reg;
+  reg                   group_slot_reg;
+  reg  [`HMD_CTX_W-1:0] group_ctx_reg;
+  reg  [          15:0] group_llrs_reg;
+  reg  [   COUNT_W-1:0] layers_in_reg;
+  reg  [   COUNT_W-1:0] layers_out_reg;
+  reg  [   COUNT_W-1:0] reserved_reg;
+  reg                   done_reg;
+
+  wire                  request_killed;
+  wire                  room;
+  wire                  start;
+  wire                  more;
+  wire                  take;
+  wire                  group_killed;
+  wire                  drained;
+  wire                  issue_pop;
+  wire                  write_valid;
+  wire                  write_last;
+
+  // Accept requests
+  // Requests of a killed context are taken and dropped. A new group starts
+  // only when the previous one has left, so recip tags need no group field.
+  assign request_killed = prm_req_valid && kill[prm_req_ctx];
+  assign room = reserved_reg < DEPTH_COUNT;
+  assign start = prm_req_valid && !request_killed && !group_live_reg && room;
+  assign more           = prm_req_valid && !request_killed && group_live_reg && !group_last_reg
+                       && !group_drop_reg && room;
+  assign take = start || more;
+  assign prm_req_ready = request_killed || take;
+
+  assign group_killed = group_live_reg && kill[group_ctx_reg];
+  assign drained = layers_out_reg == layers_in_reg;
+  assign write_last = write_valid && (layers_out_reg + 5'd1 == layers_in_reg) && group_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_live_reg <= 1'b0;
+      group_last_reg <= 1'b0;
+      group_drop_reg <= 1'b0;
+      layers_in_reg  <= {COUNT_W{1'b0}};
+      layers_out_reg <= {COUNT_W{1'b0}};
+      reserved_reg   <= {COUNT_W{1'b0}};
+      done_reg       <= 1'b0;
+    end else begin
+      done_reg <= write_last && !group_drop_reg && !group_killed;
+
+      if (start) begin
+        group_live_reg <= 1'b1;
+        group_last_reg <= prm_req_last;
+        group_drop_reg <= 1'b0;
+        layers_in_reg  <= 5'd1;
+        layers_out_reg <= {COUNT_W{1'b0}};
+      end else begin
+        if (more) begin
+          group_last_reg <= prm_req_last;
+          layers_in_reg  <= layers_in_reg + 5'd1;
+        end
+        if (write_valid) begin
+          layers_out_reg <= layers_out_reg + 5'd1;
+        end
+        if (group_killed) begin
+          group_drop_reg <= 1'b1;
+        end
+        if (done_reg || (group_drop_reg && drained)) begin
+          group_live_reg <= 1'b0;
+        end
+      end
+
+      case ({
+        take, issue_pop
+      })
+        2'b10:   reserved_reg <= reserved_reg + 5'd1;
+        2'b01:   reserved_reg <= reserved_reg - 5'd1;
+        default: reserved_reg <= reserved_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      group_slot_reg <= prm_req_slot;
+      group_ctx_reg  <= prm_req_ctx;
+      group_llrs_reg <= prm_req_llrs;
+    end
+  end
+
+  // Register the request
+  reg        [    FRONT_STAGES:0] front_valid_reg;
+  reg        [4*FRONT_STAGES+3:0] front_layer_reg;
+  reg        [              31:0] request_dd_reg;
+  reg signed [               6:0] request_shift_reg;
+  reg        [              31:0] request_reg_reg;
+  reg        [              31:0] dd_delay_reg;
+
+  always @(posedge clk) begin
+    if (take) begin
+      request_dd_reg    <= prm_req_dd;
+      request_reg_reg   <= prm_req_reg;
+      request_shift_reg <= {prm_req_f[4], prm_req_f, 1'b0} - 7'sd16;
+    end
+    dd_delay_reg <= request_dd_reg;
+  end
+
+  // Compute s2 = usat32(rnd(reg, 2f - 16))
+  wire [31:0] s2;
+  wire        s2_saturated;
+
+  hmd_round_sat #(
+      .IN_WIDTH   (33),
+      .SHIFT_WIDTH(7),
+      .MAX_LEFT   (32),
+      .OUT_WIDTH  (32),
+      .OUT_SIGNED (0),
+      .SYMMETRIC  (0)
+  ) u_s2 (
+      .clk      (clk),
+      .value    ({1'b0, request_reg_reg}),
+      .shift    (request_shift_reg),
+      .result   (s2),
+      .saturated(s2_saturated)
+  );
+
+  // Compute eta = min(2^24, rnd(s2 * dd, 24))
+  wire signed [     65:0] noise_product;
+  wire        [     40:0] eta_top;
+  wire        [     41:0] eta_round;
+  reg         [ONE_W-1:0] eta_reg;
+
+  hmd_demap_mul #(
+      .A_WIDTH(33),
+      .B_WIDTH(33),
+      .CHUNKS (6)
+  ) u_noise (
+      .clk(clk),
+      .a  ({1'b0, s2}),
+      .b  ({1'b0, dd_delay_reg}),
+      .p  (noise_product)
+  );
+
+  assign eta_top   = noise_product[63:23];
+  assign eta_round = {1'b0, eta_top} + 42'd1;
+
+  always @(posedge clk) begin
+    if (eta_round[41:1] >= {16'd0, ONE}) begin
+      eta_reg <= ONE;
+    end else begin
+      eta_reg <= eta_round[ONE_W:1];
+    end
+  end
+
+  // Compute mu = 1 - eta
+  // The gain sent to the reciprocal is at least one LSB.
+  reg [ONE_W-1:0] mu_reg;
+  reg [ONE_W-1:0] mu_clamped_reg;
+  reg [ONE_W-1:0] eta_delay_reg;
+
+  always @(posedge clk) begin
+    mu_reg         <= ONE - eta_reg;
+    mu_clamped_reg <= (eta_reg == ONE) ? 25'd1 : ONE - eta_reg;
+    eta_delay_reg  <= eta_reg;
+  end
+
+  // Compute nu2 = max(1, rnd(mu * eta, 24)) and c1 = rnd(mu * mu, 24)
+  wire signed [       51:0] variance_product;
+  wire signed [       51:0] square_product;
+  reg         [2*ONE_W-1:0] mu_clamped_delay_reg;
+  wire        [       25:0] nu2_round;
+  wire        [       27:0] c1_round;
+  wire        [  NU2_W-1:0] nu2;
+
+  hmd_demap_mul #(
+      .A_WIDTH(26),
+      .B_WIDTH(26),
+      .CHUNKS (2)
+  ) u_variance (
+      .clk(clk),
+      .a  ({1'b0, mu_reg}),
+      .b  ({1'b0, eta_delay_reg}),
+      .p  (variance_product)
+  );
+
+  hmd_demap_mul #(
+      .A_WIDTH(26),
+      .B_WIDTH(26),
+      .CHUNKS (2)
+  ) u_square (
+      .clk(clk),
+      .a  ({1'b0, mu_reg}),
+      .b  ({1'b0, mu_reg}),
+      .p  (square_product)
+  );
+
+  always @(posedge clk) begin
+    mu_clamped_delay_reg <= {mu_clamped_delay_reg[ONE_W-1:0], mu_clamped_reg};
+  end
+
+  assign nu2_round = {1'b0, variance_product[47:23]} + 26'd1;
+  assign c1_round  = {1'b0, square_product[49:23]} + 28'd1;
+  assign nu2       = (nu2_round[24:1] == {NU2_W{1'b0}}) ? 24'd1 : nu2_round[24:1];
+
+  // Carry valid and layer along
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      front_valid_reg <= {(FRONT_STAGES + 1) {1'b0}};
+    end else begin
+      front_valid_reg <= {front_valid_reg[FRONT_STAGES-1:0], take};
+    end
+  end
+
+  always @(posedge clk) begin
+    front_layer_reg <= {front_layer_reg[4*FRONT_STAGES-1:0], prm_req_layer};
+  end
+
+  // Queue the requests
+  // reserved_reg counts every layer from its acceptance until it leaves the
+  // FIFO, so the FIFO always has room when the front pipeline delivers.
+  wire                 request_push;
+  wire                 fifo_in_ready;
+  wire                 fifo_valid;
+  wire [REQUEST_W-1:0] fifo_data;
+  wire [          4:0] fifo_level;
+  wire [          3:0] issue_layer;
+  wire [    ONE_W-1:0] issue_gain;
+  wire [    NU2_W-1:0] issue_noise;
+  wire [    ONE_W-1:0] issue_c1;
+  reg                  phase_reg;
+
+  assign request_push = front_valid_reg[FRONT_STAGES];
+
+  hmd_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(REQUEST_W)
+  ) u_requests (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(request_push),
+      .s_ready(fifo_in_ready),
+      .s_data({
+        front_layer_reg[4*FRONT_STAGES+:4],
+        mu_clamped_delay_reg[ONE_W+:ONE_W],
+        nu2,
+        c1_round[ONE_W:1]
+      }),
+      .m_valid(fifo_valid),
+      .m_ready(issue_pop),
+      .m_data(fifo_data),
+      .level(fifo_level)
+  );
+
+  assign {issue_layer, issue_gain, issue_noise, issue_c1} = fifo_data;
+
+  // Issue 1/muc, then 1/nu2
+  assign demap_req_valid = fifo_valid;
+  assign demap_req_value = phase_reg ? {8'd0, issue_noise} : {7'd0, issue_gain};
+  assign demap_req_tag = {3'd0, phase_reg, issue_layer};
+  assign issue_pop = fifo_valid && demap_req_ready && phase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 1'b0;
+    end else if (fifo_valid && demap_req_ready) begin
+      phase_reg <= !phase_reg;
+    end
+  end
+
+  // Store results by layer
+  reg  [ LAYERS*ONE_W-1:0] c1_table;
+  reg  [ LAYERS*EXP_W-1:0] kg_table;
+  reg  [LAYERS*MANT_W-1:0] mg_table;
+  reg  [ LAYERS*EXP_W-1:0] kn_table;
+  reg  [LAYERS*MANT_W-1:0] mn_table;
+  reg  [       LAYERS-1:0] have_gain_reg;
+  reg  [       LAYERS-1:0] have_noise_reg;
+  reg                      launch_reg;
+  reg  [              3:0] launch_layer_reg;
+
+  wire                     response_noise;
+  wire [              3:0] response_layer;
+  wire                     pair_complete;
+
+  assign response_noise = rsp_tag[4];
+  assign response_layer = rsp_tag[3:0];
+  assign pair_complete  = response_noise ? have_gain_reg[response_layer]
+                                         : have_noise_reg[response_layer];
+
+  always @(posedge clk) begin
+    if (fifo_valid && demap_req_ready && !phase_reg) begin
+      c1_table[issue_layer*ONE_W+:ONE_W] <= issue_c1;
+    end
+    if (demap_rsp_valid) begin
+      if (response_noise) begin
+        kn_table[response_layer*EXP_W+:EXP_W]   <= rsp_exp;
+        mn_table[response_layer*MANT_W+:MANT_W] <= rsp_recip;
+      end else begin
+        kg_table[response_layer*EXP_W+:EXP_W]   <= rsp_exp;
+        mg_table[response_layer*MANT_W+:MANT_W] <= rsp_recip;
+      end
+    end
+    launch_layer_reg <= response_layer;
+  end
+
+  // A layer goes on once both of its results are in, in either order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_gain_reg  <= {LAYERS{1'b0}};
+      have_noise_reg <= {LAYERS{1'b0}};
+      launch_reg     <= 1'b0;
+    end else begin
+      launch_reg <= demap_rsp_valid && pair_complete;
+      if (demap_rsp_valid) begin
+        if (pair_complete) begin
+          have_gain_reg[response_layer]  <= 1'b0;
+          have_noise_reg[response_layer] <= 1'b0;
+        end else if (response_noise) begin
+          have_noise_reg[response_layer] <= 1'b1;
+        end else begin
+          have_gain_reg[response_layer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compute c2 = rnd(c1 * mn, 22)
+  reg         [ ONE_W-1:0] c1_launch_reg;
+  reg         [MANT_W-1:0] mn_launch_reg;
+  wire signed [      50:0] gain_product;
+  wire        [      28:0] c2_round;
+  reg         [  C2_W-1:0] c2_reg;
+
+  always @(posedge clk) begin
+    c1_launch_reg <= c1_table[launch_layer_reg*ONE_W+:ONE_W];
+    mn_launch_reg <= mn_table[launch_layer_reg*MANT_W+:MANT_W];
+  end
+
+  hmd_demap_mul #(
+      .A_WIDTH(ONE_W + 1),
+      .B_WIDTH(MANT_W + 1),
+      .CHUNKS (2)
+  ) u_gain (
+      .clk(clk),
+      .a  ({1'b0, c1_launch_reg}),
+      .b  ({1'b0, mn_launch_reg}),
+      .p  (gain_product)
+  );
+
+  assign c2_round = {1'b0, gain_product[48:21]} + 29'd1;
+
+  always @(posedge clk) begin
+    c2_reg <= c2_round[C2_W:1];
+  end
+
+  // Compute c3 = c2 * LLRS
+  wire signed [    44:0] scale_product;
+  wire        [C3_W-1:0] c3;
+  reg         [C3_W-1:0] c3_reg;
+  reg         [     4:0] ce_reg;
+  reg         [     5:0] bit_length;
+
+  hmd_demap_mul #(
+      .A_WIDTH(C2_W + 1),
+      .B_WIDTH(17),
+      .CHUNKS (3)
+  ) u_scale (
+      .clk(clk),
+      .a  ({1'b0, c2_reg}),
+      .b  ({1'b0, group_llrs_reg}),
+      .p  (scale_product)
+  );
+
+  assign c3 = scale_product[C3_W-1:0];
+
+  // Compute ce = max(0, bitlen(c3) - 16)
+  always @(*) begin : b_bit_length
+    integer index;
+
+    bit_length = 6'd0;
+    for (index = 0; index < C3_W; index = index + 1) begin
+      if (c3[index]) begin
+        bit_length = index[5:0] + 6'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    c3_reg <= c3;
+    ce_reg <= (bit_length > 6'd16) ? bit_length[4:0] - 5'd16 : 5'd0;
+  end
+
+  // Compute cm = min(2^16 - 1, rnd(c3, ce)) and cs = 32 + 2kn - ce
+  wire [              C3_W-1:0] cm_shifted;
+  wire [                  17:0] cm_round;
+  reg  [                  15:0] cm_reg;
+  reg  [                   5:0] cs_reg;
+
+  // Carry side values along
+  reg  [BACK_STAGES*SIDE_W-1:0] side_reg;
+  reg  [       BACK_STAGES-1:0] back_valid_reg;
+
+  wire [                   3:0] side_layer;
+  wire [             EXP_W-1:0] side_kn;
+  wire [             EXP_W-1:0] side_kg;
+  wire [            MANT_W-1:0] side_mg;
+
+  assign {side_layer, side_kn, side_kg, side_mg} = side_reg[(BACK_STAGES-2)*SIDE_W+:SIDE_W];
+
+  assign cm_shifted = c3_reg >> (ce_reg - 5'd1);
+  assign cm_round = {1'b0, cm_shifted[16:0]} + 18'd1;
+
+  always @(posedge clk) begin
+    if (ce_reg == 5'd0) begin
+      cm_reg <= c3_reg[15:0];
+    end else if (cm_round[17]) begin
+      cm_reg <= 16'hFFFF;
+    end else begin
+      cm_reg <= cm_round[16:1];
+    end
+    cs_reg <= 6'd32 + {side_kn, 1'b0} - {1'b0, ce_reg};
+  end
+
+  always @(posedge clk) begin
+    side_reg <= {
+      side_reg[(BACK_STAGES-1)*SIDE_W-1:0],
+      launch_layer_reg,
+      kn_table[launch_layer_reg*EXP_W+:EXP_W],
+      kg_table[launch_layer_reg*EXP_W+:EXP_W],
+      mg_table[launch_layer_reg*MANT_W+:MANT_W]
+    };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_reg <= {BACK_STAGES{1'b0}};
+    end else begin
+      back_valid_reg <= {back_valid_reg[BACK_STAGES-2:0], launch_reg};
+    end
+  end
+
+  // Write the slot
+  wire [3:0] write_layer;
+  wire [EXP_W-1:0] write_kg;
+  wire [MANT_W-1:0] write_mg;
+  wire [EXP_W-1:0] write_kn;
+
+  assign write_valid = back_valid_reg[BACK_STAGES-1];
+  assign {write_layer, write_kn, write_kg, write_mg} = side_reg[(BACK_STAGES-1)*SIDE_W+:SIDE_W];
+
+  assign prm_we = write_valid && !group_drop_reg && !group_killed;
+  assign prm_slot = group_slot_reg;
+  assign prm_layer = write_layer;
+  assign prm_data = {cs_reg, cm_reg, write_kg, write_mg};
+  assign prm_done = done_reg && !group_killed;
+
+  wire unused_request;
+  // Bits below the rounding point do not reach any result
+  assign unused_request = ^{fifo_in_ready, s2_saturated, noise_product[22:0], variance_product[22:0],
+                            square_product[22:0], gain_product[20:0], fifo_level, noise_product[65:64], variance_product[51:48],
+                            square_product[51:50], nu2_round[25], c1_round[27:26], c1_round[0],
+                            nu2_round[0], gain_product[50:49], c2_round[28], c2_round[0],
+                            scale_product[44:43], cm_shifted[C3_W-1:17], cm_round[0], eta_round[0],
+                            side_layer, side_kg, side_mg, write_kn, rsp_tag[7:5]};
+
+endmodule
