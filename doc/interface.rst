@@ -257,8 +257,10 @@ configuration banks is free and one of the four job contexts is free. Jobs are
 admitted, processed and retired in queue order. A bank is released when the
 job's last group has left ingest and the weight build, so the next job's bank
 is loaded while the current job is still being applied. A context is freed
-when the job's end-of-job beat has left and no stage holds any more of the
-job's work.
+when the job's end-of-job beat has left, every port the job uses has reached
+it, and no stage holds any more of the job's work. Its tag stays in use until
+then, so a tag cannot be pushed again while one of its windows is still
+waiting to open.
 
 A job aborted while still queued is dead. It leaves the queue in its turn,
 takes a context but no bank, ends at once with status ABORT on every port it
@@ -276,9 +278,10 @@ working on is its head. A job must be pushed before you send any of its beats.
 A beat is judged in this order:
 
 1. If a discard window is open on the port and the beat's tag is the
-   window's tag, or is not the tag of any queued or admitted job that uses the
-   port and has not finished on it (a live tag), the beat is dropped. A
-   beat with a live tag closes the window and is judged by the rules below.
+   window's tag, or is not a live tag, the beat is dropped. A live tag is the
+   tag of a queued job, or of an admitted job that uses the port and has
+   neither finished on it nor ended. A beat with a live tag closes the window
+   and is not taken until the rules below have judged it.
 2. If the port has no head, TREADY is low until a job that uses the port is
    admitted.
 3. If the beat's tag is not the head's tag, the head ends with status TAG and

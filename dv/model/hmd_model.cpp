@@ -109,7 +109,7 @@ struct PortProgress {
     int beat = 0;
     bool first = false;      // the job's first beat arrived
     bool finished = false;   // all groups arrived
-    bool closed = false;     // the job ended before finishing the port
+    bool closed = false;     // the job ended and the port has opened its window
     bool shadow_done = false;
 };
 
@@ -172,12 +172,10 @@ struct Window {
     uint64_t changed = kNever;   // cycle of the last open or close
     int closed_tag = -1;       // tag of the window closed by WIN_CLOSE last
     uint64_t closed_at = kNever;
-    bool loose = false;        // a dead job may open a window at an unseen time
 };
 
 struct IrqBit {
     bool value = false;
-    bool uncertain = false;
     uint64_t changed = kNever;
 };
 
@@ -320,10 +318,8 @@ struct Model::State {
             }
             job.admitted = true;
             job.admit_latest = check ? cycle : kNever;
-            if (job.dead) {
-                open_windows(job, cycle);
-            }
         }
+        reach_all(cycle);
         admit_dead_run(index + 1, cycle);
     }
 
@@ -341,7 +337,7 @@ struct Model::State {
             }
             job.admitted = true;
             job.admit_latest = kNever;
-            open_windows(job, cycle);
+            reach_all(cycle);
         }
     }
 
@@ -354,17 +350,62 @@ struct Model::State {
     }
 
     // Windows
-    void open_windows(Job& job, uint64_t cycle) {
+    //
+    // An ended job opens its window on a port only once the port reaches it,
+    // that is once every earlier job has finished or ended there, so that the
+    // earlier jobs' beats cannot close it.
+    void reach(int p, uint64_t cycle) {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished || pp.closed) {
+                continue;
+            }
+            if (!job.ended || !job.admitted) {
+                return;
+            }
+            pp.closed = true;
+            Window& win = window[p];
+            win.open = true;
+            win.tag = job.d.tag;
+            win.changed = cycle;
+        }
+    }
+
+    void reach_all(uint64_t cycle) {
         for (int p = 0; p < kInPorts; p++) {
-            if (job.uses[p] && !job.port[p].finished) {
-                job.port[p].closed = true;
-                Window& win = window[p];
-                win.open = true;
-                win.tag = job.d.tag;
-                win.changed = cycle;
+            reach(p, cycle);
+        }
+    }
+
+    // The first job the port has not passed, admitted or not
+    const Job* next_on(int p) const {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            if (job.uses[p] && !job.port[p].finished && !job.port[p].closed) {
+                return &job;
             }
         }
-        refresh_window_loose();
+        return nullptr;
+    }
+
+    // A dead job that the port has reached may leave the queue, and open its
+    // window, at a time the ports do not show
+    bool window_loose(int p) const {
+        const Job* job = next_on(p);
+        return job != nullptr && job->dead && !job->admitted && size_t(job->index) < admit_limit();
+    }
+
+    // A window that will open once the port reaches its ended job
+    bool window_pending(int p, int tag) const {
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            const PortProgress& pp = job.port[p];
+            if (job.uses[p] && !pp.finished && !pp.closed && job.ended && job.d.tag == tag) {
+                return true;
+            }
+        }
+        return false;
     }
 
     void close_window(int p, uint64_t cycle, bool by_write) {
@@ -377,24 +418,14 @@ struct Model::State {
         win.changed = cycle;
     }
 
-    void refresh_window_loose() {
-        for (int p = 0; p < kInPorts; p++) {
-            window[p].loose = false;
-        }
-        for (size_t i = first_live; i < jobs.size(); i++) {
-            const Job& job = *jobs[i];
-            if (job.dead && !job.admitted) {
-                for (int p = 0; p < kInPorts; p++) {
-                    window[p].loose = window[p].loose || job.uses[p];
-                }
-            }
-        }
-    }
-
+    // A dead job's tag stays live until it leaves the queue. Once admitted,
+    // an ended job is live on no port, even where its window still waits.
     bool is_live(int p, int tag) const {
         for (size_t i = first_live; i < jobs.size(); i++) {
             const Job& job = *jobs[i];
-            if (job.d.tag == tag && job.uses[p] && !job.port[p].finished && !job.port[p].closed) {
+            const PortProgress& pp = job.port[p];
+            if (job.d.tag == tag && job.uses[p] && !pp.finished && !pp.closed &&
+                !(job.ended && job.admitted)) {
                 return true;
             }
         }
@@ -402,13 +433,8 @@ struct Model::State {
     }
 
     Job* port_head(int p) {
-        for (size_t i = first_live; i < jobs.size(); i++) {
-            Job& job = *jobs[i];
-            if (job.uses[p] && !job.port[p].finished && !job.port[p].closed) {
-                return &job;
-            }
-        }
-        return nullptr;
+        const Job* job = next_on(p);
+        return job == nullptr ? nullptr : jobs[size_t(job->index)].get();
     }
 
     // Job end
@@ -425,13 +451,7 @@ struct Model::State {
             job.port_errors_min++;
             job.port_errors_max++;
         }
-        if (!job.dead || job.admitted) {
-            open_windows(job, cycle);
-        }
-        if (status != kStOk) {
-            irq[2].uncertain = true;
-            irq[2].changed = cycle;
-        }
+        reach_all(cycle);
     }
 
     // Data path
@@ -608,6 +628,7 @@ struct Model::State {
             pp.group++;
             if (pp.group == job.d.groups) {
                 pp.finished = true;
+                reach(p, now);
             }
         }
     }
@@ -668,7 +689,6 @@ struct Model::State {
             error_lost = true;
             error_lost_changed = cycle;
             set_irq(3, cycle);
-            irq[0].uncertain = true;
         } else {
             cmp.push_back(rec);
             set_irq(0, cycle);
@@ -679,16 +699,6 @@ struct Model::State {
     void set_irq(int bit, uint64_t cycle) {
         irq[bit].value = true;
         irq[bit].changed = cycle;
-    }
-
-    bool job_error_pending() const {
-        for (size_t i = first_live; i < jobs.size(); i++) {
-            const Job& job = *jobs[i];
-            if (job.ended && !job.eoj_seen && (job.allowed & ~1u)) {
-                return true;
-            }
-        }
-        return false;
     }
 
     // Register decode
@@ -828,7 +838,8 @@ struct Model::State {
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
                           (win.open && win.tag == tag && recent(win.changed));
             window_sure = window_sure || (nominal && !racing);
-            window_maybe = window_maybe || nominal || racing || (win.loose && dead_tag_on(p, tag));
+            bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
+            window_maybe = window_maybe || nominal || racing || waiting;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
         consider(true, true, kRsnNone);
@@ -913,7 +924,6 @@ struct Model::State {
             job->dead = true;
             end_job(*job, kStAbort, cycle, -1);
             admit_dead_run(size_t(job->index), cycle);
-            refresh_window_loose();
             return;
         }
         end_job(*job, kStAbort, cycle, -1);
@@ -969,7 +979,6 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
             if ((data & mask) >> bit & 1) {
                 s.irq[bit].value = false;
                 s.irq[bit].changed = cycle;
-                s.irq[bit].uncertain = bit == 2 && s.job_error_pending();
             }
         }
         break;
@@ -1108,10 +1117,17 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 banks_hi++;
             }
         }
+        const int contexts = int((data >> 12) & 0xF);
         expect("STATUS banks", (data >> 8) & 3, banks_lo, std::min(banks_hi, kBanks));
-        expect("STATUS contexts", (data >> 12) & 0xF, contexts_lo, std::min(contexts_hi, kContexts));
+        expect("STATUS contexts", contexts, contexts_lo, std::min(contexts_hi, kContexts));
         if (data & 0xFFFF0C0E) {
             s.fail("read STATUS has reserved bits set: " + hex(data));
+        }
+
+        // BUSY agrees with the level and contexts of the same read
+        if (bool(data & 1) != (level != 0 || contexts != 0)) {
+            s.fail("read STATUS BUSY = " + std::to_string(data & 1) + " with queue level " +
+                   std::to_string(level) + " and " + std::to_string(contexts) + " contexts in use");
         }
         if (level < int(s.jobs.size() - committed) && level >= int(s.jobs.size() - limit)) {
             s.commit_admission(s.jobs.size() - level - 1, cycle);
@@ -1122,7 +1138,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (int bit = 0; bit < 4; bit++) {
             const IrqBit& b = s.irq[bit];
             bool got = (data >> bit) & 1;
-            if (got != b.value && !b.uncertain && !s.recent(b.changed)) {
+            if (got != b.value && !s.recent(b.changed)) {
                 s.fail("read IRQ_STATUS bit " + std::to_string(bit) + " = " + std::to_string(got));
             }
         }
@@ -1163,16 +1179,20 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
     case kRegWinStatus:
         for (int p = 0; p < kInPorts; p++) {
             const Window& win = s.window[p];
-            if (win.loose || s.recent(win.changed)) {
+            const bool open = (data >> (24 + p)) & 1;
+            const int field = int((data >> (8 * p)) & 0xFF);
+            if (!open && field != 0) {
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
+                       std::to_string(field) + " for a closed window");
+            }
+            if (s.window_loose(p) || s.recent(win.changed)) {
                 continue;
             }
-            bool open = (data >> (24 + p)) & 1;
             if (open != win.open) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open));
-            } else if (open && int((data >> (8 * p)) & 0xFF) != win.tag) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " +
-                       std::to_string((data >> (8 * p)) & 0xFF) + ", expected " +
-                       std::to_string(win.tag));
+            } else if (open && field != win.tag) {
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " + std::to_string(field) +
+                       ", expected " + std::to_string(win.tag));
             }
         }
         if (data & 0xF8000000u) {
@@ -1191,13 +1211,14 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
     case kRegCmpSat:
     case kRegCmpGroups:
     case kRegCmpErrors: {
+        if (addr == kRegCmpHead && !(data >> 31) && data != 0) {
+            s.fail("read CMP_HEAD = " + hex(data) + " without the valid bit, expected zero");
+        }
         if (s.recent(s.cmp_changed)) {
             break;
         }
         if (s.cmp.empty()) {
-            if (addr == kRegCmpHead && (data >> 31)) {
-                s.fail("read CMP_HEAD valid with an empty completion FIFO");
-            }
+            exact("completion register with an empty FIFO", 0);
             break;
         }
         const Completion& rec = s.cmp.front();
@@ -1270,7 +1291,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
         if (win.open) {
             if (tag == win.tag || !s.is_live(p, tag)) {
                 Job* next = s.port_head(p);
-                if (next != nullptr && !next->dead && !next->port[p].first) {
+                if (next != nullptr && !next->ended && !next->port[p].first) {
                     next->stray_max++;
                     next->stray_min += next->admitted ? 1 : 0;
                     res.tag = next->d.tag;
@@ -1280,6 +1301,11 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             }
             s.close_window(p, cycle, false);
         } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
+            // WIN_CLOSE may not have reached the port yet
+            Job* next = s.port_head(p);
+            if (next != nullptr && !next->ended && !next->port[p].first) {
+                next->stray_max++;
+            }
             res.fate = InFate::kDropped;
             return res;
         }
@@ -1287,7 +1313,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
         // Head of the port
         Job* head = s.port_head(p);
         if (head == nullptr) {
-            if (win.loose || s.recent(win.changed)) {
+            if (s.recent(win.changed)) {
                 res.fate = InFate::kDropped;
                 return res;
             }
@@ -1295,8 +1321,15 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             res.fate = InFate::kIllegal;
             return res;
         }
+        // A beat that a window let in ahead of a queued dead job waits for it
+        // to leave the queue, and its window then drops the beat
+        if (head->dead && !head->admitted && window_ready && size_t(head->index) >= s.admit_limit()) {
+            res.fate = InFate::kDropped;
+            return res;
+        }
         s.commit_admission(size_t(head->index), cycle, !window_ready);
-        if (head->dead) {
+        if (head->ended) {
+            s.reach(p, cycle);
             continue;
         }
 
@@ -1393,7 +1426,6 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         if (status != kStOk) {
             s.set_irq(2, cycle);
         }
-        s.irq[2].uncertain = s.job_error_pending();
         s.write_record(*job, cycle, status);
         s.advance_retired();
         return s.errors.size() == errors_before;
@@ -1434,7 +1466,7 @@ bool Model::irq_allowed(uint64_t cycle, bool level) const {
     for (int bit = 0; bit < 4; bit++) {
         const IrqBit& b = s.irq[bit];
         bool enabled = (s.irq_enable >> bit) & 1;
-        bool loose = b.uncertain || s.recent_at(cycle, b.changed);
+        bool loose = s.recent_at(cycle, b.changed);
         if (enabled && b.value && !loose) {
             must = true;
         }
@@ -1462,8 +1494,6 @@ void Model::settle(uint64_t cycle) {
     if (limit > s.committed_limit()) {
         s.commit_admission(limit - 1, cycle);
     }
-    s.refresh_window_loose();
-    s.irq[2].uncertain = s.job_error_pending();
     s.settled_any = true;
     s.settled_cycle = cycle;
 }

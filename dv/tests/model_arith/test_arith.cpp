@@ -3,6 +3,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -145,10 +146,53 @@ struct Errors {
     int llr_count = 0;
     int llr_worst = 0;
     int sat_mismatch = 0;
+    int exact_mismatch = 0;
     int symbol_mismatch = 0;
     bool gram_exact = true;
     bool flag_clear = true;
 };
+
+// LLRs of one element rebuilt from z with the integer formulas
+bool llr_stage_matches(const hmd::ReOut& out, const std::vector<hmd::LayerParams>& params, int mod,
+                       int layers) {
+    static const double kPower[4] = {2.0, 10.0, 42.0, 170.0};
+    const int m = mod + 1;
+    std::vector<int64_t> position(1u << m);
+    for (unsigned code = 0; code < position.size(); code++) {
+        int n = 0;
+        for (int i = m - 1; i >= 0; i--) {
+            int sign = 1 - 2 * int((code >> i) & 1);
+            n = i == m - 1 ? sign : sign * ((1 << (m - 1 - i)) - n);
+        }
+        position[code] = std::llround(n * 4096.0 / std::sqrt(kPower[mod]));
+    }
+    int saturated = 0;
+    size_t index = 0;
+    for (int l = 0; l < layers; l++) {
+        for (int i = 0; i < 2 * m; i++) {
+            int64_t part = i % 2 == 0 ? out.z[l].re : out.z[l].im;
+            int64_t best[2] = {INT64_MAX, INT64_MAX};
+            for (unsigned code = 0; code < position.size(); code++) {
+                int64_t diff = part - position[code];
+                int bit = (code >> (i / 2)) & 1;
+                best[bit] = std::min(best[bit], diff * diff);
+            }
+            // Round half up, then floor toward minus infinity
+            const int shift = params[l].cs;
+            const hmd::Wide unit = hmd::Wide(1) << shift;
+            hmd::Wide scaled = hmd::Wide(best[1] - best[0]) * params[l].cm + unit / 2;
+            hmd::Wide value = scaled >= 0 ? scaled / unit : -((-scaled + unit - 1) / unit);
+            if (value > 127 || value < -127) {
+                saturated++;
+                value = value > 0 ? 127 : -127;
+            }
+            if (index >= out.llr.size() || out.llr[index++] != int(value)) {
+                return false;
+            }
+        }
+    }
+    return index == out.llr.size() && saturated == out.saturated;
+}
 
 // One scenario of random Rayleigh groups
 void run_scenario(const Scenario& sc, std::mt19937_64& rng) {
@@ -254,7 +298,9 @@ void run_scenario(const Scenario& sc, std::mt19937_64& rng) {
                 same = same && symbols.z[l].re == out.z[l].re && symbols.z[l].im == out.z[l].im;
             }
             err.symbol_mismatch += !same;
-            int expected_sat = 0;
+            // LLRs within 2 LSB of the clamp may land on either side of it
+            int sure_sat = 0;
+            int near_sat = 0;
             int index = 0;
             for (int l = 0; l < sc.layers; l++) {
                 Complex est = 0.0;
@@ -279,9 +325,12 @@ void run_scenario(const Scenario& sc, std::mt19937_64& rng) {
                     }
                     double llr = gain * (best[1] - best[0]);
                     int got = out.llr[index++];
-                    if (std::abs(llr) > 127.5) {
-                        expected_sat++;
-                    } else if (std::abs(llr) < 126.0) {
+                    if (std::abs(llr) > 129.5) {
+                        sure_sat++;
+                    } else if (std::abs(llr) > 125.5) {
+                        near_sat++;
+                    }
+                    if (std::abs(llr) < 126.0) {
                         int diff = int(std::lround(std::abs(got - llr)));
                         err.llr_worst = std::max(err.llr_worst, diff);
                         err.llr_abs += std::abs(got - llr);
@@ -289,7 +338,8 @@ void run_scenario(const Scenario& sc, std::mt19937_64& rng) {
                     }
                 }
             }
-            err.sat_mismatch += std::abs(expected_sat - out.saturated) > 1;
+            err.sat_mismatch += out.saturated < sure_sat || out.saturated > sure_sat + near_sat;
+            err.exact_mismatch += !llr_stage_matches(out, params, sc.mod, sc.layers);
         }
     }
 
@@ -307,7 +357,8 @@ void run_scenario(const Scenario& sc, std::mt19937_64& rng) {
     check(z_db < -50.0, "z within -50 dB of unbiased MMSE estimate");
     check(err.dd_worst < 1e-3, "diagonal of the inverse within 1e-3");
     check(err.llr_count > 0 && llr_mean < 0.5 && err.llr_worst <= 2, "LLRs within 2 LSB of max-log");
-    check(err.sat_mismatch == 0, "saturated LLR count matches");
+    check(err.sat_mismatch == 0, "saturated LLR count within the clamp tolerance");
+    check(err.exact_mismatch == 0, "LLRs and saturated count exact from z");
     check(err.symbol_mismatch == 0, "symbol mode gives the same z, none saturated");
 }
 
@@ -372,6 +423,98 @@ void test_labels() {
         }
     }
     check(ok, "levels match QPSK, 16- and 64-QAM tables and are Gray");
+
+    // Recursion of the Arithmetic chapter, evaluated from c0 outwards
+    std::function<int(int, unsigned)> level = [&](int m, unsigned code) {
+        int sign = 1 - 2 * int(code & 1);
+        return m == 1 ? sign : sign * ((1 << (m - 1)) - level(m - 1, code >> 1));
+    };
+    bool recursion = true;
+    for (int m = 1; m <= 4; m++) {
+        for (unsigned c = 0; c < (1u << m); c++) {
+            recursion = recursion && hmd::gray_level(m, c) == level(m, c);
+        }
+    }
+    check(recursion, "levels follow the recursion for m = 1 to 4");
+
+    // 256-QAM in the nested form of the cellular specification
+    bool qam256 = true;
+    for (unsigned c = 0; c < 16; c++) {
+        int s0 = 1 - 2 * int(c & 1);
+        int s1 = 1 - 2 * int((c >> 1) & 1);
+        int s2 = 1 - 2 * int((c >> 2) & 1);
+        int s3 = 1 - 2 * int((c >> 3) & 1);
+        qam256 = qam256 && hmd::gray_level(4, c) == s0 * (8 - s1 * (4 - s2 * (2 - s3)));
+    }
+    check(qam256, "256-QAM levels match the nested cellular form");
+}
+
+// Cholesky reads the lower triangle of A as the conjugate of the upper
+void test_hermitian(std::mt19937_64& rng) {
+    std::printf("Hermitian mirror of A\n");
+    std::normal_distribution<double> normal(0.0, 1448.0);
+    const int layers = 8;
+    hmd::GroupIn in{layers, ~0ull, 3000, 64, {}};
+    in.h.assign(64, std::vector<hmd::Cx>(layers, hmd::Cx{0, 0}));
+    for (int k = 0; k < 64; k++) {
+        for (int l = 0; l < layers; l++) {
+            in.h[k][l] = hmd::Cx{clip16(normal(rng)), clip16(normal(rng))};
+        }
+    }
+    hmd::WeightOut w = hmd::gram_stage(in);
+    hmd::WeightOut reference = w;
+    hmd::cholesky_stage(reference);
+
+    // Fill the lower triangle, which the factorization must not read
+    for (int i = 0; i < layers; i++) {
+        for (int j = 0; j < i; j++) {
+            w.A[i][j] = hmd::Cx{12345, -999};
+        }
+    }
+    hmd::cholesky_stage(w);
+    bool unread = true;
+    for (int i = 0; i < layers; i++) {
+        unread = unread && w.d[i] == reference.d[i];
+        for (int j = 0; j < i; j++) {
+            unread = unread && w.L[i][j].re == reference.L[i][j].re && w.L[i][j].im == reference.L[i][j].im;
+        }
+    }
+    check(unread, "stored lower triangle of A is never read");
+
+    // Rebuild L L^H in value terms against both readings of the mirror
+    Matrix lv(layers, std::vector<Complex>(layers, 0.0));
+    for (int i = 0; i < layers; i++) {
+        lv[i][i] = std::sqrt(std::ldexp(double(w.d[i]), -32));
+        for (int j = 0; j < i; j++) {
+            lv[i][j] = std::ldexp(1.0, -16) * to_complex(w.L[i][j]);
+        }
+    }
+    double conj_err = 0.0;
+    double plain_err = 0.0;
+    double norm = 0.0;
+    bool complex_entries = false;
+    for (int i = 0; i < layers; i++) {
+        for (int j = 0; j < layers; j++) {
+            Complex product = 0.0;
+            for (int k = 0; k < layers; k++) {
+                product += lv[i][k] * std::conj(lv[j][k]);
+            }
+            const hmd::Cx& upper = i <= j ? w.A[i][j] : w.A[j][i];
+            Complex a = std::ldexp(1.0, -16) * to_complex(upper);
+            Complex conj_a = i <= j ? a : std::conj(a);
+            conj_err += std::norm(product - conj_a);
+            plain_err += std::norm(product - a);
+            norm += std::norm(conj_a);
+            complex_entries = complex_entries || (i != j && upper.im != 0);
+        }
+    }
+    double conj_db = to_db(conj_err / norm);
+    double plain_db = to_db(plain_err / norm);
+    std::printf("  L L^H error against A: %.1f dB with the conjugate mirror, %.1f dB without\n", conj_db,
+                plain_db);
+    check(complex_entries, "A has complex entries off the diagonal");
+    check(conj_db < -60.0, "L L^H matches A with the conjugate mirror");
+    check(plain_db > -20.0, "L L^H does not match A with a plain mirror");
 }
 
 }  // namespace
@@ -381,6 +524,7 @@ int main() {
 
     test_recip();
     test_labels();
+    test_hermitian(rng);
 
     const std::vector<Scenario> scenarios = {
         {"64 x 16, 256-QAM", 64, 16, ~0ull, 30.0, 12, 3, 16},

@@ -329,6 +329,63 @@ void test_registers() {
     check(host.read(hmd::kRegPush, 0) && host.read(hmd::kRegAbort, 0) && host.read(hmd::kRegCmpHead, 0) &&
               host.read(hmd::kRegCmpLevel, 0) && host.clean(),
           "reset values of PUSH, ABORT and the completion FIFO");
+
+    // Address bits [1:0]
+    check(host.write(hmd::kRegDGroups | 1, 7) == hmd::kRespOkay && host.read(hmd::kRegDGroups | 2, 7) &&
+              host.read(hmd::kRegDGroups, 7) && host.clean(),
+          "address bits [1:0] ignored on write and read");
+    check(host.write(0x037, 1) == hmd::kRespSlverr && host.read(0x035, 0, hmd::kRespSlverr) && host.clean(),
+          "unaligned unlisted address still answers SLVERR");
+    host.read(hmd::kRegDGroups | 3, 7, hmd::kRespSlverr);
+    check(host.flagged(), "SLVERR from an unaligned listed address flagged");
+
+    // Write-only registers
+    check(host.read(hmd::kRegWinClose, 0) && host.read(hmd::kRegCmpPop, 0) && host.clean(),
+          "WIN_CLOSE and CMP_POP read zero");
+    const uint32_t write_only[] = {hmd::kRegAbort, hmd::kRegWinClose, hmd::kRegCmpPop};
+    int caught = 0;
+    for (uint32_t addr : write_only) {
+        host.read(addr, 0x5);
+        caught += host.flagged();
+    }
+    check(caught == 3, "nonzero read of ABORT, WIN_CLOSE or CMP_POP flagged");
+
+    // STATUS.BUSY
+    check(host.read(hmd::kRegStatus, 0) && host.clean(), "idle STATUS reads zero");
+    host.read(hmd::kRegStatus, 1);
+    check(host.flagged(), "BUSY with nothing queued and no context flagged");
+
+    // Empty completion FIFO
+    check(host.read(hmd::kRegCmpCycles, 0) && host.read(hmd::kRegCmpSat, 0) && host.read(hmd::kRegCmpGroups, 0) &&
+              host.read(hmd::kRegCmpErrors, 0) && host.clean(),
+          "CMP registers read zero while the FIFO is empty");
+    const uint32_t records[] = {hmd::kRegCmpHead, hmd::kRegCmpCycles, hmd::kRegCmpSat, hmd::kRegCmpGroups,
+                                hmd::kRegCmpErrors};
+    caught = 0;
+    for (uint32_t addr : records) {
+        host.read(addr, 0x14);
+        caught += host.flagged();
+    }
+    check(caught == 5, "nonzero CMP register with an empty FIFO flagged");
+
+    // Byte strobes on write-one-to-clear registers
+    Job bad = base_job(5);
+    bad.groups = 0;
+    host.push(bad, hmd::kRsnRange);
+    host.quiet();
+    host.write(hmd::kRegIrqStatus, 0xF, 0xE);
+    host.write(hmd::kRegError, 0x300, 0x1);
+    host.quiet();
+    check(host.read(hmd::kRegIrqStatus, hmd::kIrqRefused) && host.read(hmd::kRegError, 0x100 | hmd::kRsnRange) &&
+              host.clean(),
+          "W1C writes without the byte strobe of the bit clear nothing");
+    host.read(hmd::kRegIrqStatus, 0);
+    check(host.flagged(), "REFUSED cleared through a disabled byte lane flagged");
+    host.write(hmd::kRegIrqStatus, 0xF, 0x1);
+    host.write(hmd::kRegError, 0x300, 0x2);
+    host.quiet();
+    check(host.read(hmd::kRegIrqStatus, 0) && host.read(hmd::kRegError, 0) && host.clean(),
+          "W1C writes with the byte strobe clear REFUSED and REASON");
 }
 
 void test_refusals() {
@@ -381,10 +438,12 @@ void test_refusals() {
     for (int tag = 2; tag <= 8; tag++) {
         host.push(base_job(tag), hmd::kRsnNone);
     }
-    check(host.read(hmd::kRegQueueLevel, 8) && host.read(hmd::kRegStatus, 8 << 4) && host.clean(),
-          "eight jobs queued");
+    check(host.read(hmd::kRegQueueLevel, 8) && host.read(hmd::kRegStatus, (8 << 4) | 1) && host.clean(),
+          "eight jobs queued, BUSY set");
     host.read(hmd::kRegQueueLevel, 7);
     check(host.flagged(), "queue level 7 flagged while nothing can be admitted");
+    host.read(hmd::kRegStatus, 8 << 4);
+    check(host.flagged(), "queued jobs without BUSY flagged");
     Job bad = base_job(9);
     bad.groups = 0;
     host.push(bad, hmd::kRsnQueueFull);
@@ -522,6 +581,9 @@ void test_port_errors(std::mt19937_64& rng) {
     host.tick(20);
     check(host.read(hmd::kRegWinStatus, 20 | (20 << 8) | (3u << 24)) && host.clean(),
           "CE and RX windows open with the job's tag");
+    check(host.read(hmd::kRegIrqStatus, 0) && host.clean(), "no JOB_ERROR before the end-of-job beat leaves");
+    host.read(hmd::kRegIrqStatus, hmd::kIrqJobError);
+    check(host.flagged(), "JOB_ERROR at the port error flagged");
     r = host.send(hmd::kPortRx, da.rx[0][0]);
     check(r.fate == InFate::kDropped && host.clean(), "leftover beat of the ended job dropped");
     host.push(a, hmd::kRsnTagUsed);
@@ -569,6 +631,8 @@ void test_port_errors(std::mt19937_64& rng) {
     host.write(hmd::kRegWinClose, 7);
     host.tick(20);
     check(host.read(hmd::kRegWinStatus, 0) && host.clean(), "WIN_CLOSE closes every window");
+    host.read(hmd::kRegWinStatus, 20 << 8);
+    check(host.flagged(), "tag field of a closed window flagged");
 
     // Wrong group index and missing TLAST
     Job c = base_job(22);
@@ -579,6 +643,29 @@ void test_port_errors(std::mt19937_64& rng) {
     r = host.send(hmd::kPortCe, regroup);
     check(r.fate == InFate::kEnded && r.ended_status == hmd::kStIndex, "wrong group ends with INDEX");
     check(host.eoj(22, hmd::kStIndex) && host.clean(), "INDEX end-of-job with no data");
+    check(host.read(hmd::kRegCmpHead, 22 | (hmd::kStIndex << 8) | (1u << 31)) &&
+              host.read(hmd::kRegCmpErrors, 1) && host.clean(),
+          "beat dropped by INDEX before the first beat is not stray");
+    host.read(hmd::kRegCmpErrors, (1u << 16) | 1);
+    check(host.flagged(), "INDEX beat counted as stray flagged");
+    host.pop();
+
+    // Early and missing TLAST on the first beat
+    for (int status : {hmd::kStShort, hmd::kStLong}) {
+        Job first = base_job(status == hmd::kStShort ? 25 : 26);
+        first.layers = 1;
+        first.groups = 2;
+        JobData df = make_data(first, rng);
+        host.push(first, hmd::kRsnNone);
+        Beat beat = status == hmd::kStShort ? df.rx[0][0] : df.ce[0][0];
+        beat.last = !beat.last;
+        r = host.send(status == hmd::kStShort ? hmd::kPortRx : hmd::kPortCe, beat);
+        std::string name = status == hmd::kStShort ? "SHORT" : "LONG";
+        check(r.fate == InFate::kEnded && r.ended_status == status && host.eoj(first.tag, status) &&
+                  host.read(hmd::kRegCmpErrors, 1) && host.clean(),
+              "beat dropped by " + name + " before the first beat is not stray");
+        host.pop();
+    }
 
     Job d = base_job(23);
     JobData dd = make_data(d, rng);
@@ -718,35 +805,132 @@ void test_aborts(std::mt19937_64& rng) {
     check(split.flagged(), "end-of-job after half a resource element flagged");
 }
 
-void test_dead_window_and_reset(std::mt19937_64& rng) {
-    std::printf("dead job window and reset\n");
+void test_window_order(std::mt19937_64& rng) {
+    std::printf("discard windows wait until the port reaches the job\n");
     Host host;
     host.write(hmd::kRegCtrl, 1);
-    Job a = base_job(80);
-    Job b = base_job(81);
+
+    // Kill a job while the RX port still serves the job ahead of it
+    Job a = base_job(30);
+    Job b = base_job(31);
+    Job c = base_job(32);
     JobData da = make_data(a, rng);
+    JobData db = make_data(b, rng);
+    JobData dc = make_data(c, rng);
     host.push(a, hmd::kRsnNone);
     host.push(b, hmd::kRsnNone);
     host.send_all(hmd::kPortCe, da.ce[0]);
-    host.write(hmd::kRegAbort, 81);
+    host.send_all(hmd::kPortCe, db.ce[0], 1);
+    host.send_all(hmd::kPortRx, da.rx[0], 40);
+    host.write(hmd::kRegAbort, 31);
     host.quiet();
-    Beat stray = da.rx[0][0];
-    stray.user = (stray.user & ~0xFFu) | 200;
-    hmd::InResult r = host.send(hmd::kPortRx, stray);
-    check(r.fate == InFate::kDropped && r.tag == 80 && host.clean(),
-          "dead job's window drops a stray beat before the head's first RX beat");
-    host.send_all(hmd::kPortRx, da.rx[0]);
+    check(host.read(hmd::kRegWinStatus, 31 | (1u << 24)) && host.clean(),
+          "killed job opens its CE window at once and its RX window waits");
+    host.read(hmd::kRegWinStatus, 31 | (31 << 8) | (3u << 24));
+    check(host.flagged(), "RX window open while the job ahead still owns the port flagged");
+
+    int accepted = host.send_all(hmd::kPortRx, std::vector<Beat>(da.rx[0].begin() + 40, da.rx[0].end()));
+    check(accepted == 128 && host.clean(), "the job ahead keeps every one of its own beats");
+    host.quiet();
+    check(host.read(hmd::kRegWinStatus, 31 | (31 << 8) | (3u << 24)) && host.clean(),
+          "RX window opens once the job ahead has finished on the port");
+    host.read(hmd::kRegWinStatus, 31 | (1u << 24));
+    check(host.flagged(), "RX window closed by the earlier job's beats flagged");
+
+    host.push(c, hmd::kRsnNone);
+    host.model.note_admitted(host.cycle, 32);
+    hmd::InResult r = host.send(hmd::kPortRx, db.rx[0][0]);
+    check(r.fate == InFate::kDropped && r.ended_tag < 0 && r.tag == 32 && host.clean(),
+          "killed job's leftover beat is a stray of the next job, not its TAG error");
+    host.send_job(dc);
     host.drain();
-    check(host.model.outstanding().empty() && host.read(hmd::kRegCmpErrors, 1u << 16) && host.clean(),
-          "head completes with one stray beat, dead job ends");
+    check(host.model.outstanding().empty() && host.clean(), "all three jobs retire");
+    check(host.read(hmd::kRegCmpHead, 30 | (1u << 31)) && host.clean(), "first record OK");
+    host.pop();
+    check(host.read(hmd::kRegCmpHead, 31 | (hmd::kStAbort << 8) | (1u << 31)) && host.clean(),
+          "second record ABORT");
+    host.pop();
+    check(host.read(hmd::kRegCmpHead, 32 | (1u << 31)) && host.read(hmd::kRegCmpErrors, 1u << 16) &&
+              host.clean(),
+          "third record OK with one stray beat");
+    host.pop();
+
+    // Abort a queued job while the job ahead has not sent its samples
+    Job d = base_job(33);
+    Job e = base_job(34);
+    JobData dd = make_data(d, rng);
+    JobData de = make_data(e, rng);
+    host.push(d, hmd::kRsnNone);
+    host.push(e, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, dd.ce[0]);
+    host.write(hmd::kRegAbort, 34);
+    host.quiet();
+    check(host.read(hmd::kRegWinStatus, 34 | (1u << 24)) && host.clean(),
+          "dead job opens its CE window, its RX window waits for the job ahead");
+    accepted = host.send_all(hmd::kPortRx, dd.rx[0]);
+    host.quiet();
+    check(accepted == 168 && host.read(hmd::kRegWinStatus, 34 | (34 << 8) | (3u << 24)) && host.clean(),
+          "job ahead completes its samples, then the RX window opens");
+    r = host.send(hmd::kPortRx, de.rx[0][0]);
+    check(r.fate == InFate::kDropped && r.ended_tag < 0 && host.clean(), "dead job's leftover beat dropped");
+    host.drain();
+    check(host.model.outstanding().empty() && host.model.completions().size() == 2 &&
+              host.model.completions()[1].status == hmd::kStAbort && host.clean(),
+          "job ahead completes, dead job ends with ABORT");
+}
+
+void test_dead_job_and_reset(std::mt19937_64& rng) {
+    std::printf("dead job in the queue and reset\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    // A failed job leaves both windows open
+    Job j = base_job(90);
+    JobData dj = make_data(j, rng);
+    host.push(j, hmd::kRsnNone);
+    Beat foreign = dj.ce[0][0];
+    foreign.user = (foreign.user & ~0xFFu) | 99;
+    host.send(hmd::kPortCe, foreign);
+
+    // A dead job that cannot leave the queue
+    host.write(hmd::kRegCtrl, 0);
+    Job k = base_job(91);
+    JobData dk = make_data(k, rng);
+    host.push(k, hmd::kRsnNone);
+    host.write(hmd::kRegAbort, 91);
+    host.quiet();
+    check(host.read(hmd::kRegQueueLevel, 1) && host.read(hmd::kRegWinStatus, 90 | (90 << 8) | (3u << 24)) &&
+              host.clean(),
+          "dead job stays queued with ENABLE clear and opens no window");
+    host.push(k, hmd::kRsnTagUsed);
+    check(host.clean(), "queued dead job's tag refused with TAG_USED");
+    hmd::InResult r = host.send(hmd::kPortCe, dk.ce[0][0]);
+    host.quiet();
+    check(r.fate == InFate::kDropped && r.ended_tag < 0 &&
+              host.read(hmd::kRegWinStatus, (90 << 8) | (1u << 25)) && host.clean(),
+          "queued dead job's tag is live and closes the CE window");
+    host.read(hmd::kRegWinStatus, 90 | (90 << 8) | (3u << 24));
+    check(host.flagged(), "CE window kept open against a live tag flagged");
+
+    // Leaving the queue opens its windows
+    host.write(hmd::kRegCtrl, 1);
+    host.quiet();
+    check(host.read(hmd::kRegQueueLevel, 0) && host.read(hmd::kRegWinStatus, 91 | (91 << 8) | (3u << 24)) &&
+              host.clean(),
+          "dead job opens both windows as it leaves the queue");
+    r = host.send(hmd::kPortCe, dk.ce[0][1]);
+    check(r.fate == InFate::kDropped && host.clean(), "dead job's next beat dropped by its own window");
+    check(host.eoj(90, hmd::kStTag) && host.eoj(91, hmd::kStAbort) && host.clean(),
+          "end-of-job beats TAG then ABORT");
 
     host.push(base_job(82), hmd::kRsnNone);
     host.tick();
     host.model.reset(host.cycle);
     host.quiet();
     check(host.read(hmd::kRegPush, 0) && host.read(hmd::kRegQueueLevel, 0) && host.read(hmd::kRegCtrl, 0) &&
-              host.read(hmd::kRegCmpLevel, 0) && host.read(hmd::kRegDControl, 0) && host.clean(),
-          "reset clears the queue, records and staging registers");
+              host.read(hmd::kRegCmpLevel, 0) && host.read(hmd::kRegDControl, 0) &&
+              host.read(hmd::kRegWinStatus, 0) && host.clean(),
+          "reset clears the queue, windows, records and staging registers");
     host.push(base_job(82), hmd::kRsnNone);
     check(host.clean() && host.read(hmd::kRegQueueLevel, 1) && host.clean(), "tag free again after reset");
 }
@@ -757,6 +941,11 @@ void test_completion_fifo(std::mt19937_64& rng) {
     host.write(hmd::kRegCtrl, 1);
     host.write(hmd::kRegIrqEnable, hmd::kIrqLost);
     for (int i = 0; i < 9; i++) {
+        if (i == 8) {
+            check(host.read(hmd::kRegCmpLevel, 8) && host.clean(), "eight records fill the FIFO");
+            host.write(hmd::kRegIrqStatus, hmd::kIrqDone);
+            host.quiet();
+        }
         Job job = base_job(60 + i);
         JobData data = make_data(job, rng);
         host.push(job, hmd::kRsnNone);
@@ -766,8 +955,10 @@ void test_completion_fifo(std::mt19937_64& rng) {
         host.model.settle(host.cycle);
     }
     check(host.clean() && host.read(hmd::kRegCmpLevel, 8) && host.read(hmd::kRegError, 0x200) &&
-              host.read(hmd::kRegIrqStatus, hmd::kIrqDone | hmd::kIrqLost) && host.clean(),
-          "ninth record lost, LOST raised");
+              host.read(hmd::kRegIrqStatus, hmd::kIrqLost) && host.clean(),
+          "ninth record lost, LOST raised, DONE left clear");
+    host.read(hmd::kRegIrqStatus, hmd::kIrqDone | hmd::kIrqLost);
+    check(host.flagged(), "DONE set by a lost record flagged");
     check(host.model.irq_allowed(host.cycle, true) && !host.model.irq_allowed(host.cycle, false),
           "irq high with LOST enabled");
     check(host.read(hmd::kRegCmpHead, 60 | (1u << 31)) && host.clean(), "oldest record at the head");
@@ -790,6 +981,9 @@ void test_completion_fifo(std::mt19937_64& rng) {
     host.tick(100);
     host.model.settle(host.cycle);
     check(!host.model.outstanding().empty(), "settle lists the output still owed");
+    check(host.read(hmd::kRegStatus, 1 | (1u << 12)) && host.clean(), "BUSY while a context is in use");
+    host.read(hmd::kRegStatus, 1u << 12);
+    check(host.flagged(), "context in use without BUSY flagged");
     host.drain();
     check(host.model.outstanding().empty() && host.clean(), "nothing owed after the output");
 }
@@ -869,6 +1063,89 @@ void test_random_mix(std::mt19937_64& rng) {
           "every job retired, nothing owed");
 }
 
+// Estimates of each job overlap the samples of the job ahead, so that a kill
+// often lands on a job that the RX port has not reached yet
+void test_pipelined_mix(std::mt19937_64& rng) {
+    std::printf("pipelined job mix with kills\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    std::uniform_int_distribution<int> percent(0, 99);
+    const int jobs = 40;
+
+    std::vector<Job> list;
+    std::vector<std::vector<Beat>> ce(jobs);
+    std::vector<std::vector<Beat>> rx(jobs);
+    std::vector<int> abort_at(jobs, -1);
+    for (int i = 0; i < jobs; i++) {
+        Job job = base_job(120 + i);
+        job.mask = 0xFFFFull << (16 * (percent(rng) % 4));
+        job.layers = 1 + percent(rng) % 4;
+        job.mod = uint32_t(rng());
+        job.groups = 1 + percent(rng) % 2;
+        JobData data = make_data(job, rng);
+        for (int g = 0; g < job.groups; g++) {
+            ce[i].insert(ce[i].end(), data.ce[g].begin(), data.ce[g].end());
+            rx[i].insert(rx[i].end(), data.rx[g].begin(), data.rx[g].end());
+        }
+        int mishap = percent(rng);
+        if (mishap < 15) {
+            abort_at[i] = percent(rng) * int(ce[i].size()) / 100;
+        } else if (mishap < 30) {
+            abort_at[i] = percent(rng) * int(ce[i].size() + rx[i].size()) / 100;
+        }
+        list.push_back(job);
+    }
+
+    // Play both streams, with estimates at most one job ahead of samples
+    std::vector<int> sent(jobs, 0);
+    int pushed = 0;
+    int ce_job = 0;
+    int rx_job = 0;
+    size_t ce_pos = 0;
+    size_t rx_pos = 0;
+    int kills = 0;
+    int waiting_kills = 0;
+    int foreign_ends = 0;
+    while (rx_job < jobs) {
+        bool ce_ready = ce_job < jobs && ce_job <= rx_job + 1;
+        bool rx_ready = rx_job <= ce_job || (rx_job == ce_job + 1 && ce_job == jobs);
+        bool use_ce = ce_ready && (!rx_ready || percent(rng) < 30);
+        int job = use_ce ? ce_job : rx_job;
+        if (job >= pushed) {
+            host.drain();
+            host.push(list[pushed], hmd::kRsnNone);
+            pushed++;
+        }
+        if (sent[job]++ == abort_at[job]) {
+            host.write(hmd::kRegAbort, uint32_t(list[job].tag));
+            kills++;
+            waiting_kills += rx_job < job;
+        }
+        hmd::InResult r = use_ce ? host.send(hmd::kPortCe, ce[job][ce_pos++]) : host.send(hmd::kPortRx, rx[job][rx_pos++]);
+        foreign_ends += r.ended_tag >= 0;
+        if (use_ce && ce_pos == ce[job].size()) {
+            ce_job++;
+            ce_pos = 0;
+        }
+        if (!use_ce && rx_pos == rx[job].size()) {
+            rx_job++;
+            rx_pos = 0;
+            host.drain();
+            if (host.model.completions().size() > 4) {
+                host.pop();
+            }
+        }
+    }
+    host.drain();
+    host.model.settle(host.cycle);
+    host.drain();
+    std::printf("  %d jobs, %d killed, %d of them before the RX port reached them\n", jobs, kills, waiting_kills);
+    check(waiting_kills > 0, "some kills land behind the RX head");
+    check(foreign_ends == 0 && host.clean(), "no leftover beat of a killed job ends another job");
+    check(host.model.outstanding().empty() && host.model.jobs_retired() == uint64_t(jobs),
+          "every job retired, nothing owed");
+}
+
 }  // namespace
 
 int main() {
@@ -878,9 +1155,11 @@ int main() {
     test_data_path(rng);
     test_port_errors(rng);
     test_aborts(rng);
-    test_dead_window_and_reset(rng);
+    test_window_order(rng);
+    test_dead_job_and_reset(rng);
     test_completion_fifo(rng);
     test_random_mix(rng);
+    test_pipelined_mix(rng);
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
