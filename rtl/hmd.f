@@ -14,6 +14,12 @@ rtl/hmd_add_tree.v
 // Weight build
 rtl/hmd_recip.v
 rtl/hmd_wbuf.v
+rtl/hmd_gram_round.v
+rtl/hmd_gram_array.v
+rtl/hmd_gram_stage.v
+rtl/hmd_gram_acc.v
+rtl/hmd_gram_bfp.v
+rtl/hmd_gram.v
 
 // Input ports
 rtl/hmd_ingest_port.v
