@@ -143,8 +143,9 @@ Offset  Name            Access  Content
                                 [25] downlink built, [26] Jacobi built
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
 0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
-                                is in use), [7:4] queue level, [9:8] banks
-                                in use, [15:12] job contexts in use
+                                is in use), [7:4] queue level, [9:8] one
+                                bit per bank in use, [15:12] one bit per
+                                job context in use
 0x010   IRQ_STATUS      W1C     [0] DONE, [1] REFUSED, [2] JOB_ERROR,
                                 [3] LOST
 0x014   IRQ_ENABLE      RW      same bits as IRQ_STATUS (reset 0)

@@ -20,6 +20,24 @@ rtl/hmd_gram_stage.v
 rtl/hmd_gram_acc.v
 rtl/hmd_gram_bfp.v
 rtl/hmd_gram.v
+rtl/hmd_chol_sat.v
+rtl/hmd_chol_lscale.v
+rtl/hmd_chol_wscale.v
+rtl/hmd_chol_cmul.v
+rtl/hmd_chol_store.v
+rtl/hmd_chol_fact.v
+rtl/hmd_chol_wout.v
+rtl/hmd_chol_subst.v
+rtl/hmd_chol_ctrl.v
+rtl/hmd_chol.v
+
+// Control
+rtl/hmd_axil.v
+rtl/hmd_queue.v
+rtl/hmd_push_check.v
+rtl/hmd_regs.v
+rtl/hmd_seq.v
+rtl/hmd_stats.v
 
 // Input ports
 rtl/hmd_ingest_port.v
@@ -35,3 +53,6 @@ rtl/hmd_demap_llr.v
 rtl/hmd_demap.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
+
+// Top level
+rtl/hmd_top.v

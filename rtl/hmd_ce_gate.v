@@ -7,6 +7,7 @@ module hmd_ce_gate (
     input  wire                      rst_n,
     input  wire [              15:0] queued_apply_cycles,
     input  wire [              15:0] build_pending_cycles,
+    input  wire                      gram_idle,
     output wire                      gate_open,
     input  wire                      s_valid,
     output wire                      s_ready,
@@ -68,11 +69,16 @@ module hmd_ce_gate (
   genvar lane;
 
   // Admission budget
+  // A group still in the Gram stage is not yet counted by the build estimate,
+  // so a new group is admitted only once the Gram stage and the register in
+  // front of it are empty. Otherwise the second group of a burst slips in
+  // behind the first one's build and misses the latency target.
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_open_reg <= 1'b0;
     end else begin
-      gate_open_reg <= ({1'b0, queued_apply_cycles} + {1'b0, build_pending_cycles}) <= GATE_LIMIT;
+      gate_open_reg <= gram_idle &&
+          (({1'b0, queued_apply_cycles} + {1'b0, build_pending_cycles}) <= GATE_LIMIT);
     end
   end
 
@@ -168,7 +174,7 @@ module hmd_ce_gate (
     end
   end
 
-  assign gate_open     = gate_open_reg;
+  assign gate_open     = gate_open_reg && gram_idle && !skid_valid;
   assign ce_group_done = done_reg;
   assign ce_group_ctx  = done_ctx_reg;
 

@@ -262,7 +262,7 @@ module hmd_egress #(
     status_hold_reg <= port_status;
   end
 
-  assign m_axis_llr_tvalid = port_valid;
+  assign m_axis_llr_tvalid = rst_n && port_valid;
   assign m_axis_llr_tdata = port_out[PORT_W-1-:BEAT_W];
   assign m_axis_llr_tkeep = port_out[CTX_W+1+USER_W+:KEEP_W];
   assign m_axis_llr_tuser = {
@@ -270,9 +270,9 @@ module hmd_egress #(
   };
   assign m_axis_llr_tlast = port_out[CTX_W];
 
-  assign eoj_formed = port_valid && port_eoj && !port_stall_reg;
+  assign eoj_formed = m_axis_llr_tvalid && port_eoj && !port_stall_reg;
   assign eoj_formed_ctx = port_ctx;
-  assign eoj_sent = port_valid && m_axis_llr_tready && port_eoj;
+  assign eoj_sent = m_axis_llr_tvalid && m_axis_llr_tready && port_eoj;
   assign eoj_ctx = port_ctx;
 
   // Report elements and statistics

@@ -90,6 +90,7 @@ module hmd_ingest #(
     input  wire [                              2:0] win_close,
     input  wire [                             15:0] queued_apply_cycles,
     input  wire [                             15:0] build_pending_cycles,
+    input  wire                                     gram_idle,
     output wire                                     ce_group_done,
     output wire [                   `HMD_CTX_W-1:0] ce_group_ctx
 );
@@ -297,6 +298,7 @@ module hmd_ingest #(
       .rst_n               (rst_n),
       .queued_apply_cycles (queued_apply_cycles),
       .build_pending_cycles(build_pending_cycles),
+      .gram_idle           (gram_idle),
       .gate_open           (ce_gate_open),
       .s_valid             (ce_beat_valid),
       .s_ready             (ce_beat_ready),

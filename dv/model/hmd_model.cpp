@@ -1117,8 +1117,10 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 banks_hi++;
             }
         }
-        const int contexts = int((data >> 12) & 0xF);
-        expect("STATUS banks", (data >> 8) & 3, banks_lo, std::min(banks_hi, kBanks));
+        // Both fields hold one bit per bank or context in use
+        const int contexts = __builtin_popcount((data >> 12) & 0xF);
+        expect("STATUS banks", __builtin_popcount((data >> 8) & 3), banks_lo,
+               std::min(banks_hi, kBanks));
         expect("STATUS contexts", contexts, contexts_lo, std::min(contexts_hi, kContexts));
         if (data & 0xFFFF0C0E) {
             s.fail("read STATUS has reserved bits set: " + hex(data));

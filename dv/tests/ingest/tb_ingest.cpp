@@ -570,6 +570,7 @@ class Bench {
     top_->m_samp_ready = !samp_hold && bench_.chance(samp_ready_rate);
     top_->queued_apply_cycles = queued_cycles;
     top_->build_pending_cycles = pending_cycles;
+    top_->gram_idle = 1;
     uint32_t close = 0;
     for (int port = 0; port < kPorts; ++port) {
       if (win_close_next_[port]) close |= 1u << port;

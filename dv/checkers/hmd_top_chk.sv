@@ -1,0 +1,166 @@
+// Top-level job and context checker
+
+module hmd_top_chk #(
+    parameter int NUM_CTX = 4,
+    parameter int CTX_W = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               admit_valid,
+    input logic [  CTX_W-1:0] admit_ctx,
+    input logic [NUM_CTX-1:0] ctx_valid,
+    input logic [NUM_CTX-1:0] kill,
+    input logic [NUM_CTX-1:0] bld_busy_ctx,
+    input logic [NUM_CTX-1:0] out_busy_ctx,
+    input logic               eoj_sent,
+    input logic [  CTX_W-1:0] eoj_ctx,
+    input logic               ce_job_valid,
+    input logic [  CTX_W-1:0] ce_job_ctx,
+    input logic               ce_job_done,
+    input logic [  CTX_W-1:0] ce_job_done_ctx,
+    input logic               rx_job_valid,
+    input logic [  CTX_W-1:0] rx_job_ctx,
+    input logic               rx_job_done,
+    input logic [  CTX_W-1:0] rx_job_done_ctx,
+    input logic               sym_job_valid,
+    input logic [  CTX_W-1:0] sym_job_ctx,
+    input logic               sym_job_done,
+    input logic [  CTX_W-1:0] sym_job_done_ctx,
+    input logic               ce_group_done,
+    input logic [  CTX_W-1:0] ce_group_ctx,
+    input logic               gram_group_drop,
+    input logic [  CTX_W-1:0] gram_drop_ctx,
+    input logic               bld_group_done,
+    input logic [  CTX_W-1:0] bld_group_ctx,
+    input logic               bld_group_last,
+    input logic               app_group_done,
+    input logic [  CTX_W-1:0] app_group_ctx
+);
+
+  logic [NUM_CTX-1:0] eoj_owed_reg;
+  logic [       15:0] built_reg   [NUM_CTX];
+  logic [       15:0] applied_reg [NUM_CTX];
+  logic               unused_last;
+
+  assign unused_last = bld_group_last;
+
+  // Track each context use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eoj_owed_reg <= '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        built_reg[c]   <= '0;
+        applied_reg[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (admit_valid && admit_ctx == CTX_W'(c)) begin
+          eoj_owed_reg[c] <= 1'b1;
+          built_reg[c]    <= '0;
+          applied_reg[c]  <= '0;
+        end else begin
+          if (eoj_sent && eoj_ctx == CTX_W'(c)) begin
+            eoj_owed_reg[c] <= 1'b0;
+          end
+          if (bld_group_done && bld_group_ctx == CTX_W'(c)) begin
+            built_reg[c] <= built_reg[c] + 16'd1;
+          end
+          if (app_group_done && app_group_ctx == CTX_W'(c)) begin
+            applied_reg[c] <= applied_reg[c] + 16'd1;
+          end
+        end
+      end
+    end
+  end
+
+  default disable iff (!rst_n);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // One end-of-job beat per admitted job
+  a_admit_free_context :
+  assert property (admit_valid |-> !ctx_valid[admit_ctx] && !eoj_owed_reg[admit_ctx]);
+
+  a_eoj_owed :
+  assert property (eoj_sent |-> eoj_owed_reg[eoj_ctx]);
+
+  generate
+    for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+      // Hold the kill level and the context while any stage holds the job
+      a_kill_held :
+      assert property (kill[c] && ctx_valid[c] |=> kill[c] || !ctx_valid[c]);
+
+      a_free_when_idle :
+      assert property (ctx_valid[c] && (bld_busy_ctx[c] || out_busy_ctx[c]) |=> ctx_valid[c]);
+
+      a_free_after_eoj :
+      assert property (ctx_valid[c] && eoj_owed_reg[c] |=> ctx_valid[c]);
+
+      // Apply never finishes more groups of a job than the build has released
+      a_applied_after_built :
+      assert property (applied_reg[c] <= built_reg[c]);
+    end
+  endgenerate
+
+  // Port progress agrees with the sequencer's heads
+  a_ce_done_head :
+  assert property (ce_job_done |-> ce_job_valid && ce_job_done_ctx == ce_job_ctx);
+
+  a_rx_done_head :
+  assert property (rx_job_done |-> rx_job_valid && rx_job_done_ctx == rx_job_ctx);
+
+  a_sym_done_head :
+  assert property (sym_job_done |-> sym_job_valid && sym_job_done_ctx == sym_job_ctx);
+
+  // Work of a context only while it is held
+  a_ce_group_context :
+  assert property (ce_group_done |-> ctx_valid[ce_group_ctx]);
+
+  a_gram_drop_killed :
+  assert property (gram_group_drop |-> kill[gram_drop_ctx]);
+
+  a_build_context :
+  assert property (bld_group_done |-> ctx_valid[bld_group_ctx]);
+
+  a_apply_context :
+  assert property (app_group_done |-> ctx_valid[app_group_ctx]);
+
+endmodule
+
+bind hmd_top hmd_top_chk #(
+    .NUM_CTX(`HMD_NUM_CTX),
+    .CTX_W  (`HMD_CTX_W)
+) u_top_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .admit_valid     (admit_valid),
+    .admit_ctx       (admit_ctx),
+    .ctx_valid       (ctx_valid),
+    .kill            (kill),
+    .bld_busy_ctx    (bld_busy_ctx),
+    .out_busy_ctx    (out_busy_ctx),
+    .eoj_sent        (eoj_sent),
+    .eoj_ctx         (eoj_ctx),
+    .ce_job_valid    (ce_job_valid),
+    .ce_job_ctx      (ce_job_ctx),
+    .ce_job_done     (ce_job_done),
+    .ce_job_done_ctx (ce_job_done_ctx),
+    .rx_job_valid    (rx_job_valid),
+    .rx_job_ctx      (rx_job_ctx),
+    .rx_job_done     (rx_job_done),
+    .rx_job_done_ctx (rx_job_done_ctx),
+    .sym_job_valid   (sym_job_valid),
+    .sym_job_ctx     (sym_job_ctx),
+    .sym_job_done    (sym_job_done),
+    .sym_job_done_ctx(sym_job_done_ctx),
+    .ce_group_done   (ce_group_done),
+    .ce_group_ctx    (ce_group_ctx),
+    .gram_group_drop (gram_group_drop),
+    .gram_drop_ctx   (gram_drop_ctx),
+    .bld_group_done  (bld_group_done),
+    .bld_group_ctx   (bld_group_ctx),
+    .bld_group_last  (bld_group_last),
+    .app_group_done  (app_group_done),
+    .app_group_ctx   (app_group_ctx)
+);

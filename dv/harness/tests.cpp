@@ -1,0 +1,933 @@
+// Top-level test scenarios
+
+#include "tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <map>
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kJobTimeout = 4000000;
+constexpr uint64_t kLatencyLimit = 900;
+constexpr double kCyclesPerElementLimit = 5.99;
+constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
+
+std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* text, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, text);
+  std::vsnprintf(buffer, sizeof(buffer), text, args);
+  va_end(args);
+  return buffer;
+}
+
+// Job settings
+uint32_t reg_for(double snr_db) {
+  return uint32_t(std::lround(noise_variance(snr_db)));
+}
+
+uint32_t uniform_mods(int code) {
+  uint32_t mod = 0;
+  for (int layer = 0; layer < 16; ++layer) mod |= uint32_t(code & 3) << (2 * layer);
+  return mod;
+}
+
+// Random codes for every layer, so that the unused ones carry junk too
+uint32_t random_mods(Rng& rng) {
+  return uint32_t(rng());
+}
+
+uint64_t random_mask(Rng& rng, int antennas) {
+  if (antennas >= kNumAnt) return kAllAntennas;
+  std::vector<int> pool;
+  if (chance(rng, 0.5)) {
+    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
+  } else {
+    // Gather the antennas into a few blocks, leaving others inactive
+    std::vector<int> blocks;
+    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
+    std::shuffle(blocks.begin(), blocks.end(), rng);
+    const int needed = (antennas + 15) / 16;
+    blocks.resize(size_t(uniform_int(rng, needed, kNumBlocks)));
+    for (int block : blocks) {
+      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
+    }
+  }
+  std::shuffle(pool.begin(), pool.end(), rng);
+  uint64_t mask = 0;
+  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[i];
+  return mask;
+}
+
+uint32_t random_llr_scale(Rng& rng) {
+  return uint32_t(std::lround(std::exp(uniform(rng, std::log(16.0), std::log(65535.0)))));
+}
+
+JobSpec plain_spec(int tag, int layers, uint64_t mask, int mod_code, int gsize, int groups) {
+  JobSpec spec;
+  spec.tag = tag;
+  spec.layers = layers;
+  spec.mask = mask;
+  spec.mod = uniform_mods(mod_code);
+  spec.gsize = gsize;
+  spec.groups = groups;
+  spec.reg = reg_for(20.0);
+  spec.llr_scale = 1024;
+  return spec;
+}
+
+// The antenna count, group size and output mode cycle with the job index, so
+// that a short run still meets each of them
+JobSpec random_spec(Rng& rng, int tag, int groups, int index) {
+  static const int kAntennas[] = {64, 48, 32, 16, 8};
+  JobSpec spec;
+  spec.tag = tag;
+  spec.groups = groups;
+  const int antennas = std::min(kAntennas[index % 5], kNumAnt);
+  spec.mask = random_mask(rng, antennas);
+  spec.layers = uniform_int(rng, 1, std::min(kNumLayers, antennas));
+  spec.gsize = index % 3;
+  spec.mod = chance(rng, 0.5) ? uniform_mods(uniform_int(rng, 0, 3)) : random_mods(rng);
+  spec.symbols_out = index % 4 == 3;
+  spec.llr_scale = random_llr_scale(rng);
+  const double pick = uniform(rng, 0.0, 1.0);
+  const double snr = uniform(rng, 5.0, 35.0);
+  spec.reg = pick < 0.1 ? 0 : pick < 0.2 ? uint32_t(rng() & 0x3FFFFFF) : reg_for(snr);
+  return spec;
+}
+
+// Checks of the host's view of a job
+bool expect_status(Bench& bench, const JobRun* job, int status) {
+  if (job == nullptr) return false;
+  if (job->eoj && job->status == status) return true;
+  bench.error(format("%s ended with status %d, expected %d", job->spec.describe().c_str(), job->status, status));
+  return false;
+}
+
+void expect_complete(Bench& bench, const JobRun* job) {
+  if (!expect_status(bench, job, hmd::kStOk)) return;
+  const uint64_t beats = uint64_t(job->spec.groups) * job->spec.elements() * job->spec.beats_per_element();
+  if (job->data_beats != beats || job->groups_out != uint32_t(job->spec.groups)) {
+    bench.error(format("%s delivered %llu data beats in %u groups, expected %llu", job->spec.describe().c_str(),
+                       (unsigned long long)job->data_beats, job->groups_out, (unsigned long long)beats));
+  }
+}
+
+void expect_latency(Bench& bench, const char* what) {
+  const Monitors& monitors = bench.monitors();
+  if (monitors.latencies().empty()) {
+    bench.error(std::string(what) + ": no group latency was measured");
+    return;
+  }
+  for (const Monitors::Latency& entry : monitors.latencies()) {
+    if (entry.cycles > kLatencyLimit) {
+      bench.error(format("%s: group %d of job %d took %llu cycles from its last estimate beat to its first "
+                         "output beat, limit %llu",
+                         what, entry.group, entry.serial, (unsigned long long)entry.cycles,
+                         (unsigned long long)kLatencyLimit));
+    }
+  }
+}
+
+void start(Bench& bench, Host& host) {
+  host.read(hmd::kRegId);
+  host.read(hmd::kRegConfig);
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  host.enable(true);
+  std::printf("[%s] block enabled at cycle %llu\n", bench.options().test.c_str(),
+              (unsigned long long)bench.cycle());
+}
+
+void progress(Bench& bench, const std::string& text) {
+  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
+              text.c_str());
+  std::fflush(stdout);
+}
+
+JobRun* run_simple(Host& host, JobSpec spec, double snr_db = 20.0, const SendPlan& plan = SendPlan()) {
+  spec.tag = host.free_tag();
+  ChannelSettings channel;
+  channel.snr_db = snr_db;
+  return host.run_job(spec, host.make_groups(spec, channel), plan);
+}
+
+// Small uplink job that runs quickly
+JobSpec small_spec(Rng& rng, int groups) {
+  JobSpec spec;
+  spec.groups = groups;
+  spec.mask = random_mask(rng, 12) & 0xFFFF;
+  if (spec.antennas() < 8) spec.mask = 0x0FFF;
+  spec.layers = 2;
+  spec.mod = uniform_mods(1);
+  spec.reg = reg_for(20.0);
+  spec.llr_scale = 512;
+  return spec;
+}
+
+// A copy of a group's beats with one beat changed
+void retag(hmd::Beat* beat, int tag) {
+  beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
+}
+
+int unused_tag(Host& host, std::initializer_list<int> avoid) {
+  for (int tag = 200; tag < 256; ++tag) {
+    if (host.live(tag) != nullptr) continue;
+    if (std::find(avoid.begin(), avoid.end(), tag) != avoid.end()) continue;
+    return tag;
+  }
+  return 255;
+}
+
+// Smoke
+std::string test_smoke(Bench& bench, Host& host) {
+  start(bench, host);
+  JobRun* job = run_simple(host, plain_spec(0, 4, kAllAntennas, 0, 0, 1));
+  if (job != nullptr) progress(bench, "pushed " + job->spec.describe());
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  return format("one %dx4 QPSK group, %llu LLR beats", kNumAnt,
+                (unsigned long long)(job ? job->data_beats : 0));
+}
+
+// Random uplink jobs, every output beat against the model
+std::string test_bitexact(Bench& bench, Host& host) {
+  start(bench, host);
+  Rng& rng = bench.rng();
+  const int total = bench.options().groups > 0 ? bench.options().groups : 150;
+  std::map<std::string, int> coverage;
+  int groups_sent = 0;
+  std::vector<JobRun*> runs;
+
+  while (groups_sent < total && !bench.stopped()) {
+    host.wait_room(4, kJobTimeout);
+    bench.wait_until([&] { return bench.source(kRx).pending() < 2000; }, kJobTimeout, "room for the next job");
+
+    JobSpec spec = random_spec(rng, host.free_tag(), std::min(total - groups_sent, uniform_int(rng, 1, 4)),
+                               int(runs.size()));
+    ChannelSettings channel;
+    channel.snr_db = uniform(rng, 5.0, 35.0);
+    bench.sink(kLlr).set_ready(uniform(rng, 0.4, 1.0));
+    for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(uniform(rng, 0.0, 0.3));
+    JobRun* job = host.run_job(spec, host.make_groups(spec, channel));
+    if (job == nullptr) break;
+    runs.push_back(job);
+    groups_sent += spec.groups;
+    progress(bench, format("job %zu: %s, %d of %d groups", runs.size(), spec.describe().c_str(), groups_sent, total));
+
+    host.read(hmd::kRegStatus);
+    coverage[format("%2d antennas", spec.antennas())] += spec.groups;
+    coverage[format("S=%d", spec.subcarriers())] += spec.groups;
+    coverage[spec.symbols_out ? "symbol output" : "LLR output"] += spec.groups;
+    coverage[format("%2d layers", spec.layers)] += spec.groups;
+    for (int layer = 0; layer < spec.layers; ++layer) coverage[format("mod %d layers", spec.mod_of(layer))]++;
+    if (chance(rng, 0.3)) host.poke();
+  }
+  host.drain(kJobTimeout);
+  for (JobRun* job : runs) expect_complete(bench, job);
+
+  std::printf("[%s] groups by setting\n", bench.options().test.c_str());
+  for (const auto& entry : coverage) std::printf("  %-20s %6d\n", entry.first.c_str(), entry.second);
+  return format("%zu jobs, %d groups bit-exact", runs.size(), groups_sent);
+}
+
+// Sustained 64x16 256-QAM with the LLR port ready 95% of cycles
+std::string test_throughput(Bench& bench, Host& host) {
+  start(bench, host);
+  const int groups = bench.options().groups > 0 ? bench.options().groups : 48;
+  bench.sink(kLlr).set_ready(0.95);
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+  progress(bench, "LLR port ready 95% of cycles at random, no gaps on the input ports");
+
+  JobSpec spec = plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 0, groups);
+  spec.llr_scale = 2048;
+  JobRun* job = run_simple(host, spec);
+  if (job != nullptr) progress(bench, "pushed " + job->spec.describe());
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+
+  const Monitors& monitors = bench.monitors();
+  monitors.print_throughput("throughput (make test-top_throughput)");
+  monitors.print_latency("latency under load (make test-top_throughput)", bench.options().verbose);
+  const double cycles = monitors.cycles_per_element();
+  const uint64_t latency = monitors.latency_max();
+  if (monitors.elements() == 0 || cycles > kCyclesPerElementLimit) {
+    bench.error(format("throughput %.3f cycles per element, limit %.2f", cycles, kCyclesPerElementLimit));
+  }
+  expect_latency(bench, "throughput run");
+
+  // Back-to-back jobs that change the antennas and layers
+  progress(bench, "job boundaries");
+  bench.monitors().restart();
+  bench.sink(kLlr).set_ready(1.0);
+  const struct {
+    int antennas;
+    int layers;
+    int mod;
+  } kMix[] = {{64, 16, 3}, {8, 8, 1}, {64, 16, 3}, {32, 4, 2}, {16, 16, 0}, {64, 2, 3}, {48, 12, 2}, {64, 16, 3}};
+  std::vector<JobRun*> runs;
+  for (const auto& entry : kMix) {
+    const int antennas = std::min(entry.antennas, kNumAnt);
+    JobSpec next = plain_spec(0, std::min(entry.layers, std::min(antennas, kNumLayers)),
+                              random_mask(bench.rng(), antennas), entry.mod, 0, 1);
+    runs.push_back(run_simple(host, next));
+  }
+  host.drain(kJobTimeout);
+  for (JobRun* run : runs) expect_complete(bench, run);
+  bench.monitors().print_boundaries(
+      "output gap at each job boundary in cycles, end-of-job beat included (make test-top_throughput)");
+
+  return format("%.3f cycles per element over %d groups (limit %.2f), latency max %llu cycles", cycles, groups,
+                kCyclesPerElementLimit, (unsigned long long)latency);
+}
+
+// Latency on an idle pipeline and under load
+std::string test_latency(Bench& bench, Host& host) {
+  start(bench, host);
+  bench.sink(kLlr).set_ready(1.0);
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+
+  struct Case {
+    int antennas;
+    int layers;
+    int mod;
+    int gsize;
+  };
+  const Case kCases[] = {{64, 16, 3, 0}, {64, 16, 3, 1}, {64, 16, 3, 2}, {64, 1, 0, 0},
+                         {32, 8, 1, 0},  {16, 16, 2, 0}, {8, 8, 0, 0}};
+  uint64_t worst = 0;
+  std::printf("[%s] idle pipeline, samples offered before the estimates\n", bench.options().test.c_str());
+  std::printf("  %-40s %10s\n", "job", "latency");
+  for (const Case& entry : kCases) {
+    const int antennas = std::min(entry.antennas, kNumAnt);
+    JobSpec spec = plain_spec(0, std::min(entry.layers, std::min(antennas, kNumLayers)),
+                              random_mask(bench.rng(), antennas), entry.mod, entry.gsize, 1);
+    bench.monitors().restart();
+    SendPlan plan;
+    plan.serial = true;
+    plan.ce_after = std::min(kSampleBufferBeats, spec.rx_beats());
+    JobRun* job = run_simple(host, spec, 20.0, plan);
+    host.drain(kJobTimeout);
+    expect_complete(bench, job);
+    expect_latency(bench, "idle pipeline");
+    const uint64_t cycles = bench.monitors().latency_max();
+    worst = std::max(worst, cycles);
+    std::printf("  %-40s %10llu\n", spec.describe().c_str(), (unsigned long long)cycles);
+  }
+  std::printf("latency on an idle pipeline (make test-top_latency): max %llu cycles, limit %llu\n",
+              (unsigned long long)worst, (unsigned long long)kLatencyLimit);
+
+  // Under load
+  const int groups = bench.options().groups > 0 ? bench.options().groups : 8;
+  bench.monitors().restart();
+  bench.sink(kLlr).set_ready(0.95);
+  JobSpec spec = plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 0, groups);
+  JobRun* job = run_simple(host, spec);
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  expect_latency(bench, "under load");
+  bench.monitors().print_latency("latency under load (make test-top_latency)", bench.options().verbose);
+  return format("idle max %llu, loaded max %llu cycles (limit %llu)", (unsigned long long)worst,
+                (unsigned long long)bench.monitors().latency_max(), (unsigned long long)kLatencyLimit);
+}
+
+// Cases of the NumPy scripts
+bool load_cases(Bench& bench, std::vector<CaseGroup>* cases) {
+  std::string problem;
+  if (bench.options().cases.empty() || bench.options().reference.empty()) {
+    bench.error("this test needs +cases= and +ref= from dv/scripts/gen_groups.py and dv/scripts/mmse_ref.py");
+    return false;
+  }
+  if (!load_groups(bench.options().cases, cases, &problem) ||
+      !load_reference(bench.options().reference, cases, &problem)) {
+    bench.error(problem);
+    return false;
+  }
+  progress(bench, format("%zu groups loaded from %s", cases->size(), bench.options().cases.c_str()));
+  return true;
+}
+
+// Runs every case as a one-group job and holds its LLR signs to NumPy
+std::vector<JobRun*> run_cases(Bench& bench, Host& host, const std::vector<CaseGroup>& cases, bool signs) {
+  std::vector<JobRun*> runs;
+  for (const CaseGroup& item : cases) {
+    if (!host.wait_room(4, kJobTimeout)) break;
+    JobSpec spec = item.spec;
+    spec.tag = host.free_tag();
+    spec.groups = 1;
+    JobRun* job = host.submit(spec);
+    runs.push_back(job);
+    if (job == nullptr) {
+      bench.error("push of case " + spec.describe() + " refused with reason " + std::to_string(host.last_reason()));
+      continue;
+    }
+    const bool copied = item.copy_layer >= 0;
+    if (signs && !copied) job->refs[0] = &item.data;
+    job->expect_saturated = spec.reg == 0;
+    host.send(host.make_beats(*job, {item.data}));
+  }
+  host.drain(kJobTimeout);
+  for (JobRun* job : runs) expect_complete(bench, job);
+  return runs;
+}
+
+std::string test_corner(Bench& bench, Host& host) {
+  start(bench, host);
+
+  // Single layer
+  progress(bench, "single layer");
+  std::vector<JobRun*> runs;
+  for (int mod = 0; mod < 4; ++mod) {
+    runs.push_back(run_simple(host, plain_spec(0, 1, kAllAntennas, mod, 0, 1), 15.0));
+    JobSpec narrow = plain_spec(0, 1, random_mask(bench.rng(), 8), mod, mod % 3, 1);
+    narrow.symbols_out = true;
+    runs.push_back(run_simple(host, narrow, 25.0));
+  }
+  host.drain(kJobTimeout);
+  for (JobRun* job : runs) expect_complete(bench, job);
+
+  // Rank-deficient channels with zero regularization
+  progress(bench, "rank-deficient channels");
+  std::vector<CaseGroup> cases;
+  uint64_t rank_checked = 0;
+  if (load_cases(bench, &cases)) {
+    std::vector<JobRun*> rank = run_cases(bench, host, cases, true);
+    for (size_t i = 0; i < rank.size(); ++i) {
+      const CaseGroup& item = cases[i];
+      JobRun* job = rank[i];
+      if (job == nullptr) continue;
+      // A zero column leaves a zero pivot, which must be clamped. A copied
+      // column leaves a rounding residue that may stay above the clamp, so
+      // there the flag is only reported.
+      if (item.zero_layer >= 0 && item.spec.reg == 0 && job->ns_groups != 1) {
+        bench.error(job->spec.describe() + ": zero channel column without the near-singular flag");
+      }
+      if (item.copy_layer >= 0) {
+        std::printf("[%s] %s with layer %d a copy of layer 0: near-singular flag %u\n",
+                    bench.options().test.c_str(), job->spec.describe().c_str(), item.copy_layer, job->ns_groups);
+      }
+      if (item.copy_layer < 0 && job->sign_checked == 0) {
+        bench.error(job->spec.describe() + ": no LLR was clear enough of a decision boundary to check");
+      }
+      rank_checked += job->sign_checked;
+    }
+    std::printf("[%s] rank-deficient groups: %llu LLR signs checked against NumPy, %llu wrong\n",
+                bench.options().test.c_str(), (unsigned long long)host.sign_checked(),
+                (unsigned long long)host.sign_errors());
+  }
+
+  // Saturating 256-QAM LLRs
+  progress(bench, "saturating 256-QAM LLRs");
+  JobSpec loud = plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 0, 2);
+  loud.llr_scale = 65535;
+  loud.reg = reg_for(30.0);
+  JobRun* saturating = run_simple(host, loud, 30.0);
+  JobSpec heavy = plain_spec(0, 8, kAllAntennas, 3, 0, 1);
+  heavy.symbols_out = true;
+  heavy.reg = 200 * reg_for(0.0);
+  JobRun* clamped = run_simple(host, heavy, 0.0);
+  host.drain(kJobTimeout);
+  expect_complete(bench, saturating);
+  expect_complete(bench, clamped);
+  if (saturating != nullptr) {
+    std::printf("[%s] %llu of %llu LLRs at +-127\n", bench.options().test.c_str(),
+                (unsigned long long)saturating->llr_saturated, (unsigned long long)saturating->llr_count);
+    if (saturating->llr_saturated * 2 < saturating->llr_count) {
+      bench.error("the saturation case left most LLRs inside the range, so it does not test saturation");
+    }
+  }
+  return format("single layer, %zu rank-deficient groups (%llu signs), saturating LLRs", cases.size(),
+                (unsigned long long)rank_checked);
+}
+
+// Errors and aborts
+JobRun* push_small(Bench& bench, Host& host, int groups, std::vector<GroupData>* data) {
+  JobSpec spec = small_spec(bench.rng(), groups);
+  spec.tag = host.free_tag();
+  ChannelSettings channel;
+  *data = host.make_groups(spec, channel);
+  JobRun* job = host.submit(spec);
+  if (job == nullptr) bench.error("push of " + spec.describe() + " refused with reason " +
+                                  std::to_string(host.last_reason()));
+  return job;
+}
+
+void clean_job(Bench& bench, Host& host, const char* after) {
+  progress(bench, std::string("clean job after ") + after);
+  JobRun* job = run_simple(host, small_spec(bench.rng(), 2));
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+}
+
+void error_abort_queued(Bench& bench, Host& host) {
+  progress(bench, "abort of a queued job");
+  host.enable(false);
+  std::vector<GroupData> first_data;
+  std::vector<GroupData> dead_data;
+  std::vector<GroupData> last_data;
+  JobRun* first = push_small(bench, host, 1, &first_data);
+  JobRun* dead = push_small(bench, host, 1, &dead_data);
+  JobRun* last = push_small(bench, host, 1, &last_data);
+  if (first == nullptr || dead == nullptr || last == nullptr) return;
+  host.abort(dead->spec.tag);
+  host.read(hmd::kRegQueueLevel);
+  host.enable(true);
+  host.send(host.make_beats(*first, first_data));
+  host.send(host.make_beats(*last, last_data));
+  host.drain(kJobTimeout);
+  expect_complete(bench, first);
+  expect_status(bench, dead, hmd::kStAbort);
+  expect_complete(bench, last);
+  if (dead->data_beats != 0) bench.error("the dead job produced data beats");
+  if (!(first->eoj_cycle < dead->eoj_cycle && dead->eoj_cycle < last->eoj_cycle)) {
+    bench.error("the dead job's end-of-job beat is out of queue order");
+  }
+}
+
+void error_abort_admitted(Bench& bench, Host& host) {
+  progress(bench, "abort of an admitted job in the middle of a group");
+  std::vector<GroupData> data;
+  JobRun* job = push_small(bench, host, 2, &data);
+  if (job == nullptr) return;
+  const uint64_t before = bench.source(kRx).taken();
+  host.send(host.make_beats(*job, data));
+  const uint64_t half = uint64_t(job->spec.rx_beats() / 2);
+  bench.wait_until([&] { return bench.source(kRx).taken() >= before + half; }, kJobTimeout, "half of a group");
+  host.abort(job->spec.tag);
+  host.drain(kJobTimeout);
+  expect_status(bench, job, hmd::kStAbort);
+  clean_job(bench, host, "an abort mid-group");
+}
+
+// Abort timed against the weight build of the job's second group
+void error_abort_build(Bench& bench, Host& host) {
+  const int kDelays[] = {0, 120, 250, 400, 600, 800};
+  for (int delay : kDelays) {
+    progress(bench, format("abort %d cycles after the second group's estimates", delay));
+    JobSpec spec = plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 0, 3);
+    spec.tag = host.free_tag();
+    std::vector<GroupData> data = host.make_groups(spec, ChannelSettings());
+    JobRun* job = host.submit(spec);
+    if (job == nullptr) return;
+    host.send(host.make_beats(*job, data));
+    bench.wait_until([&] { return job->ce_groups >= 2; }, kJobTimeout, "the second group's estimates");
+    bench.run(uint64_t(delay));
+    const uint64_t beats_before = job->data_beats;
+    host.abort(job->spec.tag);
+    host.drain(kJobTimeout);
+    expect_status(bench, job, hmd::kStAbort);
+    if (bench.options().verbose) {
+      std::printf("  %llu data beats before the abort, %llu in all\n", (unsigned long long)beats_before,
+                  (unsigned long long)job->data_beats);
+    }
+    clean_job(bench, host, "an abort during the weight build");
+  }
+}
+
+void error_abort_late(Bench& bench, Host& host) {
+  progress(bench, "abort of a retired tag and an abort racing the last beat");
+  std::vector<GroupData> data;
+  JobRun* job = push_small(bench, host, 1, &data);
+  if (job == nullptr) return;
+  host.send(host.make_beats(*job, data));
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  host.abort(job->spec.tag);
+  bench.run(32);
+  host.read(hmd::kRegIrqStatus);
+  host.read(hmd::kRegCmpLevel);
+  clean_job(bench, host, "an abort of a retired tag");
+
+  // Either outcome is allowed when the abort meets the last beat
+  JobRun* racing = push_small(bench, host, 1, &data);
+  if (racing == nullptr) return;
+  host.send(host.make_beats(*racing, data));
+  const uint64_t total = uint64_t(racing->spec.elements() * racing->spec.beats_per_element());
+  bench.wait_until([&] { return racing->data_beats + 2 >= total; }, kJobTimeout, "the job's last beats");
+  host.abort(racing->spec.tag);
+  host.drain(kJobTimeout);
+  if (!(racing->eoj && (racing->status == hmd::kStOk || racing->status == hmd::kStAbort))) {
+    bench.error("an abort at the last beat ended the job with neither OK nor ABORT");
+  }
+}
+
+void error_tags(Bench& bench, Host& host) {
+  // Wrong tag on the job's very first beat
+  progress(bench, "wrong tag before the first beat");
+  std::vector<GroupData> data;
+  JobRun* job = push_small(bench, host, 1, &data);
+  if (job == nullptr) return;
+  JobBeats beats = host.make_beats(*job, data);
+  const int stranger = unused_tag(host, {job->spec.tag});
+  retag(&beats.ce[0][0], stranger);
+  host.send(beats);
+  host.drain(kJobTimeout);
+  expect_status(bench, job, hmd::kStTag);
+  if (job->data_beats != 0) bench.error("a job that ended on its first beat produced data");
+  host.read(hmd::kRegWinStatus);
+
+  // A push of the ended job's tag meets its open window
+  progress(bench, "TAG_WINDOW and WIN_CLOSE");
+  JobSpec again = small_spec(bench.rng(), 1);
+  again.tag = job->spec.tag;
+  const int reason = host.push(again);
+  if (reason != hmd::kRsnTagWindow) bench.error(format("push of a windowed tag gave reason %d", reason));
+  host.read(hmd::kRegError);
+  host.write(hmd::kRegError, 0x100);
+  host.close_windows(7);
+  bench.run(16);
+  host.read(hmd::kRegWinStatus);
+  JobRun* reused = host.run_job(again, host.make_groups(again, ChannelSettings()));
+  host.drain(kJobTimeout);
+  expect_complete(bench, reused);
+
+  // Wrong tag after the first beat
+  progress(bench, "wrong tag in the middle of a group");
+  job = push_small(bench, host, 2, &data);
+  if (job == nullptr) return;
+  beats = host.make_beats(*job, data);
+  retag(&beats.rx[0][100], unused_tag(host, {job->spec.tag}));
+  host.send(beats);
+  host.drain(kJobTimeout);
+  expect_status(bench, job, hmd::kStTag);
+  clean_job(bench, host, "a wrong tag");
+
+  // Every sample of a job carries a wrong tag, and a good job follows
+  progress(bench, "a job whose samples all carry a wrong tag, then a good job");
+  std::vector<GroupData> good_data;
+  JobRun* bad = push_small(bench, host, 1, &data);
+  JobRun* good = push_small(bench, host, 1, &good_data);
+  if (bad == nullptr || good == nullptr) return;
+  beats = host.make_beats(*bad, data);
+  const int foreign = unused_tag(host, {bad->spec.tag, good->spec.tag});
+  for (hmd::Beat& beat : beats.rx[0]) retag(&beat, foreign);
+  host.send(beats);
+  host.send(host.make_beats(*good, good_data));
+  host.drain(kJobTimeout);
+  expect_status(bench, bad, hmd::kStTag);
+  expect_complete(bench, good);
+
+  // A corrupted sample tag with no uplink job after it
+  progress(bench, "corrupted sample tag with no further job");
+  job = push_small(bench, host, 1, &data);
+  if (job == nullptr) return;
+  beats = host.make_beats(*job, data);
+  retag(&beats.rx[0][50], unused_tag(host, {job->spec.tag}));
+  host.send(beats);
+  host.wait_done(kJobTimeout);
+  bench.wait_until([&] { return bench.sources_empty(); }, 20000, "the leftover samples to be taken");
+  expect_status(bench, job, hmd::kStTag);
+  host.read(hmd::kRegWinStatus);
+  bench.run(500);
+  clean_job(bench, host, "leftover samples of an ended job");
+}
+
+void error_lengths(Bench& bench, Host& host) {
+  struct Case {
+    const char* name;
+    int status;
+  };
+  const Case kCases[] = {{"wrong group index on an estimate beat", hmd::kStIndex},
+                         {"wrong symbol index on a sample beat", hmd::kStIndex},
+                         {"TLAST before the group's last sample", hmd::kStShort},
+                         {"no TLAST on the group's last sample", hmd::kStLong},
+                         {"TLAST on the second group's first estimate", hmd::kStShort}};
+  for (int index = 0; index < 5; ++index) {
+    progress(bench, kCases[index].name);
+    std::vector<GroupData> data;
+    JobRun* job = push_small(bench, host, 2, &data);
+    if (job == nullptr) return;
+    JobBeats beats = host.make_beats(*job, data);
+    switch (index) {
+      case 0:
+        beats.ce[0][1].user ^= 1u << hmd::kUserGroupLsb;
+        break;
+      case 1:
+        beats.rx[0][40].user ^= 1u << hmd::kUserSymbolLsb;
+        break;
+      case 2:
+        beats.rx[0][77].last = true;
+        break;
+      case 3:
+        beats.rx[1].back().last = false;
+        break;
+      default:
+        beats.ce[1][0].last = true;
+        break;
+    }
+    host.send(beats);
+    host.drain(kJobTimeout);
+    expect_status(bench, job, kCases[index].status);
+    host.read(hmd::kRegWinStatus);
+  }
+  clean_job(bench, host, "port errors");
+}
+
+void error_refusals(Bench& bench, Host& host) {
+  progress(bench, "push refusals");
+  struct Case {
+    const char* name;
+    int reason;
+    void (*edit)(JobSpec&);
+  };
+  const Case kCases[] = {
+      {"group count 0", hmd::kRsnRange, [](JobSpec& s) { s.groups = 0; }},
+      {"GSIZE 3", hmd::kRsnRange, [](JobSpec& s) { s.gsize = 3; }},
+      {"no layers", hmd::kRsnRange, [](JobSpec& s) { s.layers = 0; }},
+      {"layers above NUM_LAYERS", hmd::kRsnRange, [](JobSpec& s) { s.layers = kNumLayers + 1; }},
+      {"LLR scale 0", hmd::kRsnRange, [](JobSpec& s) { s.llr_scale = 0; }},
+      {"Jacobi weight 0", hmd::kRsnRange, [](JobSpec& s) { s.jacobi = true; s.jacobi_weight = 0; }},
+      {"Jacobi weight above one", hmd::kRsnRange, [](JobSpec& s) { s.jacobi = true; s.jacobi_weight = 40000; }},
+      {"downlink layer power 0", hmd::kRsnRange, [](JobSpec& s) { s.downlink = true; s.power[0] = 0x10000; }},
+      {"downlink Jacobi", hmd::kRsnDlJacobi, [](JobSpec& s) { s.downlink = true; s.jacobi = true; }},
+      {"downlink", hmd::kRsnNotBuilt, [](JobSpec& s) { s.downlink = true; }},
+      {"uplink Jacobi", hmd::kRsnNotBuilt, [](JobSpec& s) { s.jacobi = true; }},
+      {"downlink with a 30 dB power spread", hmd::kRsnNotBuilt,
+       [](JobSpec& s) { s.downlink = true; s.power[0] = 0x0001FFFF; }},
+      {"seven antennas", hmd::kRsnFewAnt, [](JobSpec& s) { s.mask = 0x7F; }},
+      {"nine layers on eight antennas", hmd::kRsnLayers, [](JobSpec& s) { s.mask = 0xFF00; s.layers = 9; }},
+  };
+  for (const Case& entry : kCases) {
+    JobSpec spec = small_spec(bench.rng(), 1);
+    spec.tag = host.free_tag();
+    for (uint32_t& power : spec.power) power = 0x40004000;
+    entry.edit(spec);
+    const int reason = host.push(spec);
+    if (reason != entry.reason) bench.error(format("%s: reason %d, expected %d", entry.name, reason, entry.reason));
+    host.read(hmd::kRegError);
+    host.read(hmd::kRegIrqStatus);
+    host.write(hmd::kRegError, 0x100);
+    host.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
+  }
+
+  // A full queue, and a tag that is still queued
+  progress(bench, "QUEUE_FULL and TAG_USED");
+  host.enable(false);
+  std::vector<std::vector<GroupData>> data(8);
+  std::vector<JobRun*> queued;
+  for (int i = 0; i < 8; ++i) queued.push_back(push_small(bench, host, 1, &data[i]));
+  host.read(hmd::kRegQueueLevel);
+  JobSpec extra = small_spec(bench.rng(), 1);
+  extra.tag = host.free_tag();
+  int reason = host.push(extra);
+  if (reason != hmd::kRsnQueueFull) bench.error(format("ninth push gave reason %d", reason));
+  host.enable(true);
+  bench.run(200);
+  host.read(hmd::kRegQueueLevel);
+  host.read(hmd::kRegStatus);
+  if (queued[7] != nullptr) {
+    extra.tag = queued[7]->spec.tag;
+    reason = host.push(extra);
+    if (reason != hmd::kRsnTagUsed) bench.error(format("push of a queued tag gave reason %d", reason));
+  }
+  host.read(hmd::kRegError);
+  host.write(hmd::kRegError, 0x100);
+  host.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
+  for (int i = 0; i < 8; ++i) {
+    if (queued[i] != nullptr) host.send(host.make_beats(*queued[i], data[i]));
+  }
+  host.drain(kJobTimeout);
+  for (JobRun* job : queued) expect_complete(bench, job);
+}
+
+void error_lost_records(Bench& bench, Host& host) {
+  progress(bench, "completion FIFO overflow");
+  host.hold_records(true);
+  std::vector<JobRun*> runs;
+  for (int i = 0; i < 9; ++i) {
+    runs.push_back(run_simple(host, small_spec(bench.rng(), 1)));
+    host.wait_done(kJobTimeout);
+  }
+  bench.run(32);
+  host.read(hmd::kRegCmpLevel);
+  host.read(hmd::kRegError);
+  host.read(hmd::kRegIrqStatus);
+  host.expect_lost_records(true);
+  host.service();
+  host.forget_ended();
+  host.expect_lost_records(false);
+  host.hold_records(false);
+  host.write(hmd::kRegError, 0x200);
+  host.write(hmd::kRegIrqStatus, hmd::kIrqLost);
+  host.read(hmd::kRegError);
+  for (JobRun* job : runs) expect_complete(bench, job);
+}
+
+std::string test_errors(Bench& bench, Host& host) {
+  start(bench, host);
+  error_abort_queued(bench, host);
+  error_abort_admitted(bench, host);
+  error_abort_build(bench, host);
+  error_abort_late(bench, host);
+  error_tags(bench, host);
+  error_lengths(bench, host);
+  error_refusals(bench, host);
+  error_lost_records(bench, host);
+  host.drain(kJobTimeout);
+  return format("%zu jobs through aborts, port errors, refusals and a lost record", host.jobs().size());
+}
+
+// Reset in the middle of traffic
+bool first_cycle_access(Bench& bench, Host& host, const char* when) {
+  // Offer a write, a read and a sample beat in the first cycle after reset
+  const AxilTiming timing = bench.axil().timing();
+  bench.axil().set_timing(AxilTiming{0, 1.0});
+  OpPtr write = bench.axil().write(hmd::kRegCtrl, 1);
+  OpPtr read = bench.axil().read(hmd::kRegId);
+  JobSpec spec = small_spec(bench.rng(), 1);
+  spec.tag = host.free_tag();
+  std::vector<GroupData> data = host.make_groups(spec, ChannelSettings());
+  std::vector<hmd::Beat> rx = rx_beats(spec, 0, data[0], bench.rng());
+  const double gap = bench.source(kRx).gap();
+  bench.source(kRx).set_gap(0.0);
+  bench.source(kRx).push(rx[0]);
+  bench.step();
+  bench.axil().set_timing(timing);
+  bench.source(kRx).set_gap(gap);
+  const AxilSignals& pins = bench.axil_pins();
+  if (!pins.awready || !pins.wready || !pins.arready) {
+    bench.error(format("%s: AWREADY %d, WREADY %d, ARREADY %d in the first cycle after reset", when,
+                       int(pins.awready), int(pins.wready), int(pins.arready)));
+  }
+  if (bench.in_pins(kRx).tready) bench.error(std::string(when) + ": RX TREADY high with no job admitted");
+  bench.wait_until([&] { return write->done && read->done; }, 1000, "the first register accesses");
+  if (read->rdata != hmd::kIdValue) bench.error(format("%s: ID read 0x%08x", when, read->rdata));
+
+  // The waiting beat becomes the first sample of the job pushed now
+  JobRun* job = host.submit(spec);
+  if (job == nullptr) {
+    bench.error(std::string(when) + ": push after reset refused");
+    return false;
+  }
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  JobBeats beats = host.make_beats(*job, data);
+  beats.rx[0].erase(beats.rx[0].begin());
+  host.send(beats);
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  return true;
+}
+
+std::string test_reset(Bench& bench, Host& host) {
+  start(bench, host);
+  const struct {
+    const char* name;
+    int wait_beats;     // output beats before the reset, or -1 to wait for estimates
+    int length;
+  } kResets[] = {{"reset during output", 300, 3}, {"reset during the weight build", -1, 12},
+                 {"reset with jobs queued", 0, 1}};
+  int index = 0;
+  for (const auto& entry : kResets) {
+    progress(bench, entry.name);
+    JobRun* first = run_simple(host, plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 2, 0, 3));
+    run_simple(host, random_spec(bench.rng(), 0, 2, index));
+    if (first == nullptr) break;
+    if (entry.wait_beats > 0) {
+      bench.wait_until([&] { return first->data_beats >= uint64_t(entry.wait_beats); }, kJobTimeout,
+                       "output before the reset");
+
+      // Stall the LLR port so that a beat waits on it when reset arrives
+      bench.sink(kLlr).set_ready(0.0);
+      bench.wait_until([&] { return bench.out_pins(kLlr).tvalid; }, 1000, "an LLR beat to wait on the port");
+      bench.run(24);
+    } else if (entry.wait_beats < 0) {
+      bench.wait_until([&] { return first->ce_groups >= 1; }, kJobTimeout, "estimates before the reset");
+      bench.run(200);
+    }
+    bench.axil().read(hmd::kRegStatus);
+    bench.run(uint64_t(index));
+    bench.reset(entry.length);
+    bench.sink(kLlr).set_ready(bench.options().sink_ready);
+    index++;
+    if (!first_cycle_access(bench, host, entry.name)) break;
+    host.enable(true);
+  }
+  clean_job(bench, host, "the resets");
+  return format("%d resets in traffic, each followed by a first-cycle access and a clean job", index);
+}
+
+// Design-review cases on the uplink exact path
+std::string test_review(Bench& bench, Host& host) {
+  start(bench, host);
+
+  // Variance at 30 dB and with zero regularization
+  progress(bench, "variance at 30 dB and with zero regularization, LLR signs against NumPy");
+  std::vector<CaseGroup> cases;
+  if (load_cases(bench, &cases)) run_cases(bench, host, cases, true);
+  std::printf("[%s] %llu LLR signs checked against NumPy hard decisions, %llu wrong\n",
+              bench.options().test.c_str(), (unsigned long long)host.sign_checked(),
+              (unsigned long long)host.sign_errors());
+  if (host.sign_checked() == 0) bench.error("no LLR sign was checked against NumPy");
+
+  // Estimates offered as early as the block takes them
+  for (int gsize : {1, 2}) {
+    progress(bench, format("%d-subcarrier groups with early estimates", 12 << gsize));
+    bench.monitors().restart();
+    bench.sink(kLlr).set_ready(0.95);
+    for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+    JobRun* job = run_simple(host, plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, gsize, 4));
+    host.drain(kJobTimeout);
+    expect_complete(bench, job);
+    bench.monitors().print_latency(format("latency, S=%d, early estimates", 12 << gsize).c_str());
+    expect_latency(bench, "early estimates");
+  }
+
+  // One host thread with 48-subcarrier groups, estimates at the latest point
+  progress(bench, "single-threaded host, 48-subcarrier groups");
+  bench.monitors().restart();
+  SendPlan serial;
+  serial.serial = true;
+  serial.ce_after = kSampleBufferBeats;
+  JobRun* job = run_simple(host, plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 2, 3), 20.0,
+                           serial);
+  JobSpec narrow = plain_spec(0, 4, random_mask(bench.rng(), 32), 1, 2, 2);
+  JobRun* second = run_simple(host, narrow, 20.0, serial);
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  expect_complete(bench, second);
+  bench.monitors().print_latency("latency, single-threaded host");
+  expect_latency(bench, "single-threaded host");
+
+  // Latency under load with 12-subcarrier groups
+  progress(bench, "latency under load");
+  bench.monitors().restart();
+  job = run_simple(host, plain_spec(0, std::min(16, kNumLayers), kAllAntennas, 3, 0, 6));
+  host.drain(kJobTimeout);
+  expect_complete(bench, job);
+  bench.monitors().print_latency("latency under load (make test-top_review)");
+  expect_latency(bench, "under load");
+  return format("%zu NumPy groups (%llu signs), early estimates at S=24 and S=48, single-threaded host",
+                cases.size(), (unsigned long long)host.sign_checked());
+}
+
+const TestEntry kTests[] = {
+    {"smoke", test_smoke, "one small uplink job"},
+    {"bitexact", test_bitexact, "random uplink jobs, +groups=N"},
+    {"throughput", test_throughput, "64x16 256-QAM, LLR port ready 95%"},
+    {"latency", test_latency, "latency on an idle pipeline and under load"},
+    {"corner", test_corner, "single layer, rank-deficient channels, saturation"},
+    {"errors", test_errors, "aborts, port errors, windows and refusals"},
+    {"reset", test_reset, "reset in traffic and the first cycle after it"},
+    {"review", test_review, "design-review cases"},
+};
+
+}  // namespace
+
+const TestEntry* find_test(const std::string& name) {
+  for (const TestEntry& entry : kTests) {
+    if (name == entry.name) return &entry;
+  }
+  return nullptr;
+}
+
+void list_tests() {
+  for (const TestEntry& entry : kTests) std::printf("  +test=%-12s %s\n", entry.name, entry.about);
+}
+
+}  // namespace tb

@@ -1,0 +1,981 @@
+// Weight build testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_chol_top.h"
+#include "hmd_arith.h"
+#include "verilated.h"
+
+#ifndef TB_NUM_ANT
+#define TB_NUM_ANT 64
+#endif
+#ifndef TB_NUM_LAYERS
+#define TB_NUM_LAYERS 16
+#endif
+
+namespace {
+
+constexpr int kNumAnt = TB_NUM_ANT;
+constexpr int kNumLayers = TB_NUM_LAYERS;
+constexpr int kNumBlocks = kNumAnt / 16;
+constexpr int kBuildBudget = 560;
+constexpr uint64_t kWatchdog = 40000;
+
+// Descriptor, token and record fields, as in rtl/hmd_defs.vh
+constexpr int kDescTag = 0;
+constexpr int kDescGsize = 12;
+constexpr int kDescOutsel = 14;
+constexpr int kDescLayers = 15;
+constexpr int kDescGroups = 20;
+constexpr int kDescMask = 30;
+constexpr int kDescMod = 94;
+constexpr int kDescReg = 126;
+constexpr int kDescLlrs = 174;
+constexpr int kTokBank = 0;
+constexpr int kTokCtx = 1;
+constexpr int kTokTag = 3;
+constexpr int kTokGroup = 11;
+constexpr int kTokFirst = 21;
+constexpr int kTokLast = 22;
+constexpr int kTokSeq = 23;
+constexpr int kRecCtx = 0;
+constexpr int kRecTag = 2;
+constexpr int kRecGroup = 10;
+constexpr int kRecFirst = 20;
+constexpr int kRecLast = 21;
+constexpr int kRecDir = 22;
+constexpr int kRecMode = 23;
+constexpr int kRecLayers = 24;
+constexpr int kRecBlocks = 29;
+constexpr int kRecMod = 33;
+constexpr int kRecOutsel = 65;
+constexpr int kRecNs = 66;
+constexpr int kRecGsize = 67;
+constexpr int kShiftW = 6;
+
+template <typename W>
+void put_bits(W& word, int lsb, int width, uint64_t value) {
+    for (int i = 0; i < width; i++) {
+        int bit = lsb + i;
+        uint32_t mask = 1u << (bit % 32);
+        if ((value >> i) & 1) {
+            word[bit / 32] |= mask;
+        } else {
+            word[bit / 32] &= ~mask;
+        }
+    }
+}
+
+template <typename W>
+uint64_t get_bits(const W& word, int lsb, int width) {
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) {
+        int bit = lsb + i;
+        value |= uint64_t((word[bit / 32] >> (bit % 32)) & 1) << i;
+    }
+    return value;
+}
+
+int64_t sign_extend(uint64_t value, int width) {
+    return int64_t(value << (64 - width)) >> (64 - width);
+}
+
+using Channel = std::vector<std::vector<hmd::Cx>>;
+
+// A job shares its settings, context and bank among its groups
+struct Job {
+    int id = 0;
+    std::string kind;
+    int layers = 1;
+    uint64_t mask = 0;
+    uint32_t reg = 0;
+    uint32_t mod = 0;
+    int gsize = 0;
+    bool outsel = false;
+    uint32_t llrs = 0;
+    int tag = 0;
+    int ctx = -1;
+    int bank = 0;
+    bool timed = false;
+    int kill_group = -1;
+    int kill_after_take = -1;
+    int kill_after_beat = -1;
+    bool killed = false;
+    std::vector<int> groups;
+};
+
+struct Group {
+    int id = 0;
+    int job = 0;
+    int index = 0;
+    bool first = true;
+    bool last = true;
+    hmd::GroupIn in;
+    hmd::WeightOut expect;
+    int seq = 0;
+
+    int beats_sent = 0;
+    int beats_total = 0;
+    bool killed = false;
+    bool skipped = false;
+    bool taken = false;
+    bool left = false;
+    bool applied = false;
+    int prm_next = 0;
+    uint64_t last_beat_cycle = 0;
+    uint64_t take_cycle = 0;
+    uint64_t done_cycle = 0;
+    uint64_t prm_cycle = 0;
+    uint64_t ready_cycle = 0;
+    uint64_t claim_cycle = 0;
+    int pending_estimate = 0;
+};
+
+class Bench {
+public:
+    explicit Bench(uint32_t seed) : rng_(seed), top_(std::make_unique<Vtb_chol_top>()) {}
+
+    int run();
+
+private:
+    std::mt19937_64 rng_;
+    std::unique_ptr<Vtb_chol_top> top_;
+    uint64_t cycle_ = 0;
+    uint64_t last_progress_ = 0;
+    int errors_ = 0;
+    std::vector<Job> jobs_;
+    std::vector<Group> groups_;
+
+    // Channel-estimate driver
+    size_t next_group_ = 0;
+    std::deque<int> in_gram_;
+    int in_chol_ = -1;
+    int bank_job_[2] = {-1, -1};
+    uint8_t kill_ = 0;
+    int seq_ = 0;
+
+    // Parameter step model
+    struct PendingPrm {
+        int group;
+        int slot;
+        uint64_t due;
+    };
+    std::deque<PendingPrm> prm_pending_;
+    int prm_layer_ = -1;
+    PendingPrm prm_active_{};
+
+    // Apply model
+    int app_state_ = 0;
+    int app_slot_ = 0;
+    int app_group_ = -1;
+    int app_block_ = 0;
+    uint64_t app_release_at_ = 0;
+    std::vector<int> app_blocks_;
+
+    void fail(const std::string& what, int group) {
+        errors_++;
+        if (errors_ <= 20) {
+            std::printf("  ERROR cycle %llu group %d: %s\n", (unsigned long long)cycle_, group, what.c_str());
+        }
+    }
+
+    Channel gaussian(int layers, double rms);
+    int add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
+                const std::vector<Channel>& channels);
+    void build_cases();
+    bool job_alive(const Job& job) const;
+    bool ctx_free(int ctx) const;
+
+    void drive_kill();
+    void drive_ce();
+    void drive_prm();
+    void drive_apply();
+    void check_slot();
+    void observe();
+    void tick();
+    void reset();
+    bool finished() const;
+    void report();
+};
+
+Channel Bench::gaussian(int layers, double rms) {
+    std::normal_distribution<double> normal(0.0, rms > 0.0 ? rms : 1.0);
+    Channel h(kNumAnt, std::vector<hmd::Cx>(layers));
+    for (auto& row : h) {
+        for (auto& x : row) {
+            double re = rms > 0.0 ? normal(rng_) : 0.0;
+            double im = rms > 0.0 ? normal(rng_) : 0.0;
+            x.re = int64_t(std::max(-32768.0, std::min(32767.0, std::round(re))));
+            x.im = int64_t(std::max(-32768.0, std::min(32767.0, std::round(im))));
+        }
+    }
+    return h;
+}
+
+// Channels are given for the first groups, and drawn at 2^11 rms for the rest
+int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
+                   const std::vector<Channel>& channels) {
+    const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
+    Job job;
+    job.id = int(jobs_.size());
+    job.kind = kind;
+    job.layers = std::min(layers, kNumLayers);
+    job.mask = mask & all;
+    job.reg = reg;
+    job.mod = uint32_t(rng_());
+    job.gsize = int(rng_() % 3);
+    job.outsel = rng_() & 1;
+    job.llrs = uint32_t(rng_() & 0xFFFF);
+    job.tag = 0x20 + job.id % 0xC0;
+    job.bank = job.id % 2;
+
+    int active = 0;
+    for (int b = 0; b < kNumBlocks; b++) {
+        active += ((job.mask >> (16 * b)) & 0xFFFF) != 0;
+    }
+
+    for (int i = 0; i < count; i++) {
+        Group g;
+        g.id = int(groups_.size());
+        g.job = job.id;
+        g.index = i;
+        g.first = (i == 0);
+        g.last = (i == count - 1);
+        g.in.layers = job.layers;
+        g.in.mask = job.mask;
+        g.in.reg = reg;
+        g.in.num_ant = kNumAnt;
+        g.in.h = i < int(channels.size()) ? channels[i] : gaussian(job.layers, 2048.0);
+        for (auto& row : g.in.h) {
+            row.resize(job.layers);
+        }
+        g.expect = hmd::weight_build(g.in);
+        g.beats_total = active * job.layers;
+        job.groups.push_back(g.id);
+        groups_.push_back(g);
+    }
+    jobs_.push_back(job);
+    return job.id;
+}
+
+void Bench::build_cases() {
+    const int full = kNumLayers;
+    const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
+    std::uniform_int_distribution<int> full_scale(-32768, 32767);
+
+    // Random channels at a realistic scale, each on an idle pipeline
+    for (int i = 0; i < 3; i++) {
+        int job = add_job("random", full, all, 42000, 1, {gaussian(full, 2048.0)});
+        jobs_[job].timed = true;
+    }
+
+    // A job of groups back to back, the estimates offered as early as taken
+    {
+        std::vector<Channel> channels;
+        for (int i = 0; i < 6; i++) {
+            channels.push_back(gaussian(full, 1024.0 + 256.0 * i));
+        }
+        add_job("back-to-back", full, all, 20000, 6, channels);
+    }
+
+    // Full-scale estimates
+    {
+        Channel h = gaussian(full, 1.0);
+        for (auto& row : h) {
+            for (auto& x : row) {
+                x.re = full_scale(rng_);
+                x.im = (rng_() & 7) == 0 ? -32768 : full_scale(rng_);
+            }
+        }
+        add_job("full-scale", full, all, 1u << 20, 1, {h});
+    }
+
+    // Nearly collinear layers
+    {
+        Channel base = gaussian(1, 2048.0);
+        Channel noise = gaussian(full, 8.0);
+        Channel h(kNumAnt, std::vector<hmd::Cx>(full));
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < full; l++) {
+                h[k][l].re = base[k][0].re + noise[k][l].re;
+                h[k][l].im = base[k][0].im + noise[k][l].im;
+            }
+        }
+        add_job("ill-conditioned", full, all, 16, 1, {h});
+    }
+
+    // Two equal layers and almost no regularization
+    {
+        Channel h = gaussian(full, 2048.0);
+        for (int k = 0; k < kNumAnt; k++) {
+            h[k][full - 1] = h[k][0];
+        }
+        add_job("near-singular", full, all, 1, 1, {h});
+    }
+
+    // A single layer
+    {
+        int job = add_job("one-layer", 1, all, 5000, 1, {gaussian(1, 2048.0)});
+        jobs_[job].timed = true;
+    }
+
+    // Eight layers on two blocks with a ragged mask
+    if (kNumBlocks >= 2) {
+        uint64_t mask = kNumBlocks == 4 ? 0x00FF3FFF0000FFF0ull : 0xFFF0FF0Full;
+        add_job("8-layer-2-block", 8, mask, 30000, 2, {});
+    }
+
+    // Sixteen antennas in one block at full layers
+    add_job("one-block", full, uint64_t(0xFFFF) << (16 * (kNumBlocks - 1)), 60000, 1, {});
+
+    // Fewer antennas than layers and no regularization
+    {
+        uint64_t mask = (kNumLayers > 2) ? (uint64_t(1) << (kNumLayers / 2)) - 1 : 1;
+        add_job("rank-deficient", full, mask, 0, 1, {gaussian(full, 2048.0)});
+    }
+
+    // Zero channel and tiny estimates
+    add_job("zero", full, all, 0, 1, {gaussian(full, 0.0)});
+    add_job("tiny", full, all, 3, 1, {gaussian(full, 3.0)});
+
+    // Random layer counts and block patterns
+    for (int i = 0; i < 8; i++) {
+        int layers = 1 + int(rng_() % kNumLayers);
+        uint64_t mask = 0;
+        while (mask == 0) {
+            for (int b = 0; b < kNumBlocks; b++) {
+                if (rng_() & 1) {
+                    mask |= (rng_() & 0xFFFF) << (16 * b);
+                }
+            }
+        }
+        add_job("random-shape", layers, mask, uint32_t(rng_() % 100000), 1 + int(rng_() % 2), {});
+    }
+
+    // Kills: a job dropped while its second group is factored and its first
+    // is in apply, while the second group is in the backward substitution,
+    // while the second group is still in the Gram, and right at a take.
+    // The job after each kill is checked.
+    {
+        int job = add_job("killed-fact", full, all, 42000, 3, {});
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_take = 60;
+        add_job("after-kill", full, all, 42000, 1, {});
+
+        job = add_job("killed-bwd", full, all, 42000, 2, {});
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_take = 340;
+        add_job("after-kill", full, all, 42000, 1, {});
+
+        job = add_job("killed-gram", full, all, 42000, 3, {});
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_beat = 20;
+        add_job("after-kill", full, all, 42000, 1, {});
+
+        job = add_job("killed-take", full, all, 42000, 2, {});
+        jobs_[job].kill_group = 0;
+        jobs_[job].kill_after_take = 0;
+        job = add_job("after-kill", full, all, 42000, 1, {});
+        jobs_[job].timed = true;
+    }
+}
+
+bool Bench::job_alive(const Job& job) const {
+    for (int id : job.groups) {
+        const Group& g = groups_[id];
+        if (g.skipped) {
+            continue;
+        }
+        if (g.killed ? !g.left : !g.applied) {
+            return true;
+        }
+    }
+    return false;
+}
+
+// A context is free when no job that holds it has work left, and it is not
+// killed
+bool Bench::ctx_free(int ctx) const {
+    if ((kill_ >> ctx) & 1) {
+        return false;
+    }
+    for (const Job& job : jobs_) {
+        if (job.ctx == ctx && job_alive(job)) {
+            return false;
+        }
+    }
+    return true;
+}
+
+void Bench::reset() {
+    top_->rst_n = 0;
+    top_->s_ce_valid = 0;
+    top_->prm_req_ready = 0;
+    top_->prm_we = 0;
+    top_->prm_done = 0;
+    top_->app_take = 0;
+    top_->app_release = 0;
+    top_->kill = 0;
+    for (int i = 0; i < 5; i++) {
+        tick();
+    }
+    top_->rst_n = 1;
+    tick();
+}
+
+void Bench::tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    cycle_++;
+}
+
+// Kill levels
+// A kill takes every group of the job in flight, and the rest of the job is
+// never sent. The level drops once nothing holds the job.
+void Bench::drive_kill() {
+    for (Job& job : jobs_) {
+        if (job.kill_group < 0 || job.killed) {
+            continue;
+        }
+        const Group& g = groups_[job.groups[job.kill_group]];
+        bool start = (job.kill_after_take >= 0 && g.taken && cycle_ >= g.take_cycle + job.kill_after_take)
+            || (job.kill_after_beat >= 0 && g.beats_sent >= job.kill_after_beat);
+        if (!start) {
+            continue;
+        }
+        job.killed = true;
+        kill_ |= uint8_t(1u << job.ctx);
+        std::printf("  cycle %llu: kill job %d (%s), ctx %d:", (unsigned long long)cycle_, job.id, job.kind.c_str(),
+                    job.ctx);
+        for (int id : job.groups) {
+            Group& member = groups_[id];
+            if (member.applied) {
+                std::printf(" group %d applied", id);
+            } else if (member.taken || member.beats_sent > 0) {
+                member.killed = true;
+                std::printf(" group %d dropped", id);
+            } else {
+                member.skipped = true;
+            }
+        }
+        std::printf("\n");
+    }
+
+    // A group dropped in the Gram has left
+    for (Group& g : groups_) {
+        if (g.killed && !g.taken && !g.left && !((top_->gram_busy_ctx >> jobs_[g.job].ctx) & 1)) {
+            g.left = true;
+            in_gram_.erase(std::remove(in_gram_.begin(), in_gram_.end(), g.id), in_gram_.end());
+        }
+    }
+
+    for (const Job& job : jobs_) {
+        if (!job.killed || !((kill_ >> job.ctx) & 1)) {
+            continue;
+        }
+        bool busy = ((top_->chol_busy_ctx >> job.ctx) & 1) || ((top_->gram_busy_ctx >> job.ctx) & 1)
+            || job_alive(job);
+        for (const auto& pending : prm_pending_) {
+            busy = busy || groups_[pending.group].job == job.id;
+        }
+        if (app_group_ >= 0 && app_state_ != 0 && groups_[app_group_].job == job.id) {
+            busy = true;
+        }
+        if (!busy) {
+            kill_ &= uint8_t(~(1u << job.ctx));
+        }
+    }
+    top_->kill = kill_;
+}
+
+// Channel estimates
+void Bench::drive_ce() {
+    top_->s_ce_valid = 0;
+    while (next_group_ < groups_.size() && groups_[next_group_].skipped) {
+        next_group_++;
+    }
+    if (next_group_ >= groups_.size()) {
+        return;
+    }
+    Group& g = groups_[next_group_];
+    Job& job = jobs_[g.job];
+
+    if (g.first && g.beats_sent == 0 && job.ctx < 0) {
+        // A job starts when its bank is free and a context is free. A timed
+        // job starts on an idle pipeline.
+        int owner = bank_job_[job.bank];
+        if (owner >= 0 && job_alive(jobs_[owner])) {
+            for (int id : jobs_[owner].groups) {
+                if (!groups_[id].left && !groups_[id].skipped) {
+                    return;
+                }
+            }
+        }
+        if (job.timed) {
+            for (const Group& other : groups_) {
+                if (other.id < g.id && !other.skipped && (other.killed ? !other.left : !other.applied)) {
+                    return;
+                }
+            }
+        }
+        int ctx = -1;
+        for (int c = 0; c < 4 && ctx < 0; c++) {
+            if (ctx_free(c)) {
+                ctx = c;
+            }
+        }
+        if (ctx < 0) {
+            return;
+        }
+        job.ctx = ctx;
+        bank_job_[job.bank] = job.id;
+        auto& desc = job.bank ? top_->bank1_desc : top_->bank0_desc;
+        for (int bit = 0; bit < 446; bit += 32) {
+            put_bits(desc, bit, std::min(32, 446 - bit), 0);
+        }
+        put_bits(desc, kDescTag, 8, job.tag);
+        put_bits(desc, kDescGsize, 2, job.gsize);
+        put_bits(desc, kDescOutsel, 1, job.outsel);
+        put_bits(desc, kDescLayers, 5, job.layers);
+        put_bits(desc, kDescGroups, 10, job.groups.size());
+        put_bits(desc, kDescMask, 32, job.mask & 0xFFFFFFFFu);
+        put_bits(desc, kDescMask + 32, 32, job.mask >> 32);
+        put_bits(desc, kDescMod, 32, job.mod);
+        put_bits(desc, kDescReg, 32, job.reg);
+        put_bits(desc, kDescLlrs, 16, job.llrs);
+    }
+    if (job.ctx < 0 || g.killed) {
+        if (g.killed) {
+            next_group_++;
+        }
+        return;
+    }
+    if (g.beats_sent == 0) {
+        g.seq = seq_;
+    }
+
+    // Random gaps, none for timed jobs
+    if (!job.timed && (rng_() % 4) == 0) {
+        return;
+    }
+
+    // Active blocks in order, one beat per layer
+    int active_index = g.beats_sent / job.layers;
+    int layer = g.beats_sent % job.layers;
+    int block = 0;
+    for (int b = 0, n = 0; b < kNumBlocks; b++) {
+        if ((job.mask >> (16 * b)) & 0xFFFF) {
+            if (n++ == active_index) {
+                block = b;
+                break;
+            }
+        }
+    }
+    for (int lane = 0; lane < 16; lane++) {
+        int ant = 16 * block + lane;
+        const hmd::Cx& x = g.in.h[ant][layer];
+        bool on = (job.mask >> ant) & 1;
+        top_->s_ce_data[lane] = on ? (uint32_t(uint16_t(x.re)) | (uint32_t(uint16_t(x.im)) << 16)) : 0;
+    }
+    uint32_t tok = uint32_t(job.bank) << kTokBank;
+    tok |= uint32_t(job.ctx) << kTokCtx;
+    tok |= uint32_t(job.tag) << kTokTag;
+    tok |= uint32_t(g.index) << kTokGroup;
+    tok |= uint32_t(g.first) << kTokFirst;
+    tok |= uint32_t(g.last) << kTokLast;
+    tok |= uint32_t(g.seq) << kTokSeq;
+    top_->s_ce_tok = tok;
+    top_->s_ce_block = block;
+    top_->s_ce_layer = layer;
+    top_->s_ce_last = (g.beats_sent + 1 == g.beats_total);
+    top_->s_ce_valid = 1;
+}
+
+// Parameter step: take the requests, then write the slot a little later
+void Bench::drive_prm() {
+    top_->prm_req_ready = (rng_() % 3) != 0;
+    top_->prm_we = 0;
+    top_->prm_done = 0;
+
+    // The step of a killed job stops
+    prm_pending_.erase(std::remove_if(prm_pending_.begin(), prm_pending_.end(),
+                                      [&](const PendingPrm& p) { return groups_[p.group].killed; }),
+                       prm_pending_.end());
+    if (prm_layer_ >= 0 && groups_[prm_active_.group].killed) {
+        prm_layer_ = -1;
+    }
+
+    if (prm_layer_ < 0 && !prm_pending_.empty() && cycle_ >= prm_pending_.front().due) {
+        prm_active_ = prm_pending_.front();
+        prm_pending_.pop_front();
+        prm_layer_ = 0;
+    }
+    if (prm_layer_ >= 0) {
+        const Group& g = groups_[prm_active_.group];
+        top_->prm_slot = prm_active_.slot;
+        if (prm_layer_ < g.in.layers) {
+            top_->prm_we = 1;
+            top_->prm_layer = prm_layer_;
+            top_->prm_data = rng_() & ((uint64_t(1) << 51) - 1);
+            prm_layer_++;
+        } else {
+            top_->prm_done = 1;
+            prm_layer_ = -1;
+        }
+    }
+}
+
+// Record of the offered slot against its group
+void Bench::check_slot() {
+    auto rec = [&](int lsb, int width) { return get_bits(top_->app_rec, lsb, width); };
+    int tag = int(rec(kRecTag, 8));
+    int index = int(rec(kRecGroup, 10));
+    app_group_ = -1;
+    for (const Group& g : groups_) {
+        if (jobs_[g.job].tag == tag && g.index == index && !g.applied && g.done_cycle != 0) {
+            app_group_ = g.id;
+            break;
+        }
+    }
+    if (app_group_ < 0) {
+        fail("READY slot of no built group", -1);
+        return;
+    }
+    const Group& g = groups_[app_group_];
+    const Job& job = jobs_[g.job];
+    if (int(rec(kRecCtx, 2)) != job.ctx || int(rec(kRecLayers, 5)) != job.layers || rec(kRecFirst, 1) != g.first
+        || rec(kRecLast, 1) != g.last || rec(kRecDir, 1) != 0 || rec(kRecMode, 1) != 0
+        || uint32_t(rec(kRecMod, 32)) != job.mod || int(rec(kRecGsize, 2)) != job.gsize
+        || rec(kRecOutsel, 1) != uint64_t(job.outsel)) {
+        fail("record fields differ", g.id);
+    }
+    uint64_t blocks = rec(kRecBlocks, 4);
+    app_blocks_.clear();
+    for (int b = 0; b < kNumBlocks; b++) {
+        bool active = (job.mask >> (16 * b)) & 0xFFFF;
+        if (active != bool((blocks >> b) & 1)) {
+            fail("record block mask differs", g.id);
+        }
+        if (active) {
+            app_blocks_.push_back(b);
+        }
+    }
+    if (rec(kRecNs, 1) != uint64_t(g.expect.near_singular)) {
+        fail("near-singular flag differs", g.id);
+    }
+}
+
+// Apply side: take the oldest READY slot, read every active block, release
+void Bench::drive_apply() {
+    top_->app_take = 0;
+    top_->app_release = 0;
+    if (app_state_ == 0) {
+        if (top_->app_valid) {
+            check_slot();
+            if (app_group_ >= 0 && groups_[app_group_].ready_cycle == 0) {
+                groups_[app_group_].ready_cycle = cycle_;
+            }
+            if (app_group_ >= 0) {
+                app_slot_ = top_->app_slot;
+                top_->app_take = 1;
+                app_block_ = 0;
+                app_state_ = 1;
+            }
+        }
+        return;
+    }
+    if (app_state_ == 3) {
+        if (cycle_ >= app_release_at_) {
+            top_->app_release = 1;
+            top_->app_release_slot = app_slot_;
+            app_state_ = 0;
+            app_group_ = -1;
+        }
+        return;
+    }
+
+    // Address a block, then compare it in the next cycle
+    Group& g = groups_[app_group_];
+    if (app_state_ == 2) {
+        int b = app_blocks_[app_block_ - 1];
+        for (int l = 0; l < g.in.layers; l++) {
+            for (int lane = 0; lane < 16; lane++) {
+                uint64_t word = get_bits(top_->app_rd_coef, (l * 16 + lane) * 32, 32);
+                int64_t re = sign_extend(word & 0xFFFF, 16);
+                int64_t im = sign_extend(word >> 16, 16);
+                const hmd::Cx& want = g.expect.Wm[l][16 * b + lane];
+                if (re != want.re || im != want.im) {
+                    char text[160];
+                    std::snprintf(text, sizeof(text), "W layer %d antenna %d is %lld%+lldj, want %lld%+lldj", l,
+                                  16 * b + lane, (long long)re, (long long)im, (long long)want.re,
+                                  (long long)want.im);
+                    fail(text, g.id);
+                }
+            }
+            int64_t shift = sign_extend(get_bits(top_->app_shift_vec, l * kShiftW, kShiftW), kShiftW);
+            if (shift != g.expect.sh[l]) {
+                fail("shift of row " + std::to_string(l) + " is " + std::to_string(shift) + ", want "
+                         + std::to_string(g.expect.sh[l]),
+                     g.id);
+            }
+        }
+    }
+    if (app_block_ < int(app_blocks_.size())) {
+        top_->app_rd_slot = app_slot_;
+        top_->app_rd_block = app_blocks_[app_block_++];
+        app_state_ = 2;
+        return;
+    }
+    g.applied = true;
+    std::printf("  cycle %llu: job %d group %d (%s) checked, %d layers, %zu blocks%s\n", (unsigned long long)cycle_,
+                g.job, g.index, jobs_[g.job].kind.c_str(), g.in.layers, app_blocks_.size(),
+                g.expect.near_singular ? ", near-singular" : "");
+    // Apply holds the slots of the back-to-back job for long, so that the
+    // next groups are factored while no slot is free
+    int hold = jobs_[g.job].kind == "back-to-back" ? 400 + int(rng_() % 800) : int(rng_() % 200);
+    app_release_at_ = cycle_ + hold;
+    app_state_ = 3;
+    last_progress_ = cycle_;
+}
+
+// Events of the current cycle, after the inputs are set
+void Bench::observe() {
+    if (top_->s_ce_valid && top_->s_ce_ready) {
+        Group& g = groups_[next_group_];
+        if (g.beats_sent == 0) {
+            in_gram_.push_back(g.id);
+            seq_ = (seq_ + 1) % 16;
+        }
+        if (++g.beats_sent == g.beats_total) {
+            g.last_beat_cycle = cycle_;
+            next_group_++;
+        }
+        last_progress_ = cycle_;
+    }
+
+    // A group leaves the weight build, and the next can be taken in the
+    // same cycle
+    if (top_->bld_group_done) {
+        if (in_chol_ < 0) {
+            fail("group done with no group", -1);
+        } else {
+            Group& g = groups_[in_chol_];
+            if (top_->bld_group_ctx != jobs_[g.job].ctx || bool(top_->bld_group_last) != g.last) {
+                fail("group done fields differ", g.id);
+            }
+            g.left = true;
+            if (!g.killed) {
+                if (g.prm_next != g.in.layers) {
+                    fail("group left before all parameter requests", g.id);
+                }
+                if (g.done_cycle == 0) {
+                    fail("group left without bld_done", g.id);
+                }
+            }
+            in_chol_ = -1;
+        }
+        last_progress_ = cycle_;
+    }
+
+    if (top_->gh_take) {
+        while (!in_gram_.empty() && groups_[in_gram_.front()].killed) {
+            groups_[in_gram_.front()].left = true;
+            in_gram_.pop_front();
+        }
+        if (in_gram_.empty() || in_chol_ >= 0) {
+            fail("hand-over with no group in the Gram, or hmd_chol busy", -1);
+        } else {
+            in_chol_ = in_gram_.front();
+            in_gram_.pop_front();
+            Group& g = groups_[in_chol_];
+            g.taken = true;
+            g.take_cycle = cycle_;
+            if (top_->build_pending_cycles != 0) {
+                fail("build_pending_cycles not zero while idle", g.id);
+            }
+        }
+        last_progress_ = cycle_;
+    }
+
+    if (in_chol_ >= 0 && cycle_ == groups_[in_chol_].take_cycle + 2) {
+        groups_[in_chol_].pending_estimate = top_->build_pending_cycles;
+        if (top_->build_pending_cycles == 0) {
+            fail("build_pending_cycles zero with a group in build", in_chol_);
+        }
+    }
+
+    if (top_->prm_req_valid && top_->prm_req_ready) {
+        if (in_chol_ < 0) {
+            fail("parameter request with no group", -1);
+        } else {
+            Group& g = groups_[in_chol_];
+            const Job& job = jobs_[g.job];
+            int layer = top_->prm_req_layer;
+            if (layer != g.prm_next) {
+                fail("parameter request out of order", g.id);
+            } else if (top_->prm_req_dd != g.expect.dd[layer]) {
+                fail("dd[" + std::to_string(layer) + "] is " + std::to_string(top_->prm_req_dd) + ", want "
+                         + std::to_string(g.expect.dd[layer]),
+                     g.id);
+            }
+            if (sign_extend(top_->prm_req_f, 5) != g.expect.f || top_->prm_req_reg != job.reg
+                || top_->prm_req_llrs != job.llrs
+                || top_->prm_req_ctx != job.ctx || bool(top_->prm_req_last) != (layer == g.in.layers - 1)) {
+                fail("parameter request fields differ", g.id);
+            }
+            g.prm_next++;
+            if (top_->prm_req_last) {
+                g.prm_cycle = cycle_;
+                prm_pending_.push_back({g.id, int(top_->prm_req_slot), cycle_ + 5 + rng_() % 40});
+            }
+        }
+        last_progress_ = cycle_;
+    }
+
+    if (top_->bld_claim && in_chol_ >= 0) {
+        groups_[in_chol_].claim_cycle = cycle_;
+    }
+
+    if (top_->bld_done) {
+        if (in_chol_ < 0) {
+            fail("bld_done with no group", -1);
+        } else {
+            groups_[in_chol_].done_cycle = cycle_;
+        }
+    }
+}
+
+bool Bench::finished() const {
+    for (const Job& job : jobs_) {
+        if (job.ctx < 0 || job_alive(job)) {
+            return false;
+        }
+    }
+    return kill_ == 0 && app_state_ == 0;
+}
+
+int Bench::run() {
+    build_cases();
+    std::printf("chol: %d antennas, %d layers, %zu jobs, %zu groups\n", kNumAnt, kNumLayers, jobs_.size(),
+                groups_.size());
+    reset();
+
+    last_progress_ = cycle_;
+    while (!finished()) {
+        drive_kill();
+        drive_ce();
+        drive_prm();
+        drive_apply();
+        top_->clk = 0;
+        top_->eval();
+        observe();
+        tick();
+        if (cycle_ - last_progress_ > kWatchdog) {
+            fail("no progress, watchdog expired", -1);
+            std::printf("  state: next group %zu, in chol %d, apply state %d, kill %x\n", next_group_, in_chol_,
+                        app_state_, kill_);
+            std::printf("  ports: s_ce_ready %d, app_valid %d, chol busy %x, gram busy %x, prm valid %d\n",
+                        int(top_->s_ce_ready), int(top_->app_valid), int(top_->chol_busy_ctx),
+                        int(top_->gram_busy_ctx), int(top_->prm_req_valid));
+            break;
+        }
+        if (Verilated::gotFinish()) {
+            fail("simulation stopped", -1);
+            break;
+        }
+    }
+    report();
+    return errors_;
+}
+
+// Build time, from the last estimate beat into hmd_gram to bld_done and to
+// the last parameter request
+void Bench::report() {
+    int worst = 0;
+    for (const Job& job : jobs_) {
+        if (!job.timed) {
+            continue;
+        }
+        for (int id : job.groups) {
+            const Group& g = groups_[id];
+            if (g.killed || g.done_cycle == 0) {
+                continue;
+            }
+            int to_done = int(g.done_cycle - g.last_beat_cycle);
+            int to_prm = int(g.prm_cycle - g.last_beat_cycle);
+            int blocks = 0;
+            for (int b = 0; b < kNumBlocks; b++) {
+                blocks += ((job.mask >> (16 * b)) & 0xFFFF) != 0;
+            }
+            int apply = 14 * (12 << job.gsize) * blocks;
+            std::printf("  build time job %d (%s, %d layers): %d cycles to bld_done, %d to the last parameter "
+                        "request, pending estimate %d for %d\n",
+                        job.id, job.kind.c_str(), job.layers, to_done, to_prm, g.pending_estimate,
+                        int(g.ready_cycle - g.take_cycle - 2) + apply);
+            if (job.layers == 16 && kNumAnt == 64) {
+                worst = std::max(worst, std::max(to_done, to_prm));
+            }
+        }
+    }
+    if (kNumAnt == 64 && kNumLayers == 16) {
+        std::printf("  weight build at 64x16: %d cycles, budget %d\n", worst, kBuildBudget);
+        if (worst == 0) {
+            fail("no 64x16 build was timed", -1);
+        } else if (worst > kBuildBudget) {
+            fail("weight build over budget", -1);
+        }
+    }
+
+    // The claim waits while apply holds both slots. Full-size groups that
+    // claimed late show that the factorization went on without a slot.
+    int claim_min = 1 << 30;
+    int claim_max = 0;
+    for (const Group& g : groups_) {
+        if (g.claim_cycle != 0 && g.in.layers == kNumLayers) {
+            int wait = int(g.claim_cycle - g.take_cycle);
+            claim_min = std::min(claim_min, wait);
+            claim_max = std::max(claim_max, wait);
+        }
+    }
+    std::printf("  claim after take at full layers: %d to %d cycles\n", claim_min, claim_max);
+    if (claim_max < claim_min + 100) {
+        fail("no claim waited for a free W slot", -1);
+    }
+
+    int checked = 0;
+    int dropped = 0;
+    for (const Group& g : groups_) {
+        checked += g.applied;
+        dropped += g.killed;
+    }
+    std::printf("chol: %d groups checked, %d dropped by kills, %llu cycles, %d errors\n", checked, dropped,
+                (unsigned long long)cycle_, errors_);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    Verilated::commandArgs(argc, argv);
+    uint32_t seed = 1;
+    for (int i = 1; i < argc; i++) {
+        std::string arg = argv[i];
+        if (arg.rfind("+seed=", 0) == 0) {
+            seed = uint32_t(std::strtoul(arg.c_str() + 6, nullptr, 10));
+        }
+    }
+    Bench bench(seed);
+    int errors = bench.run();
+    std::printf("%s\n", errors ? "chol: FAIL" : "chol: all checks passed");
+    return errors ? 1 : 0;
+}

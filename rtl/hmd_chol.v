@@ -1,0 +1,330 @@
+// Cholesky factorization and substitution
+
+`include "hmd_defs.vh"
+
+module hmd_chol #(
+    parameter NUM_ANT = 64,
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire        [                3:0] kill,
+    input  wire        [    `HMD_DESC_W-1:0] bank0_desc,
+    input  wire        [    `HMD_DESC_W-1:0] bank1_desc,
+    // Gram hand-over
+    input  wire                              gh_valid,
+    output wire                              gh_take,
+    input  wire        [       UPPER*36-1:0] gh_a,
+    input  wire signed [                4:0] gh_f,
+    input  wire        [     `HMD_TOK_W-1:0] gh_tok,
+    input  wire                              gh_ce_slot,
+    // Matrix array
+    output wire                              arr_op_valid,
+    output wire                              arr_op_conj_a,
+    output wire        [        8*16*36-1:0] arr_op_a,
+    output wire        [        8*16*48-1:0] arr_op_b,
+    output wire        [                7:0] arr_op_tag,
+    input  wire                              arr_res_valid,
+    input  wire        [                7:0] arr_res_tag,
+    input  wire        [           8*96-1:0] arr_res_sum,
+    // Channel-estimate buffer
+    output wire                              ceb_rd_en,
+    output wire                              ceb_rd_slot,
+    output wire        [                1:0] ceb_rd_block,
+    output wire        [                3:0] ceb_rd_layer,
+    input  wire        [              511:0] ceb_rd_data,
+    output wire                              ceb_release,
+    // Reciprocal unit
+    output wire                              chol_req_valid,
+    input  wire                              chol_req_ready,
+    output wire        [  `HMD_RCP_IN_W-1:0] chol_req_value,
+    output wire        [ `HMD_RCP_TAG_W-1:0] chol_req_tag,
+    input  wire                              chol_rsp_valid,
+    input  wire        [ `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire        [ `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire        [`HMD_RCP_MANT_W-1:0] rsp_recip,
+    input  wire        [`HMD_RCP_MANT_W-1:0] rsp_isqrt,
+    input  wire                              rsp_zero,
+    // W buffer, build side
+    output wire                              bld_claim,
+    input  wire                              bld_slot_free,
+    input  wire                              bld_claim_slot,
+    output wire                              bld_rec_we,
+    output wire                              bld_rec_slot,
+    output wire        [     `HMD_REC_W-1:0] bld_rec,
+    output wire                              bld_we,
+    output wire                              bld_slot,
+    output wire        [                3:0] bld_row,
+    output wire        [                1:0] bld_block,
+    output wire        [              511:0] bld_wdata,
+    output wire                              bld_shift_we,
+    output wire        [                3:0] bld_shift_row,
+    output wire        [   `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                              bld_ns_set,
+    output wire                              bld_done,
+    output wire                              bld_abandon,
+    // Parameter step
+    output wire                              prm_req_valid,
+    input  wire                              prm_req_ready,
+    output wire                              prm_req_slot,
+    output wire        [                3:0] prm_req_layer,
+    output wire        [               31:0] prm_req_dd,
+    output wire                              prm_req_last,
+    output wire signed [                4:0] prm_req_f,
+    output wire        [               31:0] prm_req_reg,
+    output wire        [               15:0] prm_req_llrs,
+    output wire        [                1:0] prm_req_ctx,
+    // Sequencer and CE gate
+    output wire                              bld_group_done,
+    output wire        [                1:0] bld_group_ctx,
+    output wire                              bld_group_last,
+    output wire        [                3:0] chol_busy_ctx,
+    output wire        [               15:0] build_pending_cycles
+);
+
+  localparam SLOTS = NUM_LAYERS / 2;
+  localparam NUM_BLOCKS = NUM_ANT / 16;
+  localparam CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS;
+  localparam CHUNK_W = $clog2(CHUNKS);
+
+  wire take;
+  wire flush;
+  wire [3:0] gen;
+  wire [4:0] layers;
+  wire signed [4:0] f;
+  wire [NUM_BLOCKS-1:0] blocks;
+
+  wire fact_read;
+  wire [3:0] fact_col;
+  wire fact_pass;
+  wire [NUM_LAYERS-1:0] ms_valid;
+  wire near_singular;
+  wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec;
+  wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec;
+
+  wire op_read;
+  wire [1:0] op_type;
+  wire [3:0] op_row;
+  wire op_pass;
+  wire [CHUNK_W-1:0] op_chunk;
+  wire [7:0] op_tag;
+  wire op_sub;
+  wire op_bwd;
+  wire op_row_last;
+  wire op_dd_last;
+  wire op_ceb_last;
+
+  wire lcol_we;
+  wire [3:0] lcol_col;
+  wire lcol_pass;
+  wire [SLOTS-1:0] lcol_mask;
+  wire [SLOTS*36-1:0] lcol_data;
+
+  wire work_we;
+  wire [3:0] work_row;
+  wire [CHUNK_W-1:0] work_chunk;
+  wire [SLOTS*48-1:0] work_data;
+  wire z_we;
+
+  wire ceb_done;
+  wire dd_done;
+  wire [NUM_LAYERS*32-1:0] dd_vec;
+  wire w_done;
+
+  wire [3:0] bc_row;
+  wire [35:0] bc_value;
+
+  // Group control and op schedule
+  hmd_chol_ctrl #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_ctrl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .kill                (kill),
+      .bank0_desc          (bank0_desc),
+      .bank1_desc          (bank1_desc),
+      .gh_valid            (gh_valid),
+      .gh_take             (gh_take),
+      .gh_f                (gh_f),
+      .gh_tok              (gh_tok),
+      .gh_ce_slot          (gh_ce_slot),
+      .take                (take),
+      .flush               (flush),
+      .gen                 (gen),
+      .layers              (layers),
+      .f                   (f),
+      .blocks              (blocks),
+      .fact_read           (fact_read),
+      .fact_col            (fact_col),
+      .fact_pass           (fact_pass),
+      .ms_valid            (ms_valid),
+      .near_singular       (near_singular),
+      .op_read             (op_read),
+      .op_type             (op_type),
+      .op_row              (op_row),
+      .op_pass             (op_pass),
+      .op_chunk            (op_chunk),
+      .op_tag              (op_tag),
+      .op_sub              (op_sub),
+      .op_bwd              (op_bwd),
+      .op_row_last         (op_row_last),
+      .op_dd_last          (op_dd_last),
+      .op_ceb_last         (op_ceb_last),
+      .z_we                (z_we),
+      .z_chunk             (work_chunk),
+      .ceb_done            (ceb_done),
+      .dd_done             (dd_done),
+      .dd_vec              (dd_vec),
+      .w_done              (w_done),
+      .ceb_rd_slot         (ceb_rd_slot),
+      .ceb_release         (ceb_release),
+      .bld_claim           (bld_claim),
+      .bld_slot_free       (bld_slot_free),
+      .bld_claim_slot      (bld_claim_slot),
+      .bld_rec_we          (bld_rec_we),
+      .bld_rec_slot        (bld_rec_slot),
+      .bld_rec             (bld_rec),
+      .bld_slot            (bld_slot),
+      .bld_ns_set          (bld_ns_set),
+      .bld_done            (bld_done),
+      .bld_abandon         (bld_abandon),
+      .prm_req_valid       (prm_req_valid),
+      .prm_req_ready       (prm_req_ready),
+      .prm_req_slot        (prm_req_slot),
+      .prm_req_layer       (prm_req_layer),
+      .prm_req_dd          (prm_req_dd),
+      .prm_req_last        (prm_req_last),
+      .prm_req_f           (prm_req_f),
+      .prm_req_reg         (prm_req_reg),
+      .prm_req_llrs        (prm_req_llrs),
+      .prm_req_ctx         (prm_req_ctx),
+      .bld_group_done      (bld_group_done),
+      .bld_group_ctx       (bld_group_ctx),
+      .bld_group_last      (bld_group_last),
+      .chol_busy_ctx       (chol_busy_ctx),
+      .build_pending_cycles(build_pending_cycles)
+  );
+
+  // L store, working store and array operands
+  hmd_chol_store #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .layers       (layers),
+      .take         (take),
+      .take_a       (gh_a),
+      .lcol_we      (lcol_we),
+      .lcol_col     (lcol_col),
+      .lcol_pass    (lcol_pass),
+      .lcol_mask    (lcol_mask),
+      .lcol_data    (lcol_data),
+      .work_we      (work_we),
+      .work_row     (work_row),
+      .work_chunk   (work_chunk),
+      .work_data    (work_data),
+      .op_read      (op_read),
+      .op_type      (op_type),
+      .op_row       (op_row),
+      .op_pass      (op_pass),
+      .op_chunk     (op_chunk),
+      .op_tag       (op_tag),
+      .arr_op_valid (arr_op_valid),
+      .arr_op_conj_a(arr_op_conj_a),
+      .arr_op_a     (arr_op_a),
+      .arr_op_b     (arr_op_b),
+      .arr_op_tag   (arr_op_tag),
+      .bc_row       (bc_row),
+      .bc_value     (bc_value)
+  );
+
+  // Factorization
+  hmd_chol_fact #(
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_fact (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .take          (take),
+      .take_a        (gh_a),
+      .gen           (gen),
+      .layers        (layers),
+      .chol_req_valid(chol_req_valid),
+      .chol_req_value(chol_req_value),
+      .chol_req_tag  (chol_req_tag),
+      .chol_rsp_valid(chol_rsp_valid),
+      .rsp_tag       (rsp_tag),
+      .rsp_exp       (rsp_exp),
+      .rsp_isqrt     (rsp_isqrt),
+      .fact_read     (fact_read),
+      .fact_col      (fact_col),
+      .fact_pass     (fact_pass),
+      .arr_res_sum   (arr_res_sum),
+      .lcol_we       (lcol_we),
+      .lcol_col      (lcol_col),
+      .lcol_pass     (lcol_pass),
+      .lcol_mask     (lcol_mask),
+      .lcol_data     (lcol_data),
+      .ms_vec        (ms_vec),
+      .k_vec         (k_vec),
+      .ms_valid      (ms_valid),
+      .near_singular (near_singular)
+  );
+
+  // Substitution
+  hmd_chol_subst #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_subst (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .take         (take),
+      .f            (f),
+      .layers       (layers),
+      .blocks       (blocks),
+      .op_valid     (op_sub),
+      .op_bwd       (op_bwd),
+      .op_row       (op_row),
+      .op_chunk     (op_chunk),
+      .op_row_last  (op_row_last),
+      .op_dd_last   (op_dd_last),
+      .op_ceb_last  (op_ceb_last),
+      .ceb_rd_en    (ceb_rd_en),
+      .ceb_rd_block (ceb_rd_block),
+      .ceb_rd_layer (ceb_rd_layer),
+      .ceb_rd_data  (ceb_rd_data),
+      .ceb_done     (ceb_done),
+      .arr_res_sum  (arr_res_sum),
+      .ms_vec       (ms_vec),
+      .k_vec        (k_vec),
+      .bc_row       (bc_row),
+      .bc_value     (bc_value),
+      .work_we      (work_we),
+      .work_row     (work_row),
+      .work_chunk   (work_chunk),
+      .work_data    (work_data),
+      .z_we         (z_we),
+      .dd_done      (dd_done),
+      .dd_vec       (dd_vec),
+      .bld_we       (bld_we),
+      .bld_row      (bld_row),
+      .bld_block    (bld_block),
+      .bld_wdata    (bld_wdata),
+      .bld_shift_we (bld_shift_we),
+      .bld_shift_row(bld_shift_row),
+      .bld_shift    (bld_shift),
+      .w_done       (w_done)
+  );
+
+  // Inputs used by the bound checker only, or not at all
+  wire unused_inputs;
+
+  assign unused_inputs = &{1'b0, arr_res_valid, arr_res_tag, chol_req_ready, rsp_recip, rsp_zero};
+
+endmodule

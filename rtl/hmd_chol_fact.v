@@ -1,0 +1,498 @@
+// Cholesky factorization datapath
+
+`include "hmd_defs.vh"
+
+module hmd_chol_fact #(
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter SLOTS = NUM_LAYERS / 2,
+    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2
+) (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  flush,
+    // Group start
+    input  wire                                  take,
+    input  wire [                  UPPER*36-1:0] take_a,
+    input  wire [                           3:0] gen,
+    input  wire [                           4:0] layers,
+    // Pivot requests
+    output wire                                  chol_req_valid,
+    output wire [             `HMD_RCP_IN_W-1:0] chol_req_value,
+    output wire [            `HMD_RCP_TAG_W-1:0] chol_req_tag,
+    input  wire                                  chol_rsp_valid,
+    input  wire [            `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire [            `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire [           `HMD_RCP_MANT_W-1:0] rsp_isqrt,
+    // Partial-sum ops on the matrix array
+    output wire                                  fact_read,
+    output wire [                           3:0] fact_col,
+    output wire                                  fact_pass,
+    input  wire [                      8*96-1:0] arr_res_sum,
+    // Column writes to the L store
+    output wire                                  lcol_we,
+    output wire [                           3:0] lcol_col,
+    output wire                                  lcol_pass,
+    output wire [                     SLOTS-1:0] lcol_mask,
+    output wire [                  SLOTS*36-1:0] lcol_data,
+    // Pivot results
+    output wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
+    output wire [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
+    output wire [                NUM_LAYERS-1:0] ms_valid,
+    output wire                                  near_singular
+);
+
+  localparam C_W = `HMD_CHOL_W;
+  localparam X_W = `HMD_WORK_W;
+  localparam MANT_W = `HMD_RCP_MANT_W;
+  localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam IN_W = `HMD_RCP_IN_W;
+  localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
+  localparam SUM_W = 48;
+  localparam PART_W = 42;
+  localparam SQUARE_W = 2 * C_W;
+  localparam CM_W = C_W + X_W + 2;
+  localparam X_SUM_W = CM_W + 1;
+  localparam AR_SHIFT = 12;
+  localparam AR_WIDE_W = X_SUM_W - AR_SHIFT;
+  localparam READ_LAT = `HMD_ARR_LAT + 2;
+  localparam [4:0] SLOTS_COUNT = SLOTS[4:0];
+
+  // Column events, counted in cycles from the accepted pivot result
+  // The partial sums of the next column are in place eight cycles after a
+  // pivot request, so the reciprocal unit must take at least that long to
+  // answer. The bound checker asserts it.
+  localparam EV_PASS1 = 1;
+  localparam EV_PIVOT_L = 3;
+  localparam EV_PIVOT_D = 4;
+  localparam EV_OUT0 = 4;
+  localparam EV_OUT1 = 5;
+  localparam EV_SUM1 = 7;
+  localparam EV_AR0 = 7;
+  localparam EV_AR1 = 8;
+  localparam EV_PIVOT_AR = 9;
+  localparam EV_STAGES = 9;
+
+  localparam [11:0] AR_BIAS = 12'h800;
+
+  localparam [PART_W-1:0] PIVOT_MIN = 42'd65536;
+  localparam [PART_W-1:0] PIVOT_MAX = 42'hFFFF_FFFF;
+
+  genvar lane;
+  genvar row;
+
+  // Row 0 of A, conjugated and scaled to ar at F=20
+  function [2*X_W-1:0] first_ar;
+    input [35:0] entry;
+    reg signed [X_W-1:0] first_re;
+    reg signed [X_W-1:0] first_im;
+    begin
+      first_re = {{(X_W - C_W - 4) {entry[C_W-1]}}, entry[C_W-1:0], 4'd0};
+      first_im = {{(X_W - C_W - 4) {entry[2*C_W-1]}}, entry[2*C_W-1:C_W], 4'd0};
+      first_ar = {-first_im, first_re};
+    end
+  endfunction
+
+  // Pivot sequence
+  reg [3:0] col_reg;
+  reg [3:0] work_col_reg;
+  reg wait_reg;
+  reg request_reg;
+  reg [EV_STAGES-1:0] event_reg;
+  reg [2:1] take_delay_reg;
+  reg [NUM_LAYERS-1:0] ms_valid_reg;
+  reg near_singular_reg;
+  reg signed [PART_W-1:0] pivot_reg;
+  reg [MANT_W-1:0] lane_ms_reg;
+  reg [EXP_W-1:0] lane_k_reg;
+
+  wire accept;
+  wire run;
+  wire last_col;
+  wire pivot_low;
+  wire pivot_high;
+  wire [3:0] next_col;
+  wire [3:0] pivot_row;
+
+  assign last_col = ({1'b0, col_reg} == layers - 5'd1);
+  assign accept = wait_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
+  assign run = accept && !last_col;
+  assign next_col = work_col_reg + 4'd1;
+  assign pivot_row = work_col_reg + 4'd2;
+
+  // Clamp the pivot
+  assign pivot_low = (pivot_reg < $signed(PIVOT_MIN));
+  assign pivot_high = (pivot_reg > $signed(PIVOT_MAX));
+
+  assign chol_req_valid = request_reg;
+  assign chol_req_value = pivot_low ? PIVOT_MIN[IN_W-1:0] : (pivot_high ? PIVOT_MAX[IN_W-1:0] : pivot_reg[IN_W-1:0]);
+  assign chol_req_tag = {gen, col_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      col_reg           <= 4'd0;
+      wait_reg          <= 1'b0;
+      request_reg       <= 1'b0;
+      event_reg         <= {EV_STAGES{1'b0}};
+      take_delay_reg    <= 2'b00;
+      ms_valid_reg      <= {NUM_LAYERS{1'b0}};
+      near_singular_reg <= 1'b0;
+    end else begin
+      event_reg      <= {event_reg[EV_STAGES-2:0], run};
+      take_delay_reg <= {take_delay_reg[1], take};
+
+      if (take) begin
+        col_reg           <= 4'd0;
+        request_reg       <= 1'b1;
+        ms_valid_reg      <= {NUM_LAYERS{1'b0}};
+        near_singular_reg <= 1'b0;
+      end else begin
+        request_reg <= event_reg[EV_PIVOT_D-1];
+      end
+
+      if (request_reg) begin
+        wait_reg <= 1'b1;
+        if (pivot_low) begin
+          near_singular_reg <= 1'b1;
+        end
+      end else if (accept) begin
+        wait_reg <= 1'b0;
+      end
+
+      if (accept) begin
+        ms_valid_reg[col_reg[ROW_W-1:0]] <= 1'b1;
+        col_reg <= col_reg + 4'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run) begin
+      lane_ms_reg  <= rsp_isqrt;
+      lane_k_reg   <= rsp_exp;
+      work_col_reg <= col_reg;
+    end
+  end
+
+  // Partial-sum ops
+  // FACT(1) is requested right after the take and FACT(j+2) as column j is
+  // written, so that the read sees the new column. The array returns -P for
+  // every row of the pass, ten cycles after the request.
+  reg [READ_LAT-1:0] fact_valid_reg;
+  reg [READ_LAT-1:0] fact_pass_reg;
+
+  wire [4:0] read_col;
+  wire read_pass0;
+  wire read_pass1;
+  wire result_valid;
+  wire result_pass;
+
+  assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
+  assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT);
+  assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
+
+  assign fact_read = read_pass0 || read_pass1;
+  assign fact_col = read_col[3:0];
+  assign fact_pass = read_pass1;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fact_valid_reg <= {READ_LAT{1'b0}};
+    end else begin
+      fact_valid_reg <= {fact_valid_reg[READ_LAT-2:0], fact_read};
+    end
+  end
+
+  always @(posedge clk) begin
+    fact_pass_reg <= {fact_pass_reg[READ_LAT-2:0], read_pass1};
+  end
+
+  assign result_valid = fact_valid_reg[READ_LAT-1];
+  assign result_pass  = fact_pass_reg[READ_LAT-1];
+
+  // Column scaling
+  // The lanes start one cycle after the accept, from registers, rows 0 to
+  // SLOTS-1 first and the other rows a cycle later. The pivot lane computes
+  // L[j+1][j] straight from the result, so the next pivot is not delayed.
+  wire pass1_in;
+  wire pass1_out;
+  wire ar_event;
+  wire sum_pass1;
+  wire last_valid;
+
+  wire [NUM_LAYERS*PART_W-1:0] part_re;
+  wire [NUM_LAYERS*PART_W-1:0] part_im;
+  wire [NUM_LAYERS*X_W-1:0] ar_re;
+  wire [NUM_LAYERS*X_W-1:0] ar_im;
+  wire [SLOTS*X_SUM_W-1:0] x_re;
+  wire [SLOTS*X_SUM_W-1:0] x_im;
+
+  reg ar_pass1_reg;
+  reg [2*C_W-1:0] pivot_l_reg;
+
+  assign pass1_in   = event_reg[EV_PASS1-1];
+  assign pass1_out  = event_reg[EV_OUT1-1];
+  assign sum_pass1  = event_reg[EV_SUM1-1];
+  assign ar_event   = event_reg[EV_AR0-1] || event_reg[EV_AR1-1];
+  assign last_valid = event_reg[EV_OUT0-1] || event_reg[EV_OUT1-1];
+
+  always @(posedge clk) begin
+    ar_pass1_reg <= sum_pass1;
+  end
+
+  generate
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_lane
+      localparam integer HIGH_ID = SLOTS + lane;
+      localparam [3:0] LOW_ROW = lane;
+      localparam [3:0] HIGH_ROW = HIGH_ID[3:0];
+      localparam [ROW_W-1:0] LOW_INDEX = lane;
+      localparam [ROW_W-1:0] HIGH_INDEX = HIGH_ID[ROW_W-1:0];
+
+      wire signed [C_W-1:0] l_re;
+      wire signed [C_W-1:0] l_im;
+      wire signed [CM_W-1:0] p_re;
+      wire signed [CM_W-1:0] p_im;
+      wire [3:0] out_row;
+      wire [ROW_W-1:0] sum_row;
+      wire [PART_W-1:0] sum_part_re;
+      wire [PART_W-1:0] sum_part_im;
+
+      reg [X_W-1:0] lane_re_reg;
+      reg [X_W-1:0] lane_im_reg;
+      reg signed [X_SUM_W-1:0] x_re_reg;
+      reg signed [X_SUM_W-1:0] x_im_reg;
+
+      // Pick the row of the pass
+      always @(posedge clk) begin
+        lane_re_reg <= pass1_in ? ar_re[(SLOTS+lane)*X_W+:X_W] : ar_re[lane*X_W+:X_W];
+        lane_im_reg <= pass1_in ? ar_im[(SLOTS+lane)*X_W+:X_W] : ar_im[lane*X_W+:X_W];
+      end
+
+      hmd_chol_lscale u_scale (
+          .clk (clk),
+          .x_re(lane_re_reg),
+          .x_im(lane_im_reg),
+          .ms  (lane_ms_reg),
+          .k   (lane_k_reg),
+          .l_re(l_re),
+          .l_im(l_im)
+      );
+
+      // Column below the diagonal
+      assign out_row = pass1_out ? HIGH_ROW : LOW_ROW;
+      assign lcol_mask[lane] = (out_row > work_col_reg) && ({1'b0, out_row} < layers);
+      assign lcol_data[lane*36+:36] = {l_im, l_re};
+
+      // Last term, 2^11 - conj(L[j+1][j]) * L[i][j]
+      hmd_chol_cmul #(
+          .BIAS_W(12)
+      ) u_last (
+          .clk (clk),
+          .c_re(pivot_l_reg[C_W-1:0]),
+          .c_im(pivot_l_reg[2*C_W-1:C_W]),
+          .x_re({{(X_W - C_W) {l_re[C_W-1]}}, l_re}),
+          .x_im({{(X_W - C_W) {l_im[C_W-1]}}, l_im}),
+          .bias(last_valid ? AR_BIAS : 12'd0),
+          .p_re(p_re),
+          .p_im(p_im)
+      );
+
+      // a[i][j+1] + 2^11
+      assign sum_row = sum_pass1 ? HIGH_INDEX : LOW_INDEX;
+      assign sum_part_re = part_re[sum_row*PART_W+:PART_W];
+      assign sum_part_im = part_im[sum_row*PART_W+:PART_W];
+
+      always @(posedge clk) begin
+        x_re_reg <= {p_re[CM_W-1], p_re} + {{(X_SUM_W - PART_W) {sum_part_re[PART_W-1]}}, sum_part_re};
+        x_im_reg <= {p_im[CM_W-1], p_im} + {{(X_SUM_W - PART_W) {sum_part_im[PART_W-1]}}, sum_part_im};
+      end
+
+      assign x_re[lane*X_SUM_W+:X_SUM_W] = x_re_reg;
+      assign x_im[lane*X_SUM_W+:X_SUM_W] = x_im_reg;
+
+      // Bits below the rounding point
+      wire unused_round;
+
+      assign unused_round = &{1'b0, x_re[lane*X_SUM_W+:AR_SHIFT], x_im[lane*X_SUM_W+:AR_SHIFT]};
+    end
+  endgenerate
+
+  // Per-row partial sums and ar values
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
+      localparam LANE = row % SLOTS;
+      localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
+      localparam [0:0] PASS = PASS_ID;
+      localparam [3:0] ROW_ID = row;
+
+      wire signed [SUM_W-1:0] sum_re;
+      wire signed [SUM_W-1:0] sum_im;
+      wire signed [SUM_W-1:0] neg_re;
+      wire signed [SUM_W-1:0] neg_im;
+      wire signed [X_W-1:0] round_re;
+      wire signed [X_W-1:0] round_im;
+
+      reg signed [PART_W-1:0] part_re_reg;
+      reg signed [PART_W-1:0] part_im_reg;
+      reg signed [X_W-1:0] ar_re_reg;
+      reg signed [X_W-1:0] ar_im_reg;
+
+      assign sum_re = arr_res_sum[LANE*96+:SUM_W];
+      assign sum_im = arr_res_sum[LANE*96+SUM_W+:SUM_W];
+      assign neg_re = -sum_re;
+      assign neg_im = -sum_im;
+
+      always @(posedge clk) begin
+        if (result_valid && (result_pass == PASS)) begin
+          part_re_reg <= neg_re[PART_W-1:0];
+          part_im_reg <= neg_im[PART_W-1:0];
+        end
+      end
+
+      // ar = sat24(rnd(a, 12)), kept for rows below the next pivot
+      hmd_chol_sat #(
+          .IN_W (AR_WIDE_W),
+          .OUT_W(X_W)
+      ) u_round_re (
+          .value (x_re[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
+          .result(round_re)
+      );
+
+      hmd_chol_sat #(
+          .IN_W (AR_WIDE_W),
+          .OUT_W(X_W)
+      ) u_round_im (
+          .value (x_im[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
+          .result(round_im)
+      );
+
+      // Row 0 is never below a pivot
+      if (row == 0) begin : g_first
+        wire unused_first;
+
+        assign unused_first = &{1'b0, round_re, round_im};
+
+        always @(posedge clk) begin
+          ar_re_reg <= {X_W{1'b0}};
+          ar_im_reg <= {X_W{1'b0}};
+        end
+      end else begin : g_below
+        wire [2*X_W-1:0] take_ar;
+
+        assign take_ar = first_ar(take_a[row*36+:36]);
+
+        always @(posedge clk) begin
+          if (take) begin
+            ar_re_reg <= take_ar[0+:X_W];
+            ar_im_reg <= take_ar[X_W+:X_W];
+          end else if (ar_event && (ar_pass1_reg == PASS) && (ROW_ID > next_col)) begin
+            ar_re_reg <= round_re;
+            ar_im_reg <= round_im;
+          end
+        end
+      end
+
+      assign part_re[row*PART_W+:PART_W] = part_re_reg;
+      assign part_im[row*PART_W+:PART_W] = part_im_reg;
+      assign ar_re[row*X_W+:X_W] = ar_re_reg;
+      assign ar_im[row*X_W+:X_W] = ar_im_reg;
+
+      wire unused_sum;
+
+      assign unused_sum = &{1'b0, neg_re[SUM_W-1:PART_W], neg_im[SUM_W-1:PART_W]};
+    end
+  endgenerate
+
+  // Pivot lane
+  reg signed [X_W-1:0] pivot_ar_re_reg;
+  reg signed [X_W-1:0] pivot_ar_im_reg;
+
+  wire signed [C_W-1:0] pivot_l_re;
+  wire signed [C_W-1:0] pivot_l_im;
+  wire [2*X_W-1:0] take_pivot_ar;
+
+  assign take_pivot_ar = first_ar(take_a[36+:36]);
+
+  always @(posedge clk) begin
+    if (take) begin
+      pivot_ar_re_reg <= take_pivot_ar[0+:X_W];
+      pivot_ar_im_reg <= take_pivot_ar[X_W+:X_W];
+    end else if (event_reg[EV_PIVOT_AR-1]) begin
+      pivot_ar_re_reg <= ar_re[pivot_row[ROW_W-1:0]*X_W+:X_W];
+      pivot_ar_im_reg <= ar_im[pivot_row[ROW_W-1:0]*X_W+:X_W];
+    end
+  end
+
+  hmd_chol_lscale u_pivot_scale (
+      .clk (clk),
+      .x_re(pivot_ar_re_reg),
+      .x_im(pivot_ar_im_reg),
+      .ms  (rsp_isqrt),
+      .k   (rsp_exp),
+      .l_re(pivot_l_re),
+      .l_im(pivot_l_im)
+  );
+
+  // L[j+1][j] is held for both passes of the last-term lanes
+  always @(posedge clk) begin
+    if (event_reg[EV_PIVOT_L-1]) begin
+      pivot_l_reg <= {pivot_l_im, pivot_l_re};
+    end
+  end
+
+  // Next pivot d[j+1] = P[j+1] - |L[j+1][j]|^2
+  reg signed [  PART_W-1:0] pivot_part_reg;
+  reg signed [SQUARE_W-1:0] square_re_reg;
+  reg signed [SQUARE_W-1:0] square_im_reg;
+
+  always @(posedge clk) begin
+    if (event_reg[EV_PIVOT_L-1]) begin
+      pivot_part_reg <= part_re[next_col[ROW_W-1:0]*PART_W+:PART_W];
+    end
+
+    square_re_reg <= pivot_l_re * pivot_l_re;
+    square_im_reg <= pivot_l_im * pivot_l_im;
+
+    if (take) begin
+      pivot_reg <= {{(PART_W - C_W - 16) {take_a[C_W-1]}}, take_a[C_W-1:0], 16'd0};
+    end else if (event_reg[EV_PIVOT_D-1]) begin
+      pivot_reg <= pivot_part_reg - {{(PART_W - SQUARE_W) {1'b0}}, square_re_reg}
+          - {{(PART_W - SQUARE_W) {1'b0}}, square_im_reg};
+    end
+  end
+
+  assign lcol_we   = last_valid;
+  assign lcol_col  = work_col_reg;
+  assign lcol_pass = pass1_out;
+
+  // Pivot results
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_result
+      reg [MANT_W-1:0] ms_reg;
+      reg [ EXP_W-1:0] k_reg;
+
+      always @(posedge clk) begin
+        if (accept && (col_reg == row)) begin
+          ms_reg <= rsp_isqrt;
+          k_reg  <= rsp_exp;
+        end
+      end
+
+      assign ms_vec[row*MANT_W+:MANT_W] = ms_reg;
+      assign k_vec[row*EXP_W+:EXP_W]    = k_reg;
+    end
+  endgenerate
+
+  assign ms_valid      = ms_valid_reg;
+  assign near_singular = near_singular_reg;
+
+  // Array lanes beyond SLOTS
+  generate
+    if (SLOTS < 8) begin : g_narrow
+      wire unused_lanes;
+
+      assign unused_lanes = &{1'b0, arr_res_sum[8*96-1:SLOTS*96]};
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,310 @@
+// Cholesky stores and array operands
+
+`include "hmd_defs.vh"
+
+module hmd_chol_store #(
+    parameter NUM_ANT = 64,
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter SLOTS = NUM_LAYERS / 2,
+    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2,
+    parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
+    parameter CHUNK_W = $clog2(CHUNKS)
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                flush,
+    input  wire [         4:0] layers,
+    // Group start
+    input  wire                take,
+    input  wire [UPPER*36-1:0] take_a,
+    // L column writes
+    input  wire                lcol_we,
+    input  wire [         3:0] lcol_col,
+    input  wire                lcol_pass,
+    input  wire [   SLOTS-1:0] lcol_mask,
+    input  wire [SLOTS*36-1:0] lcol_data,
+    // Working store writes
+    input  wire                work_we,
+    input  wire [         3:0] work_row,
+    input  wire [ CHUNK_W-1:0] work_chunk,
+    input  wire [SLOTS*48-1:0] work_data,
+    // Op read
+    input  wire                op_read,
+    input  wire [         1:0] op_type,
+    input  wire [         3:0] op_row,
+    input  wire                op_pass,
+    input  wire [ CHUNK_W-1:0] op_chunk,
+    input  wire [         7:0] op_tag,
+    // Matrix array op
+    output wire                arr_op_valid,
+    output wire                arr_op_conj_a,
+    output wire [ 8*16*36-1:0] arr_op_a,
+    output wire [ 8*16*48-1:0] arr_op_b,
+    output wire [         7:0] arr_op_tag,
+    // Last-term coefficient L[row+1][row]
+    input  wire [         3:0] bc_row,
+    output wire [        35:0] bc_value
+);
+
+  localparam N = NUM_LAYERS;
+  localparam COLS = NUM_LAYERS + NUM_ANT;
+  localparam TERMS = 16;
+  localparam PORT_SLOTS = 8;
+  localparam C_W = `HMD_CHOL_W;
+  localparam X_W = `HMD_WORK_W;
+
+  localparam [1:0] OP_FACT = 2'd0;
+  localparam [1:0] OP_FWD = 2'd1;
+  localparam [1:0] OP_BWD = 2'd2;
+
+  // -2^16 carries the initial term through the array
+  localparam [35:0] MINUS_ONE = {18'd0, 18'h30000};
+
+  genvar row;
+  genvar col;
+
+  function integer upper_index;
+    input integer i;
+    input integer j;
+    begin
+      upper_index = i * N - i * (i - 1) / 2 + (j - i);
+    end
+  endfunction
+
+  // L store
+  // Entry (i, t), t <= i, holds A[t][i] (upper, not conjugated) after the
+  // take and L[i][t] once column t is scaled. The diagonal keeps A[i][i].
+  wire [N*N*36-1:0] lstore;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_lrow
+      for (col = 0; col < N; col = col + 1) begin : g_lcol
+        if (col <= row) begin : g_entry
+          localparam [3:0] COL_ID = col;
+          localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
+          localparam [0:0] PASS_BIT = PASS_ID;
+
+          reg [35:0] value_reg;
+
+          always @(posedge clk) begin
+            if (take) begin
+              value_reg <= take_a[upper_index(col, row)*36+:36];
+            end else if (lcol_we && (col < row) && (lcol_col == COL_ID) && (lcol_pass == PASS_BIT)
+                         && lcol_mask[row%SLOTS]) begin
+              value_reg <= lcol_data[(row%SLOTS)*36+:36];
+            end
+          end
+
+          assign lstore[(row*N+col)*36+:36] = value_reg;
+        end else begin : g_zero
+          assign lstore[(row*N+col)*36+:36] = 36'd0;
+        end
+      end
+    end
+  endgenerate
+
+  // Working store
+  wire [N*COLS*48-1:0] wstore;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_wrow
+      for (col = 0; col < COLS; col = col + 1) begin : g_wcol
+        localparam [3:0] ROW_ID = row;
+        localparam integer CHUNK_ID = col / SLOTS;
+
+        reg [47:0] value_reg;
+
+        always @(posedge clk) begin
+          if (work_we && (work_row == ROW_ID) && (work_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
+            value_reg <= work_data[(col%SLOTS)*48+:48];
+          end
+        end
+
+        assign wstore[(row*COLS+col)*48+:48] = value_reg;
+      end
+    end
+  endgenerate
+
+  // Operand selects
+  reg [N-1:0] row_hot;
+  reg [CHUNKS-1:0] chunk_hot;
+  reg [TERMS*36-1:0] a_next;
+  reg [TERMS-1:0] b_term;
+  reg [TERMS-1:0] b_conj;
+  reg [PORT_SLOTS-1:0] slot_next;
+  reg [SLOTS*TERMS*48-1:0] b_next;
+  reg [35:0] a_word;
+  reg [47:0] b_word;
+  reg [47:0] fact_word;
+  reg [35:0] l_word;
+
+  integer index;
+  integer term;
+  integer source;
+  integer slot;
+  integer slot_term;
+  integer slot_source;
+  integer slot_row;
+  integer bc_index;
+
+  always @(*) begin
+    for (index = 0; index < N; index = index + 1) begin
+      row_hot[index] = (op_row == index[3:0]);
+    end
+
+    for (index = 0; index < CHUNKS; index = index + 1) begin
+      chunk_hot[index] = (op_chunk == index[CHUNK_W-1:0]);
+    end
+  end
+
+  // Term operands, common to every slot
+  //   FACT(j)  t < j-1: conj(L[j][t]) against L[i][t], t = j: -2^16 against A[i][j]
+  //   FWD(l)   t < l: L[l][t] against Z[t][c]
+  //   BWD(m)   t > m+1: conj(L[t][m]) against W[t][c], t = m: -2^16 against Z[m][c]
+  always @(*) begin
+    a_next = {TERMS * 36{1'b0}};
+    b_term = {TERMS{1'b0}};
+    b_conj = {TERMS{1'b0}};
+
+    for (term = 0; term < N; term = term + 1) begin
+      a_word = 36'd0;
+      for (source = 0; source < N; source = source + 1) begin
+        if (op_type == OP_BWD) begin
+          a_word = a_word | ({36{row_hot[source]}} & lstore[(term*N+source)*36+:36]);
+        end else begin
+          a_word = a_word | ({36{row_hot[source]}} & lstore[(source*N+term)*36+:36]);
+        end
+      end
+
+      case (op_type)
+        OP_FACT: begin
+          if (term + 1 < {28'd0, op_row}) begin
+            a_next[term*36+:36] = a_word;
+            b_term[term] = 1'b1;
+          end else if (term[3:0] == op_row) begin
+            a_next[term*36+:36] = MINUS_ONE;
+            b_term[term] = 1'b1;
+            b_conj[term] = 1'b1;
+          end
+        end
+        OP_FWD: begin
+          if (term < {28'd0, op_row}) begin
+            a_next[term*36+:36] = a_word;
+            b_term[term] = 1'b1;
+          end
+        end
+        default: begin
+          if ((term > {28'd0, op_row} + 1) && (term < {27'd0, layers})) begin
+            a_next[term*36+:36] = a_word;
+            b_term[term] = 1'b1;
+          end else if (term[3:0] == op_row) begin
+            a_next[term*36+:36] = MINUS_ONE;
+            b_term[term] = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Slot operands
+  always @(*) begin
+    b_next = {SLOTS * TERMS * 48{1'b0}};
+    slot_next = {PORT_SLOTS{1'b0}};
+
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_row = op_pass ? SLOTS + slot : slot;
+      if (op_type == OP_FACT) begin
+        slot_next[slot] = (slot_row >= {28'd0, op_row}) && (slot_row < {27'd0, layers});
+      end else if ((op_type == OP_FWD) && (op_chunk < 2)) begin
+        slot_next[slot] = ({{(32 - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {27'd0, layers});
+      end else begin
+        slot_next[slot] = 1'b1;
+      end
+
+      for (slot_term = 0; slot_term < N; slot_term = slot_term + 1) begin
+        l_word = lstore[(slot_row*N+slot_term)*36+:36];
+        fact_word = {
+          {(X_W - C_W) {l_word[35]}}, l_word[35:18], {(X_W - C_W) {l_word[17]}}, l_word[17:0]
+        };
+        if (b_conj[slot_term]) begin
+          fact_word[47:24] = -fact_word[47:24];
+        end
+
+        b_word = 48'd0;
+        for (slot_source = 0; slot_source < CHUNKS; slot_source = slot_source + 1) begin
+          b_word = b_word | ({48{chunk_hot[slot_source]}} & wstore[(slot_term*COLS+slot_source*SLOTS+slot)*48+:48]);
+        end
+
+        if (op_type == OP_FACT) begin
+          b_word = fact_word;
+        end
+
+        if (b_term[slot_term] && slot_next[slot]) begin
+          b_next[(slot*TERMS+slot_term)*48+:48] = b_word;
+        end
+      end
+    end
+  end
+
+  // Op registers
+  reg valid_reg;
+  reg conj_reg;
+  reg [7:0] tag_reg;
+  reg [PORT_SLOTS-1:0] slot_reg;
+  reg [TERMS*36-1:0] a_reg;
+  reg [SLOTS*TERMS*48-1:0] b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= 1'b0;
+    end else begin
+      valid_reg <= op_read;
+    end
+  end
+
+  // Operands are zero whenever no op is presented
+  always @(posedge clk) begin
+    if (op_read && !flush) begin
+      conj_reg <= (op_type != OP_FWD);
+      tag_reg  <= op_tag;
+      slot_reg <= slot_next;
+      a_reg    <= a_next;
+      b_reg    <= b_next;
+    end else begin
+      slot_reg <= {PORT_SLOTS{1'b0}};
+      b_reg    <= {SLOTS * TERMS * 48{1'b0}};
+    end
+  end
+
+  generate
+    for (row = 0; row < PORT_SLOTS; row = row + 1) begin : g_slot
+      assign arr_op_a[row*TERMS*36+:TERMS*36] = {TERMS * 36{slot_reg[row]}} & a_reg;
+
+      if (row < SLOTS) begin : g_used
+        assign arr_op_b[row*TERMS*48+:TERMS*48] = b_reg[row*TERMS*48+:TERMS*48];
+      end else begin : g_unused
+        assign arr_op_b[row*TERMS*48+:TERMS*48] = {TERMS * 48{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign arr_op_valid  = valid_reg;
+  assign arr_op_conj_a = conj_reg;
+  assign arr_op_tag    = tag_reg;
+
+  // Last-term coefficient
+  reg [35:0] bc_word;
+
+  always @(*) begin
+    bc_word = 36'd0;
+    for (bc_index = 0; bc_index + 1 < N; bc_index = bc_index + 1) begin
+      if (bc_row == bc_index[3:0]) begin
+        bc_word = lstore[((bc_index+1)*N+bc_index)*36+:36];
+      end
+    end
+  end
+
+  assign bc_value = bc_word;
+
+endmodule

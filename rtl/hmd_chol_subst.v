@@ -1,0 +1,532 @@
+// Forward and backward substitution datapath
+
+`include "hmd_defs.vh"
+
+module hmd_chol_subst #(
+    parameter NUM_ANT = 64,
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter SLOTS = NUM_LAYERS / 2,
+    parameter NUM_BLOCKS = NUM_ANT / 16,
+    parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
+    parameter CHUNK_W = $clog2(CHUNKS)
+) (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire                                         flush,
+    input  wire                                         take,
+    input  wire signed [                           4:0] f,
+    input  wire        [                           4:0] layers,
+    input  wire        [                NUM_BLOCKS-1:0] blocks,
+    // Ops, in the cycle their operands are read
+    input  wire                                         op_valid,
+    input  wire                                         op_bwd,
+    input  wire        [                           3:0] op_row,
+    input  wire        [                   CHUNK_W-1:0] op_chunk,
+    input  wire                                         op_row_last,
+    input  wire                                         op_dd_last,
+    input  wire                                         op_ceb_last,
+    // Channel-estimate reads
+    output wire                                         ceb_rd_en,
+    output wire        [                           1:0] ceb_rd_block,
+    output wire        [                           3:0] ceb_rd_layer,
+    input  wire        [                         511:0] ceb_rd_data,
+    output wire                                         ceb_done,
+    // Array results
+    input  wire        [                      8*96-1:0] arr_res_sum,
+    // Pivot results and last-term coefficient
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
+    output wire        [                           3:0] bc_row,
+    input  wire        [                          35:0] bc_value,
+    // Working store writes
+    output wire                                         work_we,
+    output wire        [                           3:0] work_row,
+    output wire        [                   CHUNK_W-1:0] work_chunk,
+    output wire        [                  SLOTS*48-1:0] work_data,
+    output wire                                         z_we,
+    // Diagonal of the inverse
+    output wire                                         dd_done,
+    output wire        [             NUM_LAYERS*32-1:0] dd_vec,
+    // W slot writes
+    output wire                                         bld_we,
+    output wire        [                           3:0] bld_row,
+    output wire        [                           1:0] bld_block,
+    output wire        [                         511:0] bld_wdata,
+    output wire                                         bld_shift_we,
+    output wire        [                           3:0] bld_shift_row,
+    output wire        [              `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                                         w_done
+);
+
+  localparam X_W = `HMD_WORK_W;
+  localparam C_W = `HMD_CHOL_W;
+  localparam CM_W = C_W + X_W + 2;
+  localparam [11:0] TR_BIAS = 12'h100;
+  localparam MANT_W = `HMD_RCP_MANT_W;
+  localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
+  localparam ID_CHUNKS = 2;
+  localparam ANT_CHUNKS = NUM_ANT / SLOTS;
+  localparam ANT_CHUNK_W = (ANT_CHUNKS > 1) ? $clog2(ANT_CHUNKS) : 1;
+  localparam BLOCK_CHUNKS = 16 / SLOTS;
+  localparam BLOCK_CHUNK_W = $clog2(BLOCK_CHUNKS);
+  localparam SLOT_W = 4 - BLOCK_CHUNK_W;
+  localparam SUM_W = 48;
+  localparam INIT_W = 48;
+  localparam SUB_W = 50;
+  localparam Y_W = 32;
+  localparam Y_SHIFT = 9;
+  localparam [4:0] INIT_SHIFT = 5'd23;
+  localparam [INIT_W-1:0] UNIT_WIDE = 48'h0000_8000_0000;
+  localparam [INIT_W-1:0] ROUND_BIAS = 48'h0000_0000_0100;
+
+  // Pipeline stages, counted from the operand read
+  localparam ST_BC = 6;
+  localparam ST_LAST = 7;
+  localparam ST_INIT = 8;
+  localparam ST_Y = 10;
+  localparam ST_OUT = 15;
+  localparam ST_DD = 19;
+  localparam STAGES = ST_DD;
+
+  // Op tags through the pipeline
+  localparam META_W = 4 + CHUNK_W + 5;
+  localparam M_BWD = 0;
+  localparam M_ROW_LAST = 1;
+  localparam M_DD_LAST = 2;
+  localparam M_CEB_LAST = 3;
+  localparam M_ROW = 4;
+  localparam M_CHUNK = 8;
+  localparam M_IDENTITY = 8 + CHUNK_W;
+
+  genvar lane;
+  integer stage;
+
+  reg [STAGES:1] valid_reg;
+  reg [META_W-1:0] meta_reg[1:STAGES];
+
+  wire [META_W-1:0] op_meta;
+
+  assign op_meta = {
+    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd,
+    op_chunk,
+    op_row,
+    op_ceb_last,
+    op_dd_last,
+    op_row_last,
+    op_bwd
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {STAGES{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[STAGES-1:1], op_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    meta_reg[1] <= op_meta;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      meta_reg[stage] <= meta_reg[stage-1];
+    end
+  end
+
+  // Fields at the stages that use them
+  wire [3:0] bc_stage_row;
+  wire last_valid;
+  wire last_bwd;
+  wire [3:0] last_row;
+  wire [CHUNK_W-1:0] last_chunk;
+  wire last_identity;
+  wire init_valid;
+  wire [3:0] init_row;
+  wire [CHUNK_W-1:0] init_chunk;
+  wire init_identity;
+  wire [3:0] y_row;
+  wire out_valid;
+  wire out_bwd;
+  wire out_identity;
+  wire out_row_last;
+  wire [3:0] out_row;
+  wire [CHUNK_W-1:0] out_chunk;
+  wire [CHUNK_W-1:0] dd_chunk;
+  wire dd_identity;
+
+  assign bc_stage_row  = meta_reg[ST_BC][M_ROW+:4];
+  assign last_valid    = valid_reg[ST_LAST];
+  assign last_bwd      = meta_reg[ST_LAST][M_BWD];
+  assign last_row      = meta_reg[ST_LAST][M_ROW+:4];
+  assign last_chunk    = meta_reg[ST_LAST][M_CHUNK+:CHUNK_W];
+  assign last_identity = meta_reg[ST_LAST][M_IDENTITY];
+  assign init_valid    = valid_reg[ST_INIT];
+  assign init_row      = meta_reg[ST_INIT][M_ROW+:4];
+  assign init_chunk    = meta_reg[ST_INIT][M_CHUNK+:CHUNK_W];
+  assign init_identity = meta_reg[ST_INIT][M_IDENTITY];
+  assign y_row         = meta_reg[ST_Y][M_ROW+:4];
+  assign out_valid     = valid_reg[ST_OUT];
+  assign out_bwd       = meta_reg[ST_OUT][M_BWD];
+  assign out_identity  = meta_reg[ST_OUT][M_IDENTITY];
+  assign out_row_last  = meta_reg[ST_OUT][M_ROW_LAST];
+  assign out_row       = meta_reg[ST_OUT][M_ROW+:4];
+  assign out_chunk     = meta_reg[ST_OUT][M_CHUNK+:CHUNK_W];
+  assign dd_chunk      = meta_reg[ST_DD-1][M_CHUNK+:CHUNK_W];
+  assign dd_identity   = meta_reg[ST_DD-1][M_IDENTITY];
+
+  // Antenna chunk of an op and its place in the estimate beat
+  wire [CHUNK_W-1:0] last_antenna;
+  wire [CHUNK_W-1:0] init_antenna;
+  wire [BLOCK_CHUNK_W-1:0] init_part;
+
+  assign last_antenna = last_chunk - ID_CHUNKS;
+  assign init_antenna = init_chunk - ID_CHUNKS;
+  assign init_part    = init_antenna[BLOCK_CHUNK_W-1:0];
+
+  // Read the estimate beat of the row
+  wire bottom_row;
+  wire [CHUNK_W-1:0] last_block;
+
+  assign bottom_row   = ({1'b0, last_row} == layers - 5'd1);
+  assign last_block   = last_antenna >> BLOCK_CHUNK_W;
+  assign ceb_rd_en    = last_valid && !last_bwd && !last_identity;
+  assign ceb_rd_block = last_block[1:0];
+  assign ceb_rd_layer = last_row;
+  assign ceb_done     = init_valid && meta_reg[ST_INIT][M_CEB_LAST];
+
+  // Last-term coefficient L[m+1][m] and rounding bias
+  // Both are zero outside backward ops and the coefficient is zero on the
+  // bottom row, so the lanes add nothing to a forward op.
+  wire bc_valid;
+  wire bc_bwd;
+  wire bc_bottom;
+
+  reg [35:0] bc_reg;
+  reg [11:0] bias_reg;
+
+  assign bc_valid  = valid_reg[ST_BC];
+  assign bc_bwd    = meta_reg[ST_BC][M_BWD];
+  assign bc_bottom = ({1'b0, bc_stage_row} == layers - 5'd1);
+  assign bc_row    = bc_stage_row;
+
+  always @(posedge clk) begin
+    bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : 36'd0;
+    bias_reg <= (bc_valid && bc_bwd) ? TR_BIAS : 12'd0;
+  end
+
+  // Last-term operand Wf[m+1][c]
+  // At eight ops a row the previous row's chunk leaves the scaler in the
+  // same cycle and is taken directly. Longer rows queue it.
+  wire last_need;
+  wire [SLOTS*48-1:0] last_operand;
+  wire [SLOTS*48-1:0] out_data;
+  wire out_push;
+
+  assign last_need = last_valid && last_bwd && !bottom_row;
+  assign out_push  = out_valid && out_bwd && (out_row != 4'd0);
+
+  generate
+    if (ANT_CHUNKS > 8) begin : g_queue
+      localparam DEPTH = ANT_CHUNKS - 6;
+      localparam LEVEL_W = $clog2(DEPTH + 1);
+
+      wire queue_ready;
+      wire queue_valid;
+      wire [SLOTS*48-1:0] queue_data;
+      wire [LEVEL_W-1:0] queue_level;
+      wire bypass;
+
+      assign bypass = last_need && !queue_valid;
+      assign last_operand = queue_valid ? queue_data : out_data;
+
+      hmd_fifo #(
+          .DEPTH(DEPTH),
+          .WIDTH(SLOTS * 48)
+      ) u_queue (
+          .clk    (clk),
+          .rst_n  (rst_n && !flush),
+          .s_valid(out_push && !bypass),
+          .s_ready(queue_ready),
+          .s_data (out_data),
+          .m_valid(queue_valid),
+          .m_ready(last_need),
+          .m_data (queue_data),
+          .level  (queue_level)
+      );
+
+      wire unused_queue;
+
+      assign unused_queue = &{1'b0, queue_ready, queue_level};
+    end else begin : g_direct
+      wire unused_direct;
+
+      assign last_operand  = out_data;
+      assign unused_direct = &{1'b0, last_need, out_push};
+    end
+  endgenerate
+
+  // Last term, 2^8 - conj(L[m+1][m]) * Wf[m+1][c]
+  wire [SLOTS*2*CM_W-1:0] last_term;
+
+  generate
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_last
+      wire [CM_W-1:0] p_re;
+      wire [CM_W-1:0] p_im;
+
+      hmd_chol_cmul #(
+          .BIAS_W(12)
+      ) u_last (
+          .clk (clk),
+          .c_re(bc_reg[C_W-1:0]),
+          .c_im(bc_reg[2*C_W-1:C_W]),
+          .x_re(last_operand[lane*48+:24]),
+          .x_im(last_operand[lane*48+24+:24]),
+          .bias(bias_reg),
+          .p_re(p_re),
+          .p_im(p_im)
+      );
+
+      assign last_term[(2*lane)*CM_W+:CM_W]   = p_re;
+      assign last_term[(2*lane+1)*CM_W+:CM_W] = p_im;
+    end
+  endgenerate
+
+  // Initial terms of the forward substitution
+  //   antenna column c: conj(h[c][l]) * 2^(23-f)
+  //   identity column m: 2^31 on row m
+  // The rounding bias 2^8 of the next step sits below the shifted estimate.
+  wire [4:0] init_shift;
+
+  assign init_shift = INIT_SHIFT - f;
+
+  reg [SLOTS*2*INIT_W-1:0] init_reg;
+
+  generate
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_init
+      localparam [3:0] LANE_ID = lane;
+
+      wire [15:0] h_re;
+      wire [15:0] h_im;
+      wire [INIT_W-1:0] wide_re;
+      wire [INIT_W-1:0] wide_im;
+      wire [3:0] beat_index;
+      wire [3:0] identity_row;
+      wire [31:0] beat_lane;
+
+      assign beat_index = ({{(4 - BLOCK_CHUNK_W) {1'b0}}, init_part} << SLOT_W) | LANE_ID;
+      assign beat_lane = ceb_rd_data[beat_index*32+:32];
+      assign h_re = beat_lane[15:0];
+      assign h_im = beat_lane[31:16];
+      assign wide_re = {{(INIT_W - 16) {h_re[15]}}, h_re};
+      assign wide_im = -{{(INIT_W - 16) {h_im[15]}}, h_im};
+      assign identity_row = ({3'd0, init_chunk[0]} << SLOT_W) | LANE_ID;
+
+      // Backward ops take their addend from the last-term lanes instead
+      always @(posedge clk) begin
+        if (!init_valid || meta_reg[ST_INIT][M_BWD]) begin
+          init_reg[(2*lane)*INIT_W+:INIT_W]   <= {INIT_W{1'b0}};
+          init_reg[(2*lane+1)*INIT_W+:INIT_W] <= {INIT_W{1'b0}};
+        end else if (init_identity) begin
+          init_reg[(2*lane)*INIT_W+:INIT_W] <= ((identity_row == init_row) ? UNIT_WIDE : {INIT_W{1'b0}})
+              | ROUND_BIAS;
+          init_reg[(2*lane+1)*INIT_W+:INIT_W] <= ROUND_BIAS;
+        end else begin
+          init_reg[(2*lane)*INIT_W+:INIT_W]   <= (wide_re << init_shift) | ROUND_BIAS;
+          init_reg[(2*lane+1)*INIT_W+:INIT_W] <= (wide_im << init_shift) | ROUND_BIAS;
+        end
+      end
+    end
+  endgenerate
+
+  // x = init + last - sum, then sr or tr = sat32(x >> 9)
+  // One of init and last is zero, and both carry the rounding bias.
+  reg [SLOTS*2*SUB_W-1:0] x_reg;
+  reg [SLOTS*2*Y_W-1:0] y_reg;
+  reg [MANT_W-1:0] ms_reg;
+  reg [EXP_W-1:0] k_reg;
+
+  always @(posedge clk) begin
+    ms_reg <= ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
+    k_reg  <= k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+  end
+
+  generate
+    for (lane = 0; lane < 2 * SLOTS; lane = lane + 1) begin : g_sub
+      wire [SUM_W-1:0] sum;
+      wire [SUB_W-1:0] init;
+      wire [SUB_W-1:0] last;
+      wire [  Y_W-1:0] y;
+
+      assign sum = arr_res_sum[(lane/2)*96+(lane%2)*SUM_W+:SUM_W];
+      assign init = {
+        {(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]
+      };
+      assign last = {{(SUB_W - CM_W) {last_term[(lane+1)*CM_W-1]}}, last_term[lane*CM_W+:CM_W]};
+
+      always @(posedge clk) begin
+        x_reg[lane*SUB_W+:SUB_W] <= init + last - {{(SUB_W - SUM_W) {sum[SUM_W-1]}}, sum};
+      end
+
+      hmd_chol_sat #(
+          .IN_W (SUB_W - Y_SHIFT),
+          .OUT_W(Y_W)
+      ) u_sat (
+          .value (x_reg[lane*SUB_W+Y_SHIFT+:SUB_W-Y_SHIFT]),
+          .result(y)
+      );
+
+      always @(posedge clk) begin
+        y_reg[lane*Y_W+:Y_W] <= y;
+      end
+
+      wire unused_x;
+
+      assign unused_x = &{1'b0, x_reg[lane*SUB_W+:Y_SHIFT]};
+    end
+  endgenerate
+
+  // Scale by the pivot of the row
+  generate
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_scale
+      wire [X_W-1:0] w_re;
+      wire [X_W-1:0] w_im;
+
+      hmd_chol_wscale u_scale (
+          .clk (clk),
+          .y_re(y_reg[(2*lane)*Y_W+:Y_W]),
+          .y_im(y_reg[(2*lane+1)*Y_W+:Y_W]),
+          .ms  (ms_reg),
+          .k   (k_reg),
+          .w_re(w_re),
+          .w_im(w_im)
+      );
+
+      assign out_data[lane*48+:48] = {w_im, w_re};
+    end
+  endgenerate
+
+  assign work_we    = out_valid;
+  assign work_row   = out_row;
+  assign work_chunk = out_chunk;
+  assign work_data  = out_data;
+  assign z_we       = out_valid && !out_bwd;
+
+  // dd[m] = usat32(rnd(sum over rows of |Z[l][e_m]|^2, 14))
+  // Each accumulator starts from the rounding bias at the take and latches at
+  // 2^46, where the rounded result saturates.
+  localparam HALF_W = X_W / 2;
+  localparam SQUARE_W = 2 * X_W;
+  localparam ACC_W = SQUARE_W - 2;
+  localparam [ACC_W-1:0] DD_BIAS = 46'd8192;
+
+  reg [SLOTS*4*(X_W+HALF_W+1)-1:0] part_reg;
+  reg [SLOTS*2*SQUARE_W-1:0] square_reg;
+  reg [SLOTS*SQUARE_W-1:0] norm_reg;
+
+  generate
+    for (lane = 0; lane < 2 * SLOTS; lane = lane + 1) begin : g_square
+      localparam PART_W = X_W + HALF_W + 1;
+
+      wire signed [X_W-1:0] z;
+      wire signed [PART_W-1:0] high;
+      wire signed [PART_W-1:0] low;
+
+      assign z = out_data[lane*X_W+:X_W];
+      assign high = part_reg[(2*lane)*PART_W+:PART_W];
+      assign low = part_reg[(2*lane+1)*PART_W+:PART_W];
+
+      always @(posedge clk) begin
+        part_reg[(2*lane)*PART_W+:PART_W] <= z * $signed(z[X_W-1:HALF_W]);
+        part_reg[(2*lane+1)*PART_W+:PART_W] <= z * $signed({1'b0, z[HALF_W-1:0]});
+        square_reg[lane*SQUARE_W+:SQUARE_W] <= {high[SQUARE_W-HALF_W-1:0], {HALF_W{1'b0}}}
+            + {{(SQUARE_W - PART_W) {low[PART_W-1]}}, low};
+      end
+
+      wire unused_high;
+
+      assign unused_high = &{1'b0, high[PART_W-1:SQUARE_W-HALF_W]};
+    end
+
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_norm
+      always @(posedge clk) begin
+        norm_reg[lane*SQUARE_W+:SQUARE_W] <= square_reg[(2*lane)*SQUARE_W+:SQUARE_W]
+            + square_reg[(2*lane+1)*SQUARE_W+:SQUARE_W];
+      end
+    end
+
+    for (lane = 0; lane < NUM_LAYERS; lane = lane + 1) begin : g_dd
+      localparam LANE = lane % SLOTS;
+      localparam CHUNK_ID = lane / SLOTS;
+
+      reg [ACC_W-1:0] acc_reg;
+      reg full_reg;
+
+      wire [SQUARE_W-1:0] total;
+
+      assign total = {2'b00, acc_reg} + norm_reg[LANE*SQUARE_W+:SQUARE_W];
+
+      always @(posedge clk) begin
+        if (take) begin
+          acc_reg  <= DD_BIAS;
+          full_reg <= 1'b0;
+        end else if (valid_reg[ST_DD-1] && dd_identity && (dd_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
+          acc_reg  <= total[ACC_W-1:0];
+          full_reg <= full_reg || (total[SQUARE_W-1:ACC_W] != 2'b00);
+        end
+      end
+
+      assign dd_vec[lane*32+:32] = full_reg ? 32'hFFFF_FFFF : acc_reg[ACC_W-1:ACC_W-32];
+
+      wire unused_acc;
+
+      assign unused_acc = &{1'b0, acc_reg[ACC_W-33:0]};
+    end
+  endgenerate
+
+  assign dd_done = valid_reg[ST_DD] && meta_reg[ST_DD][M_DD_LAST];
+
+  // W rows
+  wire [ANT_CHUNK_W-1:0] out_antenna;
+  wire [CHUNK_W-1:0] out_antenna_wide;
+
+  assign out_antenna_wide = out_chunk - ID_CHUNKS;
+  assign out_antenna = out_antenna_wide[ANT_CHUNK_W-1:0];
+
+  hmd_chol_wout #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_wout (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .f            (f),
+      .blocks       (blocks),
+      .row_valid    (out_valid && out_bwd),
+      .row_index    (out_row),
+      .row_chunk    (out_antenna),
+      .row_last     (out_row_last),
+      .row_data     (out_data),
+      .bld_we       (bld_we),
+      .bld_row      (bld_row),
+      .bld_block    (bld_block),
+      .bld_wdata    (bld_wdata),
+      .bld_shift_we (bld_shift_we),
+      .bld_shift_row(bld_shift_row),
+      .bld_shift    (bld_shift),
+      .done         (w_done)
+  );
+
+  // Unused fields and lanes
+  wire unused_subst;
+
+  assign unused_subst = &{1'b0, out_identity, init_antenna, last_block, out_antenna_wide, y_row};
+
+  generate
+    if (SLOTS < 8) begin : g_narrow
+      wire unused_lanes;
+
+      assign unused_lanes = &{1'b0, arr_res_sum[8*96-1:SLOTS*96]};
+    end
+  endgenerate
+
+endmodule
