@@ -5,7 +5,7 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it by hand. The table keeps
 each fault they could show, the fix that is now part of the design, and the
 test or run that covers it. A case marked "not yet covered" has no test in the
-suite yet.
+suite yet. C4 was found failing by its test and the estimate gate was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,9 @@ suite yet.
        d = diag(A⁻¹). η = σ²d, μ = 1−η and ν² = μη are never negative, ν²
        is clamped to one LSB, and a zero reciprocal input returns full scale
        with a flag.
-     - not yet covered
+     - ``top_review`` (LLR signs at 30 dB and with zero regularization
+       against NumPy hard decisions) and ``top_corner`` (rank-deficient
+       channel)
    * - R2
      - Jacobi mode with four iterations frees the W slot when the last element
        issues its matched filter, although that element still reads R for
@@ -33,7 +35,9 @@ suite yet.
      - high
      - A slot is freed only after the last read of the group's last element.
        A checker asserts that no build writes a slot with reads outstanding.
-     - not yet covered (Jacobi mode not built)
+     - not yet covered (Jacobi mode not built). The W buffer checker that
+       forbids a build write to a ready or in-use slot is bound in every
+       test.
    * - R3
      - An abort with one group in apply and the next group's W ready leaves
        both slots owned for ever, and a separate demap-parameter FIFO would
@@ -42,7 +46,8 @@ suite yet.
      - The kill is a level per job context. A ready slot is freed at once and
        an in-use slot after the apply pipeline drains. Demap parameters live in
        the slot record.
-     - not yet covered
+     - ``top_errors`` (abort timed against the next group's weight build)
+       and ``apply_out`` (kill with the next W ready and half built)
    * - R4
      - An uplink job has a tag error on RX after the CE port has moved to a
        downlink job. RX stays on the old job and the ordered sample buffer
@@ -50,7 +55,8 @@ suite yet.
      - high
      - A job is closed in the sample buffer the moment it ends on its writing
        port, and a discard window never holds up the buffer.
-     - not yet covered
+     - ``ingest`` unit test (corrupted RX tag followed by a downlink
+       job). Not yet at the top level (downlink not built).
    * - R5
      - A job ends on a short group and its window stays open. Software reuses
        its tag, the new job's beats are all dropped as the old job's, and
@@ -58,7 +64,7 @@ suite yet.
      - high
      - A push whose tag has an open window is refused with TAG_WINDOW.
        Windows are visible in WIN_STATUS and can be closed with WIN_CLOSE.
-     - not yet covered
+     - ``top_errors`` (push meets the open window, then close and push)
    * - R6
      - Downlink at 64x2 with one exponent per layer sums coefficients of
        different exponents along the layer axis and loses 6 dB on one layer in
@@ -74,7 +80,8 @@ suite yet.
      - medium
      - A is copied into the Cholesky store when that unit is free, and the
        Gram array accepts a new group only when its accumulators are free.
-     - not yet covered
+     - ``top_review`` (24- and 48-subcarrier groups with estimates
+       offered early, bit-exact) and ``gram``
    * - R8
      - 48-subcarrier groups whose samples come before their estimates fill
        the sample buffer, and a single-threaded host can never send the
@@ -82,7 +89,7 @@ suite yet.
      - medium
      - A group's estimates must be offered within 1,344 sample beats of its
        start. The harness has a single-threaded host mode that follows it.
-     - not yet covered
+     - ``top_review`` (single-threaded host with 48-subcarrier groups)
    * - R9
      - With banks freed only at end of job, alternating single-group jobs
        leave 66 to 130 idle cycles per boundary.
@@ -90,21 +97,24 @@ suite yet.
      - A bank is released once the job's last group has left ingest and the
        weight build. Apply settings travel with each W slot, and four job
        contexts carry tags, status and statistics.
-     - not yet covered
+     - partly: ``top_throughput`` reports the output gap at every job
+       boundary. Alternating directions are not yet covered (downlink not
+       built).
    * - R10
      - A weight build of 650 to 690 cycles with a realistic reciprocal
        latency leaves no margin against a 672-cycle apply.
      - medium
      - The forward substitution runs one step behind the factorization, and
        the build is budgeted at 560 cycles.
-     - not yet covered
+     - ``chol`` (weight-build cycle count at 64x16, fails above 560)
    * - R11
      - Under load the CE port runs a group ahead, and estimates wait behind two
        groups of apply, about 2,340 cycles from last estimate to first LLR.
      - medium
      - The CE port admits a group's first beat only while the predicted apply
        work ahead of it is within 780 cycles.
-     - not yet covered
+     - ``top_latency`` and ``top_throughput`` (latency of every group
+       under load)
    * - R12
      - One 12-subcarrier group at 8 antennas followed by a 64x16 job leaves
        the apply array idle for about 350 to 470 cycles.
@@ -112,7 +122,7 @@ suite yet.
      - None in the architecture. The next job's first weights need its own
        estimates, and its Cholesky alone outlasts the outgoing apply. The idle
        per boundary is reported and this case is listed as a known issue.
-     - not yet covered
+     - not yet covered. Listed as a known issue.
    * - C1
      - Uplink jobs 5 and 6 are admitted and every RX beat of job 5 carries tag
        9. The RX port waits for job 5's first beat and drops everything else
@@ -121,7 +131,8 @@ suite yet.
      - A beat with another tag ends the waiting head with TAG, before as well
        as after its first beat, unless it falls in an open discard window.
        The next job starts with its own first beat.
-     - not yet covered
+     - ``top_errors`` (every sample of a job with a wrong tag, then a
+       good job) and ``ingest``
    * - C2
      - An abort lets the end-of-job beat leave while the next group is still
        in backward substitution. The context is freed and the kill level
@@ -131,7 +142,9 @@ suite yet.
      - A context, and its kill level, is held until its end-of-job beat has
        left and ingest, the weight build, the W slots and apply have all
        returned its work.
-     - not yet covered
+     - ``top_errors`` (abort timed against the second group's weight
+       build) and the top-level checker, which holds the kill level and
+       the context while any stage is busy
    * - C3
      - An uplink job gets a corrupted RX tag mid-group and the next job is a
        downlink job. The RX port has no head and drops TREADY, so the rest of
@@ -140,16 +153,16 @@ suite yet.
      - An open window keeps TREADY high, even with no head, until a beat
        with a live tag arrives or software closes it. A job must be pushed
        before its data is sent.
-     - not yet covered
+     - ``top_errors`` (corrupted sample tag with no further uplink job)
+       and ``ingest``
    * - C4
      - The estimate gate counts only the apply work queued in W slots. With
        the first group still in its 520-cycle build, the second group is
        admitted at once and its first LLR comes about 1,019 cycles after its
        last estimate.
      - medium
-     - The gate predicts the time until apply is free for the group,
-       counting weight builds still ahead of it as well as queued apply work.
-     - not yet covered
-
-A downlink job in Jacobi mode has no defined precoder, so such a push is
-refused with DL_JACOBI.
+     - The gate admits a group's first beat only while no earlier group is
+       in the Gram stage, and while the apply work queued in the W slots plus
+       the build in progress and its apply work are within 780 cycles.
+     - ``top_latency``, ``top_review`` and ``top_throughput`` (latency
+       under load)

@@ -311,9 +311,10 @@ A beat dropped while its port waits for the head's first beat is counted as a
 stray beat of the head. A beat dropped by rules 4 and 5 is not a stray beat.
 
 Two limits hold back the input ports. The CE port accepts the first beat of a
-group only while the predicted time until the apply stage is free for that
-group, counting the apply work queued in the W slots and any weight build
-still ahead of it, is at most 780 cycles. This keeps every group within the
+group only while no earlier group is still accumulating its Gram matrix, and
+while the predicted time until the apply stage is free for that group,
+counting the apply work queued in the W slots and the weight build in
+progress with its own apply work, is at most 780 cycles. This keeps every group within the
 latency target under load while still letting one group's weights be built
 ahead. The sample buffer holds 1,344 beats, so you must offer a group's
 channel estimates no later than 1,344 sample beats into that group, or the RX
