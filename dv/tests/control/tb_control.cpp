@@ -1451,8 +1451,8 @@ void Bench::stand_in_ports() {
   }
 }
 
-// Weight build stand-in: one group at a time in CE order; a killed job's
-// groups are dropped after their own drain time
+// Weight build stand-in, one group at a time in CE order. A killed job's
+// groups are dropped after their own drain time.
 void Bench::stand_in_build() {
   auto* top = top_.get();
   const uint64_t t = cycle_;
@@ -1618,7 +1618,7 @@ void Bench::add_record(Job& j) {
   r.stray = std::min<uint32_t>(j.strays, 0xFFFF);
   r.sent = t;
 
-  // Decide whether the record fits; the tests keep this unambiguous
+  // Decide whether the record fits, which the tests keep unambiguous
   const int high = stored_count(t + kRecordLate, true);
   const int low = stored_count(t, false);
   if (low >= kCmpDepth) {
@@ -1731,7 +1731,7 @@ void Bench::tick() {
   ++cycle_;
   context_->timeInc(1);
 
-  // Windows move to their next state; a test may open one between cycles
+  // Windows move to their next state, and a test may open one between cycles
   for (int p = 0; p < kPorts; ++p) {
     win_open_[p] = win_open_next_[p];
     win_tag_[p] = win_tag_next_[p];
@@ -1983,7 +1983,7 @@ void test_register_map(Bench& b) {
     if (b.chance(0.2)) b.read(kStaging + 4 * b.uniform(0, kStagingWords - 1));
   }
 
-  // PUSH with no strobe does nothing; the other write-only registers read zero
+  // PUSH with no strobe does nothing, and the other write-only registers read zero
   b.write(kPush, 0, 0);
   b.read(kPush);
   b.read(kQueueLevel);
@@ -2223,7 +2223,7 @@ void test_aborts(Bench& b) {
   b.read(kIrqStatus);
   b.drain_records();
 
-  // Admitted: killed mid-job with a long build drain; the kill stays up
+  // Admitted: killed mid-job, and the kill stays up through a long build drain
   Desc d = good_desc(b, 0x90);
   d.word[1] = 3;
   Script s = quiet_script();
