@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the repository and run its test."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+COPY = ["Makefile", "mk", "rtl", "dv", "syn"]
+
+
+def load(path):
+    rows = []
+    with open(path) as table:
+        for line in table:
+            if line.strip() and not line.startswith("#"):
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def apply(copy_root, path, number, old, new):
+    target = os.path.join(copy_root, path)
+    with open(target) as source:
+        lines = source.read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    with open(target, "w") as source:
+        source.write("\n".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    rows = load(args.table)
+    if args.only:
+        rows = [row for row in rows if row[0] in args.only]
+    results = []
+    for ident, kind, path, number, old, new, test in rows:
+        copy_root = os.path.join(args.work, ident)
+        shutil.rmtree(copy_root, ignore_errors=True)
+        os.makedirs(copy_root)
+        for item in COPY:
+            if os.path.isdir(item):
+                shutil.copytree(item, os.path.join(copy_root, item),
+                                ignore=shutil.ignore_patterns("__pycache__"))
+            else:
+                shutil.copy(item, copy_root)
+        if not apply(copy_root, path, number, old, new):
+            results.append((ident, "line gone"))
+            print(f"{ident} {path}:{number}: line gone", flush=True)
+            continue
+        start = time.monotonic()
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", f"test-{test}"],
+                                  cwd=copy_root, capture_output=True, text=True,
+                                  timeout=args.timeout)
+            output = proc.stdout + proc.stderr
+            if proc.returncode == 0:
+                verdict = "survived"
+            elif f"FAIL {test} (build)" in output:
+                verdict = "build error"
+            else:
+                verdict = "killed"
+        except subprocess.TimeoutExpired:
+            verdict = "timeout"
+        seconds = time.monotonic() - start
+        results.append((ident, verdict))
+        print(f"{ident} {kind} {path}:{number} test-{test}: {verdict} ({seconds:.0f} s)",
+              flush=True)
+        shutil.rmtree(copy_root, ignore_errors=True)
+
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    survived = [ident for ident, verdict in results if verdict == "survived"]
+    other = [f"{ident} ({verdict})" for ident, verdict in results
+             if verdict not in ("killed", "survived")]
+    print(f"{killed} killed, {len(survived)} survived, {len(other)} not run")
+    if survived:
+        print("survivors: " + " ".join(survived))
+    if other:
+        print("not run: " + " ".join(other))
+    return 0 if not survived and not other else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
