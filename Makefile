@@ -36,8 +36,8 @@ CHECKER_MODULES := $(basename $(notdir $(CHECKER_FILES)))
 # Each module is linted and elaborated as a top of its own at its default
 # parameters. The top level is built at the sizes named in TOP_SIZES instead.
 TOP_MODULE         := hmd_top
-TOP_PARAMS_full    := -GNUM_ANT=64 -GNUM_LAYERS=16
-TOP_PARAMS_reduced := -GNUM_ANT=16 -GNUM_LAYERS=4
+TOP_PARAMS_full    := $(shell grep -e '^-G' rtl/hmd_full.f)
+TOP_PARAMS_reduced := $(shell grep -e '^-G' rtl/hmd_reduced.f)
 TOP_SIZES          ?= full reduced
 ELAB_TOP_SIZES     ?= $(TOP_SIZES)
 LINT_TOPS          ?= $(RTL_MODULES)
@@ -54,13 +54,13 @@ VERILATOR_LANG := --default-language 1364-2005 +systemverilogext+sv -I$(RTL_INCD
 VERILATOR_LINT := --lint-only --quiet -Wall $(VERILATOR_LANG) $(LINT_WAIVERS)
 SLANG_LINT     := -q --std 1364-2005 -Wextra --error-limit 0 -I $(RTL_INCDIR)
 
-.PHONY: all lint test elab clean lint-rtl lint-checkers
+.PHONY: all lint test elab mutants clean lint-rtl lint-checkers
 
 all: lint test elab
 
 # Run lint and elab inside the test runner when test is also a goal
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-SUITE_EXTRA := $(filter lint elab,$(MAKECMDGOALS))
+SUITE_EXTRA := $(filter lint elab mutants,$(MAKECMDGOALS))
 endif
 
 ifneq ($(filter lint,$(SUITE_EXTRA)),)
@@ -75,6 +75,17 @@ elab:
 	@:
 else
 elab: $(addprefix elab-,$(ELAB_BUILDS))
+endif
+
+# Mutants
+# Each row of the table is a deliberate fault, applied to a copy of the
+# repository and run against its test, which must fail.
+ifneq ($(filter mutants,$(SUITE_EXTRA)),)
+mutants:
+	@:
+else
+mutants:
+	@$(PYTHON) dv/scripts/run_mutants.py --table dv/mutants/mutants.tsv --work $(BUILD_DIR)/mutants
 endif
 
 # Lint
@@ -108,7 +119,12 @@ include $(sort $(wildcard dv/tests/*/test.mk))
 test:
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \
 	    --known dv/tests/known_failing.txt $(if $(VERBOSE),--verbose) \
-	    $(filter lint,$(SUITE_EXTRA)) $(addprefix test-,$(TESTS)) $(filter elab,$(SUITE_EXTRA))
+	    $(filter lint,$(SUITE_EXTRA)) $(addprefix test-,$(TESTS)) $(filter elab,$(SUITE_EXTRA)) \
+	    $(if $(filter mutants,$(SUITE_EXTRA)),run-mutants)
+
+.PHONY: run-mutants
+run-mutants:
+	@$(PYTHON) dv/scripts/run_mutants.py --table dv/mutants/mutants.tsv --work $(BUILD_DIR)/mutants
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -6,6 +6,8 @@ part in it and who worked concrete cases through it by hand. The table keeps
 each fault they could show, the fix that is now part of the design, and the
 test or run that covers it. A case marked "not yet covered" has no test in the
 suite yet. C4 was found failing by its test and the estimate gate was fixed.
+For C2, the demapper's parameter step was found to hold a group after the
+Cholesky had let go of it, so it now holds the context too.
 
 .. list-table::
    :header-rows: 1

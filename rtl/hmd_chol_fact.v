@@ -105,6 +105,8 @@ module hmd_chol_fact #(
   reg signed [PART_W-1:0] pivot_reg;
   reg [MANT_W-1:0] lane_ms_reg;
   reg [EXP_W-1:0] lane_k_reg;
+  reg [MANT_W-1:0] lane_ms_copy_reg;
+  reg [EXP_W-1:0] lane_k_copy_reg;
 
   wire accept;
   wire run;
@@ -171,6 +173,14 @@ module hmd_chol_fact #(
       lane_ms_reg  <= rsp_isqrt;
       lane_k_reg   <= rsp_exp;
       work_col_reg <= col_reg;
+    end
+
+    // The upper lanes take a copy of ms, loaded on every accept, which
+    // halves the fan-out of the register into the multipliers. An identical
+    // copy would be merged by synthesis.
+    if (accept) begin
+      lane_ms_copy_reg <= rsp_isqrt;
+      lane_k_copy_reg  <= rsp_exp;
     end
   end
 
@@ -272,8 +282,8 @@ module hmd_chol_fact #(
           .clk (clk),
           .x_re(lane_re_reg),
           .x_im(lane_im_reg),
-          .ms  (lane_ms_reg),
-          .k   (lane_k_reg),
+          .ms  ((lane < SLOTS / 2) ? lane_ms_reg : lane_ms_copy_reg),
+          .k   ((lane < SLOTS / 2) ? lane_k_reg : lane_k_copy_reg),
           .l_re(l_re),
           .l_im(l_im)
       );

@@ -344,10 +344,19 @@ module hmd_chol_subst #(
   reg [SLOTS*2*Y_W-1:0] y_reg;
   reg [MANT_W-1:0] ms_reg;
   reg [EXP_W-1:0] k_reg;
+  reg [MANT_W-1:0] ms_copy_reg;
+  reg [EXP_W-1:0] k_copy_reg;
 
+  // The upper lanes take a copy of the pivot, loaded only for valid ops, which
+  // halves the fan-out of the register into the multipliers. An identical
+  // copy would be merged by synthesis.
   always @(posedge clk) begin
     ms_reg <= ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
     k_reg  <= k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+    if (valid_reg[ST_Y]) begin
+      ms_copy_reg <= ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
+      k_copy_reg  <= k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+    end
   end
 
   generate
@@ -395,8 +404,8 @@ module hmd_chol_subst #(
           .clk (clk),
           .y_re(y_reg[(2*lane)*Y_W+:Y_W]),
           .y_im(y_reg[(2*lane+1)*Y_W+:Y_W]),
-          .ms  (ms_reg),
-          .k   (k_reg),
+          .ms  ((lane < SLOTS / 2) ? ms_reg : ms_copy_reg),
+          .k   ((lane < SLOTS / 2) ? k_reg : k_copy_reg),
           .w_re(w_re),
           .w_im(w_im)
       );

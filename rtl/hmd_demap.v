@@ -31,6 +31,7 @@ module hmd_demap #(
     output wire        [                           3:0] prm_layer,
     output wire        [                `HMD_PRM_W-1:0] prm_data,
     output wire                                         prm_done,
+    output wire        [              `HMD_NUM_CTX-1:0] prm_busy_ctx,
     input  wire                                         s_xa_valid,
     input  wire        [    NUM_LAYERS*2*`HMD_IQ_W-1:0] s_xa_data,
     input  wire                                         s_xa_entry,
@@ -103,7 +104,8 @@ module hmd_demap #(
       .prm_slot       (prm_slot),
       .prm_layer      (prm_layer),
       .prm_data       (prm_data),
-      .prm_done       (prm_done)
+      .prm_done       (prm_done),
+      .prm_busy_ctx   (prm_busy_ctx)
   );
 
   // Load the group table

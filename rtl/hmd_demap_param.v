@@ -28,7 +28,8 @@ module hmd_demap_param (
     output wire                              prm_slot,
     output wire        [                3:0] prm_layer,
     output wire        [     `HMD_PRM_W-1:0] prm_data,
-    output wire                              prm_done
+    output wire                              prm_done,
+    output wire        [   `HMD_NUM_CTX-1:0] prm_busy_ctx
 );
 
   localparam LAYERS = `HMD_MAX_LAYERS;
@@ -506,6 +507,10 @@ module hmd_demap_param (
   assign prm_layer = write_layer;
   assign prm_data = {cs_reg, cm_reg, write_kg, write_mg};
   assign prm_done = done_reg && !group_killed;
+
+  // Hold the context while a group is in the step, dropped ones included,
+  // because their results are still draining towards the slot.
+  assign prm_busy_ctx = {{(`HMD_NUM_CTX - 1) {1'b0}}, group_live_reg} << group_ctx_reg;
 
   wire unused_request;
   // Bits below the rounding point do not reach any result

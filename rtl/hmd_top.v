@@ -237,6 +237,7 @@ module hmd_top #(
   wire                              gh_ce_slot;
   wire [               NUM_CTX-1:0] gram_busy_ctx;
   wire [               NUM_CTX-1:0] chol_busy_ctx;
+  wire [               NUM_CTX-1:0] prm_busy_ctx;
 
   // Reciprocal unit
   wire                              chol_req_valid;
@@ -338,7 +339,7 @@ module hmd_top #(
   wire                              beat_job_last;
   wire [                       7:0] beat_sat;
 
-  assign bld_busy_ctx = gram_busy_ctx | chol_busy_ctx;
+  assign bld_busy_ctx = gram_busy_ctx | chol_busy_ctx | prm_busy_ctx;
   assign gram_idle = ~|gram_busy_ctx;
 
   // Control
@@ -843,6 +844,7 @@ module hmd_top #(
       .prm_layer        (prm_layer),
       .prm_data         (prm_data),
       .prm_done         (prm_done),
+      .prm_busy_ctx     (prm_busy_ctx),
       .s_xa_valid       (xa_valid),
       .s_xa_data        (xa_data),
       .s_xa_entry       (xa_entry),

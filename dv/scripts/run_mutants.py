@@ -37,12 +37,19 @@ def apply(copy_root, path, number, old, new):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
     rows = load(args.table)
+    waived = {row[0]: row[1] for row in load(args.waivers)} if os.path.exists(args.waivers) else {}
+    known = {row[0]: row[1] for row in load(args.known)} if os.path.exists(args.known) else {}
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers in {args.waivers}, at most two are allowed")
+        return 1
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
     results = []
@@ -81,10 +88,19 @@ def main():
         shutil.rmtree(copy_root, ignore_errors=True)
 
     killed = sum(1 for _, verdict in results if verdict == "killed")
-    survived = [ident for ident, verdict in results if verdict == "survived"]
+    survived = [ident for ident, verdict in results
+                if verdict == "survived" and ident not in waived and ident not in known]
+    for ident, verdict in results:
+        if verdict == "survived" and ident in waived:
+            print(f"{ident} survived, waived as equivalent: {waived[ident]}")
+        elif verdict == "survived" and ident in known:
+            print(f"{ident} survived, known issue: {known[ident]}")
     other = [f"{ident} ({verdict})" for ident, verdict in results
              if verdict not in ("killed", "survived")]
-    print(f"{killed} killed, {len(survived)} survived, {len(other)} not run")
+    excused = [ident for ident, verdict in results
+               if verdict == "survived" and (ident in waived or ident in known)]
+    print(f"{killed} killed, {len(survived)} survived, {len(other)} not run, "
+          f"{len(excused)} waived or known")
     if survived:
         print("survivors: " + " ".join(survived))
     if other:

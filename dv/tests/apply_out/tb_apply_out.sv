@@ -44,6 +44,7 @@ module tb_apply_out #(
     output logic        [                             3:0] prm_layer,
     output logic        [                  `HMD_PRM_W-1:0] prm_data,
     output logic                                           prm_done,
+    output logic        [              `HMD_NUM_CTX-1:0] prm_busy_ctx,
     input  logic                                           chol_req_valid,
     input  logic        [                            31:0] chol_req_value,
     // Samples, as hmd_ingest presents them
@@ -292,6 +293,7 @@ module tb_apply_out #(
       .prm_layer        (prm_layer),
       .prm_data         (prm_data),
       .prm_done         (prm_done),
+      .prm_busy_ctx     (prm_busy_ctx),
       .s_xa_valid       (xa_valid),
       .s_xa_data        (xa_data),
       .s_xa_entry       (xa_entry),

@@ -581,6 +581,8 @@ class Bench {
     if (first_after_reset_) {
       bench_.check(!top_->s_axis_ce_tready && !top_->s_axis_rx_tready && !top_->s_axis_sym_tready,
                    "TREADY high in the first cycle after reset");
+      bench_.check(!top_->ce_group_done && !top_->m_ce_valid && !top_->m_samp_valid,
+                   "group report or beat in the first cycle after reset");
       first_after_reset_ = false;
     }
 
