@@ -24,9 +24,14 @@ def apply(copy_root, path, number, old, new):
     target = os.path.join(copy_root, path)
     with open(target) as source:
         lines = source.read().split("\n")
+    # Follow the line if edits above it have moved it, as long as its text
+    # is still unique in the file
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return False
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     with open(target, "w") as source:
