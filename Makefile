@@ -84,8 +84,7 @@ ifneq ($(filter mutants,$(SUITE_EXTRA)),)
 mutants:
 	@:
 else
-mutants:
-	@$(PYTHON) dv/scripts/run_mutants.py --table dv/mutants/mutants.tsv --work $(BUILD_DIR)/mutants
+mutants: run-mutants
 endif
 
 # Lint

@@ -32,6 +32,9 @@ CONTROL_FILES = {
     "hmd_fifo.v", "hmd_skid.v",
 }
 
+# The target of a non-blocking assignment, kept out of reach of the "<=" operator
+ASSIGN_TARGET = re.compile(r"^\s*[\w\[\]\.:+*\-() ]+<=")
+
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants\n"
           "# applies to a copy of the repository, never to the product, and then\n"
           "# runs the named test, which must fail for the fault to count as killed.\n"
@@ -51,18 +54,17 @@ def is_candidate(text):
 
 
 def mutable_part(code):
-    # Keep non-blocking assignments out of reach of the "<=" operator
-    return re.sub(r"^\s*[\w\[\]\.:+*\-() ]+<=", "", code)
+    return ASSIGN_TARGET.sub("", code)
 
 
 def mutate(text):
     code, sep, comment = text.partition("//")
-    head = re.match(r"^\s*[\w\[\]\.:+*\-() ]+<=", code)
+    head = ASSIGN_TARGET.match(code)
     prefix = head.group(0) if head else ""
     body = code[len(prefix):]
     for old, new in OPERATORS:
         if old in body:
-            return old, new, prefix + body.replace(old, new, 1) + sep + comment
+            return prefix + body.replace(old, new, 1) + sep + comment
     return None
 
 
@@ -112,7 +114,7 @@ def main():
             path, number = pick.rsplit(":", 1)
             with open(path) as source:
                 text = source.read().splitlines()[int(number) - 1]
-            _, _, mutated = mutate(text)
+            mutated = mutate(text)
             rows.append([f"M{next_id:02d}", kind, path, number, text.strip(),
                          mutated.strip(), tests[os.path.basename(path)]])
             next_id += 1
