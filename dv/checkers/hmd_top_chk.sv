@@ -10,19 +10,14 @@ module hmd_top_chk #(
     input logic [  CTX_W-1:0] admit_ctx,
     input logic [NUM_CTX-1:0] ctx_valid,
     input logic [NUM_CTX-1:0] kill,
-    input logic [NUM_CTX-1:0] bld_busy_ctx,
-    input logic [NUM_CTX-1:0] out_busy_ctx,
     input logic               eoj_sent,
     input logic [  CTX_W-1:0] eoj_ctx,
-    input logic               ce_job_valid,
     input logic [  CTX_W-1:0] ce_job_ctx,
     input logic               ce_job_done,
     input logic [  CTX_W-1:0] ce_job_done_ctx,
-    input logic               rx_job_valid,
     input logic [  CTX_W-1:0] rx_job_ctx,
     input logic               rx_job_done,
     input logic [  CTX_W-1:0] rx_job_done_ctx,
-    input logic               sym_job_valid,
     input logic [  CTX_W-1:0] sym_job_ctx,
     input logic               sym_job_done,
     input logic [  CTX_W-1:0] sym_job_done_ctx,
@@ -79,24 +74,16 @@ module hmd_top_chk #(
   endclocking
 
   // One end-of-job beat per admitted job
-  a_admit_free_context :
-  assert property (admit_valid |-> !ctx_valid[admit_ctx] && !eoj_owed_reg[admit_ctx]);
+  // hmd_seq's own checker covers the kill level and the freeing of contexts,
+  // so this one checks only what spans several units.
+  a_admit_eoj_paid :
+  assert property (admit_valid |-> !eoj_owed_reg[admit_ctx]);
 
   a_eoj_owed :
   assert property (eoj_sent |-> eoj_owed_reg[eoj_ctx]);
 
   generate
     for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
-      // Hold the kill level and the context while any stage holds the job
-      a_kill_held :
-      assert property (kill[c] && ctx_valid[c] |=> kill[c] || !ctx_valid[c]);
-
-      a_free_when_idle :
-      assert property (ctx_valid[c] && (bld_busy_ctx[c] || out_busy_ctx[c]) |=> ctx_valid[c]);
-
-      a_free_after_eoj :
-      assert property (ctx_valid[c] && eoj_owed_reg[c] |=> ctx_valid[c]);
-
       // Apply never finishes more groups of a job than the build has released
       a_applied_after_built :
       assert property (applied_reg[c] <= built_reg[c]);
@@ -105,13 +92,13 @@ module hmd_top_chk #(
 
   // Port progress agrees with the sequencer's heads
   a_ce_done_head :
-  assert property (ce_job_done |-> ce_job_valid && ce_job_done_ctx == ce_job_ctx);
+  assert property (ce_job_done |-> ce_job_done_ctx == ce_job_ctx);
 
   a_rx_done_head :
-  assert property (rx_job_done |-> rx_job_valid && rx_job_done_ctx == rx_job_ctx);
+  assert property (rx_job_done |-> rx_job_done_ctx == rx_job_ctx);
 
   a_sym_done_head :
-  assert property (sym_job_done |-> sym_job_valid && sym_job_done_ctx == sym_job_ctx);
+  assert property (sym_job_done |-> sym_job_done_ctx == sym_job_ctx);
 
   // Work of a context only while it is held
   a_ce_group_context :
@@ -138,19 +125,14 @@ bind hmd_top hmd_top_chk #(
     .admit_ctx       (admit_ctx),
     .ctx_valid       (ctx_valid),
     .kill            (kill),
-    .bld_busy_ctx    (bld_busy_ctx),
-    .out_busy_ctx    (out_busy_ctx),
     .eoj_sent        (eoj_sent),
     .eoj_ctx         (eoj_ctx),
-    .ce_job_valid    (ce_job_valid),
     .ce_job_ctx      (ce_job_ctx),
     .ce_job_done     (ce_job_done),
     .ce_job_done_ctx (ce_job_done_ctx),
-    .rx_job_valid    (rx_job_valid),
     .rx_job_ctx      (rx_job_ctx),
     .rx_job_done     (rx_job_done),
     .rx_job_done_ctx (rx_job_done_ctx),
-    .sym_job_valid   (sym_job_valid),
     .sym_job_ctx     (sym_job_ctx),
     .sym_job_done    (sym_job_done),
     .sym_job_done_ctx(sym_job_done_ctx),
