@@ -8,13 +8,15 @@ Everything runs on one clock with one synchronous, active-low reset.
 
 You describe each job, one slot's allocation in one direction, with a
 descriptor and push it onto an eight-entry queue. The block then takes the
-job's channel estimates and samples group by group, computes MMSE weights for
-each group, and returns LLRs or equalized symbols. Every job ends with exactly
-one end-of-job beat on its output port, whether it completed or not.
+job's channel estimates and samples or layer symbols group by group, computes
+weights for each group, and returns LLRs or equalized symbols on the uplink
+and precoded antenna samples on the downlink. Every job ends with exactly one
+end-of-job beat on its output port, whether it completed or not.
 
-This release builds the uplink in exact (Cholesky) mode. The downlink
-precoder and the weighted Jacobi mode are described by the descriptor and the
-ports, but a push that selects either is refused with reason NOT_BUILT.
+This release builds the uplink and the downlink in exact (Cholesky) mode, and
+uplink and downlink jobs can be queued in any mix. The weighted Jacobi mode is
+described by the descriptor, but a push that selects it is refused with
+reason NOT_BUILT.
 
 Ports
 -----
@@ -116,6 +118,12 @@ antennas 16b to 16b+15. On the downlink it holds row l of H for the same
 antennas, which by reciprocity is the same data. TLAST marks the last beat of
 each group on every input port.
 
+On the TX port each resource element of a downlink job gives one beat per
+active antenna block, in ascending block order. Lane k of the beat of block b
+holds antenna 16b+k as 16-bit I/Q at F=12, lanes of disabled antennas are
+zero, and TKEEP is all ones. TUSER carries TAG, GROUP, the SYMBOL of the
+element and NS, and TLAST marks the last beat of each group.
+
 On the LLR port each resource element starts a new beat. In LLR mode the
 element's LLRs are packed 64 per beat as described in the arithmetic chapter
 (layer 0 first, bit 0 first within a symbol), and TKEEP marks the bytes used.
@@ -139,8 +147,9 @@ Offset  Name            Access  Content
 ======  ==============  ======  ===========================================
 0x000   ID              RO      0x484D0100
 0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
-                                queue depth (8), [24] uplink exact built,
-                                [25] downlink built, [26] Jacobi built
+                                queue depth (8), [24] uplink exact built
+                                (1), [25] downlink built (1), [26] Jacobi
+                                built (0)
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
 0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
                                 is in use), [7:4] queue level, [9:8] one
@@ -163,7 +172,7 @@ Offset  Name            Access  Content
 0x044   CMP_HEAD        RO      [7:0] tag, [11:8] status, [12] direction,
                                 [31] valid
 0x048   CMP_CYCLES      RO      cycles from admission to end-of-job beat
-0x04C   CMP_SAT         RO      saturated LLRs
+0x04C   CMP_SAT         RO      saturated outputs
 0x050   CMP_GROUPS      RO      [15:0] near-singular groups, [31:16] groups
                                 output
 0x054   CMP_ERRORS      RO      [15:0] port errors, [31:16] stray beats
@@ -224,6 +233,13 @@ the squared estimate LSB. The Jacobi weight ω is 1 to 32768 (ω at most one),
 the LLR scale is 1 to 65535 LLR LSBs per nat times 256, and a downlink layer
 power is 1 to 65535.
 
+A downlink job uses TAG, DIR, GSIZE, LAYERS, the group count, the mask, D_REG
+(the regularization α) and the layer powers. The layer power P_l is unsigned
+at F=14 and sets the squared norm of layer l's precoder column, so 16384 sends
+a unit-power symbol stream out at unit total power across the antennas. MODE
+must be exact, and MOD, OUTSEL, D_JACOBI and D_LLR_SCALE are ignored, although
+the range checks below still apply to them.
+
 A push is refused when any of the following holds. The reason reported is the
 first in the table that applies.
 
@@ -237,7 +253,7 @@ Code  Reason        Condition
                     above 32768, or, for the downlink, the power of a layer
                     below L is 0
 3     DL_JACOBI     downlink with Jacobi mode
-4     NOT_BUILT     downlink or Jacobi mode, which this release lacks
+4     NOT_BUILT     uplink Jacobi mode, which this release lacks
 5     FEW_ANT       fewer than 8 antennas are enabled
 6     LAYERS        L is above the number of enabled antennas
 7     POWER         downlink, and the largest layer power is above 251 times
@@ -346,7 +362,8 @@ Statistic        Counted
 ===============  =========================================================
 cycles           from the cycle the job is admitted to the cycle its
                  end-of-job beat is accepted
-saturated LLRs   output LLRs clamped to ±127, or equalized-symbol parts
+saturated        output LLRs clamped to ±127, equalized-symbol parts
+                 clamped to 16 bits, or precoded sample parts (I or Q)
                  clamped to 16 bits
 near-singular    groups with a clamped pivot whose last beat was output
 groups output    groups whose last beat was output

@@ -134,8 +134,20 @@
 `define HMD_BFP_EXP_W       5
 `define HMD_SHIFT_W         6
 `define HMD_PIVOT_MIN       33'd65536
+`define HMD_PIVOT_REL_SHIFT 6
 `define HMD_ARR_LAT         8
 `define HMD_LLR_SAT         127
+
+// Constellation level spacing at F=12, round(4096 / sqrt(K))
+`define HMD_LEVEL_W         12
+`define HMD_LEVEL_QPSK      12'd2896
+`define HMD_LEVEL_QAM16     12'd1295
+`define HMD_LEVEL_QAM64     12'd632
+`define HMD_LEVEL_QAM256    12'd314
+
+// Downlink precoder
+`define HMD_POWER_W         16
+`define HMD_DL_COEF_F       21
 
 // Register map (byte addresses)
 `define HMD_R_ID            12'h000
