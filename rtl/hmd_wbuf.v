@@ -21,7 +21,7 @@ module hmd_wbuf #(
     input  wire [                             1:0] bld_block,
     input  wire [                 `HMD_BEAT_W-1:0] bld_wdata,
     input  wire                                    bld_shift_we,
-    input  wire [                             3:0] bld_shift_row,
+    input  wire [                             5:0] bld_shift_row,
     input  wire [                `HMD_SHIFT_W-1:0] bld_shift,
     input  wire                                    bld_ns_set,
     input  wire                                    bld_done,
@@ -38,7 +38,7 @@ module hmd_wbuf #(
     input  wire                                    app_rd_slot,
     input  wire [                             1:0] app_rd_block,
     output wire [      NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
-    output wire [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec,
+    output wire [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     output wire [  `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
     input  wire                                    app_release,
     input  wire                                    app_release_slot,
@@ -48,11 +48,14 @@ module hmd_wbuf #(
 
   localparam NUM_BLOCKS = NUM_ANT / `HMD_LANES;
   localparam SLOTS = 2;
-  localparam BEAT_W = `HMD_BEAT_W;
   localparam REC_W = `HMD_REC_W;
   localparam PRM_W = `HMD_PRM_W;
   localparam SHIFT_W = `HMD_SHIFT_W;
   localparam ROWS = `HMD_MAX_LAYERS;
+  localparam ENTRIES = `HMD_MAX_ANT;
+  localparam GRANULES = `HMD_LANES;
+  localparam GRANULE_W = NUM_LAYERS * 32;
+  localparam ROW_GRANULES = GRANULES / NUM_LAYERS;
   localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS;
   localparam CTX_W = `HMD_CTX_W;
   localparam BLOCKS_W = `HMD_R_MOD_LSB - `HMD_R_BLOCKS_LSB;
@@ -115,6 +118,7 @@ module hmd_wbuf #(
   wire    [               SLOTS-1:0] take_hit;
   wire    [               SLOTS-1:0] release_hit;
   wire    [               SLOTS-1:0] not_free_next;
+  wire    [               SLOTS-1:0] slot_dl;
 
   wire                               candidate;
 
@@ -126,6 +130,7 @@ module hmd_wbuf #(
       assign state = slot_state_reg[slot_index*STATE_W+:STATE_W];
       assign ctx = rec_reg[slot_index*REC_W+`HMD_R_CTX_LSB+:CTX_W];
 
+      assign slot_dl[slot_index] = rec_valid_reg[slot_index] && rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT];
       assign is_free[slot_index] = (state == SLOT_FREE);
       assign is_building[slot_index] = (state == SLOT_BUILDING);
       assign is_ready[slot_index] = (state == SLOT_READY);
@@ -154,7 +159,8 @@ module hmd_wbuf #(
   // Slot state machines
   // A READY slot of a killed context is freed at once. A BUILDING slot of a
   // killed context is freed by bld_abandon, or when bld_done has been seen,
-  // because the parameter step of a dropped group may never finish.
+  // because the parameter step of a dropped group may never finish. A
+  // downlink slot has no parameter step.
   always @(*) begin
     slot_state_next = slot_state_reg;
     w_done_next     = w_done_reg;
@@ -184,7 +190,7 @@ module hmd_wbuf #(
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
           end else if (killed[slot] && w_done_next[slot]) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
-          end else if (w_done_next[slot] && prm_done_next[slot]) begin
+          end else if (w_done_next[slot] && (prm_done_next[slot] || slot_dl[slot])) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_READY;
           end
         end
@@ -320,47 +326,109 @@ module hmd_wbuf #(
 
   assign queued_apply_cycles = queued_apply_cycles_reg;
 
-  // Coefficient, shift and parameter storage
-  // Every word is a register of its own, written only while its slot is
-  // BUILDING. The read port registers the words of app_rd_slot and
-  // app_rd_block for all layers.
-  generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      if (row < NUM_LAYERS) begin : g_layer
-        wire [SLOTS*BLOCK_SLOTS*BEAT_W-1:0] words;
-        wire [SLOTS*SHIFT_W-1:0] shifts;
-        wire [SLOTS*PRM_W-1:0] params;
+  // Coefficient storage
+  // Each block word of a slot is cut into sixteen granules of one antenna's
+  // layers. A downlink write fills one granule, an uplink write fills the
+  // granules of one layer row. The read port registers the block of
+  // app_rd_slot for every granule.
+  wire write_dl;
 
-        reg [BEAT_W-1:0] rd_coef_reg;
+  assign write_dl = slot_dl[bld_slot];
+
+  generate
+    for (row = 0; row < GRANULES; row = row + 1) begin : g_granule
+      localparam [3:0] GRANULE_ID = row;
+      localparam integer LAYER_INDEX = row / ROW_GRANULES;
+      localparam [3:0] LAYER_ROW = LAYER_INDEX[3:0];
+      localparam DATA_LSB = (row % ROW_GRANULES) * GRANULE_W;
+
+      wire [SLOTS*BLOCK_SLOTS*GRANULE_W-1:0] words;
+      wire row_hit;
+      wire [GRANULE_W-1:0] write_data;
+
+      reg [GRANULE_W-1:0] rd_coef_reg;
+
+      assign row_hit = write_dl ? (bld_row == GRANULE_ID) : (bld_row == LAYER_ROW);
+      assign write_data = write_dl ? bld_wdata[GRANULE_W-1:0] : bld_wdata[DATA_LSB+:GRANULE_W];
+
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+        for (block = 0; block < BLOCK_SLOTS; block = block + 1) begin : g_block
+          if (block < NUM_BLOCKS) begin : g_stored
+            reg [GRANULE_W-1:0] coef_reg;
+
+            always @(posedge clk) begin
+              if (bld_we && is_building[slot_index] && (bld_slot == slot_index) && row_hit
+                  && (bld_block == block)) begin
+                coef_reg <= write_data;
+              end
+            end
+
+            assign words[(slot_index*BLOCK_SLOTS+block)*GRANULE_W+:GRANULE_W] = coef_reg;
+          end else begin : g_absent
+            assign words[(slot_index*BLOCK_SLOTS+block)*GRANULE_W+:GRANULE_W] = {GRANULE_W{1'b0}};
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        rd_coef_reg <= words[{app_rd_slot, app_rd_block}*GRANULE_W+:GRANULE_W];
+      end
+
+      assign app_rd_coef[row*GRANULE_W+:GRANULE_W] = rd_coef_reg;
+    end
+  endgenerate
+
+  // Shift storage
+  // An uplink slot has a shift per layer and reads zero above them, a
+  // downlink slot has a shift per antenna.
+  wire read_dl;
+
+  assign read_dl = slot_dl[app_rd_slot];
+
+  generate
+    for (row = 0; row < ENTRIES; row = row + 1) begin : g_entry
+      if (row < NUM_ANT || row < NUM_LAYERS) begin : g_stored
+        localparam [5:0] ENTRY_ID = row;
+        localparam [0:0] LAYER_ENTRY = (row < NUM_LAYERS) ? 1'b1 : 1'b0;
+
+        wire [SLOTS*SHIFT_W-1:0] shifts;
+
         reg [SHIFT_W-1:0] rd_shift_reg;
-        reg [PRM_W-1:0] rd_prm_reg;
 
         for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
           reg [SHIFT_W-1:0] shift_reg;
-          reg [  PRM_W-1:0] prm_reg;
-
-          for (block = 0; block < BLOCK_SLOTS; block = block + 1) begin : g_block
-            if (block < NUM_BLOCKS) begin : g_stored
-              reg [BEAT_W-1:0] coef_reg;
-
-              always @(posedge clk) begin
-                if (bld_we && is_building[slot_index] && (bld_slot == slot_index) && (bld_row == row)
-                    && (bld_block == block)) begin
-                  coef_reg <= bld_wdata;
-                end
-              end
-
-              assign words[(slot_index*BLOCK_SLOTS+block)*BEAT_W+:BEAT_W] = coef_reg;
-            end else begin : g_absent
-              assign words[(slot_index*BLOCK_SLOTS+block)*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
-            end
-          end
 
           always @(posedge clk) begin
-            if (bld_shift_we && is_building[slot_index] && (bld_slot == slot_index) && (bld_shift_row == row)) begin
+            if (bld_shift_we && is_building[slot_index] && (bld_slot == slot_index)
+                && (bld_shift_row == ENTRY_ID)) begin
               shift_reg <= bld_shift;
             end
           end
+
+          assign shifts[slot_index*SHIFT_W+:SHIFT_W] = shift_reg;
+        end
+
+        always @(posedge clk) begin
+          rd_shift_reg <= (read_dl || LAYER_ENTRY) ? shifts[app_rd_slot*SHIFT_W+:SHIFT_W] : {SHIFT_W{1'b0}};
+        end
+
+        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = rd_shift_reg;
+      end else begin : g_absent
+        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Parameter storage
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      if (row < NUM_LAYERS) begin : g_layer
+        wire [SLOTS*PRM_W-1:0] params;
+
+        reg [PRM_W-1:0] rd_prm_reg;
+
+        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+          reg [PRM_W-1:0] prm_reg;
 
           always @(posedge clk) begin
             if (prm_we && is_building[slot_index] && (prm_slot == slot_index) && (prm_layer == row)) begin
@@ -368,22 +436,15 @@ module hmd_wbuf #(
             end
           end
 
-          assign shifts[slot_index*SHIFT_W+:SHIFT_W] = shift_reg;
           assign params[slot_index*PRM_W+:PRM_W] = prm_reg;
         end
 
-        // Read port
         always @(posedge clk) begin
-          rd_coef_reg  <= words[{app_rd_slot, app_rd_block}*BEAT_W+:BEAT_W];
-          rd_shift_reg <= shifts[app_rd_slot*SHIFT_W+:SHIFT_W];
-          rd_prm_reg   <= params[app_rd_slot*PRM_W+:PRM_W];
+          rd_prm_reg <= params[app_rd_slot*PRM_W+:PRM_W];
         end
 
-        assign app_rd_coef[row*BEAT_W+:BEAT_W] = rd_coef_reg;
-        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = rd_shift_reg;
         assign app_prm_vec[row*PRM_W+:PRM_W] = rd_prm_reg;
       end else begin : g_unused
-        assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
         assign app_prm_vec[row*PRM_W+:PRM_W] = {PRM_W{1'b0}};
       end
     end

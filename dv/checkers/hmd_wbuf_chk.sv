@@ -15,7 +15,7 @@ module hmd_wbuf_chk #(
     input logic [3:0] bld_row,
     input logic [1:0] bld_block,
     input logic       bld_shift_we,
-    input logic [3:0] bld_shift_row,
+    input logic [5:0] bld_shift_row,
     input logic       bld_ns_set,
     input logic       bld_done,
     input logic       bld_abandon,
@@ -31,7 +31,9 @@ module hmd_wbuf_chk #(
     input logic [3:0] slot_state_reg,
     input logic [1:0] rec_valid_reg,
     input logic [1:0] killed,
-    input logic       oldest_reg
+    input logic       oldest_reg,
+    input logic [1:0] slot_dl,
+    input logic [1:0] w_done_reg
 );
 
   localparam int NUM_BLOCKS = NUM_ANT / 16;
@@ -76,12 +78,23 @@ module hmd_wbuf_chk #(
   a_prm_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) prm_done |-> open_slot(prm_slot));
 
+  // Uplink rows are layers, downlink rows are antennas
   a_coef_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_we |-> 32'(bld_row) < NUM_LAYERS && 32'(bld_block) < NUM_BLOCKS);
+      bld_we |-> 32'(bld_row) < (slot_dl[bld_slot] ? 16 : NUM_LAYERS) && 32'(bld_block) < NUM_BLOCKS);
 
   a_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_shift_we |-> 32'(bld_shift_row) < NUM_LAYERS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_shift_we |-> 32'(bld_shift_row) < (slot_dl[bld_slot] ? NUM_ANT : NUM_LAYERS));
+
+  // The record, and with it the direction, is in place before any write
+  a_write_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_we || bld_shift_we || bld_done |-> rec_valid_reg[bld_slot]);
+
+  // A downlink slot has no parameter step
+  a_dl_no_prm :
+  assert property (@(posedge clk) disable iff (!rst_n) prm_we || prm_done |-> !slot_dl[prm_slot]);
 
   a_prm_range :
   assert property (@(posedge clk) disable iff (!rst_n) prm_we |-> 32'(prm_layer) < NUM_LAYERS);
@@ -138,6 +151,10 @@ module hmd_wbuf_chk #(
     ) == IN_USE |=> state_of(
         SLOT
     ) inside {IN_USE, FREE});
+
+    a_dl_ready_on_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(state_of(SLOT) == BUILDING && slot_dl[slot] && w_done_reg[slot]));
 
     a_ready_has_record :
     assert property (@(posedge clk) disable iff (!rst_n) state_of(

@@ -13,6 +13,8 @@ constexpr int kNumLayers = TB_NUM_LAYERS;
 constexpr int kNumBlocks = kNumAnt / 16;
 constexpr int kSlots = 2;
 constexpr int kRows = 16;
+constexpr int kEntries = 64;
+constexpr int kBlockWords = 16 * kNumLayers;
 constexpr int kMaxBlocks = 4;
 constexpr int kBeatWords = 16;
 constexpr int kCycles = 300000;
@@ -20,6 +22,7 @@ constexpr int kCycles = 300000;
 // Record fields
 constexpr int kRecWidth = 69;
 constexpr int kRecCtxLsb = 0;
+constexpr int kRecDirBit = 22;
 constexpr int kRecBlocksLsb = 29;
 constexpr int kRecNsBit = 66;
 constexpr int kRecGsizeLsb = 67;
@@ -30,6 +33,7 @@ enum State { kFree = 0, kBuilding = 1, kReady = 2, kInUse = 3 };
 
 using Record = std::array<uint32_t, 3>;
 using Beat = std::array<uint32_t, kBeatWords>;
+using BlockWords = std::array<uint32_t, kBlockWords>;
 
 template <typename Words>
 uint64_t get_bits(const Words& words, int lsb, int width) {
@@ -63,10 +67,14 @@ struct Slot {
   bool ns = false;
   Record rec{};
   uint32_t cycles = 0;
-  std::array<std::array<Beat, kMaxBlocks>, kRows> coef{};
-  std::array<std::array<bool, kMaxBlocks>, kRows> coef_written{};
-  std::array<uint32_t, kRows> shift{};
-  std::array<bool, kRows> shift_written{};
+  // Block words as apply reads them: uplink word 16 * layer + lane,
+  // downlink word NUM_LAYERS * lane + layer
+  std::array<BlockWords, kMaxBlocks> coef{};
+  std::array<std::array<bool, kBlockWords>, kMaxBlocks> coef_written{};
+  std::array<uint32_t, kEntries> shift{};
+  std::array<bool, kEntries> shift_written{};
+
+  bool downlink() const { return rec_valid && get_bits(rec, kRecDirBit, 1); }
   std::array<uint64_t, kRows> prm{};
   std::array<bool, kRows> prm_written{};
 };
@@ -166,8 +174,12 @@ class Reference {
       // Data written while BUILDING only
       if (s.state == kBuilding) {
         if (in.we && in.slot == index) {
-          s.coef[in.row][in.block] = in.wdata;
-          s.coef_written[in.row][in.block] = true;
+          const int lanes = s.downlink() ? kNumLayers : 16;
+          for (int lane = 0; lane < lanes; ++lane) {
+            const int word = lanes * in.row + lane;
+            s.coef[in.block][word] = in.wdata[lane];
+            s.coef_written[in.block][word] = true;
+          }
         }
         if (in.shift_we && in.slot == index) {
           s.shift[in.shift_row] = in.shift;
@@ -196,7 +208,7 @@ class Reference {
             next[index] = kFree;
           } else if (is_killed && s.w_done) {
             next[index] = kFree;
-          } else if (s.w_done && s.prm_done) {
+          } else if (s.w_done && (s.prm_done || s.downlink())) {
             next[index] = kReady;
           }
           break;
@@ -280,15 +292,16 @@ class Clients {
           in.rec_slot = index;
           in.rec = random_record();
         }
-        if (bench_.chance(0.6)) {
+        const bool downlink = s.downlink();
+        if (s.rec_valid && bench_.chance(0.6)) {
           in.we = true;
-          in.row = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+          in.row = static_cast<int>(bench_.uniform(0, downlink ? 15 : kNumLayers - 1));
           in.block = static_cast<int>(bench_.uniform(0, kNumBlocks - 1));
           for (uint32_t& word : in.wdata) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
         }
-        if (bench_.chance(0.3)) {
+        if (s.rec_valid && bench_.chance(0.3)) {
           in.shift_we = true;
-          in.shift_row = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+          in.shift_row = static_cast<int>(bench_.uniform(0, downlink ? kNumAnt - 1 : kNumLayers - 1));
           in.shift = static_cast<uint32_t>(bench_.uniform(0, 63));
         }
         in.ns_set = bench_.chance(0.01);
@@ -301,7 +314,7 @@ class Clients {
       const int index = building[bench_.uniform(0, building.size() - 1)];
       const Slot& s = ref.slot[index];
       in.prm_slot = index;
-      if (!s.prm_done) {
+      if (!s.prm_done && !s.downlink() && !(in.rec_we && in.rec_slot == index && get_bits(in.rec, kRecDirBit, 1))) {
         in.prm_we = bench_.chance(0.5);
         in.prm_layer = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
         in.prm_data = bench_.uniform(0, (uint64_t{1} << kPrmWidth) - 1);
@@ -375,6 +388,8 @@ struct Coverage {
   uint64_t both_used = 0;
   uint64_t waiting_in_order = 0;
   uint64_t data_checks = 0;
+  uint64_t downlink_checks = 0;
+  uint64_t downlink_ready = 0;
 };
 
 }  // namespace
@@ -428,25 +443,30 @@ int main(int argc, char** argv) {
     // Read port, registered from the previous cycle
     if (cycle > 0) {
       const Slot& s = before.slot[previous.rd_slot];
-      for (int layer = 0; layer < kNumLayers; ++layer) {
-        const bool stored = previous.rd_block < kNumBlocks;
-        if (stored && !s.coef_written[layer][previous.rd_block]) continue;
-        for (int word = 0; word < kBeatWords; ++word) {
-          const uint32_t want = stored ? s.coef[layer][previous.rd_block][word] : 0;
-          const uint32_t seen = top.app_rd_coef[layer * kBeatWords + word];
-          bench.check(seen == want, "coefficient slot %d layer %d block %d word %d: 0x%08x, expected 0x%08x",
-                      previous.rd_slot, layer, previous.rd_block, word, seen, want);
+      const bool stored = previous.rd_block < kNumBlocks;
+      int compared = 0;
+      for (int word = 0; word < kBlockWords; ++word) {
+        if (stored && !s.coef_written[previous.rd_block][word]) continue;
+        const uint32_t want = stored ? s.coef[previous.rd_block][word] : 0;
+        const uint32_t seen = top.app_rd_coef[word];
+        bench.check(seen == want, "coefficient slot %d block %d word %d (%s): 0x%08x, expected 0x%08x",
+                    previous.rd_slot, previous.rd_block, word, s.downlink() ? "downlink" : "uplink", seen, want);
+        ++compared;
+      }
+      if (compared > 0) ++coverage.data_checks;
+      if (s.downlink() && compared > 0) ++coverage.downlink_checks;
+      for (int entry = 0; entry < kEntries; ++entry) {
+        const bool used = entry < (s.downlink() ? kNumAnt : kNumLayers);
+        if (!used || s.shift_written[entry]) {
+          const uint64_t want = used ? s.shift[entry] : 0;
+          const uint64_t seen = get_bits(top.app_shift_vec, entry * kShiftWidth, kShiftWidth);
+          bench.check(seen == want, "shift slot %d entry %d: %llu, expected %llu", previous.rd_slot, entry,
+                      static_cast<unsigned long long>(seen), static_cast<unsigned long long>(want));
         }
-        ++coverage.data_checks;
       }
       for (int row = 0; row < kRows; ++row) {
         const bool used = row < kNumLayers;
-        if (!used || s.shift_written[row]) {
-          const uint64_t want = used ? s.shift[row] : 0;
-          const uint64_t seen = get_bits(top.app_shift_vec, row * kShiftWidth, kShiftWidth);
-          bench.check(seen == want, "shift slot %d row %d: %llu, expected %llu", previous.rd_slot, row,
-                      static_cast<unsigned long long>(seen), static_cast<unsigned long long>(want));
-        }
+        if (s.downlink()) continue;
         if (!used || s.prm_written[row]) {
           const uint64_t want = used ? s.prm[row] : 0;
           const uint64_t seen = get_bits(top.app_prm_vec, row * kPrmWidth, kPrmWidth);
@@ -461,6 +481,12 @@ int main(int argc, char** argv) {
       if (ref.slot[index].state == kBuilding && ref.killed(index, in.kill)) ++coverage.building_killed;
     }
     if (ref.slot[0].state != kFree && ref.slot[1].state != kFree) ++coverage.both_used;
+    for (int index = 0; index < kSlots; ++index) {
+      const Slot& s = ref.slot[index];
+      if (s.state == kBuilding && s.downlink() && !s.prm_done && in.done && in.slot == index) {
+        ++coverage.downlink_ready;
+      }
+    }
     if (!valid && ref.candidate() >= 0) {
       const int other = 1 - ref.candidate();
       if (ref.slot[other].state == kReady) ++coverage.waiting_in_order;
@@ -491,6 +517,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(coverage.both_used),
               static_cast<unsigned long long>(coverage.waiting_in_order),
               static_cast<unsigned long long>(coverage.data_checks));
+  std::printf("[wbuf] %llu downlink block reads, %llu downlink slots ready without parameters\n",
+              static_cast<unsigned long long>(coverage.downlink_checks),
+              static_cast<unsigned long long>(coverage.downlink_ready));
+  bench.check(coverage.downlink_checks > 20000 && coverage.downlink_ready > 100, "too little downlink traffic");
   bench.check(coverage.takes > 1000 && coverage.releases > 1000, "too few takes and releases");
   bench.check(coverage.ready_killed > 20 && coverage.building_killed > 20 && coverage.abandons > 20,
               "too few kills");
