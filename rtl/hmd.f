@@ -28,6 +28,7 @@ rtl/hmd_chol_store.v
 rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v
+rtl/hmd_precode.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

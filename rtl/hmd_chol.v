@@ -60,7 +60,7 @@ module hmd_chol #(
     output wire        [                1:0] bld_block,
     output wire        [              511:0] bld_wdata,
     output wire                              bld_shift_we,
-    output wire        [                3:0] bld_shift_row,
+    output wire        [                5:0] bld_shift_row,
     output wire        [   `HMD_SHIFT_W-1:0] bld_shift,
     output wire                              bld_ns_set,
     output wire                              bld_done,
@@ -88,6 +88,7 @@ module hmd_chol #(
   localparam NUM_BLOCKS = NUM_ANT / 16;
   localparam CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS;
   localparam CHUNK_W = $clog2(CHUNKS);
+  localparam ANT_W = $clog2(NUM_ANT);
 
   wire take;
   wire flush;
@@ -95,6 +96,8 @@ module hmd_chol #(
   wire [4:0] layers;
   wire signed [4:0] f;
   wire [NUM_BLOCKS-1:0] blocks;
+  wire dl;
+  wire [NUM_LAYERS*`HMD_POWER_W-1:0] power;
 
   wire fact_read;
   wire [3:0] fact_col;
@@ -133,6 +136,38 @@ module hmd_chol #(
   wire [NUM_LAYERS*32-1:0] dd_vec;
   wire w_done;
 
+  wire fact_req_valid;
+  wire [`HMD_RCP_IN_W-1:0] fact_req_value;
+  wire [`HMD_RCP_TAG_W-1:0] fact_req_tag;
+
+  wire ul_we;
+  wire [3:0] ul_row;
+  wire [1:0] ul_block;
+  wire [511:0] ul_wdata;
+  wire ul_shift_we;
+  wire [3:0] ul_shift_row;
+  wire [`HMD_SHIFT_W-1:0] ul_shift;
+  wire ul_done;
+
+  wire wf_valid;
+  wire [3:0] wf_row;
+  wire wf_last;
+  wire [SLOTS*48-1:0] wf_data;
+  wire [ANT_W-1:0] col_index;
+  wire [NUM_LAYERS*48-1:0] col_data;
+
+  wire pc_req_valid;
+  wire [`HMD_RCP_IN_W-1:0] pc_req_value;
+  wire [`HMD_RCP_TAG_W-1:0] pc_req_tag;
+  wire pc_we;
+  wire [3:0] pc_row;
+  wire [1:0] pc_block;
+  wire [511:0] pc_wdata;
+  wire pc_shift_we;
+  wire [5:0] pc_shift_row;
+  wire [`HMD_SHIFT_W-1:0] pc_shift;
+  wire pc_done;
+
   wire [3:0] bc_row;
   wire [35:0] bc_value;
 
@@ -157,6 +192,8 @@ module hmd_chol #(
       .layers              (layers),
       .f                   (f),
       .blocks              (blocks),
+      .dl                  (dl),
+      .power               (power),
       .fact_read           (fact_read),
       .fact_col            (fact_col),
       .fact_pass           (fact_pass),
@@ -240,7 +277,9 @@ module hmd_chol #(
       .arr_op_b     (arr_op_b),
       .arr_op_tag   (arr_op_tag),
       .bc_row       (bc_row),
-      .bc_value     (bc_value)
+      .bc_value     (bc_value),
+      .col_index    (col_index),
+      .col_data     (col_data)
   );
 
   // Factorization
@@ -254,9 +293,9 @@ module hmd_chol #(
       .take_a        (gh_a),
       .gen           (gen),
       .layers        (layers),
-      .chol_req_valid(chol_req_valid),
-      .chol_req_value(chol_req_value),
-      .chol_req_tag  (chol_req_tag),
+      .chol_req_valid(fact_req_valid),
+      .chol_req_value(fact_req_value),
+      .chol_req_tag  (fact_req_tag),
       .chol_rsp_valid(chol_rsp_valid),
       .rsp_tag       (rsp_tag),
       .rsp_exp       (rsp_exp),
@@ -285,6 +324,7 @@ module hmd_chol #(
       .rst_n        (rst_n),
       .flush        (flush),
       .take         (take),
+      .dl           (dl),
       .f            (f),
       .layers       (layers),
       .blocks       (blocks),
@@ -312,15 +352,72 @@ module hmd_chol #(
       .z_we         (z_we),
       .dd_done      (dd_done),
       .dd_vec       (dd_vec),
-      .bld_we       (bld_we),
-      .bld_row      (bld_row),
-      .bld_block    (bld_block),
-      .bld_wdata    (bld_wdata),
-      .bld_shift_we (bld_shift_we),
-      .bld_shift_row(bld_shift_row),
-      .bld_shift    (bld_shift),
-      .w_done       (w_done)
+      .bld_we       (ul_we),
+      .bld_row      (ul_row),
+      .bld_block    (ul_block),
+      .bld_wdata    (ul_wdata),
+      .bld_shift_we (ul_shift_we),
+      .bld_shift_row(ul_shift_row),
+      .bld_shift    (ul_shift),
+      .w_done       (ul_done),
+      .wf_valid     (wf_valid),
+      .wf_row       (wf_row),
+      .wf_last      (wf_last),
+      .wf_data      (wf_data)
   );
+
+  // Downlink precoder
+  hmd_precode #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_precode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .take         (take),
+      .gen          (gen),
+      .layers       (layers),
+      .blocks       (blocks),
+      .power        (power),
+      .row_valid    (wf_valid),
+      .row_index    (wf_row),
+      .row_last     (wf_last),
+      .row_data     (wf_data),
+      .req_valid    (pc_req_valid),
+      .req_value    (pc_req_value),
+      .req_tag      (pc_req_tag),
+      .rsp_valid    (chol_rsp_valid),
+      .rsp_tag      (rsp_tag),
+      .rsp_exp      (rsp_exp),
+      .rsp_isqrt    (rsp_isqrt),
+      .col_index    (col_index),
+      .col_data     (col_data),
+      .bld_we       (pc_we),
+      .bld_row      (pc_row),
+      .bld_block    (pc_block),
+      .bld_wdata    (pc_wdata),
+      .bld_shift_we (pc_shift_we),
+      .bld_shift_row(pc_shift_row),
+      .bld_shift    (pc_shift),
+      .done         (pc_done)
+  );
+
+  // Share the reciprocal port
+  // The factorization and the precoder of one group never request in the
+  // same cycle, because the precoder starts with the backward substitution.
+  assign chol_req_valid = fact_req_valid || pc_req_valid;
+  assign chol_req_value = pc_req_valid ? pc_req_value : fact_req_value;
+  assign chol_req_tag   = pc_req_valid ? pc_req_tag : fact_req_tag;
+
+  // W slot writes of the direction
+  assign bld_we         = dl ? pc_we : ul_we;
+  assign bld_row        = dl ? pc_row : ul_row;
+  assign bld_block      = dl ? pc_block : ul_block;
+  assign bld_wdata      = dl ? pc_wdata : ul_wdata;
+  assign bld_shift_we   = dl ? pc_shift_we : ul_shift_we;
+  assign bld_shift_row  = dl ? pc_shift_row : {2'b00, ul_shift_row};
+  assign bld_shift      = dl ? pc_shift : ul_shift;
+  assign w_done         = dl ? pc_done : ul_done;
 
   // Inputs used by the bound checker only, or not at all
   wire unused_inputs;

@@ -11,80 +11,82 @@ module hmd_chol_ctrl #(
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
     parameter CHUNK_W = $clog2(CHUNKS)
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire        [              3:0] kill,
-    input  wire        [  `HMD_DESC_W-1:0] bank0_desc,
-    input  wire        [  `HMD_DESC_W-1:0] bank1_desc,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire        [                        3:0] kill,
+    input  wire        [            `HMD_DESC_W-1:0] bank0_desc,
+    input  wire        [            `HMD_DESC_W-1:0] bank1_desc,
     // Gram hand-over
-    input  wire                            gh_valid,
-    output wire                            gh_take,
-    input  wire signed [              4:0] gh_f,
-    input  wire        [   `HMD_TOK_W-1:0] gh_tok,
-    input  wire                            gh_ce_slot,
+    input  wire                                      gh_valid,
+    output wire                                      gh_take,
+    input  wire signed [                        4:0] gh_f,
+    input  wire        [             `HMD_TOK_W-1:0] gh_tok,
+    input  wire                                      gh_ce_slot,
     // Group settings
-    output wire                            take,
-    output wire                            flush,
-    output wire        [              3:0] gen,
-    output wire        [              4:0] layers,
-    output wire signed [              4:0] f,
-    output wire        [   NUM_BLOCKS-1:0] blocks,
+    output wire                                      take,
+    output wire                                      flush,
+    output wire        [                        3:0] gen,
+    output wire        [                        4:0] layers,
+    output wire signed [                        4:0] f,
+    output wire        [             NUM_BLOCKS-1:0] blocks,
+    output wire                                      dl,
+    output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
     // Factorization status
-    input  wire                            fact_read,
-    input  wire        [              3:0] fact_col,
-    input  wire                            fact_pass,
-    input  wire        [   NUM_LAYERS-1:0] ms_valid,
-    input  wire                            near_singular,
+    input  wire                                      fact_read,
+    input  wire        [                        3:0] fact_col,
+    input  wire                                      fact_pass,
+    input  wire        [             NUM_LAYERS-1:0] ms_valid,
+    input  wire                                      near_singular,
     // Ops, registered
-    output wire                            op_read,
-    output wire        [              1:0] op_type,
-    output wire        [              3:0] op_row,
-    output wire                            op_pass,
-    output wire        [      CHUNK_W-1:0] op_chunk,
-    output wire        [              7:0] op_tag,
-    output wire                            op_sub,
-    output wire                            op_bwd,
-    output wire                            op_row_last,
-    output wire                            op_dd_last,
-    output wire                            op_ceb_last,
+    output wire                                      op_read,
+    output wire        [                        1:0] op_type,
+    output wire        [                        3:0] op_row,
+    output wire                                      op_pass,
+    output wire        [                CHUNK_W-1:0] op_chunk,
+    output wire        [                        7:0] op_tag,
+    output wire                                      op_sub,
+    output wire                                      op_bwd,
+    output wire                                      op_row_last,
+    output wire                                      op_dd_last,
+    output wire                                      op_ceb_last,
     // Substitution progress
-    input  wire                            z_we,
-    input  wire        [      CHUNK_W-1:0] z_chunk,
-    input  wire                            ceb_done,
-    input  wire                            dd_done,
-    input  wire        [NUM_LAYERS*32-1:0] dd_vec,
-    input  wire                            w_done,
+    input  wire                                      z_we,
+    input  wire        [                CHUNK_W-1:0] z_chunk,
+    input  wire                                      ceb_done,
+    input  wire                                      dd_done,
+    input  wire        [          NUM_LAYERS*32-1:0] dd_vec,
+    input  wire                                      w_done,
     // Channel-estimate slot
-    output wire                            ceb_rd_slot,
-    output wire                            ceb_release,
+    output wire                                      ceb_rd_slot,
+    output wire                                      ceb_release,
     // W slot
-    output wire                            bld_claim,
-    input  wire                            bld_slot_free,
-    input  wire                            bld_claim_slot,
-    output wire                            bld_rec_we,
-    output wire                            bld_rec_slot,
-    output wire        [   `HMD_REC_W-1:0] bld_rec,
-    output wire                            bld_slot,
-    output wire                            bld_ns_set,
-    output wire                            bld_done,
-    output wire                            bld_abandon,
+    output wire                                      bld_claim,
+    input  wire                                      bld_slot_free,
+    input  wire                                      bld_claim_slot,
+    output wire                                      bld_rec_we,
+    output wire                                      bld_rec_slot,
+    output wire        [             `HMD_REC_W-1:0] bld_rec,
+    output wire                                      bld_slot,
+    output wire                                      bld_ns_set,
+    output wire                                      bld_done,
+    output wire                                      bld_abandon,
     // Parameter step
-    output wire                            prm_req_valid,
-    input  wire                            prm_req_ready,
-    output wire                            prm_req_slot,
-    output wire        [              3:0] prm_req_layer,
-    output wire        [             31:0] prm_req_dd,
-    output wire                            prm_req_last,
-    output wire signed [              4:0] prm_req_f,
-    output wire        [             31:0] prm_req_reg,
-    output wire        [             15:0] prm_req_llrs,
-    output wire        [              1:0] prm_req_ctx,
+    output wire                                      prm_req_valid,
+    input  wire                                      prm_req_ready,
+    output wire                                      prm_req_slot,
+    output wire        [                        3:0] prm_req_layer,
+    output wire        [                       31:0] prm_req_dd,
+    output wire                                      prm_req_last,
+    output wire signed [                        4:0] prm_req_f,
+    output wire        [                       31:0] prm_req_reg,
+    output wire        [                       15:0] prm_req_llrs,
+    output wire        [                        1:0] prm_req_ctx,
     // Sequencer
-    output wire                            bld_group_done,
-    output wire        [              1:0] bld_group_ctx,
-    output wire                            bld_group_last,
-    output wire        [              3:0] chol_busy_ctx,
-    output wire        [             15:0] build_pending_cycles
+    output wire                                      bld_group_done,
+    output wire        [                        1:0] bld_group_ctx,
+    output wire                                      bld_group_last,
+    output wire        [                        3:0] chol_busy_ctx,
+    output wire        [                       15:0] build_pending_cycles
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -104,11 +106,11 @@ module hmd_chol_ctrl #(
   // that covers the forward tail, the last W writes and the parameter step.
   localparam [15:0] PIVOT_CYCLES = 16'd17;
   localparam [15:0] TAIL_CYCLES = 16'd50;
+  localparam [15:0] PRECODE_CYCLES = 16'd30;
   localparam [15:0] APPLY_UNIT = 16'd168;
 
   genvar unit;
   integer list_index;
-  integer done_index;
 
   // Group state
   reg busy_reg;
@@ -125,6 +127,7 @@ module hmd_chol_ctrl #(
   reg mode_reg;
   reg outsel_reg;
   reg [1:0] gsize_reg;
+  reg [NUM_LAYERS*`HMD_POWER_W-1:0] power_reg;
 
   wire [`HMD_DESC_W-1:0] desc;
   wire [1:0] gh_ctx;
@@ -144,6 +147,8 @@ module hmd_chol_ctrl #(
   assign layers  = layers_reg;
   assign f       = f_reg;
   assign blocks  = blocks_reg;
+  assign dl      = dir_reg;
+  assign power   = power_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,6 +175,7 @@ module hmd_chol_ctrl #(
       mode_reg      <= desc[`HMD_D_MODE_BIT];
       outsel_reg    <= desc[`HMD_D_OUTSEL_BIT];
       gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:2];
+      power_reg     <= desc[`HMD_D_POWER_LSB+:NUM_LAYERS*`HMD_POWER_W];
     end
   end
 
@@ -205,7 +211,7 @@ module hmd_chol_ctrl #(
   wire [POS_W-1:0] row_period;
 
   assign antenna_chunks = {{(POS_W - 3) {1'b0}}, block_count} << BLOCK_CHUNK_W;
-  assign id_chunks      = (layers_reg > SLOTS_COUNT) ? 7'd2 : 7'd1;
+  assign id_chunks      = dir_reg ? 7'd0 : (layers_reg > SLOTS_COUNT) ? 7'd2 : 7'd1;
   assign fwd_chunks     = id_chunks + antenna_chunks;
   assign row_period     = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
 
@@ -227,7 +233,6 @@ module hmd_chol_ctrl #(
 
   // Rows of Z finished per chunk
   wire [CHUNKS*5-1:0] zrows;
-  reg z_ready_reg;
 
   generate
     for (unit = 0; unit < CHUNKS; unit = unit + 1) begin : g_zrows
@@ -246,22 +251,6 @@ module hmd_chol_ctrl #(
       assign zrows[unit*5+:5] = count_reg;
     end
   endgenerate
-
-  // The backward substitution starts when the last Z row is complete
-  reg last_rows_done;
-
-  always @(*) begin
-    last_rows_done = 1'b1;
-    for (done_index = 0; done_index < CHUNKS - ID_CHUNKS; done_index = done_index + 1) begin
-      if (blocks_reg[done_index/BLOCK_CHUNKS] && (zrows[(ID_CHUNKS+done_index)*5+:5] != layers_reg)) begin
-        last_rows_done = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    z_ready_reg <= last_rows_done;
-  end
 
   // Forward substitution
   // Rows go in order, identity chunks first. An op waits for the pivot of
@@ -286,6 +275,29 @@ module hmd_chol_ctrl #(
   assign fwd_row_last = ({1'b0, fwd_row_reg} == layers_reg - 5'd1);
   assign fwd_go       = fwd_active_reg && !fact_read && ms_valid[fwd_row_reg[ROW_W-1:0]]
       && (zrows[fwd_chunk*5+:5] == {1'b0, fwd_row_reg});
+
+  // The backward substitution reads the last Z row of antenna chunk c at the
+  // c-th op, sixteen cycles after the forward op that writes it at the
+  // earliest. The last forward row issues its antenna chunks in the same
+  // order, one or more cycles apart, so the start waits only for the last
+  // chunk, less the chunks ahead of it.
+  localparam [POS_W-1:0] BWD_LEAD = 7'd15;
+
+  reg [POS_W-1:0] bwd_wait_reg;
+
+  wire fwd_last_op;
+
+  assign fwd_last_op = fwd_go && fwd_row_last && fwd_pos_last;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || gh_take) begin
+      bwd_wait_reg <= 7'd0;
+    end else if (fwd_last_op) begin
+      bwd_wait_reg <= (antenna_chunks < BWD_LEAD) ? BWD_LEAD - antenna_chunks : 7'd0;
+    end else if (bwd_wait_reg != 7'd0) begin
+      bwd_wait_reg <= bwd_wait_reg - 7'd1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -324,7 +336,7 @@ module hmd_chol_ctrl #(
   wire bwd_pos_last;
   wire [CHUNK_W-1:0] bwd_chunk;
 
-  assign bwd_start    = busy_reg && fwd_issued_reg && claimed_reg && z_ready_reg && !bwd_active_reg
+  assign bwd_start    = busy_reg && fwd_issued_reg && claimed_reg && (bwd_wait_reg == 7'd0) && !bwd_active_reg
       && !bwd_done_reg;
   assign bwd_issue = bwd_active_reg && (bwd_pos_reg < antenna_chunks);
   assign bwd_pos_last = (bwd_pos_reg == row_period - 7'd1);
@@ -376,8 +388,8 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     op_pass_reg     <= fact_pass;
     op_row_last_reg <= bwd_issue && (bwd_pos_reg == antenna_chunks - 7'd1);
-    op_dd_last_reg  <= fwd_go && fwd_row_last && (fwd_pos_reg == id_chunks - 7'd1);
-    op_ceb_last_reg <= fwd_go && fwd_row_last && fwd_pos_last;
+    op_dd_last_reg  <= fwd_go && fwd_row_last && !dir_reg && (fwd_pos_reg == id_chunks - 7'd1);
+    op_ceb_last_reg <= fwd_last_op;
     if (fact_read) begin
       op_type_reg  <= OP_FACT;
       op_row_reg   <= fact_col;
@@ -512,7 +524,7 @@ module hmd_chol_ctrl #(
   wire prm_accept;
 
   assign prm_accept = prm_valid_reg && prm_req_ready;
-  assign prm_load = busy_reg && !abort && dd_ready_reg && claimed_reg && (prm_next_reg < layers_reg)
+  assign prm_load = busy_reg && !abort && !dir_reg && dd_ready_reg && claimed_reg && (prm_next_reg < layers_reg)
       && (!prm_valid_reg || prm_req_ready);
 
   always @(posedge clk) begin
@@ -562,7 +574,8 @@ module hmd_chol_ctrl #(
   reg [1:0] group_ctx_reg;
   reg group_last_reg;
 
-  assign complete = busy_reg && !abort && done_sent_reg && prm_finished_reg && ce_released_reg;
+  // A downlink group has no parameter step
+  assign complete = busy_reg && !abort && done_sent_reg && (prm_finished_reg || dir_reg) && ce_released_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -600,7 +613,7 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     if (estimate_reg) begin
       remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
-          + TAIL_CYCLES;
+          + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
       apply_reg <= (APPLY_UNIT * {13'd0, block_count}) << gsize_reg;
     end else if (remaining_reg != 16'd0) begin
       remaining_reg <= remaining_reg - 16'd1;

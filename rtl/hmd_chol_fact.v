@@ -75,11 +75,30 @@ module hmd_chol_fact #(
 
   localparam [11:0] AR_BIAS = 12'h800;
 
-  localparam [PART_W-1:0] PIVOT_MIN = 42'd65536;
   localparam [PART_W-1:0] PIVOT_MAX = 42'hFFFF_FFFF;
+  localparam TH_W = C_W + `HMD_PIVOT_REL_SHIFT;
+  localparam [32:0] PIVOT_MIN_WIDE = `HMD_PIVOT_MIN;
+  localparam [TH_W-1:0] PIVOT_MIN = PIVOT_MIN_WIDE[TH_W-1:0];
 
   genvar lane;
   genvar row;
+
+  function integer diagonal_index;
+    input integer i;
+    begin
+      diagonal_index = i * NUM_LAYERS - i * (i - 1) / 2;
+    end
+  endfunction
+
+  // Pivot threshold max(2^16, A[j][j] * 2^6), F=32
+  function [TH_W-1:0] threshold;
+    input [C_W-1:0] diagonal;
+    reg [TH_W-1:0] scaled;
+    begin
+      scaled = {diagonal, {`HMD_PIVOT_REL_SHIFT{1'b0}}};
+      threshold = (diagonal[C_W-1] || (scaled < PIVOT_MIN)) ? PIVOT_MIN : scaled;
+    end
+  endfunction
 
   // Row 0 of A, conjugated and scaled to ar at F=20
   function [2*X_W-1:0] first_ar;
@@ -103,6 +122,8 @@ module hmd_chol_fact #(
   reg [NUM_LAYERS-1:0] ms_valid_reg;
   reg near_singular_reg;
   reg signed [PART_W-1:0] pivot_reg;
+  reg pivot_low_reg;
+  reg [TH_W-1:0] th_reg;
   reg [MANT_W-1:0] lane_ms_reg;
   reg [EXP_W-1:0] lane_k_reg;
   reg [MANT_W-1:0] lane_ms_copy_reg;
@@ -123,11 +144,14 @@ module hmd_chol_fact #(
   assign pivot_row = work_col_reg + 4'd2;
 
   // Clamp the pivot
-  assign pivot_low = (pivot_reg < $signed(PIVOT_MIN));
+  // The compare with the threshold is formed next to the pivot itself, so the
+  // request path sees only a select.
+  assign pivot_low = pivot_low_reg;
   assign pivot_high = (pivot_reg > $signed(PIVOT_MAX));
 
   assign chol_req_valid = request_reg;
-  assign chol_req_value = pivot_low ? PIVOT_MIN[IN_W-1:0] : (pivot_high ? PIVOT_MAX[IN_W-1:0] : pivot_reg[IN_W-1:0]);
+  assign chol_req_value = pivot_low ? {{(IN_W - TH_W) {1'b0}}, th_reg}
+      : (pivot_high ? PIVOT_MAX[IN_W-1:0] : pivot_reg[IN_W-1:0]);
   assign chol_req_tag = {gen, col_reg};
 
   always @(posedge clk) begin
@@ -450,10 +474,38 @@ module hmd_chol_fact #(
     end
   end
 
-  // Next pivot d[j+1] = P[j+1] - |L[j+1][j]|^2
-  reg signed [  PART_W-1:0] pivot_part_reg;
+  // Thresholds of every column, taken from the diagonal of A
+  wire [NUM_LAYERS*TH_W-1:0] th_vec;
+
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_threshold
+      reg [TH_W-1:0] value_reg;
+
+      always @(posedge clk) begin
+        if (take) begin
+          value_reg <= threshold(take_a[diagonal_index(row)*36+:C_W]);
+        end
+      end
+
+      assign th_vec[row*TH_W+:TH_W] = value_reg;
+    end
+  endgenerate
+
+  // Next pivot d[j+1] = P[j+1] - |L[j+1][j]|^2 and its compare with th[j+1]
+  reg signed [PART_W-1:0] pivot_part_reg;
   reg signed [SQUARE_W-1:0] square_re_reg;
   reg signed [SQUARE_W-1:0] square_im_reg;
+
+  wire signed [PART_W-1:0] take_pivot;
+  wire [TH_W-1:0] take_th;
+  wire signed [PART_W:0] margin;
+
+  assign take_pivot = {{(PART_W - C_W - 16) {take_a[C_W-1]}}, take_a[C_W-1:0], 16'd0};
+  assign take_th = threshold(take_a[C_W-1:0]);
+  assign margin = {pivot_part_reg[PART_W-1], pivot_part_reg}
+      - {{(PART_W - SQUARE_W + 1) {1'b0}}, square_re_reg}
+      - {{(PART_W - SQUARE_W + 1) {1'b0}}, square_im_reg}
+      - {{(PART_W - TH_W + 1) {1'b0}}, th_reg};
 
   always @(posedge clk) begin
     if (event_reg[EV_PIVOT_L-1]) begin
@@ -464,10 +516,15 @@ module hmd_chol_fact #(
     square_im_reg <= pivot_l_im * pivot_l_im;
 
     if (take) begin
-      pivot_reg <= {{(PART_W - C_W - 16) {take_a[C_W-1]}}, take_a[C_W-1:0], 16'd0};
+      pivot_reg     <= take_pivot;
+      pivot_low_reg <= (take_pivot < $signed({{(PART_W - TH_W) {1'b0}}, take_th}));
+      th_reg        <= take_th;
     end else if (event_reg[EV_PIVOT_D-1]) begin
       pivot_reg <= pivot_part_reg - {{(PART_W - SQUARE_W) {1'b0}}, square_re_reg}
           - {{(PART_W - SQUARE_W) {1'b0}}, square_im_reg};
+      pivot_low_reg <= margin[PART_W];
+    end else if (event_reg[EV_PIVOT_L-1]) begin
+      th_reg <= th_vec[next_col[ROW_W-1:0]*TH_W+:TH_W];
     end
   end
 

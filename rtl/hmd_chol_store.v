@@ -9,7 +9,8 @@ module hmd_chol_store #(
     parameter SLOTS = NUM_LAYERS / 2,
     parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2,
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
-    parameter CHUNK_W = $clog2(CHUNKS)
+    parameter CHUNK_W = $clog2(CHUNKS),
+    parameter ANT_W = $clog2(NUM_ANT)
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -44,7 +45,10 @@ module hmd_chol_store #(
     output wire [         7:0] arr_op_tag,
     // Last-term coefficient L[row+1][row]
     input  wire [         3:0] bc_row,
-    output wire [        35:0] bc_value
+    output wire [        35:0] bc_value,
+    // Antenna column of the working store, every row
+    input  wire [   ANT_W-1:0] col_index,
+    output wire [    N*48-1:0] col_data
 );
 
   localparam N = NUM_LAYERS;
@@ -306,5 +310,26 @@ module hmd_chol_store #(
   end
 
   assign bc_value = bc_word;
+
+  // Antenna column read
+  // Antenna k sits in column NUM_LAYERS + k, behind the identity columns.
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_col_row
+      reg [47:0] col_word;
+
+      integer col_source;
+
+      always @(*) begin
+        col_word = 48'd0;
+        for (col_source = 0; col_source < NUM_ANT; col_source = col_source + 1) begin
+          if (col_index == col_source[ANT_W-1:0]) begin
+            col_word = wstore[(row*COLS+N+col_source)*48+:48];
+          end
+        end
+      end
+
+      assign col_data[row*48+:48] = col_word;
+    end
+  endgenerate
 
 endmodule

@@ -15,6 +15,7 @@ module hmd_chol_subst #(
     input  wire                                         rst_n,
     input  wire                                         flush,
     input  wire                                         take,
+    input  wire                                         dl,
     input  wire signed [                           4:0] f,
     input  wire        [                           4:0] layers,
     input  wire        [                NUM_BLOCKS-1:0] blocks,
@@ -56,7 +57,12 @@ module hmd_chol_subst #(
     output wire                                         bld_shift_we,
     output wire        [                           3:0] bld_shift_row,
     output wire        [              `HMD_SHIFT_W-1:0] bld_shift,
-    output wire                                         w_done
+    output wire                                         w_done,
+    // Rows of Wf for the downlink precoder
+    output wire                                         wf_valid,
+    output wire        [                           3:0] wf_row,
+    output wire                                         wf_last,
+    output wire        [                  SLOTS*48-1:0] wf_data
 );
 
   localparam X_W = `HMD_WORK_W;
@@ -292,7 +298,7 @@ module hmd_chol_subst #(
   endgenerate
 
   // Initial terms of the forward substitution
-  //   antenna column c: conj(h[c][l]) * 2^(23-f)
+  //   antenna column c: conj(h[c][l]) * 2^(23-f), h[c][l] * 2^(23-f) downlink
   //   identity column m: 2^31 on row m
   // The rounding bias 2^8 of the next step sits below the shifted estimate.
   wire [4:0] init_shift;
@@ -318,7 +324,7 @@ module hmd_chol_subst #(
       assign h_re = beat_lane[15:0];
       assign h_im = beat_lane[31:16];
       assign wide_re = {{(INIT_W - 16) {h_re[15]}}, h_re};
-      assign wide_im = -{{(INIT_W - 16) {h_im[15]}}, h_im};
+      assign wide_im = dl ? {{(INIT_W - 16) {h_im[15]}}, h_im} : -{{(INIT_W - 16) {h_im[15]}}, h_im};
       assign identity_row = ({3'd0, init_chunk[0]} << SLOT_W) | LANE_ID;
 
       // Backward ops take their addend from the last-term lanes instead
@@ -510,7 +516,7 @@ module hmd_chol_subst #(
       .flush        (flush),
       .f            (f),
       .blocks       (blocks),
-      .row_valid    (out_valid && out_bwd),
+      .row_valid    (out_valid && out_bwd && !dl),
       .row_index    (out_row),
       .row_chunk    (out_antenna),
       .row_last     (out_row_last),
@@ -524,6 +530,11 @@ module hmd_chol_subst #(
       .bld_shift    (bld_shift),
       .done         (w_done)
   );
+
+  assign wf_valid = out_valid && out_bwd && dl;
+  assign wf_row   = out_row;
+  assign wf_last  = out_row_last;
+  assign wf_data  = out_data;
 
   // Unused fields and lanes
   wire unused_subst;

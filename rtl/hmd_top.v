@@ -269,7 +269,7 @@ module hmd_top #(
   wire [                       1:0] bld_block;
   wire [           `HMD_BEAT_W-1:0] bld_wdata;
   wire                              bld_shift_we;
-  wire [                       3:0] bld_shift_row;
+  wire [                       5:0] bld_shift_row;
   wire [          `HMD_SHIFT_W-1:0] bld_shift;
   wire                              bld_ns_set;
   wire                              bld_done;
@@ -300,7 +300,7 @@ module hmd_top #(
   wire                              app_rd_slot;
   wire [                       1:0] app_rd_block;
   wire [NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
-  wire [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec;
+  wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   wire                              app_release;
   wire                              app_release_slot;

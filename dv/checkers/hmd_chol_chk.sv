@@ -47,6 +47,10 @@ module hmd_chol_chk #(
     input logic [   CHUNK_W-1:0] work_chunk,
     // Pivots
     input logic                  chol_req_valid,
+    input logic [          31:0] chol_req_value,
+    input logic                  fact_req_valid,
+    input logic                  pc_req_valid,
+    input logic                  dl,
     input logic                  pivot_low,
     input logic                  pivot_wait,
     input logic                  pivot_accept,
@@ -236,6 +240,24 @@ module hmd_chol_chk #(
   a_pivot_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_accept |-> since_request_q >= 6'(PIVOT_LAT_MIN - 1));
 
+  // A pivot request is never below the floor of the threshold
+  a_pivot_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'd65536);
+
+  a_one_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
+
+  a_precode_after_pivots :
+  assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && ms_valid[last_index]);
+
+  // A downlink group has no parameter step and no identity columns
+  a_dl_no_prm :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && dl |-> !prm_req_valid);
+
+  a_dl_no_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read && op_type == OP_FWD && dl |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
+
   a_clamp_flag :
   assert property (@(posedge clk) disable iff (!rst_n || flush) chol_req_valid && pivot_low |=> near_singular);
 
@@ -336,6 +358,10 @@ bind hmd_chol hmd_chol_chk #(
     .work_row      (work_row),
     .work_chunk    (work_chunk),
     .chol_req_valid(chol_req_valid),
+    .chol_req_value(chol_req_value),
+    .fact_req_valid(fact_req_valid),
+    .pc_req_valid  (pc_req_valid),
+    .dl            (dl),
     .pivot_low     (u_fact.pivot_low),
     .pivot_wait    (u_fact.wait_reg),
     .pivot_accept  (u_fact.accept),

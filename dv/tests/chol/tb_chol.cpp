@@ -32,6 +32,7 @@ constexpr uint64_t kWatchdog = 40000;
 
 // Descriptor, token and record fields, as in rtl/hmd_defs.vh
 constexpr int kDescTag = 0;
+constexpr int kDescDir = 8;
 constexpr int kDescGsize = 12;
 constexpr int kDescOutsel = 14;
 constexpr int kDescLayers = 15;
@@ -40,6 +41,7 @@ constexpr int kDescMask = 30;
 constexpr int kDescMod = 94;
 constexpr int kDescReg = 126;
 constexpr int kDescLlrs = 174;
+constexpr int kDescPower = 190;
 constexpr int kTokBank = 0;
 constexpr int kTokCtx = 1;
 constexpr int kTokTag = 3;
@@ -109,7 +111,11 @@ struct Job {
     int kill_group = -1;
     int kill_after_take = -1;
     int kill_after_beat = -1;
+    int kill_after_write = -1;
     bool killed = false;
+    bool downlink = false;
+    bool must_flag = false;
+    std::vector<uint32_t> power;
     std::vector<int> groups;
 };
 
@@ -121,6 +127,7 @@ struct Group {
     bool last = true;
     hmd::GroupIn in;
     hmd::WeightOut expect;
+    hmd::PrecodeOut precode;
     int seq = 0;
 
     int beats_sent = 0;
@@ -138,6 +145,7 @@ struct Group {
     uint64_t ready_cycle = 0;
     uint64_t claim_cycle = 0;
     int pending_estimate = 0;
+    int writes = 0;
 };
 
 class Bench {
@@ -190,7 +198,8 @@ private:
 
     Channel gaussian(int layers, double rms);
     int add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                const std::vector<Channel>& channels);
+                const std::vector<Channel>& channels, bool downlink = false);
+    Channel copied(int layers, int source, int target, int how);
     void build_cases();
     bool job_alive(const Job& job) const;
     bool ctx_free(int ctx) const;
@@ -223,7 +232,7 @@ Channel Bench::gaussian(int layers, double rms) {
 
 // Channels are given for the first groups, and drawn at 2^11 rms for the rest
 int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                   const std::vector<Channel>& channels) {
+                   const std::vector<Channel>& channels, bool downlink) {
     const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
     Job job;
     job.id = int(jobs_.size());
@@ -237,6 +246,12 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
     job.llrs = uint32_t(rng_() & 0xFFFF);
     job.tag = 0x20 + job.id % 0xC0;
     job.bank = job.id % 2;
+    job.downlink = downlink;
+
+    // Layer powers within the 24 dB spread, the first at unit power
+    for (int l = 0; l < job.layers; l++) {
+        job.power.push_back(l == 0 ? 16384u : uint32_t(300 + rng_() % 65236));
+    }
 
     int active = 0;
     for (int b = 0; b < kNumBlocks; b++) {
@@ -258,7 +273,12 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
         for (auto& row : g.in.h) {
             row.resize(job.layers);
         }
-        g.expect = hmd::weight_build(g.in);
+        if (downlink) {
+            g.precode = hmd::precode_build(g.in, job.power);
+            g.expect = g.precode.w;
+        } else {
+            g.expect = hmd::weight_build(g.in);
+        }
         g.beats_total = active * job.layers;
         job.groups.push_back(g.id);
         groups_.push_back(g);
@@ -267,10 +287,35 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
     return job.id;
 }
 
+// A channel whose layer target is an exact copy of layer source: the same
+// (how 0), twice it (1), times j (2), or all zero (3)
+Channel Bench::copied(int layers, int source, int target, int how) {
+    Channel h = gaussian(layers, 1024.0);
+    for (int k = 0; k < kNumAnt; k++) {
+        const hmd::Cx x = h[k][source];
+        switch (how) {
+            case 0:
+                h[k][target] = x;
+                break;
+            case 1:
+                h[k][target] = hmd::Cx{2 * x.re, 2 * x.im};
+                break;
+            case 2:
+                h[k][target] = hmd::Cx{-x.im, x.re};
+                break;
+            default:
+                h[k][target] = hmd::Cx{0, 0};
+                break;
+        }
+    }
+    return h;
+}
+
 void Bench::build_cases() {
     const int full = kNumLayers;
     const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
     std::uniform_int_distribution<int> full_scale(-32768, 32767);
+    int full_scale_group = 0;
 
     // Random channels at a realistic scale, each on an idle pipeline
     for (int i = 0; i < 3; i++) {
@@ -296,6 +341,7 @@ void Bench::build_cases() {
                 x.im = (rng_() & 7) == 0 ? -32768 : full_scale(rng_);
             }
         }
+        full_scale_group = int(groups_.size());
         add_job("full-scale", full, all, 1u << 20, 1, {h});
     }
 
@@ -361,6 +407,52 @@ void Bench::build_cases() {
         add_job("random-shape", layers, mask, uint32_t(rng_() % 100000), 1 + int(rng_() % 2), {});
     }
 
+    // Downlink groups on an idle pipeline, then back to back
+    for (int i = 0; i < 3; i++) {
+        int job = add_job("dl-random", full, all, 42000, 1, {gaussian(full, 2048.0)}, true);
+        jobs_[job].timed = true;
+    }
+    add_job("dl-back-to-back", full, all, 20000, 4, {}, true);
+    add_job("dl-full-scale", full, all, 1u << 20, 1, {groups_[full_scale_group].in.h}, true);
+    {
+        int job = add_job("dl-one-layer", 1, all, 5000, 1, {gaussian(1, 2048.0)}, true);
+        jobs_[job].timed = true;
+    }
+    if (kNumBlocks >= 2) {
+        uint64_t mask = kNumBlocks == 4 ? 0x00FF3FFF0000FFF0ull : 0xFFF0FF0Full;
+        add_job("dl-8-layer-2-block", std::min(8, full), mask, 30000, 2, {}, true);
+    }
+    add_job("dl-zero", full, all, 0, 1, {gaussian(full, 0.0)}, true);
+    add_job("dl-tiny", full, all, 3, 1, {gaussian(full, 3.0)}, true);
+    for (int i = 0; i < 6; i++) {
+        int layers = 1 + int(rng_() % kNumLayers);
+        uint64_t mask = 0;
+        while (mask == 0) {
+            for (int b = 0; b < kNumBlocks; b++) {
+                if (rng_() & 1) {
+                    mask |= (rng_() & 0xFFFF) << (16 * b);
+                }
+            }
+        }
+        add_job("dl-random-shape", layers, mask, uint32_t(rng_() % 100000), 1 + int(rng_() % 2), {}, true);
+    }
+
+    // Rank-deficient channels at zero regularization, in both directions:
+    // a layer that is an exact copy of another, twice another, another
+    // times j, or zero. Every such group must be flagged.
+    if (full >= 2) {
+        const char* names[4] = {"exact-copy", "scaled-copy", "rotated-copy", "zero-column"};
+        for (int dir = 0; dir < 2; dir++) {
+            for (int how = 0; how < 4; how++) {
+                int target = (how == 3) ? int(rng_() % full) : full - 1;
+                int source = (how == 3) ? 0 : int(rng_() % (full - 1));
+                std::string kind = std::string(dir ? "dl-" : "") + names[how];
+                int job = add_job(kind, full, all, 0, 1, {copied(full, source, target, how)}, dir == 1);
+                jobs_[job].must_flag = true;
+            }
+        }
+    }
+
     // Kills: a job dropped while its second group is factored and its first
     // is in apply, while the second group is in the backward substitution,
     // while the second group is still in the Gram, and right at a take.
@@ -386,6 +478,25 @@ void Bench::build_cases() {
         jobs_[job].kill_after_take = 0;
         job = add_job("after-kill", full, all, 42000, 1, {});
         jobs_[job].timed = true;
+
+        job = add_job("dl-killed-precode", full, all, 42000, 2, {}, true);
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_write = 6;
+        add_job("after-kill", full, all, 42000, 1, {});
+
+        job = add_job("dl-killed-fact", full, all, 42000, 2, {}, true);
+        jobs_[job].kill_group = 0;
+        jobs_[job].kill_after_take = 100;
+        job = add_job("dl-after-kill", full, all, 42000, 1, {}, true);
+        jobs_[job].timed = true;
+    }
+
+    // The flag of every rank-deficient case comes from the model, which must
+    // raise it
+    for (const Job& job : jobs_) {
+        if (job.must_flag && !groups_[job.groups[0]].expect.near_singular) {
+            fail("model does not flag the " + job.kind + " case", job.groups[0]);
+        }
     }
 }
 
@@ -450,7 +561,8 @@ void Bench::drive_kill() {
         }
         const Group& g = groups_[job.groups[job.kill_group]];
         bool start = (job.kill_after_take >= 0 && g.taken && cycle_ >= g.take_cycle + job.kill_after_take)
-            || (job.kill_after_beat >= 0 && g.beats_sent >= job.kill_after_beat);
+            || (job.kill_after_beat >= 0 && g.beats_sent >= job.kill_after_beat)
+            || (job.kill_after_write >= 0 && g.writes >= job.kill_after_write);
         if (!start) {
             continue;
         }
@@ -545,6 +657,10 @@ void Bench::drive_ce() {
             put_bits(desc, bit, std::min(32, 446 - bit), 0);
         }
         put_bits(desc, kDescTag, 8, job.tag);
+        put_bits(desc, kDescDir, 1, job.downlink);
+        for (int l = 0; l < int(job.power.size()); l++) {
+            put_bits(desc, kDescPower + 16 * l, 16, job.power[l]);
+        }
         put_bits(desc, kDescGsize, 2, job.gsize);
         put_bits(desc, kDescOutsel, 1, job.outsel);
         put_bits(desc, kDescLayers, 5, job.layers);
@@ -655,7 +771,7 @@ void Bench::check_slot() {
     const Group& g = groups_[app_group_];
     const Job& job = jobs_[g.job];
     if (int(rec(kRecCtx, 2)) != job.ctx || int(rec(kRecLayers, 5)) != job.layers || rec(kRecFirst, 1) != g.first
-        || rec(kRecLast, 1) != g.last || rec(kRecDir, 1) != 0 || rec(kRecMode, 1) != 0
+        || rec(kRecLast, 1) != g.last || rec(kRecDir, 1) != uint64_t(job.downlink) || rec(kRecMode, 1) != 0
         || uint32_t(rec(kRecMod, 32)) != job.mod || int(rec(kRecGsize, 2)) != job.gsize
         || rec(kRecOutsel, 1) != uint64_t(job.outsel)) {
         fail("record fields differ", g.id);
@@ -673,6 +789,9 @@ void Bench::check_slot() {
     }
     if (rec(kRecNs, 1) != uint64_t(g.expect.near_singular)) {
         fail("near-singular flag differs", g.id);
+    }
+    if (job.must_flag && !rec(kRecNs, 1)) {
+        fail("rank-deficient " + job.kind + " group not flagged", g.id);
     }
 }
 
@@ -707,8 +826,37 @@ void Bench::drive_apply() {
 
     // Address a block, then compare it in the next cycle
     Group& g = groups_[app_group_];
-    if (app_state_ == 2) {
+    if (app_state_ == 2 && jobs_[g.job].downlink) {
+        // Antenna lane a, layer l at word a * NUM_LAYERS + l, one shift per antenna
         int b = app_blocks_[app_block_ - 1];
+        for (int lane = 0; lane < 16; lane++) {
+            const int ant = 16 * b + lane;
+            for (int l = 0; l < g.in.layers; l++) {
+                uint64_t word = get_bits(top_->app_rd_coef, (lane * kNumLayers + l) * 32, 32);
+                int64_t re = sign_extend(word & 0xFFFF, 16);
+                int64_t im = sign_extend(word >> 16, 16);
+                const hmd::Cx& want = g.precode.Cm[ant][l];
+                if (re != want.re || im != want.im) {
+                    char text[160];
+                    std::snprintf(text, sizeof(text), "Cm antenna %d layer %d is %lld%+lldj, want %lld%+lldj", ant, l,
+                                  (long long)re, (long long)im, (long long)want.re, (long long)want.im);
+                    fail(text, g.id);
+                }
+            }
+            int64_t shift = int64_t(get_bits(top_->app_shift_vec, ant * kShiftW, kShiftW));
+            if (shift != g.precode.sh[ant]) {
+                fail("shift of antenna " + std::to_string(ant) + " is " + std::to_string(shift) + ", want "
+                         + std::to_string(g.precode.sh[ant]),
+                     g.id);
+            }
+        }
+    } else if (app_state_ == 2) {
+        int b = app_blocks_[app_block_ - 1];
+        for (int entry = kNumLayers; entry < 64; entry++) {
+            if (get_bits(top_->app_shift_vec, entry * kShiftW, kShiftW) != 0) {
+                fail("uplink shift entry " + std::to_string(entry) + " is not zero", g.id);
+            }
+        }
         for (int l = 0; l < g.in.layers; l++) {
             for (int lane = 0; lane < 16; lane++) {
                 uint64_t word = get_bits(top_->app_rd_coef, (l * 16 + lane) * 32, 32);
@@ -776,7 +924,7 @@ void Bench::observe() {
             }
             g.left = true;
             if (!g.killed) {
-                if (g.prm_next != g.in.layers) {
+                if (g.prm_next != (jobs_[g.job].downlink ? 0 : g.in.layers)) {
                     fail("group left before all parameter requests", g.id);
                 }
                 if (g.done_cycle == 0) {
@@ -822,7 +970,9 @@ void Bench::observe() {
             Group& g = groups_[in_chol_];
             const Job& job = jobs_[g.job];
             int layer = top_->prm_req_layer;
-            if (layer != g.prm_next) {
+            if (job.downlink) {
+                fail("parameter request for a downlink group", g.id);
+            } else if (layer != g.prm_next) {
                 fail("parameter request out of order", g.id);
             } else if (top_->prm_req_dd != g.expect.dd[layer]) {
                 fail("dd[" + std::to_string(layer) + "] is " + std::to_string(top_->prm_req_dd) + ", want "
@@ -845,6 +995,10 @@ void Bench::observe() {
 
     if (top_->bld_claim && in_chol_ >= 0) {
         groups_[in_chol_].claim_cycle = cycle_;
+    }
+
+    if (top_->bld_write && in_chol_ >= 0) {
+        groups_[in_chol_].writes++;
     }
 
     if (top_->bld_done) {
@@ -903,6 +1057,7 @@ int Bench::run() {
 // the last parameter request
 void Bench::report() {
     int worst = 0;
+    int worst_dl = 0;
     for (const Job& job : jobs_) {
         if (!job.timed) {
             continue;
@@ -913,7 +1068,7 @@ void Bench::report() {
                 continue;
             }
             int to_done = int(g.done_cycle - g.last_beat_cycle);
-            int to_prm = int(g.prm_cycle - g.last_beat_cycle);
+            int to_prm = job.downlink ? 0 : int(g.prm_cycle - g.last_beat_cycle);
             int blocks = 0;
             for (int b = 0; b < kNumBlocks; b++) {
                 blocks += ((job.mask >> (16 * b)) & 0xFFFF) != 0;
@@ -924,15 +1079,17 @@ void Bench::report() {
                         job.id, job.kind.c_str(), job.layers, to_done, to_prm, g.pending_estimate,
                         int(g.ready_cycle - g.take_cycle - 2) + apply);
             if (job.layers == 16 && kNumAnt == 64) {
-                worst = std::max(worst, std::max(to_done, to_prm));
+                int& figure = job.downlink ? worst_dl : worst;
+                figure = std::max(figure, std::max(to_done, to_prm));
             }
         }
     }
     if (kNumAnt == 64 && kNumLayers == 16) {
-        std::printf("  weight build at 64x16: %d cycles, budget %d\n", worst, kBuildBudget);
-        if (worst == 0) {
-            fail("no 64x16 build was timed", -1);
-        } else if (worst > kBuildBudget) {
+        std::printf("  weight build at 64x16: %d cycles uplink, %d cycles downlink, budget %d\n", worst, worst_dl,
+                    kBuildBudget);
+        if (worst == 0 || worst_dl == 0) {
+            fail("no 64x16 build was timed in each direction", -1);
+        } else if (worst >= kBuildBudget || worst_dl >= kBuildBudget) {
             fail("weight build over budget", -1);
         }
     }

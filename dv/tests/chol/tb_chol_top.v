@@ -6,59 +6,60 @@ module tb_chol_top #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire [                             3:0] kill,
-    input  wire [                 `HMD_DESC_W-1:0] bank0_desc,
-    input  wire [                 `HMD_DESC_W-1:0] bank1_desc,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire [                          3:0] kill,
+    input  wire [              `HMD_DESC_W-1:0] bank0_desc,
+    input  wire [              `HMD_DESC_W-1:0] bank1_desc,
     // Channel estimates
-    input  wire                                    s_ce_valid,
-    output wire                                    s_ce_ready,
-    input  wire [                 `HMD_BEAT_W-1:0] s_ce_data,
-    input  wire [                  `HMD_TOK_W-1:0] s_ce_tok,
-    input  wire [                             1:0] s_ce_block,
-    input  wire [                             3:0] s_ce_layer,
-    input  wire                                    s_ce_last,
+    input  wire                                 s_ce_valid,
+    output wire                                 s_ce_ready,
+    input  wire [              `HMD_BEAT_W-1:0] s_ce_data,
+    input  wire [               `HMD_TOK_W-1:0] s_ce_tok,
+    input  wire [                          1:0] s_ce_block,
+    input  wire [                          3:0] s_ce_layer,
+    input  wire                                 s_ce_last,
     // Parameter step
-    output wire                                    prm_req_valid,
-    input  wire                                    prm_req_ready,
-    output wire                                    prm_req_slot,
-    output wire [                             3:0] prm_req_layer,
-    output wire [                            31:0] prm_req_dd,
-    output wire                                    prm_req_last,
-    output wire [                             4:0] prm_req_f,
-    output wire [                            31:0] prm_req_reg,
-    output wire [                            15:0] prm_req_llrs,
-    output wire [                             1:0] prm_req_ctx,
-    input  wire                                    prm_we,
-    input  wire                                    prm_slot,
-    input  wire [                             3:0] prm_layer,
-    input  wire [                  `HMD_PRM_W-1:0] prm_data,
-    input  wire                                    prm_done,
+    output wire                                 prm_req_valid,
+    input  wire                                 prm_req_ready,
+    output wire                                 prm_req_slot,
+    output wire [                          3:0] prm_req_layer,
+    output wire [                         31:0] prm_req_dd,
+    output wire                                 prm_req_last,
+    output wire [                          4:0] prm_req_f,
+    output wire [                         31:0] prm_req_reg,
+    output wire [                         15:0] prm_req_llrs,
+    output wire [                          1:0] prm_req_ctx,
+    input  wire                                 prm_we,
+    input  wire                                 prm_slot,
+    input  wire [                          3:0] prm_layer,
+    input  wire [               `HMD_PRM_W-1:0] prm_data,
+    input  wire                                 prm_done,
     // Apply side
-    output wire                                    app_valid,
-    output wire                                    app_slot,
-    output wire [                  `HMD_REC_W-1:0] app_rec,
-    input  wire                                    app_take,
-    input  wire                                    app_rd_slot,
-    input  wire [                             1:0] app_rd_block,
-    output wire [      NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
-    output wire [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec,
-    input  wire                                    app_release,
-    input  wire                                    app_release_slot,
+    output wire                                 app_valid,
+    output wire                                 app_slot,
+    output wire [               `HMD_REC_W-1:0] app_rec,
+    input  wire                                 app_take,
+    input  wire                                 app_rd_slot,
+    input  wire [                          1:0] app_rd_block,
+    output wire [   NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
+    output wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
+    input  wire                                 app_release,
+    input  wire                                 app_release_slot,
     // Observation
-    output wire                                    gh_take,
-    output wire                                    bld_claim,
-    output wire                                    bld_done,
-    output wire                                    bld_abandon,
-    output wire                                    bld_slot,
-    output wire                                    bld_group_done,
-    output wire [                             1:0] bld_group_ctx,
-    output wire                                    bld_group_last,
-    output wire [                             3:0] chol_busy_ctx,
-    output wire [                             3:0] gram_busy_ctx,
-    output wire [                            15:0] build_pending_cycles,
-    output wire                                    arr_op_valid
+    output wire                                 gh_take,
+    output wire                                 bld_claim,
+    output wire                                 bld_done,
+    output wire                                 bld_write,
+    output wire                                 bld_abandon,
+    output wire                                 bld_slot,
+    output wire                                 bld_group_done,
+    output wire [                          1:0] bld_group_ctx,
+    output wire                                 bld_group_last,
+    output wire [                          3:0] chol_busy_ctx,
+    output wire [                          3:0] gram_busy_ctx,
+    output wire [                         15:0] build_pending_cycles,
+    output wire                                 arr_op_valid
 );
 
   localparam UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
@@ -105,7 +106,7 @@ module tb_chol_top #(
   wire        [                           1:0] bld_block;
   wire        [                         511:0] bld_wdata;
   wire                                         bld_shift_we;
-  wire        [                           3:0] bld_shift_row;
+  wire        [                           5:0] bld_shift_row;
   wire        [              `HMD_SHIFT_W-1:0] bld_shift;
   wire                                         bld_ns_set;
   wire        [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
@@ -288,6 +289,8 @@ module tb_chol_top #(
       .app_remaining      (16'd0),
       .queued_apply_cycles(queued_apply_cycles)
   );
+
+  assign bld_write = bld_we;
 
   // Outputs the testbench does not look at
   wire unused_top;
