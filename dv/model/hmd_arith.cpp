@@ -1,4 +1,4 @@
-// Uplink exact-mode arithmetic
+// Exact-mode arithmetic
 
 #include "hmd_arith.h"
 
@@ -17,7 +17,10 @@ constexpr int kWorkBits = 24;
 constexpr int kAccBits = 40;
 constexpr int kWeightBits = 16;
 constexpr int kSymbolBits = 16;
+constexpr int kCoefBits = 24;
+constexpr int kCoefFrac = 21;
 constexpr int64_t kPivotMin = int64_t(1) << 16;
+constexpr int kPivotRelShift = 6;
 constexpr int64_t kLlrMax = 127;
 
 Wide shift_left(Wide x, int n) {
@@ -238,6 +241,7 @@ void cholesky_stage(WeightOut& w) {
     const int layers = w.layers;
     w.near_singular = false;
     w.d.assign(layers, 0);
+    w.residue.assign(layers, 0);
     w.piv.assign(layers, RecipOut{});
     w.L.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
     for (int j = 0; j < layers; j++) {
@@ -254,8 +258,10 @@ void cholesky_stage(WeightOut& w) {
 
             if (i == j) {
                 int64_t pivot = a.re;
-                if (pivot < kPivotMin) {
-                    pivot = kPivotMin;
+                int64_t threshold = pivot_threshold(w.A[j][j].re);
+                w.residue[j] = pivot;
+                if (pivot < threshold) {
+                    pivot = threshold;
                     w.near_singular = true;
                 }
                 pivot = std::min<int64_t>(pivot, 0xFFFFFFFFll);
@@ -398,9 +404,14 @@ int gray_level(int levels_bits, unsigned code) {
     return n;
 }
 
+int64_t level_spacing(int mod_code) {
+    // round(4096 / sqrt(K)) for K = 2, 10, 42, 170
+    static const int64_t kSpacing[4] = {2896, 1295, 632, 314};
+    return kSpacing[mod_code & 3];
+}
+
 int64_t level_position(int mod_code, int level) {
-    static const double kNorm[4] = {2.0, 10.0, 42.0, 170.0};
-    return std::llround(level * 4096.0 / std::sqrt(kNorm[mod_code]));
+    return level * level_spacing(mod_code);
 }
 
 namespace {
@@ -481,6 +492,185 @@ ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
             }
             out.llr.push_back(int(value));
         }
+    }
+    return out;
+}
+
+int64_t pivot_threshold(int64_t diagonal) {
+    return std::max(kPivotMin, diagonal * (int64_t(1) << kPivotRelShift));
+}
+
+namespace {
+
+int bitlen_wide(Wide x) {
+    int n = 0;
+    while (x != 0) {
+        n++;
+        x >>= 1;
+    }
+    return n;
+}
+
+}  // namespace
+
+WeightOut precode_gram_stage(const GroupIn& in) {
+    // Conjugate the uplink sums before rounding, because rnd rounds half up
+    // and is not odd
+    WeightOut w = gram_stage(in);
+    for (int i = 0; i < w.layers; i++) {
+        for (int j = i; j < w.layers; j++) {
+            w.G[i][j] = conj(w.G[i][j]);
+            w.A[i][j] = rnd_sat(w.G[i][j], 2 * w.f, kCholBits);
+        }
+    }
+    return w;
+}
+
+void precode_substitution_stage(const GroupIn& in, WeightOut& w) {
+    const int layers = w.layers;
+    const int ants = w.num_ant;
+    std::vector<std::vector<Cx>> h = masked_estimates(in);
+
+    // Forward substitution with the channel as right-hand side
+    w.Z.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int c = 0; c < ants; c++) {
+        for (int l = 0; l < layers; l++) {
+            Wide sre = shift_left(h[c][l].re, 23 - w.f);
+            Wide sim = shift_left(h[c][l].im, 23 - w.f);
+            for (int j = 0; j < l; j++) {
+                Cx p = cmul(w.L[l][j], w.Z[j][c]);
+                sre -= p.re;
+                sim -= p.im;
+            }
+            Cx sr{sat(rnd_wide(sre, 9), 32), sat(rnd_wide(sim, 9), 32)};
+            w.Z[l][c] = scale_sat(sr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+        }
+    }
+
+    // Backward substitution
+    w.Wf.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int k = 0; k < ants; k++) {
+        for (int l = layers - 1; l >= 0; l--) {
+            Wide tre = Wide(w.Z[l][k].re) << 16;
+            Wide tim = Wide(w.Z[l][k].im) << 16;
+            for (int j = l + 1; j < layers; j++) {
+                Cx p = cmul(conj(w.L[j][l]), w.Wf[j][k]);
+                tre -= p.re;
+                tim -= p.im;
+            }
+            Cx tr{sat(rnd_wide(tre, 9), 32), sat(rnd_wide(tim, 9), 32)};
+            w.Wf[l][k] = scale_sat(tr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+        }
+    }
+    w.dd.clear();
+    w.e.clear();
+    w.Wm.clear();
+    w.sh.clear();
+}
+
+PrecodeOut power_stage(const WeightOut& w, const std::vector<uint32_t>& power) {
+    const int layers = w.layers;
+    const int ants = w.num_ant;
+    if (int(power.size()) < layers || int(w.Wf.size()) < layers) {
+        throw std::invalid_argument("power_stage: missing layer");
+    }
+
+    PrecodeOut p{};
+    p.w = w;
+    p.near_singular = w.near_singular;
+    p.layers = layers;
+    p.num_ant = ants;
+    p.mask = w.mask;
+    p.power.assign(power.begin(), power.begin() + layers);
+    p.n.assign(layers, 0);
+    p.m.assign(layers, 0);
+    p.q.assign(layers, 0);
+    p.v.assign(layers, 0);
+    p.rs.assign(layers, RecipOut{});
+    p.pe.assign(layers, 0);
+    p.g.assign(layers, 0);
+    p.cf.assign(ants, std::vector<Cx>(layers, Cx{0, 0}));
+
+    for (int l = 0; l < layers; l++) {
+        const uint32_t pw = p.power[l] & 0xFFFF;
+        if (pw == 0) {
+            throw std::invalid_argument("power_stage: zero layer power");
+        }
+
+        // Squared norm of the row and its reduction to 32 bits
+        Wide norm = 0;
+        for (int k = 0; k < ants; k++) {
+            if ((w.mask >> k) & 1) {
+                norm += Wide(w.Wf[l][k].re) * w.Wf[l][k].re + Wide(w.Wf[l][k].im) * w.Wf[l][k].im;
+            }
+        }
+        p.n[l] = uint64_t(norm);
+        p.m[l] = norm * pw;
+        p.q[l] = std::max(0, (bitlen_wide(p.m[l]) - 32 + 1) / 2);
+        p.v[l] = uint32_t(usat(rnd_wide(p.m[l], 2 * p.q[l]), 32));
+        p.rs[l] = recip(p.v[l]);
+
+        // Gain with the power normalized to 16 bits
+        p.pe[l] = 16 - bitlen(pw);
+        p.g[l] = uint32_t(rnd(Wide(uint64_t(pw) << p.pe[l]) * p.rs[l].ms, 16));
+
+        // Conjugated, scaled coefficients
+        const int shift = p.rs[l].k + p.q[l] + p.pe[l] - 8;
+        for (int k = 0; k < ants; k++) {
+            Cx c = conj(w.Wf[l][k]);
+            p.cf[k][l] = Cx{sat(rnd_wide(Wide(c.re) * p.g[l], shift), kCoefBits),
+                            sat(rnd_wide(Wide(c.im) * p.g[l], shift), kCoefBits)};
+        }
+    }
+    align_stage(p);
+    return p;
+}
+
+void align_stage(PrecodeOut& p) {
+    const int layers = p.layers;
+    const int ants = p.num_ant;
+    p.e.assign(ants, 0);
+    p.sh.assign(ants, 0);
+    p.Cm.assign(ants, std::vector<Cx>(layers, Cx{0, 0}));
+    for (int k = 0; k < ants; k++) {
+        uint64_t peak = 0;
+        for (int l = 0; l < layers; l++) {
+            peak = std::max<uint64_t>(peak, uint64_t(std::llabs(p.cf[k][l].re)));
+            peak = std::max<uint64_t>(peak, uint64_t(std::llabs(p.cf[k][l].im)));
+        }
+        p.e[k] = std::max(0, bitlen(peak) - 15);
+        for (int l = 0; l < layers; l++) {
+            p.Cm[k][l] = rnd_sat(p.cf[k][l], p.e[k], kWeightBits);
+        }
+        p.sh[k] = kCoefFrac - p.e[k];
+    }
+}
+
+PrecodeOut precode_build(const GroupIn& in, const std::vector<uint32_t>& power) {
+    WeightOut w = precode_gram_stage(in);
+    cholesky_stage(w);
+    precode_substitution_stage(in, w);
+    return power_stage(w, power);
+}
+
+TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s) {
+    TxOut out{};
+    out.tx.assign(p.num_ant, Cx{0, 0});
+    for (int k = 0; k < p.num_ant; k++) {
+        if (!((p.mask >> k) & 1)) {
+            continue;
+        }
+        Cx acc{0, 0};
+        for (int l = 0; l < p.layers; l++) {
+            Cx prod = cmul(p.Cm[k][l], s[l]);
+            acc.re += prod.re;
+            acc.im += prod.im;
+        }
+        check_acc(acc, kAccBits);
+        Wide re = rnd_wide(acc.re, p.sh[k]);
+        Wide im = rnd_wide(acc.im, p.sh[k]);
+        out.tx[k] = Cx{sat(re, kSymbolBits), sat(im, kSymbolBits)};
+        out.saturated += (out.tx[k].re != re) + (out.tx[k].im != im);
     }
     return out;
 }

@@ -1,4 +1,4 @@
-// Uplink exact-mode arithmetic
+// Exact-mode arithmetic
 
 #ifndef HMD_ARITH_H
 #define HMD_ARITH_H
@@ -81,6 +81,9 @@ struct WeightOut {
     int num_ant;
     uint64_t mask;
     uint32_t reg;
+
+    // Pivot of each column before the clamp, F=32 (may be negative)
+    std::vector<int64_t> residue;
 };
 
 WeightOut weight_build(const GroupIn& in);
@@ -119,7 +122,8 @@ LayerParams layer_params(uint32_t dd, int f, uint32_t reg, uint32_t llr_scale = 
 //   mod code 0..3 gives Q = 2, 4, 6, 8 bits per symbol
 int bits_per_symbol(int mod_code);
 int gray_level(int levels_bits, unsigned code);     // n for m bits c0..c(m-1), c0 in bit 0
-int64_t level_position(int mod_code, int level);    // P(n) at F=12
+int64_t level_position(int mod_code, int level);    // P(n) = n * dK at F=12
+int64_t level_spacing(int mod_code);                // dK at F=12
 
 // One-dimensional max-log LLR of bit ci (0 <= ci < m) before scaling, F=24
 int64_t llr_distance(int mod_code, int ci, int64_t z);
@@ -138,6 +142,67 @@ struct ReOut {
 
 ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
                const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y);
+
+// Pivot threshold of a column, max(2^16, A[j][j] * 2^6) at F=32
+int64_t pivot_threshold(int64_t diagonal);
+
+// Downlink precoder
+//
+// GroupIn is read as on the uplink: h[k][l] is lane k mod 16 of the CE beat
+// of block k / 16 and layer l, and reg is the descriptor's alpha. power[l] is
+// the layer's power field (unsigned, F=14), one entry per layer.
+//
+// The weight build fills G (the downlink Gram H H^H + alpha I), f, A, d, piv,
+// L, residue, near_singular, Z (antenna columns only) and Wf. dd, e, Wm and sh
+// of WeightOut stay empty.
+WeightOut precode_gram_stage(const GroupIn& in);
+void precode_substitution_stage(const GroupIn& in, WeightOut& w);
+
+struct PrecodeOut {
+    WeightOut w;
+
+    // Power normalization per layer
+    std::vector<uint32_t> power;     // pw[l]
+    std::vector<uint64_t> n;         // squared norm of row l of Wf, F=30
+    std::vector<Wide> m;             // pw[l] * n[l]
+    std::vector<int> q;              // m is reduced by 4^q
+    std::vector<uint32_t> v;         // input of the inverse square root
+    std::vector<RecipOut> rs;        // ks and ms of v
+    std::vector<int> pe;             // 16 - bitlen(pw[l])
+    std::vector<uint32_t> g;         // normalized gain, unsigned 24 bits
+
+    // Coefficients per antenna row
+    std::vector<std::vector<Cx>> cf;   // cf[k][l], 24-bit at F=21
+    std::vector<int> e;                // e[k], row exponent
+    std::vector<std::vector<Cx>> Cm;   // Cm[k][l], 16-bit mantissas
+    std::vector<int> sh;               // sh[k], apply shift 12 to 21
+
+    // Copied from the weight build
+    bool near_singular;
+    int layers;
+    int num_ant;
+    uint64_t mask;
+};
+
+// Normalization of the rows of w.Wf to the layer powers, then alignment
+PrecodeOut power_stage(const WeightOut& w, const std::vector<uint32_t>& power);
+
+// e, Cm and sh from cf; power_stage calls it, and unit testbenches may set cf
+void align_stage(PrecodeOut& p);
+
+// The whole downlink build of one group
+PrecodeOut precode_build(const GroupIn& in, const std::vector<uint32_t>& power);
+
+// Downlink apply of one resource element
+//   s[l]  16-bit I/Q layer symbols at F=12; entries at or above layers are ignored
+// tx holds num_ant antenna samples, zero for masked antennas. saturated
+// counts the parts of tx that sat16 clamped.
+struct TxOut {
+    std::vector<Cx> tx;
+    int saturated;
+};
+
+TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s);
 
 }  // namespace hmd
 

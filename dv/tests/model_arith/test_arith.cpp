@@ -157,6 +157,7 @@ bool llr_stage_matches(const hmd::ReOut& out, const std::vector<hmd::LayerParams
                        int layers) {
     static const double kPower[4] = {2.0, 10.0, 42.0, 170.0};
     const int m = mod + 1;
+    const int64_t spacing = std::llround(4096.0 / std::sqrt(kPower[mod]));
     std::vector<int64_t> position(1u << m);
     for (unsigned code = 0; code < position.size(); code++) {
         int n = 0;
@@ -164,7 +165,7 @@ bool llr_stage_matches(const hmd::ReOut& out, const std::vector<hmd::LayerParams
             int sign = 1 - 2 * int((code >> i) & 1);
             n = i == m - 1 ? sign : sign * ((1 << (m - 1 - i)) - n);
         }
-        position[code] = std::llround(n * 4096.0 / std::sqrt(kPower[mod]));
+        position[code] = n * spacing;
     }
     int saturated = 0;
     size_t index = 0;
@@ -517,6 +518,456 @@ void test_hermitian(std::mt19937_64& rng) {
     check(plain_db > -20.0, "L L^H does not match A with a plain mirror");
 }
 
+// Pivot threshold relative to the column's diagonal
+hmd::WeightOut two_by_two(int64_t a00, int64_t c, int64_t a11) {
+    hmd::WeightOut w{};
+    w.layers = 2;
+    w.A = {{hmd::Cx{a00, 0}, hmd::Cx{c, 0}}, {hmd::Cx{0, 0}, hmd::Cx{a11, 0}}};
+    hmd::cholesky_stage(w);
+    return w;
+}
+
+void test_pivot_threshold() {
+    std::printf("pivot threshold\n");
+    check(hmd::pivot_threshold(0) == 65536 && hmd::pivot_threshold(1023) == 65536 &&
+              hmd::pivot_threshold(1024) == 65536 && hmd::pivot_threshold(1025) == 65600 &&
+              hmd::pivot_threshold(65536) == 4194304,
+          "threshold is max(2^16, A[j][j] * 2^6)");
+
+    // With a00 = 2^16 the first pivot is 2^32, clamped to 2^32 - 1, and
+    // L[1][0] = rnd(rnd(c * 2^16, 12) * ms, 26) for a real c
+    hmd::RecipOut top = hmd::recip(0xFFFFFFFFu);
+    check(top.k == 16 && std::abs(int64_t(top.ms) - (1 << 22)) < 420,
+          "inverse square root of 2^32 - 1 is 2^22 within 1e-4, k = 16");
+    auto l10 = [&](int64_t c) { return (c * 16 * int64_t(top.ms) + (int64_t(1) << 25)) >> 26; };
+
+    // Around c = 65503 the residue 2^32 - L[1][0]^2 crosses 2^22
+    bool crossed = false;
+    bool exact = true;
+    for (int64_t c = 65500; c <= 65506; c++) {
+        hmd::WeightOut w = two_by_two(65536, c, 65536);
+        const int64_t l = l10(c);
+        const int64_t residue = (int64_t(1) << 32) - l * l;
+        const bool clamp = residue < (int64_t(1) << 22);
+        exact = exact && w.d[0] == 0xFFFFFFFFll && w.residue[0] == (int64_t(1) << 32) &&
+                w.L[1][0].re == l && w.L[1][0].im == 0 && w.residue[1] == residue &&
+                w.d[1] == (clamp ? (int64_t(1) << 22) : residue) && w.near_singular == clamp;
+        crossed = crossed || (clamp && residue >= (int64_t(1) << 16));
+        if (c == 65500) {
+            exact = exact && !clamp;
+        }
+    }
+    check(exact, "pivots 2^32 - L[1][0]^2 for c = 65500 to 65506, clamped below 2^22");
+    check(crossed, "a residue between 2^16 and 2^22 is clamped to 2^22 with the flag");
+
+    // A small column: the relative threshold 2^18 decides, the floor would not
+    hmd::WeightOut small = two_by_two(65536, 16380, 4096);
+    check(l10(16380) == 16380 && small.residue[1] == 131056 && small.d[1] == 262144 && small.near_singular,
+          "pivot 131056 of a 4096 column clamped to 2^18");
+    hmd::WeightOut kept = two_by_two(65536, 16370, 4096);
+    check(l10(16370) == 16370 && kept.d[1] == 458556 && !kept.near_singular,
+          "pivot 458556 of a 4096 column kept");
+
+    // A zero column takes the floor, and the floor itself is not clamped
+    hmd::WeightOut zero = two_by_two(65536, 0, 0);
+    check(zero.residue[1] == 0 && zero.d[1] == 65536 && zero.near_singular, "zero column clamped to 2^16");
+    hmd::WeightOut floor_edge = two_by_two(65536, 0, 1);
+    check(floor_edge.d[1] == 65536 && !floor_edge.near_singular, "pivot equal to the threshold kept");
+}
+
+// Constellation levels on one spacing
+void test_level_spacing() {
+    std::printf("constellation levels\n");
+    check(hmd::level_spacing(0) == 2896 && hmd::level_spacing(1) == 1295 &&
+              hmd::level_spacing(2) == 632 && hmd::level_spacing(3) == 314,
+          "spacings 2896, 1295, 632, 314");
+    check(hmd::level_position(0, 1) == 2896 && hmd::level_position(0, -1) == -2896 &&
+              hmd::level_position(1, 3) == 3885 && hmd::level_position(2, 7) == 4424 &&
+              hmd::level_position(3, 15) == 4710 && hmd::level_position(3, -13) == -4082,
+          "P(n) = n * dK, not n * 4096 / sqrt(K) rounded per level");
+
+    // 16-QAM by hand: levels -3885, -1295, 1295, 3885
+    check(hmd::llr_distance(1, 0, 1295) == 6708100, "16-QAM c0 at z = 1295: D = 2590^2");
+    check(hmd::llr_distance(1, 0, 0) == 0, "16-QAM c0 at z = 0: D = 0");
+    check(hmd::llr_distance(1, 1, 2590) == 0, "16-QAM c1 at the midpoint 2590: D = 0");
+    check(hmd::llr_distance(1, 1, 2591) == -5180, "16-QAM c1 at 2591: D = 1294^2 - 1296^2");
+
+    // Every midpoint between neighbouring levels is an exact tie for the bit
+    // that tells them apart
+    bool ties = true;
+    for (int mod = 0; mod < 4; mod++) {
+        const int m = mod + 1;
+        const int64_t spacing = hmd::level_spacing(mod);
+        for (unsigned a = 0; a < (1u << m); a++) {
+            for (unsigned b = 0; b < (1u << m); b++) {
+                int na = hmd::gray_level(m, a);
+                int nb = hmd::gray_level(m, b);
+                if (nb != na + 2) {
+                    continue;
+                }
+                int bit = __builtin_ctz(a ^ b);
+                ties = ties && __builtin_popcount(a ^ b) == 1 &&
+                       hmd::llr_distance(mod, bit, (na + 1) * spacing) == 0;
+            }
+        }
+    }
+    check(ties, "midpoints of neighbouring levels give D = 0 for every modulation");
+}
+
+// Downlink Gram and the half-up rounding of its conjugate
+void test_precode_gram() {
+    std::printf("downlink Gram\n");
+    hmd::GroupIn in{2, 0x3, 0, 2, {}};
+    in.h = {{hmd::Cx{300, 0}, hmd::Cx{0, 1}}, {hmd::Cx{298, 0}, hmd::Cx{0, -1}}};
+    hmd::WeightOut up = hmd::gram_stage(in);
+    hmd::WeightOut down = hmd::precode_gram_stage(in);
+    check(up.f == 1 && down.f == 1, "diagonal 178804 gives f = 1");
+    check(up.G[0][1].re == 0 && up.G[0][1].im == 2 && down.G[0][1].re == 0 && down.G[0][1].im == -2,
+          "Gd[0][1] = conj(G[0][1]) = -2j");
+    check(down.G[0][0].re == 178804 && down.G[1][1].re == 2 && down.A[0][0].re == 44701,
+          "Gd diagonal 178804 and 2, A[0][0] = 44701");
+    check(up.A[0][1].im == 1 && down.A[0][1].im == 0,
+          "A rounds -2 / 4 half up to 0, not to the conjugate of 1");
+}
+
+hmd::WeightOut weights_of(int layers, int ants, uint64_t mask, const std::vector<std::vector<hmd::Cx>>& wf) {
+    hmd::WeightOut w{};
+    w.layers = layers;
+    w.num_ant = ants;
+    w.mask = mask;
+    w.Wf = wf;
+    return w;
+}
+
+// Power normalization by hand, with ms from the reciprocal unit
+void test_power_stage() {
+    std::printf("downlink power normalization\n");
+
+    // One coefficient 2^20 at unit power: n = 2^40, m = 2^54, q = 12,
+    // v = 2^30, k = 15, pe = 1, shift 20, so cf = g = rnd(ms, 1)
+    {
+        hmd::WeightOut w = weights_of(1, 4, 0xF, {{hmd::Cx{1 << 20, 0}, hmd::Cx{0, 0}, hmd::Cx{0, 0},
+                                                   hmd::Cx{0, 0}}});
+        hmd::PrecodeOut p = hmd::power_stage(w, {16384});
+        const int64_t g = (int64_t(p.rs[0].ms) + 1) >> 1;
+        check(p.n[0] == (uint64_t(1) << 40) && p.m[0] == (hmd::Wide(1) << 54) && p.q[0] == 12 &&
+                  p.v[0] == (1u << 30) && p.rs[0].k == 15 && p.pe[0] == 1,
+              "n = 2^40, m = 2^54, q = 12, v = 2^30, ks = 15, pe = 1");
+        check(p.g[0] == uint32_t(g) && p.cf[0][0].re == g && p.cf[0][0].im == 0 && p.cf[1][0].re == 0,
+              "g = rnd(2^15 ms, 16) and cf[0][0] = g");
+        check(std::abs(g - (1 << 21)) < 210, "unit power gives |cf| = 2^21 within 1e-4");
+        const int e = std::max(0, int(std::floor(std::log2(double(g)))) + 1 - 15);
+        check(p.e[0] == e && p.sh[0] == 21 - e && p.Cm[0][0].re == (g + (int64_t(1) << (e - 1))) >> e,
+              "row exponent, mantissa and shift of the single coefficient");
+    }
+
+    // A negative shift: Wf = j, pw = 2^15, n = 1, m = v = 2^15, ks = 7,
+    // pe = 0, shift -1, so cf = conj(j) * 2g exactly
+    {
+        hmd::WeightOut w = weights_of(1, 1, 0x1, {{hmd::Cx{0, 1}}});
+        hmd::PrecodeOut p = hmd::power_stage(w, {32768});
+        const int64_t g = (int64_t(p.rs[0].ms) + 1) >> 1;
+        check(p.q[0] == 0 && p.v[0] == 32768 && p.rs[0].k == 7 && p.pe[0] == 0,
+              "q = 0, v = 2^15, ks = 7, pe = 0");
+        check(p.cf[0][0].re == 0 && p.cf[0][0].im == -2 * g, "shift -1 is an exact left shift of the conjugate");
+    }
+
+    // A reduction with rounding and a masked antenna left out of the norm:
+    // n = 3 * 2^40, pw = 65535, q = 13, v = 196605 * 2^14, ks = 16, shift 21
+    {
+        hmd::Cx big{1 << 20, 0};
+        hmd::WeightOut w = weights_of(1, 4, 0x7, {{big, big, big, hmd::Cx{5000, 5000}}});
+        hmd::PrecodeOut p = hmd::power_stage(w, {65535});
+        const int64_t g = (int64_t(65535) * p.rs[0].ms + (1 << 15)) >> 16;
+        check(p.n[0] == 3 * (uint64_t(1) << 40) && p.q[0] == 13 && p.v[0] == 196605u * 16384u &&
+                  p.rs[0].k == 16 && p.pe[0] == 0 && p.g[0] == uint32_t(g),
+              "n = 3 * 2^40 without the masked antenna, q = 13, ks = 16");
+        check(p.cf[1][0].re == ((g + 1) >> 1) && p.cf[2][0].im == 0, "cf = rnd(2^20 g, 21)");
+    }
+
+    // v clamps to 2^32 - 1 when the rounding of m reaches 2^32
+    {
+        hmd::WeightOut w = weights_of(1, 3, 0x7, {{hmd::Cx{131071, 511}, hmd::Cx{31, 7}, hmd::Cx{3, 1}}});
+        hmd::PrecodeOut p = hmd::power_stage(w, {1});
+        const int64_t g = (int64_t(32768) * p.rs[0].ms + (1 << 15)) >> 16;
+        const int64_t expect_re = (131071 * g + (int64_t(1) << 23)) >> 24;
+        const int64_t expect_im = int64_t(std::floor((-511.0 * double(g) + 8388608.0) / 16777216.0));
+        check(p.n[0] == 17179869182ull && p.q[0] == 1 && p.v[0] == 0xFFFFFFFFu && p.pe[0] == 15,
+              "m = 2^34 - 2 rounds to 2^32 and v clamps to 2^32 - 1");
+        check(p.cf[0][0].re == expect_re && p.cf[0][0].im == expect_im, "cf with shift ks + q + pe - 8 = 24");
+    }
+
+    // A zero row returns the full-scale inverse square root and zero coefficients
+    {
+        hmd::WeightOut w = weights_of(2, 2, 0x3, {{hmd::Cx{1000, -1000}, hmd::Cx{0, 0}},
+                                                  {hmd::Cx{0, 0}, hmd::Cx{0, 0}}});
+        hmd::PrecodeOut p = hmd::power_stage(w, {16384, 16384});
+        check(p.n[1] == 0 && p.v[1] == 0 && p.rs[1].zero && p.rs[1].ms == 0xFFFFFF &&
+                  p.cf[0][1].re == 0 && p.cf[0][1].im == 0 && p.cf[1][1].re == 0,
+              "zero row: v = 0, full-scale ms with the flag, cf zero");
+        check(p.e[1] == 0 && p.sh[1] == 21 && p.Cm[1][0].re == 0 && p.Cm[1][1].im == 0,
+              "all-zero antenna row: e = 0, sh = 21");
+    }
+}
+
+// Alignment of each antenna row to its largest part
+void test_align_stage() {
+    std::printf("downlink row alignment\n");
+    hmd::PrecodeOut p{};
+    p.layers = 2;
+    p.num_ant = 3;
+    p.mask = 0x7;
+    p.cf = {{hmd::Cx{1000000, -5}, hmd::Cx{-3, 262143}},
+            {hmd::Cx{-8388608, 0}, hmd::Cx{8388607, 1}},
+            {hmd::Cx{16384, -16385}, hmd::Cx{0, 0}}};
+    hmd::align_stage(p);
+    check(p.e[0] == 5 && p.sh[0] == 16 && p.Cm[0][0].re == 31250 && p.Cm[0][0].im == 0 &&
+              p.Cm[0][1].re == 0 && p.Cm[0][1].im == 8192,
+          "peak 1000000: e = 5, sh = 16, parts 31250, 0, 0, 8192");
+    check(p.e[1] == 9 && p.sh[1] == 12 && p.Cm[1][0].re == -16384 && p.Cm[1][1].re == 16384 &&
+              p.Cm[1][1].im == 0,
+          "peak 2^23: e = 9, sh = 12, parts -16384 and 16384");
+    check(p.e[2] == 0 && p.sh[2] == 21 && p.Cm[2][0].re == 16384 && p.Cm[2][0].im == -16385,
+          "peak 16385: e = 0, sh = 21, parts kept");
+}
+
+// Downlink apply by hand
+void test_apply_tx() {
+    std::printf("downlink apply\n");
+    hmd::PrecodeOut p{};
+    p.layers = 2;
+    p.num_ant = 4;
+    p.mask = 0xB;
+    p.Cm = {{hmd::Cx{100, 0}, hmd::Cx{0, 50}},
+            {hmd::Cx{1, 0}, hmd::Cx{0, 0}},
+            {hmd::Cx{32767, 0}, hmd::Cx{32767, 0}},
+            {hmd::Cx{32767, -32767}, hmd::Cx{0, 0}}};
+    p.sh = {12, 12, 12, -1};
+    std::vector<hmd::Cx> s(16, hmd::Cx{30000, 30000});
+    s[0] = hmd::Cx{4096, 0};
+    s[1] = hmd::Cx{0, 4096};
+    hmd::TxOut out = hmd::apply_tx(p, s);
+    check(out.tx.size() == 4 && out.tx[0].re == 50 && out.tx[0].im == 0,
+          "100 * 4096 + 50j * 4096j = 204800, shifted 12: 50");
+    check(out.tx[1].re == 1 && out.tx[1].im == 0, "4096 shifted 12 rounds to 1, lanes at or above L ignored");
+    check(out.tx[2].re == 0 && out.tx[2].im == 0, "masked antenna is zero");
+    check(out.tx[3].re == 32767 && out.tx[3].im == -32768 && out.saturated == 2,
+          "negative shift saturates both parts to 32767 and -32768, two counted");
+
+    // Rounding half up at the shift
+    p.Cm[0] = {hmd::Cx{1, 0}, hmd::Cx{0, 0}};
+    p.Cm[1] = {hmd::Cx{-1, 0}, hmd::Cx{0, 0}};
+    p.sh = {13, 13, 13, 21};
+    p.Cm[3] = {hmd::Cx{-32768, 0}, hmd::Cx{-32768, 0}};
+    s[0] = hmd::Cx{4096, -12288};
+    s[1] = hmd::Cx{-32768, 0};
+    out = hmd::apply_tx(p, s);
+    check(out.tx[0].re == 1 && out.tx[0].im == -1 && out.tx[1].re == 0 && out.tx[1].im == 2,
+          "halves round up: 0.5 to 1, -1.5 to -1, -0.5 to 0, 1.5 to 2");
+    check(out.tx[3].re == 448 && out.tx[3].im == 192 && out.saturated == 0,
+          "full-scale coefficients at shift 21: 939524096 and 402653184 give 448 and 192");
+}
+
+// The downlink weight build equals the uplink build of the conjugate channel
+bool matches_uplink_of_conjugate(const hmd::GroupIn& in, const hmd::WeightOut& down) {
+    hmd::GroupIn conj_in = in;
+    for (auto& row : conj_in.h) {
+        for (auto& value : row) {
+            value.im = -value.im;
+        }
+    }
+    hmd::WeightOut up = hmd::weight_build(conj_in);
+    bool same = up.f == down.f && up.near_singular == down.near_singular;
+    for (int l = 0; l < in.layers && same; l++) {
+        same = up.d[l] == down.d[l];
+        for (int k = 0; k < in.num_ant && same; k++) {
+            same = up.Z[l][k].re == down.Z[l][k].re && up.Z[l][k].im == down.Z[l][k].im &&
+                   up.Wf[l][k].re == down.Wf[l][k].re && up.Wf[l][k].im == down.Wf[l][k].im;
+        }
+    }
+    return same && int(down.Z[0].size()) == in.num_ant;
+}
+
+struct DlScenario {
+    std::string name;
+    int num_ant;
+    int layers;
+    uint64_t mask;
+    double snr_db;
+    int groups;
+    double spread_db;
+};
+
+// Random QAM symbol of a layer at F=12, on the level spacing
+hmd::Cx layer_symbol(int mod, std::mt19937_64& rng) {
+    const int m = mod + 1;
+    unsigned ci = unsigned(rng() & ((1u << m) - 1));
+    unsigned cq = unsigned(rng() & ((1u << m) - 1));
+    return hmd::Cx{hmd::gray_level(m, ci) * hmd::level_spacing(mod),
+                   hmd::gray_level(m, cq) * hmd::level_spacing(mod)};
+}
+
+void run_downlink(const DlScenario& sc, std::mt19937_64& rng, bool copies) {
+    const double scale = 2048.0;
+    const double sigma2 = copies ? 0.0 : scale * scale / std::pow(10.0, sc.snr_db / 10.0);
+    const uint32_t alpha = uint32_t(std::lround(sigma2));
+    std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+    double c_num = 0.0;
+    double c_den = 0.0;
+    double layer_worst_db = -300.0;
+    double power_worst_db = 0.0;
+    double power_cm_worst_db = 0.0;
+    double tx_num = 0.0;
+    double tx_den = 0.0;
+    int saturated = 0;
+    bool gram_exact = true;
+    bool conj_same = true;
+    bool flags_right = true;
+
+    for (int g = 0; g < sc.groups; g++) {
+        hmd::GroupIn in{sc.layers, sc.mask, alpha, sc.num_ant, {}};
+        in.h.assign(sc.num_ant, std::vector<hmd::Cx>(sc.layers, hmd::Cx{0, 0}));
+        Matrix h(sc.num_ant, std::vector<Complex>(sc.layers, 0.0));
+        for (int k = 0; k < sc.num_ant; k++) {
+            for (int l = 0; l < sc.layers; l++) {
+                in.h[k][l] = hmd::Cx{clip16(scale * normal(rng)), clip16(scale * normal(rng))};
+            }
+            if (copies) {
+                in.h[k][sc.layers - 1] = in.h[k][0];
+            }
+            for (int l = 0; l < sc.layers; l++) {
+                h[k][l] = ((sc.mask >> k) & 1) ? to_complex(in.h[k][l]) : 0.0;
+            }
+        }
+
+        // Layer powers within the spread
+        std::vector<uint32_t> power(sc.layers);
+        const double top = 4096.0 + unit(rng) * (65535.0 - 4096.0);
+        for (int l = 0; l < sc.layers; l++) {
+            double value = top * std::pow(10.0, -unit(rng) * sc.spread_db / 10.0);
+            power[l] = uint32_t(std::max(std::ceil(top / 251.0), std::round(value)));
+        }
+
+        hmd::PrecodeOut p = hmd::precode_build(in, power);
+        flags_right = flags_right && p.near_singular == copies;
+        conj_same = conj_same && matches_uplink_of_conjugate(in, p.w);
+
+        // Double-precision regularized zero forcing
+        Matrix gram(sc.layers, std::vector<Complex>(sc.layers, 0.0));
+        for (int i = 0; i < sc.layers; i++) {
+            for (int j = 0; j < sc.layers; j++) {
+                for (int k = 0; k < sc.num_ant; k++) {
+                    gram[i][j] += h[k][i] * std::conj(h[k][j]);
+                }
+            }
+            gram[i][i] += double(alpha);
+        }
+        for (int i = 0; i < sc.layers; i++) {
+            for (int j = i; j < sc.layers; j++) {
+                gram_exact = gram_exact && to_complex(p.w.G[i][j]) == gram[i][j];
+            }
+        }
+        if (copies) {
+            // A clamped group is still normalized to the programmed powers
+            for (int l = 0; l < sc.layers; l++) {
+                double sum_cf = 0.0;
+                for (int k = 0; k < sc.num_ant; k++) {
+                    sum_cf += std::norm(to_complex(p.cf[k][l]) * std::ldexp(1.0, -21));
+                }
+                power_worst_db = std::max(power_worst_db, std::abs(to_db(sum_cf * 16384.0 / power[l])));
+            }
+            continue;
+        }
+        Matrix ginv = invert(gram);
+        Matrix pre(sc.num_ant, std::vector<Complex>(sc.layers, 0.0));
+        for (int l = 0; l < sc.layers; l++) {
+            double norm = 0.0;
+            for (int k = 0; k < sc.num_ant; k++) {
+                Complex x = 0.0;
+                for (int m = 0; m < sc.layers; m++) {
+                    x += ginv[l][m] * h[k][m];
+                }
+                pre[k][l] = std::conj(x);
+                norm += std::norm(x);
+            }
+            double target = std::sqrt(power[l] / 16384.0 / norm);
+            for (int k = 0; k < sc.num_ant; k++) {
+                pre[k][l] *= target;
+            }
+        }
+
+        // Coefficients and delivered power per layer
+        for (int l = 0; l < sc.layers; l++) {
+            double num = 0.0;
+            double den = 0.0;
+            double sum_cf = 0.0;
+            double sum_cm = 0.0;
+            for (int k = 0; k < sc.num_ant; k++) {
+                if (!((sc.mask >> k) & 1)) {
+                    continue;
+                }
+                Complex cf = to_complex(p.cf[k][l]) * std::ldexp(1.0, -21);
+                Complex cm = to_complex(p.Cm[k][l]) * std::ldexp(1.0, p.e[k] - 21);
+                c_num += std::norm(cf - pre[k][l]);
+                c_den += std::norm(pre[k][l]);
+                num += std::norm(cm - pre[k][l]);
+                den += std::norm(pre[k][l]);
+                sum_cf += std::norm(cf);
+                sum_cm += std::norm(cm);
+            }
+            layer_worst_db = std::max(layer_worst_db, to_db(num / den));
+            double want = power[l] / 16384.0;
+            power_worst_db = std::max(power_worst_db, std::abs(to_db(sum_cf / want)));
+            power_cm_worst_db = std::max(power_cm_worst_db, std::abs(to_db(sum_cm / want)));
+        }
+
+        // Antenna samples of unit-power symbols
+        std::vector<int> mods(sc.layers);
+        for (int l = 0; l < sc.layers; l++) {
+            mods[l] = int(rng() % 4);
+        }
+        for (int re = 0; re < 168; re++) {
+            std::vector<hmd::Cx> s(16, hmd::Cx{int64_t(rng() % 65536) - 32768, 0});
+            for (int l = 0; l < sc.layers; l++) {
+                s[l] = layer_symbol(mods[l], rng);
+            }
+            hmd::TxOut out = hmd::apply_tx(p, s);
+            saturated += out.saturated;
+            for (int k = 0; k < sc.num_ant; k++) {
+                Complex want = 0.0;
+                for (int l = 0; l < sc.layers; l++) {
+                    want += pre[k][l] * to_complex(s[l]);
+                }
+                tx_num += std::norm(to_complex(out.tx[k]) - want);
+                tx_den += std::norm(want);
+            }
+        }
+    }
+
+    std::printf("%s%s: %d groups, %d x %d, SNR %.0f dB, power spread %.0f dB\n", sc.name.c_str(),
+                copies ? ", copied layer, zero alpha" : "", sc.groups, sc.num_ant, sc.layers, sc.snr_db,
+                sc.spread_db);
+    check(gram_exact, "Gram H H^H + alpha I exact");
+    check(conj_same, "weights equal the uplink build of the conjugate channel");
+    check(flags_right, copies ? "near-singular flag raised" : "near-singular flag clear");
+    if (copies) {
+        std::printf("  worst power error %.4f dB\n", power_worst_db);
+        check(power_worst_db < 0.01, "layer powers within 0.01 dB (cf)");
+        return;
+    }
+    double c_db = to_db(c_num / c_den);
+    double tx_db = to_db(tx_num / tx_den);
+    std::printf("  cf error %.1f dB, worst layer of Cm %.1f dB, tx error %.1f dB\n", c_db, layer_worst_db, tx_db);
+    std::printf("  worst power error: cf %.4f dB, Cm %.4f dB\n", power_worst_db, power_cm_worst_db);
+    check(c_db < -50.0, "cf within -50 dB of double-precision RZF");
+    check(layer_worst_db < -40.0, "every layer of Cm within -40 dB");
+    check(power_worst_db < 0.01 && power_cm_worst_db < 0.1, "layer powers within 0.01 dB (cf), 0.1 dB (Cm)");
+    check(tx_db < -40.0, "tx within -40 dB of double-precision P s");
+    check(saturated == 0, "no saturated antenna samples");
+}
+
 }  // namespace
 
 int main() {
@@ -524,7 +975,13 @@ int main() {
 
     test_recip();
     test_labels();
+    test_level_spacing();
+    test_pivot_threshold();
     test_hermitian(rng);
+    test_precode_gram();
+    test_power_stage();
+    test_align_stage();
+    test_apply_tx();
 
     const std::vector<Scenario> scenarios = {
         {"64 x 16, 256-QAM", 64, 16, ~0ull, 30.0, 12, 3, 16},
@@ -539,6 +996,20 @@ int main() {
         run_scenario(sc, rng);
     }
     test_singular(rng);
+
+    const std::vector<DlScenario> downlink = {
+        {"downlink 64 x 16", 64, 16, ~0ull, 20.0, 12, 24.0},
+        {"downlink 64 x 16, 10 dB", 64, 16, ~0ull, 10.0, 6, 24.0},
+        {"downlink 64 x 16, 30 dB", 64, 16, ~0ull, 30.0, 6, 24.0},
+        {"downlink 64 x 2", 64, 2, ~0ull, 20.0, 12, 24.0},
+        {"downlink 16 x 4 reduced size", 16, 4, 0xFFFFull, 20.0, 8, 12.0},
+        {"downlink 32 of 64 antennas, 8 layers", 64, 8, 0x0000FFFF0000FFFFull, 25.0, 8, 24.0},
+        {"downlink 8 antennas, 2 layers", 64, 2, 0x00000000FF000000ull, 15.0, 8, 0.0},
+    };
+    for (const DlScenario& sc : downlink) {
+        run_downlink(sc, rng, false);
+    }
+    run_downlink({"downlink 64 x 8", 64, 8, ~0ull, 0.0, 6, 24.0}, rng, true);
 
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
