@@ -133,7 +133,7 @@
 `define HMD_W_MANT_W        16
 `define HMD_BFP_EXP_W       5
 `define HMD_SHIFT_W         6
-`define HMD_PIVOT_MIN       33'd65536
+`define HMD_PIVOT_MIN       33'd2097152
 `define HMD_PIVOT_REL_SHIFT 6
 `define HMD_ARR_LAT         8
 `define HMD_LLR_SAT         127

@@ -19,7 +19,7 @@ constexpr int kWeightBits = 16;
 constexpr int kSymbolBits = 16;
 constexpr int kCoefBits = 24;
 constexpr int kCoefFrac = 21;
-constexpr int64_t kPivotMin = int64_t(1) << 16;
+constexpr int64_t kPivotMin = int64_t(1) << 21;
 constexpr int kPivotRelShift = 6;
 constexpr int64_t kLlrMax = 127;
 

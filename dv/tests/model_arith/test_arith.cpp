@@ -529,10 +529,10 @@ hmd::WeightOut two_by_two(int64_t a00, int64_t c, int64_t a11) {
 
 void test_pivot_threshold() {
     std::printf("pivot threshold\n");
-    check(hmd::pivot_threshold(0) == 65536 && hmd::pivot_threshold(1023) == 65536 &&
-              hmd::pivot_threshold(1024) == 65536 && hmd::pivot_threshold(1025) == 65600 &&
+    check(hmd::pivot_threshold(0) == 2097152 && hmd::pivot_threshold(32767) == 2097152 &&
+              hmd::pivot_threshold(32768) == 2097152 && hmd::pivot_threshold(32769) == 2097216 &&
               hmd::pivot_threshold(65536) == 4194304,
-          "threshold is max(2^16, A[j][j] * 2^6)");
+          "threshold is max(2^21, A[j][j] * 2^6)");
 
     // With a00 = 2^16 the first pivot is 2^32, clamped to 2^32 - 1, and
     // L[1][0] = rnd(rnd(c * 2^16, 12) * ms, 26) for a real c
@@ -541,38 +541,56 @@ void test_pivot_threshold() {
           "inverse square root of 2^32 - 1 is 2^22 within 1e-4, k = 16");
     auto l10 = [&](int64_t c) { return (c * 16 * int64_t(top.ms) + (int64_t(1) << 25)) >> 26; };
 
-    // Around c = 65503 the residue 2^32 - L[1][0]^2 crosses 2^22
-    bool crossed = false;
-    bool exact = true;
-    for (int64_t c = 65500; c <= 65506; c++) {
-        hmd::WeightOut w = two_by_two(65536, c, 65536);
-        const int64_t l = l10(c);
-        const int64_t residue = (int64_t(1) << 32) - l * l;
-        const bool clamp = residue < (int64_t(1) << 22);
-        exact = exact && w.d[0] == 0xFFFFFFFFll && w.residue[0] == (int64_t(1) << 32) &&
-                w.L[1][0].re == l && w.L[1][0].im == 0 && w.residue[1] == residue &&
-                w.d[1] == (clamp ? (int64_t(1) << 22) : residue) && w.near_singular == clamp;
-        crossed = crossed || (clamp && residue >= (int64_t(1) << 16));
-        if (c == 65500) {
-            exact = exact && !clamp;
+    // Walk c across the point where the pivot a11 * 2^16 - L[1][0]^2 meets the
+    // threshold, checking every pivot exactly
+    auto walk = [&](int64_t a11, int64_t first, int64_t last, bool* clamped_above_floor, bool* kept) {
+        const int64_t threshold = std::max(int64_t(1) << 21, a11 * 64);
+        bool exact = true;
+        for (int64_t c = first; c <= last; c++) {
+            hmd::WeightOut w = two_by_two(65536, c, a11);
+            const int64_t l = l10(c);
+            const int64_t residue = a11 * 65536 - l * l;
+            const bool clamp = residue < threshold;
+            exact = exact && w.d[0] == 0xFFFFFFFFll && w.residue[0] == (int64_t(1) << 32) &&
+                    w.L[1][0].re == l && w.L[1][0].im == 0 && w.residue[1] == residue &&
+                    w.d[1] == (clamp ? threshold : residue) && w.near_singular == clamp;
+            *clamped_above_floor = *clamped_above_floor || (clamp && residue >= (int64_t(1) << 21));
+            *kept = *kept || !clamp;
         }
-    }
-    check(exact, "pivots 2^32 - L[1][0]^2 for c = 65500 to 65506, clamped below 2^22");
-    check(crossed, "a residue between 2^16 and 2^22 is clamped to 2^22 with the flag");
+        return exact;
+    };
 
-    // A small column: the relative threshold 2^18 decides, the floor would not
+    // A full-scale column: the relative threshold 2^22 decides, around c = 65503
+    bool full_clamped = false;
+    bool full_kept = false;
+    check(walk(65536, 65500, 65506, &full_clamped, &full_kept),
+          "pivots of a 2^16 column for c = 65500 to 65506, clamped below 2^22");
+    check(full_clamped && full_kept, "a pivot between 2^21 and 2^22 is clamped to 2^22 with the flag");
+
+    // A column of 0.75 full scale: the relative threshold 3 * 2^20 decides
+    bool large_clamped = false;
+    bool large_kept = false;
+    check(walk(49152, 56700, 56760, &large_clamped, &large_kept),
+          "pivots of a 49152 column for c = 56700 to 56760, clamped below 3 * 2^20");
+    check(large_clamped && large_kept, "a pivot between 2^21 and 3 * 2^20 is clamped with the flag");
+
+    // A small column: the floor 2^21 decides, the relative threshold 2^18 would not
     hmd::WeightOut small = two_by_two(65536, 16380, 4096);
-    check(l10(16380) == 16380 && small.residue[1] == 131056 && small.d[1] == 262144 && small.near_singular,
-          "pivot 131056 of a 4096 column clamped to 2^18");
-    hmd::WeightOut kept = two_by_two(65536, 16370, 4096);
-    check(l10(16370) == 16370 && kept.d[1] == 458556 && !kept.near_singular,
-          "pivot 458556 of a 4096 column kept");
+    check(l10(16380) == 16380 && small.residue[1] == 131056 && small.d[1] == 2097152 && small.near_singular,
+          "pivot 131056 of a 4096 column clamped to 2^21");
+    hmd::WeightOut small_mid = two_by_two(65536, 16370, 4096);
+    check(l10(16370) == 16370 && small_mid.residue[1] == 458556 && small_mid.d[1] == 2097152 &&
+              small_mid.near_singular,
+          "pivot 458556 of a 4096 column, above 2^18, clamped to the floor");
+    hmd::WeightOut small_kept = two_by_two(65536, 8000, 4096);
+    check(l10(8000) == 8000 && small_kept.d[1] == 4096 * 65536 - 8000 * 8000 && !small_kept.near_singular,
+          "pivot of a 4096 column with c = 8000 kept");
 
     // A zero column takes the floor, and the floor itself is not clamped
     hmd::WeightOut zero = two_by_two(65536, 0, 0);
-    check(zero.residue[1] == 0 && zero.d[1] == 65536 && zero.near_singular, "zero column clamped to 2^16");
-    hmd::WeightOut floor_edge = two_by_two(65536, 0, 1);
-    check(floor_edge.d[1] == 65536 && !floor_edge.near_singular, "pivot equal to the threshold kept");
+    check(zero.residue[1] == 0 && zero.d[1] == 2097152 && zero.near_singular, "zero column clamped to 2^21");
+    hmd::WeightOut floor_edge = two_by_two(65536, 0, 32);
+    check(floor_edge.d[1] == 2097152 && !floor_edge.near_singular, "pivot equal to the threshold kept");
 }
 
 // Constellation levels on one spacing
