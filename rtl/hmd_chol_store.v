@@ -12,43 +12,43 @@ module hmd_chol_store #(
     parameter CHUNK_W = $clog2(CHUNKS),
     parameter ANT_W = $clog2(NUM_ANT)
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                flush,
-    input  wire [         4:0] layers,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     flush,
+    input  wire [              4:0] layers,
     // Group start
-    input  wire                take,
-    input  wire [UPPER*36-1:0] take_a,
+    input  wire                     take,
+    input  wire [     UPPER*36-1:0] take_a,
     // L column writes
-    input  wire                lcol_we,
-    input  wire [         3:0] lcol_col,
-    input  wire                lcol_pass,
-    input  wire [   SLOTS-1:0] lcol_mask,
-    input  wire [SLOTS*36-1:0] lcol_data,
+    input  wire                     lcol_we,
+    input  wire [              3:0] lcol_col,
+    input  wire                     lcol_pass,
+    input  wire [        SLOTS-1:0] lcol_mask,
+    input  wire [     SLOTS*36-1:0] lcol_data,
     // Working store writes
-    input  wire                work_we,
-    input  wire [         3:0] work_row,
-    input  wire [ CHUNK_W-1:0] work_chunk,
-    input  wire [SLOTS*48-1:0] work_data,
+    input  wire                     work_we,
+    input  wire [              3:0] work_row,
+    input  wire [      CHUNK_W-1:0] work_chunk,
+    input  wire [     SLOTS*48-1:0] work_data,
     // Op read
-    input  wire                op_read,
-    input  wire [         1:0] op_type,
-    input  wire [         3:0] op_row,
-    input  wire                op_pass,
-    input  wire [ CHUNK_W-1:0] op_chunk,
-    input  wire [         7:0] op_tag,
+    input  wire                     op_read,
+    input  wire [              1:0] op_type,
+    input  wire [              3:0] op_row,
+    input  wire                     op_pass,
+    input  wire [      CHUNK_W-1:0] op_chunk,
+    input  wire [              7:0] op_tag,
     // Matrix array op
-    output wire                arr_op_valid,
-    output wire                arr_op_conj_a,
-    output wire [ 8*16*36-1:0] arr_op_a,
-    output wire [ 8*16*48-1:0] arr_op_b,
-    output wire [         7:0] arr_op_tag,
+    output wire                     arr_op_valid,
+    output wire                     arr_op_conj_a,
+    output wire [      8*16*36-1:0] arr_op_a,
+    output wire [      8*16*48-1:0] arr_op_b,
+    output wire [              7:0] arr_op_tag,
     // Last-term coefficient L[row+1][row]
-    input  wire [         3:0] bc_row,
-    output wire [        35:0] bc_value,
+    input  wire [              3:0] bc_row,
+    output wire [             35:0] bc_value,
     // Antenna column of the working store, every row
-    input  wire [   ANT_W-1:0] col_index,
-    output wire [    N*48-1:0] col_data
+    input  wire [        ANT_W-1:0] col_index,
+    output wire [NUM_LAYERS*48-1:0] col_data
 );
 
   localparam N = NUM_LAYERS;
