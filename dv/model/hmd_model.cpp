@@ -98,10 +98,18 @@ struct Group {
     std::vector<std::vector<Cx>> h;
     int ce_beats = 0;
     bool built = false;
+    bool near_singular = false;
+
+    // Uplink
     WeightOut weights;
     std::vector<LayerParams> params;
     std::vector<std::vector<Cx>> y;
     int rx_beats = 0;
+
+    // Downlink
+    PrecodeOut precoder;
+    std::vector<std::vector<Cx>> s;   // s[element][layer]
+    int sym_beats = 0;
 };
 
 struct PortProgress {
@@ -461,7 +469,11 @@ struct Model::State {
             grp.reset(new Group());
             grp->h.assign(config.num_ant, std::vector<Cx>(job.d.layers, Cx{0, 0}));
             int elements = kSymbols * job.d.subcarriers();
-            grp->y.assign(elements, std::vector<Cx>(config.num_ant, Cx{0, 0}));
+            if (job.d.downlink) {
+                grp->s.assign(elements, std::vector<Cx>(kLanes, Cx{0, 0}));
+            } else {
+                grp->y.assign(elements, std::vector<Cx>(config.num_ant, Cx{0, 0}));
+            }
         }
         return *grp;
     }
@@ -497,13 +509,28 @@ struct Model::State {
                 }
             }
             grp.rx_beats++;
+        } else {
+            // Lanes at or above L are ignored
+            for (int l = 0; l < layers; l++) {
+                grp.s[beat_index][l] = lane_value(beat.data[l]);
+            }
+            grp.sym_beats++;
         }
         generate(job);
     }
 
     void build(Job& job, Group& grp) {
         GroupIn in{job.d.layers, job.d.mask, job.d.reg, config.num_ant, grp.h};
+        if (job.d.downlink) {
+            std::vector<uint32_t> power(job.d.power.begin(), job.d.power.begin() + job.d.layers);
+            grp.precoder = precode_build(in, power);
+            grp.near_singular = grp.precoder.near_singular;
+            grp.built = true;
+            grp.h.clear();
+            return;
+        }
         grp.weights = weight_build(in);
+        grp.near_singular = grp.weights.near_singular;
         grp.params.clear();
         for (int l = 0; l < job.d.layers; l++) {
             grp.params.push_back(layer_params(grp.weights.dd[l], grp.weights.f, job.d.reg,
@@ -522,10 +549,16 @@ struct Model::State {
                 return;
             }
             Group& grp = *it->second;
-            if (!grp.built || grp.rx_beats < (job.gen_element + 1) * nb) {
+            const bool ready = job.d.downlink ? grp.sym_beats > job.gen_element
+                                              : grp.rx_beats >= (job.gen_element + 1) * nb;
+            if (!grp.built || !ready) {
                 return;
             }
-            emit_element(job, grp, job.gen_group, job.gen_element);
+            if (job.d.downlink) {
+                emit_tx_element(job, grp, job.gen_group, job.gen_element);
+            } else {
+                emit_element(job, grp, job.gen_group, job.gen_element);
+            }
             job.gen_element++;
             if (job.gen_element == elements) {
                 job.groups.erase(it);
@@ -547,7 +580,7 @@ struct Model::State {
         const bool group_end = element == kSymbols * d.subcarriers() - 1;
         const uint32_t user = uint32_t(d.tag) | (uint32_t(g) << kUserGroupLsb) |
                               (uint32_t(symbol) << kUserSymbolLsb) |
-                              (uint32_t(grp.weights.near_singular) << kUserNsBit);
+                              (uint32_t(grp.near_singular) << kUserNsBit);
         std::vector<Beat> beats;
 
         if (d.symbols_out) {
@@ -576,6 +609,36 @@ struct Model::State {
             exp.beat = beats[i];
             exp.beat.user = user;
             exp.element_end = i + 1 == beats.size();
+            exp.beat.last = group_end && exp.element_end;
+            exp.tag = d.tag;
+            exp.group = g;
+            job.out.push_back(exp);
+            job.out_saturated.push_back(exp.element_end ? uint32_t(res.saturated) : 0);
+        }
+    }
+
+    // One beat per active block, lanes of disabled antennas zero
+    void emit_tx_element(Job& job, Group& grp, int g, int element) {
+        const Descriptor& d = job.d;
+        TxOut res = apply_tx(grp.precoder, grp.s[element]);
+        const int symbol = element / d.subcarriers();
+        const bool group_end = element == kSymbols * d.subcarriers() - 1;
+        const uint32_t user = uint32_t(d.tag) | (uint32_t(g) << kUserGroupLsb) |
+                              (uint32_t(symbol) << kUserSymbolLsb) |
+                              (uint32_t(grp.near_singular) << kUserNsBit);
+        for (size_t i = 0; i < job.blocks.size(); i++) {
+            const int block = job.blocks[i];
+            ExpectedBeat exp;
+            for (int k = 0; k < kLanes; k++) {
+                const int ant = block * kLanes + k;
+                if (ant < config.num_ant) {
+                    const Cx& v = res.tx[ant];
+                    exp.beat.data[k] = (uint32_t(v.re) & 0xFFFF) | (uint32_t(v.im) << 16);
+                }
+            }
+            exp.beat.keep = ~uint64_t(0);
+            exp.beat.user = user;
+            exp.element_end = i + 1 == job.blocks.size();
             exp.beat.last = group_end && exp.element_end;
             exp.tag = d.tag;
             exp.group = g;
@@ -655,7 +718,7 @@ struct Model::State {
                 job.allowed |= 1u << status;
                 job.port_errors_max++;
                 pp.shadow_done = true;
-            } else if (job.out_port == kOutLlr) {
+            } else {
                 int g = pp.group;
                 int index = pp.beat;
                 advance_port(job, p);
@@ -757,7 +820,7 @@ struct Model::State {
         if (d.downlink && d.jacobi) {
             return kRsnDlJacobi;
         }
-        if (d.downlink || d.jacobi) {
+        if (d.jacobi) {
             return kRsnNotBuilt;
         }
         int enabled = popcount64(d.mask);
@@ -1087,7 +1150,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         break;
     case kRegConfig:
         exact("CONFIG", uint32_t(s.config.num_ant) | (uint32_t(s.config.num_layers) << 8) |
-                            (uint32_t(kQueueDepth) << 16) | (1u << 24));
+                            (uint32_t(kQueueDepth) << 16) | (1u << 24) | (1u << 25));
         break;
     case kRegCtrl:
         exact("CTRL", s.ctrl);

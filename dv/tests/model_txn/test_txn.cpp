@@ -38,6 +38,7 @@ struct Job {
     uint32_t weight = 16384;
     uint32_t llr_scale = 64;
     uint32_t power = 0x40004000;
+    double symbol_rms = 2896.0;   // downlink layer symbols per part
 
     int subcarriers() const { return 12 << gsize; }
     int blocks() const {
@@ -57,10 +58,32 @@ struct JobData {
     std::vector<std::vector<std::vector<hmd::Cx>>> y;   // [group][element][ant]
     std::vector<std::vector<Beat>> ce;
     std::vector<std::vector<Beat>> rx;
+    std::vector<std::vector<std::vector<hmd::Cx>>> s;   // [group][element][lane]
+    std::vector<std::vector<Beat>> sym;
 };
 
 uint32_t pack_iq(const hmd::Cx& v) {
     return (uint32_t(v.re) & 0xFFFF) | (uint32_t(v.im) << 16);
+}
+
+// Layer symbols of one downlink group, with random data in lanes at or above L
+std::vector<std::vector<hmd::Cx>> make_symbols(const Job& job, int g, std::mt19937_64& rng,
+                                               std::vector<Beat>* beats) {
+    std::normal_distribution<double> normal(0.0, job.symbol_rms);
+    auto part = [&]() { return int64_t(std::max(-32768.0, std::min(32767.0, std::round(normal(rng))))); };
+    const int elements = 14 * job.subcarriers();
+    std::vector<std::vector<hmd::Cx>> s(elements, std::vector<hmd::Cx>(16));
+    for (int e = 0; e < elements; e++) {
+        Beat beat;
+        for (int l = 0; l < 16; l++) {
+            s[e][l] = hmd::Cx{part(), part()};
+            beat.data[l] = l < job.layers ? pack_iq(s[e][l]) : uint32_t(rng());
+        }
+        beat.user = uint32_t(job.tag) | (uint32_t(g) << 8) | (uint32_t(e / job.subcarriers()) << 18);
+        beat.last = e == elements - 1;
+        beats->push_back(beat);
+    }
+    return s;
 }
 
 JobData make_data(const Job& job, std::mt19937_64& rng) {
@@ -100,7 +123,8 @@ JobData make_data(const Job& job, std::mt19937_64& rng) {
 
         std::vector<std::vector<hmd::Cx>> y(elements, std::vector<hmd::Cx>(64));
         std::vector<Beat> rx;
-        for (int e = 0; e < elements; e++) {
+        std::vector<Beat> sym_beats;
+        for (int e = 0; e < elements && !job.downlink; e++) {
             for (int b : blocks) {
                 Beat beat;
                 for (int k = 0; k < 16; k++) {
@@ -112,10 +136,15 @@ JobData make_data(const Job& job, std::mt19937_64& rng) {
                 rx.push_back(beat);
             }
         }
-        rx.back().last = true;
         data.h.push_back(h);
-        data.y.push_back(y);
         data.ce.push_back(ce);
+        if (job.downlink) {
+            data.s.push_back(make_symbols(job, g, rng, &sym_beats));
+            data.sym.push_back(sym_beats);
+            continue;
+        }
+        rx.back().last = true;
+        data.y.push_back(y);
         data.rx.push_back(rx);
     }
     return data;
@@ -184,6 +213,45 @@ Reference reference(const JobData& data) {
     return ref;
 }
 
+// TX beats of a downlink job, packed here from the arithmetic entry points
+Reference reference_tx(const JobData& data) {
+    const Job& job = data.job;
+    Reference ref;
+    std::vector<uint32_t> power;
+    for (int l = 0; l < job.layers; l++) {
+        power.push_back(l % 2 == 0 ? job.power & 0xFFFF : job.power >> 16);
+    }
+    std::vector<int> blocks;
+    for (int b = 0; b < 4; b++) {
+        if ((job.mask >> (16 * b)) & 0xFFFF) {
+            blocks.push_back(b);
+        }
+    }
+    for (int g = 0; g < job.groups; g++) {
+        hmd::GroupIn in{job.layers, job.mask, job.reg, 64, data.h[g]};
+        hmd::PrecodeOut p = hmd::precode_build(in, power);
+        ref.ns_groups += p.near_singular;
+        const int elements = 14 * job.subcarriers();
+        for (int e = 0; e < elements; e++) {
+            hmd::TxOut out = hmd::apply_tx(p, data.s[g][e]);
+            ref.saturated += out.saturated;
+            for (size_t i = 0; i < blocks.size(); i++) {
+                Beat beat;
+                for (int k = 0; k < 16; k++) {
+                    beat.data[k] = pack_iq(out.tx[16 * blocks[i] + k]);
+                }
+                beat.keep = ~uint64_t(0);
+                beat.user = uint32_t(job.tag) | (uint32_t(g) << 8) | (uint32_t(e / job.subcarriers()) << 18) |
+                            (uint32_t(p.near_singular) << 23);
+                beat.last = e == elements - 1 && i + 1 == blocks.size();
+                ref.beats.push_back(beat);
+                ref.element_end.push_back(i + 1 == blocks.size());
+            }
+        }
+    }
+    return ref;
+}
+
 // Drives the model the way a testbench would, one transfer per cycle
 struct Host {
     Model model;
@@ -244,24 +312,32 @@ struct Host {
     void send_job(const JobData& data) {
         for (int g = 0; g < data.job.groups; g++) {
             send_all(hmd::kPortCe, data.ce[g]);
-            send_all(hmd::kPortRx, data.rx[g]);
+            if (data.job.downlink) {
+                send_all(hmd::kPortSym, data.sym[g]);
+            } else {
+                send_all(hmd::kPortRx, data.rx[g]);
+            }
         }
     }
 
-    // Play the expected LLR beats back as the block's output
-    int drain(int limit = 1 << 30) {
+    // Play the expected beats of an output port back as the block's output
+    int drain_port(int port, int limit = 1 << 30) {
         int count = 0;
-        for (const hmd::ExpectedBeat& exp : model.expected(hmd::kOutLlr)) {
+        for (const hmd::ExpectedBeat& exp : model.expected(port)) {
             if (count == limit) {
                 break;
             }
             tick();
-            model.output(cycle, hmd::kOutLlr, exp.beat);
+            model.output(cycle, port, exp.beat);
             count++;
         }
         quiet();
         return count;
     }
+
+    int drain(int limit = 1 << 30) { return drain_port(hmd::kOutLlr, limit); }
+    int drain_tx(int limit = 1 << 30) { return drain_port(hmd::kOutTx, limit); }
+    int drain_both() { return drain_tx() + drain(); }
 
     // Let every race window close before the next check
     void quiet() { tick(20); }
@@ -271,12 +347,12 @@ struct Host {
         quiet();
     }
 
-    bool eoj(int tag, int status) {
+    bool eoj(int tag, int status, int port = hmd::kOutLlr) {
         Beat beat;
         beat.last = true;
         beat.user = uint32_t(tag) | (1u << hmd::kUserEojBit) | (uint32_t(status) << hmd::kUserStatusLsb);
         tick();
-        bool ok = model.output(cycle, hmd::kOutLlr, beat);
+        bool ok = model.output(cycle, port, beat);
         quiet();
         return ok;
     }
@@ -308,7 +384,7 @@ Job base_job(int tag) {
 void test_registers() {
     std::printf("registers\n");
     Host host;
-    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x01081040) && host.clean(),
+    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x03081040) && host.clean(),
           "ID and CONFIG");
     host.read(hmd::kRegId, 0x484D0101);
     check(host.flagged(), "wrong ID flagged");
@@ -406,9 +482,20 @@ void test_refusals() {
         {"Jacobi weight above one", [](Job& j) { j.jacobi = true; j.weight = 32769; }, hmd::kRsnRange},
         {"downlink power 0", [](Job& j) { j.downlink = true; j.power = 0x40000000; }, hmd::kRsnRange},
         {"downlink Jacobi", [](Job& j) { j.downlink = true; j.jacobi = true; }, hmd::kRsnDlJacobi},
-        {"downlink", [](Job& j) { j.downlink = true; }, hmd::kRsnNotBuilt},
+        {"downlink LLR scale 0", [](Job& j) { j.downlink = true; j.llr_scale = 0; }, hmd::kRsnRange},
+        {"downlink power 0 before Jacobi", [](Job& j) { j.downlink = true; j.jacobi = true; j.power = 0; },
+         hmd::kRsnRange},
         {"uplink Jacobi", [](Job& j) { j.jacobi = true; }, hmd::kRsnNotBuilt},
-        {"downlink before few antennas", [](Job& j) { j.downlink = true; j.mask = 1; }, hmd::kRsnNotBuilt},
+        {"downlink Jacobi before few antennas", [](Job& j) { j.downlink = true; j.jacobi = true; j.mask = 1; },
+         hmd::kRsnDlJacobi},
+        {"uplink Jacobi before few antennas", [](Job& j) { j.jacobi = true; j.mask = 1; }, hmd::kRsnNotBuilt},
+        {"downlink, seven antennas", [](Job& j) { j.downlink = true; j.mask = 0x7F; }, hmd::kRsnFewAnt},
+        {"downlink, nine layers on eight antennas", [](Job& j) { j.downlink = true; j.layers = 9; },
+         hmd::kRsnLayers},
+        {"downlink power spread above 251", [](Job& j) { j.downlink = true; j.power = 100 | (25101u << 16); },
+         hmd::kRsnPower},
+        {"downlink power spread, 2 layers, eight antennas before POWER",
+         [](Job& j) { j.downlink = true; j.mask = 0x7F; j.power = 1 | (65535u << 16); }, hmd::kRsnFewAnt},
         {"seven antennas", [](Job& j) { j.mask = 0x7F; }, hmd::kRsnFewAnt},
         {"seven antennas, eight layers", [](Job& j) { j.mask = 0x7F; j.layers = 8; }, hmd::kRsnFewAnt},
         {"nine layers on eight antennas", [](Job& j) { j.layers = 9; }, hmd::kRsnLayers},
@@ -471,7 +558,7 @@ void test_refusals() {
     many.mask = 0xFFFF;
     many.layers = 5;
     reduced.push(many, hmd::kRsnRange);
-    check(reduced.clean() && reduced.read(hmd::kRegConfig, 0x01080410) && reduced.clean(),
+    check(reduced.clean() && reduced.read(hmd::kRegConfig, 0x03080410) && reduced.clean(),
           "reduced build refuses antenna 16 and layer 5");
 }
 
@@ -1146,6 +1233,446 @@ void test_pipelined_mix(std::mt19937_64& rng) {
           "every job retired, nothing owed");
 }
 
+Job downlink_job(int tag) {
+    Job job = base_job(tag);
+    job.downlink = true;
+    job.llr_scale = 0xFFFF;
+    return job;
+}
+
+bool same_beats(const std::vector<hmd::ExpectedBeat>& exp, const Reference& ref, bool with_eoj) {
+    bool same = exp.size() == ref.beats.size() + (with_eoj ? 1 : 0);
+    for (size_t i = 0; same && i < ref.beats.size(); i++) {
+        same = exp[i].beat == ref.beats[i] && exp[i].element_end == ref.element_end[i];
+    }
+    return same && (!with_eoj || exp.back().end_of_job);
+}
+
+void test_downlink_data(std::mt19937_64& rng) {
+    std::printf("downlink data path\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    std::vector<Job> jobs;
+    Job a = downlink_job(200);
+    a.mask = 0x00FF00000000FFFFull;
+    a.layers = 3;
+    a.groups = 2;
+    a.power = 16384 | (8192u << 16);
+    jobs.push_back(a);
+    Job b = downlink_job(201);
+    b.mask = ~0ull;
+    b.layers = 16;
+    b.reg = 20000;
+    b.power = 65535 | (65535u << 16);
+    b.symbol_rms = 20000.0;
+    jobs.push_back(b);
+    Job c = downlink_job(202);
+    c.mask = 0xFFFF0000;
+    c.layers = 4;
+    c.gsize = 1;
+    c.power = 261 | (65511u << 16);
+    jobs.push_back(c);
+
+    for (const Job& job : jobs) {
+        const std::string name = "tag " + std::to_string(job.tag);
+        JobData data = make_data(job, rng);
+        host.push(job, hmd::kRsnNone);
+        check(host.clean(), name + ": pushed (power spread " +
+                                std::to_string((job.power >> 16) / double(job.power & 0xFFFF)).substr(0, 5) + ")");
+
+        // Symbols of the first group run ahead of its estimates
+        int accepted = host.send_all(hmd::kPortSym, data.sym[0], 40);
+        accepted += host.send_all(hmd::kPortCe, data.ce[0]);
+        accepted += host.send_all(hmd::kPortSym, std::vector<Beat>(data.sym[0].begin() + 40, data.sym[0].end()));
+        for (int g = 1; g < job.groups; g++) {
+            accepted += host.send_all(hmd::kPortCe, data.ce[g]);
+            accepted += host.send_all(hmd::kPortSym, data.sym[g]);
+        }
+        int total = job.groups * (job.blocks() * job.layers + 14 * job.subcarriers());
+        check(accepted == total && host.clean(), name + ": every CE and SYM beat accepted");
+
+        Reference ref = reference_tx(data);
+        check(same_beats(host.model.expected(hmd::kOutTx), ref, true) && host.model.expected(hmd::kOutLlr).empty(),
+              name + ": " + std::to_string(ref.beats.size()) + " TX beats match the reference packing");
+
+        int beats = host.drain_tx();
+        check(beats == int(ref.beats.size()) + 1 && host.clean(), name + ": TX output played back");
+        uint32_t head = uint32_t(job.tag) | (1u << 12) | (1u << 31);
+        check(host.read(hmd::kRegCmpLevel, 1) && host.read(hmd::kRegCmpHead, head) &&
+                  host.read(hmd::kRegCmpSat, ref.saturated) &&
+                  host.read(hmd::kRegCmpGroups, uint32_t(ref.ns_groups) | (uint32_t(job.groups) << 16)) &&
+                  host.read(hmd::kRegCmpErrors, 0) && host.clean(),
+              name + ": completion record with the direction bit, " + std::to_string(ref.saturated) +
+                  " saturated parts");
+        if (job.tag == 201) {
+            check(ref.saturated > 0, name + ": large symbols saturate some antenna samples");
+        }
+        host.read(hmd::kRegCmpHead, head & ~(1u << 12));
+        check(host.flagged(), name + ": uplink direction in the record flagged");
+        host.pop();
+        host.write(hmd::kRegIrqStatus, 0xF);
+    }
+
+    // Corrupted TX output is caught
+    Job d = downlink_job(203);
+    d.mask = 0xFFFF0000FFFF0000ull;
+    JobData data = make_data(d, rng);
+    host.push(d, hmd::kRsnNone);
+    host.send_job(data);
+    std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutTx);
+    host.drain_tx(4);
+    std::vector<std::pair<std::string, std::function<void(Beat&)>>> faults = {
+        {"TKEEP not all ones", [](Beat& beat) { beat.keep >>= 1; }},
+        {"flipped sample bit", [](Beat& beat) { beat.data[7] ^= 0x10000; }},
+        {"NS set in a regular group", [](Beat& beat) { beat.user |= 1u << 23; }},
+        {"wrong SYMBOL", [](Beat& beat) { beat.user ^= 1u << 18; }},
+        {"TLAST inside the group", [](Beat& beat) { beat.last = true; }},
+    };
+    for (size_t i = 0; i < faults.size(); i++) {
+        Beat wrong = exp[4 + i].beat;
+        faults[i].second(wrong);
+        host.tick();
+        host.model.output(host.cycle, hmd::kOutTx, wrong);
+        check(host.flagged(), faults[i].first + " flagged");
+    }
+    Beat on_llr = exp[4 + faults.size()].beat;
+    host.tick();
+    host.model.output(host.cycle, hmd::kOutLlr, on_llr);
+    check(host.flagged(), "downlink beat on the LLR port flagged");
+    host.eoj(203, hmd::kStOk, hmd::kOutTx);
+    check(host.flagged(), "OK end-of-job before the TX output is complete flagged");
+}
+
+void test_downlink_near_singular(std::mt19937_64& rng) {
+    std::printf("downlink near-singular group\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    Job job = downlink_job(210);
+    job.mask = ~0ull;
+    job.layers = 8;
+    job.groups = 2;
+    job.reg = 0;
+    JobData data = make_data(job, rng);
+
+    // The second group's last layer copies its first
+    for (int k = 0; k < 64; k++) {
+        data.h[1][k][7] = data.h[1][k][0];
+    }
+    for (int b = 0; b < 4; b++) {
+        data.ce[1][b * 8 + 7] = data.ce[1][b * 8];
+        data.ce[1][b * 8 + 7].last = b == 3;
+    }
+    host.push(job, hmd::kRsnNone);
+    host.send_job(data);
+    Reference ref = reference_tx(data);
+    std::vector<hmd::ExpectedBeat> exp = host.model.expected(hmd::kOutTx);
+    check(same_beats(exp, ref, true) && ref.ns_groups == 1, "TX beats match, one group flagged");
+    bool marked = true;
+    for (size_t i = 0; i < ref.beats.size(); i++) {
+        bool second = i >= ref.beats.size() / 2;
+        marked = marked && ((exp[i].beat.user >> 23) & 1) == uint32_t(second);
+    }
+    check(marked, "NS set on every beat of the copied group and on no other");
+    host.drain_tx();
+    check(host.read(hmd::kRegCmpGroups, 1 | (2u << 16)) && host.clean(),
+          "record counts one near-singular group of two");
+}
+
+void test_downlink_ports(std::mt19937_64& rng) {
+    std::printf("downlink ports and mixed directions\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    // Wrong symbol index on SYM opens the CE and SYM windows
+    Job a = downlink_job(220);
+    a.groups = 2;
+    JobData da = make_data(a, rng);
+    host.push(a, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, da.ce[0]);
+    host.send_all(hmd::kPortSym, da.sym[0], 12);
+    Beat resymbol = da.sym[0][12];
+    resymbol.user &= ~(0xFu << 18);
+    hmd::InResult r = host.send(hmd::kPortSym, resymbol);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStIndex && host.clean(),
+          "wrong SYMBOL on SYM ends the job with INDEX");
+    host.quiet();
+    check(host.read(hmd::kRegWinStatus, 220 | (220u << 16) | (5u << 24)) && host.clean(),
+          "CE and SYM windows open with the job's tag, RX untouched");
+    check(host.model.expected(hmd::kOutTx).size() == 12 + 1, "TX owes the twelve complete elements");
+    host.drain_tx(12);
+    check(host.eoj(220, hmd::kStIndex, hmd::kOutTx) && host.clean(), "INDEX end-of-job on the TX port");
+    check(host.read(hmd::kRegCmpHead, 220 | (hmd::kStIndex << 8) | (1u << 12) | (1u << 31)) &&
+              host.read(hmd::kRegCmpErrors, 1) && host.clean(),
+          "record with INDEX, the direction bit and one port error");
+    host.pop();
+    r = host.send(hmd::kPortSym, da.sym[0][13]);
+    check(r.fate == InFate::kDropped && host.clean(), "leftover SYM beat dropped by the window");
+    host.write(hmd::kRegWinClose, 7);
+    host.quiet();
+
+    // Foreign tag and early TLAST on SYM
+    Job b = downlink_job(221);
+    JobData db = make_data(b, rng);
+    host.push(b, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, db.ce[0]);
+    Beat foreign = db.sym[0][0];
+    foreign.user = (foreign.user & ~0xFFu) | 99;
+    r = host.send(hmd::kPortSym, foreign);
+    check(r.fate == InFate::kEnded && r.ended_tag == 221 && r.ended_status == hmd::kStTag && host.clean(),
+          "foreign tag on SYM ends the head with TAG");
+    check(host.eoj(221, hmd::kStTag, hmd::kOutTx) && host.clean(), "TAG end-of-job with no data on TX");
+    host.pop();
+    host.write(hmd::kRegWinClose, 7);
+    host.quiet();
+
+    Job c = downlink_job(222);
+    JobData dc = make_data(c, rng);
+    host.push(c, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, dc.ce[0]);
+    host.send_all(hmd::kPortSym, dc.sym[0], 30);
+    Beat early = dc.sym[0][30];
+    early.last = true;
+    r = host.send(hmd::kPortSym, early);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStShort, "early TLAST on SYM ends with SHORT");
+    host.drain_tx();
+    check(host.model.outstanding().empty() && host.model.completions().back().status == hmd::kStShort &&
+              host.clean(),
+          "thirty elements then SHORT");
+    host.pop();
+    host.write(hmd::kRegWinClose, 7);
+    host.quiet();
+
+    // Beats on a port that no queued job uses
+    Host idle;
+    idle.write(hmd::kRegCtrl, 1);
+    Job d = downlink_job(223);
+    JobData dd = make_data(d, rng);
+    idle.push(d, hmd::kRsnNone);
+    Beat on_rx = dd.sym[0][0];
+    r = idle.send(hmd::kPortRx, on_rx);
+    check(r.fate == InFate::kIllegal && idle.flagged(), "RX beat accepted with only a downlink job flagged");
+    Job e = base_job(224);
+    JobData de = make_data(e, rng);
+    Host idle_up;
+    idle_up.write(hmd::kRegCtrl, 1);
+    idle_up.push(e, hmd::kRsnNone);
+    r = idle_up.send(hmd::kPortSym, de.rx[0][0]);
+    check(r.fate == InFate::kIllegal && idle_up.flagged(), "SYM beat accepted with only an uplink job flagged");
+
+    // Uplink and downlink jobs interleaved in one queue
+    Job up1 = base_job(230);
+    Job down1 = downlink_job(231);
+    down1.mask = 0xFFFF00000000FFFFull;
+    down1.layers = 4;
+    Job up2 = base_job(232);
+    up2.symbols = true;
+    Job down2 = downlink_job(233);
+    down2.groups = 2;
+    JobData d1 = make_data(up1, rng);
+    JobData d2 = make_data(down1, rng);
+    JobData d3 = make_data(up2, rng);
+    JobData d4 = make_data(down2, rng);
+    for (const Job& job : {up1, down1, up2, down2}) {
+        host.push(job, hmd::kRsnNone);
+    }
+
+    // CE in queue order, each stream in its own order. The second uplink
+    // job's bank is free only once the first uplink job's samples are in.
+    int accepted = 0;
+    accepted += host.send_all(hmd::kPortCe, d1.ce[0]);
+    accepted += host.send_all(hmd::kPortSym, d2.sym[0], 20);
+    accepted += host.send_all(hmd::kPortCe, d2.ce[0]);
+    accepted += host.send_all(hmd::kPortSym, std::vector<Beat>(d2.sym[0].begin() + 20, d2.sym[0].end()));
+    accepted += host.send_all(hmd::kPortCe, d3.ce[0]);
+    accepted += host.send_all(hmd::kPortRx, d1.rx[0], 100);
+    accepted += host.send_all(hmd::kPortRx, std::vector<Beat>(d1.rx[0].begin() + 100, d1.rx[0].end()));
+    accepted += host.send_all(hmd::kPortCe, d4.ce[0]);
+    accepted += host.send_all(hmd::kPortSym, d4.sym[0]);
+    accepted += host.send_all(hmd::kPortRx, d3.rx[0]);
+    accepted += host.send_all(hmd::kPortCe, d4.ce[1]);
+    accepted += host.send_all(hmd::kPortSym, d4.sym[1]);
+    int total = 0;
+    for (const JobData* data : {&d1, &d2, &d3, &d4}) {
+        for (int g = 0; g < data->job.groups; g++) {
+            total += int(data->ce[g].size() + (data->job.downlink ? data->sym[g].size() : data->rx[g].size()));
+        }
+    }
+    check(accepted == total && host.clean(), "every beat of two uplink and two downlink jobs accepted");
+
+    Reference tx2 = reference_tx(d2);
+    Reference tx4 = reference_tx(d4);
+    Reference llr1 = reference(d1);
+    Reference llr3 = reference(d3);
+    std::vector<hmd::ExpectedBeat> tx = host.model.expected(hmd::kOutTx);
+    std::vector<hmd::ExpectedBeat> llr = host.model.expected(hmd::kOutLlr);
+    Reference both_tx = tx2;
+    both_tx.beats.push_back(Beat());
+    both_tx.element_end.push_back(true);
+    both_tx.beats.insert(both_tx.beats.end(), tx4.beats.begin(), tx4.beats.end());
+    both_tx.element_end.insert(both_tx.element_end.end(), tx4.element_end.begin(), tx4.element_end.end());
+    bool tx_same = tx.size() == tx2.beats.size() + tx4.beats.size() + 2 && tx[tx2.beats.size()].end_of_job &&
+                   tx.back().end_of_job;
+    for (size_t i = 0; tx_same && i < both_tx.beats.size(); i++) {
+        tx_same = i == tx2.beats.size() || tx[i].beat == both_tx.beats[i];
+    }
+    bool llr_same = llr.size() == llr1.beats.size() + llr3.beats.size() + 2 && llr[llr1.beats.size()].end_of_job;
+    for (size_t i = 0; llr_same && i < llr1.beats.size(); i++) {
+        llr_same = llr[i].beat == llr1.beats[i];
+    }
+    for (size_t i = 0; llr_same && i < llr3.beats.size(); i++) {
+        llr_same = llr[llr1.beats.size() + 1 + i].beat == llr3.beats[i];
+    }
+    check(tx_same, "TX port carries both downlink jobs in queue order");
+    check(llr_same, "LLR port carries both uplink jobs in queue order");
+
+    // Downlink output first, then the uplink output
+    host.drain_tx();
+    host.drain();
+    check(host.model.outstanding().empty() && host.clean(), "all four jobs retire");
+    const int order[] = {231, 233, 230, 232};
+    bool records = host.read(hmd::kRegCmpLevel, 4);
+    for (int tag : order) {
+        uint32_t dir = (tag == 231 || tag == 233) ? (1u << 12) : 0;
+        records = records && host.read(hmd::kRegCmpHead, uint32_t(tag) | dir | (1u << 31));
+        host.pop();
+    }
+    check(records && host.clean(), "records in end-of-job order with their direction bits");
+
+    // An uplink RX error after CE has moved on to a downlink job
+    Job up3 = base_job(240);
+    Job down3 = downlink_job(241);
+    JobData d5 = make_data(up3, rng);
+    JobData d6 = make_data(down3, rng);
+    host.push(up3, hmd::kRsnNone);
+    host.push(down3, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, d5.ce[0]);
+    host.send_all(hmd::kPortCe, d6.ce[0]);
+    host.send_all(hmd::kPortRx, d5.rx[0], 10);
+    Beat bad = d5.rx[0][10];
+    bad.user = (bad.user & ~0xFFu) | 77;
+    r = host.send(hmd::kPortRx, bad);
+    check(r.fate == InFate::kEnded && r.ended_tag == 240 && r.ended_status == hmd::kStTag,
+          "corrupted RX tag ends the uplink job");
+    accepted = host.send_all(hmd::kPortSym, d6.sym[0]);
+    check(accepted == int(d6.sym[0].size()) && host.clean(), "the downlink job's symbols are still accepted");
+    host.drain_tx();
+    host.drain();
+    check(host.model.outstanding().empty() && host.clean(), "both jobs retire");
+    check(host.read(hmd::kRegCmpHead, 241 | (1u << 12) | (1u << 31)) && host.clean(), "downlink job completes");
+    host.pop();
+    check(host.read(hmd::kRegCmpHead, 240 | (hmd::kStTag << 8) | (1u << 31)) && host.clean(),
+          "uplink job ends with TAG");
+    host.pop();
+    host.write(hmd::kRegWinClose, 7);
+    host.quiet();
+
+    // Abort of a downlink job in the middle of its symbols
+    Job f = downlink_job(250);
+    f.groups = 2;
+    JobData df = make_data(f, rng);
+    host.push(f, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, df.ce[0]);
+    host.send_all(hmd::kPortSym, df.sym[0]);
+    host.send_all(hmd::kPortCe, df.ce[1]);
+    host.send_all(hmd::kPortSym, df.sym[1], 50);
+    host.drain_tx(100);
+    host.write(hmd::kRegAbort, 250);
+    host.quiet();
+    check(host.read(hmd::kRegWinStatus, (250u << 16) | (1u << 26)) && host.clean(),
+          "killed downlink job opens its SYM window only");
+    host.drain_tx(80);
+    check(host.eoj(250, hmd::kStAbort, hmd::kOutTx) && host.clean(), "prefix of whole elements then ABORT");
+    check(host.read(hmd::kRegCmpGroups, 1u << 16) && host.clean(), "killed job counts one group output");
+    host.pop();
+}
+
+// Random mix of both directions played back through the model's expectation
+void test_mixed_directions(std::mt19937_64& rng) {
+    std::printf("random mix of uplink and downlink jobs\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+    std::uniform_int_distribution<int> percent(0, 99);
+    const int jobs = 50;
+    int downlink = 0;
+    int mishaps = 0;
+
+    for (int i = 0; i < jobs; i++) {
+        Job job = base_job(150 + i);
+        job.downlink = percent(rng) < 50;
+        downlink += job.downlink;
+        int blocks = 1 + percent(rng) % 2;
+        job.mask = blocks == 1 ? 0xFFFFull << (16 * (percent(rng) % 4)) : 0x0000FFFF0000FFFFull;
+        job.layers = 1 + percent(rng) % 8;
+        job.mod = uint32_t(rng());
+        job.groups = 1 + percent(rng) % 2;
+        job.symbols = percent(rng) < 25;
+        job.reg = uint32_t(percent(rng)) * 200;
+        job.power = (1 + uint32_t(rng() % 65535)) | ((1 + uint32_t(rng() % 65535)) << 16);
+        uint32_t lo = std::min(job.power & 0xFFFF, job.power >> 16);
+        uint32_t hi = std::max(job.power & 0xFFFF, job.power >> 16);
+        if (job.layers > 1 && hi > 251 * lo) {
+            job.power = hi | (hi << 16);
+        } else if (job.layers == 1) {
+            job.power = (job.power & 0xFFFF) | (1u << 16);
+        }
+        job.symbol_rms = 1000.0 + percent(rng) * 100.0;
+        JobData data = make_data(job, rng);
+        host.push(job, hmd::kRsnNone);
+
+        int mishap = percent(rng);
+        int total = 0;
+        for (int g = 0; g < job.groups; g++) {
+            total += int(data.ce[g].size() + (job.downlink ? data.sym[g].size() : data.rx[g].size()));
+        }
+        int at = percent(rng) * total / 100;
+        int sent = 0;
+        for (int g = 0; g < job.groups; g++) {
+            const int second = job.downlink ? hmd::kPortSym : hmd::kPortRx;
+            for (int port : {hmd::kPortCe, second}) {
+                const std::vector<Beat>& beats = port == hmd::kPortCe ? data.ce[g]
+                                                 : job.downlink       ? data.sym[g]
+                                                                      : data.rx[g];
+                for (const Beat& beat : beats) {
+                    if (sent++ == at && mishap < 30) {
+                        mishaps++;
+                        if (mishap < 10) {
+                            host.write(hmd::kRegAbort, uint32_t(job.tag));
+                        } else {
+                            Beat bad = beat;
+                            if (mishap < 20) {
+                                bad.user = (bad.user & ~0xFFu) | 7;
+                            } else {
+                                bad.last = !bad.last;
+                            }
+                            host.send(port, bad);
+                        }
+                    }
+                    host.send(port, beat);
+                    if (percent(rng) < 3) {
+                        host.drain_port(percent(rng) < 50 ? hmd::kOutTx : hmd::kOutLlr, percent(rng) % 40);
+                    }
+                }
+            }
+        }
+        if (percent(rng) < 50) {
+            host.drain_both();
+            host.model.settle(host.cycle);
+        }
+        if (host.model.completions().size() > 4) {
+            host.pop();
+        }
+    }
+    host.drain_both();
+    host.model.settle(host.cycle);
+    host.drain_both();
+    std::printf("  %d jobs, %d downlink, %d with an abort or a corrupted beat, %llu output beats checked\n", jobs,
+                downlink, mishaps, (unsigned long long)host.model.beats_checked());
+    check(host.clean(), "model accepts its own output on both ports");
+    check(host.model.outstanding().empty() && host.model.jobs_retired() == uint64_t(jobs),
+          "every job retired, nothing owed");
+}
+
 }  // namespace
 
 int main() {
@@ -1160,6 +1687,10 @@ int main() {
     test_completion_fifo(rng);
     test_random_mix(rng);
     test_pipelined_mix(rng);
+    test_downlink_data(rng);
+    test_downlink_near_singular(rng);
+    test_downlink_ports(rng);
+    test_mixed_directions(rng);
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
