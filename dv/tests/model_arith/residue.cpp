@@ -31,7 +31,7 @@ struct Tally {
     std::vector<std::string> misses;
     double worst_relative = -1.0;
 
-    // relative: the column's diagonal is at least 1024, where 2^-10 of it is above the floor
+    // relative: 2^-10 of the column's diagonal is at or above the floor
     void add(double ratio, bool flagged, bool relative, const std::string& what) {
         if (relative) {
             worst_relative = std::max(worst_relative, ratio);
@@ -74,7 +74,7 @@ void print_tally(const char* name, const Tally& t, bool list_misses) {
     const size_t n = sorted.size();
     const size_t negative = size_t(std::count_if(sorted.begin(), sorted.end(), [](double r) { return r <= 0.0; }));
     std::printf("  %-24s %5zu copies, %4.1f%% <= 0, median %s, 99%% %s, 99.9%% %s, worst %s, "
-                "worst with A[j][j] >= 1024 %s, %d not flagged\n",
+                "worst above the floor %s, %d not flagged\n",
                 name, n, 100.0 * double(negative) / double(n), power_of_two(sorted[n / 2]).c_str(),
                 power_of_two(sorted[n * 99 / 100]).c_str(), power_of_two(sorted[n * 999 / 1000]).c_str(),
                 power_of_two(t.worst).c_str(), power_of_two(t.worst_relative).c_str(), t.unflagged);
@@ -198,7 +198,7 @@ int random_copies(int trials, uint64_t seed) {
                           "peak %lld, residue %lld, ratio 2^%.2f",
                           trial, antennas, layers, j, target[j], factors[j], (long long)diag, (long long)peak,
                           (long long)w.residue[j], log2_or_floor(ratio));
-            const bool relative = diag >= 1024;
+            const bool relative = hmd::pivot_threshold(diag) > hmd::pivot_threshold(0);
             kind[kinds[j]].add(ratio, flagged, relative, what);
             if (kinds[j] == kScaled || kinds[j] == kScaledRotated) {
                 int b = std::min(5, std::max(0, int(std::floor(std::log2(factors[j]))) + 4));
@@ -222,7 +222,8 @@ int random_copies(int trials, uint64_t seed) {
     }
     std::printf("  zero columns: %d, %d not flagged\n", zero_columns, zero_unflagged);
     std::printf("  copies left out because 16-bit clipping broke them: %d\n", left_out);
-    std::printf("  threshold 2^-10 = %.3e\n", std::ldexp(1.0, -10));
+    std::printf("  threshold 2^-10 of A[j][j] = 2^-10, floor %lld at F=32\n",
+                (long long)hmd::pivot_threshold(0));
     return unflagged;
 }
 
