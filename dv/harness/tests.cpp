@@ -377,6 +377,274 @@ std::vector<JobRun*> run_cases(Bench& bench, Host& host, const std::vector<CaseG
   return runs;
 }
 
+// Output beats of the corner cases, taken on their way to the host
+class CornerTap : public Observer {
+ public:
+  explicit CornerTap(Host* host) : host_(host) {}
+
+  void on_input(int port, const hmd::Beat& beat, uint64_t cycle) override { host_->on_input(port, beat, cycle); }
+  void on_output(int port, const hmd::Beat& beat, uint64_t cycle) override {
+    if (!((beat.user >> hmd::kUserEojBit) & 1)) beats[int(beat.user & 0xFF)].push_back(beat);
+    host_->on_output(port, beat, cycle);
+  }
+  void on_reset() override { host_->on_reset(); }
+
+  std::map<int, std::vector<hmd::Beat>> beats;
+
+ private:
+  Host* host_;
+};
+
+// Copy settings of the rank groups, header words 13 and 14 of the groups file
+struct CopyInfo {
+  int kind = 0;
+  int source = 0;
+};
+
+bool read_copy_info(const std::string& path, size_t count, std::vector<CopyInfo>* info, std::string* error) {
+  FILE* file = std::fopen(path.c_str(), "rb");
+  if (file == nullptr) {
+    *error = path + ": cannot open";
+    return false;
+  }
+  char magic[8];
+  int32_t groups = 0;
+  bool ok = std::fread(magic, 1, 8, file) == 8 && std::fread(&groups, 4, 1, file) == 1 && size_t(groups) == count;
+  for (int g = 0; ok && g < groups; ++g) {
+    int32_t header[16];
+    ok = std::fread(header, 4, 16, file) == 16;
+    const long skip = long(header[0]) * header[1] * 4 + long(header[3]) * header[0] * 4 + long(header[3]) * header[1] * 8;
+    ok = ok && std::fseek(file, skip, SEEK_CUR) == 0;
+    info->push_back(CopyInfo{header[13], header[14]});
+  }
+  std::fclose(file);
+  if (!ok) *error = path + ": cannot read the copy settings";
+  return ok;
+}
+
+// Downlink groups of dv/scripts/gen_groups.py, preset rank_downlink
+struct DownlinkCase {
+  JobSpec spec;
+  GroupData data;
+  std::vector<std::vector<hmd::Cx>> symbols;   // [element][lane]
+  int zero_layer = -1;
+  int copy_layer = -1;
+};
+
+bool load_downlink_cases(const std::string& path, std::vector<DownlinkCase>* cases, std::string* error) {
+  FILE* file = std::fopen(path.c_str(), "rb");
+  if (file == nullptr) {
+    *error = path + ": cannot open";
+    return false;
+  }
+  char magic[8];
+  int32_t count = 0;
+  bool ok = std::fread(magic, 1, 8, file) == 8 && std::string(magic, 8) == std::string("HMDDLG1\0", 8) &&
+            std::fread(&count, 4, 1, file) == 1;
+  for (int g = 0; ok && g < count; ++g) {
+    uint32_t header[24];
+    ok = std::fread(header, 4, 24, file) == 24 && header[0] == uint32_t(kNumAnt) && header[1] >= 1 &&
+         header[1] <= uint32_t(kNumLayers);
+    if (!ok) break;
+    DownlinkCase item;
+    JobSpec& spec = item.spec;
+    spec.downlink = true;
+    spec.layers = int(header[1]);
+    spec.gsize = int(header[2]);
+    spec.reg = header[5];
+    spec.mod = header[7];
+    spec.mask = uint64_t(header[8]) | (uint64_t(header[9]) << 32);
+    spec.llr_scale = 1024;
+    for (int i = 0; i < 8; ++i) spec.power[i] = header[16 + i];
+    item.zero_layer = int32_t(header[10]);
+    item.copy_layer = int32_t(header[11]);
+    const int elements = int(header[3]);
+    std::vector<int16_t> h(size_t(kNumAnt) * spec.layers * 2);
+    std::vector<int16_t> s(size_t(elements) * kLanes * 2);
+    std::vector<uint8_t> bits(size_t(elements) * spec.layers * 8);
+    ok = elements == spec.elements() && std::fread(h.data(), 2, h.size(), file) == h.size() &&
+         std::fread(s.data(), 2, s.size(), file) == s.size() &&
+         std::fread(bits.data(), 1, bits.size(), file) == bits.size();
+    item.data.h.assign(kNumAnt, std::vector<hmd::Cx>(spec.layers));
+    for (int ant = 0; ant < kNumAnt; ++ant) {
+      for (int layer = 0; layer < spec.layers; ++layer) {
+        const size_t at = (size_t(ant) * spec.layers + layer) * 2;
+        item.data.h[ant][layer] = hmd::Cx{h[at], h[at + 1]};
+      }
+    }
+    item.symbols.assign(elements, std::vector<hmd::Cx>(kLanes));
+    for (int element = 0; element < elements; ++element) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const size_t at = (size_t(element) * kLanes + lane) * 2;
+        item.symbols[element][lane] = hmd::Cx{s[at], s[at + 1]};
+      }
+    }
+    cases->push_back(item);
+  }
+  std::fclose(file);
+  if (!ok) *error = path + ": not a downlink groups file, or truncated";
+  return ok;
+}
+
+// One SYM beat per element, lanes at or above L filled with junk
+std::vector<hmd::Beat> sym_beats(const JobSpec& spec, const std::vector<std::vector<hmd::Cx>>& symbols, Rng& rng) {
+  std::vector<hmd::Beat> beats;
+  for (int element = 0; element < spec.elements(); ++element) {
+    hmd::Beat beat;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const hmd::Cx& value = symbols[element][lane];
+      beat.data[lane] = lane < spec.layers ? (uint32_t(value.re) & 0xFFFF) | (uint32_t(value.im) << 16)
+                                           : uint32_t(rng());
+    }
+    beat.user = input_user(spec.tag, 0, element / spec.subcarriers());
+    beats.push_back(beat);
+  }
+  beats.back().last = true;
+  return beats;
+}
+
+// Layers that the channel of a rank case ties together
+std::vector<bool> dependent_layers(const CaseGroup& item, const CopyInfo& copy) {
+  std::vector<bool> dependent(size_t(item.spec.layers), false);
+  if (item.zero_layer >= 0) dependent[size_t(item.zero_layer)] = true;
+  if (item.copy_layer >= 0) {
+    dependent[size_t(item.copy_layer)] = true;
+    dependent[size_t(copy.source)] = true;
+  }
+  return dependent;
+}
+
+// Checks one uplink rank group: the flag on every beat, every LLR of the
+// dependent layers at +-127 unless the block's z sits exactly on that bit's
+// decision boundary, and LLR signs against NumPy's hard decisions where they
+// are defined. NumPy's pseudo-inverse sees a scaled or rotated copy, once
+// rounded to 16 bits, as a full-rank channel whose estimate of the pair is
+// noise, and it splits an exact copy evenly between the pair while the block
+// gives all of it to the earlier column. Its decisions are therefore held
+// only on the other layers, on a zero layer, and on the source of an exact copy.
+struct RankTally {
+  uint64_t dependent_llrs = 0;
+  uint64_t ties = 0;
+  uint64_t signs = 0;
+};
+
+void check_rank_group(Bench& bench, const CaseGroup& item, const CopyInfo& copy, const JobRun& job,
+                      const std::vector<hmd::Beat>& beats, RankTally* tally) {
+  const JobSpec& spec = item.spec;
+  const std::string name = spec.describe() + (item.zero_layer >= 0 ? format(", layer %d zero", item.zero_layer)
+                                              : format(", layer %d copies layer %d, kind %d", item.copy_layer,
+                                                       copy.source, copy.kind));
+  if (job.ns_groups != 1) bench.error(name + ": near-singular flag not raised");
+  const int per_element = spec.beats_per_element();
+  if (beats.size() != size_t(spec.elements()) * per_element) {
+    bench.error(format("%s: %zu LLR beats, expected %d", name.c_str(), beats.size(), spec.elements() * per_element));
+    return;
+  }
+  for (const hmd::Beat& beat : beats) {
+    if (!((beat.user >> hmd::kUserNsBit) & 1)) {
+      bench.error(name + ": an output beat without NS in TUSER");
+      break;
+    }
+  }
+
+  // The block's own z, to tell a tie on a decision boundary from a missed clamp
+  hmd::GroupIn in{spec.layers, spec.mask, spec.reg, kNumAnt, item.data.h};
+  const hmd::WeightOut weights = hmd::weight_build(in);
+  std::vector<hmd::LayerParams> params;
+  std::vector<int> mods;
+  for (int layer = 0; layer < spec.layers; ++layer) {
+    params.push_back(hmd::layer_params(weights.dd[layer], weights.f, spec.reg, spec.llr_scale));
+    mods.push_back(spec.mod_of(layer));
+  }
+  const std::vector<bool> dependent = dependent_layers(item, copy);
+  std::vector<bool> decided(size_t(spec.layers), true);
+  if (item.copy_layer >= 0) {
+    decided[size_t(item.copy_layer)] = false;
+    decided[size_t(copy.source)] = copy.kind == 0;
+  }
+
+  uint64_t unsaturated = 0;
+  uint64_t wrong = 0;
+  for (int element = 0; element < spec.elements(); ++element) {
+    const hmd::ReOut out = hmd::apply_re(weights, params, mods, false, item.data.y[size_t(element)]);
+    int number = 0;
+    for (int layer = 0; layer < spec.layers; ++layer) {
+      for (int bit = 0; bit < hmd::bits_per_symbol(mods[size_t(layer)]); ++bit, ++number) {
+        const hmd::Beat& beat = beats[size_t(element * per_element + number / 64)];
+        const int byte = number % 64;
+        const int value = int8_t((beat.data[size_t(byte / 4)] >> (8 * (byte % 4))) & 0xFF);
+        if (dependent[size_t(layer)]) {
+          tally->dependent_llrs++;
+          const int64_t part = bit % 2 == 0 ? out.z[size_t(layer)].re : out.z[size_t(layer)].im;
+          const bool tie = hmd::llr_distance(mods[size_t(layer)], bit / 2, part) == 0;
+          tally->ties += tie ? 1 : 0;
+          if (value != 127 && value != -127 && !(tie && value == 0)) unsaturated++;
+        }
+        if (decided[size_t(layer)] && item.data.ref_margin[size_t(element)][size_t(number)] >= 0.5f) {
+          const bool one = item.data.ref_bits[size_t(element)][size_t(number)] != 0;
+          tally->signs++;
+          wrong += (one ? value < 0 : value > 0) ? 0 : 1;
+        }
+      }
+    }
+  }
+  if (unsaturated > 0) bench.error(format("%s: %llu LLRs of the dependent layers not at +-127", name.c_str(),
+                                          (unsigned long long)unsaturated));
+  if (wrong > 0) bench.error(format("%s: %llu LLR signs differ from NumPy's hard decisions", name.c_str(),
+                                    (unsigned long long)wrong));
+}
+
+// The same channels on the downlink: the flag on every TX beat, the output
+// bit-exact against the model through the scoreboard
+void run_downlink_rank(Bench& bench, Host& host, CornerTap& tap, const std::string& path, size_t* count) {
+  std::vector<DownlinkCase> cases;
+  std::string problem;
+  if (!load_downlink_cases(path, &cases, &problem)) {
+    bench.error(problem);
+    return;
+  }
+  if (!((host.read(hmd::kRegConfig) >> 25) & 1)) {
+    bench.error("CONFIG reports no downlink, so the " + std::to_string(cases.size()) +
+                " downlink rank-deficient groups cannot run");
+    return;
+  }
+  std::vector<JobRun*> runs;
+  for (DownlinkCase& item : cases) {
+    if (!host.wait_room(4, kJobTimeout)) break;
+    item.spec.tag = host.free_tag();
+    item.spec.groups = 1;
+    JobRun* job = host.submit(item.spec);
+    runs.push_back(job);
+    tap.beats.erase(item.spec.tag);
+    if (job == nullptr) {
+      bench.error("push of downlink case " + item.spec.describe() + " refused with reason " +
+                  std::to_string(host.last_reason()));
+      continue;
+    }
+    bench.source(kCe).push(ce_beats(item.spec, 0, item.data, bench.rng()));
+    bench.source(kSym).push(sym_beats(item.spec, item.symbols, bench.rng()));
+  }
+  host.drain(kJobTimeout);
+  for (size_t i = 0; i < runs.size(); ++i) {
+    const DownlinkCase& item = cases[i];
+    const JobRun* job = runs[i];
+    if (job == nullptr) continue;
+    const std::string name = item.spec.describe() + (item.zero_layer >= 0 ? format(", layer %d zero", item.zero_layer)
+                                                     : format(", layer %d copied", item.copy_layer));
+    if (!expect_status(bench, job, hmd::kStOk)) continue;
+    const std::vector<hmd::Beat>& beats = tap.beats[job->spec.tag];
+    const size_t want = size_t(item.spec.elements()) * size_t(item.spec.block_count());
+    if (beats.size() != want) {
+      bench.error(format("%s: %zu TX beats, expected %zu", name.c_str(), beats.size(), want));
+      continue;
+    }
+    bool flagged = true;
+    for (const hmd::Beat& beat : beats) flagged = flagged && ((beat.user >> hmd::kUserNsBit) & 1);
+    if (!flagged) bench.error(name + ": a TX beat without NS in TUSER");
+  }
+  *count = runs.size();
+}
+
 std::string test_corner(Bench& bench, Host& host) {
   start(bench, host);
 
@@ -393,34 +661,34 @@ std::string test_corner(Bench& bench, Host& host) {
   for (JobRun* job : runs) expect_complete(bench, job);
 
   // Rank-deficient channels with zero regularization
-  progress(bench, "rank-deficient channels");
+  progress(bench, "rank-deficient channels, uplink");
+  CornerTap tap(&host);
+  bench.set_observer(&tap);
   std::vector<CaseGroup> cases;
-  uint64_t rank_checked = 0;
-  if (load_cases(bench, &cases)) {
-    std::vector<JobRun*> rank = run_cases(bench, host, cases, true);
+  std::vector<CopyInfo> copies;
+  std::string problem;
+  RankTally tally;
+  if (load_cases(bench, &cases) && !read_copy_info(bench.options().cases, cases.size(), &copies, &problem)) {
+    bench.error(problem);
+  } else if (!cases.empty()) {
+    std::vector<JobRun*> rank = run_cases(bench, host, cases, false);
     for (size_t i = 0; i < rank.size(); ++i) {
-      const CaseGroup& item = cases[i];
-      JobRun* job = rank[i];
-      if (job == nullptr) continue;
-      // A zero column leaves a zero pivot, which must be clamped. A copied
-      // column leaves a rounding residue that may stay above the clamp, so
-      // there the flag is only reported.
-      if (item.zero_layer >= 0 && item.spec.reg == 0 && job->ns_groups != 1) {
-        bench.error(job->spec.describe() + ": zero channel column without the near-singular flag");
-      }
-      if (item.copy_layer >= 0) {
-        std::printf("[%s] %s with layer %d a copy of layer 0: near-singular flag %u\n",
-                    bench.options().test.c_str(), job->spec.describe().c_str(), item.copy_layer, job->ns_groups);
-      }
-      if (item.copy_layer < 0 && job->sign_checked == 0) {
-        bench.error(job->spec.describe() + ": no LLR was clear enough of a decision boundary to check");
-      }
-      rank_checked += job->sign_checked;
+      if (rank[i] == nullptr) continue;
+      check_rank_group(bench, cases[i], copies[i], *rank[i], tap.beats[rank[i]->spec.tag], &tally);
     }
-    std::printf("[%s] rank-deficient groups: %llu LLR signs checked against NumPy, %llu wrong\n",
-                bench.options().test.c_str(), (unsigned long long)host.sign_checked(),
-                (unsigned long long)host.sign_errors());
+    std::printf("[%s] %zu uplink rank-deficient groups: %llu LLRs of dependent layers (%llu on a tie), "
+                "%llu signs checked against NumPy\n",
+                bench.options().test.c_str(), rank.size(), (unsigned long long)tally.dependent_llrs,
+                (unsigned long long)tally.ties, (unsigned long long)tally.signs);
   }
+
+  // The same channels on the downlink, from the file beside the uplink one
+  progress(bench, "rank-deficient channels, downlink");
+  size_t downlink = 0;
+  const std::string& uplink_path = bench.options().cases;
+  const std::string folder = uplink_path.substr(0, uplink_path.find_last_of('/') + 1);
+  run_downlink_rank(bench, host, tap, folder + "rank_downlink.groups", &downlink);
+  bench.set_observer(&host);
 
   // Saturating 256-QAM LLRs
   progress(bench, "saturating 256-QAM LLRs");
@@ -442,8 +710,8 @@ std::string test_corner(Bench& bench, Host& host) {
       bench.error("the saturation case left most LLRs inside the range, so it does not test saturation");
     }
   }
-  return format("single layer, %zu rank-deficient groups (%llu signs), saturating LLRs", cases.size(),
-                (unsigned long long)rank_checked);
+  return format("single layer, %zu uplink and %zu downlink rank-deficient groups (%llu signs), saturating LLRs",
+                cases.size(), downlink, (unsigned long long)tally.signs);
 }
 
 // Errors and aborts

@@ -222,7 +222,7 @@ int random_copies(int trials, uint64_t seed) {
     }
     std::printf("  zero columns: %d, %d not flagged\n", zero_columns, zero_unflagged);
     std::printf("  copies left out because 16-bit clipping broke them: %d\n", left_out);
-    std::printf("  threshold 2^-10 of A[j][j] = 2^-10, floor %lld at F=32\n",
+    std::printf("  threshold: 2^-10 of A[j][j], floor %lld at F=32\n",
                 (long long)hmd::pivot_threshold(0));
     return unflagged;
 }
