@@ -90,13 +90,12 @@ module hmd_chol_fact #(
     end
   endfunction
 
-  // Pivot threshold max(2^16, A[j][j] * 2^6), F=32
+  // Pivot threshold max(2^21, A[j][j] * 2^6), F=32
   function [TH_W-1:0] threshold;
     input [C_W-1:0] diagonal;
-    reg [TH_W-1:0] scaled;
     begin
-      scaled = {diagonal, {`HMD_PIVOT_REL_SHIFT{1'b0}}};
-      threshold = (diagonal[C_W-1] || (scaled < PIVOT_MIN)) ? PIVOT_MIN : scaled;
+      threshold = (diagonal[C_W-1] || ({diagonal, {`HMD_PIVOT_REL_SHIFT{1'b0}}} < PIVOT_MIN))
+          ? PIVOT_MIN : {diagonal, {`HMD_PIVOT_REL_SHIFT{1'b0}}};
     end
   endfunction
 
@@ -479,11 +478,17 @@ module hmd_chol_fact #(
 
   generate
     for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_threshold
-      reg [TH_W-1:0] value_reg;
+      wire [TH_W-1:0] value;
+
+      reg  [TH_W-1:0] value_reg;
+
+      // Called from a continuous assignment only, because its arguments are
+      // static and a clocked call would turn them into registers
+      assign value = threshold(take_a[diagonal_index(row)*36+:C_W]);
 
       always @(posedge clk) begin
         if (take) begin
-          value_reg <= threshold(take_a[diagonal_index(row)*36+:C_W]);
+          value_reg <= value;
         end
       end
 

@@ -7,7 +7,8 @@ module hmd_chol_chk #(
     parameter int CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
     parameter int CHUNK_W = $clog2(CHUNKS),
     parameter int REC_W = 69,
-    parameter int NS_BIT = 66
+    parameter int NS_BIT = 66,
+    parameter longint PIVOT_FLOOR = 2097152
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -242,7 +243,7 @@ module hmd_chol_chk #(
 
   // A pivot request is never below the floor of the threshold
   a_pivot_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'd65536);
+  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
 
   a_one_requester :
   assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
