@@ -652,9 +652,17 @@ module hmd_precode #(
       wire [T_W-1:0] t;
       wire [Y_W-1:0] bias;
 
+      reg [Y_W-1:0] bias_reg;
+
       assign gain = gain_vec[layer*GAIN_W+:GAIN_W];
       assign t    = t_vec[layer*T_W+:T_W];
-      assign bias = (t == {T_W{1'b0}}) ? {Y_W{1'b0}} : ({{(Y_W - 1) {1'b0}}, 1'b1} << (t - 1'b1));
+      assign bias = bias_reg;
+
+      // Decode the rounding bias a cycle ahead, which keeps it off the sum.
+      // The shift is settled before the pass starts and holds through it.
+      always @(posedge clk) begin
+        bias_reg <= (t == {T_W{1'b0}}) ? {Y_W{1'b0}} : ({{(Y_W - 1) {1'b0}}, 1'b1} << (t - 1'b1));
+      end
 
       for (lane = 0; lane < 2; lane = lane + 1) begin : g_part
         localparam CF_LSB = (2 * layer + lane) * CF_W;
