@@ -17,7 +17,7 @@ module hmd_apply #(
     output wire                                         app_rd_slot,
     output wire [                                  1:0] app_rd_block,
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] app_rd_coef,
-    input  wire [     `HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec,
+    input  wire [        `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     input  wire [       `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
     output wire                                         app_release,
     output wire                                         app_release_slot,
@@ -40,9 +40,12 @@ module hmd_apply #(
     input  wire [                       `HMD_CTX_W-1:0] out_elem_ctx,
     input  wire                                         out_elem_entry,
     output wire                                         m_xa_valid,
-    output wire [           NUM_LAYERS*2*`HMD_IQ_W-1:0] m_xa_data,
+    output wire                                         m_xa_tx,
+    output wire [                      `HMD_BEAT_W-1:0] m_xa_data,
+    output wire [                                  5:0] m_xa_sat,
     output wire                                         m_xa_entry,
     output wire [                  `HMD_U_SYMBOL_W-1:0] m_xa_symbol,
+    output wire                                         m_xa_elem_last,
     output wire                                         m_xa_group_last,
     output wire                                         m_xa_job_last,
     output wire                                         m_grp_load,
@@ -60,34 +63,70 @@ module hmd_apply #(
   localparam CTX_W = `HMD_CTX_W;
   localparam NUM_CTX = `HMD_NUM_CTX;
   localparam PRODUCT_W = 2 * IQ_W + 1;
-  localparam TREE_W = PRODUCT_W + 4;
   localparam ACC_W = `HMD_ACC_W;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1) + 1;
   localparam CREDIT_W = $clog2(OUT_DEPTH + 1);
-  localparam TREE_STAGES = 4;
-  localparam MUL_STAGES = 2;
-  localparam CTL_STAGES = 1 + MUL_STAGES + TREE_STAGES;
-  localparam CTL_W = 1 + 1 + `HMD_U_SYMBOL_W + 3;
   localparam REMAINING_W = 12;
+
+  // Array geometry
+  // Row r of the array multiplies lane c of the beat by word r*16 + c of the
+  // slot. An uplink row sums its 16 lanes, one layer. A downlink row holds
+  // 16 / NUM_LAYERS antennas of NUM_LAYERS lanes each, summed part way up the
+  // same tree.
+  localparam ANT_PER_ROW = LANES / NUM_LAYERS;
+  localparam GROUP_LEVELS = $clog2(NUM_LAYERS);
+  localparam ROW_LEVELS = $clog2(ANT_PER_ROW);
+  localparam GROUP_W = PRODUCT_W + GROUP_LEVELS;
+  localparam TREE_W = GROUP_W + ROW_LEVELS;
+  localparam OUT_ROWS = LANES;
+  localparam MUL_STAGES = 2;
+  localparam TREE_STAGES = GROUP_LEVELS + ROW_LEVELS;
+  localparam CTL_STAGES = 1 + MUL_STAGES + TREE_STAGES;
+
+  // The demapper takes up to four layers a cycle
+  localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
+  localparam WAYS_LOG2 = $clog2(DEMAP_WAYS);
+  localparam integer WAYS_LESS_ONE = DEMAP_WAYS - 1;
+  localparam [5:0] WAYS_ROUND = WAYS_LESS_ONE[5:0];
+
+  // Control word of one array step
+  localparam C_JOB_LAST = 0;
+  localparam C_GROUP_LAST = 1;
+  localparam C_SYMBOL = 2;
+  localparam C_ENTRY = C_SYMBOL + `HMD_U_SYMBOL_W;
+  localparam C_BLOCK = C_ENTRY + 1;
+  localparam C_ELEM_LAST = C_BLOCK + 2;
+  localparam C_TX = C_ELEM_LAST + 1;
+  localparam C_DONE = C_TX + 1;
+  localparam C_FIRST = C_DONE + 1;
+  localparam CTL_W = C_FIRST + 1;
 
   localparam [3:0] BLOCK_MASK = 4'hF >> (4 - NUM_BLOCKS);
   localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
 
-  genvar layer;
+  genvar row;
   genvar lane;
+  genvar antenna;
 
   // Decode the oldest ready record
   // The take decision uses these values one cycle after the record appears.
   reg  [             7:0] rec_bytes;
   reg  [NUM_LAYERS*4-1:0] rec_len;
   reg  [             2:0] rec_blocks;
+  reg  [             7:0] rec_order;
   wire [             4:0] rec_layers;
   wire [             3:0] rec_block_bits;
   wire [             1:0] rec_gsize;
+  wire                    rec_tx;
+  wire [             5:0] rec_passes_wide;
+  wire [             2:0] rec_passes;
+  wire [             2:0] rec_cost;
+  wire [             2:0] rec_need;
 
   assign rec_layers     = app_rec[`HMD_R_LAYERS_LSB+:5];
   assign rec_block_bits = app_rec[`HMD_R_BLOCKS_LSB+:4] & BLOCK_MASK;
   assign rec_gsize      = app_rec[`HMD_R_GSIZE_LSB+:2];
+  assign rec_tx         = app_rec[`HMD_R_DIR_BIT];
 
   always @(*) begin : b_record
     integer l;
@@ -105,23 +144,41 @@ module hmd_apply #(
       end
       rec_bytes = rec_bytes + {4'd0, rec_len[l*4+:4]};
     end
+
+    // List the active blocks in ascending order
     rec_blocks = 3'd0;
+    rec_order  = 8'd0;
     for (b = 0; b < 4; b = b + 1) begin
+      if (rec_block_bits[b]) begin
+        rec_order[rec_blocks[1:0]*2+:2] = b[1:0];
+      end
       rec_blocks = rec_blocks + {2'd0, rec_block_bits[b]};
     end
   end
+
+  // Work out the cost of one element
+  // The demapper spends one cycle per group of layers on an uplink element
+  // and one per block of a downlink element. An element holds the array for
+  // the larger of its blocks and its demapper cycles.
+  assign rec_passes_wide = ({1'b0, rec_layers} + WAYS_ROUND) >> WAYS_LOG2;
+  assign rec_passes = rec_passes_wide[2:0];
+  assign rec_cost = rec_tx ? rec_blocks : (rec_passes > rec_blocks) ? rec_passes : rec_blocks;
+  assign rec_need = rec_tx ? rec_blocks : (rec_bytes > 8'd64) ? 3'd2 : 3'd1;
 
   reg                     info_valid_reg;
   reg                     info_slot_reg;
   reg  [             7:0] info_bytes_reg;
   reg  [NUM_LAYERS*4-1:0] info_len_reg;
-  reg                     info_two_reg;
-  reg                     info_single_reg;
-  reg  [ REMAINING_W-1:0] info_beats_reg;
-  wire [ REMAINING_W-1:0] rec_beats;
+  reg  [             2:0] info_need_reg;
+  reg  [             2:0] info_cost_reg;
+  reg  [             2:0] info_passes_reg;
+  reg  [             7:0] info_order_reg;
+  reg  [             1:0] info_steps_reg;
+  reg  [ REMAINING_W-1:0] info_cycles_reg;
+  wire [ REMAINING_W-1:0] rec_cycles;
 
-  // Count 14 x S elements of nb beats each
-  assign rec_beats = ({9'd0, rec_blocks} * 12'd168) << rec_gsize;
+  // Count 14 x S elements at their cost
+  assign rec_cycles = ({9'd0, rec_cost} * 12'd168) << rec_gsize;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,9 +192,12 @@ module hmd_apply #(
     info_slot_reg   <= app_slot;
     info_bytes_reg  <= rec_bytes;
     info_len_reg    <= rec_len;
-    info_two_reg    <= rec_bytes > 8'd64;
-    info_single_reg <= rec_blocks == 3'd1;
-    info_beats_reg  <= rec_beats;
+    info_need_reg   <= rec_need;
+    info_cost_reg   <= rec_cost;
+    info_passes_reg <= rec_tx ? 3'd1 : rec_passes;
+    info_order_reg  <= rec_order;
+    info_steps_reg  <= rec_blocks[1:0] - 2'd1;
+    info_cycles_reg <= rec_cycles;
   end
 
   // Track the group in use
@@ -145,17 +205,29 @@ module hmd_apply #(
   reg                        cur_slot_reg;
   reg  [          CTX_W-1:0] cur_ctx_reg;
   reg  [ `HMD_U_GROUP_W-1:0] cur_group_reg;
-  reg                        cur_two_reg;
-  reg                        cur_single_reg;
+  reg                        cur_tx_reg;
+  reg  [                4:0] cur_layers_reg;
+  reg  [                2:0] cur_need_reg;
+  reg  [                2:0] cur_cost_reg;
+  reg  [                2:0] cur_passes_reg;
+  reg  [                7:0] cur_order_reg;
+  reg  [                1:0] cur_steps_reg;
   reg  [    REMAINING_W-1:0] remaining_reg;
   reg                        boundary_reg;
   reg                        release_reg;
   reg                        release_slot_reg;
   reg  [          CTX_W-1:0] release_ctx_reg;
-  reg                        two_last_reg;
   reg  [       CREDIT_W-1:0] credit_reg;
   reg  [NUM_CTX*COUNT_W-1:0] ctx_count_reg;
   reg  [      2*COUNT_W-1:0] entry_count_reg;
+  reg  [                1:0] demap_wait_reg;
+
+  // Downlink element in progress
+  reg                        stepping_reg;
+  reg  [                1:0] step_reg;
+  reg  [`HMD_U_SYMBOL_W-1:0] step_symbol_reg;
+  reg                        step_group_last_reg;
+  reg                        step_job_last_reg;
 
   wire [          CTX_W-1:0] rec_ctx;
   wire [ `HMD_U_GROUP_W-1:0] rec_group;
@@ -164,6 +236,7 @@ module hmd_apply #(
   wire                       entry_free;
   wire                       take_credit;
   wire                       cur_credit;
+  wire                       demap_free;
   wire                       take;
   wire                       stop;
   wire                       cancel;
@@ -171,71 +244,120 @@ module hmd_apply #(
   wire                       drop;
   wire                       beat;
   wire                       start;
+  wire                       array_issue;
+  wire                       issue_tx;
+  wire                       issue_done;
+  wire                       issue_last_step;
+  wire                       elem_end;
   wire                       group_end;
   wire                       beat_slot;
   wire [          CTX_W-1:0] beat_ctx;
-  wire                       beat_two;
+  wire [                2:0] beat_need;
+  wire [                2:0] beat_passes;
+  wire [                1:0] beat_steps;
+  wire [                1:0] issue_block;
+  wire [`HMD_U_SYMBOL_W-1:0] issue_symbol;
+  wire                       issue_group_last;
+  wire                       issue_job_last;
 
   assign rec_ctx = app_rec[`HMD_R_CTX_LSB+:CTX_W];
   assign rec_group = app_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W];
   assign rec_match = (s_samp_ctx == rec_ctx) && (s_samp_group == rec_group);
   assign cur_match = (s_samp_ctx == cur_ctx_reg) && (s_samp_group == cur_group_reg);
   assign entry_free = entry_count_reg[app_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
-  assign take_credit = credit_reg >= {{(CREDIT_W - 2) {1'b0}}, info_two_reg, !info_two_reg};
-  assign cur_credit = credit_reg >= {{(CREDIT_W - 2) {1'b0}}, cur_two_reg, !cur_two_reg};
+  assign take_credit = credit_reg >= {{(CREDIT_W - 3) {1'b0}}, info_need_reg};
+  assign cur_credit = credit_reg >= {{(CREDIT_W - 3) {1'b0}}, cur_need_reg};
+
+  // Pace the demapper
+  // An element leaves the array in its last step and reaches the demapper
+  // a fixed time later. The next element's last step waits until the
+  // demapper has finished with this one.
+  assign demap_free = demap_wait_reg == 2'd0;
 
   // Take the oldest ready slot when its group's first beat is at the head
-  // A one-beat element that follows a two-beat element waits a cycle, so
-  // that the demapper has sent the second beat first.
   assign take = !active_reg && app_valid && info_valid_reg && (info_slot_reg == app_slot)
              && entry_free && s_samp_valid && rec_match && !kill[rec_ctx] && take_credit
-             && !(two_last_reg && info_single_reg);
+             && (demap_free || !s_samp_re_last);
 
   // Issue beats of the group in use
-  // A kill stops the group at once. An element that has started is
-  // cancelled, because its remaining beats may never be presented.
-  assign stop = active_reg && kill[cur_ctx_reg];
+  // A kill stops an uplink group at once, and an element that has started is
+  // cancelled, because its remaining beats may never be presented. A
+  // downlink element holds its only beat, so it runs to its end first.
+  assign stop = active_reg && kill[cur_ctx_reg] && !stepping_reg;
   assign cancel = stop && !boundary_reg;
-  assign accept = active_reg && !stop && s_samp_valid && cur_match
-               && (!boundary_reg || (cur_credit && !(two_last_reg && cur_single_reg)));
+  assign accept = active_reg && !stop && !stepping_reg && s_samp_valid && cur_match
+               && (!boundary_reg || cur_credit) && (demap_free || !s_samp_re_last);
 
   // Beats of a killed context are taken and dropped
   assign drop = s_samp_valid && kill[s_samp_ctx] && !accept;
 
   assign beat = take || accept;
   assign start = take || (accept && boundary_reg);
-  assign group_end = beat && s_samp_group_last && s_samp_re_last;
   assign beat_slot = take ? app_slot : cur_slot_reg;
   assign beat_ctx = take ? rec_ctx : cur_ctx_reg;
-  assign beat_two = take ? info_two_reg : cur_two_reg;
+  assign beat_need = take ? info_need_reg : cur_need_reg;
+  assign beat_passes = take ? info_passes_reg : cur_passes_reg;
+  assign beat_steps = take ? info_steps_reg : cur_steps_reg;
+
+  // Steps of the array
+  // A downlink beat is applied once per active block, the first block in
+  // the cycle the beat is taken and the others in the cycles after it.
+  assign array_issue = beat || stepping_reg;
+  assign issue_tx = take ? rec_tx : cur_tx_reg;
+  assign issue_block = !issue_tx ? s_samp_block
+                     : stepping_reg ? cur_order_reg[step_reg*2+:2]
+                     : take ? info_order_reg[1:0] : cur_order_reg[1:0];
+  assign issue_last_step = stepping_reg ? (step_reg == cur_steps_reg) : (beat_steps == 2'd0);
+  assign issue_done = issue_tx ? array_issue : beat && s_samp_re_last;
+  assign elem_end = issue_tx ? array_issue && issue_last_step : beat && s_samp_re_last;
+  assign issue_symbol = stepping_reg ? step_symbol_reg : s_samp_symbol;
+  assign issue_group_last = stepping_reg ? step_group_last_reg : s_samp_group_last;
+  assign issue_job_last = stepping_reg ? step_job_last_reg : s_samp_job_last;
+  assign group_end = elem_end && issue_group_last;
 
   assign app_take = take;
   assign s_samp_ready = beat || drop;
   assign app_rd_slot = active_reg ? cur_slot_reg : app_slot;
-  assign app_rd_block = s_samp_block;
+  assign app_rd_block = issue_block;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg    <= 1'b0;
-      boundary_reg  <= 1'b1;
-      release_reg   <= 1'b0;
-      two_last_reg  <= 1'b0;
-      remaining_reg <= {REMAINING_W{1'b0}};
+      active_reg     <= 1'b0;
+      boundary_reg   <= 1'b1;
+      release_reg    <= 1'b0;
+      stepping_reg   <= 1'b0;
+      step_reg       <= 2'd0;
+      demap_wait_reg <= 2'd0;
+      remaining_reg  <= {REMAINING_W{1'b0}};
     end else begin
-      active_reg   <= (take || active_reg) && !group_end && !stop;
-      release_reg  <= group_end || stop;
-      two_last_reg <= beat && s_samp_re_last && beat_two;
+      active_reg  <= (take || active_reg) && !group_end && !stop;
+      release_reg <= group_end || stop;
       if (beat) begin
         boundary_reg <= s_samp_re_last;
       end else if (stop) begin
         boundary_reg <= 1'b1;
       end
+
+      if (array_issue && issue_tx && !issue_last_step) begin
+        stepping_reg <= 1'b1;
+        step_reg     <= stepping_reg ? step_reg + 2'd1 : 2'd1;
+      end else if (array_issue) begin
+        stepping_reg <= 1'b0;
+        step_reg     <= 2'd0;
+      end
+
+      if (issue_done) begin
+        demap_wait_reg <= beat_passes[1:0] - 2'd1;
+      end else if (!demap_free) begin
+        demap_wait_reg <= demap_wait_reg - 2'd1;
+      end
+
       if (group_end || stop) begin
         remaining_reg <= {REMAINING_W{1'b0}};
       end else if (take) begin
-        remaining_reg <= info_beats_reg - {{(REMAINING_W - 1) {1'b0}}, 1'b1};
-      end else if (accept) begin
-        remaining_reg <= remaining_reg - {{(REMAINING_W - 1) {1'b0}}, 1'b1};
+        remaining_reg <= info_cycles_reg - (elem_end ? {9'd0, info_cost_reg} : {REMAINING_W{1'b0}});
+      end else if (elem_end) begin
+        remaining_reg <= remaining_reg - {9'd0, cur_cost_reg};
       end
     end
   end
@@ -245,8 +367,18 @@ module hmd_apply #(
       cur_slot_reg   <= app_slot;
       cur_ctx_reg    <= rec_ctx;
       cur_group_reg  <= rec_group;
-      cur_two_reg    <= info_two_reg;
-      cur_single_reg <= info_single_reg;
+      cur_tx_reg     <= rec_tx;
+      cur_layers_reg <= rec_layers;
+      cur_need_reg   <= info_need_reg;
+      cur_cost_reg   <= info_cost_reg;
+      cur_passes_reg <= info_passes_reg;
+      cur_order_reg  <= info_order_reg;
+      cur_steps_reg  <= info_steps_reg;
+    end
+    if (beat) begin
+      step_symbol_reg     <= s_samp_symbol;
+      step_group_last_reg <= s_samp_group_last;
+      step_job_last_reg   <= s_samp_job_last;
     end
     if (group_end || stop) begin
       release_slot_reg <= beat_slot;
@@ -258,9 +390,8 @@ module hmd_apply #(
   wire [CREDIT_W-1:0] start_beats;
   wire [CREDIT_W-1:0] cancel_beats;
 
-  assign start_beats = start ? {{(CREDIT_W - 2) {1'b0}}, beat_two, !beat_two} : {CREDIT_W{1'b0}};
-  assign cancel_beats = cancel ? {{(CREDIT_W - 2) {1'b0}}, cur_two_reg, !cur_two_reg}
-                               : {CREDIT_W{1'b0}};
+  assign start_beats = start ? {{(CREDIT_W - 3) {1'b0}}, beat_need} : {CREDIT_W{1'b0}};
+  assign cancel_beats = cancel ? {{(CREDIT_W - 3) {1'b0}}, cur_need_reg} : {CREDIT_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,28 +445,54 @@ module hmd_apply #(
   assign app_group_ctx    = release_ctx_reg;
   assign app_remaining    = {{(16 - REMAINING_W) {1'b0}}, remaining_reg};
 
-  // Register the beat
-  // The coefficients of the beat's block arrive one cycle after the read,
-  // together with the beat held here.
-  reg [     `HMD_BEAT_W-1:0] samp_data_reg;
-  reg                        load_reg;
-  reg                        load_entry_reg;
-  reg [      `HMD_REC_W-1:0] load_rec_reg;
-  reg [    NUM_LAYERS*4-1:0] load_len_reg;
-  reg [                 7:0] load_bytes_reg;
-  reg [           CTL_W-1:0] ctl_issue;
-  reg [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
-  reg [      CTL_STAGES-1:0] valid_pipe_reg;
+  // Place the symbols on the lanes
+  // A downlink row repeats the layer symbols once per antenna it holds, and
+  // lanes at or above the layer count are cleared.
+  wire [           4:0] beat_layers;
+  reg  [`HMD_BEAT_W-1:0] symbols;
 
-  always @(*) begin
-    ctl_issue = {
-      start, s_samp_re_last, beat_slot, s_samp_symbol, s_samp_group_last, s_samp_job_last
-    };
+  assign beat_layers = take ? rec_layers : cur_layers_reg;
+
+  always @(*) begin : b_symbols
+    integer c;
+
+    for (c = 0; c < LANES; c = c + 1) begin
+      if ((c % NUM_LAYERS) < beat_layers) begin
+        symbols[c*2*IQ_W+:2*IQ_W] = s_samp_data[(c%NUM_LAYERS)*2*IQ_W+:2*IQ_W];
+      end else begin
+        symbols[c*2*IQ_W+:2*IQ_W] = {(2 * IQ_W) {1'b0}};
+      end
+    end
   end
 
+  // Register the beat
+  // The coefficients of the step's block arrive one cycle after the read,
+  // together with the beat held here.
+  reg  [      `HMD_BEAT_W-1:0] samp_data_reg;
+  reg                          load_reg;
+  reg                          load_entry_reg;
+  reg  [       `HMD_REC_W-1:0] load_rec_reg;
+  reg  [     NUM_LAYERS*4-1:0] load_len_reg;
+  reg  [                  7:0] load_bytes_reg;
+  wire [            CTL_W-1:0] ctl_issue;
+  reg  [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
+  reg  [     CTL_STAGES-1:0] valid_pipe_reg;
+
+  assign ctl_issue[C_FIRST] = issue_tx || start;
+  assign ctl_issue[C_DONE] = issue_done;
+  assign ctl_issue[C_TX] = issue_tx;
+  assign ctl_issue[C_ELEM_LAST] = elem_end;
+  assign ctl_issue[C_BLOCK+:2] = issue_block;
+  assign ctl_issue[C_ENTRY] = beat_slot;
+  assign ctl_issue[C_SYMBOL+:`HMD_U_SYMBOL_W] = issue_symbol;
+  assign ctl_issue[C_GROUP_LAST] = elem_end && issue_group_last;
+  assign ctl_issue[C_JOB_LAST] = elem_end && issue_job_last;
+
   always @(posedge clk) begin
-    samp_data_reg <= s_samp_data;
-    ctl_pipe_reg  <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
+    if (beat) begin
+      samp_data_reg <= issue_tx ? symbols : s_samp_data;
+    end
+    ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
     if (take) begin
       load_entry_reg <= app_slot;
       load_rec_reg   <= app_rec;
@@ -350,17 +507,20 @@ module hmd_apply #(
       valid_pipe_reg <= {CTL_STAGES{1'b0}};
     end else begin
       load_reg       <= take;
-      valid_pipe_reg <= {valid_pipe_reg[CTL_STAGES-2:0], beat};
+      valid_pipe_reg <= {valid_pipe_reg[CTL_STAGES-2:0], array_issue};
     end
   end
 
   // Keep the shifts of both slots
-  reg [2*NUM_LAYERS*SHIFT_W-1:0] shift_table_reg;
+  // An uplink slot uses the first NUM_LAYERS entries, a downlink slot one
+  // entry per antenna.
+  localparam TABLE_W = NUM_ANT * SHIFT_W;
+
+  reg [2*TABLE_W-1:0] shift_table_reg;
 
   always @(posedge clk) begin
     if (load_reg) begin
-      shift_table_reg[load_entry_reg*NUM_LAYERS*SHIFT_W+:NUM_LAYERS*SHIFT_W] <=
-          app_shift_vec[NUM_LAYERS*SHIFT_W-1:0];
+      shift_table_reg[load_entry_reg*TABLE_W+:TABLE_W] <= app_shift_vec[TABLE_W-1:0];
     end
   end
 
@@ -372,16 +532,20 @@ module hmd_apply #(
   assign m_grp_bytes = load_bytes_reg;
 
   // Multiply and sum each row
-  wire [NUM_LAYERS*TREE_W-1:0] sum_re;
-  wire [NUM_LAYERS*TREE_W-1:0] sum_im;
+  wire [  NUM_LAYERS*TREE_W-1:0] sum_re;
+  wire [  NUM_LAYERS*TREE_W-1:0] sum_im;
+  wire [OUT_ROWS*GROUP_W-1:0] antenna_re;
+  wire [OUT_ROWS*GROUP_W-1:0] antenna_im;
 
   generate
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_row
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
       wire [LANES*PRODUCT_W-1:0] products_re;
       wire [LANES*PRODUCT_W-1:0] products_im;
+      wire [ANT_PER_ROW*GROUP_W-1:0] part_re;
+      wire [ANT_PER_ROW*GROUP_W-1:0] part_im;
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        localparam COEF_LSB = (layer * LANES + lane) * 2 * IQ_W;
+        localparam COEF_LSB = (row * LANES + lane) * 2 * IQ_W;
 
         hmd_cmul #(
             .A_WIDTH(IQ_W),
@@ -399,79 +563,166 @@ module hmd_apply #(
         );
       end
 
+      // Sum the lanes of each antenna, then the antennas of the row
+      for (antenna = 0; antenna < ANT_PER_ROW; antenna = antenna + 1) begin : g_part
+        hmd_add_tree #(
+            .N    (NUM_LAYERS),
+            .WIDTH(PRODUCT_W)
+        ) u_part_re (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(products_re[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
+            .sum  (part_re[antenna*GROUP_W+:GROUP_W])
+        );
+
+        hmd_add_tree #(
+            .N    (NUM_LAYERS),
+            .WIDTH(PRODUCT_W)
+        ) u_part_im (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(products_im[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
+            .sum  (part_im[antenna*GROUP_W+:GROUP_W])
+        );
+      end
+
       hmd_add_tree #(
-          .N    (LANES),
-          .WIDTH(PRODUCT_W)
+          .N    (ANT_PER_ROW),
+          .WIDTH(GROUP_W)
       ) u_tree_re (
           .clk  (clk),
           .en   (1'b1),
-          .terms(products_re),
-          .sum  (sum_re[layer*TREE_W+:TREE_W])
+          .terms(part_re),
+          .sum  (sum_re[row*TREE_W+:TREE_W])
       );
 
       hmd_add_tree #(
-          .N    (LANES),
-          .WIDTH(PRODUCT_W)
+          .N    (ANT_PER_ROW),
+          .WIDTH(GROUP_W)
       ) u_tree_im (
           .clk  (clk),
           .en   (1'b1),
-          .terms(products_im),
-          .sum  (sum_im[layer*TREE_W+:TREE_W])
+          .terms(part_im),
+          .sum  (sum_im[row*TREE_W+:TREE_W])
       );
+
+      // Delay the antenna sums to the row sums
+      if (ROW_LEVELS == 0) begin : g_aligned
+        assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_re;
+        assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_im;
+      end else begin : g_delayed
+        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_re_reg;
+        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_im_reg;
+
+        if (ROW_LEVELS == 1) begin : g_one
+          always @(posedge clk) begin
+            delay_re_reg <= part_re;
+            delay_im_reg <= part_im;
+          end
+        end else begin : g_more
+          always @(posedge clk) begin
+            delay_re_reg <= {delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_re};
+            delay_im_reg <= {delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_im};
+          end
+        end
+
+        assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
+            delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+        assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
+            delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+      end
     end
   endgenerate
 
-  // Accumulate over the active blocks
+  // Accumulate uplink rows over the active blocks, or load antenna sums
+  // Disabled antennas need no mask. Their coefficients are zero, and so is
+  // the rounded sum.
   wire [             CTL_W-1:0] ctl_sum;
   wire                          valid_sum;
+  wire                          tx_sum;
   wire                          first_sum;
-  wire                          last_sum;
-  reg  [2*NUM_LAYERS*ACC_W-1:0] acc_reg;
+  wire                          entry_sum;
+  wire [                   1:0] block_sum;
+  wire [2*OUT_ROWS*ACC_W-1:0] acc_bus;
+  wire [OUT_ROWS*SHIFT_W-1:0] shift_bus;
   reg                           done_reg;
   reg  [             CTL_W-1:0] ctl_done_reg;
 
   assign ctl_sum   = ctl_pipe_reg[(CTL_STAGES-1)*CTL_W+:CTL_W];
   assign valid_sum = valid_pipe_reg[CTL_STAGES-1];
-  assign first_sum = ctl_sum[CTL_W-1];
-  assign last_sum  = ctl_sum[CTL_W-2];
+  assign tx_sum    = ctl_sum[C_TX];
+  assign first_sum = ctl_sum[C_FIRST];
+  assign entry_sum = ctl_sum[C_ENTRY];
+  assign block_sum = ctl_sum[C_BLOCK+:2];
 
-  always @(posedge clk) begin : b_accumulate
-    integer l;
+  generate
+    for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_acc
+      wire        [  GROUP_W-1:0] antenna_part_re;
+      wire        [  GROUP_W-1:0] antenna_part_im;
+      wire        [    ACC_W-1:0] antenna_term_re;
+      wire        [    ACC_W-1:0] antenna_term_im;
+      wire        [SHIFT_W-1:0] tx_shift;
+      reg         [    ACC_W-1:0] acc_re_reg;
+      reg         [    ACC_W-1:0] acc_im_reg;
+      reg         [SHIFT_W-1:0] row_shift_reg;
 
-    if (valid_sum) begin
-      for (l = 0; l < NUM_LAYERS; l = l + 1) begin
-        if (first_sum) begin
-          acc_reg[2*l*ACC_W+:ACC_W] <= {
-            {(ACC_W - TREE_W) {sum_re[(l+1)*TREE_W-1]}}, sum_re[l*TREE_W+:TREE_W]
-          };
-          acc_reg[(2*l+1)*ACC_W+:ACC_W] <= {
-            {(ACC_W - TREE_W) {sum_im[(l+1)*TREE_W-1]}}, sum_im[l*TREE_W+:TREE_W]
-          };
-        end else begin
-          acc_reg[2*l*ACC_W+:ACC_W] <= acc_reg[2*l*ACC_W+:ACC_W]
-              + {{(ACC_W - TREE_W) {sum_re[(l+1)*TREE_W-1]}}, sum_re[l*TREE_W+:TREE_W]};
-          acc_reg[(2*l+1)*ACC_W+:ACC_W] <= acc_reg[(2*l+1)*ACC_W+:ACC_W]
-              + {{(ACC_W - TREE_W) {sum_im[(l+1)*TREE_W-1]}}, sum_im[l*TREE_W+:TREE_W]};
+      assign antenna_part_re = antenna_re[row*GROUP_W+:GROUP_W];
+      assign antenna_part_im = antenna_im[row*GROUP_W+:GROUP_W];
+      assign antenna_term_re = {{(ACC_W - GROUP_W) {antenna_part_re[GROUP_W-1]}}, antenna_part_re};
+      assign antenna_term_im = {{(ACC_W - GROUP_W) {antenna_part_im[GROUP_W-1]}}, antenna_part_im};
+      assign tx_shift = shift_table_reg[entry_sum*TABLE_W+(block_sum*LANES+row)*SHIFT_W+:SHIFT_W];
+
+      if (row < NUM_LAYERS) begin : g_row_sum
+        wire [TREE_W-1:0] row_re;
+        wire [TREE_W-1:0] row_im;
+        wire [ ACC_W-1:0] term_re;
+        wire [ ACC_W-1:0] term_im;
+
+        assign row_re  = sum_re[row*TREE_W+:TREE_W];
+        assign row_im  = sum_im[row*TREE_W+:TREE_W];
+        assign term_re = tx_sum ? antenna_term_re : {{(ACC_W - TREE_W) {row_re[TREE_W-1]}}, row_re};
+        assign term_im = tx_sum ? antenna_term_im : {{(ACC_W - TREE_W) {row_im[TREE_W-1]}}, row_im};
+
+        always @(posedge clk) begin
+          if (valid_sum) begin
+            if (first_sum) begin
+              acc_re_reg <= term_re;
+              acc_im_reg <= term_im;
+            end else begin
+              acc_re_reg <= acc_re_reg + term_re;
+              acc_im_reg <= acc_im_reg + term_im;
+            end
+            row_shift_reg <= tx_sum ? tx_shift
+                : shift_table_reg[entry_sum*TABLE_W+row*SHIFT_W+:SHIFT_W];
+          end
+        end
+      end else begin : g_antenna_only
+        always @(posedge clk) begin
+          if (valid_sum) begin
+            acc_re_reg    <= antenna_term_re;
+            acc_im_reg    <= antenna_term_im;
+            row_shift_reg <= tx_shift;
+          end
         end
       end
+
+      assign acc_bus[2*row*ACC_W+:ACC_W]     = acc_re_reg;
+      assign acc_bus[(2*row+1)*ACC_W+:ACC_W] = acc_im_reg;
+      assign shift_bus[row*SHIFT_W+:SHIFT_W] = row_shift_reg;
     end
+  endgenerate
+
+  always @(posedge clk) begin
     ctl_done_reg <= ctl_sum;
   end
 
-  // Round each row to xa = sat16(rnd(acc, sh))
-  wire                          entry_done;
-  wire [NUM_LAYERS*SHIFT_W-1:0] shifts_done;
-  reg                           xa_valid_reg;
-  reg  [             CTL_W-1:0] ctl_xa_reg;
-
-  assign entry_done  = ctl_done_reg[`HMD_U_SYMBOL_W+2];
-  assign shifts_done = shift_table_reg[entry_done*NUM_LAYERS*SHIFT_W+:NUM_LAYERS*SHIFT_W];
-
-  // Saturation of xa is not counted, only that of z and of the LLRs
-  wire [2*NUM_LAYERS-1:0] xa_saturated;
+  // Round each output to sat16(rnd(acc, sh))
+  reg                   xa_valid_reg;
+  reg [      CTL_W-1:0] ctl_xa_reg;
+  wire [2*OUT_ROWS-1:0] saturated;
 
   generate
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_round
+    for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_round
       hmd_round_sat #(
           .IN_WIDTH   (ACC_W),
           .SHIFT_WIDTH(SHIFT_W),
@@ -481,10 +732,10 @@ module hmd_apply #(
           .SYMMETRIC  (0)
       ) u_round_re (
           .clk      (clk),
-          .value    (acc_reg[2*layer*ACC_W+:ACC_W]),
-          .shift    (shifts_done[layer*SHIFT_W+:SHIFT_W]),
-          .result   (m_xa_data[2*layer*IQ_W+:IQ_W]),
-          .saturated(xa_saturated[2*layer])
+          .value    (acc_bus[2*row*ACC_W+:ACC_W]),
+          .shift    (shift_bus[row*SHIFT_W+:SHIFT_W]),
+          .result   (m_xa_data[2*row*IQ_W+:IQ_W]),
+          .saturated(saturated[2*row])
       );
 
       hmd_round_sat #(
@@ -496,10 +747,10 @@ module hmd_apply #(
           .SYMMETRIC  (0)
       ) u_round_im (
           .clk      (clk),
-          .value    (acc_reg[(2*layer+1)*ACC_W+:ACC_W]),
-          .shift    (shifts_done[layer*SHIFT_W+:SHIFT_W]),
-          .result   (m_xa_data[(2*layer+1)*IQ_W+:IQ_W]),
-          .saturated(xa_saturated[2*layer+1])
+          .value    (acc_bus[(2*row+1)*ACC_W+:ACC_W]),
+          .shift    (shift_bus[row*SHIFT_W+:SHIFT_W]),
+          .result   (m_xa_data[(2*row+1)*IQ_W+:IQ_W]),
+          .saturated(saturated[2*row+1])
       );
     end
   endgenerate
@@ -509,7 +760,7 @@ module hmd_apply #(
       done_reg     <= 1'b0;
       xa_valid_reg <= 1'b0;
     end else begin
-      done_reg     <= valid_sum && last_sum;
+      done_reg     <= valid_sum && ctl_sum[C_DONE];
       xa_valid_reg <= done_reg;
     end
   end
@@ -518,13 +769,29 @@ module hmd_apply #(
     ctl_xa_reg <= ctl_done_reg;
   end
 
+  // Count the saturated parts of a downlink block
+  // Saturation of xa is not counted, only that of z and of the LLRs.
+  reg [5:0] saturated_count;
+
+  always @(*) begin : b_saturated
+    integer i;
+
+    saturated_count = 6'd0;
+    for (i = 0; i < 2 * OUT_ROWS; i = i + 1) begin
+      saturated_count = saturated_count + {5'd0, saturated[i]};
+    end
+  end
+
   assign m_xa_valid      = xa_valid_reg;
-  assign m_xa_entry      = ctl_xa_reg[`HMD_U_SYMBOL_W+2];
-  assign m_xa_symbol     = ctl_xa_reg[2+:`HMD_U_SYMBOL_W];
-  assign m_xa_group_last = ctl_xa_reg[1];
-  assign m_xa_job_last   = ctl_xa_reg[0];
+  assign m_xa_tx         = ctl_xa_reg[C_TX];
+  assign m_xa_sat        = ctl_xa_reg[C_TX] ? saturated_count : 6'd0;
+  assign m_xa_entry      = ctl_xa_reg[C_ENTRY];
+  assign m_xa_symbol     = ctl_xa_reg[C_SYMBOL+:`HMD_U_SYMBOL_W];
+  assign m_xa_elem_last  = ctl_xa_reg[C_ELEM_LAST];
+  assign m_xa_group_last = ctl_xa_reg[C_GROUP_LAST];
+  assign m_xa_job_last   = ctl_xa_reg[C_JOB_LAST];
 
   wire unused_inputs;
-  assign unused_inputs = ^{app_rec, app_shift_vec, ctl_xa_reg, xa_saturated};
+  assign unused_inputs = ^{app_rec, app_shift_vec, ctl_xa_reg, rec_passes_wide, beat_passes[2]};
 
 endmodule

@@ -33,9 +33,12 @@ module hmd_demap #(
     output wire                                         prm_done,
     output wire        [              `HMD_NUM_CTX-1:0] prm_busy_ctx,
     input  wire                                         s_xa_valid,
-    input  wire        [    NUM_LAYERS*2*`HMD_IQ_W-1:0] s_xa_data,
+    input  wire                                         s_xa_tx,
+    input  wire        [               `HMD_BEAT_W-1:0] s_xa_data,
+    input  wire        [                           5:0] s_xa_sat,
     input  wire                                         s_xa_entry,
     input  wire        [           `HMD_U_SYMBOL_W-1:0] s_xa_symbol,
+    input  wire                                         s_xa_elem_last,
     input  wire                                         s_xa_group_last,
     input  wire                                         s_xa_job_last,
     input  wire                                         s_grp_load,
@@ -45,6 +48,7 @@ module hmd_demap #(
     input  wire        [              NUM_LAYERS*4-1:0] s_grp_len,
     input  wire        [                           7:0] s_grp_bytes,
     output wire                                         m_beat_valid,
+    output wire                                         m_beat_tx,
     output wire        [               `HMD_BEAT_W-1:0] m_beat_data,
     output wire        [                           6:0] m_beat_bytes,
     output wire        [                `HMD_CTX_W-1:0] m_beat_ctx,
@@ -61,21 +65,28 @@ module hmd_demap #(
 
   localparam IQ_W = `HMD_IQ_W;
   localparam PRM_W = `HMD_PRM_W;
-  localparam CONFIG_W = PRM_W + 4;
-  localparam LEVELS = $clog2(NUM_LAYERS);
-  localparam FIRST_LEVELS = (LEVELS < 2) ? LEVELS : 2;
-  localparam VECTOR_W = NUM_LAYERS * 64;
   localparam BEAT_W = `HMD_BEAT_W;
-  localparam TWO_BEATS = VECTOR_W > BEAT_W;
-  localparam LENGTH_W = 8;
-  localparam NODES = NUM_LAYERS - 1;
-  localparam SLICE_LATENCY = 10;
-  localparam META_W = `HMD_U_SYMBOL_W + 2;
-  localparam PARTIALS = (NUM_LAYERS + 3) / 4;
+  localparam CTX_W = `HMD_CTX_W;
+  localparam TAG_W = `HMD_U_TAG_W;
+  localparam GROUP_W = `HMD_U_GROUP_W;
+  localparam SYMBOL_W = `HMD_U_SYMBOL_W;
+  localparam CONFIG_W = PRM_W + 4;
 
-  genvar layer;
-  genvar level;
-  genvar node;
+  // Layers are demapped WAYS at a time, in up to PASSES cycles per element
+  localparam WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
+  localparam PASSES = NUM_LAYERS / WAYS;
+  localparam XA_W = NUM_LAYERS * 2 * IQ_W;
+  localparam VECTOR_W = NUM_LAYERS * 64;
+  localparam VECTOR_BYTES = NUM_LAYERS * 8;
+  localparam QUAD_W = WAYS * 64;
+  localparam TWO_BEATS = VECTOR_W > BEAT_W;
+  localparam LANE_OFFSET_W = 5;
+  localparam PASS_OFFSET_W = $clog2(VECTOR_BYTES);
+  localparam LANE_LATENCY = 11;
+  localparam TX_DEPTH = 16;
+  localparam TX_ADDR_W = 4;
+
+  genvar way;
 
   // Compute the group parameters
   hmd_demap_param u_param (
@@ -112,23 +123,30 @@ module hmd_demap #(
   // One entry per W slot. apply loads an entry when it takes the slot and
   // never reloads it while an element of the previous group is still here.
   localparam ENTRY_W = NUM_LAYERS * CONFIG_W;
-  localparam INFO_W = `HMD_CTX_W + `HMD_U_TAG_W + `HMD_U_GROUP_W + 1 + 8;
-  localparam LENGTHS_W = NODES * LENGTH_W;
+  localparam INFO_W = CTX_W + TAG_W + GROUP_W + 1 + 8 + 1 + 3;
+  localparam LANE_OFFSETS_W = NUM_LAYERS * LANE_OFFSET_W;
+  localparam PASS_OFFSETS_W = PASSES * PASS_OFFSET_W;
 
-  reg  [          2*ENTRY_W-1:0] config_reg;
-  reg  [           2*INFO_W-1:0] info_reg;
-  reg  [        2*LENGTHS_W-1:0] node_length_reg;
+  reg  [       2*ENTRY_W-1:0] config_reg;
+  reg  [        2*INFO_W-1:0] info_reg;
+  reg  [2*LANE_OFFSETS_W-1:0] lane_offset_reg;
+  reg  [2*PASS_OFFSETS_W-1:0] pass_offset_reg;
 
-  reg  [NUM_LAYERS*CONFIG_W-1:0] config_next;
-  reg  [     NODES*LENGTH_W-1:0] node_length_next;
-  wire [                    4:0] load_layers;
+  reg  [         ENTRY_W-1:0] config_next;
+  reg  [  LANE_OFFSETS_W-1:0] lane_offset_next;
+  reg  [  PASS_OFFSETS_W-1:0] pass_offset_next;
+  wire [                 4:0] load_layers;
+  wire                        load_tx;
+  wire [                 5:0] load_passes;
 
   assign load_layers = s_grp_rec[`HMD_R_LAYERS_LSB+:5];
+  assign load_tx     = s_grp_rec[`HMD_R_DIR_BIT];
+  assign load_passes = ({1'b0, load_layers} + 6'd3) >> 2;
 
   always @(*) begin : b_config
     integer l;
 
-    config_next = {(NUM_LAYERS * CONFIG_W) {1'b0}};
+    config_next = {ENTRY_W{1'b0}};
     for (l = 0; l < NUM_LAYERS; l = l + 1) begin
       config_next[l*CONFIG_W+:CONFIG_W] = {
         l < load_layers,
@@ -139,25 +157,26 @@ module hmd_demap #(
     end
   end
 
-  // Work out the merge shifts
-  // Node n places its right half after the bytes of its left half. Nodes
-  // are numbered level by level from the leaves up.
-  always @(*) begin : b_lengths
-    integer l;
-    integer n;
-    integer half;
-    integer span;
+  // Work out where each layer's bytes go
+  // A lane's bytes follow those of the earlier lanes of its pass, and a
+  // pass's bytes follow those of the earlier passes.
+  always @(*) begin : b_offsets
+    integer p;
+    integer i;
+    reg [7:0] lane_sum;
+    reg [7:0] pass_sum;
 
-    node_length_next = {(NODES * LENGTH_W) {1'b0}};
-    n = 0;
-    for (half = 1; half < NUM_LAYERS; half = half * 2) begin
-      for (span = 0; span < NUM_LAYERS; span = span + 2 * half) begin
-        for (l = span; l < span + half; l = l + 1) begin
-          node_length_next[n*LENGTH_W+:LENGTH_W] = node_length_next[n*LENGTH_W+:LENGTH_W]
-                                                 + {4'd0, s_grp_len[l*4+:4]};
-        end
-        n = n + 1;
+    lane_offset_next = {LANE_OFFSETS_W{1'b0}};
+    pass_offset_next = {PASS_OFFSETS_W{1'b0}};
+    pass_sum = 8'd0;
+    for (p = 0; p < PASSES; p = p + 1) begin
+      pass_offset_next[p*PASS_OFFSET_W+:PASS_OFFSET_W] = pass_sum[PASS_OFFSET_W-1:0];
+      lane_sum = 8'd0;
+      for (i = 0; i < WAYS; i = i + 1) begin
+        lane_offset_next[(p*WAYS+i)*LANE_OFFSET_W+:LANE_OFFSET_W] = lane_sum[LANE_OFFSET_W-1:0];
+        lane_sum = lane_sum + {4'd0, s_grp_len[(p*WAYS+i)*4+:4]};
       end
+      pass_sum = pass_sum + lane_sum;
     end
   end
 
@@ -165,241 +184,346 @@ module hmd_demap #(
     if (s_grp_load) begin
       config_reg[s_grp_entry*ENTRY_W+:ENTRY_W] <= config_next;
       info_reg[s_grp_entry*INFO_W+:INFO_W] <= {
+        load_passes[2:0],
+        load_tx,
         s_grp_bytes,
         s_grp_rec[`HMD_R_NS_BIT],
-        s_grp_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W],
-        s_grp_rec[`HMD_R_TAG_LSB+:`HMD_U_TAG_W],
-        s_grp_rec[`HMD_R_CTX_LSB+:`HMD_CTX_W]
+        s_grp_rec[`HMD_R_GROUP_LSB+:GROUP_W],
+        s_grp_rec[`HMD_R_TAG_LSB+:TAG_W],
+        s_grp_rec[`HMD_R_CTX_LSB+:CTX_W]
       };
-      node_length_reg[s_grp_entry*LENGTHS_W+:LENGTHS_W] <= node_length_next;
+      lane_offset_reg[s_grp_entry*LANE_OFFSETS_W+:LANE_OFFSETS_W] <= lane_offset_next;
+      pass_offset_reg[s_grp_entry*PASS_OFFSETS_W+:PASS_OFFSETS_W] <= pass_offset_next;
     end
   end
 
-  // Delay the element sideband
-  reg  [       SLICE_LATENCY-1:0] valid_pipe_reg;
-  reg  [SLICE_LATENCY*META_W-1:0] meta_pipe_reg;
-  reg  [       SLICE_LATENCY-1:0] entry_pipe_reg;
-  wire [              META_W-1:0] meta_slice;
-  wire                            valid_slice;
-  wire                            entry_slice;
+  // Hold the element
+  // apply sends an element no sooner than the cycle after its predecessor's
+  // last pass, so the held values last through every pass.
+  localparam META_W = 1 + 1 + SYMBOL_W + 1 + 1 + 1 + 6;
+
+  reg [     XA_W-1:0] hold_data_reg;
+  reg [   META_W-1:0] hold_meta_reg;
+  reg [TX_ADDR_W-1:0] tx_write_reg;
+  reg [TX_ADDR_W-1:0] hold_tx_addr_reg;
+
+  always @(posedge clk) begin
+    if (s_xa_valid) begin
+      hold_data_reg    <= s_xa_data[XA_W-1:0];
+      hold_meta_reg    <= {
+        s_xa_tx, s_xa_entry, s_xa_symbol, s_xa_elem_last, s_xa_group_last, s_xa_job_last, s_xa_sat
+      };
+      hold_tx_addr_reg <= tx_write_reg;
+    end
+  end
+
+  // Store downlink blocks until their turn
+  wire [BEAT_W-1:0] tx_read_data;
+  wire            tx_read;
+  wire [TX_ADDR_W-1:0] tx_read_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe_reg <= {SLICE_LATENCY{1'b0}};
+      tx_write_reg <= {TX_ADDR_W{1'b0}};
+    end else if (s_xa_valid && s_xa_tx) begin
+      tx_write_reg <= tx_write_reg + 1'b1;
+    end
+  end
+
+  hmd_ram_1r1w #(
+      .DEPTH(TX_DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_tx_store (
+      .clk  (clk),
+      .we   (s_xa_valid && s_xa_tx),
+      .waddr(tx_write_reg),
+      .wdata(s_xa_data),
+      .re   (tx_read),
+      .raddr(tx_read_addr),
+      .rdata(tx_read_data)
+  );
+
+  // Issue the passes of each element
+  // A downlink block takes one pass, in which the lanes idle.
+  reg        issue_valid_reg;
+  reg  [1:0] issue_pass_reg;
+  reg  [1:0] issue_final_reg;
+  wire       issue_last;
+  wire       hold_tx;
+  wire       hold_entry;
+  wire [2:0] entry_passes;
+
+  assign hold_tx = hold_meta_reg[META_W-1];
+  assign hold_entry = hold_meta_reg[META_W-2];
+  assign issue_last = issue_pass_reg == issue_final_reg;
+  assign entry_passes = info_reg[s_xa_entry*INFO_W+INFO_W-1-:3];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg <= 1'b0;
+      issue_pass_reg  <= 2'd0;
+    end else if (s_xa_valid) begin
+      issue_valid_reg <= 1'b1;
+      issue_pass_reg  <= 2'd0;
+    end else if (issue_valid_reg && !issue_last) begin
+      issue_pass_reg <= issue_pass_reg + 2'd1;
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[SLICE_LATENCY-2:0], s_xa_valid};
+      issue_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    entry_pipe_reg <= {entry_pipe_reg[SLICE_LATENCY-2:0], s_xa_entry};
-    meta_pipe_reg <= {
-      meta_pipe_reg[(SLICE_LATENCY-1)*META_W-1:0], s_xa_job_last, s_xa_group_last, s_xa_symbol
-    };
+    if (s_xa_valid) begin
+      issue_final_reg <= s_xa_tx ? 2'd0 : entry_passes[1:0] - 2'd1;
+    end
   end
 
-  assign valid_slice = valid_pipe_reg[SLICE_LATENCY-1];
-  assign entry_slice = entry_pipe_reg[SLICE_LATENCY-1];
-  assign meta_slice  = meta_pipe_reg[(SLICE_LATENCY-1)*META_W+:META_W];
+  // Select the layers of the pass
+  reg  [      WAYS*2*IQ_W-1:0] lane_xa_reg;
+  reg  [    WAYS*CONFIG_W-1:0] lane_config_reg;
+  wire [          ENTRY_W-1:0] hold_config;
 
-  // Demap each layer
-  wire [    VECTOR_W-1:0] slice_bytes;
-  wire [NUM_LAYERS*4-1:0] slice_sat;
+  assign hold_config = config_reg[hold_entry*ENTRY_W+:ENTRY_W];
+
+  always @(posedge clk) begin : b_lanes
+    integer i;
+
+    for (i = 0; i < WAYS; i = i + 1) begin
+      lane_xa_reg[i*2*IQ_W+:2*IQ_W] <= hold_data_reg[(issue_pass_reg*WAYS+i)*2*IQ_W+:2*IQ_W];
+      lane_config_reg[i*CONFIG_W+:CONFIG_W] <= hold_config[(issue_pass_reg*WAYS+i)*CONFIG_W+:CONFIG_W];
+      if (hold_tx) begin
+        lane_config_reg[i*CONFIG_W+CONFIG_W-1] <= 1'b0;
+      end
+    end
+  end
+
+  // Carry the pass along the lanes
+  localparam SIDE_STAGES = LANE_LATENCY + 1;
+  localparam SIDE_W = TX_ADDR_W + 2 + 1 + 1 + META_W;
+
+  reg  [           SIDE_STAGES-1:0] valid_pipe_reg;
+  reg  [           SIDE_STAGES-1:0] entry_pipe_reg;
+  reg  [SIDE_STAGES*SIDE_W-1:0] side_pipe_reg;
+  wire [                SIDE_W-1:0] side_issue;
+
+  assign side_issue = {
+    hold_tx_addr_reg, issue_pass_reg, issue_pass_reg == 2'd0, issue_last, hold_meta_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg <= {SIDE_STAGES{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[SIDE_STAGES-2:0], issue_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_pipe_reg <= {entry_pipe_reg[SIDE_STAGES-2:0], hold_entry};
+    side_pipe_reg  <= {side_pipe_reg[(SIDE_STAGES-1)*SIDE_W-1:0], side_issue};
+  end
+
+  // Demap the lanes
+  wire [   WAYS*64-1:0] lane_bytes;
+  wire [    WAYS*4-1:0] lane_sat;
 
   generate
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_layer
+    for (way = 0; way < WAYS; way = way + 1) begin : g_way
       hmd_demap_llr u_llr (
-          .clk      (clk),
-          .entry    (s_xa_entry),
-          .xa_re    (s_xa_data[2*layer*IQ_W+:IQ_W]),
-          .xa_im    (s_xa_data[(2*layer+1)*IQ_W+:IQ_W]),
-          .config0  (config_reg[layer*CONFIG_W+:CONFIG_W]),
-          .config1  (config_reg[ENTRY_W+layer*CONFIG_W+:CONFIG_W]),
-          .bytes    (slice_bytes[layer*64+:64]),
-          .sat_count(slice_sat[layer*4+:4])
+          .clk        (clk),
+          .xa_re      (lane_xa_reg[2*way*IQ_W+:IQ_W]),
+          .xa_im      (lane_xa_reg[(2*way+1)*IQ_W+:IQ_W]),
+          .config_word(lane_config_reg[way*CONFIG_W+:CONFIG_W]),
+          .bytes      (lane_bytes[way*64+:64]),
+          .sat_count  (lane_sat[way*4+:4])
       );
     end
   endgenerate
 
-  // Pack the LLRs
-  // Each level halves the node count. Level v places the right half of
-  // every node after the bytes of its left half, whose bytes beyond its
-  // length are zero, so the halves are simply ORed.
-  wire [(LEVELS+1)*VECTOR_W-1:0] level_bus;
-  reg  [           VECTOR_W-1:0] first_stage_reg;
-  reg  [           VECTOR_W-1:0] second_stage_reg;
-  wire [     NODES*LENGTH_W-1:0] length_slice;
-  wire [     NODES*LENGTH_W-1:0] length_first;
-  reg                            valid_first_reg;
-  reg                            valid_second_reg;
-  reg                            entry_first_reg;
-  reg                            entry_second_reg;
-  reg  [             META_W-1:0] meta_first_reg;
-  reg  [             META_W-1:0] meta_second_reg;
+  // Pack the lanes of a pass
+  wire [      SIDE_W-1:0] side_lanes;
+  wire                    valid_lanes;
+  wire                    entry_lanes;
+  wire [             1:0] pass_lanes;
+  wire                    tx_lanes;
+  reg  [      QUAD_W-1:0] quad_next;
+  reg  [             5:0] quad_sat_next;
+  reg  [      QUAD_W-1:0] quad_reg;
+  reg  [             5:0] quad_sat_reg;
+  reg                     valid_pack_reg;
+  reg                     entry_pack_reg;
+  reg  [      SIDE_W-1:0] side_pack_reg;
+  wire [LANE_OFFSETS_W-1:0] lane_offsets;
 
-  assign length_slice = node_length_reg[entry_slice*LENGTHS_W+:LENGTHS_W];
-  assign length_first = node_length_reg[entry_first_reg*LENGTHS_W+:LENGTHS_W];
-  assign level_bus[VECTOR_W-1:0] = slice_bytes;
+  assign side_lanes   = side_pipe_reg[(SIDE_STAGES-1)*SIDE_W+:SIDE_W];
+  assign valid_lanes  = valid_pipe_reg[SIDE_STAGES-1];
+  assign entry_lanes  = entry_pipe_reg[SIDE_STAGES-1];
+  assign pass_lanes   = side_lanes[META_W+2+:2];
+  assign tx_lanes     = side_lanes[META_W-1];
+  assign lane_offsets = lane_offset_reg[entry_lanes*LANE_OFFSETS_W+:LANE_OFFSETS_W];
 
-  generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      localparam NODE_W = 64 << level;
-      localparam HALF_W = NODE_W / 2;
-      localparam FIRST_NODE = NUM_LAYERS - (NUM_LAYERS >> (level - 1));
+  always @(*) begin : b_pack
+    integer i;
+    reg [LANE_OFFSET_W-1:0] offset;
 
-      wire [VECTOR_W-1:0] source;
-      wire [NODES*LENGTH_W-1:0] lengths;
-
-      if (level == FIRST_LEVELS + 1) begin : g_registered
-        assign source  = first_stage_reg;
-        assign lengths = length_first;
-      end else begin : g_direct
-        assign source  = level_bus[(level-1)*VECTOR_W+:VECTOR_W];
-        assign lengths = (level <= FIRST_LEVELS) ? length_slice : length_first;
-      end
-
-      for (node = 0; node < (NUM_LAYERS >> level); node = node + 1) begin : g_node
-        wire [  HALF_W-1:0] left;
-        wire [  NODE_W-1:0] right;
-        wire [LENGTH_W-1:0] left_length;
-
-        assign left = source[node*NODE_W+:HALF_W];
-        assign right = {{HALF_W{1'b0}}, source[node*NODE_W+HALF_W+:HALF_W]};
-        assign left_length = lengths[(FIRST_NODE+node)*LENGTH_W+:LENGTH_W];
-        assign level_bus[level*VECTOR_W+node*NODE_W+:NODE_W] =
-            {{HALF_W{1'b0}}, left} | (right << {left_length, 3'd0});
-      end
-
-      wire unused_lengths;
-      assign unused_lengths = ^lengths;
-    end
-  endgenerate
-
-  // Count saturations
-  reg [PARTIALS*6-1:0] partial_sat_reg;
-  reg [PARTIALS*6-1:0] partial_sat_next;
-  reg [           7:0] total_sat_reg;
-  reg [           7:0] total_sat_next;
-
-  always @(*) begin : b_sat
-    integer l;
-    integer n;
-
-    partial_sat_next = {(PARTIALS * 6) {1'b0}};
-    for (l = 0; l < NUM_LAYERS; l = l + 1) begin
-      partial_sat_next[(l/4)*6+:6] = partial_sat_next[(l/4)*6+:6] + {2'd0, slice_sat[l*4+:4]};
-    end
-    total_sat_next = 8'd0;
-    for (n = 0; n < PARTIALS; n = n + 1) begin
-      total_sat_next = total_sat_next + {2'd0, partial_sat_reg[n*6+:6]};
+    quad_next     = {QUAD_W{1'b0}};
+    quad_sat_next = 6'd0;
+    for (i = 0; i < WAYS; i = i + 1) begin
+      offset = lane_offsets[(pass_lanes*WAYS+i)*LANE_OFFSET_W+:LANE_OFFSET_W];
+      quad_next = quad_next | ({{(QUAD_W - 64) {1'b0}}, lane_bytes[i*64+:64]} << {offset, 3'd0});
+      quad_sat_next = quad_sat_next + {2'd0, lane_sat[i*4+:4]};
     end
   end
 
-  // Narrow builds pack in the first stage and only register in the second
-  wire [VECTOR_W-1:0] second_stage_next;
-
-  generate
-    if (LEVELS > FIRST_LEVELS) begin : g_second_levels
-      assign second_stage_next = level_bus[LEVELS*VECTOR_W+:VECTOR_W];
-    end else begin : g_second_register
-      assign second_stage_next = first_stage_reg;
-    end
-  endgenerate
+  assign tx_read      = valid_lanes && tx_lanes;
+  assign tx_read_addr = side_lanes[SIDE_W-1-:TX_ADDR_W];
 
   always @(posedge clk) begin
-    first_stage_reg  <= level_bus[FIRST_LEVELS*VECTOR_W+:VECTOR_W];
-    second_stage_reg <= second_stage_next;
-    entry_first_reg  <= entry_slice;
-    entry_second_reg <= entry_first_reg;
-    meta_first_reg   <= meta_slice;
-    meta_second_reg  <= meta_first_reg;
-    partial_sat_reg  <= partial_sat_next;
-    total_sat_reg    <= total_sat_next;
+    quad_reg       <= quad_next;
+    quad_sat_reg   <= quad_sat_next;
+    entry_pack_reg <= entry_lanes;
+    side_pack_reg  <= side_lanes;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_first_reg  <= 1'b0;
-      valid_second_reg <= 1'b0;
+      valid_pack_reg <= 1'b0;
     end else begin
-      valid_first_reg  <= valid_slice;
-      valid_second_reg <= valid_first_reg;
+      valid_pack_reg <= valid_lanes;
     end
   end
 
-  // Send one or two beats
-  // A 16-layer element may need a second beat, which follows in the next
-  // cycle. apply spaces such elements so that no element arrives then.
-  wire [        INFO_W-1:0] element_info;
-  wire [               7:0] element_bytes;
-  wire                      element_two;
-  reg                       beat_valid_reg;
-  reg  [        BEAT_W-1:0] beat_data_reg;
-  reg  [               6:0] beat_bytes_reg;
-  reg                       beat_entry_reg;
-  reg  [    `HMD_CTX_W-1:0] beat_ctx_reg;
-  reg  [  `HMD_U_TAG_W-1:0] beat_tag_reg;
-  reg  [`HMD_U_GROUP_W-1:0] beat_group_reg;
-  reg  [        META_W-1:0] beat_meta_reg;
-  reg                       beat_ns_reg;
-  reg                       beat_elem_last_reg;
-  reg  [               7:0] beat_sat_reg;
-  reg                       second_pending_reg;
-  reg  [        BEAT_W-1:0] second_data_reg;
-  reg  [               6:0] second_bytes_reg;
-  reg  [               7:0] second_sat_reg;
-  wire [      2*BEAT_W-1:0] element_vector;
+  // Assemble the element
+  localparam FIELD_SAT = 0;
+  localparam FIELD_JOB_LAST = 6;
+  localparam FIELD_GROUP_LAST = 7;
+  localparam FIELD_ELEM_LAST = 8;
+  localparam FIELD_SYMBOL = 9;
 
-  assign element_info   = info_reg[entry_second_reg*INFO_W+:INFO_W];
-  assign element_bytes  = element_info[INFO_W-1-:8];
-  assign element_two    = TWO_BEATS && (element_bytes > 8'd64);
-  assign element_vector = {{(2 * BEAT_W - VECTOR_W) {1'b0}}, second_stage_reg};
+  wire                      pack_tx;
+  wire                      pack_first;
+  wire                      pack_last;
+  wire [               1:0] pack_pass;
+  wire [PASS_OFFSET_W-1:0] pass_offset;
+  wire [        VECTOR_W-1:0] shifted;
+  wire [        VECTOR_W-1:0] element_next;
+  wire [                 7:0] element_sat_next;
+  reg  [        VECTOR_W-1:0] element_reg;
+  reg  [                 7:0] element_sat_reg;
+
+  assign pack_tx     = side_pack_reg[META_W-1];
+  assign pack_last   = side_pack_reg[META_W];
+  assign pack_first  = side_pack_reg[META_W+1];
+  assign pack_pass   = side_pack_reg[META_W+2+:2];
+  assign pass_offset = pass_offset_reg[entry_pack_reg*PASS_OFFSETS_W+pack_pass*PASS_OFFSET_W+:PASS_OFFSET_W];
+  assign shifted     = {{(VECTOR_W - QUAD_W) {1'b0}}, quad_reg} << {pass_offset, 3'd0};
+  assign element_next = (pack_first ? {VECTOR_W{1'b0}} : element_reg) | shifted;
+  assign element_sat_next = (pack_first ? 8'd0 : element_sat_reg) + {2'd0, quad_sat_reg};
+
+  always @(posedge clk) begin
+    if (valid_pack_reg && !pack_tx) begin
+      element_reg     <= element_next;
+      element_sat_reg <= element_sat_next;
+    end
+  end
+
+  // Form the beats of a finished element or downlink block
+  localparam RECORD_W = 1 + BEAT_W + 7 + 1 + CTX_W + TAG_W + GROUP_W + SYMBOL_W + 1 + 1 + 1 + 1 + 8;
+
+  wire [    INFO_W-1:0] element_info;
+  wire [           7:0] element_bytes;
+  wire                  complete;
+  wire                  two;
+  wire [  2*BEAT_W-1:0] element_vector;
+  wire [    BEAT_W-1:0] first_data;
+  wire [           7:0] total_sat;
+  wire                  item_elem_last;
+  wire [  RECORD_W-1:0] first_record;
+  wire [  RECORD_W-1:0] second_record;
+  wire [CTX_W+TAG_W+GROUP_W+1-1:0] group_fields;
+
+  assign element_info   = info_reg[entry_pack_reg*INFO_W+:INFO_W];
+  assign element_bytes  = element_info[INFO_W-5-:8];
+  assign group_fields   = element_info[CTX_W+TAG_W+GROUP_W+1-1:0];
+  assign complete       = valid_pack_reg && (pack_last || pack_tx);
+  assign two            = TWO_BEATS && !pack_tx && (element_bytes > 8'd64);
+  assign element_vector = {{(2 * BEAT_W - VECTOR_W) {1'b0}}, element_next};
+  assign first_data     = pack_tx ? tx_read_data : element_vector[BEAT_W-1:0];
+  assign total_sat      = pack_tx ? {2'd0, side_pack_reg[FIELD_SAT+:6]} : element_sat_next;
+  assign item_elem_last = !pack_tx || side_pack_reg[FIELD_ELEM_LAST];
+
+  assign first_record = {
+    pack_tx,
+    first_data,
+    (pack_tx || two) ? 7'd64 : element_bytes[6:0],
+    side_pack_reg[META_W-2],
+    group_fields,
+    side_pack_reg[FIELD_SYMBOL+:SYMBOL_W],
+    item_elem_last && !two,
+    side_pack_reg[FIELD_GROUP_LAST] && !two,
+    side_pack_reg[FIELD_JOB_LAST] && !two,
+    two ? 8'd0 : total_sat
+  };
+
+  assign second_record = {
+    1'b0,
+    element_vector[2*BEAT_W-1:BEAT_W],
+    element_bytes[6:0] - 7'd64,
+    side_pack_reg[META_W-2],
+    group_fields,
+    side_pack_reg[FIELD_SYMBOL+:SYMBOL_W],
+    1'b1,
+    side_pack_reg[FIELD_GROUP_LAST],
+    side_pack_reg[FIELD_JOB_LAST],
+    total_sat
+  };
+
+  // Send one beat a cycle
+  // An element of two beats holds the second one back for a cycle. apply
+  // spaces elements by their passes, and no element has more beats than
+  // passes, so at most one beat ever waits.
+  reg                beat_valid_reg;
+  reg [RECORD_W-1:0] beat_reg;
+  reg                pending_valid_reg;
+  reg [RECORD_W-1:0] pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid_reg     <= 1'b0;
-      second_pending_reg <= 1'b0;
+      beat_valid_reg    <= 1'b0;
+      pending_valid_reg <= 1'b0;
     end else begin
-      beat_valid_reg     <= valid_second_reg || second_pending_reg;
-      second_pending_reg <= valid_second_reg && element_two;
+      beat_valid_reg    <= complete || pending_valid_reg;
+      pending_valid_reg <= complete && (pending_valid_reg || two);
     end
   end
 
   always @(posedge clk) begin
-    if (valid_second_reg) begin
-      beat_data_reg <= element_vector[BEAT_W-1:0];
-      beat_bytes_reg <= element_two ? 7'd64 : element_bytes[6:0];
-      beat_entry_reg <= entry_second_reg;
-      {beat_ns_reg, beat_group_reg, beat_tag_reg, beat_ctx_reg} <= element_info[INFO_W-9:0];
-      beat_meta_reg <= meta_second_reg;
-      beat_elem_last_reg <= !element_two;
-      beat_sat_reg <= element_two ? 8'd0 : total_sat_reg;
-      second_data_reg <= element_vector[2*BEAT_W-1:BEAT_W];
-      second_bytes_reg <= element_bytes[6:0] - 7'd64;
-      second_sat_reg <= total_sat_reg;
-    end else if (second_pending_reg) begin
-      beat_data_reg      <= second_data_reg;
-      beat_bytes_reg     <= second_bytes_reg;
-      beat_elem_last_reg <= 1'b1;
-      beat_sat_reg       <= second_sat_reg;
+    if (pending_valid_reg) begin
+      beat_reg <= pending_reg;
+    end else if (complete) begin
+      beat_reg <= first_record;
+    end
+    if (complete) begin
+      pending_reg <= pending_valid_reg ? first_record : second_record;
     end
   end
 
-  assign m_beat_valid      = beat_valid_reg;
-  assign m_beat_data       = beat_data_reg;
-  assign m_beat_bytes      = beat_bytes_reg;
-  assign m_beat_entry      = beat_entry_reg;
-  assign m_beat_ctx        = beat_ctx_reg;
-  assign m_beat_tag        = beat_tag_reg;
-  assign m_beat_group      = beat_group_reg;
-  assign m_beat_symbol     = beat_meta_reg[`HMD_U_SYMBOL_W-1:0];
-  assign m_beat_ns         = beat_ns_reg;
-  assign m_beat_elem_last  = beat_elem_last_reg;
-  assign m_beat_sat        = beat_sat_reg;
-  assign m_beat_group_last = beat_elem_last_reg && beat_meta_reg[`HMD_U_SYMBOL_W];
-  assign m_beat_job_last   = beat_elem_last_reg && beat_meta_reg[`HMD_U_SYMBOL_W+1];
+  wire [CTX_W-1:0] beat_ctx;
+  wire [TAG_W-1:0] beat_tag;
+  wire [GROUP_W-1:0] beat_group;
+  wire beat_ns;
+
+  assign {m_beat_tx, m_beat_data, m_beat_bytes, m_beat_entry, beat_ns, beat_group, beat_tag, beat_ctx,
+          m_beat_symbol, m_beat_elem_last, m_beat_group_last, m_beat_job_last, m_beat_sat} = beat_reg;
+
+  assign m_beat_valid = beat_valid_reg;
+  assign m_beat_ctx   = beat_ctx;
+  assign m_beat_tag   = beat_tag;
+  assign m_beat_group = beat_group;
+  assign m_beat_ns    = beat_ns;
 
   wire unused_record;
-  assign unused_record = ^{s_grp_rec, s_grp_prm, level_bus};
+  assign unused_record = ^{s_grp_rec, s_grp_prm, s_xa_data, load_passes, entry_passes[2], element_info,
+                           side_pack_reg, hold_meta_reg, side_lanes};
 
 endmodule

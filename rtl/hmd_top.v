@@ -312,9 +312,12 @@ module hmd_top #(
   wire [                 CTX_W-1:0] out_elem_ctx;
   wire                              out_elem_entry;
   wire                              xa_valid;
-  wire [NUM_LAYERS*2*`HMD_IQ_W-1:0] xa_data;
+  wire                              xa_tx;
+  wire [           `HMD_BEAT_W-1:0] xa_data;
+  wire [                       5:0] xa_sat;
   wire                              xa_entry;
   wire [      `HMD_U_SYMBOL_W-1:0] xa_symbol;
+  wire                              xa_elem_last;
   wire                              xa_group_last;
   wire                              xa_job_last;
   wire                              grp_load;
@@ -326,6 +329,7 @@ module hmd_top #(
 
   // Demap to egress
   wire                              beat_valid;
+  wire                              beat_tx;
   wire [           `HMD_BEAT_W-1:0] beat_data;
   wire [                       6:0] beat_bytes;
   wire [                 CTX_W-1:0] beat_ctx;
@@ -779,7 +783,7 @@ module hmd_top #(
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
-      .app_shift_vec    (app_shift_vec),
+      .app_shift_vec    ({{((`HMD_MAX_ANT - `HMD_MAX_LAYERS) * `HMD_SHIFT_W) {1'b0}}, app_shift_vec}),
       .app_prm_vec      (app_prm_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -802,9 +806,12 @@ module hmd_top #(
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .m_xa_valid       (xa_valid),
+      .m_xa_tx          (xa_tx),
       .m_xa_data        (xa_data),
+      .m_xa_sat         (xa_sat),
       .m_xa_entry       (xa_entry),
       .m_xa_symbol      (xa_symbol),
+      .m_xa_elem_last   (xa_elem_last),
       .m_xa_group_last  (xa_group_last),
       .m_xa_job_last    (xa_job_last),
       .m_grp_load       (grp_load),
@@ -846,9 +853,12 @@ module hmd_top #(
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
       .s_xa_valid       (xa_valid),
+      .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
+      .s_xa_sat         (xa_sat),
       .s_xa_entry       (xa_entry),
       .s_xa_symbol      (xa_symbol),
+      .s_xa_elem_last   (xa_elem_last),
       .s_xa_group_last  (xa_group_last),
       .s_xa_job_last    (xa_job_last),
       .s_grp_load       (grp_load),
@@ -858,6 +868,7 @@ module hmd_top #(
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),
+      .m_beat_tx        (beat_tx),
       .m_beat_data      (beat_data),
       .m_beat_bytes     (beat_bytes),
       .m_beat_ctx       (beat_ctx),

@@ -29,6 +29,10 @@ module hmd_apply_chk #(
     input logic                 take,
     input logic                 start,
     input logic                 stop,
+    input logic                 stepping_reg,
+    input logic                 array_issue,
+    input logic                 issue_done,
+    input logic                 demap_free,
     input logic [ CREDIT_W-1:0] credit_reg,
     input logic [4*COUNT_W-1:0] ctx_count_reg,
     input logic [2*COUNT_W-1:0] entry_count_reg
@@ -52,8 +56,20 @@ module hmd_apply_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_samp_valid && s_samp_ready && start |-> !kill[s_samp_ctx]);
 
+  // A downlink element that has started runs to its last block first
   a_stop_on_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) active_reg && kill[cur_ctx_reg] |-> stop && !accept);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_reg && kill[cur_ctx_reg] && !stepping_reg |-> stop && !accept);
+
+  a_no_beat_while_stepping :
+  assert property (@(posedge clk) disable iff (!rst_n) stepping_reg |-> !accept && !take && active_reg);
+
+  a_step_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) stepping_reg |-> array_issue);
+
+  // An element reaches the demapper only once it is free
+  a_demap_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_done |-> demap_free);
 
   // Output buffer credits never exceed the buffer
   a_credit_range :

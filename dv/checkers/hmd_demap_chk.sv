@@ -1,34 +1,38 @@
 // Demapper checker
 
 module hmd_demap_chk #(
-    parameter int SLICE_LATENCY = 10
+    parameter int SIDE_STAGES = 12
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [              3:0] kill,
-    input logic                     demap_req_valid,
-    input logic                     demap_req_ready,
-    input logic [             31:0] demap_req_value,
-    input logic [              7:0] demap_req_tag,
-    input logic                     demap_rsp_valid,
-    input logic                     prm_we,
-    input logic                     prm_done,
-    input logic                     s_grp_load,
-    input logic                     s_grp_entry,
-    input logic [SLICE_LATENCY-1:0] valid_pipe_reg,
-    input logic [SLICE_LATENCY-1:0] entry_pipe_reg,
-    input logic                     valid_first_reg,
-    input logic                     entry_first_reg,
-    input logic                     valid_second_reg,
-    input logic                     entry_second_reg,
-    input logic                     second_pending_reg,
-    input logic                     group_live,
-    input logic                     group_last,
-    input logic [              1:0] group_ctx,
-    input logic [              4:0] layers_in,
-    input logic [              4:0] layers_out,
-    input logic                     request_push,
-    input logic                     request_room
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            3:0] kill,
+    input logic                   demap_req_valid,
+    input logic                   demap_req_ready,
+    input logic [           31:0] demap_req_value,
+    input logic [            7:0] demap_req_tag,
+    input logic                   demap_rsp_valid,
+    input logic                   prm_we,
+    input logic                   prm_done,
+    input logic                   s_xa_valid,
+    input logic                   s_grp_load,
+    input logic                   s_grp_entry,
+    input logic                   issue_valid_reg,
+    input logic                   issue_last,
+    input logic                   hold_entry,
+    input logic [SIDE_STAGES-1:0] valid_pipe_reg,
+    input logic [SIDE_STAGES-1:0] entry_pipe_reg,
+    input logic                   valid_pack_reg,
+    input logic                   entry_pack_reg,
+    input logic                   complete,
+    input logic                   two,
+    input logic                   pending_valid_reg,
+    input logic                   group_live,
+    input logic                   group_last,
+    input logic [            1:0] group_ctx,
+    input logic [            4:0] layers_in,
+    input logic [            4:0] layers_out,
+    input logic                   request_push,
+    input logic                   request_room
 );
 
   // Reciprocal requests are held until taken
@@ -56,46 +60,54 @@ module hmd_demap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prm_done |-> group_last && layers_in == layers_out && !kill[group_ctx]);
 
+  // apply never sends an element while the previous one still has passes
+  a_element_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) s_xa_valid |-> !issue_valid_reg || issue_last);
+
   // A group entry is never reloaded under an element that uses it
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_grp_load |-> (valid_pipe_reg & ~(entry_pipe_reg ^ {SLICE_LATENCY{s_grp_entry}})) == '0
-                     && !(valid_first_reg && entry_first_reg == s_grp_entry)
-                     && !(valid_second_reg && entry_second_reg == s_grp_entry));
+      s_grp_load |-> !(issue_valid_reg && hold_entry == s_grp_entry)
+                     && (valid_pipe_reg & ~(entry_pipe_reg ^ {SIDE_STAGES{s_grp_entry}})) == '0
+                     && !(valid_pack_reg && entry_pack_reg == s_grp_entry));
 
-  // The second beat of an element never meets the next element
-  a_second_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) second_pending_reg |-> !valid_second_reg);
+  // At most one beat waits for the output
+  a_one_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) complete && pending_valid_reg |-> !two);
 
 endmodule
 
 bind hmd_demap hmd_demap_chk #(
-    .SLICE_LATENCY(SLICE_LATENCY)
+    .SIDE_STAGES(SIDE_STAGES)
 ) u_demap_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .kill              (kill),
-    .demap_req_valid   (demap_req_valid),
-    .demap_req_ready   (demap_req_ready),
-    .demap_req_value   (demap_req_value),
-    .demap_req_tag     (demap_req_tag),
-    .demap_rsp_valid   (demap_rsp_valid),
-    .prm_we            (prm_we),
-    .prm_done          (prm_done),
-    .s_grp_load        (s_grp_load),
-    .s_grp_entry       (s_grp_entry),
-    .valid_pipe_reg    (valid_pipe_reg),
-    .entry_pipe_reg    (entry_pipe_reg),
-    .valid_first_reg   (valid_first_reg),
-    .entry_first_reg   (entry_first_reg),
-    .valid_second_reg  (valid_second_reg),
-    .entry_second_reg  (entry_second_reg),
-    .second_pending_reg(second_pending_reg),
-    .group_live        (u_param.group_live_reg),
-    .group_last        (u_param.group_last_reg),
-    .group_ctx         (u_param.group_ctx_reg),
-    .layers_in         (u_param.layers_in_reg),
-    .layers_out        (u_param.layers_out_reg),
-    .request_push      (u_param.request_push),
-    .request_room      (u_param.fifo_in_ready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .kill             (kill),
+    .demap_req_valid  (demap_req_valid),
+    .demap_req_ready  (demap_req_ready),
+    .demap_req_value  (demap_req_value),
+    .demap_req_tag    (demap_req_tag),
+    .demap_rsp_valid  (demap_rsp_valid),
+    .prm_we           (prm_we),
+    .prm_done         (prm_done),
+    .s_xa_valid       (s_xa_valid),
+    .s_grp_load       (s_grp_load),
+    .s_grp_entry      (s_grp_entry),
+    .issue_valid_reg  (issue_valid_reg),
+    .issue_last       (issue_last),
+    .hold_entry       (hold_entry),
+    .valid_pipe_reg   (valid_pipe_reg),
+    .entry_pipe_reg   (entry_pipe_reg),
+    .valid_pack_reg   (valid_pack_reg),
+    .entry_pack_reg   (entry_pack_reg),
+    .complete         (complete),
+    .two              (two),
+    .pending_valid_reg(pending_valid_reg),
+    .group_live       (u_param.group_live_reg),
+    .group_last       (u_param.group_last_reg),
+    .group_ctx        (u_param.group_ctx_reg),
+    .layers_in        (u_param.layers_in_reg),
+    .layers_out       (u_param.layers_out_reg),
+    .request_push     (u_param.request_push),
+    .request_room     (u_param.fifo_in_ready)
 );

@@ -38,6 +38,7 @@ constexpr int kRecTag = 2;
 constexpr int kRecGroup = 10;
 constexpr int kRecFirst = 20;
 constexpr int kRecLast = 21;
+constexpr int kRecDir = 22;
 constexpr int kRecLayers = 24;
 constexpr int kRecBlocks = 29;
 constexpr int kRecMod = 33;
@@ -96,10 +97,12 @@ struct Beat {
     uint64_t keep;
     uint32_t user;
     bool last;
+    int sat = 0;                // saturated parts of a TX beat
 };
 
 struct Element {
     std::vector<hmd::Cx> y;  // kNumAnt samples, masked antennas zero
+    std::vector<hmd::Cx> s;  // 16 symbol lanes of a downlink element
     int symbol;
     long in_cycle = -1;      // last sample beat taken
     hmd::ReOut out;
@@ -116,6 +119,10 @@ struct Group {
     std::vector<hmd::LayerParams> params;
     bool ns;
     std::vector<Element> elements;
+
+    // Downlink: coefficients cm[antenna][layer] and one shift per antenna
+    std::vector<std::vector<hmd::Cx>> cm;
+    std::vector<int> ant_sh;
 };
 
 struct KillPlan {
@@ -127,6 +134,7 @@ struct KillPlan {
 
 struct Job {
     int id;
+    bool tx = false;
     uint8_t tag;
     int ctx;
     int layers;
@@ -153,6 +161,7 @@ struct Job {
     long beats_out = 0;
     long sat_expected = 0;
     long sat_seen = 0;
+    long tx_sat_seen = 0;
     int ns_expected = 0;
     int ns_seen = 0;
     int groups_expected = 0;
@@ -217,8 +226,89 @@ void pack_element(const Job& job, const Group& group, Element& e, bool group_las
     }
 }
 
+// Downlink: coefficients, shifts and layer symbols of one group
+// tx = sat16(rnd(sum over l < L of cm[k][l] * s[l], sh[k])), computed with
+// the model's operators. Lanes at or above L carry values that must be
+// ignored, and the layer coefficients of disabled antennas are zero.
+Group make_dl_group(const Job& job, int index, bool realistic) {
+    Group g;
+    g.index = index;
+    const int L = job.layers;
+    g.ns = rand_unit() < 0.3;
+
+    // Parameters, which the W slots still wait for
+    g.f = rand_int(-8, 11);
+    g.reg = uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0)));
+    for (int l = 0; l < L; l++) {
+        g.dd.push_back(uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0))));
+        g.params.push_back(hmd::layer_params(g.dd[l], g.f, g.reg, job.llrs));
+    }
+
+    const int span = realistic ? rand_int(10, 14) : rand_int(6, 15);
+    g.cm.assign(kNumAnt, std::vector<hmd::Cx>(kNumLayers, hmd::Cx{0, 0}));
+    g.ant_sh.assign(kNumAnt, 0);
+    for (int k = 0; k < kNumAnt; k++) {
+        const bool enabled = (job.mask >> k) & 1;
+        for (int l = 0; l < kNumLayers; l++) {
+            if (l >= L || enabled) {
+                g.cm[k][l] = hmd::Cx{rand_int(-(1 << span), (1 << span) - 1), rand_int(-(1 << span), (1 << span) - 1)};
+            }
+        }
+        g.ant_sh[k] = rand_int(12, 21);
+    }
+
+    const int elements = 14 * job.subcarriers;
+    for (int e = 0; e < elements; e++) {
+        Element el;
+        el.symbol = e / job.subcarriers;
+        el.s.assign(16, hmd::Cx{0, 0});
+        for (int l = 0; l < 16; l++) {
+            if (l < L && realistic) {
+                const int levels = 2 << job.mod[l];
+                el.s[l] = hmd::Cx{clamp16(4096.0 * level_value(job.mod[l], rand_int(0, levels - 1))),
+                                  clamp16(4096.0 * level_value(job.mod[l], rand_int(0, levels - 1)))};
+            } else {
+                el.s[l] = hmd::Cx{rand_int(-32768, 32767), rand_int(-32768, 32767)};
+            }
+        }
+        const bool group_last = e + 1 == elements;
+        const uint32_t user = uint32_t(job.tag) | (uint32_t(index) << 8) | (uint32_t(el.symbol) << 18) |
+                              (uint32_t(g.ns) << 23);
+        el.out.saturated = 0;
+        for (std::size_t bi = 0; bi < job.active_blocks.size(); bi++) {
+            const int b = job.active_blocks[bi];
+            Beat beat;
+            beat.data.assign(64, 0);
+            for (int a = 0; a < 16; a++) {
+                const int k = 16 * b + a;
+                hmd::Wide acc_re = 0, acc_im = 0;
+                for (int l = 0; l < L; l++) {
+                    const hmd::Cx c = g.cm[k][l];
+                    acc_re += hmd::Wide(c.re) * el.s[l].re - hmd::Wide(c.im) * el.s[l].im;
+                    acc_im += hmd::Wide(c.re) * el.s[l].im + hmd::Wide(c.im) * el.s[l].re;
+                }
+                const int64_t r_re = hmd::rnd(acc_re, g.ant_sh[k]);
+                const int64_t r_im = hmd::rnd(acc_im, g.ant_sh[k]);
+                const int64_t t_re = hmd::sat(r_re, 16);
+                const int64_t t_im = hmd::sat(r_im, 16);
+                beat.sat += (t_re != r_re) + (t_im != r_im);
+                const uint32_t lane = (uint32_t(t_im & 0xFFFF) << 16) | uint32_t(t_re & 0xFFFF);
+                for (int i = 0; i < 4; i++) beat.data[4 * a + i] = uint8_t(lane >> (8 * i));
+            }
+            beat.keep = ~uint64_t(0);
+            beat.user = user;
+            beat.last = group_last && bi + 1 == job.active_blocks.size();
+            el.out.saturated += beat.sat;
+            el.beats.push_back(beat);
+        }
+        g.elements.push_back(el);
+    }
+    return g;
+}
+
 // Channel, weights and samples of one group
 Group make_group(const Job& job, int index, bool realistic, bool rank_deficient) {
+    if (job.tx) return make_dl_group(job, index, realistic);
     Group g;
     g.index = index;
     const int L = job.layers;
@@ -331,12 +421,14 @@ struct JobSpec {
     bool realistic;
     bool rank_deficient = false;
     bool measure = false;
+    bool tx = false;
 };
 
 Job make_job(int id, const JobSpec& spec) {
     Job job;
     job.id = id;
     job.name = spec.name;
+    job.tx = spec.tx;
     job.tag = uint8_t(0x30 + id * 7);
     job.ctx = id % kNumCtx;
     job.layers = spec.layers;
@@ -475,6 +567,7 @@ uint64_t record_word(const Job& job, const Group& g, int part) {
     wide_put(rec, kRecGroup, 10, g.index);
     wide_put(rec, kRecFirst, 1, g.index == 0);
     wide_put(rec, kRecLast, 1, g.index + 1 == int(job.groups.size()));
+    wide_put(rec, kRecDir, 1, job.tx);
     wide_put(rec, kRecLayers, 5, job.layers);
     wide_put(rec, kRecBlocks, 4, job.blocks);
     uint64_t mods = 0;
@@ -530,14 +623,14 @@ void sample() {
         if (use.w_done) use.building = false;
         if (use.job >= 0) {
             Group& g = jobs[use.job].groups[use.group];
-            if (jobs[use.job].layers == kNumLayers) params_max = std::max(params_max, cycle - g.request_cycle + 1);
+            if (jobs[use.job].layers == kNumLayers && !jobs[use.job].tx) params_max = std::max(params_max, cycle - g.request_cycle + 1);
         }
     }
 
     // Samples
     if (top->samp_valid && top->samp_ready) {
         Job& job = jobs[samp_job];
-        const int beats = int(job.active_blocks.size());
+        const int beats = job.tx ? 1 : int(job.active_blocks.size());
         samp_beat++;
         if (samp_beat == beats) {
             job.groups[samp_group].elements[samp_element].in_cycle = cycle;
@@ -572,11 +665,11 @@ void sample() {
     }
 
     // Equalized estimates
-    if (top->xa_valid) {
+    if (top->xa_valid && !top->xa_tx) {
         bool matched = false;
         while (!matched && xa_job < int(jobs.size())) {
             Job& job = jobs[xa_job];
-            if (xa_group >= int(job.groups.size())) {
+            if (job.tx || xa_group >= int(job.groups.size())) {
                 xa_job++;
                 xa_group = 0;
                 xa_element = 0;
@@ -605,6 +698,17 @@ void sample() {
             }
         }
         CHECK(matched, "xa with no element left to match");
+    }
+
+    // Beats from the demapper carry their direction, and TX beats their own
+    // saturation count
+    if (top->beat_valid) {
+        const int j = ctx_job[top->beat_ctx];
+        CHECK(j >= 0, "beat for free context %d", int(top->beat_ctx));
+        if (j >= 0) {
+            CHECK(bool(top->beat_tx) == jobs[j].tx, "job %d beat with TX flag %d", j, int(top->beat_tx));
+            if (top->beat_tx) jobs[j].tx_sat_seen += top->beat_sat;
+        }
     }
 
     // Port cycles that found no beat, while a measured job is streaming
@@ -721,14 +825,17 @@ void step_build() {
             top->bld_row = row;
             top->bld_block = block;
             for (int k = 0; k < 16; k++) {
-                const hmd::Cx w = g.w.Wm[row][16 * block + k];
+                // A downlink word holds 16 / L antennas of L layers each
+                const int m = row * 16 + k;
+                const hmd::Cx w = job.tx ? g.cm[16 * block + m / kNumLayers][m % kNumLayers]
+                                         : g.w.Wm[row][16 * block + k];
                 wide_put(top->bld_wdata, 32 * k, 16, uint64_t(w.re) & 0xFFFF);
                 wide_put(top->bld_wdata, 32 * k + 16, 16, uint64_t(w.im) & 0xFFFF);
             }
-            if (build_step < job.layers) {
+            if (build_step < (job.tx ? kNumLayers : job.layers)) {
                 top->bld_shift_we = 1;
                 top->bld_shift_row = build_step;
-                top->bld_shift = uint8_t(g.w.sh[build_step]) & 0x3F;
+                top->bld_shift = uint8_t(job.tx ? g.ant_sh[build_step] : g.w.sh[build_step]) & 0x3F;
             }
             build_step++;
         } else {
@@ -776,7 +883,14 @@ void step_build() {
     build_active = true;
     build_slot = slot;
     build_step = 0;
-    build_steps = job.layers * int(job.active_blocks.size());
+    build_steps = (job.tx ? kNumLayers : job.layers) * int(job.active_blocks.size());
+
+    // Shifts beyond the slot's rows, zero on the uplink
+    auto& extra = slot == 0 ? top->shift_extra0 : top->shift_extra1;
+    wide_clear(extra);
+    if (job.tx) {
+        for (int k = kNumLayers; k < kNumAnt; k++) wide_put(extra, 6 * k, 6, uint64_t(g.ant_sh[k]) & 0x3F);
+    }
 }
 
 void drive_requests() {
@@ -835,11 +949,11 @@ void drive_samples() {
     if (rand_unit() >= sample_probability) return;
     const Group& g = job.groups[samp_group];
     const Element& e = g.elements[samp_element];
-    const int beats = int(job.active_blocks.size());
-    const int block = job.active_blocks[samp_beat];
+    const int beats = job.tx ? 1 : int(job.active_blocks.size());
+    const int block = job.tx ? 0 : job.active_blocks[samp_beat];
     top->samp_valid = 1;
     for (int k = 0; k < 16; k++) {
-        const hmd::Cx y = e.y[16 * block + k];
+        const hmd::Cx y = job.tx ? e.s[k] : e.y[16 * block + k];
         wide_put(top->samp_data, 32 * k, 16, uint64_t(y.re) & 0xFFFF);
         wide_put(top->samp_data, 32 * k + 16, 16, uint64_t(y.im) & 0xFFFF);
     }
@@ -1003,11 +1117,14 @@ void report_jobs(int first) {
     for (int j = first; j < int(jobs.size()); j++) {
         Job& job = jobs[j];
         std::printf("[apply_out]   job %2d %-22s L=%2d nb=%d %s%s: %ld/%ld elements, %ld beats, sat %ld\n", job.id,
-                    job.name.c_str(), job.layers, int(job.active_blocks.size()), job.outsel ? "symbols" : "LLRs",
-                    job.killed ? " killed" : "", job.elements_out, job.elements_total, job.beats_out, job.sat_seen);
+                    job.name.c_str(), job.layers, int(job.active_blocks.size()),
+                    job.tx ? "TX" : job.outsel ? "symbols" : "LLRs", job.killed ? " killed" : "", job.elements_out,
+                    job.elements_total, job.beats_out, job.tx ? job.tx_sat_seen : job.sat_seen);
         CHECK(job.eoj_seen, "job %d has no end-of-job beat", job.id);
-        CHECK(job.sat_seen == job.sat_expected, "job %d saturation count %ld, model %ld", job.id, job.sat_seen,
-              job.sat_expected);
+        // Egress counts the saturation of an LLR element on its last beat,
+        // and the TX beats' counts are summed where they leave the demapper
+        const long sat = job.tx ? job.tx_sat_seen : job.sat_seen;
+        CHECK(sat == job.sat_expected, "job %d saturation count %ld, model %ld", job.id, sat, job.sat_expected);
         CHECK(job.ns_seen == job.ns_expected, "job %d near-singular groups %d, expected %d", job.id, job.ns_seen,
               job.ns_expected);
         CHECK(job.groups_seen == job.groups_expected, "job %d groups out %d, expected %d", job.id, job.groups_seen,
@@ -1022,12 +1139,16 @@ void report_jobs(int first) {
         if (job.measure && job.elements_out > 1) {
             // The port was ready in ready_cycles of the window. A job that is
             // limited by the port may lose none of them, and one that is
-            // limited by its blocks must keep to one element per nb cycles.
+            // limited by the array or the demapper must keep to one element
+            // per nb cycles, or per cycle of the demapper's four layers.
             const long window = job.last_out_cycle - job.first_out_cycle + 1;
             const double per_element = double(window) / double(job.elements_out);
             const double port_share = double(job.ready_cycles) / double(window);
             const double beats = double(job.beats_out) / double(job.elements_out);
-            const double limit = std::max(double(job.active_blocks.size()), beats / port_share) + 0.03;
+            const int ways = std::min(4, kNumLayers);
+            const int passes = job.tx ? 1 : (job.layers + ways - 1) / ways;
+            const int cost = std::max(int(job.active_blocks.size()), passes);
+            const double limit = std::max(double(cost), beats / port_share) + 0.03;
             std::printf("[apply_out]   job %2d throughput: %.3f cycles per element, port ready %.1f%%, "
                         "%ld ready cycles without a beat (limit %.3f)\n",
                         job.id, per_element, 100.0 * port_share, job.idle_ready_cycles, limit);
@@ -1048,6 +1169,8 @@ JobSpec random_spec() {
     spec.realistic = rand_unit() < 0.5;
     spec.rank_deficient = spec.realistic && spec.layers > 1 && rand_unit() < 0.15;
     if (spec.rank_deficient) spec.name = "rank deficient";
+    spec.tx = !spec.rank_deficient && rand_unit() < 0.3;
+    if (spec.tx) spec.name = "downlink";
     return spec;
 }
 
@@ -1075,6 +1198,12 @@ int main(int argc, char** argv) {
                                        true}));
     jobs.push_back(make_job(3, JobSpec{"symbols full", kNumLayers, -1, true, full_blocks, 0, 1, true, false,
                                        true}));
+    jobs.push_back(make_job(4, JobSpec{"downlink full", kNumLayers, -1, false, full_blocks, 0, 2, true, false,
+                                       true, true}));
+    jobs.push_back(make_job(5, JobSpec{"uplink after downlink", kNumLayers, top_mod, false, full_blocks, 0, 1,
+                                       false, false, true}));
+    jobs.push_back(make_job(6, JobSpec{"downlink one block", std::min(4, kNumLayers), -1, false, 1, 0, 1, false,
+                                       false, true, true}));
     reset();
     ready_probability = 0.95;
     sample_probability = 1.0;
@@ -1107,6 +1236,13 @@ int main(int argc, char** argv) {
         dead.kill.element = -1;
         jobs.push_back(dead);
         jobs.push_back(make_job(first_kill + 5, JobSpec{"after kill", 2, -1, false, 1, 0, 1, false}));
+        Job dl_kill = make_job(first_kill + 6, JobSpec{"downlink killed", kNumLayers, -1, false, full_blocks, 0, 2,
+                                                       false, false, false, true});
+        dl_kill.kill.enabled = true;
+        dl_kill.kill.element = 37;
+        jobs.push_back(dl_kill);
+        jobs.push_back(make_job(first_kill + 7, JobSpec{"after kill", kNumLayers, -1, false, full_blocks, 0, 1, true,
+                                                        false, false, true}));
     }
     ready_probability = 0.9;
     sample_probability = 0.95;
@@ -1121,7 +1257,7 @@ int main(int argc, char** argv) {
         if (i % 4 == 1) {
             job.kill.enabled = true;
             job.kill.element = rand_int(0, int(job.elements_total) - 1);
-            job.kill.mid = job.active_blocks.size() > 1 && rand_unit() < 0.5;
+            job.kill.mid = !job.tx && job.active_blocks.size() > 1 && rand_unit() < 0.5;
             job.kill.drain = rand_unit() < 0.5;
             job.name = job.kill.mid ? "killed mid element" : "killed";
         } else if (i == 6) {

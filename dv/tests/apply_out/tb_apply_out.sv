@@ -24,6 +24,9 @@ module tb_apply_out #(
     input  logic                                           bld_shift_we,
     input  logic        [                             3:0] bld_shift_row,
     input  logic        [                `HMD_SHIFT_W-1:0] bld_shift,
+    // Shifts of the entries the W slots do not hold yet, per slot
+    input  logic        [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra0,
+    input  logic        [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra1,
     input  logic                                           bld_ns_set,
     input  logic                                           bld_done,
     input  logic                                           bld_abandon,
@@ -81,7 +84,13 @@ module tb_apply_out #(
     output logic        [                  `HMD_CTX_W-1:0] group_out_ctx,
     // Equalized estimates between apply and the demapper
     output logic                                           xa_valid,
-    output logic        [      NUM_LAYERS*2*`HMD_IQ_W-1:0] xa_data,
+    output logic                                           xa_tx,
+    output logic        [                 `HMD_BEAT_W-1:0] xa_data,
+    // Beats between the demapper and egress
+    output logic                                           beat_valid,
+    output logic                                           beat_tx,
+    output logic        [                  `HMD_CTX_W-1:0] beat_ctx,
+    output logic        [                             7:0] beat_sat,
     // Ports
     output logic                                           llr_tvalid,
     input  logic                                           llr_tready,
@@ -149,6 +158,21 @@ module tb_apply_out #(
       .queued_apply_cycles(queued_apply_cycles)
   );
 
+  // Widen the shift vector
+  // Entries at or above NUM_LAYERS come from the bench, for the slot that
+  // was read, until the W slots hold one shift per antenna.
+  localparam SHIFT_LOW_W = NUM_LAYERS * `HMD_SHIFT_W;
+
+  logic                                 app_rd_slot_reg;
+  logic [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra;
+  logic [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_wide;
+
+  always_ff @(posedge clk) app_rd_slot_reg <= app_rd_slot;
+
+  assign shift_extra = app_rd_slot_reg ? shift_extra1 : shift_extra0;
+  assign app_shift_wide = {shift_extra[`HMD_MAX_ANT*`HMD_SHIFT_W-1:SHIFT_LOW_W],
+                           app_shift_vec[SHIFT_LOW_W-1:0]};
+
   // Reciprocal unit
   logic                       demap_req_valid;
   logic                       demap_req_ready;
@@ -188,8 +212,10 @@ module tb_apply_out #(
   logic                                  out_elem_done;
   logic [                `HMD_CTX_W-1:0] out_elem_ctx;
   logic                                  out_elem_entry;
+  logic [                           5:0] xa_sat;
   logic                                  xa_entry;
   logic [           `HMD_U_SYMBOL_W-1:0] xa_symbol;
+  logic                                  xa_elem_last;
   logic                                  xa_group_last;
   logic                                  xa_job_last;
   logic                                  grp_load;
@@ -213,7 +239,7 @@ module tb_apply_out #(
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
-      .app_shift_vec    (app_shift_vec),
+      .app_shift_vec    (app_shift_wide),
       .app_prm_vec      (app_prm_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -236,9 +262,12 @@ module tb_apply_out #(
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .m_xa_valid       (xa_valid),
+      .m_xa_tx          (xa_tx),
       .m_xa_data        (xa_data),
+      .m_xa_sat         (xa_sat),
       .m_xa_entry       (xa_entry),
       .m_xa_symbol      (xa_symbol),
+      .m_xa_elem_last   (xa_elem_last),
       .m_xa_group_last  (xa_group_last),
       .m_xa_job_last    (xa_job_last),
       .m_grp_load       (grp_load),
@@ -250,10 +279,8 @@ module tb_apply_out #(
   );
 
   // Demapper
-  logic                       beat_valid;
   logic [    `HMD_BEAT_W-1:0] beat_data;
   logic [                6:0] beat_bytes;
-  logic [     `HMD_CTX_W-1:0] beat_ctx;
   logic                       beat_entry;
   logic [   `HMD_U_TAG_W-1:0] beat_tag;
   logic [ `HMD_U_GROUP_W-1:0] beat_group;
@@ -262,7 +289,6 @@ module tb_apply_out #(
   logic                       beat_elem_last;
   logic                       beat_group_last;
   logic                       beat_job_last;
-  logic [                7:0] beat_sat;
 
   hmd_demap #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -295,9 +321,12 @@ module tb_apply_out #(
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
       .s_xa_valid       (xa_valid),
+      .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
+      .s_xa_sat         (xa_sat),
       .s_xa_entry       (xa_entry),
       .s_xa_symbol      (xa_symbol),
+      .s_xa_elem_last   (xa_elem_last),
       .s_xa_group_last  (xa_group_last),
       .s_xa_job_last    (xa_job_last),
       .s_grp_load       (grp_load),
@@ -307,6 +336,7 @@ module tb_apply_out #(
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),
+      .m_beat_tx        (beat_tx),
       .m_beat_data      (beat_data),
       .m_beat_bytes     (beat_bytes),
       .m_beat_ctx       (beat_ctx),
@@ -386,6 +416,7 @@ module tb_apply_out #(
                                                      && tx_tuser == '0 && !tx_tlast);
 
   logic unused_signals;
-  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero};
+  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero,
+                            app_shift_vec, shift_extra};
 
 endmodule
