@@ -1,0 +1,242 @@
+// Apply array
+
+`include "hmd_defs.vh"
+
+module hmd_apply_array #(
+    parameter NUM_LAYERS = 16
+) (
+    input  wire                                         clk,
+    input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] coef,
+    input  wire [                      `HMD_BEAT_W-1:0] samples,
+    input  wire                                         sum_valid,
+    input  wire                                         sum_first,
+    input  wire                                         sum_tx,
+    input  wire [          NUM_LAYERS*`HMD_SHIFT_W-1:0] row_shifts,
+    input  wire [          `HMD_LANES*`HMD_SHIFT_W-1:0] antenna_shifts,
+    output wire [                      `HMD_BEAT_W-1:0] results,
+    output wire [                   2*`HMD_LANES-1:0] saturated
+);
+
+  localparam LANES = `HMD_LANES;
+  localparam IQ_W = `HMD_IQ_W;
+  localparam SHIFT_W = `HMD_SHIFT_W;
+  localparam PRODUCT_W = 2 * IQ_W + 1;
+  localparam ACC_W = `HMD_ACC_W;
+
+  // Row r multiplies lane c of the samples by word r*16 + c of the
+  // coefficients. An uplink row sums its 16 lanes, one layer. A downlink row
+  // holds 16 / NUM_LAYERS antennas of NUM_LAYERS lanes each, summed part way
+  // up the same tree. The sums come out 2 + $clog2(16) cycles after the
+  // samples, and the results two cycles after the sums.
+  localparam ANT_PER_ROW = LANES / NUM_LAYERS;
+  localparam GROUP_LEVELS = $clog2(NUM_LAYERS);
+  localparam ROW_LEVELS = $clog2(ANT_PER_ROW);
+  localparam GROUP_W = PRODUCT_W + GROUP_LEVELS;
+  localparam TREE_W = GROUP_W + ROW_LEVELS;
+  localparam OUT_ROWS = LANES;
+
+  genvar row;
+  genvar lane;
+  genvar antenna;
+
+  // Multiply and sum each row
+  wire [  NUM_LAYERS*TREE_W-1:0] sum_re;
+  wire [  NUM_LAYERS*TREE_W-1:0] sum_im;
+  wire [OUT_ROWS*GROUP_W-1:0] antenna_re;
+  wire [OUT_ROWS*GROUP_W-1:0] antenna_im;
+
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
+      wire [LANES*PRODUCT_W-1:0] products_re;
+      wire [LANES*PRODUCT_W-1:0] products_im;
+      wire [ANT_PER_ROW*GROUP_W-1:0] part_re;
+      wire [ANT_PER_ROW*GROUP_W-1:0] part_im;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam COEF_LSB = (row * LANES + lane) * 2 * IQ_W;
+
+        hmd_cmul #(
+            .A_WIDTH(IQ_W),
+            .B_WIDTH(IQ_W)
+        ) u_cmul (
+            .clk   (clk),
+            .en    (1'b1),
+            .conj_a(1'b0),
+            .a_re  (coef[COEF_LSB+:IQ_W]),
+            .a_im  (coef[COEF_LSB+IQ_W+:IQ_W]),
+            .b_re  (samples[2*lane*IQ_W+:IQ_W]),
+            .b_im  (samples[(2*lane+1)*IQ_W+:IQ_W]),
+            .p_re  (products_re[lane*PRODUCT_W+:PRODUCT_W]),
+            .p_im  (products_im[lane*PRODUCT_W+:PRODUCT_W])
+        );
+      end
+
+      // Sum the lanes of each antenna, then the antennas of the row
+      for (antenna = 0; antenna < ANT_PER_ROW; antenna = antenna + 1) begin : g_part
+        hmd_add_tree #(
+            .N    (NUM_LAYERS),
+            .WIDTH(PRODUCT_W)
+        ) u_part_re (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(products_re[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
+            .sum  (part_re[antenna*GROUP_W+:GROUP_W])
+        );
+
+        hmd_add_tree #(
+            .N    (NUM_LAYERS),
+            .WIDTH(PRODUCT_W)
+        ) u_part_im (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(products_im[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
+            .sum  (part_im[antenna*GROUP_W+:GROUP_W])
+        );
+      end
+
+      hmd_add_tree #(
+          .N    (ANT_PER_ROW),
+          .WIDTH(GROUP_W)
+      ) u_tree_re (
+          .clk  (clk),
+          .en   (1'b1),
+          .terms(part_re),
+          .sum  (sum_re[row*TREE_W+:TREE_W])
+      );
+
+      hmd_add_tree #(
+          .N    (ANT_PER_ROW),
+          .WIDTH(GROUP_W)
+      ) u_tree_im (
+          .clk  (clk),
+          .en   (1'b1),
+          .terms(part_im),
+          .sum  (sum_im[row*TREE_W+:TREE_W])
+      );
+
+      // Delay the antenna sums to the row sums
+      if (ROW_LEVELS == 0) begin : g_aligned
+        assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_re;
+        assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_im;
+      end else begin : g_delayed
+        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_re_reg;
+        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_im_reg;
+
+        if (ROW_LEVELS == 1) begin : g_one
+          always @(posedge clk) begin
+            delay_re_reg <= part_re;
+            delay_im_reg <= part_im;
+          end
+        end else begin : g_more
+          always @(posedge clk) begin
+            delay_re_reg <= {delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_re};
+            delay_im_reg <= {delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_im};
+          end
+        end
+
+        assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
+            delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+        assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
+            delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+      end
+    end
+  endgenerate
+
+  // Accumulate uplink rows over the active blocks, or load antenna sums
+  // Disabled antennas need no mask. Their coefficients are zero, and so is
+  // the rounded sum.
+  wire [2*OUT_ROWS*ACC_W-1:0] acc_bus;
+  wire [OUT_ROWS*SHIFT_W-1:0] shift_bus;
+
+  generate
+    for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_acc
+      wire        [  GROUP_W-1:0] antenna_part_re;
+      wire        [  GROUP_W-1:0] antenna_part_im;
+      wire        [    ACC_W-1:0] antenna_term_re;
+      wire        [    ACC_W-1:0] antenna_term_im;
+      wire        [SHIFT_W-1:0] tx_shift;
+      reg         [    ACC_W-1:0] acc_re_reg;
+      reg         [    ACC_W-1:0] acc_im_reg;
+      reg         [SHIFT_W-1:0] row_shift_reg;
+
+      assign antenna_part_re = antenna_re[row*GROUP_W+:GROUP_W];
+      assign antenna_part_im = antenna_im[row*GROUP_W+:GROUP_W];
+      assign antenna_term_re = {{(ACC_W - GROUP_W) {antenna_part_re[GROUP_W-1]}}, antenna_part_re};
+      assign antenna_term_im = {{(ACC_W - GROUP_W) {antenna_part_im[GROUP_W-1]}}, antenna_part_im};
+      assign tx_shift = antenna_shifts[row*SHIFT_W+:SHIFT_W];
+
+      if (row < NUM_LAYERS) begin : g_row_sum
+        wire [TREE_W-1:0] row_re;
+        wire [TREE_W-1:0] row_im;
+        wire [ ACC_W-1:0] term_re;
+        wire [ ACC_W-1:0] term_im;
+
+        assign row_re  = sum_re[row*TREE_W+:TREE_W];
+        assign row_im  = sum_im[row*TREE_W+:TREE_W];
+        assign term_re = sum_tx ? antenna_term_re : {{(ACC_W - TREE_W) {row_re[TREE_W-1]}}, row_re};
+        assign term_im = sum_tx ? antenna_term_im : {{(ACC_W - TREE_W) {row_im[TREE_W-1]}}, row_im};
+
+        always @(posedge clk) begin
+          if (sum_valid) begin
+            if (sum_first) begin
+              acc_re_reg <= term_re;
+              acc_im_reg <= term_im;
+            end else begin
+              acc_re_reg <= acc_re_reg + term_re;
+              acc_im_reg <= acc_im_reg + term_im;
+            end
+            row_shift_reg <= sum_tx ? tx_shift : row_shifts[row*SHIFT_W+:SHIFT_W];
+          end
+        end
+      end else begin : g_antenna_only
+        always @(posedge clk) begin
+          if (sum_valid) begin
+            acc_re_reg    <= antenna_term_re;
+            acc_im_reg    <= antenna_term_im;
+            row_shift_reg <= tx_shift;
+          end
+        end
+      end
+
+      assign acc_bus[2*row*ACC_W+:ACC_W]     = acc_re_reg;
+      assign acc_bus[(2*row+1)*ACC_W+:ACC_W] = acc_im_reg;
+      assign shift_bus[row*SHIFT_W+:SHIFT_W] = row_shift_reg;
+    end
+  endgenerate
+
+  // Round each output to sat16(rnd(acc, sh))
+  generate
+    for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_round
+      hmd_round_sat #(
+          .IN_WIDTH   (ACC_W),
+          .SHIFT_WIDTH(SHIFT_W),
+          .MAX_LEFT   (6),
+          .OUT_WIDTH  (IQ_W),
+          .OUT_SIGNED (1),
+          .SYMMETRIC  (0)
+      ) u_round_re (
+          .clk      (clk),
+          .value    (acc_bus[2*row*ACC_W+:ACC_W]),
+          .shift    (shift_bus[row*SHIFT_W+:SHIFT_W]),
+          .result   (results[2*row*IQ_W+:IQ_W]),
+          .saturated(saturated[2*row])
+      );
+
+      hmd_round_sat #(
+          .IN_WIDTH   (ACC_W),
+          .SHIFT_WIDTH(SHIFT_W),
+          .MAX_LEFT   (6),
+          .OUT_WIDTH  (IQ_W),
+          .OUT_SIGNED (1),
+          .SYMMETRIC  (0)
+      ) u_round_im (
+          .clk      (clk),
+          .value    (acc_bus[(2*row+1)*ACC_W+:ACC_W]),
+          .shift    (shift_bus[row*SHIFT_W+:SHIFT_W]),
+          .result   (results[(2*row+1)*IQ_W+:IQ_W]),
+          .saturated(saturated[2*row+1])
+      );
+    end
+  endgenerate
+
+endmodule
