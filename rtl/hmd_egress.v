@@ -9,6 +9,7 @@ module hmd_egress #(
     input  wire                                    rst_n,
     input  wire [                `HMD_NUM_CTX-1:0] kill,
     input  wire                                    s_beat_valid,
+    input  wire                                    s_beat_tx,
     input  wire [                 `HMD_BEAT_W-1:0] s_beat_data,
     input  wire [                             6:0] s_beat_bytes,
     input  wire [                  `HMD_CTX_W-1:0] s_beat_ctx,
@@ -66,8 +67,11 @@ module hmd_egress #(
   localparam STATUS_W = `HMD_U_STATUS_W;
   localparam ADDR_W = $clog2(DEPTH);
   localparam LEVEL_W = $clog2(DEPTH + 1);
-  localparam ENTRY_W = BEAT_W + 7 + CTX_W + 1 + TAG_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 4 + 8;
+  localparam ENTRY_W = BEAT_W + 1 + 7 + CTX_W + 1 + TAG_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 4 + 8;
   localparam PORT_W = BEAT_W + KEEP_W + USER_W + 1 + CTX_W;
+  localparam PORTS = 2;
+  localparam PORT_LLR = 0;
+  localparam PORT_TX = 1;
 
   localparam integer LAST = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
@@ -93,6 +97,7 @@ module hmd_egress #(
       .we(s_beat_valid),
       .waddr(write_addr_reg),
       .wdata({
+        s_beat_tx,
         s_beat_data,
         s_beat_bytes,
         s_beat_ctx,
@@ -135,6 +140,7 @@ module hmd_egress #(
     end
   end
 
+  wire                       head_tx;
   wire [         BEAT_W-1:0] head_data;
   wire [                6:0] head_bytes;
   wire [          CTX_W-1:0] head_ctx;
@@ -147,26 +153,57 @@ module hmd_egress #(
   wire                       head_group_last;
   wire                       head_job_last;
   wire [                7:0] head_sat;
+  wire                       head_group_end;
+  wire                       head_job_end;
 
-  assign {head_data, head_bytes, head_ctx, head_entry, head_tag, head_group, head_symbol, head_ns,
-          head_elem_last, head_group_last, head_job_last, head_sat} = head;
+  assign {head_tx, head_data, head_bytes, head_ctx, head_entry, head_tag, head_group, head_symbol,
+          head_ns, head_elem_last, head_group_last, head_job_last, head_sat} = head;
+
+  assign head_group_end = head_elem_last && head_group_last;
+  assign head_job_end = head_elem_last && head_job_last;
+
+  // Route the head beat
+  // Both ports drain the one buffer in job order, because jobs leave apply
+  // in order. A stalled LLR consumer therefore delays the TX beats of later
+  // jobs, and a stalled TX consumer the LLR beats, but no beat is dropped,
+  // reordered or sent on the other port.
+  wire [      PORTS-1:0] order_valid;
+  wire [PORTS*CTX_W-1:0] order_ctx;
+  wire [      PORTS-1:0] slot_ready;
+  wire [      PORTS-1:0] eoj_due;
+  wire [      PORTS-1:0] eoj_push;
+  wire [      PORTS-1:0] data_push;
+  reg                    eoj_pending_reg;
+
+  assign order_valid = {tx_head_valid, llr_head_valid};
+  assign order_ctx   = {tx_head_ctx, llr_head_ctx};
 
   // Insert end-of-job beats
-  // The end-of-job beat of the head job goes after its last element, or
-  // once a killed job has nothing left in the output path. The flags of a
-  // context clear when the sequencer moves its head on.
-  reg  [NUM_CTX-1:0] eoj_done_reg;
-  reg  [NUM_CTX-1:0] inband_reg;
-  wire               out_ready;
-  wire               eoj_due;
-  wire               eoj_push;
-  wire               head_ok;
+  // The end-of-job beat of a port's head job goes after its last element, or
+  // once a killed job has nothing left in the output path. Only one
+  // end-of-job beat is out at a time across both ports, so that the
+  // sequencer and the statistics never see two in one cycle.
+  reg [NUM_CTX-1:0] eoj_done_reg;
+  reg [NUM_CTX-1:0] inband_reg;
 
-  assign eoj_due  = llr_head_valid && !eoj_done_reg[llr_head_ctx]
-                 && (inband_reg[llr_head_ctx] || (kill[llr_head_ctx] && !out_busy_ctx[llr_head_ctx]));
-  assign eoj_push = eoj_due && out_ready;
-  assign head_ok = head_valid_reg && llr_head_valid && (head_ctx == llr_head_ctx) && !eoj_due;
-  assign head_pop = head_ok && out_ready;
+  genvar port;
+
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_route
+      wire [CTX_W-1:0] job_ctx;
+
+      assign job_ctx = order_ctx[port*CTX_W+:CTX_W];
+      assign eoj_due[port] = order_valid[port] && !eoj_done_reg[job_ctx] &&
+          (inband_reg[job_ctx] || (kill[job_ctx] && !out_busy_ctx[job_ctx]));
+      assign data_push[port] = head_valid_reg && (head_tx == (port == PORT_TX)) &&
+          order_valid[port] && (head_ctx == job_ctx) && !eoj_due[port] && slot_ready[port];
+    end
+  endgenerate
+
+  assign eoj_push[PORT_LLR] = eoj_due[PORT_LLR] && slot_ready[PORT_LLR] && !eoj_pending_reg;
+  assign eoj_push[PORT_TX] = eoj_due[PORT_TX] && slot_ready[PORT_TX] && !eoj_pending_reg &&
+      !eoj_push[PORT_LLR];
+  assign head_pop = |data_push;
 
   always @(posedge clk) begin : b_flags
     integer c;
@@ -176,14 +213,16 @@ module hmd_egress #(
       inband_reg   <= {NUM_CTX{1'b0}};
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
-        if (!llr_head_valid || (llr_head_ctx != c[CTX_W-1:0])) begin
+        if (!(llr_head_valid && (llr_head_ctx == c[CTX_W-1:0])) &&
+            !(tx_head_valid && (tx_head_ctx == c[CTX_W-1:0]))) begin
           eoj_done_reg[c] <= 1'b0;
           inband_reg[c]   <= 1'b0;
         end else begin
-          if (eoj_push) begin
+          if ((eoj_push[PORT_LLR] && (llr_head_ctx == c[CTX_W-1:0])) ||
+              (eoj_push[PORT_TX] && (tx_head_ctx == c[CTX_W-1:0]))) begin
             eoj_done_reg[c] <= 1'b1;
           end
-          if (head_pop && head_elem_last && head_job_last) begin
+          if (head_pop && head_job_end && (head_ctx == c[CTX_W-1:0])) begin
             inband_reg[c] <= 1'b1;
           end
         end
@@ -191,70 +230,95 @@ module hmd_egress #(
     end
   end
 
-  // Register the port
+  // Form the port beats
   wire [KEEP_W-1:0] head_keep;
   wire [USER_W-1:0] data_user;
-  wire [USER_W-1:0] eoj_user;
-  wire [PORT_W-1:0] port_in;
-  wire [PORT_W-1:0] port_out;
-  wire              port_valid;
+  wire [PORT_W-1:0] data_beat;
 
   genvar byte_index;
 
   generate
     for (byte_index = 0; byte_index < KEEP_W; byte_index = byte_index + 1) begin : g_keep
-      assign head_keep[byte_index] = byte_index < head_bytes;
+      assign head_keep[byte_index] = head_tx || (byte_index < head_bytes);
     end
   endgenerate
 
   assign data_user = {
     {(USER_W - `HMD_U_STATUS_LSB) {1'b0}}, head_ns, 1'b0, head_symbol, head_group, head_tag
   };
-  assign eoj_user = {
-    {(USER_W - `HMD_U_EOJ_BIT - 1) {1'b0}},
-    1'b1,
-    {(`HMD_U_EOJ_BIT - TAG_W) {1'b0}},
-    ctx_tag[llr_head_ctx*TAG_W+:TAG_W]
-  };
+  assign data_beat = {head_data, head_keep, data_user, head_group_end, head_ctx};
 
-  assign port_in = eoj_push ? {{(BEAT_W + KEEP_W) {1'b0}}, eoj_user, 1'b1, llr_head_ctx}
-                            : {head_data, head_keep, data_user, head_group_last, head_ctx};
+  // Register each port
+  // STATUS of an end-of-job beat is the context's status in the cycle the
+  // beat is first offered, and is held from then on until the beat is taken.
+  wire [         PORTS-1:0] tready;
+  wire [         PORTS-1:0] port_valid;
+  wire [  PORTS*PORT_W-1:0] port_out;
+  wire [         PORTS-1:0] port_eoj;
+  wire [   PORTS*CTX_W-1:0] port_ctx;
+  wire [PORTS*STATUS_W-1:0] port_status;
+  wire [         PORTS-1:0] port_formed;
+  wire [         PORTS-1:0] port_sent;
+  reg  [         PORTS-1:0] port_stall_reg;
+  reg  [PORTS*STATUS_W-1:0] status_hold_reg;
 
-  hmd_skid #(
-      .WIDTH(PORT_W)
-  ) u_llr_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(eoj_push || head_pop),
-      .s_ready(out_ready),
-      .s_data (port_in),
-      .m_valid(port_valid),
-      .m_ready(m_axis_llr_tready),
-      .m_data (port_out)
-  );
+  assign tready = {m_axis_tx_tready, m_axis_llr_tready};
 
-  // Fill in the status
-  // STATUS is the context's status in the cycle the beat is first offered,
-  // and is held from then on until the beat is taken.
-  wire [   CTX_W-1:0] port_ctx;
-  wire [  USER_W-1:0] port_user;
-  wire                port_eoj;
-  reg                 port_stall_reg;
-  reg  [STATUS_W-1:0] status_hold_reg;
-  wire [STATUS_W-1:0] port_status;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      wire [ CTX_W-1:0] job_ctx;
+      wire [USER_W-1:0] eoj_user;
+      wire [PORT_W-1:0] port_in;
+      wire [PORT_W-1:0] beat;
+      wire [ CTX_W-1:0] beat_ctx;
 
-  assign port_ctx = port_out[CTX_W-1:0];
-  assign port_user = port_out[CTX_W+1+:USER_W];
-  assign port_eoj = port_user[`HMD_U_EOJ_BIT];
-  assign port_status = !port_eoj ? {STATUS_W{1'b0}}
-                     : port_stall_reg ? status_hold_reg
-                     : ctx_status[port_ctx*STATUS_W+:STATUS_W];
+      assign job_ctx = order_ctx[port*CTX_W+:CTX_W];
+      assign eoj_user = {
+        {(USER_W - `HMD_U_EOJ_BIT - 1) {1'b0}},
+        1'b1,
+        {(`HMD_U_EOJ_BIT - TAG_W) {1'b0}},
+        ctx_tag[job_ctx*TAG_W+:TAG_W]
+      };
+      assign port_in = eoj_push[port] ? {{(BEAT_W + KEEP_W) {1'b0}}, eoj_user, 1'b1, job_ctx} :
+          data_beat;
+
+      hmd_skid #(
+          .WIDTH(PORT_W)
+      ) u_skid (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(eoj_push[port] || data_push[port]),
+          .s_ready(slot_ready[port]),
+          .s_data (port_in),
+          .m_valid(port_valid[port]),
+          .m_ready(tready[port]),
+          .m_data (beat)
+      );
+
+      assign port_out[port*PORT_W+:PORT_W] = beat;
+      assign beat_ctx = beat[CTX_W-1:0];
+      assign port_ctx[port*CTX_W+:CTX_W] = beat_ctx;
+      assign port_eoj[port] = beat[CTX_W+1+`HMD_U_EOJ_BIT];
+      assign port_status[port*STATUS_W+:STATUS_W] = !port_eoj[port] ? {STATUS_W{1'b0}} :
+          port_stall_reg[port] ? status_hold_reg[port*STATUS_W+:STATUS_W] :
+          ctx_status[beat_ctx*STATUS_W+:STATUS_W];
+      assign port_formed[port] = rst_n && port_valid[port] && port_eoj[port] &&
+          !port_stall_reg[port];
+      assign port_sent[port] = rst_n && port_valid[port] && tready[port] && port_eoj[port];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      port_stall_reg <= 1'b0;
+      port_stall_reg  <= {PORTS{1'b0}};
+      eoj_pending_reg <= 1'b0;
     end else begin
-      port_stall_reg <= port_valid && !m_axis_llr_tready;
+      port_stall_reg <= port_valid & ~tready;
+      if (|eoj_push) begin
+        eoj_pending_reg <= 1'b1;
+      end else if (eoj_sent) begin
+        eoj_pending_reg <= 1'b0;
+      end
     end
   end
 
@@ -262,20 +326,47 @@ module hmd_egress #(
     status_hold_reg <= port_status;
   end
 
-  assign m_axis_llr_tvalid = rst_n && port_valid;
-  assign m_axis_llr_tdata = port_out[PORT_W-1-:BEAT_W];
-  assign m_axis_llr_tkeep = port_out[CTX_W+1+USER_W+:KEEP_W];
-  assign m_axis_llr_tuser = {
-    port_user[USER_W-1:`HMD_U_STATUS_LSB+STATUS_W], port_status, port_user[`HMD_U_STATUS_LSB-1:0]
-  };
-  assign m_axis_llr_tlast = port_out[CTX_W];
+  // Drive the ports
+  wire [PORT_W-1:0] llr_out;
+  wire [PORT_W-1:0] tx_out;
+  wire [USER_W-1:0] llr_user;
+  wire [USER_W-1:0] tx_user;
 
-  assign eoj_formed = m_axis_llr_tvalid && port_eoj && !port_stall_reg;
-  assign eoj_formed_ctx = port_ctx;
-  assign eoj_sent = m_axis_llr_tvalid && m_axis_llr_tready && port_eoj;
-  assign eoj_ctx = port_ctx;
+  assign llr_out = port_out[PORT_LLR*PORT_W+:PORT_W];
+  assign tx_out = port_out[PORT_TX*PORT_W+:PORT_W];
+  assign llr_user = llr_out[CTX_W+1+:USER_W];
+  assign tx_user = tx_out[CTX_W+1+:USER_W];
+
+  assign m_axis_llr_tvalid = rst_n && port_valid[PORT_LLR];
+  assign m_axis_llr_tdata = llr_out[PORT_W-1-:BEAT_W];
+  assign m_axis_llr_tkeep = llr_out[CTX_W+1+USER_W+:KEEP_W];
+  assign m_axis_llr_tuser = {
+    llr_user[USER_W-1:`HMD_U_STATUS_LSB+STATUS_W],
+    port_status[PORT_LLR*STATUS_W+:STATUS_W],
+    llr_user[`HMD_U_STATUS_LSB-1:0]
+  };
+  assign m_axis_llr_tlast = llr_out[CTX_W];
+
+  assign m_axis_tx_tvalid = rst_n && port_valid[PORT_TX];
+  assign m_axis_tx_tdata = tx_out[PORT_W-1-:BEAT_W];
+  assign m_axis_tx_tkeep = tx_out[CTX_W+1+USER_W+:KEEP_W];
+  assign m_axis_tx_tuser = {
+    tx_user[USER_W-1:`HMD_U_STATUS_LSB+STATUS_W],
+    port_status[PORT_TX*STATUS_W+:STATUS_W],
+    tx_user[`HMD_U_STATUS_LSB-1:0]
+  };
+  assign m_axis_tx_tlast = tx_out[CTX_W];
+
+  assign eoj_formed = |port_formed;
+  assign eoj_formed_ctx = port_formed[PORT_TX] ? port_ctx[PORT_TX*CTX_W+:CTX_W] :
+      port_ctx[PORT_LLR*CTX_W+:CTX_W];
+  assign eoj_sent = |port_sent;
+  assign eoj_ctx = port_sent[PORT_TX] ? port_ctx[PORT_TX*CTX_W+:CTX_W] :
+      port_ctx[PORT_LLR*CTX_W+:CTX_W];
 
   // Report elements and statistics
+  // An LLR element reports its saturations on its last beat, and every TX
+  // beat reports its own.
   reg             credit_reg;
   reg             elem_done_reg;
   reg [CTX_W-1:0] elem_ctx_reg;
@@ -295,9 +386,9 @@ module hmd_egress #(
     end else begin
       credit_reg    <= head_pop;
       elem_done_reg <= head_pop && head_elem_last;
-      sat_valid_reg <= head_pop && head_elem_last;
-      ns_group_reg  <= head_pop && head_group_last && head_ns;
-      group_out_reg <= head_pop && head_group_last;
+      sat_valid_reg <= head_pop && (head_elem_last || head_tx);
+      ns_group_reg  <= head_pop && head_group_end && head_ns;
+      group_out_reg <= head_pop && head_group_end;
     end
   end
 
@@ -307,28 +398,21 @@ module hmd_egress #(
     sat_count_reg  <= head_sat;
   end
 
-  assign out_credit       = credit_reg;
-  assign out_elem_done    = elem_done_reg;
-  assign out_elem_ctx     = elem_ctx_reg;
-  assign out_elem_entry   = elem_entry_reg;
-  assign sat_valid        = sat_valid_reg;
-  assign sat_ctx          = elem_ctx_reg;
-  assign sat_count        = sat_count_reg;
-  assign ns_group         = ns_group_reg;
-  assign ns_ctx           = elem_ctx_reg;
-  assign group_out        = group_out_reg;
-  assign group_out_ctx    = elem_ctx_reg;
+  assign out_credit     = credit_reg;
+  assign out_elem_done  = elem_done_reg;
+  assign out_elem_ctx   = elem_ctx_reg;
+  assign out_elem_entry = elem_entry_reg;
+  assign sat_valid      = sat_valid_reg;
+  assign sat_ctx        = elem_ctx_reg;
+  assign sat_count      = sat_count_reg;
+  assign ns_group       = ns_group_reg;
+  assign ns_ctx         = elem_ctx_reg;
+  assign group_out      = group_out_reg;
+  assign group_out_ctx  = elem_ctx_reg;
 
-  // Tie off the transmit port
-  // The downlink is not built in this release, so the port stays idle.
-  assign m_axis_tx_tvalid = 1'b0;
-  assign m_axis_tx_tdata  = {BEAT_W{1'b0}};
-  assign m_axis_tx_tkeep  = {KEEP_W{1'b0}};
-  assign m_axis_tx_tuser  = {USER_W{1'b0}};
-  assign m_axis_tx_tlast  = 1'b0;
-
-  wire unused_tx;
-  assign unused_tx = ^{m_axis_tx_tready, tx_head_valid, tx_head_ctx,
-                       port_user[`HMD_U_STATUS_LSB+:STATUS_W]};
+  wire unused_status;
+  assign unused_status = ^{
+    llr_user[`HMD_U_STATUS_LSB+:STATUS_W], tx_user[`HMD_U_STATUS_LSB+:STATUS_W]
+  };
 
 endmodule

@@ -5,7 +5,6 @@
 module hmd_push_check #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter DOWNLINK_BUILT = 0,
     parameter JACOBI_BUILT = 0
 ) (
     input  wire                   clk,
@@ -224,7 +223,7 @@ module hmd_push_check #(
   always @(posedge clk) begin
     range_reg <= range_flag;
     dl_jacobi_reg <= downlink && jacobi;
-    not_built_reg <= (downlink && (DOWNLINK_BUILT == 0)) || (jacobi && (JACOBI_BUILT == 0));
+    not_built_reg <= !downlink && jacobi && (JACOBI_BUILT == 0);
     downlink_reg <= downlink;
     layers_reg <= layers;
     chunk_count_reg <= chunk_count;

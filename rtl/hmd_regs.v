@@ -5,7 +5,6 @@
 module hmd_regs #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter DOWNLINK_BUILT = 0,
     parameter JACOBI_BUILT = 0
 ) (
     input  wire                          clk,
@@ -300,10 +299,9 @@ module hmd_regs #(
 
   // Push checks on the staged fields
   hmd_push_check #(
-      .NUM_ANT       (NUM_ANT),
-      .NUM_LAYERS    (NUM_LAYERS),
-      .DOWNLINK_BUILT(DOWNLINK_BUILT),
-      .JACOBI_BUILT  (JACOBI_BUILT)
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYERS  (NUM_LAYERS),
+      .JACOBI_BUILT(JACOBI_BUILT)
   ) u_push_check (
       .clk   (clk),
       .rst_n (rst_n),
@@ -547,14 +545,7 @@ module hmd_regs #(
 
   // Read values
   assign config_value = {
-    5'd0,
-    (JACOBI_BUILT != 0),
-    (DOWNLINK_BUILT != 0),
-    1'b1,
-    4'd0,
-    FULL_LEVEL,
-    NUM_LAYERS[7:0],
-    NUM_ANT[7:0]
+    5'd0, (JACOBI_BUILT != 0), 1'b1, 1'b1, 4'd0, FULL_LEVEL, NUM_LAYERS[7:0], NUM_ANT[7:0]
   };
   assign status_value = {
     16'd0,

@@ -326,6 +326,7 @@ module hmd_top #(
 
   // Demap to egress
   wire                              beat_valid;
+  wire                              beat_tx;
   wire [           `HMD_BEAT_W-1:0] beat_data;
   wire [                       6:0] beat_bytes;
   wire [                 CTX_W-1:0] beat_ctx;
@@ -872,11 +873,17 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
+  // Direction of each output beat
+  // A context keeps its direction until its end-of-job beat has left, so
+  // the beat's context tells its port.
+  assign beat_tx = ctx_dir[beat_ctx];
+
   hmd_egress u_egress (
       .clk               (clk),
       .rst_n             (rst_n),
       .kill              (kill),
       .s_beat_valid      (beat_valid),
+      .s_beat_tx         (beat_tx),
       .s_beat_data       (beat_data),
       .s_beat_bytes      (beat_bytes),
       .s_beat_ctx        (beat_ctx),
