@@ -93,6 +93,14 @@
 #define HMD_CMP_STATUS(v)           (((v) >> 8) & 0xFu)
 #define HMD_CMP_DIR(v)              (((v) >> 12) & 0x1u)
 #define HMD_CMP_VALID               (1u << 31)
+#define HMD_DIR_UPLINK              0u
+#define HMD_DIR_DOWNLINK            1u
+
+/* CMP_GROUPS and CMP_ERRORS */
+#define HMD_CMP_NS_GROUPS(v)        ((v) & 0xFFFFu)
+#define HMD_CMP_GROUPS_OUT(v)       (((v) >> 16) & 0xFFFFu)
+#define HMD_CMP_PORT_ERRORS(v)      ((v) & 0xFFFFu)
+#define HMD_CMP_STRAY(v)            (((v) >> 16) & 0xFFFFu)
 
 /* End-of-job status codes */
 #define HMD_ST_OK                   0u
@@ -121,6 +129,12 @@
 #define HMD_MOD_QAM64               2u
 #define HMD_MOD_QAM256              3u
 #define HMD_D_MOD_LAYER(l, code)    (((uint32_t)(code) & 0x3u) << (2u * (l)))
+
+/* D_POWER0..7: two downlink layer powers a word, unsigned F=14 */
+#define HMD_D_POWER_WORD(l)         HMD_D_POWER((uint32_t)(l) / 2u)
+#define HMD_D_POWER_LAYER(l, p)     (((uint32_t)(p) & 0xFFFFu) << (16u * ((uint32_t)(l) & 1u)))
+#define HMD_POWER_UNIT              16384u
+#define HMD_POWER_SPREAD_MAX        251u
 
 /* TUSER of the output ports */
 #define HMD_TUSER_TAG(u)            ((u) & 0xFFu)

@@ -5,7 +5,6 @@
 module hmd_control_tb #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter DOWNLINK_BUILT = 0,
     parameter JACOBI_BUILT = 0
 ) (
     input  wire                   clk,
@@ -114,10 +113,9 @@ module hmd_control_tb #(
   wire [           15:0] cmp_stray;
 
   hmd_regs #(
-      .NUM_ANT       (NUM_ANT),
-      .NUM_LAYERS    (NUM_LAYERS),
-      .DOWNLINK_BUILT(DOWNLINK_BUILT),
-      .JACOBI_BUILT  (JACOBI_BUILT)
+      .NUM_ANT     (NUM_ANT),
+      .NUM_LAYERS  (NUM_LAYERS),
+      .JACOBI_BUILT(JACOBI_BUILT)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -24,9 +24,6 @@
 #ifndef NUM_LAYERS
 #define NUM_LAYERS 16
 #endif
-#ifndef DOWNLINK_BUILT
-#define DOWNLINK_BUILT 0
-#endif
 #ifndef JACOBI_BUILT
 #define JACOBI_BUILT 0
 #endif
@@ -182,7 +179,7 @@ int reference_reason(const Desc& d, bool queue_full, bool tag_used, bool tag_win
   }
   if (range) return kRange;
   if (d.downlink() && d.jacobi()) return kDlJacobi;
-  if ((d.downlink() && !DOWNLINK_BUILT) || (d.jacobi() && !JACOBI_BUILT)) return kNotBuilt;
+  if (!d.downlink() && d.jacobi() && !JACOBI_BUILT) return kNotBuilt;
   const int antennas = __builtin_popcountll(d.mask());
   if (antennas < 8) return kFewAnt;
   if (layers > antennas) return kLayers;
@@ -380,9 +377,9 @@ class Bench {
     seed_ = (match && *match) ? std::strtoull(match + 6, nullptr, 10) : 1;
     rng_.seed(seed_);
     top_ = std::make_unique<Vhmd_control_tb>(context_.get());
-    std::printf("[control] seed %llu, %d antennas, %d layers, downlink %s, Jacobi %s\n",
+    std::printf("[control] seed %llu, %d antennas, %d layers, Jacobi %s\n",
                 static_cast<unsigned long long>(seed_), NUM_ANT, NUM_LAYERS,
-                DOWNLINK_BUILT ? "built" : "not built", JACOBI_BUILT ? "built" : "not built");
+                JACOBI_BUILT ? "built" : "not built");
   }
 
   ~Bench() { top_->final(); }
@@ -1090,7 +1087,8 @@ std::pair<uint32_t, uint32_t> Bench::expect_read(uint32_t addr_in, uint64_t t) {
       value = kIdValue;
       break;
     case kConfig:
-      value = NUM_ANT | (NUM_LAYERS << 8) | (8u << 16) | (1u << 24) | (DOWNLINK_BUILT << 25) |
+      // Uplink exact and downlink are built, Jacobi only where lifted
+      value = NUM_ANT | (NUM_LAYERS << 8) | (8u << 16) | (1u << 24) | (1u << 25) |
               (JACOBI_BUILT << 26);
       break;
     case kCtrl:
@@ -1771,7 +1769,7 @@ Desc base_desc(Bench& b, uint8_t tag, bool downlink = false) {
 
 // Break one rule, chosen at random
 Desc broken_desc(Bench& b, uint8_t tag) {
-  const bool downlink = DOWNLINK_BUILT ? b.chance(0.5) : b.chance(0.3);
+  const bool downlink = b.chance(0.5);
   Desc d = base_desc(b, tag, downlink);
   switch (b.uniform(0, 11)) {
     case 0:
@@ -2007,6 +2005,15 @@ Desc good_desc(Bench& b, uint8_t tag, bool downlink = false) {
   return d;
 }
 
+void set_layers(Desc& d, int layers) {
+  d.word[0] = (d.word[0] & ~(31u << 16)) | (static_cast<uint32_t>(layers) << 16);
+}
+
+void set_power(Desc& d, int layer, uint32_t power) {
+  const int shift = 16 * (layer & 1);
+  d.word[8 + layer / 2] = (d.word[8 + layer / 2] & ~(0xFFFFu << shift)) | (power << shift);
+}
+
 void expect_reason(Bench& b, const Desc& d, int reason, const char* what) {
   const int got = b.push(d, quiet_script());
   b.check(got == reason, "%s: the rule model gives reason %d, expected %d", what, got, reason);
@@ -2053,14 +2060,27 @@ void test_refusals(Bench& b) {
   d.word[6] = 32768;
   expect_reason(b, d, JACOBI_BUILT ? kAccepted : kNotBuilt, "Jacobi weight 32768");
   d = good_desc(b, 2, true);
-  d.word[8] &= 0xFFFF0000u;
+  set_power(d, 0, 0);
   expect_reason(b, d, kRange, "downlink layer power 0");
+  d = good_desc(b, 2, true);
+  set_layers(d, 3);
+  set_power(d, 2, 0);
+  expect_reason(b, d, kRange, "downlink power 0 on layer L-1");
+  set_power(d, 2, d.power(0));
+  set_power(d, 3, 0);
+  set_power(d, 9, 0);
+  expect_reason(b, d, kAccepted, "downlink power 0 only at or above L");
+  d = good_desc(b, 0x13);
+  for (int l = 0; l < 16; ++l) set_power(d, l, 0);
+  expect_reason(b, d, kAccepted, "uplink ignores layer powers");
   d = good_desc(b, 3, true);
   d.word[0] |= 1u << 9;
   d.word[6] = 100;
   expect_reason(b, d, kDlJacobi, "downlink Jacobi");
+  d.word[6] = 0;
+  expect_reason(b, d, kRange, "downlink Jacobi weight 0");
   d = good_desc(b, 4, true);
-  expect_reason(b, d, DOWNLINK_BUILT ? kAccepted : kNotBuilt, "downlink");
+  expect_reason(b, d, kAccepted, "downlink");
   d = good_desc(b, 5);
   d.word[0] |= 1u << 9;
   d.word[6] = 1;
@@ -2074,29 +2094,77 @@ void test_refusals(Bench& b) {
   expect_reason(b, d, NUM_LAYERS >= 9 ? kLayers : kRange, "nine layers on eight antennas");
   d.word[0] = (d.word[0] & ~(31u << 16)) | (8u << 16);
   expect_reason(b, d, kAccepted, "eight layers on eight antennas");
-  if (DOWNLINK_BUILT) {
-    d = good_desc(b, 7, true);
-    d.word[0] = (d.word[0] & ~(31u << 16)) | (2u << 16);
-    d.word[8] = 100 | (25101u << 16);
-    expect_reason(b, d, kPower, "power spread above 251");
-    d.word[8] = 100 | (25100u << 16);
-    d.set_tag(8);
-    expect_reason(b, d, kAccepted, "power spread of exactly 251");
-    // Layers at or above L do not count
-    d.set_tag(9);
-    d.word[9] = 1 | (0u << 16);
-    expect_reason(b, d, kAccepted, "spread only above L");
-  }
+
+  // The 24 dB spread among the layers below L, on an empty queue
+  b.reset(4);
+  b.write(kIrqEnable, 0xF);
+  d = good_desc(b, 7, true);
+  set_layers(d, 2);
+  set_power(d, 0, 100);
+  set_power(d, 1, 25101);
+  expect_reason(b, d, kPower, "power spread above 251");
+  set_power(d, 0, 25101);
+  set_power(d, 1, 100);
+  expect_reason(b, d, kPower, "power spread above 251, smallest second");
+  set_power(d, 0, 100);
+  set_power(d, 1, 25100);
+  d.set_tag(8);
+  expect_reason(b, d, kAccepted, "power spread of exactly 251");
+  // Layers at or above L do not count
+  d.set_tag(9);
+  set_power(d, 2, 1);
+  set_power(d, 3, 0);
+  expect_reason(b, d, kAccepted, "spread only above L");
+  d = good_desc(b, 0x14, true);
+  d.word[2] = 0xFFFFFFFFu;
+  d.word[3] = NUM_ANT > 32 ? 0xFFFFFFFFu : 0u;
+  set_layers(d, NUM_LAYERS);
+  for (int l = 0; l < NUM_LAYERS; ++l) set_power(d, l, 251);
+  set_power(d, NUM_LAYERS - 1, 1);
+  expect_reason(b, d, kAccepted, "powers 251 and 1 on the last layer");
+  set_power(d, 0, 252);
+  d.set_tag(0x15);
+  expect_reason(b, d, kPower, "powers 252 and 1");
+  for (int l = 1; l < NUM_LAYERS; ++l) set_power(d, l, 261);
+  set_power(d, 0, 0xFFFF);
+  expect_reason(b, d, kPower, "powers 65535 and 261");
+  for (int l = 1; l < NUM_LAYERS; ++l) set_power(d, l, 262);
+  expect_reason(b, d, kAccepted, "powers 65535 and 262");
 
   // Priorities between reasons
   d = good_desc(b, 10, true);
   d.word[0] |= 3u << 12;
   d.word[0] |= 1u << 9;
   expect_reason(b, d, kRange, "RANGE before DL_JACOBI");
+  d = good_desc(b, 10, true);
+  d.word[0] |= 1u << 9;
+  set_power(d, 0, 0);
+  expect_reason(b, d, kRange, "power RANGE before DL_JACOBI");
   d = good_desc(b, 11, true);
   d.word[2] = 0x3;
   d.word[3] = 0;
-  expect_reason(b, d, DOWNLINK_BUILT ? kFewAnt : kNotBuilt, "NOT_BUILT before FEW_ANT");
+  expect_reason(b, d, kFewAnt, "downlink FEW_ANT");
+  d.word[0] |= 1u << 9;
+  d.word[6] = 1;
+  expect_reason(b, d, kDlJacobi, "DL_JACOBI before FEW_ANT");
+  d = good_desc(b, 11);
+  d.word[2] = 0x3;
+  d.word[3] = 0;
+  d.word[0] |= 1u << 9;
+  d.word[6] = 1;
+  expect_reason(b, d, JACOBI_BUILT ? kFewAnt : kNotBuilt, "NOT_BUILT before FEW_ANT");
+  d = good_desc(b, 11, true);
+  set_layers(d, std::min(NUM_LAYERS, 9));
+  d.word[2] = 0xFF;
+  d.word[3] = 0;
+  set_power(d, 0, 1);
+  set_power(d, 1, 0xFFFF);
+  expect_reason(b, d, NUM_LAYERS >= 9 ? kLayers : kPower, "LAYERS before POWER");
+  d = good_desc(b, 8, true);
+  set_layers(d, 2);
+  set_power(d, 0, 1);
+  set_power(d, 1, 0xFFFF);
+  expect_reason(b, d, kPower, "POWER before TAG_USED");
   d = good_desc(b, 12);
   d.word[2] = 0x3;
   d.word[3] = 0;
@@ -2104,7 +2172,7 @@ void test_refusals(Bench& b) {
   expect_reason(b, d, kFewAnt, "FEW_ANT before LAYERS");
 
   // TAG_USED against a queued job, and TAG_WINDOW
-  Desc used = good_desc(b, 6);
+  Desc used = good_desc(b, 8);
   expect_reason(b, used, kTagUsed, "tag of a queued job");
   b.window_close_chance = 0.0;
   b.open_window(kRx, 0x66);
@@ -2158,7 +2226,7 @@ void test_queue_order(Bench& b) {
   b.reset(4);
   b.write(kIrqEnable, 0xF);
   for (int i = 0; i < 6; ++i) {
-    Desc d = good_desc(b, static_cast<uint8_t>(0x40 + i), DOWNLINK_BUILT && (i % 3 == 2));
+    Desc d = good_desc(b, static_cast<uint8_t>(0x40 + i), i % 3 == 2);
     Script s = quiet_script();
     s.strays[kCe] = i % 2;
     b.push(d, s);
@@ -2174,8 +2242,14 @@ void test_queue_order(Bench& b) {
   b.read(kStatus);
   b.read(kIrqStatus);
   b.drain_records();
+  // Each direction keeps queue order, and the record carries the direction
+  int next_tag[2] = {0x40, 0x42};
   for (size_t i = base; i < b.records().size(); ++i) {
-    b.check(b.records()[i].tag == 0x40 + (i - base) || DOWNLINK_BUILT, "record %zu out of queue order", i);
+    const Record& r = b.records()[i];
+    const int dir = r.dir ? 1 : 0;
+    b.check(r.tag == next_tag[dir], "record %zu: tag 0x%x, expected 0x%x", i, r.tag, next_tag[dir]);
+    b.check(dir == ((r.tag - 0x40) % 3 == 2 ? 1 : 0), "record %zu: direction %d", i, dir);
+    next_tag[dir] += dir ? 3 : ((next_tag[dir] - 0x40) % 3 == 1 ? 2 : 1);
   }
 }
 
@@ -2670,7 +2744,7 @@ void test_random(Bench& b, int steps, bool reset_midway) {
     if (action < 30) {
       uint8_t tag = static_cast<uint8_t>(b.uniform(0, 31));
       if (!recent.empty() && b.chance(0.3)) tag = recent[b.uniform(0, static_cast<int>(recent.size()) - 1)];
-      const bool downlink = DOWNLINK_BUILT && b.chance(0.4);
+      const bool downlink = b.chance(0.4);
       Desc d = b.chance(0.85) ? good_desc(b, tag, downlink) : broken_desc(b, tag);
       b.push(d, random_script(b, d));
       recent.push_back(tag);

@@ -6,11 +6,11 @@ control_files = rtl/hmd_fifo.v rtl/hmd_axil.v rtl/hmd_push_check.v rtl/hmd_queue
     dv/checkers/hmd_fifo_chk.sv dv/checkers/hmd_axil_chk.sv dv/checkers/hmd_regs_chk.sv \
     dv/checkers/hmd_seq_chk.sv
 control_bench = dv/tests/control/tb_control.cpp
-control_flags = -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -GNUM_ANT=$(1) -GNUM_LAYERS=$(2) -GDOWNLINK_BUILT=$(3) -GJACOBI_BUILT=$(3) \
-    -CFLAGS "-DNUM_ANT=$(1) -DNUM_LAYERS=$(2) -DDOWNLINK_BUILT=$(3) -DJACOBI_BUILT=$(3)"
+control_flags = -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -GNUM_ANT=$(1) -GNUM_LAYERS=$(2) -GJACOBI_BUILT=$(3) \
+    -CFLAGS "-DNUM_ANT=$(1) -DNUM_LAYERS=$(2) -DJACOBI_BUILT=$(3)"
 
-# control_built lifts the downlink and Jacobi refusal at 32 antennas and 8
-# layers, so that the POWER rule, the mask range and the SYM and TX heads run.
+# control_built lifts the Jacobi refusal at 32 antennas and 8 layers, so that
+# the mask range and the priorities behind NOT_BUILT run as well.
 $(eval $(call hmd_verilator_test,control,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,64,16,0),+verilator+seed+21 +seed=21))
 $(eval $(call hmd_verilator_test,control_built,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,32,8,1),+verilator+seed+22 +seed=22))
 

@@ -1314,12 +1314,12 @@ void phase_masking(Bench& tb) {
 }
 
 // Every error on one port, each followed by a job that must complete
-void phase_errors(Bench& tb, int port) {
+void phase_errors(Bench& tb, int port, int dir) {
   static const char* const kKind[7] = {"TAG first", "TAG later", "INDEX group", "INDEX other",
                                        "SHORT",     "LONG",      "none"};
   set_rates(tb, 0.8, 0.8);
   for (int kind = 0; kind < 7; ++kind) {
-    const Spec spec = shaped(tb, kUplink, 2, 2, 0, 2);
+    const Spec spec = shaped(tb, dir, 2, 2, 0, 2);
     const int id = tb.add_job(spec);
     tb.push(id);
     std::vector<Beat> list = tb.beats(id, port);
@@ -1358,30 +1358,32 @@ void phase_errors(Bench& tb, int port) {
       default:
         break;
     }
-    const int other = port == kCe ? kRx : kCe;
+    const int other = port == kCe ? tb.job(id).writer() : kCe;
     tb.send(port, list);
     tb.send(other, tb.beats(id, other));
     tb.job(id).port[port].expect_status = status;
     if (status == kOk) tb.job(id).expect_complete = true;
-    normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
-    const std::string name = std::string(kPortName[port]) + " error " + kKind[kind];
+    normal_job(tb, shaped(tb, dir, 1, 1, 0, 1));
+    const std::string name = std::string(kPortName[port]) + (dir == kUplink ? "" : " downlink") +
+                             " error " + kKind[kind];
     tb.run(name.c_str(), 200000);
   }
 }
 
 // Wrong-tag first beats end the waiting job, and they start the next one
-void phase_review_first_beats(Bench& tb) {
+void phase_review_first_beats(Bench& tb, int dir) {
   set_rates(tb, 0.8, 0.8);
-  const int first = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
-  const int second = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
+  const int first = tb.add_job(shaped(tb, dir, 1, 1, 0, 1));
+  const int second = tb.add_job(shaped(tb, dir, 1, 1, 0, 1));
+  const int writer = tb.job(first).writer();
   tb.push(first);
   tb.push(second);
   tb.send(kCe, tb.beats(first, kCe));
   tb.send(kCe, tb.beats(second, kCe));
-  tb.send(kRx, tb.beats(second, kRx));
-  tb.job(first).port[kRx].expect_status = kTag;
+  tb.send(writer, tb.beats(second, writer));
+  tb.job(first).port[writer].expect_status = kTag;
   tb.job(second).expect_complete = true;
-  tb.run("review first beats", 200000);
+  tb.run(dir == kUplink ? "review first beats" : "review first beats, downlink", 200000);
 }
 
 // A corrupted tag mid-group ends the last uplink job, a downlink job follows
@@ -1419,55 +1421,115 @@ void phase_review_downlink_after(Bench& tb) {
 }
 
 // Window close, live-tag close and a window with no head
-void phase_windows(Bench& tb) {
+void phase_windows(Bench& tb, int dir) {
   set_rates(tb, 0.8, 0.8);
+  const int first = tb.add_job(shaped(tb, dir, 1, 2, 0, 1));
+  const int second = tb.add_job(shaped(tb, dir, 1, 1, 0, 1));
+  const int port = tb.job(first).writer();
+  const std::string prefix = std::string(kPortName[port]) + " ";
 
   // A closed window lets the next leftover beat end the waiting job
-  const int first = tb.add_job(shaped(tb, kUplink, 1, 2, 0, 1));
-  const int second = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
   tb.push(first);
   tb.push(second);
   tb.send(kCe, tb.beats(first, kCe));
   tb.send(kCe, tb.beats(second, kCe));
-  std::vector<Beat> rx = tb.beats(first, kRx);
-  rx[3].tlast = true;
-  std::vector<Beat> head(rx.begin(), rx.begin() + 4);
-  std::vector<Beat> rest(rx.begin() + 4, rx.end());
-  tb.send(kRx, head);
+  std::vector<Beat> list = tb.beats(first, port);
+  list[3].tlast = true;
+  std::vector<Beat> head(list.begin(), list.begin() + 4);
+  std::vector<Beat> rest(list.begin() + 4, list.end());
+  tb.send(port, head);
   bool closed = false;
   bool rest_sent = false;
-  tb.job(first).port[kRx].expect_status = kShort;
-  tb.job(second).port[kRx].expect_status = kTag;
-  tb.run("window close", 200000, [&]() {
-    if (!closed && tb.window_open(kRx) && tb.driver(kRx).script.empty() &&
-        !tb.driver(kRx).offering) {
-      tb.close_window(kRx);
+  tb.job(first).port[port].expect_status = kShort;
+  tb.job(second).port[port].expect_status = kTag;
+  tb.run((prefix + "window close").c_str(), 200000, [&]() {
+    if (!closed && tb.window_open(port) && tb.driver(port).script.empty() &&
+        !tb.driver(port).offering) {
+      tb.close_window(port);
       closed = true;
-    } else if (closed && !rest_sent && !tb.window_open(kRx)) {
-      tb.send(kRx, rest);
-      tb.send(kRx, tb.beats(second, kRx));
+    } else if (closed && !rest_sent && !tb.window_open(port)) {
+      tb.send(port, rest);
+      tb.send(port, tb.beats(second, port));
       rest_sent = true;
     }
   });
-  tb.base().check(closed && rest_sent, "window close not exercised");
+  tb.base().check(closed && rest_sent, "%s window close not exercised", kPortName[port]);
 
   // With no head at all, a window drops its job's beats with TREADY high
-  const int last = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 2));
+  const int last = tb.add_job(shaped(tb, dir, 1, 1, 0, 2));
   tb.push(last);
   tb.send(kCe, tb.beats(last, kCe));
-  std::vector<Beat> tail = tb.beats(last, kRx);
+  std::vector<Beat> tail = tb.beats(last, port);
   tail[5].tlast = true;
-  tb.send(kRx, tail);
-  tb.job(last).port[kRx].expect_status = kShort;
+  tb.send(port, tail);
+  tb.job(last).port[port].expect_status = kShort;
   uint64_t held = 0;
-  tb.run("window without head", 200000, [&]() {
-    if (tb.window_open(kRx) && tb.driver(kRx).offering && !tb.tready(kRx)) ++held;
+  tb.run((prefix + "window without head").c_str(), 200000, [&]() {
+    if (tb.window_open(port) && tb.driver(port).offering && !tb.tready(port)) ++held;
   });
-  tb.base().check(held == 0, "RX held %llu beats with its window open",
+  tb.base().check(held == 0, "%s held %llu beats with its window open", kPortName[port],
                   static_cast<unsigned long long>(held));
-  tb.close_window(kRx);
+  tb.close_window(port);
   tb.close_window(kCe);
-  tb.run("window cleanup", 1000);
+  tb.run((prefix + "window cleanup").c_str(), 1000);
+}
+
+// An RX tag error while a downlink job waits on SYM behind the uplink job
+// in the sample buffer. The uplink job closes in the buffer when it ends on
+// RX, so the downlink symbols flow without waiting for anything else.
+void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
+  set_rates(tb, 1.0, 1.0);
+  const int uplink = tb.add_job(shaped(tb, kUplink, 1, 2, 1, 2));
+  const int downlink = tb.add_job(shaped(tb, kDownlink, 1, 1, 0, 2));
+  tb.push(uplink);
+  tb.push(downlink);
+  tb.send(kCe, tb.beats(uplink, kCe));
+  tb.send(kCe, tb.beats(downlink, kCe));
+  tb.send(kSym, tb.beats(downlink, kSym));
+  std::vector<Beat> rx = tb.beats(uplink, kRx);
+  const size_t cut = rx.size() / 3 + 1;
+  std::vector<Beat> head(rx.begin(), rx.begin() + cut);
+  std::vector<Beat> rest(rx.begin() + cut, rx.end());
+  set_tag(rest, 0, error_carries_downlink_tag ? tb.job(downlink).spec.tag : kJunkTag);
+  tb.send(kRx, head);
+  tb.job(uplink).port[kRx].expect_status = kTag;
+  tb.job(uplink).port[kCe].expect_status = kOk;
+  tb.job(downlink).expect_complete = true;
+
+  int stage = 0;
+  uint64_t sym_held = 0;
+  uint64_t sym_before = 0;
+  uint64_t ce_after_uplink = 0;
+  const uint64_t ce_uplink = static_cast<uint64_t>(beats_per_group(tb.job(uplink).spec, kCe)) *
+                             tb.job(uplink).spec.groups;
+  const uint64_t ce_start = tb.transfers(kCe);
+  const uint64_t sym_start = tb.transfers(kSym);
+  const uint64_t rx_start = tb.transfers(kRx);
+  const char* name = error_carries_downlink_tag ? "review SYM waits, downlink tag on RX"
+                                                : "review SYM waits, junk tag on RX";
+  tb.run(name, 200000, [&]() {
+    const bool rx_idle = tb.driver(kRx).script.empty() && !tb.driver(kRx).offering;
+    if (stage == 0) {
+      // The CE port has moved to the downlink job and its symbols wait
+      if (tb.transfers(kCe) - ce_start > ce_uplink) ce_after_uplink = 1;
+      if (tb.driver(kSym).offering && !tb.tready(kSym)) ++sym_held;
+      if (rx_idle && ce_after_uplink && sym_held > 300) {
+        sym_before = tb.transfers(kSym) - sym_start;
+        tb.send(kRx, rest);
+        stage = 1;
+      }
+    }
+  });
+  tb.base().check(stage == 1, "%s: the RX error was never sent", name);
+  tb.base().check(sym_before == 0, "%s: %llu SYM beats taken before the uplink job ended", name,
+                  static_cast<unsigned long long>(sym_before));
+  tb.base().check(tb.transfers(kSym) - sym_start == tb.beats(downlink, kSym).size(),
+                  "%s: SYM took %llu beats", name,
+                  static_cast<unsigned long long>(tb.transfers(kSym) - sym_start));
+  tb.base().check(tb.transfers(kRx) - rx_start == rx.size(), "%s: RX took %llu of %zu beats",
+                  name, static_cast<unsigned long long>(tb.transfers(kRx) - rx_start), rx.size());
+  tb.close_window(kRx);
+  tb.run("review SYM waits cleanup", 1000);
 }
 
 // The first beat of a group waits while the apply work ahead is too long
@@ -1579,34 +1641,35 @@ void phase_kill_element(Bench& tb) {
 
 // Jobs aborted while queued and while running, and a tag reused once its
 // windows are closed
-void phase_aborts(Bench& tb) {
+void phase_aborts(Bench& tb, int dir) {
   set_rates(tb, 0.7, 0.7);
   tb.free_killed_early = false;
   tb.admit_enable = false;
-  const int dead = tb.add_job(shaped(tb, kUplink, 1, 1, 0, 1));
-  normal_job(tb, shaped(tb, kUplink, 1, 2, 1, 2));
+  const int dead = tb.add_job(shaped(tb, dir, 1, 1, 0, 1));
+  normal_job(tb, shaped(tb, dir, 1, 2, 1, 2));
   tb.push(dead);
   tb.send_job(dead);
   bool dead_marked = false;
-  const int running = tb.add_job(shaped(tb, kUplink, 2, 2, 0, 3));
+  const int running = tb.add_job(shaped(tb, dir, 2, 2, 0, 3));
+  const int writer = tb.job(running).writer();
   tb.push(running);
   tb.send_job(running);
-  normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+  normal_job(tb, shaped(tb, dir, 1, 1, 0, 1));
   bool aborted = false;
-  tb.run("aborts", 400000, [&]() {
+  tb.run(dir == kUplink ? "aborts" : "aborts, downlink", 400000, [&]() {
     if (!dead_marked && tb.job(dead).queued) {
       tb.abort(dead);
       dead_marked = true;
     } else if (dead_marked && !tb.admit_enable && tb.job(dead).dead) {
       tb.admit_enable = true;
     }
-    if (!aborted && tb.job(running).port[kRx].group == 1) {
+    if (!aborted && tb.job(running).port[writer].group == 1) {
       tb.abort(running);
       aborted = true;
     }
   });
   tb.base().check(tb.job(dead).dead && tb.job(dead).port[kCe].status == kAbort &&
-                      tb.job(dead).port[kRx].status == kAbort,
+                      tb.job(dead).port[writer].status == kAbort,
                   "queued abort did not end the job");
   tb.base().check(aborted, "running abort not exercised");
 
@@ -1615,7 +1678,7 @@ void phase_aborts(Bench& tb) {
   for (int port = 0; port < kPorts; ++port) tb.close_window(port);
   tb.run("close windows", 1000);
   tb.base().check(!tb.tag_in_use(tag), "tag %d still held after its windows closed", tag);
-  Spec spec = shaped(tb, kUplink, 1, 1, 0, 1);
+  Spec spec = shaped(tb, dir, 1, 1, 0, 1);
   spec.tag = tag;
   normal_job(tb, spec);
   tb.run("tag reuse", 100000);
@@ -1757,14 +1820,21 @@ int main(int argc, char** argv) {
   phase_throughput(tb);
   phase_normal(tb);
   phase_masking(tb);
-  phase_errors(tb, kCe);
-  phase_errors(tb, kRx);
-  phase_review_first_beats(tb);
+  phase_errors(tb, kCe, kUplink);
+  phase_errors(tb, kRx, kUplink);
+  phase_errors(tb, kCe, kDownlink);
+  phase_errors(tb, kSym, kDownlink);
+  phase_review_first_beats(tb, kUplink);
+  phase_review_first_beats(tb, kDownlink);
   phase_review_downlink_after(tb);
-  phase_windows(tb);
+  phase_review_sym_waits(tb, false);
+  phase_review_sym_waits(tb, true);
+  phase_windows(tb, kUplink);
+  phase_windows(tb, kDownlink);
   phase_gate(tb);
   phase_kill_element(tb);
-  phase_aborts(tb);
+  phase_aborts(tb, kUplink);
+  phase_aborts(tb, kDownlink);
   phase_wrap(tb);
   phase_mixed(tb);
   tb.reset(4);
@@ -1772,7 +1842,7 @@ int main(int argc, char** argv) {
 
   // Every rule must have been exercised
   tb.report_coverage();
-  for (const char* port : {"CE", "RX"}) {
+  for (const char* port : {"CE", "RX", "SYM"}) {
     const std::string name(port);
     for (const char* event : {" TAG before first beat", " TAG after first beat", " INDEX",
                               " SHORT", " LONG", " dropped", " stray of head",
@@ -1783,8 +1853,9 @@ int main(int argc, char** argv) {
   }
   tb.require("RX dropped, no head", 10);
   tb.require("RX window closed by register", 1);
+  tb.require("SYM dropped, no head", 10);
+  tb.require("SYM window closed by register", 1);
   tb.require("SYM beat transferred", 1000);
-  tb.require("SYM window opened", 1);
   tb.require("dead job admitted", 1);
   tb.require("samples skipped after kill", 1);
   tb.require("CE beat dropped after kill", 1);
