@@ -182,7 +182,10 @@ module hmd_egress #(
   // The end-of-job beat of a port's head job goes after its last element, or
   // once a killed job has nothing left in the output path. Only one
   // end-of-job beat is out at a time across both ports, so that the
-  // sequencer and the statistics never see two in one cycle.
+  // sequencer and the statistics never see two in one cycle. The flags of a
+  // context clear when its end-of-job beat leaves, because the sequencer
+  // moves the head on in that cycle and may give the context to the next
+  // job of the same port.
   reg [NUM_CTX-1:0] eoj_done_reg;
   reg [NUM_CTX-1:0] inband_reg;
 
@@ -213,8 +216,9 @@ module hmd_egress #(
       inband_reg   <= {NUM_CTX{1'b0}};
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
-        if (!(llr_head_valid && (llr_head_ctx == c[CTX_W-1:0])) &&
-            !(tx_head_valid && (tx_head_ctx == c[CTX_W-1:0]))) begin
+        if ((eoj_sent && (eoj_ctx == c[CTX_W-1:0])) ||
+            (!(llr_head_valid && (llr_head_ctx == c[CTX_W-1:0])) &&
+             !(tx_head_valid && (tx_head_ctx == c[CTX_W-1:0])))) begin
           eoj_done_reg[c] <= 1'b0;
           inband_reg[c]   <= 1'b0;
         end else begin
