@@ -10,8 +10,14 @@ module hmd_top_chk #(
     input logic [  CTX_W-1:0] admit_ctx,
     input logic [NUM_CTX-1:0] ctx_valid,
     input logic [NUM_CTX-1:0] kill,
+    input logic [NUM_CTX-1:0] ctx_dir,
     input logic               eoj_sent,
     input logic [  CTX_W-1:0] eoj_ctx,
+    input logic               beat_valid,
+    input logic               beat_tx,
+    input logic [  CTX_W-1:0] beat_ctx,
+    input logic               llr_eoj_taken,
+    input logic               tx_eoj_taken,
     input logic [  CTX_W-1:0] ce_job_ctx,
     input logic               ce_job_done,
     input logic [  CTX_W-1:0] ce_job_done_ctx,
@@ -113,6 +119,16 @@ module hmd_top_chk #(
   a_apply_context :
   assert property (app_group_done |-> ctx_valid[app_group_ctx]);
 
+  // Each output beat and end-of-job beat leaves on its job's own port
+  a_beat_direction :
+  assert property (beat_valid |-> ctx_valid[beat_ctx] && beat_tx == ctx_dir[beat_ctx]);
+
+  a_llr_eoj_uplink :
+  assert property (llr_eoj_taken |-> eoj_sent && !ctx_dir[eoj_ctx]);
+
+  a_tx_eoj_downlink :
+  assert property (tx_eoj_taken |-> eoj_sent && ctx_dir[eoj_ctx]);
+
 endmodule
 
 bind hmd_top hmd_top_chk #(
@@ -125,8 +141,14 @@ bind hmd_top hmd_top_chk #(
     .admit_ctx       (admit_ctx),
     .ctx_valid       (ctx_valid),
     .kill            (kill),
+    .ctx_dir         (ctx_dir),
     .eoj_sent        (eoj_sent),
     .eoj_ctx         (eoj_ctx),
+    .beat_valid      (beat_valid),
+    .beat_tx         (beat_tx),
+    .beat_ctx        (beat_ctx),
+    .llr_eoj_taken   (m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tuser[`HMD_U_EOJ_BIT]),
+    .tx_eoj_taken    (m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tuser[`HMD_U_EOJ_BIT]),
     .ce_job_ctx      (ce_job_ctx),
     .ce_job_done     (ce_job_done),
     .ce_job_done_ctx (ce_job_done_ctx),
