@@ -95,6 +95,7 @@ module hmd_ingest_port #(
   reg     [SUBCARRIER_W-1:0] subcarrier_last_reg;
   reg     [     GROUP_W-1:0] group_last_reg;
   reg     [     MAX_ANT-1:0] mask_reg;
+  reg     [       LANES-1:0] layer_mask_reg;
 
   // Position within the group
   reg     [     LAYER_W-1:0] layer_reg;
@@ -213,7 +214,7 @@ module hmd_ingest_port #(
   endfunction
 
   // Descriptor fields and TUSER bits that the port does not check
-  assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:`HMD_U_SYMBOL_LSB+SYMBOL_W], load_desc, load_layers};
+  assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:`HMD_U_SYMBOL_LSB+SYMBOL_W], load_desc};
 
   assign in_tag    = s_tuser[`HMD_U_TAG_LSB+:TAG_W];
   assign in_group  = s_tuser[`HMD_U_GROUP_LSB+:GROUP_W];
@@ -349,6 +350,7 @@ module hmd_ingest_port #(
       subcarrier_last_reg <= load_subcarrier_last;
       group_last_reg      <= load_groups - 1'b1;
       mask_reg            <= load_mask;
+      layer_mask_reg      <= ~({LANES{1'b1}} << load_layers);
     end
   end
 
@@ -517,7 +519,7 @@ module hmd_ingest_port #(
   assign lane_mask        = mask_reg[block_reg*LANES+:LANES];
   assign beat_valid       = take;
   assign beat_data        = s_tdata;
-  assign beat_lane_en     = IS_SYM ? {LANES{1'b1}} : lane_mask;
+  assign beat_lane_en     = IS_SYM ? layer_mask_reg : lane_mask;
   assign beat_ctx         = head_ctx_reg;
   assign beat_bank        = head_bank_reg;
   assign beat_tag         = head_tag_reg;

@@ -392,6 +392,8 @@ class Bench {
   int pending_cycles = 0;
   // Free a killed job's context while its beats may still be in the buffer
   bool free_killed_early = true;
+  // Hold this job's context, as the rest of the chip may
+  int hold_context_job = -1;
   bool admit_enable = true;
 
   Driver& driver(int port) { return driver_[port]; }
@@ -904,7 +906,9 @@ class Bench {
       if (pos.group_last) ce_seq_ = (ce_seq_ + 1) % 16;
     } else {
       SampleBeat s;
-      s.data = port == kRx ? mask_lanes(b.data, lane_enable(job.spec, pos.block)) : b.data;
+      // Disabled antennas, and layers at or above L, reach apply as zero
+      const uint32_t layer_lanes = job.spec.layers >= 16 ? 0xffffu : (1u << job.spec.layers) - 1;
+      s.data = mask_lanes(b.data, port == kRx ? lane_enable(job.spec, pos.block) : layer_lanes);
       s.ctx = job.ctx;
       s.group = p.group;
       s.symbol = pos.symbol;
@@ -1106,7 +1110,7 @@ class Bench {
       const bool kill_seen = !job.kill_raised || now > job.kill_cycle + 1;
       const bool ready = ports_done && kill_seen &&
                          job.ce_groups_reported == job.ce_groups_started && samples_settled(job);
-      if (!ready) {
+      if (!ready || id == hold_context_job) {
         job.free_at = 0;
         continue;
       }
@@ -1500,6 +1504,13 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
   uint64_t sym_held = 0;
   uint64_t sym_before = 0;
   uint64_t ce_after_uplink = 0;
+  uint64_t ended_at = 0;
+  uint64_t first_sym_at = 0;
+  const uint64_t sym_total = static_cast<uint64_t>(beats_per_group(tb.job(downlink).spec, kSym)) *
+                             tb.job(downlink).spec.groups;
+  // The uplink job keeps its context until the downlink symbols are in, so
+  // that nothing but its end on RX can let them through
+  tb.hold_context_job = uplink;
   const uint64_t ce_uplink = static_cast<uint64_t>(beats_per_group(tb.job(uplink).spec, kCe)) *
                              tb.job(uplink).spec.groups;
   const uint64_t ce_start = tb.transfers(kCe);
@@ -1518,12 +1529,21 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
         tb.send(kRx, rest);
         stage = 1;
       }
+    } else {
+      if (!ended_at && tb.job(uplink).port[kRx].ended) ended_at = tb.cycle();
+      if (!first_sym_at && tb.transfers(kSym) > sym_start) first_sym_at = tb.cycle();
+      if (tb.transfers(kSym) - sym_start == sym_total) tb.hold_context_job = -1;
     }
   });
+  tb.hold_context_job = -1;
   tb.base().check(stage == 1, "%s: the RX error was never sent", name);
+  tb.base().check(ended_at && first_sym_at && first_sym_at <= ended_at + 16,
+                  "%s: uplink ended on RX at cycle %llu, first SYM beat at %llu", name,
+                  static_cast<unsigned long long>(ended_at),
+                  static_cast<unsigned long long>(first_sym_at));
   tb.base().check(sym_before == 0, "%s: %llu SYM beats taken before the uplink job ended", name,
                   static_cast<unsigned long long>(sym_before));
-  tb.base().check(tb.transfers(kSym) - sym_start == tb.beats(downlink, kSym).size(),
+  tb.base().check(tb.transfers(kSym) - sym_start == sym_total,
                   "%s: SYM took %llu beats", name,
                   static_cast<unsigned long long>(tb.transfers(kSym) - sym_start));
   tb.base().check(tb.transfers(kRx) - rx_start == rx.size(), "%s: RX took %llu of %zu beats",
