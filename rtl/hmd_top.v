@@ -883,11 +883,17 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
+  // Direction of each output beat
+  // A context keeps its direction until its end-of-job beat has left, so
+  // the beat's context tells its port.
+  assign beat_tx = ctx_dir[beat_ctx];
+
   hmd_egress u_egress (
       .clk               (clk),
       .rst_n             (rst_n),
       .kill              (kill),
       .s_beat_valid      (beat_valid),
+      .s_beat_tx         (beat_tx),
       .s_beat_data       (beat_data),
       .s_beat_bytes      (beat_bytes),
       .s_beat_ctx        (beat_ctx),
