@@ -783,7 +783,7 @@ module hmd_top #(
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
-      .app_shift_vec    ({{((`HMD_MAX_ANT - `HMD_MAX_LAYERS) * `HMD_SHIFT_W) {1'b0}}, app_shift_vec}),
+      .app_shift_vec    (app_shift_vec),
       .app_prm_vec      (app_prm_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -882,11 +882,6 @@ module hmd_top #(
       .m_beat_job_last  (beat_job_last),
       .m_beat_sat       (beat_sat)
   );
-
-  // Direction of each output beat
-  // A context keeps its direction until its end-of-job beat has left, so
-  // the beat's context tells its port.
-  assign beat_tx = ctx_dir[beat_ctx];
 
   hmd_egress u_egress (
       .clk               (clk),
