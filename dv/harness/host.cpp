@@ -138,30 +138,42 @@ JobBeats Host::make_beats(const JobRun& job, const std::vector<GroupData>& group
   JobBeats beats;
   for (int group = 0; group < job.spec.groups && group < int(groups.size()); ++group) {
     beats.ce.push_back(ce_beats(job.spec, group, groups[group], bench_->rng()));
-    beats.rx.push_back(rx_beats(job.spec, group, groups[group], bench_->rng()));
+    if (job.spec.downlink) {
+      beats.sym.push_back(sym_beats(job.spec, group, groups[group], bench_->rng()));
+    } else {
+      beats.rx.push_back(rx_beats(job.spec, group, groups[group], bench_->rng()));
+    }
   }
   return beats;
 }
 
 void Host::send(const JobBeats& beats, const SendPlan& plan) {
+  // Samples go to RX and layer symbols to SYM
+  const bool downlink = beats.rx.empty() && !beats.sym.empty();
+  const int port = downlink ? kSym : kRx;
+  const std::vector<std::vector<hmd::Beat>>& data = downlink ? beats.sym : beats.rx;
   for (size_t group = 0; group < beats.ce.size(); ++group) {
     const std::vector<hmd::Beat>& ce = beats.ce[group];
-    const std::vector<hmd::Beat>& rx = beats.rx[group];
+    const std::vector<hmd::Beat> none;
+    const std::vector<hmd::Beat>& rx = group < data.size() ? data[group] : none;
     if (!plan.serial) {
       bench_->source(kCe).push(ce);
-      bench_->source(kRx).push(rx);
+      bench_->source(port).push(rx);
       continue;
     }
     const size_t split = std::min(rx.size(), size_t(std::max(0, plan.ce_after)));
-    for (size_t i = 0; i < split; ++i) bench_->serial().push(kRx, rx[i]);
+    for (size_t i = 0; i < split; ++i) bench_->serial().push(port, rx[i]);
     for (const hmd::Beat& beat : ce) bench_->serial().push(kCe, beat);
-    for (size_t i = split; i < rx.size(); ++i) bench_->serial().push(kRx, rx[i]);
+    for (size_t i = split; i < rx.size(); ++i) bench_->serial().push(port, rx[i]);
   }
 }
 
 std::vector<GroupData> Host::make_groups(const JobSpec& spec, const ChannelSettings& channel) {
   std::vector<GroupData> groups;
-  for (int group = 0; group < spec.groups; ++group) groups.push_back(make_group(spec, channel, bench_->rng()));
+  for (int group = 0; group < spec.groups; ++group) {
+    groups.push_back(spec.downlink ? make_dl_group(spec, channel, bench_->rng())
+                                   : make_group(spec, channel, bench_->rng()));
+  }
   return groups;
 }
 
@@ -222,7 +234,11 @@ void Host::service() {
                     groups >> 16, groups & 0xFFFF, job->groups_out, job->ns_groups);
       bench_->error(text);
     }
-    if (!job->spec.symbols_out && saturated > job->llr_saturated) {
+    if (job->spec.downlink && saturated > job->tx_clamped) {
+      bench_->error("tag " + std::to_string(tag) + ": CMP_SAT " + std::to_string(saturated) +
+                    " exceeds the TX sample parts at full scale (" + std::to_string(job->tx_clamped) + ")");
+    }
+    if (!job->spec.downlink && !job->spec.symbols_out && saturated > job->llr_saturated) {
       bench_->error("tag " + std::to_string(tag) + ": CMP_SAT " + std::to_string(saturated) +
                     " exceeds the LLRs seen at +-127 (" + std::to_string(job->llr_saturated) + ")");
     }
@@ -344,7 +360,11 @@ void Host::on_output(int port, const hmd::Beat& beat, uint64_t cycle) {
   const int group = int(user_group(beat.user));
   const int per_element = job->spec.beats_per_element();
   const bool element_end = job->out_beat + 1 == per_element;
-  if (!job->spec.symbols_out) {
+  if (job->data_beats == 0) job->first_out_cycle = cycle;
+  job->last_out_cycle = cycle;
+  if (job->spec.downlink) {
+    check_tx(job, beat);
+  } else if (!job->spec.symbols_out) {
     const int first = job->out_beat * 64;
     const int used = std::min(64, job->spec.llr_count() - first);
     for (int i = 0; i < used; ++i) {
@@ -395,6 +415,28 @@ void Host::check_signs(JobRun* job, const hmd::Beat& beat, int group) {
       bench_->error(text);
     }
   }
+}
+
+// Spot checks of a TX beat that hold without the model
+void Host::check_tx(JobRun* job, const hmd::Beat& beat) {
+  const std::vector<int> blocks = job->spec.blocks();
+  const int block = blocks[size_t(job->out_beat) % blocks.size()];
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const uint32_t word = beat.data[lane];
+    const int ant = 16 * block + lane;
+    if (!((job->spec.mask >> ant) & 1) && word != 0 && job->tx_errors++ < 4) {
+      bench_->error("tag " + std::to_string(job->spec.tag) + ": TX lane of disabled antenna " +
+                    std::to_string(ant) + " is not zero");
+    }
+    for (int half = 0; half < 2; ++half) {
+      const uint32_t part = (word >> (16 * half)) & 0xFFFF;
+      job->tx_clamped += (part == 0x7FFF || part == 0x8000) ? 1 : 0;
+    }
+  }
+  if (beat.keep != ~uint64_t(0) && job->tx_errors++ < 4) {
+    bench_->error("tag " + std::to_string(job->spec.tag) + ": TX beat with TKEEP not all ones");
+  }
+  if (job->capture) job->captured.push_back(beat);
 }
 
 void Host::on_reset() {

@@ -46,12 +46,21 @@ struct JobRun {
   uint64_t llr_saturated = 0;
   uint64_t sign_checked = 0;
   uint64_t sign_errors = 0;
+
+  // Downlink output seen so far
+  uint64_t first_out_cycle = 0;
+  uint64_t last_out_cycle = 0;
+  uint64_t tx_clamped = 0;              // sample parts at -32768 or 32767
+  uint64_t tx_errors = 0;
+  bool capture = false;                 // keep the TX data beats in captured
+  std::vector<hmd::Beat> captured;
 };
 
 // Beats of a job, group by group
 struct JobBeats {
   std::vector<std::vector<hmd::Beat>> ce;
   std::vector<std::vector<hmd::Beat>> rx;
+  std::vector<std::vector<hmd::Beat>> sym;
 };
 
 // How a job's beats are offered. In serial order one host thread writes each
@@ -120,6 +129,7 @@ class Host : public Observer {
  private:
   bool wait_op(const OpPtr& op);
   void check_signs(JobRun* job, const hmd::Beat& beat, int group);
+  void check_tx(JobRun* job, const hmd::Beat& beat);
 
   Bench* bench_;
   std::vector<std::unique_ptr<JobRun>> jobs_;

@@ -44,7 +44,13 @@ int JobSpec::llr_count() const {
 }
 
 int JobSpec::beats_per_element() const {
+  if (downlink) return block_count();
   return symbols_out ? 1 : (llr_count() + 63) / 64;
+}
+
+void JobSpec::set_power(int layer, uint32_t value) {
+  const int shift = 16 * (layer % 2);
+  power[layer / 2] = (power[layer / 2] & ~(0xFFFFu << shift)) | ((value & 0xFFFF) << shift);
 }
 
 uint32_t JobSpec::control_word() const {
@@ -55,6 +61,20 @@ uint32_t JobSpec::control_word() const {
 
 std::string JobSpec::describe() const {
   static const char* const kMod[4] = {"QPSK", "16QAM", "64QAM", "256QAM"};
+  if (downlink) {
+    uint32_t low = 0xFFFF;
+    uint32_t high = 0;
+    for (int layer = 0; layer < layers; ++layer) {
+      low = std::min(low, power_of(layer));
+      high = std::max(high, power_of(layer));
+    }
+    char spread[32];
+    std::snprintf(spread, sizeof(spread), "%.1f dB", low > 0 ? 10.0 * std::log10(double(high) / low) : 99.0);
+    std::ostringstream text;
+    text << "tag " << tag << " DL " << antennas() << "x" << layers << " S=" << subcarriers() << " " << groups
+         << (groups == 1 ? " group" : " groups") << " spread " << spread << (reg == 0 ? " alpha 0" : "");
+    return text.str();
+  }
   bool uniform_mod = true;
   for (int layer = 1; layer < layers; ++layer) uniform_mod = uniform_mod && mod_of(layer) == mod_of(0);
   std::ostringstream text;
@@ -149,6 +169,41 @@ GroupData make_group(const JobSpec& spec, const ChannelSettings& channel, Rng& r
   return data;
 }
 
+GroupData make_dl_group(const JobSpec& spec, const ChannelSettings& channel, Rng& rng) {
+  GroupData data;
+  data.snr_db = channel.snr_db;
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const double h_part = channel.h_rms / std::sqrt(2.0);
+
+  // Draw the channel rows
+  data.h.assign(kNumAnt, std::vector<hmd::Cx>(spec.layers, hmd::Cx{0, 0}));
+  for (int ant = 0; ant < kNumAnt; ++ant) {
+    for (int layer = 0; layer < spec.layers; ++layer) {
+      hmd::Cx& value = data.h[ant][layer];
+      value.re = clamp16(normal(rng) * h_part);
+      value.im = clamp16(normal(rng) * h_part);
+      if (layer == channel.zero_layer) value = hmd::Cx{0, 0};
+      if (layer == channel.copy_layer) value = data.h[ant][0];
+    }
+  }
+
+  // Draw a modulation per layer and one symbol per element at F=12
+  std::vector<int> mods(spec.layers);
+  for (int layer = 0; layer < spec.layers; ++layer) mods[layer] = uniform_int(rng, 0, 3);
+  const double unit = 4096.0 * channel.symbol_gain;
+  data.sym.assign(spec.elements(), std::vector<hmd::Cx>(spec.layers, hmd::Cx{0, 0}));
+  for (int element = 0; element < spec.elements(); ++element) {
+    for (int layer = 0; layer < spec.layers; ++layer) {
+      const int q = hmd::bits_per_symbol(mods[layer]);
+      double re = 0.0;
+      double im = 0.0;
+      qam_point(mods[layer], unsigned(rng()) & ((1u << q) - 1), &re, &im);
+      data.sym[element][layer] = hmd::Cx{clamp16(re * unit), clamp16(im * unit)};
+    }
+  }
+  return data;
+}
+
 std::vector<hmd::Beat> ce_beats(const JobSpec& spec, int group, const GroupData& data, Rng& rng) {
   std::vector<hmd::Beat> beats;
   for (int block : spec.blocks()) {
@@ -182,6 +237,20 @@ std::vector<hmd::Beat> rx_beats(const JobSpec& spec, int group, const GroupData&
       beat.user = input_user(spec.tag, group, symbol);
       beats.push_back(beat);
     }
+  }
+  beats.back().last = true;
+  return beats;
+}
+
+std::vector<hmd::Beat> sym_beats(const JobSpec& spec, int group, const GroupData& data, Rng& rng) {
+  std::vector<hmd::Beat> beats;
+  for (int element = 0; element < spec.elements(); ++element) {
+    hmd::Beat beat;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      beat.data[lane] = lane < spec.layers ? pack(data.sym[element][lane]) : junk(rng);
+    }
+    beat.user = input_user(spec.tag, group, element / spec.subcarriers());
+    beats.push_back(beat);
   }
   beats.back().last = true;
   return beats;
@@ -333,6 +402,12 @@ bool load_reference(const std::string& path, std::vector<CaseGroup>* groups, std
     }
   }
   return true;
+}
+
+bool load_dl_groups(const std::string& path, std::vector<CaseGroup>* groups, std::string* error) {
+  (void)groups;
+  *error = path + ": the downlink groups format is not read yet";
+  return false;
 }
 
 }  // namespace tb

@@ -60,7 +60,10 @@ struct JobSpec {
   int llr_count() const;
   int ce_beats() const { return block_count() * layers; }
   int rx_beats() const { return elements() * block_count(); }
+  int sym_beats() const { return elements(); }
   int beats_per_element() const;
+  uint32_t power_of(int layer) const { return (power[layer / 2] >> (16 * (layer % 2))) & 0xFFFF; }
+  void set_power(int layer, uint32_t value);
   uint32_t control_word() const;
   std::string describe() const;
 };
@@ -73,6 +76,7 @@ struct GroupData {
   std::vector<std::vector<uint8_t>> bits;     // [element][llr number]
   std::vector<std::vector<uint8_t>> ref_bits; // [element][llr number]
   std::vector<std::vector<float>> ref_margin; // [element][llr number], level units
+  std::vector<std::vector<hmd::Cx>> sym;      // [element][layer], downlink symbols at F=12
   double snr_db = 0.0;
 };
 
@@ -81,6 +85,7 @@ struct ChannelSettings {
   double h_rms = kChannelRms;
   int zero_layer = -1;        // this layer's channel column is zero
   int copy_layer = -1;        // this layer's column copies layer 0
+  double symbol_gain = 1.0;   // downlink symbol amplitude against unit power
 };
 
 // Noise variance in squared estimate LSBs for a per-antenna SNR
@@ -91,9 +96,16 @@ void qam_point(int mod_code, unsigned bits, double* re, double* im);
 
 GroupData make_group(const JobSpec& spec, const ChannelSettings& channel, Rng& rng);
 
+// Downlink group: the channel rows and one QAM symbol per element and layer
+GroupData make_dl_group(const JobSpec& spec, const ChannelSettings& channel, Rng& rng);
+
 // Beats of one group, with random data on the lanes of disabled antennas
 std::vector<hmd::Beat> ce_beats(const JobSpec& spec, int group, const GroupData& data, Rng& rng);
 std::vector<hmd::Beat> rx_beats(const JobSpec& spec, int group, const GroupData& data, Rng& rng);
+
+// Layer-symbol beats of one downlink group, with random data in the lanes at
+// or above L
+std::vector<hmd::Beat> sym_beats(const JobSpec& spec, int group, const GroupData& data, Rng& rng);
 
 uint32_t input_user(int tag, int group, int symbol);
 
@@ -108,6 +120,9 @@ struct CaseGroup {
 
 bool load_groups(const std::string& path, std::vector<CaseGroup>* groups, std::string* error);
 bool load_reference(const std::string& path, std::vector<CaseGroup>* groups, std::string* error);
+
+// Downlink groups of dv/scripts/gen_groups.py --preset downlink
+bool load_dl_groups(const std::string& path, std::vector<CaseGroup>* groups, std::string* error);
 
 }  // namespace tb
 

@@ -915,6 +915,9 @@ const TestEntry kTests[] = {
     {"errors", test_errors, "aborts, port errors, windows and refusals"},
     {"reset", test_reset, "reset in traffic and the first cycle after it"},
     {"review", test_review, "design-review cases"},
+    {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
+    {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
+    {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
 };
 
 }  // namespace

@@ -18,6 +18,12 @@ struct TestEntry {
 };
 
 const TestEntry* find_test(const std::string& name);
+
+// Downlink scenarios
+std::string test_downlink(Bench& bench, Host& host);
+std::string test_dl_accuracy(Bench& bench, Host& host);
+std::string test_dl_throughput(Bench& bench, Host& host);
+
 void list_tests();
 
 }  // namespace tb
