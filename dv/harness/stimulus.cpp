@@ -260,6 +260,7 @@ std::vector<hmd::Beat> sym_beats(const JobSpec& spec, int group, const GroupData
 namespace {
 
 constexpr int kHeaderWords = 16;
+constexpr int kDlHeaderWords = 24;
 
 class Reader {
  public:
@@ -405,9 +406,66 @@ bool load_reference(const std::string& path, std::vector<CaseGroup>* groups, std
 }
 
 bool load_dl_groups(const std::string& path, std::vector<CaseGroup>* groups, std::string* error) {
-  (void)groups;
-  *error = path + ": the downlink groups format is not read yet";
-  return false;
+  Reader in(path);
+  int32_t count = 0;
+  if (!in.ok() || !in.magic("HMDDLG1") || !in.read(&count, 1)) {
+    *error = path + ": not a downlink groups file";
+    return false;
+  }
+  for (int index = 0; index < count; ++index) {
+    uint32_t header[kDlHeaderWords];
+    if (!in.read(header, kDlHeaderWords)) {
+      *error = path + ": truncated header of group " + std::to_string(index);
+      return false;
+    }
+    CaseGroup item;
+    JobSpec& spec = item.spec;
+    const int num_ant = int(header[0]);
+    spec.downlink = true;
+    spec.layers = int(header[1]);
+    spec.gsize = int(header[2]);
+    const int elements = int(header[3]);
+    item.data.snr_db = int32_t(header[4]) / 1000.0;
+    spec.reg = header[5];
+    spec.mod = header[7];
+    spec.mask = uint64_t(header[8]) | (uint64_t(header[9]) << 32);
+    item.zero_layer = int32_t(header[10]);
+    item.copy_layer = int32_t(header[11]);
+    for (int i = 0; i < 8; ++i) spec.power[i] = header[16 + i];
+
+    // The LLR scale is ignored on the downlink but must pass the range check
+    spec.llr_scale = 1024;
+    if (num_ant != kNumAnt || spec.layers < 1 || spec.layers > kNumLayers || elements != spec.elements()) {
+      *error = path + ": group " + std::to_string(index) + " does not fit this build";
+      return false;
+    }
+
+    std::vector<int16_t> h(size_t(num_ant) * spec.layers * 2);
+    std::vector<int16_t> symbols(size_t(elements) * kLanes * 2);
+    std::vector<uint8_t> bits(size_t(elements) * spec.layers * 8);
+    if (!in.read(h.data(), h.size()) || !in.read(symbols.data(), symbols.size()) ||
+        !in.read(bits.data(), bits.size())) {
+      *error = path + ": truncated data of group " + std::to_string(index);
+      return false;
+    }
+    GroupData& data = item.data;
+    data.h.assign(num_ant, std::vector<hmd::Cx>(spec.layers));
+    for (int ant = 0; ant < num_ant; ++ant) {
+      for (int layer = 0; layer < spec.layers; ++layer) {
+        const size_t at = (size_t(ant) * spec.layers + layer) * 2;
+        data.h[ant][layer] = hmd::Cx{h[at], h[at + 1]};
+      }
+    }
+    data.sym.assign(elements, std::vector<hmd::Cx>(spec.layers));
+    for (int element = 0; element < elements; ++element) {
+      for (int layer = 0; layer < spec.layers; ++layer) {
+        const size_t at = (size_t(element) * kLanes + layer) * 2;
+        data.sym[element][layer] = hmd::Cx{symbols[at], symbols[at + 1]};
+      }
+    }
+    groups->push_back(std::move(item));
+  }
+  return true;
 }
 
 }  // namespace tb

@@ -389,6 +389,19 @@ void dl_abort_build(Bench& bench, Host& host) {
   }
 }
 
+// A refused push fails the case, and the jobs that were pushed run plainly
+bool pushed_both(Bench& bench, Host& host, std::initializer_list<std::pair<JobRun*, std::vector<GroupData>*>> jobs) {
+  bool all = true;
+  for (const auto& entry : jobs) all = all && entry.first != nullptr;
+  if (all) return true;
+  bench.error("push refused with reason " + std::to_string(host.last_reason()));
+  for (const auto& entry : jobs) {
+    if (entry.first != nullptr) host.send(host.make_beats(*entry.first, *entry.second));
+  }
+  host.drain(kJobTimeout);
+  return false;
+}
+
 // A wrong tag on one data port while a job of the other direction streams
 // on the other
 void cross_tag_errors(Bench& bench, Host& host) {
@@ -406,12 +419,9 @@ void cross_tag_errors(Bench& bench, Host& host) {
     std::vector<GroupData> down_data = host.make_groups(down, ChannelSettings());
     JobRun* first = host.submit(downlink_first ? down : up);
     JobRun* second = host.submit(downlink_first ? up : down);
-    if (first == nullptr || second == nullptr) {
-      bench.error("push refused with reason " + std::to_string(host.last_reason()));
-      return;
-    }
     JobRun* up_job = downlink_first ? second : first;
     JobRun* down_job = downlink_first ? first : second;
+    if (!pushed_both(bench, host, {{up_job, &up_data}, {down_job, &down_data}})) return;
     JobBeats up_beats = host.make_beats(*up_job, up_data);
     JobBeats down_beats = host.make_beats(*down_job, down_data);
     const int stranger = unused_tag(host, {up.tag, down.tag});
@@ -441,10 +451,7 @@ void cross_tag_errors(Bench& bench, Host& host) {
     std::vector<GroupData> later_data = host.make_groups(later, ChannelSettings());
     JobRun* early_job = host.submit(early);
     JobRun* later_job = host.submit(later);
-    if (early_job == nullptr || later_job == nullptr) {
-      bench.error("push refused with reason " + std::to_string(host.last_reason()));
-      return;
-    }
+    if (!pushed_both(bench, host, {{early_job, &early_data}, {later_job, &later_data}})) return;
     JobBeats early_beats = host.make_beats(*early_job, early_data);
     JobBeats later_beats = host.make_beats(*later_job, later_data);
     std::vector<hmd::Beat>& stream = error_on_sym ? early_beats.sym[0] : early_beats.rx[0];
@@ -514,7 +521,7 @@ std::string test_downlink(Bench& bench, Host& host) {
 }
 
 // NumPy downlink groups through the block, with the TX samples of every group
-// written for dv/tests/top_dl_accuracy/dl_accuracy.py
+// written for dv/scripts/rzf_ref.py
 std::string test_dl_accuracy(Bench& bench, Host& host) {
   start(bench, host);
   std::vector<CaseGroup> cases;
@@ -534,7 +541,7 @@ std::string test_dl_accuracy(Bench& bench, Host& host) {
   const std::string path = "tx.bin";
   std::ofstream out(path, std::ios::binary);
   const int32_t count = int32_t(limit);
-  out.write("HMDTX1\0\0", 8);
+  out.write("HMDTXO1\0", 8);
   out.write(reinterpret_cast<const char*>(&count), sizeof(count));
 
   // Writes the ended jobs in push order, so that the file follows the groups
@@ -545,10 +552,9 @@ std::string test_dl_accuracy(Bench& bench, Host& host) {
       JobRun* job = runs[written];
       const int elements = cases[written].spec.elements();
       std::vector<int16_t> samples(size_t(elements) * kNumAnt * 2, 0);
-      int32_t header[4] = {elements, kNumAnt, -1, 0};
+      int32_t header[2] = {elements, 0};
       if (job != nullptr) {
-        header[2] = job->eoj ? job->status : -1;
-        header[3] = int32_t(job->ns_groups);
+        header[1] = job->ns_groups > 0 ? 1 : 0;
         const std::vector<int> blocks = job->spec.blocks();
         const size_t beats = std::min(job->captured.size(), size_t(elements) * blocks.size());
         for (size_t i = 0; i < beats; ++i) {

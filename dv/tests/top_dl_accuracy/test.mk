@@ -1,0 +1,26 @@
+# Precoded TX samples of NumPy downlink groups through hmd_top, against NumPy's
+# double-precision RZF precoder, with each layer's delivered power estimated by
+# least squares
+
+include dv/harness/harness.mk
+
+#   $(call dl_accuracy_rules,NAME,GROUPS,SEED,TARGET)
+define dl_accuracy_rules
+$(BUILD_DIR)/$(1)_sim/downlink.groups: dv/scripts/gen_groups.py
+	@mkdir -p $$(@D)
+	@$(PYTHON) dv/scripts/gen_groups.py --preset downlink --count $(2) --seed $(3) --out $$@.part && mv $$@.part $$@
+
+$(call hmd_top_run,$(1)-sim,$(1)_sim,+test=dl_accuracy +seed=$(3) +verilator+seed+$(3) +cases=downlink.groups,\
+    $(BUILD_DIR)/$(1)_sim/downlink.groups)
+
+.PHONY: $(4)
+$(4): $(1)-sim
+	@cd $(BUILD_DIR)/$(1)_sim && $(PYTHON) $(abspath dv/scripts/rzf_ref.py) downlink.groups --out rzf.ref \
+	    --tx tx.bin --limit-db -40 --power-db 0.1 --target "make $(4)" \
+	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
+endef
+
+TESTS += top_dl_accuracy
+
+$(eval $(call dl_accuracy_rules,top_dl_accuracy,300,91,test-top_dl_accuracy))
+$(eval $(call dl_accuracy_rules,top_dl_accuracy_2000,2000,92,top-dl-accuracy-2000))
