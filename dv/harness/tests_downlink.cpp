@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdarg>
 #include <cstdio>
 #include <fstream>
@@ -17,6 +18,7 @@ constexpr uint64_t kJobTimeout = 4000000;
 constexpr double kCyclesPerElementLimit = 5.99;
 constexpr uint64_t kLatencyReference = 900;
 constexpr uint32_t kPowerSpread = 251;
+constexpr double kPowerErrorDb = 0.1;
 constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 
 std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
@@ -487,6 +489,112 @@ void dl_near_singular(Bench& bench, Host& host) {
   }
 }
 
+// Each layer's delivered power, from a least-squares fit of the TX samples to
+// the layer symbols over the group's elements (tx = P s, solved through the
+// normal equations)
+std::vector<double> delivered_powers(const JobSpec& spec, const GroupData& data, const std::vector<hmd::Beat>& beats) {
+  using Complex = std::complex<double>;
+  const int layers = spec.layers;
+  const std::vector<int> blocks = spec.blocks();
+  const int elements = spec.elements();
+  std::vector<std::vector<Complex>> gram(layers, std::vector<Complex>(layers));
+  std::vector<std::vector<Complex>> right(layers, std::vector<Complex>(kNumAnt));
+  for (int element = 0; element < elements; ++element) {
+    std::vector<Complex> symbol(layers);
+    for (int layer = 0; layer < layers; ++layer) {
+      symbol[layer] = Complex(double(data.sym[element][layer].re), double(data.sym[element][layer].im)) / 4096.0;
+    }
+    for (int i = 0; i < layers; ++i) {
+      for (int j = 0; j < layers; ++j) gram[i][j] += std::conj(symbol[i]) * symbol[j];
+    }
+    for (size_t b = 0; b < blocks.size(); ++b) {
+      const hmd::Beat& beat = beats[size_t(element) * blocks.size() + b];
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const Complex sample(double(int16_t(beat.data[lane] & 0xFFFF)), double(int16_t(beat.data[lane] >> 16)));
+        for (int i = 0; i < layers; ++i) right[i][16 * blocks[b] + lane] += std::conj(symbol[i]) * sample / 4096.0;
+      }
+    }
+  }
+
+  // Gaussian elimination with partial pivoting
+  for (int col = 0; col < layers; ++col) {
+    int best = col;
+    for (int row = col + 1; row < layers; ++row) {
+      if (std::abs(gram[row][col]) > std::abs(gram[best][col])) best = row;
+    }
+    std::swap(gram[col], gram[best]);
+    std::swap(right[col], right[best]);
+    if (std::abs(gram[col][col]) < 1e-12) return {};
+    for (int row = 0; row < layers; ++row) {
+      if (row == col) continue;
+      const Complex factor = gram[row][col] / gram[col][col];
+      for (int k = col; k < layers; ++k) gram[row][k] -= factor * gram[col][k];
+      for (int ant = 0; ant < kNumAnt; ++ant) right[row][ant] -= factor * right[col][ant];
+    }
+  }
+  std::vector<double> powers(layers, 0.0);
+  for (int layer = 0; layer < layers; ++layer) {
+    for (int ant = 0; ant < kNumAnt; ++ant) powers[layer] += std::norm(right[layer][ant] / gram[layer][layer]);
+  }
+  return powers;
+}
+
+// Delivered layer powers at the widest spread, held to the programmed powers
+// by least squares, without the model
+double power_spread_check(Bench& bench, Host& host) {
+  const struct {
+    int antennas;
+    int layers;
+  } kShapes[] = {{64, 2}, {64, 2}, {64, 4}, {64, 16}, {32, 8}, {16, 16}};
+  double worst = 0.0;
+  std::printf("[%s] delivered layer power at a 24 dB spread, least squares over each group's elements\n",
+              bench.options().test.c_str());
+  std::printf("  %-44s %6s %10s %12s %10s\n", "job", "layer", "power", "delivered", "error dB");
+  for (const auto& shape : kShapes) {
+    JobSpec spec = fixed_spec(true, shape.antennas, shape.layers, 0, 2, bench.rng());
+    set_widest_powers(bench.rng(), &spec);
+    spec.reg = reg_for(20.0);
+    spec.tag = host.free_tag();
+    const std::vector<GroupData> data = host.make_groups(spec, ChannelSettings());
+    JobRun* job = host.run_job(spec, data);
+    if (job == nullptr) continue;
+    job->capture = true;
+    host.drain(kJobTimeout);
+    expect_complete(bench, job);
+    const size_t per_group = size_t(spec.elements()) * size_t(spec.block_count());
+    if (job->captured.size() != per_group * size_t(spec.groups)) {
+      bench.error(spec.describe() + ": TX beats missing for the power check");
+      continue;
+    }
+    for (int group = 0; group < spec.groups; ++group) {
+      const std::vector<hmd::Beat> beats(job->captured.begin() + long(per_group * group),
+                                         job->captured.begin() + long(per_group * (group + 1)));
+      const std::vector<double> powers = delivered_powers(spec, data[group], beats);
+      if (powers.empty()) {
+        bench.error(spec.describe() + ": the symbols do not determine every layer");
+        continue;
+      }
+      for (int layer = 0; layer < spec.layers; ++layer) {
+        const double programmed = double(spec.power_of(layer)) / 16384.0;
+        const double error = 10.0 * std::log10(powers[layer] / programmed);
+        worst = std::max(worst, std::fabs(error));
+        if (group == 0 && (layer < 2 || layer == spec.layers - 1)) {
+          std::printf("  %-44s %6d %10.5f %12.5f %+10.4f\n", spec.describe().c_str(), layer, programmed,
+                      powers[layer], error);
+        }
+        if (std::fabs(error) > kPowerErrorDb) {
+          bench.error(format("%s group %d layer %d: delivered power %.5f against %.5f programmed, %+.3f dB",
+                             spec.describe().c_str(), group, layer, powers[layer], programmed, error));
+        }
+      }
+    }
+    std::vector<hmd::Beat>().swap(job->captured);
+  }
+  std::printf("[%s] delivered layer power within %.4f dB of the programmed power, limit %.2f dB\n",
+              bench.options().test.c_str(), worst, kPowerErrorDb);
+  return worst;
+}
+
 }  // namespace
 
 // Random downlink jobs and the downlink's corner cases, bit-exact
@@ -498,6 +606,7 @@ std::string test_downlink(Bench& bench, Host& host) {
   dl_refusals(bench, host);
   const int dl_groups = dl_random(bench, host, total, &coverage);
   dl_near_singular(bench, host);
+  const double power_error = power_spread_check(bench, host);
 
   progress(bench, "uplink and downlink jobs in one random sequence");
   const int mixed_groups = mixed_random(bench, host, total / 2, &coverage);
@@ -516,8 +625,8 @@ std::string test_downlink(Bench& bench, Host& host) {
   std::printf("[%s] groups by setting\n", bench.options().test.c_str());
   for (const auto& entry : coverage) std::printf("  %-20s %6d\n", entry.first.c_str(), entry.second);
   std::printf("[%s] %d completion records read and checked\n", bench.options().test.c_str(), host.records_checked());
-  return format("%d random downlink groups and %d mixed groups bit-exact, %zu jobs in all", dl_groups, mixed_groups,
-                host.jobs().size());
+  return format("%d random downlink groups and %d mixed groups bit-exact, %zu jobs in all, layer power within %.4f dB",
+                dl_groups, mixed_groups, host.jobs().size(), power_error);
 }
 
 // NumPy downlink groups through the block, with the TX samples of every group
