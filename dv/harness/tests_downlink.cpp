@@ -76,9 +76,9 @@ uint64_t pick_mask(Rng& rng, int antennas) {
 // at each end of the spread.
 void set_powers(Rng& rng, JobSpec* spec, double spread_db) {
   const double high = std::exp(uniform(rng, std::log(4096.0), std::log(65535.0)));
-  const double ratio = std::pow(10.0, spread_db / 10.0);
+  const double ratio = std::min(std::pow(10.0, spread_db / 10.0), double(kPowerSpread));
   const uint32_t top = uint32_t(std::lround(high));
-  const uint32_t bottom = std::max<uint32_t>(1, uint32_t(std::ceil(high / ratio)));
+  const uint32_t bottom = std::max<uint32_t>(1, uint32_t(std::ceil(double(top) / ratio)));
   std::vector<uint32_t> powers(16, 0);
   for (int layer = 0; layer < 16; ++layer) {
     if (layer < spec->layers) {
@@ -730,7 +730,7 @@ std::string test_dl_throughput(Bench& bench, Host& host) {
   monitors.print_throughput("downlink throughput (make test-top_dl_throughput)");
   monitors.print_latency("downlink latency under load, last estimate beat to first TX beat "
                          "(make test-top_dl_throughput)",
-                         bench.options().verbose);
+                         true);
   const double cycles = monitors.cycles_per_element();
   const uint64_t loaded = monitors.latency_max();
   if (monitors.elements() == 0 || cycles > kCyclesPerElementLimit) {
