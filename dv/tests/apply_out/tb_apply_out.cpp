@@ -227,9 +227,9 @@ void pack_element(const Job& job, const Group& group, Element& e, bool group_las
 }
 
 // Downlink: coefficients, shifts and layer symbols of one group
-// tx = sat16(rnd(sum over l < L of cm[k][l] * s[l], sh[k])), computed with
-// the model's operators. Lanes at or above L carry values that must be
-// ignored, and the layer coefficients of disabled antennas are zero.
+// A realistic group takes its coefficients from the model's precoder build,
+// the others are random. Lanes at or above L carry values that must be
+// ignored.
 Group make_dl_group(const Job& job, int index, bool realistic) {
     Group g;
     g.index = index;
@@ -244,17 +244,61 @@ Group make_dl_group(const Job& job, int index, bool realistic) {
         g.params.push_back(hmd::layer_params(g.dd[l], g.f, g.reg, job.llrs));
     }
 
-    const int span = realistic ? rand_int(10, 14) : rand_int(6, 15);
-    g.cm.assign(kNumAnt, std::vector<hmd::Cx>(kNumLayers, hmd::Cx{0, 0}));
-    g.ant_sh.assign(kNumAnt, 0);
-    for (int k = 0; k < kNumAnt; k++) {
-        const bool enabled = (job.mask >> k) & 1;
-        for (int l = 0; l < kNumLayers; l++) {
-            if (l >= L || enabled) {
-                g.cm[k][l] = hmd::Cx{rand_int(-(1 << span), (1 << span) - 1), rand_int(-(1 << span), (1 << span) - 1)};
+    hmd::PrecodeOut p{};
+    if (realistic) {
+        hmd::GroupIn in;
+        in.layers = L;
+        in.mask = job.mask;
+        in.num_ant = kNumAnt;
+        in.h.assign(kNumAnt, std::vector<hmd::Cx>(L, hmd::Cx{0, 0}));
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < L; l++) {
+                if ((job.mask >> k) & 1) {
+                    in.h[k][l] = hmd::Cx{clamp16(1200.0 * rand_normal()), clamp16(1200.0 * rand_normal())};
+                }
             }
         }
-        g.ant_sh[k] = rand_int(12, 21);
+        in.reg = uint32_t(rand_int(0, 1 << 20));
+        std::vector<uint32_t> power;
+        const int weakest = rand_int(65, 16384);
+        for (int l = 0; l < L; l++) power.push_back(uint32_t(rand_int(weakest, std::min(65535, 251 * weakest))));
+        p = hmd::precode_build(in, power);
+        g.ns = p.near_singular;
+
+        // The apply array relies on the coefficients of disabled antennas
+        // being zero
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < L; l++) {
+                if (!((job.mask >> k) & 1)) {
+                    CHECK(p.Cm[k][l].re == 0 && p.Cm[k][l].im == 0, "model coefficient of disabled antenna %d", k);
+                }
+            }
+        }
+    } else {
+        const int span = rand_int(6, 15);
+        p.layers = L;
+        p.num_ant = kNumAnt;
+        p.mask = job.mask;
+        p.Cm.assign(kNumAnt, std::vector<hmd::Cx>(L, hmd::Cx{0, 0}));
+        p.sh.assign(kNumAnt, 0);
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < L; l++) {
+                if ((job.mask >> k) & 1) {
+                    p.Cm[k][l] = hmd::Cx{rand_int(-(1 << span), (1 << span) - 1),
+                                         rand_int(-(1 << span), (1 << span) - 1)};
+                }
+            }
+            p.sh[k] = rand_int(12, 21);
+        }
+    }
+
+    // Slot contents, with values the array must ignore above L
+    g.cm.assign(kNumAnt, std::vector<hmd::Cx>(kNumLayers, hmd::Cx{0, 0}));
+    g.ant_sh = p.sh;
+    for (int k = 0; k < kNumAnt; k++) {
+        for (int l = 0; l < kNumLayers; l++) {
+            g.cm[k][l] = (l < L) ? p.Cm[k][l] : hmd::Cx{rand_int(-32768, 32767), rand_int(-32768, 32767)};
+        }
     }
 
     const int elements = 14 * job.subcarriers;
@@ -276,28 +320,22 @@ Group make_dl_group(const Job& job, int index, bool realistic) {
                               (uint32_t(g.ns) << 23);
         el.out.saturated = 0;
         for (std::size_t bi = 0; bi < job.active_blocks.size(); bi++) {
+            // One beat per active block, with that block's saturations
             const int b = job.active_blocks[bi];
+            hmd::PrecodeOut block = p;
+            block.mask = job.mask & (uint64_t(0xFFFF) << (16 * b));
+            const hmd::TxOut t = hmd::apply_tx(block, el.s);
             Beat beat;
             beat.data.assign(64, 0);
             for (int a = 0; a < 16; a++) {
-                const int k = 16 * b + a;
-                hmd::Wide acc_re = 0, acc_im = 0;
-                for (int l = 0; l < L; l++) {
-                    const hmd::Cx c = g.cm[k][l];
-                    acc_re += hmd::Wide(c.re) * el.s[l].re - hmd::Wide(c.im) * el.s[l].im;
-                    acc_im += hmd::Wide(c.re) * el.s[l].im + hmd::Wide(c.im) * el.s[l].re;
-                }
-                const int64_t r_re = hmd::rnd(acc_re, g.ant_sh[k]);
-                const int64_t r_im = hmd::rnd(acc_im, g.ant_sh[k]);
-                const int64_t t_re = hmd::sat(r_re, 16);
-                const int64_t t_im = hmd::sat(r_im, 16);
-                beat.sat += (t_re != r_re) + (t_im != r_im);
-                const uint32_t lane = (uint32_t(t_im & 0xFFFF) << 16) | uint32_t(t_re & 0xFFFF);
+                const hmd::Cx v = t.tx[16 * b + a];
+                const uint32_t lane = (uint32_t(v.im & 0xFFFF) << 16) | uint32_t(v.re & 0xFFFF);
                 for (int i = 0; i < 4; i++) beat.data[4 * a + i] = uint8_t(lane >> (8 * i));
             }
             beat.keep = ~uint64_t(0);
             beat.user = user;
             beat.last = group_last && bi + 1 == job.active_blocks.size();
+            beat.sat = t.saturated;
             el.out.saturated += beat.sat;
             el.beats.push_back(beat);
         }
