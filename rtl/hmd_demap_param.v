@@ -46,7 +46,7 @@ module hmd_demap_param (
 
   // Pipeline depth from the request register to the request FIFO
   localparam FRONT_STAGES = 9;
-  // From the launch register to the slot write
+  // From the results to the slot write
   localparam BACK_STAGES = 9;
 
   localparam [ONE_W-1:0] ONE = 25'd1 << 24;
@@ -281,7 +281,6 @@ module hmd_demap_param (
   wire [    ONE_W-1:0] issue_gain;
   wire [    NU2_W-1:0] issue_noise;
   wire [    ONE_W-1:0] issue_c1;
-  reg                  phase_reg;
 
   assign request_push = front_valid_reg[FRONT_STAGES];
 
@@ -307,74 +306,57 @@ module hmd_demap_param (
 
   assign {issue_layer, issue_gain, issue_noise, issue_c1} = fifo_data;
 
-  // Issue 1/muc, then 1/nu2
+  // Issue 1/muc and 1/nu2 together
+  // The shared unit takes 1/muc when hmd_chol leaves it a cycle, and a unit
+  // of the step's own takes 1/nu2 in the same cycle. Both have the same
+  // latency, so the two results of a layer come back together.
+  wire                       issue;
+  wire                       noise_rsp_valid;
+  wire [ `HMD_RCP_TAG_W-1:0] noise_tag;
+  wire [ `HMD_RCP_EXP_W-1:0] noise_exp;
+  wire [`HMD_RCP_MANT_W-1:0] noise_recip;
+  wire                       noise_ready;
+  wire                       noise_other_ready;
+  wire                       noise_other_valid;
+  wire [`HMD_RCP_MANT_W-1:0] noise_isqrt;
+  wire                       noise_zero;
+
+  assign issue = fifo_valid && demap_req_ready;
   assign demap_req_valid = fifo_valid;
-  assign demap_req_value = phase_reg ? {8'd0, issue_noise} : {7'd0, issue_gain};
-  assign demap_req_tag = {3'd0, phase_reg, issue_layer};
-  assign issue_pop = fifo_valid && demap_req_ready && phase_reg;
+  assign demap_req_value = {7'd0, issue_gain};
+  assign demap_req_tag = {4'd0, issue_layer};
+  assign issue_pop = issue;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phase_reg <= 1'b0;
-    end else if (fifo_valid && demap_req_ready) begin
-      phase_reg <= !phase_reg;
-    end
-  end
+  hmd_recip u_noise_recip (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .chol_req_valid (issue),
+      .chol_req_ready (noise_ready),
+      .chol_req_value ({8'd0, issue_noise}),
+      .chol_req_tag   ({4'd0, issue_layer}),
+      .demap_req_valid(1'b0),
+      .demap_req_ready(noise_other_ready),
+      .demap_req_value({`HMD_RCP_IN_W{1'b0}}),
+      .demap_req_tag  ({`HMD_RCP_TAG_W{1'b0}}),
+      .chol_rsp_valid (noise_rsp_valid),
+      .demap_rsp_valid(noise_other_valid),
+      .rsp_tag        (noise_tag),
+      .rsp_exp        (noise_exp),
+      .rsp_recip      (noise_recip),
+      .rsp_isqrt      (noise_isqrt),
+      .rsp_zero       (noise_zero)
+  );
 
-  // Store results by layer
-  reg  [ LAYERS*ONE_W-1:0] c1_table;
-  reg  [ LAYERS*EXP_W-1:0] kg_table;
-  reg  [LAYERS*MANT_W-1:0] mg_table;
-  reg  [ LAYERS*EXP_W-1:0] kn_table;
-  reg  [LAYERS*MANT_W-1:0] mn_table;
-  reg  [       LAYERS-1:0] have_gain_reg;
-  reg  [       LAYERS-1:0] have_noise_reg;
-  reg                      launch_reg;
-  reg  [              3:0] launch_layer_reg;
+  // Keep c1 by layer until its results are back
+  reg [LAYERS*ONE_W-1:0] c1_table;
 
-  wire                     response_noise;
-  wire [              3:0] response_layer;
-  wire                     pair_complete;
+  wire [3:0] response_layer;
 
-  assign response_noise = rsp_tag[4];
   assign response_layer = rsp_tag[3:0];
-  assign pair_complete  = response_noise ? have_gain_reg[response_layer]
-                                         : have_noise_reg[response_layer];
 
   always @(posedge clk) begin
-    if (fifo_valid && demap_req_ready && !phase_reg) begin
+    if (issue) begin
       c1_table[issue_layer*ONE_W+:ONE_W] <= issue_c1;
-    end
-    if (demap_rsp_valid) begin
-      if (response_noise) begin
-        kn_table[response_layer*EXP_W+:EXP_W]   <= rsp_exp;
-        mn_table[response_layer*MANT_W+:MANT_W] <= rsp_recip;
-      end else begin
-        kg_table[response_layer*EXP_W+:EXP_W]   <= rsp_exp;
-        mg_table[response_layer*MANT_W+:MANT_W] <= rsp_recip;
-      end
-    end
-    launch_layer_reg <= response_layer;
-  end
-
-  // A layer goes on once both of its results are in, in either order
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      have_gain_reg  <= {LAYERS{1'b0}};
-      have_noise_reg <= {LAYERS{1'b0}};
-      launch_reg     <= 1'b0;
-    end else begin
-      launch_reg <= demap_rsp_valid && pair_complete;
-      if (demap_rsp_valid) begin
-        if (pair_complete) begin
-          have_gain_reg[response_layer]  <= 1'b0;
-          have_noise_reg[response_layer] <= 1'b0;
-        end else if (response_noise) begin
-          have_noise_reg[response_layer] <= 1'b1;
-        end else begin
-          have_gain_reg[response_layer] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -386,8 +368,8 @@ module hmd_demap_param (
   reg         [  C2_W-1:0] c2_reg;
 
   always @(posedge clk) begin
-    c1_launch_reg <= c1_table[launch_layer_reg*ONE_W+:ONE_W];
-    mn_launch_reg <= mn_table[launch_layer_reg*MANT_W+:MANT_W];
+    c1_launch_reg <= c1_table[response_layer*ONE_W+:ONE_W];
+    mn_launch_reg <= noise_recip;
   end
 
   hmd_demap_mul #(
@@ -478,10 +460,10 @@ module hmd_demap_param (
   always @(posedge clk) begin
     side_reg <= {
       side_reg[(BACK_STAGES-1)*SIDE_W-1:0],
-      launch_layer_reg,
-      kn_table[launch_layer_reg*EXP_W+:EXP_W],
-      kg_table[launch_layer_reg*EXP_W+:EXP_W],
-      mg_table[launch_layer_reg*MANT_W+:MANT_W]
+      response_layer,
+      noise_exp,
+      rsp_exp,
+      rsp_recip
     };
   end
 
@@ -489,7 +471,7 @@ module hmd_demap_param (
     if (!rst_n) begin
       back_valid_reg <= {BACK_STAGES{1'b0}};
     end else begin
-      back_valid_reg <= {back_valid_reg[BACK_STAGES-2:0], launch_reg};
+      back_valid_reg <= {back_valid_reg[BACK_STAGES-2:0], demap_rsp_valid};
     end
   end
 
@@ -519,6 +501,8 @@ module hmd_demap_param (
                             square_product[51:50], nu2_round[25], c1_round[27:26], c1_round[0],
                             nu2_round[0], gain_product[50:49], c2_round[28], c2_round[0],
                             scale_product[44:43], cm_shifted[C3_W-1:17], cm_round[0], eta_round[0],
-                            side_layer, side_kg, side_mg, write_kn, rsp_tag[7:5]};
+                            side_layer, side_kg, side_mg, write_kn, rsp_tag[7:4],
+                            noise_rsp_valid, noise_tag, noise_ready, noise_other_ready,
+                            noise_other_valid, noise_isqrt, noise_zero};
 
 endmodule

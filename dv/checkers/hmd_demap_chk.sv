@@ -32,7 +32,10 @@ module hmd_demap_chk #(
     input logic [            4:0] layers_in,
     input logic [            4:0] layers_out,
     input logic                   request_push,
-    input logic                   request_room
+    input logic                   request_room,
+    input logic [            7:0] rsp_tag,
+    input logic                   noise_rsp_valid,
+    input logic [            7:0] noise_tag
 );
 
   // Reciprocal requests are held until taken
@@ -47,6 +50,13 @@ module hmd_demap_chk #(
   // Results only come back for the group in progress
   a_response_live :
   assert property (@(posedge clk) disable iff (!rst_n) demap_rsp_valid |-> group_live);
+
+  // Both results of a layer come back in the same cycle
+  a_results_together :
+  assert property (@(posedge clk) disable iff (!rst_n) demap_rsp_valid == noise_rsp_valid);
+
+  a_results_same_layer :
+  assert property (@(posedge clk) disable iff (!rst_n) demap_rsp_valid |-> rsp_tag == noise_tag);
 
   // The request FIFO never refuses the front pipeline
   a_request_room :
@@ -109,5 +119,8 @@ bind hmd_demap hmd_demap_chk #(
     .layers_in        (u_param.layers_in_reg),
     .layers_out       (u_param.layers_out_reg),
     .request_push     (u_param.request_push),
-    .request_room     (u_param.fifo_in_ready)
+    .request_room     (u_param.fifo_in_ready),
+    .rsp_tag          (rsp_tag),
+    .noise_rsp_valid  (u_param.noise_rsp_valid),
+    .noise_tag        (u_param.noise_tag)
 );

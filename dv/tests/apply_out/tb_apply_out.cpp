@@ -1247,6 +1247,9 @@ int main(int argc, char** argv) {
     sample_probability = 1.0;
     run("throughput");
     report_jobs(0);
+    std::printf("[apply_out] parameter step of %d layers, requests back to back: %ld cycles at most\n", kNumLayers,
+                params_max);
+    params_max = -1;
 
     // Kills while the next group's weights are ready and while they are
     // half built, each followed by a job that must come out bit-exact
@@ -1314,7 +1317,8 @@ int main(int argc, char** argv) {
 
     std::printf("[apply_out] latency from the last sample beat to the first output beat: %ld to %ld cycles\n",
                 latency_min, latency_max);
-    std::printf("[apply_out] parameter step of %d layers: %ld cycles at most\n", kNumLayers, params_max);
+    std::printf("[apply_out] parameter step of %d layers, with gaps and Cholesky traffic: %ld cycles at most\n",
+                kNumLayers, params_max);
 
     // Reset in the middle of traffic, then jobs from a clean state
     std::printf("[apply_out] reset under traffic\n");
