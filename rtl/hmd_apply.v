@@ -274,22 +274,23 @@ module hmd_apply #(
   // Beats of a killed context are taken and dropped
   assign drop = s_samp_valid && kill[s_samp_ctx] && !accept;
 
+  // Values of the beat's group, from the record before the take
   assign beat = take || accept;
   assign start = take || (accept && boundary_reg);
-  assign beat_slot = take ? app_slot : cur_slot_reg;
-  assign beat_ctx = take ? rec_ctx : cur_ctx_reg;
-  assign beat_need = take ? info_need_reg : cur_need_reg;
-  assign beat_passes = take ? info_passes_reg : cur_passes_reg;
-  assign beat_steps = take ? info_steps_reg : cur_steps_reg;
+  assign beat_slot = active_reg ? cur_slot_reg : app_slot;
+  assign beat_ctx = active_reg ? cur_ctx_reg : rec_ctx;
+  assign beat_need = active_reg ? cur_need_reg : info_need_reg;
+  assign beat_passes = active_reg ? cur_passes_reg : info_passes_reg;
+  assign beat_steps = active_reg ? cur_steps_reg : info_steps_reg;
 
   // Steps of the array
   // A downlink beat is applied once per active block, the first block in
   // the cycle the beat is taken and the others in the cycles after it.
   assign array_issue = beat || stepping_reg;
-  assign issue_tx = take ? rec_tx : cur_tx_reg;
+  assign issue_tx = active_reg ? cur_tx_reg : rec_tx;
   assign issue_block = !issue_tx ? s_samp_block
                      : stepping_reg ? cur_order_reg[step_reg*2+:2]
-                     : take ? info_order_reg[1:0] : cur_order_reg[1:0];
+                     : active_reg ? cur_order_reg[1:0] : info_order_reg[1:0];
   assign issue_last_step = stepping_reg ? (step_reg == cur_steps_reg) : (beat_steps == 2'd0);
   assign issue_done = issue_tx ? array_issue : beat && s_samp_re_last;
   assign elem_end = issue_tx ? array_issue && issue_last_step : beat && s_samp_re_last;
@@ -434,7 +435,7 @@ module hmd_apply #(
   wire [           4:0] beat_layers;
   reg  [`HMD_BEAT_W-1:0] symbols;
 
-  assign beat_layers = take ? rec_layers : cur_layers_reg;
+  assign beat_layers = active_reg ? cur_layers_reg : rec_layers;
 
   always @(*) begin : b_symbols
     integer c;
