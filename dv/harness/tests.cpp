@@ -954,10 +954,11 @@ void error_refusals(Bench& bench, Host& host) {
       {"Jacobi weight above one", hmd::kRsnRange, [](JobSpec& s) { s.jacobi = true; s.jacobi_weight = 40000; }},
       {"downlink layer power 0", hmd::kRsnRange, [](JobSpec& s) { s.downlink = true; s.power[0] = 0x10000; }},
       {"downlink Jacobi", hmd::kRsnDlJacobi, [](JobSpec& s) { s.downlink = true; s.jacobi = true; }},
-      {"downlink", hmd::kRsnNotBuilt, [](JobSpec& s) { s.downlink = true; }},
       {"uplink Jacobi", hmd::kRsnNotBuilt, [](JobSpec& s) { s.jacobi = true; }},
-      {"downlink with a 30 dB power spread", hmd::kRsnNotBuilt,
-       [](JobSpec& s) { s.downlink = true; s.power[0] = 0x0001FFFF; }},
+      {"downlink with a 48 dB power spread", hmd::kRsnPower,
+       [](JobSpec& s) { s.downlink = true; s.layers = 2; s.power[0] = 0x0001FFFF; }},
+      {"downlink at 252 to 1 across layers 0 and 3", hmd::kRsnPower,
+       [](JobSpec& s) { s.downlink = true; s.layers = 4; s.power[0] = 0x4000FC00; s.power[1] = 0x01004000; }},
       {"seven antennas", hmd::kRsnFewAnt, [](JobSpec& s) { s.mask = 0x7F; }},
       {"nine layers on eight antennas", hmd::kRsnLayers, [](JobSpec& s) { s.mask = 0xFF00; s.layers = 9; }},
   };
@@ -1183,6 +1184,9 @@ const TestEntry kTests[] = {
     {"errors", test_errors, "aborts, port errors, windows and refusals"},
     {"reset", test_reset, "reset in traffic and the first cycle after it"},
     {"review", test_review, "design-review cases"},
+    {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
+    {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
+    {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
 };
 
 }  // namespace
