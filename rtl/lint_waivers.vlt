@@ -10,6 +10,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hmd_top.v" -match "*_job_done_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hmd_top.v" -match "*gram_*drop*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hmd_top.v" -match "*bld_group_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hmd_top.v" -match "*app_group_*"
-
-// The TX flag of the output beats is read by egress once egress takes it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hmd_top.v" -match "*beat_tx*"

@@ -155,6 +155,7 @@ struct Job {
     bool admitted = false;
     bool killed = false;
     bool eoj_seen = false;
+    long eoj_cycle = -1;
     bool freed = false;
     long elements_total = 0;
     long elements_out = 0;
@@ -235,14 +236,6 @@ Group make_dl_group(const Job& job, int index, bool realistic) {
     g.index = index;
     const int L = job.layers;
     g.ns = rand_unit() < 0.3;
-
-    // Parameters, which the W slots still wait for
-    g.f = rand_int(-8, 11);
-    g.reg = uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0)));
-    for (int l = 0; l < L; l++) {
-        g.dd.push_back(uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0))));
-        g.params.push_back(hmd::layer_params(g.dd[l], g.f, g.reg, job.llrs));
-    }
 
     hmd::PrecodeOut p{};
     if (realistic) {
@@ -556,11 +549,32 @@ bool samp_skip_job = false;
 bool samp_draining = false;
 
 // Output side
-int out_job = 0;
-long out_element = 0;   // element index within the job
-int out_beat = 0;       // beat within the element
-int out_group = 0;
-int out_group_element = 0;
+// Output side, one walk over the jobs per port: the LLR port carries the
+// uplink jobs and the TX port the downlink jobs
+struct PortWalk {
+    bool tx;
+    int job = 0;
+    long element = 0;   // element index within the job
+    int beat = 0;       // beat within the element
+    int group = 0;
+    int group_element = 0;
+};
+PortWalk llr_walk{false};
+PortWalk tx_walk{true};
+
+// The walk's job, skipping the other direction's jobs
+Job* walk_job(PortWalk& walk) {
+    while (walk.job < int(jobs.size()) && jobs[walk.job].tx != walk.tx) walk.job++;
+    return walk.job < int(jobs.size()) ? &jobs[walk.job] : nullptr;
+}
+
+void reset_walk(PortWalk& walk) {
+    walk.job = 0;
+    walk.element = 0;
+    walk.beat = 0;
+    walk.group = 0;
+    walk.group_element = 0;
+}
 
 // Measurements
 long latency_min = -1;
@@ -614,6 +628,88 @@ uint64_t record_word(const Job& job, const Group& g, int part) {
     wide_put(rec, kRecOutsel, 1, job.outsel);
     wide_put(rec, kRecGsize, 2, job.gsize);
     return part == 0 ? (uint64_t(rec[1]) << 32 | rec[0]) : rec[2];
+}
+
+// One output port: data beats against the model, then the end-of-job beat
+template <typename Data>
+void check_port(PortWalk& walk, bool valid, bool ready, const Data& data, uint64_t keep, uint32_t user, bool last) {
+    const char* port = walk.tx ? "TX" : "LLR";
+    Job* current = walk_job(walk);
+
+    // Port cycles that found no beat, while a measured job is streaming
+    if (current && current->first_out_cycle >= 0 && walk.element < current->elements_total) {
+        if (ready) current->ready_cycles++;
+        if (ready && !valid) current->idle_ready_cycles++;
+    }
+    if (!valid || !ready) return;
+
+    const bool eoj = (user >> 22) & 1;
+    CHECK(current, "%s beat after the last job", port);
+    if (!current) return;
+    Job& job = *current;
+    if (eoj) {
+        const int status = (user >> 24) & 0xF;
+        CHECK((user & 0xFF) == job.tag, "%s end-of-job tag %02x, expected %02x", port, user & 0xFF, job.tag);
+        CHECK((user & 0xF0BFFF00u) == 0, "%s end-of-job TUSER %08x", port, user);
+        CHECK(last, "%s end-of-job beat without TLAST", port);
+        CHECK(keep == 0, "%s end-of-job TKEEP", port);
+        CHECK(wide_get(data, 0, 64) == 0, "%s end-of-job TDATA", port);
+        CHECK(status == (job.killed ? kStatusAbort : kStatusOk), "job %d status %d", job.id, status);
+        CHECK(walk.beat == 0, "job %d ended inside an element", job.id);
+        if (!job.killed) {
+            CHECK(walk.element == job.elements_total, "job %d ended after %ld of %ld elements", job.id,
+                  walk.element, job.elements_total);
+        }
+        job.eoj_seen = true;
+        job.eoj_cycle = cycle;
+        job.elements_out = walk.element;
+        walk.job++;
+        walk.element = 0;
+        walk.beat = 0;
+        walk.group = 0;
+        walk.group_element = 0;
+        return;
+    }
+    if (walk.group >= int(job.groups.size())) {
+        CHECK(false, "job %d data beat after its last element", job.id);
+        return;
+    }
+    const Element& e = element_at(job, walk.group, walk.group_element);
+    const Beat& want = e.beats[walk.beat];
+    bool data_ok = true;
+    for (int i = 0; i < 64; i++) {
+        if (uint8_t(wide_get(data, 8 * i, 8)) != want.data[i]) data_ok = false;
+    }
+    CHECK(data_ok, "job %d group %d element %d beat %d data differs from the model", job.id, walk.group,
+          walk.group_element, walk.beat);
+    CHECK(keep == want.keep, "job %d element %d TKEEP %016llx, expected %016llx", job.id, walk.group_element,
+          (unsigned long long)keep, (unsigned long long)want.keep);
+    CHECK(user == want.user, "job %d element %d TUSER %08x, expected %08x", job.id, walk.group_element, user,
+          want.user);
+    CHECK(last == want.last, "job %d element %d TLAST", job.id, walk.group_element);
+    if (job.first_out_cycle < 0) job.first_out_cycle = cycle;
+    if (walk.beat == 0 && e.in_cycle >= 0) {
+        const long latency = cycle - e.in_cycle;
+        latency_min = (latency_min < 0) ? latency : std::min(latency_min, latency);
+        latency_max = std::max(latency_max, latency);
+    }
+    job.last_out_cycle = cycle;
+    job.beats_out++;
+    walk.beat++;
+    if (walk.beat == int(e.beats.size())) {
+        job.sat_expected += e.out.saturated;
+        if (want.last) {
+            job.groups_expected++;
+            if (job.groups[walk.group].ns) job.ns_expected++;
+        }
+        walk.beat = 0;
+        walk.element++;
+        walk.group_element++;
+        if (walk.group_element == int(job.groups[walk.group].elements.size())) {
+            walk.group_element = 0;
+            walk.group++;
+        }
+    }
 }
 
 // Everything the design presents in this cycle, before the clock edge
@@ -749,86 +845,12 @@ void sample() {
         }
     }
 
-    // Port cycles that found no beat, while a measured job is streaming
-    if (out_job < int(jobs.size())) {
-        Job& job = jobs[out_job];
-        if (job.first_out_cycle >= 0 && out_element < job.elements_total) {
-            if (top->llr_tready) job.ready_cycles++;
-            if (top->llr_tready && !top->llr_tvalid) job.idle_ready_cycles++;
-        }
-    }
-
-    // LLR port
-    if (top->llr_tvalid && top->llr_tready) {
-        const uint32_t user = top->llr_tuser;
-        const bool eoj = (user >> 22) & 1;
-        CHECK(out_job < int(jobs.size()), "beat after the last job");
-        if (out_job < int(jobs.size())) {
-            Job& job = jobs[out_job];
-            if (eoj) {
-                const int status = (user >> 24) & 0xF;
-                CHECK((user & 0xFF) == job.tag, "end-of-job tag %02x, expected %02x", user & 0xFF, job.tag);
-                CHECK((user & 0xF0BFFF00u) == 0, "end-of-job TUSER %08x", user);
-                CHECK(top->llr_tlast, "end-of-job beat without TLAST");
-                CHECK(top->llr_tkeep == 0, "end-of-job TKEEP");
-                CHECK(wide_get(top->llr_tdata, 0, 64) == 0, "end-of-job TDATA");
-                CHECK(status == (job.killed ? kStatusAbort : kStatusOk), "job %d status %d", job.id, status);
-                CHECK(out_beat == 0, "job %d ended inside an element", job.id);
-                if (!job.killed) {
-                    CHECK(out_element == job.elements_total, "job %d ended after %ld of %ld elements", job.id,
-                          out_element, job.elements_total);
-                }
-                job.eoj_seen = true;
-                job.elements_out = out_element;
-                out_job++;
-                out_element = 0;
-                out_beat = 0;
-                out_group = 0;
-                out_group_element = 0;
-            } else if (out_group >= int(job.groups.size())) {
-                CHECK(false, "job %d data beat after its last element", job.id);
-            } else {
-                const Element& e = element_at(job, out_group, out_group_element);
-                const Beat& want = e.beats[out_beat];
-                bool data_ok = true;
-                for (int i = 0; i < 64; i++) {
-                    if (uint8_t(wide_get(top->llr_tdata, 8 * i, 8)) != want.data[i]) data_ok = false;
-                }
-                CHECK(data_ok, "job %d group %d element %d beat %d data differs from the model", job.id, out_group,
-                      out_group_element, out_beat);
-                CHECK(top->llr_tkeep == want.keep, "job %d element %d TKEEP %016llx, expected %016llx", job.id,
-                      out_group_element, (unsigned long long)top->llr_tkeep, (unsigned long long)want.keep);
-                CHECK(user == want.user, "job %d element %d TUSER %08x, expected %08x", job.id, out_group_element,
-                      user, want.user);
-                CHECK(bool(top->llr_tlast) == want.last, "job %d element %d TLAST", job.id, out_group_element);
-                if (job.first_out_cycle < 0) job.first_out_cycle = cycle;
-                if (out_beat == 0 && e.in_cycle >= 0) {
-                    const long latency = cycle - e.in_cycle;
-                    latency_min = (latency_min < 0) ? latency : std::min(latency_min, latency);
-                    latency_max = std::max(latency_max, latency);
-                }
-                job.last_out_cycle = cycle;
-                job.beats_out++;
-                out_beat++;
-                if (out_beat == int(e.beats.size())) {
-                    job.sat_expected += e.out.saturated;
-                    if (want.last) {
-                        job.groups_expected++;
-                        if (job.groups[out_group].ns) job.ns_expected++;
-                    }
-                    out_beat = 0;
-                    out_element++;
-                    out_group_element++;
-                    if (out_group_element == int(job.groups[out_group].elements.size())) {
-                        out_group_element = 0;
-                        out_group++;
-                    }
-                }
-            }
-        }
-    }
+    check_port(llr_walk, top->llr_tvalid, top->llr_tready, top->llr_tdata, top->llr_tkeep, top->llr_tuser,
+               top->llr_tlast);
+    check_port(tx_walk, top->tx_tvalid, top->tx_tready, top->tx_tdata, top->tx_tkeep, top->tx_tuser, top->tx_tlast);
     if (top->eoj_sent) {
-        CHECK(ctx_job[top->eoj_ctx] == out_job - 1, "eoj_sent for context %d", int(top->eoj_ctx));
+        const int j = ctx_job[top->eoj_ctx];
+        CHECK(j >= 0 && jobs[j].eoj_seen, "eoj_sent for context %d", int(top->eoj_ctx));
     }
 }
 
@@ -854,6 +876,24 @@ void step_build() {
                                           [&](const ParamRequest& r) { return r.job == build_job; }),
                            requests.end());
             build_active = false;
+        } else if (build_step < build_steps && job.tx) {
+            // One antenna a step, its layers in the low lanes, with its shift
+            const int block = job.active_blocks[build_step / 16];
+            const int antenna = 16 * block + build_step % 16;
+            top->bld_we = 1;
+            top->bld_slot = build_slot;
+            top->bld_row = build_step % 16;
+            top->bld_block = block;
+            wide_clear(top->bld_wdata);
+            for (int l = 0; l < kNumLayers; l++) {
+                const hmd::Cx w = g.cm[antenna][l];
+                wide_put(top->bld_wdata, 32 * l, 16, uint64_t(w.re) & 0xFFFF);
+                wide_put(top->bld_wdata, 32 * l + 16, 16, uint64_t(w.im) & 0xFFFF);
+            }
+            top->bld_shift_we = 1;
+            top->bld_shift_row = antenna;
+            top->bld_shift = uint8_t(g.ant_sh[antenna]) & 0x3F;
+            build_step++;
         } else if (build_step < build_steps) {
             const int blocks = int(job.active_blocks.size());
             const int row = build_step / blocks;
@@ -863,17 +903,14 @@ void step_build() {
             top->bld_row = row;
             top->bld_block = block;
             for (int k = 0; k < 16; k++) {
-                // A downlink word holds 16 / L antennas of L layers each
-                const int m = row * 16 + k;
-                const hmd::Cx w = job.tx ? g.cm[16 * block + m / kNumLayers][m % kNumLayers]
-                                         : g.w.Wm[row][16 * block + k];
+                const hmd::Cx w = g.w.Wm[row][16 * block + k];
                 wide_put(top->bld_wdata, 32 * k, 16, uint64_t(w.re) & 0xFFFF);
                 wide_put(top->bld_wdata, 32 * k + 16, 16, uint64_t(w.im) & 0xFFFF);
             }
-            if (build_step < (job.tx ? kNumLayers : job.layers)) {
+            if (build_step < job.layers) {
                 top->bld_shift_we = 1;
                 top->bld_shift_row = build_step;
-                top->bld_shift = uint8_t(job.tx ? g.ant_sh[build_step] : g.w.sh[build_step]) & 0x3F;
+                top->bld_shift = uint8_t(g.w.sh[build_step]) & 0x3F;
             }
             build_step++;
         } else {
@@ -895,7 +932,8 @@ void step_build() {
     }
     if (build_job >= int(jobs.size()) || !jobs[build_job].admitted) return;
     Job& job = jobs[build_job];
-    if (kill_level[job.ctx]) {
+    // A killed job's context may already serve the next job
+    if (kill_level[job.ctx] || job.killed) {
         build_group = int(job.groups.size());
         return;
     }
@@ -915,20 +953,16 @@ void step_build() {
     slot_use[slot].group = build_group;
     slot_use[slot].building = true;
     slot_use[slot].prm_written.assign(16, false);
-    for (int l = 0; l < job.layers; l++) {
+
+    // A downlink slot has no parameter step
+    slot_use[slot].prm_done = job.tx;
+    for (int l = 0; l < job.layers && !job.tx; l++) {
         requests.push_back(ParamRequest{build_job, build_group, slot, l, l + 1 == job.layers});
     }
     build_active = true;
     build_slot = slot;
     build_step = 0;
-    build_steps = (job.tx ? kNumLayers : job.layers) * int(job.active_blocks.size());
-
-    // Shifts beyond the slot's rows, zero on the uplink
-    auto& extra = slot == 0 ? top->shift_extra0 : top->shift_extra1;
-    wide_clear(extra);
-    if (job.tx) {
-        for (int k = kNumLayers; k < kNumAnt; k++) wide_put(extra, 6 * k, 6, uint64_t(g.ant_sh[k]) & 0x3F);
-    }
+    build_steps = (job.tx ? 16 : job.layers) * int(job.active_blocks.size());
 }
 
 void drive_requests() {
@@ -1012,7 +1046,8 @@ void step_contexts() {
         const int j = ctx_job[c];
         if (j < 0) continue;
         Job& job = jobs[j];
-        if (!job.eoj_seen) continue;
+        // The heads leave a context for at least a cycle before its next job
+        if (!job.eoj_seen || cycle <= job.eoj_cycle + 1) continue;
         if ((top->out_busy_ctx >> c) & 1) continue;
         bool held = false;
         for (const ParamRequest& r : requests) {
@@ -1027,15 +1062,22 @@ void step_contexts() {
     }
     admit();
 
+    // Each port's head is its oldest admitted job without an end-of-job beat
     int head = -1;
-    for (int j = 0; j < int(jobs.size()); j++) {
+    int tx_head = -1;
+    for (int j = int(jobs.size()) - 1; j >= 0; j--) {
         if (jobs[j].admitted && !jobs[j].eoj_seen) {
-            head = j;
-            break;
+            if (jobs[j].tx) {
+                tx_head = j;
+            } else {
+                head = j;
+            }
         }
     }
     top->llr_head_valid = head >= 0;
     top->llr_head_ctx = head >= 0 ? jobs[head].ctx : 0;
+    top->tx_head_valid = tx_head >= 0;
+    top->tx_head_ctx = tx_head >= 0 ? jobs[tx_head].ctx : 0;
     uint32_t tags = 0;
     uint32_t status = 0;
     uint32_t kills = 0;
@@ -1055,7 +1097,7 @@ void drive() {
     step_build();
     drive_requests();
     top->llr_tready = rand_unit() < ready_probability;
-    top->tx_tready = rand_unit() < 0.5;
+    top->tx_tready = rand_unit() < ready_probability;
     top->chol_req_valid = rand_unit() < chol_probability;
     top->chol_req_value = uint32_t(rng());
 }
@@ -1092,11 +1134,8 @@ void clear_bench() {
     samp_beat = 0;
     samp_skip_job = false;
     samp_draining = false;
-    out_job = 0;
-    out_element = 0;
-    out_beat = 0;
-    out_group = 0;
-    out_group_element = 0;
+    reset_walk(llr_walk);
+    reset_walk(tx_walk);
     xa_job = 0;
     xa_group = 0;
     xa_element = 0;
@@ -1117,6 +1156,7 @@ void reset() {
     top->bld_abandon = 0;
     top->chol_req_valid = 0;
     top->llr_head_valid = 0;
+    top->tx_head_valid = 0;
     top->kill = 0;
     for (int i = 0; i < 8; i++) {
         top->llr_tready = rand_unit() < 0.5;
@@ -1146,7 +1186,8 @@ void run(const char* phase) {
     while (!all_done() && cycle - start < kWatchdogCycles && !Verilated::gotFinish()) {
         tick();
     }
-    CHECK(all_done(), "%s: watchdog after %ld cycles (output job %d, sample job %d)", phase, cycle - start, out_job,
+    CHECK(all_done(), "%s: watchdog after %ld cycles (output jobs %d and %d, sample job %d)", phase, cycle - start,
+          llr_walk.job, tx_walk.job,
           samp_job);
     std::printf("[apply_out] %s: %ld cycles\n", phase, cycle - start);
 }
@@ -1327,7 +1368,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 3; i++) jobs.push_back(make_job(i, random_spec()));
     const long reset_at = cycle + rand_int(300, 1500);
     while (cycle < reset_at) tick();
-    std::printf("[apply_out] reset at output job %d, sample job %d\n", out_job, samp_job);
+    std::printf("[apply_out] reset at output jobs %d and %d, sample job %d\n", llr_walk.job, tx_walk.job, samp_job);
     jobs.clear();
     clear_bench();
     for (int i = 0; i < 4; i++) jobs.push_back(make_job(i, random_spec()));

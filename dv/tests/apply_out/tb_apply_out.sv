@@ -22,11 +22,8 @@ module tb_apply_out #(
     input  logic        [                             1:0] bld_block,
     input  logic        [                 `HMD_BEAT_W-1:0] bld_wdata,
     input  logic                                           bld_shift_we,
-    input  logic        [                             3:0] bld_shift_row,
+    input  logic        [                             5:0] bld_shift_row,
     input  logic        [                `HMD_SHIFT_W-1:0] bld_shift,
-    // Shifts of the entries the W slots do not hold yet, per slot
-    input  logic        [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra0,
-    input  logic        [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra1,
     input  logic                                           bld_ns_set,
     input  logic                                           bld_done,
     input  logic                                           bld_abandon,
@@ -69,6 +66,8 @@ module tb_apply_out #(
     output logic        [                `HMD_NUM_CTX-1:0] out_busy_ctx,
     input  logic                                           llr_head_valid,
     input  logic        [                  `HMD_CTX_W-1:0] llr_head_ctx,
+    input  logic                                           tx_head_valid,
+    input  logic        [                  `HMD_CTX_W-1:0] tx_head_ctx,
     input  logic        [   `HMD_NUM_CTX*`HMD_U_TAG_W-1:0] ctx_tag,
     input  logic        [`HMD_NUM_CTX*`HMD_U_STATUS_W-1:0] ctx_status,
     output logic                                           eoj_formed,
@@ -99,7 +98,11 @@ module tb_apply_out #(
     output logic        [                 `HMD_UOUT_W-1:0] llr_tuser,
     output logic                                           llr_tlast,
     output logic                                           tx_tvalid,
-    input  logic                                           tx_tready
+    input  logic                                           tx_tready,
+    output logic        [                 `HMD_BEAT_W-1:0] tx_tdata,
+    output logic        [                 `HMD_KEEP_W-1:0] tx_tkeep,
+    output logic        [                 `HMD_UOUT_W-1:0] tx_tuser,
+    output logic                                           tx_tlast
 );
 
   // W slots
@@ -109,7 +112,7 @@ module tb_apply_out #(
   logic                                    app_rd_slot;
   logic [                             1:0] app_rd_block;
   logic [      NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
-  logic [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec;
+  logic [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   logic [  `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   logic                                    app_release_slot;
   logic [                            15:0] app_remaining;
@@ -157,21 +160,6 @@ module tb_apply_out #(
       .app_remaining      (app_remaining),
       .queued_apply_cycles(queued_apply_cycles)
   );
-
-  // Widen the shift vector
-  // Entries at or above NUM_LAYERS come from the bench, for the slot that
-  // was read, until the W slots hold one shift per antenna.
-  localparam SHIFT_LOW_W = NUM_LAYERS * `HMD_SHIFT_W;
-
-  logic                                 app_rd_slot_reg;
-  logic [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] shift_extra;
-  logic [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_wide;
-
-  always_ff @(posedge clk) app_rd_slot_reg <= app_rd_slot;
-
-  assign shift_extra = app_rd_slot_reg ? shift_extra1 : shift_extra0;
-  assign app_shift_wide = {shift_extra[`HMD_MAX_ANT*`HMD_SHIFT_W-1:SHIFT_LOW_W],
-                           app_shift_vec[SHIFT_LOW_W-1:0]};
 
   // Reciprocal unit
   logic                       demap_req_valid;
@@ -239,7 +227,7 @@ module tb_apply_out #(
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
-      .app_shift_vec    (app_shift_wide),
+      .app_shift_vec    (app_shift_vec),
       .app_prm_vec      (app_prm_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -352,16 +340,12 @@ module tb_apply_out #(
   );
 
   // Egress
-  logic [`HMD_BEAT_W-1:0] tx_tdata;
-  logic [`HMD_KEEP_W-1:0] tx_tkeep;
-  logic [`HMD_UOUT_W-1:0] tx_tuser;
-  logic                   tx_tlast;
-
   hmd_egress u_egress (
       .clk              (clk),
       .rst_n            (rst_n),
       .kill             (kill),
       .s_beat_valid     (beat_valid),
+      .s_beat_tx        (beat_tx),
       .s_beat_data      (beat_data),
       .s_beat_bytes     (beat_bytes),
       .s_beat_ctx       (beat_ctx),
@@ -393,8 +377,8 @@ module tb_apply_out #(
       .m_axis_tx_tlast  (tx_tlast),
       .llr_head_valid   (llr_head_valid),
       .llr_head_ctx     (llr_head_ctx),
-      .tx_head_valid    (1'b0),
-      .tx_head_ctx      (2'd0),
+      .tx_head_valid    (tx_head_valid),
+      .tx_head_ctx      (tx_head_ctx),
       .ctx_tag          (ctx_tag),
       .ctx_status       (ctx_status),
       .eoj_formed       (eoj_formed),
@@ -410,13 +394,7 @@ module tb_apply_out #(
       .group_out_ctx    (group_out_ctx)
   );
 
-  // The transmit port must stay silent
-  a_tx_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !tx_tvalid && tx_tdata == '0 && tx_tkeep == '0
-                                                     && tx_tuser == '0 && !tx_tlast);
-
   logic unused_signals;
-  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero,
-                            app_shift_vec, shift_extra};
+  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero};
 
 endmodule
