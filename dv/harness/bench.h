@@ -38,6 +38,8 @@ struct Options {
   int race_cycles = 8;
   std::string cases;              // groups file of dv/scripts/gen_groups.py
   std::string reference;          // its reference from dv/scripts/mmse_ref.py
+  int sequence = -1;              // one sequence of a sequence test, -1 for all
+  int sequences = 0;              // sequence count, 0 for the test's own default
   bool verbose = false;
 
   static Options parse(int argc, char** argv);

@@ -915,6 +915,9 @@ const TestEntry kTests[] = {
     {"errors", test_errors, "aborts, port errors, windows and refusals"},
     {"reset", test_reset, "reset in traffic and the first cycle after it"},
     {"review", test_review, "design-review cases"},
+    {"accuracy", test_accuracy, "NumPy groups with symbol and LLR output, +cases="},
+    {"mix", test_mix, "random job sequences with errors, +sequence=N +sequences=N"},
+    {"reconfig", test_reconfig, "apply idle cycles at job boundaries"},
 };
 
 }  // namespace

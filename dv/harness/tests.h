@@ -18,6 +18,11 @@ struct TestEntry {
 };
 
 const TestEntry* find_test(const std::string& name);
+
+// Tests kept in their own files
+std::string test_accuracy(Bench& bench, Host& host);
+std::string test_mix(Bench& bench, Host& host);
+std::string test_reconfig(Bench& bench, Host& host);
 void list_tests();
 
 }  // namespace tb

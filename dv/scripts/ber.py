@@ -36,6 +36,7 @@ def main():
     parser.add_argument("reference")
     parser.add_argument("model")
     parser.add_argument("--target", default="", help="make target named with the printed curves")
+    parser.add_argument("--source", default="the model", help="what wrote the LLRs, for the printed title")
     args = parser.parse_args()
 
     groups = read_groups(args.groups)
@@ -61,7 +62,7 @@ def main():
             entry[4] += int(np.count_nonzero(~decided))
 
     where = f" ({args.target})" if args.target else ""
-    print(f"uncoded BER{where}, model LLR signs against NumPy's double-precision MMSE decisions")
+    print(f"uncoded BER{where}, LLR signs of {args.source} against NumPy's double-precision MMSE decisions")
     print(f"  {'SNR dB':>8} {'mod':>7} {'bits':>10} {'model BER':>11} {'NumPy BER':>11} {'differ':>8} "
           f"{'zero LLR':>9}")
     for (snr, mod) in sorted(table):

@@ -146,7 +146,7 @@ def db(value):
     return 10.0 * np.log10(max(value, 1e-30))
 
 
-def compare(groups, estimates, results, limit_db):
+def compare(groups, estimates, results, limit_db, source):
     """Equalized-symbol error per SNR and over the set."""
     bins = {}
     worst = (-1e9, -1)
@@ -159,7 +159,7 @@ def compare(groups, estimates, results, limit_db):
         entry[2] += 1
         worst = max(worst, (db(error / power), index))
 
-    print("equalized-symbol error of the model against NumPy's unbiased MMSE estimate")
+    print(f"equalized-symbol error of {source} against NumPy's unbiased MMSE estimate")
     print(f"  {'SNR dB':>8} {'groups':>8} {'error dB':>10}")
     failed = False
     total_error = 0.0
@@ -182,7 +182,8 @@ def main():
     parser = argparse.ArgumentParser(description="NumPy MMSE reference of test groups.")
     parser.add_argument("groups")
     parser.add_argument("--out", required=True, help="reference file for the testbenches and ber.py")
-    parser.add_argument("--model", help="model output to hold to the reference")
+    parser.add_argument("--model", help="model or port output to hold to the reference")
+    parser.add_argument("--source", default="the model", help="what wrote the output, for the printed title")
     parser.add_argument("--limit-db", type=float, default=-40.0)
     parser.add_argument("--target", default="", help="make target named with the printed figure")
     args = parser.parse_args()
@@ -199,7 +200,7 @@ def main():
 
     if args.model:
         results = read_model(args.model, groups)
-        overall, failed = compare(groups, estimates, results, args.limit_db)
+        overall, failed = compare(groups, estimates, results, args.limit_db, args.source)
         where = f" ({args.target})" if args.target else ""
         print(f"accuracy{where}: {overall:.2f} dB over {len(groups)} groups, limit {args.limit_db:.1f} dB")
         if failed:

@@ -1,0 +1,810 @@
+// Random job sequences with errors
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kSequenceTimeout = 3000000;
+constexpr int kDefaultSequences = 12;
+constexpr uint64_t kAllMask = ~uint64_t(0) >> (64 - kNumAnt);
+constexpr int kFirstForeignTag = 200;
+constexpr int kQueueDepth = 8;
+
+std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* text, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, text);
+  std::vsnprintf(buffer, sizeof(buffer), text, args);
+  va_end(args);
+  return buffer;
+}
+
+// What goes wrong with one job
+enum class Fault {
+  kNone,
+  kAbortQueued,
+  kAbortBuild,
+  kAbortApply,
+  kAbortLate,
+  kTagFirstCe,
+  kTagMidCe,
+  kTagFirstRx,
+  kTagMidRx,
+  kGroupCe,
+  kGroupRx,
+  kSymbolRx,
+  kShortCe,
+  kShortRx,
+  kLongCe,
+  kLongRx,
+  kCount,
+};
+
+const char* fault_name(Fault fault) {
+  static const char* const kNames[] = {
+      "clean",         "abort queued",  "abort in build",   "abort in apply",   "abort after input",
+      "CE tag first",  "CE tag mid",    "RX tag first",     "RX tag mid",       "CE group index",
+      "RX group index", "RX symbol index", "CE short",      "RX short",         "CE long",
+      "RX long",       "sweeping job"};
+  return kNames[int(fault)];
+}
+
+int fault_status(Fault fault) {
+  switch (fault) {
+    case Fault::kNone:
+      return hmd::kStOk;
+    case Fault::kAbortQueued:
+    case Fault::kAbortBuild:
+    case Fault::kAbortApply:
+    case Fault::kAbortLate:
+      return hmd::kStAbort;
+    case Fault::kTagFirstCe:
+    case Fault::kTagMidCe:
+    case Fault::kTagFirstRx:
+    case Fault::kTagMidRx:
+      return hmd::kStTag;
+    case Fault::kGroupCe:
+    case Fault::kGroupRx:
+    case Fault::kSymbolRx:
+      return hmd::kStIndex;
+    case Fault::kShortCe:
+    case Fault::kShortRx:
+      return hmd::kStShort;
+    default:
+      return hmd::kStLong;
+  }
+}
+
+// Pushes that the block must refuse
+enum class Refusal {
+  kDownlink,
+  kDownlinkJacobi,
+  kJacobi,
+  kRangeGroups,
+  kRangeGsize,
+  kRangeLayers,
+  kRangeScale,
+  kFewAntennas,
+  kLayers,
+  kTagUsed,
+  kCount,
+};
+
+const char* refusal_name(Refusal refusal) {
+  static const char* const kNames[] = {"downlink",    "downlink Jacobi", "uplink Jacobi", "0 groups",
+                                       "GSIZE 3",     "17 layers",       "LLR scale 0",   "7 antennas",
+                                       "L above antennas", "tag in use"};
+  return kNames[int(refusal)];
+}
+
+// One step of a sequence
+struct Item {
+  enum Kind { kJob, kRefused, kWindowClose, kBurst } kind = kJob;
+  JobSpec spec;
+  Fault fault = Fault::kNone;
+  int fault_group = 0;
+  int fault_beat = 0;
+  int delay = 0;          // abort delay, or cycles to wait before the step
+  Refusal refusal = Refusal::kDownlink;
+  uint32_t ports = 0;     // WIN_CLOSE bits
+  int burst_jobs = 0;
+  bool send_dead = true;  // a dead job's beats are still sent
+  double snr = 20.0;
+};
+
+// Live state of a job of the sequence
+struct MixJob {
+  Item item;
+  JobRun* run = nullptr;
+  uint64_t ce_taken = 0;
+  uint64_t rx_taken = 0;
+  uint64_t ce_total = 0;
+  uint64_t rx_total = 0;
+  bool abort_armed = false;
+  bool abort_sent = false;
+  uint64_t abort_at = 0;
+};
+
+// Counts taken input beats per tag, then passes every transfer on
+class Tally : public Observer {
+ public:
+  Tally(Host* host, bool verbose) : host_(host), verbose_(verbose) {}
+
+  void on_input(int port, const hmd::Beat& beat, uint64_t cycle) override {
+    const int tag = int(beat.user & 0xFF);
+    if (verbose_ && tag != last_tag_[port]) {
+      static const char* const kPorts[] = {"CE", "RX", "SYM"};
+      std::printf("  cycle %llu: %s takes tag %d from group %u symbol %u on\n", (unsigned long long)cycle,
+                  kPorts[port], tag, (beat.user >> hmd::kUserGroupLsb) & 0x3FF,
+                  (beat.user >> hmd::kUserSymbolLsb) & 0xF);
+    }
+    last_tag_[port] = tag;
+    taken_[port][tag]++;
+    host_->on_input(port, beat, cycle);
+  }
+  void on_output(int port, const hmd::Beat& beat, uint64_t cycle) override { host_->on_output(port, beat, cycle); }
+  void on_reset() override {
+    for (auto& port : taken_) port.clear();
+    host_->on_reset();
+  }
+  uint64_t taken(int port, int tag) const {
+    auto found = taken_[port].find(tag);
+    return found == taken_[port].end() ? 0 : found->second;
+  }
+
+ private:
+  Host* host_;
+  bool verbose_;
+  int last_tag_[hmd::kInPorts] = {-1, -1, -1};
+  std::map<int, uint64_t> taken_[hmd::kInPorts];
+};
+
+uint64_t sequence_seed(uint64_t seed, int sequence) {
+  uint64_t value = seed * 0x9E3779B97F4A7C15ull + uint64_t(sequence) * 0xBF58476D1CE4E5B9ull + 1;
+  value ^= value >> 31;
+  return value;
+}
+
+uint64_t draw_mask(Rng& rng, int antennas) {
+  if (antennas >= kNumAnt) return kAllMask;
+  std::vector<int> pool;
+  if (chance(rng, 0.5)) {
+    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
+  } else {
+    std::vector<int> blocks;
+    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
+    std::shuffle(blocks.begin(), blocks.end(), rng);
+    blocks.resize(size_t(uniform_int(rng, (antennas + 15) / 16, kNumBlocks)));
+    for (int block : blocks) {
+      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
+    }
+  }
+  std::shuffle(pool.begin(), pool.end(), rng);
+  uint64_t mask = 0;
+  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[size_t(i)];
+  return mask;
+}
+
+uint32_t reg_for(double snr_db) {
+  return uint32_t(noise_variance(snr_db) + 0.5);
+}
+
+JobSpec draw_spec(Rng& rng, bool small) {
+  JobSpec spec;
+  const int antennas = small ? uniform_int(rng, 8, 16) : uniform_int(rng, 8, kNumAnt);
+  spec.mask = draw_mask(rng, antennas);
+  spec.layers = uniform_int(rng, 1, std::min(kNumLayers, antennas));
+  spec.gsize = small ? 0 : uniform_int(rng, 0, 2);
+  spec.groups = small ? 1 : (spec.gsize == 2 ? uniform_int(rng, 1, 2) : uniform_int(rng, 1, 4));
+  spec.mod = chance(rng, 0.3) ? uint32_t(0x55555555u) * uint32_t(uniform_int(rng, 0, 3)) : uint32_t(rng());
+  spec.symbols_out = chance(rng, 0.3);
+  spec.llr_scale = uint32_t(uniform_int(rng, 64, 4096));
+  spec.reg = chance(rng, 0.1) ? 0 : reg_for(uniform(rng, 5.0, 35.0));
+  return spec;
+}
+
+// Picks a fault the job's shape allows
+void draw_fault(Rng& rng, Item* item) {
+  const JobSpec& spec = item->spec;
+  item->fault = chance(rng, 0.45) ? Fault::kNone : Fault(uniform_int(rng, 1, int(Fault::kCount) - 1));
+  if (item->fault == Fault::kAbortBuild && spec.groups < 2) item->fault = Fault::kAbortApply;
+  if (item->fault == Fault::kShortCe && spec.ce_beats() < 2) item->fault = Fault::kLongCe;
+  item->fault_group = uniform_int(rng, 0, spec.groups - 1);
+  switch (item->fault) {
+    case Fault::kAbortBuild:
+      item->fault_group = uniform_int(rng, 1, spec.groups - 1);
+      item->delay = uniform_int(rng, 40, 420);
+      break;
+    case Fault::kAbortApply:
+      item->fault_beat = uniform_int(rng, 0, spec.groups * spec.elements() * spec.beats_per_element() - 1);
+      break;
+    case Fault::kAbortLate:
+      item->delay = uniform_int(rng, 0, 300);
+      break;
+    case Fault::kTagMidCe:
+    case Fault::kGroupCe:
+      item->fault_beat = uniform_int(rng, 0, spec.ce_beats() - 1);
+      break;
+    case Fault::kShortCe:
+      item->fault_beat = uniform_int(rng, 0, spec.ce_beats() - 2);
+      break;
+    case Fault::kTagMidRx:
+    case Fault::kGroupRx:
+    case Fault::kSymbolRx:
+      item->fault_beat = uniform_int(rng, 0, spec.rx_beats() - 1);
+      break;
+    case Fault::kShortRx:
+      item->fault_beat = uniform_int(rng, 0, spec.rx_beats() - 2);
+      break;
+    default:
+      break;
+  }
+  item->send_dead = chance(rng, 0.5);
+}
+
+std::string describe(const Item& item) {
+  switch (item.kind) {
+    case Item::kRefused:
+      return format("refused push of tag %d (%s)", item.spec.tag, refusal_name(item.refusal));
+    case Item::kWindowClose:
+      return format("WIN_CLOSE 0x%x after %d cycles", item.ports, item.delay);
+    case Item::kBurst:
+      return format("queue filled with %d one-group jobs while disabled, then a QUEUE_FULL push", item.burst_jobs);
+    default:
+      break;
+  }
+  std::string text = item.spec.describe() + " [" + fault_name(item.fault);
+  switch (item.fault) {
+    case Fault::kNone:
+      break;
+    case Fault::kAbortQueued:
+      text += item.send_dead ? ", beats sent" : ", no beats";
+      break;
+    case Fault::kAbortBuild:
+      text += format(" %d cycles after group %d's estimates", item.delay, item.fault_group);
+      break;
+    case Fault::kAbortApply:
+      text += format(" at output beat %d", item.fault_beat);
+      break;
+    case Fault::kAbortLate:
+      text += format(" %d cycles after the last input beat", item.delay);
+      break;
+    case Fault::kTagFirstCe:
+    case Fault::kTagFirstRx:
+    case Fault::kLongCe:
+    case Fault::kLongRx:
+      text += format(", group %d", item.fault_group);
+      break;
+    default:
+      text += format(", group %d beat %d", item.fault_group, item.fault_beat);
+      break;
+  }
+  return text + "]";
+}
+
+std::vector<Item> draw_sequence(Rng& rng) {
+  std::vector<Item> items;
+  std::set<int> tags;
+  auto draw_tag = [&]() {
+    int tag = uniform_int(rng, 0, kFirstForeignTag - 1);
+    while (!tags.insert(tag).second) tag = (tag + 1) % kFirstForeignTag;
+    return tag;
+  };
+  const int jobs = uniform_int(rng, 3, 7);
+  for (int index = 0; index < jobs; ++index) {
+    Item item;
+    item.spec = draw_spec(rng, false);
+    item.spec.tag = draw_tag();
+    item.snr = uniform(rng, 5.0, 35.0);
+    draw_fault(rng, &item);
+    item.delay = item.fault == Fault::kAbortBuild || item.fault == Fault::kAbortLate ? item.delay
+                                                                                      : uniform_int(rng, 0, 400);
+    items.push_back(item);
+
+    // Refused pushes, window closes and a full queue between the jobs
+    if (chance(rng, 0.35)) {
+      Item refused;
+      refused.kind = Item::kRefused;
+      refused.refusal = Refusal(uniform_int(rng, 0, int(Refusal::kCount) - 1));
+      refused.spec = draw_spec(rng, true);
+      refused.spec.tag = draw_tag();
+      items.push_back(refused);
+    }
+    if (chance(rng, 0.12)) {
+      Item close;
+      close.kind = Item::kWindowClose;
+      close.ports = uint32_t(uniform_int(rng, 1, 7));
+      close.delay = uniform_int(rng, 0, 2000);
+      items.push_back(close);
+    }
+  }
+  if (chance(rng, 0.15)) {
+    Item burst;
+    burst.kind = Item::kBurst;
+    burst.burst_jobs = 8;
+    items.insert(items.begin() + uniform_int(rng, 0, int(items.size())), burst);
+  }
+  return items;
+}
+
+// Descriptor of a push that must be refused, and the reason it must give
+int make_refused(Rng& rng, Refusal refusal, JobSpec* spec) {
+  for (uint32_t& power : spec->power) power = 0x40004000;
+  switch (refusal) {
+    case Refusal::kDownlink:
+      spec->downlink = true;
+      return hmd::kRsnNotBuilt;
+    case Refusal::kDownlinkJacobi:
+      spec->downlink = true;
+      spec->jacobi = true;
+      return hmd::kRsnDlJacobi;
+    case Refusal::kJacobi:
+      spec->jacobi = true;
+      spec->iterations = uniform_int(rng, 1, 4);
+      return hmd::kRsnNotBuilt;
+    case Refusal::kRangeGroups:
+      spec->groups = 0;
+      return hmd::kRsnRange;
+    case Refusal::kRangeGsize:
+      spec->gsize = 3;
+      return hmd::kRsnRange;
+    case Refusal::kRangeLayers:
+      spec->layers = kNumLayers + 1;
+      return hmd::kRsnRange;
+    case Refusal::kRangeScale:
+      spec->llr_scale = 0;
+      return hmd::kRsnRange;
+    case Refusal::kFewAntennas:
+      spec->mask = draw_mask(rng, 7);
+      spec->layers = 1;
+      return hmd::kRsnFewAnt;
+    case Refusal::kLayers:
+      spec->mask = draw_mask(rng, 8);
+      spec->layers = 9;
+      return hmd::kRsnLayers;
+    default:
+      return hmd::kRsnTagUsed;
+  }
+}
+
+uint32_t with_tag(uint32_t user, int tag) {
+  return (user & ~0xFFu) | uint32_t(tag & 0xFF);
+}
+
+// Applies the job's fault to its beats
+void corrupt(Rng& rng, const Item& item, int foreign, JobBeats* beats) {
+  const int group = item.fault_group;
+  switch (item.fault) {
+    case Fault::kTagFirstCe:
+      beats->ce[size_t(group)][0].user = with_tag(beats->ce[size_t(group)][0].user, foreign);
+      break;
+    case Fault::kTagMidCe: {
+      hmd::Beat& beat = beats->ce[size_t(group)][size_t(item.fault_beat)];
+      beat.user = with_tag(beat.user, foreign);
+      break;
+    }
+    case Fault::kTagFirstRx:
+      beats->rx[size_t(group)][0].user = with_tag(beats->rx[size_t(group)][0].user, foreign);
+      break;
+    case Fault::kTagMidRx: {
+      hmd::Beat& beat = beats->rx[size_t(group)][size_t(item.fault_beat)];
+      beat.user = with_tag(beat.user, foreign);
+      break;
+    }
+    case Fault::kGroupCe:
+    case Fault::kGroupRx: {
+      hmd::Beat& beat = item.fault == Fault::kGroupCe ? beats->ce[size_t(group)][size_t(item.fault_beat)]
+                                                      : beats->rx[size_t(group)][size_t(item.fault_beat)];
+      int wrong = uniform_int(rng, 0, 1022);
+      if (wrong >= group) wrong++;
+      beat.user = (beat.user & ~(0x3FFu << hmd::kUserGroupLsb)) | (uint32_t(wrong) << hmd::kUserGroupLsb);
+      break;
+    }
+    case Fault::kSymbolRx: {
+      hmd::Beat& beat = beats->rx[size_t(group)][size_t(item.fault_beat)];
+      const int symbol = int((beat.user >> hmd::kUserSymbolLsb) & 0xF);
+      int wrong = uniform_int(rng, 0, 14);
+      if (wrong >= symbol) wrong++;
+      beat.user = (beat.user & ~(0xFu << hmd::kUserSymbolLsb)) | (uint32_t(wrong) << hmd::kUserSymbolLsb);
+      break;
+    }
+    case Fault::kShortCe:
+      beats->ce[size_t(group)][size_t(item.fault_beat)].last = true;
+      break;
+    case Fault::kShortRx:
+      beats->rx[size_t(group)][size_t(item.fault_beat)].last = true;
+      break;
+    case Fault::kLongCe:
+      beats->ce[size_t(group)].back().last = false;
+      break;
+    case Fault::kLongRx:
+      beats->rx[size_t(group)].back().last = false;
+      break;
+    default:
+      break;
+  }
+}
+
+class Sequence {
+ public:
+  Sequence(Bench& bench, Host& host, Tally& tally, int index, const std::vector<Item>& items)
+      : bench_(bench), host_(host), tally_(tally), index_(index) {
+    for (const Item& item : items) used_tags_.insert(item.spec.tag);
+  }
+
+  bool run(const std::vector<Item>& items, std::map<std::string, int>* coverage);
+
+ private:
+  int fresh_tag();
+  int foreign_tag();
+  void step();
+  bool wait(uint64_t cycles);
+  bool wait_for(const std::function<bool()>& done, uint64_t limit, const char* what);
+  MixJob* push_job(const Item& item, bool send);
+  void send(MixJob* job);
+  void refused(const Item& item);
+  void expect_refusal(const JobSpec& spec, int expected, const std::string& what);
+  void burst(Rng& rng);
+  void check_triggers();
+  bool finish();
+  void progress(const std::string& text);
+
+  Bench& bench_;
+  Host& host_;
+  Tally& tally_;
+  int index_;
+  std::vector<std::unique_ptr<MixJob>> jobs_;
+  std::set<int> used_tags_;
+  bool closed_windows_ = false;
+  int refusals_ = 0;
+};
+
+void Sequence::progress(const std::string& text) {
+  std::printf("  cycle %llu: %s\n", (unsigned long long)bench_.cycle(), text.c_str());
+}
+
+int Sequence::fresh_tag() {
+  for (int tries = 0; tries < 1000; ++tries) {
+    const int tag = uniform_int(bench_.rng(), 0, kFirstForeignTag - 1);
+    if (used_tags_.insert(tag).second) return tag;
+  }
+  bench_.error("no fresh tag left in the sequence");
+  return 0;
+}
+
+int Sequence::foreign_tag() {
+  return uniform_int(bench_.rng(), kFirstForeignTag, 255);
+}
+
+// One cycle, with the aborts that fall due
+void Sequence::step() {
+  check_triggers();
+  if (host_.ended_unread() >= 4) host_.service();
+  bench_.step();
+}
+
+bool Sequence::wait(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !bench_.stopped(); ++i) step();
+  return !bench_.stopped();
+}
+
+bool Sequence::wait_for(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  const uint64_t start = bench_.cycle();
+  while (!done()) {
+    if (bench_.stopped()) return false;
+    if (bench_.cycle() - start > limit) {
+      bench_.error(format("sequence %d: timed out after %llu cycles waiting for %s", index_,
+                          (unsigned long long)limit, what));
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+void Sequence::check_triggers() {
+  for (auto& owned : jobs_) {
+    MixJob& job = *owned;
+    if (job.run == nullptr || job.abort_sent) continue;
+    const Fault fault = job.item.fault;
+    const int tag = job.item.spec.tag;
+    if (!job.abort_armed) {
+      bool due = false;
+      if (fault == Fault::kAbortBuild) due = job.run->ce_groups > job.item.fault_group;
+      if (fault == Fault::kAbortApply) due = job.run->data_beats >= uint64_t(job.item.fault_beat) || job.run->eoj;
+      if (fault == Fault::kAbortLate) {
+        due = tally_.taken(kCe, tag) >= job.ce_total && tally_.taken(kRx, tag) >= job.rx_total;
+      }
+      if (!due) continue;
+      job.abort_armed = true;
+      job.abort_at = bench_.cycle() + uint64_t(fault == Fault::kAbortApply ? 0 : job.item.delay);
+    }
+    if (bench_.cycle() < job.abort_at) continue;
+    job.abort_sent = true;
+    if (bench_.options().verbose) progress(format("ABORT %d", tag));
+    host_.abort(tag);
+  }
+}
+
+void Sequence::send(MixJob* job) {
+  std::vector<GroupData> data;
+  ChannelSettings channel;
+  channel.snr_db = job->item.snr;
+  for (int group = 0; group < job->item.spec.groups; ++group) {
+    data.push_back(make_group(job->item.spec, channel, bench_.rng()));
+  }
+  JobBeats beats = host_.make_beats(*job->run, data);
+  corrupt(bench_.rng(), job->item, foreign_tag(), &beats);
+  for (const auto& group : beats.ce) job->ce_total += group.size();
+  for (const auto& group : beats.rx) job->rx_total += group.size();
+  host_.send(beats);
+}
+
+MixJob* Sequence::push_job(const Item& item, bool send_beats) {
+  std::unique_ptr<MixJob> job(new MixJob());
+  job->item = item;
+  if (job->item.spec.tag < 0) job->item.spec.tag = fresh_tag();
+  job->run = host_.submit(job->item.spec);
+  if (job->run == nullptr) {
+    bench_.error(format("sequence %d: push of %s refused with reason %d", index_, job->item.spec.describe().c_str(),
+                        host_.last_reason()));
+    return nullptr;
+  }
+  if (send_beats) send(job.get());
+  jobs_.push_back(std::move(job));
+  return jobs_.back().get();
+}
+
+// A push that is accepted after all is aborted, so that the sequence can end
+void Sequence::expect_refusal(const JobSpec& spec, int expected, const std::string& what) {
+  JobRun* accepted = host_.submit(spec);
+  if (accepted == nullptr && host_.last_reason() == expected) return;
+  bench_.error(format("sequence %d: push of %s (%s) gave reason %d, expected %d", index_, spec.describe().c_str(),
+                      what.c_str(), host_.last_reason(), expected));
+  if (accepted != nullptr) host_.abort(spec.tag);
+}
+
+void Sequence::refused(const Item& item) {
+  wait_for([&] { return host_.live_count() < kQueueDepth - 1; }, kSequenceTimeout, "room in the queue");
+  JobSpec spec = item.spec;
+  int expected = make_refused(bench_.rng(), item.refusal, &spec);
+  if (item.refusal == Refusal::kTagUsed) {
+    // A job pushed with no beats yet cannot end, so its tag stays in use
+    Item holder;
+    holder.spec = draw_spec(bench_.rng(), true);
+    holder.spec.tag = -1;
+    MixJob* job = push_job(holder, false);
+    if (job == nullptr) return;
+    spec.tag = job->item.spec.tag;
+    expect_refusal(spec, expected, refusal_name(item.refusal));
+    send(job);
+  } else {
+    expect_refusal(spec, expected, refusal_name(item.refusal));
+  }
+  refusals_++;
+  host_.read(hmd::kRegError);
+  host_.write(hmd::kRegError, 0x100);
+  host_.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
+}
+
+// Fills the queue while admission is off, pushes once more, and aborts some
+// of the queued jobs before admission resumes
+void Sequence::burst(Rng& rng) {
+  host_.enable(false);
+  wait(16);
+  const int level = int(host_.read(hmd::kRegQueueLevel) & 0xF);
+  std::vector<MixJob*> queued;
+  for (int i = level; i < kQueueDepth; ++i) {
+    Item item;
+    item.spec = draw_spec(rng, true);
+    item.spec.tag = -1;
+    item.fault = chance(rng, 0.3) ? Fault::kAbortQueued : Fault::kNone;
+    item.send_dead = chance(rng, 0.5);
+    MixJob* job = push_job(item, false);
+    if (job == nullptr) break;
+    queued.push_back(job);
+  }
+  JobSpec extra = draw_spec(rng, true);
+  extra.tag = fresh_tag();
+  expect_refusal(extra, hmd::kRsnQueueFull, "full queue");
+  host_.write(hmd::kRegError, 0x100);
+  host_.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
+  for (MixJob* job : queued) {
+    if (job->item.fault != Fault::kAbortQueued) continue;
+    host_.abort(job->item.spec.tag);
+    job->abort_sent = true;
+  }
+  host_.read(hmd::kRegQueueLevel);
+  host_.enable(true);
+  for (MixJob* job : queued) {
+    if (job->item.fault != Fault::kAbortQueued || job->item.send_dead) send(job);
+  }
+}
+
+bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* coverage) {
+  Rng& rng = bench_.rng();
+  for (const Item& item : items) {
+    if (bench_.stopped()) return false;
+    if (item.kind == Item::kJob) (*coverage)[std::string("job: ") + fault_name(item.fault)]++;
+    switch (item.kind) {
+      case Item::kRefused:
+        (*coverage)[std::string("refused: ") + refusal_name(item.refusal)]++;
+        refused(item);
+        continue;
+      case Item::kWindowClose:
+        (*coverage)["WIN_CLOSE"]++;
+        wait(uint64_t(item.delay));
+        if (bench_.options().verbose) progress(format("WIN_CLOSE 0x%x", item.ports));
+        host_.close_windows(item.ports);
+        closed_windows_ = true;
+        continue;
+      case Item::kBurst:
+        (*coverage)["full queue"]++;
+        burst(rng);
+        continue;
+      default:
+        break;
+    }
+
+    // Keep at most six jobs live and the sample backlog bounded
+    wait_for([&] { return host_.live_count() < 6; }, kSequenceTimeout, "room for another job");
+    // Leftover beats of an ended job wait for the next job, so with no job
+    // live the backlog cannot shrink
+    wait_for([&] { return bench_.source(kRx).pending() < 4000 || host_.live_count() == 0; }, kSequenceTimeout,
+             "the sample backlog to shrink");
+    if (item.fault == Fault::kAbortQueued) {
+      host_.enable(false);
+      MixJob* job = push_job(item, false);
+      if (job != nullptr) {
+        host_.abort(job->item.spec.tag);
+        job->abort_sent = true;
+        if (item.send_dead) send(job);
+      }
+      wait(uint64_t(uniform_int(rng, 0, 60)));
+      host_.enable(true);
+    } else {
+      push_job(item, true);
+      wait(uint64_t(item.fault == Fault::kAbortBuild || item.fault == Fault::kAbortLate ? 0 : item.delay));
+    }
+    if (chance(rng, 0.3)) host_.poke();
+  }
+  return finish();
+}
+
+// Waits for every job to end, sweeps leftover beats and checks the outcome
+bool Sequence::finish() {
+  if (!wait_for([&] { return host_.all_done(); }, kSequenceTimeout, "every end-of-job beat")) return false;
+
+  // Beats of an ended job whose window was closed wait with TREADY low until
+  // another job takes the port, which then ends on them
+  for (int sweep = 0; sweep < 4 && closed_windows_ && !bench_.sources_empty(); ++sweep) {
+    for (int i = 0; i < 3000 && !bench_.sources_empty() && !bench_.stopped(); ++i) step();
+    if (bench_.sources_empty() || bench_.stopped()) break;
+    Item sweeper;
+    sweeper.spec = draw_spec(bench_.rng(), true);
+    sweeper.spec.tag = -1;
+    sweeper.fault = Fault::kCount;
+    push_job(sweeper, true);
+    wait_for([&] { return host_.all_done(); }, kSequenceTimeout, "the sweeping job's end");
+  }
+  wait_for([&] { return bench_.sources_empty(); }, 20000, "leftover input beats to be taken");
+  if (!bench_.sources_empty()) {
+    bench_.error(format("sequence %d: input beats left that no port takes", index_));
+    return false;
+  }
+
+  // A window left open refuses its tag until it is closed
+  host_.wait_done(kSequenceTimeout);
+  wait(64);
+  const uint32_t windows = host_.read(hmd::kRegWinStatus);
+  for (int port = 0; port < 2; ++port) {
+    if (!((windows >> (24 + port)) & 1)) continue;
+    JobSpec spec = draw_spec(bench_.rng(), true);
+    spec.tag = int((windows >> (8 * port)) & 0xFF);
+    expect_refusal(spec, hmd::kRsnTagWindow, "tag of an open window");
+    host_.write(hmd::kRegError, 0x100);
+    host_.close_windows(1u << port);
+    wait(8);
+    refusals_++;
+  }
+  host_.drain(kSequenceTimeout);
+
+  // Jobs with no fault end complete, unless a window close let an earlier
+  // job's leftovers reach them
+  int clean = 0;
+  for (const auto& owned : jobs_) {
+    const MixJob& job = *owned;
+    if (job.run == nullptr) continue;
+    const int status = job.run->status;
+    if (job.item.fault == Fault::kNone && !closed_windows_) {
+      const JobSpec& spec = job.item.spec;
+      const uint64_t beats = uint64_t(spec.groups) * spec.elements() * spec.beats_per_element();
+      if (status != hmd::kStOk || job.run->data_beats != beats) {
+        bench_.error(format("sequence %d: %s ended with status %d after %llu of %llu data beats", index_,
+                            spec.describe().c_str(), status, (unsigned long long)job.run->data_beats,
+                            (unsigned long long)beats));
+      }
+      clean++;
+    }
+    if (job.item.fault == Fault::kAbortQueued && status != hmd::kStAbort) {
+      bench_.error(format("sequence %d: aborted queued job %s ended with status %d", index_,
+                          job.item.spec.describe().c_str(), status));
+    }
+    if (job.item.fault == Fault::kAbortQueued && job.run->data_beats != 0) {
+      bench_.error(format("sequence %d: dead job %s produced data beats", index_, job.item.spec.describe().c_str()));
+    }
+  }
+  return !bench_.stopped();
+}
+
+}  // namespace
+
+// Each sequence starts from reset with its own seed, so that one can be rerun
+// alone with +sequence=
+std::string test_mix(Bench& bench, Host& host) {
+  const Options& options = bench.options();
+  const int count = options.sequences > 0 ? options.sequences : kDefaultSequences;
+  const int first = options.sequence >= 0 ? options.sequence : 0;
+  const int last = options.sequence >= 0 ? options.sequence : count - 1;
+  Tally tally(&host, options.verbose);
+  bench.set_observer(&tally);
+  std::map<std::string, int> coverage;
+  std::map<std::string, int> outcomes;
+  int passed = 0;
+  int run = 0;
+
+  for (int index = first; index <= last && !bench.stopped(); ++index) {
+    Rng& rng = bench.rng();
+    rng.seed(sequence_seed(options.seed, index));
+    const std::vector<Item> items = draw_sequence(rng);
+    bench.sink(kLlr).set_ready(uniform(rng, 0.4, 1.0));
+    for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(uniform(rng, 0.0, 0.3));
+    std::printf("[%s] sequence %d (+seed=%llu +sequence=%d), LLR ready %.0f%%:\n", options.test.c_str(), index,
+                (unsigned long long)options.seed, index, bench.sink(kLlr).ready() * 100.0);
+    for (const Item& item : items) std::printf("    %s\n", describe(item).c_str());
+    std::fflush(stdout);
+
+    const int errors_before = bench.errors();
+    bench.reset(uniform_int(rng, 1, 6));
+    host.read(hmd::kRegId);
+    host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+    host.enable(true);
+    Sequence sequence(bench, host, tally, index, items);
+    const uint64_t start = bench.cycle();
+    const bool ok = sequence.run(items, &coverage) && bench.errors() == errors_before;
+    run++;
+    passed += ok ? 1 : 0;
+    for (const auto& job : host.jobs()) {
+      if (job->push_cycle >= start && job->eoj) outcomes[format("status %d", job->status)]++;
+    }
+    std::printf("[%s] sequence %d %s in %llu cycles\n", options.test.c_str(), index, ok ? "passed" : "FAILED",
+                (unsigned long long)(bench.cycle() - start));
+    if (!ok) {
+      std::printf("[%s] rerun alone with +test=mix +seed=%llu +sequence=%d\n", options.test.c_str(),
+                  (unsigned long long)options.seed, index);
+    }
+    std::fflush(stdout);
+  }
+
+  std::printf("[%s] steps by kind\n", options.test.c_str());
+  for (const auto& entry : coverage) std::printf("  %-32s %6d\n", entry.first.c_str(), entry.second);
+  std::printf("[%s] end-of-job status of the jobs\n", options.test.c_str());
+  for (const auto& entry : outcomes) std::printf("  %-32s %6d\n", entry.first.c_str(), entry.second);
+  if (run == 0) bench.error("no sequence ran");
+  return format("%d of %d sequences passed", passed, run);
+}
+
+}  // namespace tb

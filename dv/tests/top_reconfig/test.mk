@@ -1,0 +1,6 @@
+# Idle cycles of the apply array at job boundaries that change the mask,
+# layers, modulation or output select
+
+include dv/harness/harness.mk
+
+$(eval $(call hmd_top_test,top_reconfig,+test=reconfig +seed=91 +verilator+seed+91))
