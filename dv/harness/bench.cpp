@@ -52,8 +52,9 @@ Options Options::parse(int argc, char** argv) {
     if (const char* text = value("+race=")) options.race_cycles = std::atoi(text);
     if (const char* text = value("+cases=")) options.cases = text;
     if (const char* text = value("+ref=")) options.reference = text;
-    if (const char* text = value("+sequence=")) options.sequence = std::atoi(text);
+    if (const char* text = value("+sequence=")) options.sequence = text;
     if (const char* text = value("+sequences=")) options.sequences = std::atoi(text);
+    if (const char* text = value("+skip=")) options.skip = text;
     if (std::strcmp(arg, "+verbose") == 0) options.verbose = true;
   }
   return options;

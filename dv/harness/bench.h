@@ -38,8 +38,9 @@ struct Options {
   int race_cycles = 8;
   std::string cases;              // groups file of dv/scripts/gen_groups.py
   std::string reference;          // its reference from dv/scripts/mmse_ref.py
-  int sequence = -1;              // one sequence of a sequence test, -1 for all
+  std::string sequence;           // sequences of a sequence test to run, "3,17", empty for all
   int sequences = 0;              // sequence count, 0 for the test's own default
+  std::string skip;               // sequences run by tests of their own, "3,17"
   bool verbose = false;
 
   static Options parse(int argc, char** argv);

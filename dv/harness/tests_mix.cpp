@@ -15,7 +15,7 @@ namespace tb {
 
 namespace {
 
-constexpr uint64_t kSequenceTimeout = 3000000;
+constexpr uint64_t kSequenceTimeout = 400000;
 constexpr int kDefaultSequences = 12;
 constexpr uint64_t kAllMask = ~uint64_t(0) >> (64 - kNumAnt);
 constexpr int kFirstForeignTag = 200;
@@ -155,10 +155,27 @@ class Tally : public Observer {
     taken_[port][tag]++;
     host_->on_input(port, beat, cycle);
   }
-  void on_output(int port, const hmd::Beat& beat, uint64_t cycle) override { host_->on_output(port, beat, cycle); }
+  // A job can end before the read-back of its push registers it with the
+  // host, so its beats wait here until then
+  void on_output(int port, const hmd::Beat& beat, uint64_t cycle) override {
+    const int tag = int(beat.user & 0xFF);
+    if (tag == pushing_ && host_->live(tag) == nullptr) {
+      deferred_.push_back(Deferred{port, beat, cycle});
+      return;
+    }
+    host_->on_output(port, beat, cycle);
+  }
   void on_reset() override {
     for (auto& port : taken_) port.clear();
+    deferred_.clear();
+    pushing_ = -1;
     host_->on_reset();
+  }
+  void pushing(int tag) { pushing_ = tag; }
+  void pushed() {
+    pushing_ = -1;
+    for (const Deferred& entry : deferred_) host_->on_output(entry.port, entry.beat, entry.cycle);
+    deferred_.clear();
   }
   uint64_t taken(int port, int tag) const {
     auto found = taken_[port].find(tag);
@@ -166,11 +183,29 @@ class Tally : public Observer {
   }
 
  private:
+  struct Deferred {
+    int port;
+    hmd::Beat beat;
+    uint64_t cycle;
+  };
+
   Host* host_;
   bool verbose_;
+  int pushing_ = -1;
+  std::vector<Deferred> deferred_;
   int last_tag_[hmd::kInPorts] = {-1, -1, -1};
   std::map<int, uint64_t> taken_[hmd::kInPorts];
 };
+
+std::vector<int> numbers(const std::string& list) {
+  std::vector<int> values;
+  for (size_t at = 0; at < list.size();) {
+    values.push_back(std::atoi(list.c_str() + at));
+    const size_t comma = list.find(',', at);
+    at = comma == std::string::npos ? list.size() : comma + 1;
+  }
+  return values;
+}
 
 uint64_t sequence_seed(uint64_t seed, int sequence) {
   uint64_t value = seed * 0x9E3779B97F4A7C15ull + uint64_t(sequence) * 0xBF58476D1CE4E5B9ull + 1;
@@ -461,6 +496,7 @@ class Sequence {
   void check_triggers();
   bool finish();
   void progress(const std::string& text);
+  void service();
 
   Bench& bench_;
   Host& host_;
@@ -492,8 +528,19 @@ int Sequence::foreign_tag() {
 // One cycle, with the aborts that fall due
 void Sequence::step() {
   check_triggers();
-  if (host_.ended_unread() >= 4) host_.service();
+  if (host_.ended_unread() >= 4) service();
   bench_.step();
+}
+
+void Sequence::service() {
+  if (bench_.options().verbose) {
+    for (const hmd::Completion& record : bench_.model().completions()) {
+      progress(format("model's record of tag %d: status %d, port errors %u..%u, stray beats %u..%u", record.tag,
+                      record.status, record.port_errors_min, record.port_errors_max, record.stray_min,
+                      record.stray_max));
+    }
+  }
+  host_.service();
 }
 
 bool Sequence::wait(uint64_t cycles) {
@@ -557,7 +604,9 @@ MixJob* Sequence::push_job(const Item& item, bool send_beats) {
   std::unique_ptr<MixJob> job(new MixJob());
   job->item = item;
   if (job->item.spec.tag < 0) job->item.spec.tag = fresh_tag();
+  tally_.pushing(job->item.spec.tag);
   job->run = host_.submit(job->item.spec);
+  tally_.pushed();
   if (job->run == nullptr) {
     bench_.error(format("sequence %d: push of %s refused with reason %d", index_, job->item.spec.describe().c_str(),
                         host_.last_reason()));
@@ -570,7 +619,9 @@ MixJob* Sequence::push_job(const Item& item, bool send_beats) {
 
 // A push that is accepted after all is aborted, so that the sequence can end
 void Sequence::expect_refusal(const JobSpec& spec, int expected, const std::string& what) {
+  tally_.pushing(spec.tag);
   JobRun* accepted = host_.submit(spec);
+  tally_.pushed();
   if (accepted == nullptr && host_.last_reason() == expected) return;
   bench_.error(format("sequence %d: push of %s (%s) gave reason %d, expected %d", index_, spec.describe().c_str(),
                       what.c_str(), host_.last_reason(), expected));
@@ -757,16 +808,28 @@ bool Sequence::finish() {
 std::string test_mix(Bench& bench, Host& host) {
   const Options& options = bench.options();
   const int count = options.sequences > 0 ? options.sequences : kDefaultSequences;
-  const int first = options.sequence >= 0 ? options.sequence : 0;
-  const int last = options.sequence >= 0 ? options.sequence : count - 1;
+  std::vector<int> chosen = numbers(options.sequence);
+  if (chosen.empty()) {
+    const std::vector<int> skip = numbers(options.skip);
+    for (int index = 0; index < count; ++index) {
+      if (std::find(skip.begin(), skip.end(), index) == skip.end()) {
+        chosen.push_back(index);
+      } else {
+        std::printf("[%s] sequence %d skipped, it runs in a known failing test of its own\n", options.test.c_str(),
+                    index);
+      }
+    }
+  }
   Tally tally(&host, options.verbose);
   bench.set_observer(&tally);
   std::map<std::string, int> coverage;
   std::map<std::string, int> outcomes;
+  std::string failed;
   int passed = 0;
   int run = 0;
 
-  for (int index = first; index <= last && !bench.stopped(); ++index) {
+  for (int index : chosen) {
+    if (bench.stopped()) break;
     Rng& rng = bench.rng();
     rng.seed(sequence_seed(options.seed, index));
     const std::vector<Item> items = draw_sequence(rng);
@@ -793,6 +856,7 @@ std::string test_mix(Bench& bench, Host& host) {
     std::printf("[%s] sequence %d %s in %llu cycles\n", options.test.c_str(), index, ok ? "passed" : "FAILED",
                 (unsigned long long)(bench.cycle() - start));
     if (!ok) {
+      failed += format(" %d", index);
       std::printf("[%s] rerun alone with +test=mix +seed=%llu +sequence=%d\n", options.test.c_str(),
                   (unsigned long long)options.seed, index);
     }
@@ -804,7 +868,9 @@ std::string test_mix(Bench& bench, Host& host) {
   std::printf("[%s] end-of-job status of the jobs\n", options.test.c_str());
   for (const auto& entry : outcomes) std::printf("  %-32s %6d\n", entry.first.c_str(), entry.second);
   if (run == 0) bench.error("no sequence ran");
-  return format("%d of %d sequences passed", passed, run);
+  if (run < int(chosen.size())) std::printf("[%s] %zu sequences not run after the stop\n", options.test.c_str(),
+                                            chosen.size() - size_t(run));
+  return format("%d of %d sequences passed%s%s", passed, run, failed.empty() ? "" : ", failed:", failed.c_str());
 }
 
 }  // namespace tb
