@@ -135,9 +135,8 @@ std::vector<Chain> make_chains(Rng& rng) {
   alternate.jobs.erase(alternate.jobs.begin());
   chains.push_back(alternate);
 
-  // Design review R12
+  // Design review R12, from an idle block
   Chain review{"single 8-antenna group then 64x16", {}};
-  review.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2));
   review.jobs.push_back(job(mask_of(rng, 8, false), 4, mods_of(1), 0, 1));
   review.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2));
   chains.push_back(review);

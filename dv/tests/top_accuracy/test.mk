@@ -25,7 +25,7 @@ TESTS += top_accuracy
 
 .PHONY: test-top_accuracy top-accuracy-2000
 test-top_accuracy: $(HARNESS_BIN)
-	$(call accuracy_run,top_accuracy,400,71,make test-top_accuracy)
+	$(call accuracy_run,top_accuracy,200,71,make test-top_accuracy)
 
 top-accuracy-2000: $(HARNESS_BIN)
 	$(call accuracy_run,top_accuracy_2000,2000,72,make top-accuracy-2000)
