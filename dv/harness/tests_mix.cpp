@@ -376,12 +376,19 @@ std::vector<Item> draw_sequence(Rng& rng) {
 }
 
 // Descriptor of a push that must be refused, and the reason it must give
-int make_refused(Rng& rng, Refusal refusal, JobSpec* spec) {
+// Once the downlink or Jacobi mode is built (CONFIG bits 25 and 26), their
+// pushes here are made invalid in another way
+int make_refused(Rng& rng, Refusal refusal, uint32_t config, JobSpec* spec) {
   for (uint32_t& power : spec->power) power = 0x40004000;
+  const bool downlink_built = (config >> 25) & 1;
+  const bool jacobi_built = (config >> 26) & 1;
   switch (refusal) {
     case Refusal::kDownlink:
       spec->downlink = true;
-      return hmd::kRsnNotBuilt;
+      if (!downlink_built) return hmd::kRsnNotBuilt;
+      spec->layers = 2;
+      spec->power[0] = 0x0001FFFF;
+      return hmd::kRsnPower;
     case Refusal::kDownlinkJacobi:
       spec->downlink = true;
       spec->jacobi = true;
@@ -389,7 +396,9 @@ int make_refused(Rng& rng, Refusal refusal, JobSpec* spec) {
     case Refusal::kJacobi:
       spec->jacobi = true;
       spec->iterations = uniform_int(rng, 1, 4);
-      return hmd::kRsnNotBuilt;
+      if (!jacobi_built) return hmd::kRsnNotBuilt;
+      spec->jacobi_weight = 0;
+      return hmd::kRsnRange;
     case Refusal::kRangeGroups:
       spec->groups = 0;
       return hmd::kRsnRange;
@@ -504,6 +513,7 @@ class Sequence {
   int index_;
   std::vector<std::unique_ptr<MixJob>> jobs_;
   std::set<int> used_tags_;
+  uint32_t config_ = 0;
   bool closed_windows_ = false;
   int refusals_ = 0;
 };
@@ -631,7 +641,7 @@ void Sequence::expect_refusal(const JobSpec& spec, int expected, const std::stri
 void Sequence::refused(const Item& item) {
   wait_for([&] { return host_.live_count() < kQueueDepth - 1; }, kSequenceTimeout, "room in the queue");
   JobSpec spec = item.spec;
-  int expected = make_refused(bench_.rng(), item.refusal, &spec);
+  int expected = make_refused(bench_.rng(), item.refusal, config_, &spec);
   if (item.refusal == Refusal::kTagUsed) {
     // A job pushed with no beats yet cannot end, so its tag stays in use
     Item holder;
@@ -687,6 +697,7 @@ void Sequence::burst(Rng& rng) {
 
 bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* coverage) {
   Rng& rng = bench_.rng();
+  config_ = host_.read(hmd::kRegConfig);
   for (const Item& item : items) {
     if (bench_.stopped()) return false;
     if (item.kind == Item::kJob) (*coverage)[std::string("job: ") + fault_name(item.fault)]++;
