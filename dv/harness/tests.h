@@ -23,6 +23,11 @@ const TestEntry* find_test(const std::string& name);
 std::string test_accuracy(Bench& bench, Host& host);
 std::string test_mix(Bench& bench, Host& host);
 std::string test_reconfig(Bench& bench, Host& host);
+// Downlink scenarios
+std::string test_downlink(Bench& bench, Host& host);
+std::string test_dl_accuracy(Bench& bench, Host& host);
+std::string test_dl_throughput(Bench& bench, Host& host);
+
 void list_tests();
 
 }  // namespace tb
