@@ -64,8 +64,11 @@ uint32_t mods_of(int code) {
   return uint32_t(0x55555555u) * uint32_t(code & 3);
 }
 
-JobSpec job(uint64_t mask, int layers, uint32_t mod, int gsize, int groups, bool symbols = false) {
+JobSpec job(uint64_t mask, int layers, uint32_t mod, int gsize, int groups, bool symbols = false,
+           bool downlink = false) {
   JobSpec spec;
+  spec.downlink = downlink;
+  for (int layer = 0; layer < layers; ++layer) spec.set_power(layer, 16384);
   spec.mask = mask;
   spec.layers = layers;
   spec.mod = mod;
@@ -141,6 +144,22 @@ std::vector<Chain> make_chains(Rng& rng) {
   review.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2));
   chains.push_back(review);
 
+  // Direction, and 64 and 8 antennas alternating in opposite directions
+  Chain direction{"direction", {}};
+  for (int i = 0; i < 3; ++i) {
+    direction.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2, false, false));
+    direction.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2, false, true));
+  }
+  chains.push_back(direction);
+
+  Chain opposite{"64 and 8 antennas alternating in opposite directions", {}};
+  for (int i = 0; i < 3; ++i) {
+    opposite.jobs.push_back(job(kFullMask, 8, mods_of(3), 0, 2, false, i % 2 == 1));
+    opposite.jobs.push_back(job(mask_of(rng, 8, i == 1), 8, mods_of(1), i == 2 ? 2 : 0, i == 2 ? 1 : 4, false,
+                                i % 2 == 0));
+  }
+  chains.push_back(opposite);
+
   // Everything at once
   Chain all{"mask, layers and modulation together", {}};
   for (int i = 0; i < 7; ++i) {
@@ -195,6 +214,7 @@ std::string test_reconfig(Bench& bench, Host& host) {
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
   bench.sink(kLlr).set_ready(1.0);
+  bench.sink(kTx).set_ready(1.0);
   for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
 
   std::vector<Boundary> boundaries;
@@ -307,7 +327,7 @@ std::string test_reconfig(Bench& bench, Host& host) {
   for (const auto& entry : worst) {
     std::printf("  %-40s %10d %8lld\n", entry.first.c_str(), entry.second.first, (long long)entry.second.second);
   }
-  std::printf("  direction and mode changes are not measured, because the downlink and Jacobi mode are not built\n");
+  std::printf("  mode changes are not measured, because Jacobi mode is not built\n");
   if (boundaries.empty()) bench.error("no job boundary was measured");
   if (worst.count("R12: one 8-antenna group, then 64x16") == 0) bench.error("the R12 case was not measured");
   return format("%zu boundaries measured, %d over %llu cycles outside R12, %d monitor mismatches", boundaries.size(),
