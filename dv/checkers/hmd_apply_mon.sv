@@ -46,7 +46,9 @@ module hmd_apply_mon (
     end
   end
 
-  // Count this cycle's issue with the open group, also in the cycle of a take
+  // Count this cycle's issue with the open group. The first beat of a group
+  // can enter the array in the cycle its record is taken, so an issue in the
+  // cycle of a take belongs to the new group.
   assign issues_now = issues_reg + {63'd0, array_issue};
   assign first_now  = array_issue && issues_reg == '0 ? cycle_reg : first_reg;
   assign last_now   = array_issue ? cycle_reg : last_reg;
@@ -74,14 +76,14 @@ module hmd_apply_mon (
             int'(rec_reg[`HMD_R_TAG_LSB+:8]), int'(rec_reg[`HMD_R_CTX_LSB+:2]),
             int'(rec_reg[`HMD_R_GROUP_LSB+:10]), int'(rec_reg[`HMD_R_LAYERS_LSB+:5]),
             int'(rec_reg[`HMD_R_BLOCKS_LSB+:4]), int'(rec_reg[`HMD_R_GSIZE_LSB+:2]),
-            int'(rec_reg[`HMD_R_MOD_LSB+:32]), int'(flags), longint'(issues_now), longint'(first_now),
-            longint'(last_now), longint'(taken_reg));
+            int'(rec_reg[`HMD_R_MOD_LSB+:32]), int'(flags), longint'(issues_reg), longint'(first_reg),
+            longint'(last_reg), longint'(taken_reg));
       end
       open_reg   <= 1'b1;
       rec_reg    <= app_rec;
-      issues_reg <= '0;
-      first_reg  <= '0;
-      last_reg   <= '0;
+      issues_reg <= {63'd0, array_issue};
+      first_reg  <= array_issue ? cycle_reg : '0;
+      last_reg   <= array_issue ? cycle_reg : '0;
       taken_reg  <= cycle_reg;
     end else begin
       issues_reg <= issues_now;

@@ -256,6 +256,13 @@ std::string test_reconfig(Bench& bench, Host& host) {
     std::map<int, const JobRun*> by_tag;
     for (const JobRun* run : runs) by_tag[run->spec.tag] = run;
     const std::vector<ApplyGroup>& seen = apply_groups();
+    if (bench.options().verbose) {
+      for (const ApplyGroup& group : seen) {
+        std::printf("    apply: tag %d group %d, %lld issues from cycle %lld to %lld, record taken at %lld\n", group.tag,
+                    group.group, (long long)group.issues, (long long)group.first_issue, (long long)group.last_issue,
+                    (long long)group.taken);
+      }
+    }
     size_t expected_groups = 0;
     for (size_t i = 0; i + 1 < runs.size(); ++i) expected_groups += size_t(runs[i]->spec.groups);
     if (seen.size() < expected_groups + 1) {
