@@ -19,6 +19,10 @@ struct TestEntry {
 
 const TestEntry* find_test(const std::string& name);
 
+// Tests kept in their own files
+std::string test_accuracy(Bench& bench, Host& host);
+std::string test_mix(Bench& bench, Host& host);
+std::string test_reconfig(Bench& bench, Host& host);
 // Downlink scenarios
 std::string test_downlink(Bench& bench, Host& host);
 std::string test_dl_accuracy(Bench& bench, Host& host);
