@@ -63,19 +63,33 @@ ifneq ($(filter test,$(MAKECMDGOALS)),)
 SUITE_EXTRA := $(filter lint elab mutants,$(MAKECMDGOALS))
 endif
 
+# Lint and elaborate the builds on BUILD_JOBS cores
+BUILD_JOBS ?= 2
+
 ifneq ($(filter lint,$(SUITE_EXTRA)),)
 lint:
 	@:
 else
-lint: lint-rtl lint-checkers
+lint:
+	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) lint-rtl lint-checkers
 endif
+
+# The top-level builds elaborate as steps of their own, because they take far
+# longer than the units
+ELAB_TOP_BUILDS  := $(filter $(TOP_MODULE).%,$(ELAB_BUILDS))
+ELAB_UNIT_BUILDS := $(filter-out $(TOP_MODULE).%,$(ELAB_BUILDS))
 
 ifneq ($(filter elab,$(SUITE_EXTRA)),)
 elab:
 	@:
 else
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) $(addprefix elab-,$(ELAB_BUILDS))
 endif
+
+.PHONY: elab-units
+elab-units:
+	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) $(addprefix elab-,$(ELAB_UNIT_BUILDS))
 
 # Mutants
 # Each row of the table is a deliberate fault, applied to a copy of the
@@ -86,6 +100,10 @@ mutants:
 else
 mutants: run-mutants
 endif
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS   := $(shell sed -e '/^\#/d' -e 's/\t.*//' $(MUTANT_TABLE))
+MUTANT_WORK  := $(BUILD_DIR)/mutants
 
 # Lint
 lint-rtl: $(addprefix lint-rtl-,$(LINT_BUILDS))
@@ -115,15 +133,66 @@ TESTS :=
 include mk/verilator_test.mk
 include $(sort $(wildcard dv/tests/*/test.mk))
 
+# Suite
+# The runner starts the steps in the order listed as cores and memory allow,
+# so the long ones come first. A step carries the cores and memory that its
+# own rules booked (STEP_<name>), and a top-level test waits for the build of
+# its size. Each mutant is a step of its own, and the mutant summary waits for
+# all of them.
+SUITE_JOBS   ?= 0
+SUITE_MEM_GB ?= 20
+
+TOP_BUILD_CORES := 6
+TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(TOP_TESTS_$(size)),top-build-$(size)))
+$(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=8))
+STEP_runtime    := :cores=2:mem=2
+STEP_lint       := :cores=3:mem=4
+STEP_elab-units := :cores=2:mem=2
+$(foreach build,$(ELAB_TOP_BUILDS),$(eval STEP_elab-$(build) := :cores=1:mem=3))
+
+# Long tests, started first
+SUITE_LEAD_TESTS ?= formal_seq control apply_out chol gram chol_64x8 apply_out_16x4 control_built \
+    top_accuracy wbuf chol_16x4 chol_32x2 gram_32x8 ingest ingest_32
+
+# A mutant books what its test books
+MUTANT_ROWS := $(shell sed -e '/^\#/d' $(MUTANT_TABLE) | cut -f 1,7 | tr '\t' '=')
+$(foreach row,$(MUTANT_ROWS),$(eval STEP_mutant-$(firstword $(subst =, ,$(row))) := \
+    :after=runtime$(RESOURCES_$(lastword $(subst =, ,$(row))))))
+
+SUITE_LEAD   := $(filter $(SUITE_LEAD_TESTS),$(TESTS))
+SUITE_TESTS  := $(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS))
+SUITE_ELAB   := $(if $(filter elab,$(SUITE_EXTRA)),$(addprefix elab-,$(ELAB_TOP_BUILDS)) elab-units)
+SUITE_STEPS   = $(foreach step,$(TOP_BUILD_STEPS) runtime,$(step)$(STEP_$(step))) \
+    $(foreach step,$(filter elab-$(TOP_MODULE).%,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
+    $(foreach name,$(filter lint,$(SUITE_EXTRA)),$(name)$(STEP_$(name))) \
+    $(foreach name,$(SUITE_TESTS),test-$(name)$(STEP_$(name))) \
+    $(foreach step,$(filter elab-units,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
+    $(if $(filter mutants,$(SUITE_EXTRA)),$(foreach id,$(MUTANT_IDS),mutant-$(id)$(STEP_mutant-$(id))) \
+        mutant-summary:after=$(subst $(space),$(comma),$(addprefix mutant-,$(MUTANT_IDS))))
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
 test:
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \
 	    --known dv/tests/known_failing.txt $(if $(VERBOSE),--verbose) \
-	    $(filter lint,$(SUITE_EXTRA)) $(addprefix test-,$(TESTS)) $(filter elab,$(SUITE_EXTRA)) \
-	    $(if $(filter mutants,$(SUITE_EXTRA)),run-mutants)
+	    --jobs $(SUITE_JOBS) --mem-gb $(SUITE_MEM_GB) $(SUITE_STEPS)
 
-.PHONY: run-mutants
-run-mutants:
-	@$(PYTHON) dv/scripts/run_mutants.py --table dv/mutants/mutants.tsv --work $(BUILD_DIR)/mutants
+# Mutants
+# make mutants runs the whole table on every core, make mutant-M07 one row.
+.PHONY: run-mutants mutant-summary
+run-mutants: $(RUNTIME_STAMP)
+	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	    --runtime $(RUNTIME_DIR) --jobs $(if $(filter-out 0,$(SUITE_JOBS)),$(SUITE_JOBS),$(shell nproc)) \
+	    --build-jobs 1
+
+mutant-%: $(RUNTIME_STAMP)
+	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	    --runtime $(RUNTIME_DIR) --only $* --build-jobs $(BUILD_JOBS)
+
+mutant-summary:
+	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) --summary
 
 clean:
 	rm -rf $(BUILD_DIR)

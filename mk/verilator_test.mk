@@ -14,19 +14,57 @@
 # The testbench exits non-zero on any mismatch. Assertions are on, and every
 # register starts from a random value. Give testbench macros a prefix such as
 # TB_, because the Verilator headers use short template names (N, T).
+#
+# A build compiles on BUILD_JOBS cores. The test runner books two cores and
+# 3 GB for a build at 64 antennas and one core and 2 GB for any other, which
+# covers the measured peak of about 0.8 GB for each compiler process.
 
-VERILATOR_TEST := --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique \
+BUILD_JOBS ?= 2
+
+VERILATOR_TEST = --cc --exe --build -j $(BUILD_JOBS) -Wall --assert --x-assign unique --x-initial unique \
     $(VERILATOR_LANG) $(LINT_WAIVERS)
+
+# Verilator run-time library
+# Every test links the run-time objects compiled here once, with the makefile
+# that Verilator writes for a small model, instead of compiling them again in
+# each of its own builds. A mutant's copy links those of the repository.
+RUNTIME_DIR   ?= $(abspath $(BUILD_DIR)/runtime)
+RUNTIME_STAMP := $(RUNTIME_DIR)/built
+RUNTIME_OBJS  := $(RUNTIME_DIR)/verilated.o $(RUNTIME_DIR)/verilated_threads.o
+RUNTIME_LINK  := -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= -LDFLAGS "$(RUNTIME_OBJS)"
+
+$(RUNTIME_STAMP):
+	@echo "[runtime] compiling the Verilator run-time library"
+	@rm -rf $(RUNTIME_DIR) && mkdir -p $(RUNTIME_DIR)
+	@$(VERILATOR) --cc -Mdir $(RUNTIME_DIR) --prefix Vruntime --top-module hmd_skid \
+	    $(VERILATOR_LANG) rtl/hmd_skid.v > $(RUNTIME_DIR)/build.log 2>&1 \
+	    && $(MAKE) --no-print-directory -C $(RUNTIME_DIR) -f Vruntime.mk -j $(BUILD_JOBS) OPT_GLOBAL=-O2 \
+	    verilated.o verilated_threads.o >> $(RUNTIME_DIR)/build.log 2>&1 \
+	    || { tail -n 40 $(RUNTIME_DIR)/build.log; echo "FAIL runtime (build)"; exit 1; }
+	@touch $@
+
+.PHONY: runtime
+runtime: $(RUNTIME_STAMP)
+	@echo "PASS runtime"
+
+# Compile the model at -O1 unless the test's flags set OPT_FAST, because the
+# compile takes far longer than the run. At 64 antennas and 16 layers, the
+# W slot build takes 32 s of compile and 3 s of run at -O1, against 57 s and
+# 3 s at Verilator's -Os, and 20 s and 24 s at -O0.
+test_opt = $(if $(findstring OPT_FAST,$(1)),,-MAKEFLAGS OPT_FAST=-O1)
+test_size_full = $(findstring -GNUM_ANT=64,$(1))
 
 define hmd_verilator_test
 TESTS += $(1)
+RESOURCES_$(1) := $(if $(call test_size_full,$(5)),:cores=2:mem=3,:cores=1:mem=2)
+STEP_$(1) := :after=runtime$$(RESOURCES_$(1))
 
 .PHONY: test-$(1)
-test-$(1):
+test-$(1): $(RUNTIME_STAMP)
 	@echo "[$(1)] building"
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@$(VERILATOR) $(VERILATOR_TEST) -Mdir $(BUILD_DIR)/$(1)/obj -o $(1) --top-module $(2) \
-	    $(5) $(3) $(abspath $(4)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	    $(call test_opt,$(5)) $(RUNTIME_LINK) $(5) $(3) $(abspath $(4)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
 	    || { tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "FAIL $(1) (build)"; exit 1; }
 	@echo "[$(1)] running"
 	@cd $(BUILD_DIR)/$(1) && ./obj/$(1) +verilator+rand+reset+2 $(6) \

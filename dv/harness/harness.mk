@@ -1,14 +1,19 @@
 # Top-level testbench build rules
 #
-# Every top-level test runs the same Verilator build of hmd_top at the full
-# size, so the build is one file target that the tests share:
+# The top-level tests of one size run the same Verilator build of hmd_top, so
+# each size is built once, as a file target that its tests share:
 #
-#   $(eval $(call hmd_top_test,NAME,ARGS,INPUTS))        test NAME, run by make test
-#   $(eval $(call hmd_top_run,TARGET,NAME,ARGS,INPUTS))  longer run, own target
+#   $(eval $(call hmd_top_test,NAME,ARGS,INPUTS[,SIZE]))        test NAME, run by make test
+#   $(eval $(call hmd_top_run,TARGET,NAME,ARGS,INPUTS[,SIZE]))  longer run, own target
 #
 #   ARGS    run-time arguments, such as +test=bitexact +seed=3 +groups=40
 #   INPUTS  files the run reads, made first by the test's own rules, such as
 #           the groups that the NumPy scripts write into $(BUILD_DIR)/NAME
+#   SIZE    full (64 antennas, 16 layers, the default) or reduced (16, 4)
+#
+# `make top-build-SIZE` builds one size alone. The test runner builds each size
+# that a test uses as a step of its own and starts the tests of that size only
+# once it has passed, so that they never build it again.
 
 ifndef HMD_HARNESS_MK
 HMD_HARNESS_MK := 1
@@ -20,47 +25,68 @@ HARNESS_SRCS    := $(addprefix $(HARNESS_DIR)/,main.cpp bench.cpp axil_master.cp
     host.cpp monitors.cpp scoreboard.cpp stimulus.cpp tests.cpp) $(HMD_MODEL_SRCS)
 HARNESS_HDRS    := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard $(HMD_MODEL_DIR)/*.h)
 HARNESS_TOP     := rtl/hmd_top.v
-HARNESS_OBJ     := $(BUILD_DIR)/top/obj
-HARNESS_BIN     := $(HARNESS_OBJ)/hmd_top_tb
 HARNESS_SOURCES := $(RTL_FILES) $(CHECKER_FILES)
-HARNESS_SIZE    := -GNUM_ANT=64 -GNUM_LAYERS=16
-HARNESS_CFLAGS  := -std=c++17 -I$(abspath $(HMD_MODEL_DIR)) -DTB_NUM_ANT=64 -DTB_NUM_LAYERS=16
+HARNESS_SIZES   := full reduced
+
+# Antennas and layers of each size, from the file lists of the two builds
+harness_param = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(TOP_PARAMS_$(2))))
+harness_obj   = $(BUILD_DIR)/top_$(1)/obj
+harness_bin   = $(call harness_obj,$(1))/hmd_top_tb
+harness_flags = -GNUM_ANT=$(call harness_param,NUM_ANT,$(1)) \
+    -GNUM_LAYERS=$(call harness_param,NUM_LAYERS,$(1)) \
+    -CFLAGS "-std=c++17 -I$(abspath $(HMD_MODEL_DIR)) -DTB_NUM_ANT=$(call harness_param,NUM_ANT,$(1)) \
+    -DTB_NUM_LAYERS=$(call harness_param,NUM_LAYERS,$(1))"
+
+# The full-size build, named for the rules that came before the sizes
+HARNESS_OBJ := $(call harness_obj,full)
+HARNESS_BIN := $(call harness_bin,full)
 
 # Verilator compiles its own files at -Os; keep everything at -O2 or below
 HARNESS_MAKEFLAGS := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
-$(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_SRCS) $(HARNESS_HDRS) $(RTL_INCDIR)/hmd_defs.vh $(RTL_LIST)
-	@echo "[top] building hmd_top with the bound checkers"
+define hmd_harness_build
+$(call harness_bin,$(1)): $(HARNESS_SOURCES) $(HARNESS_SRCS) $(HARNESS_HDRS) $(RTL_INCDIR)/hmd_defs.vh $(RTL_LIST) \
+    rtl/hmd_$(1).f
+	@echo "[top_$(1)] building hmd_top with the bound checkers"
 	@test -n "$(filter $(HARNESS_TOP),$(RTL_FILES))" \
 	    || { echo "FAIL top (build): $(HARNESS_TOP) is not listed in $(RTL_LIST) or does not exist"; exit 1; }
-	@mkdir -p $(HARNESS_OBJ)
-	@$(VERILATOR) $(VERILATOR_TEST) -Mdir $(HARNESS_OBJ) -o hmd_top_tb --top-module hmd_top \
-	    $(HARNESS_SIZE) -CFLAGS "$(HARNESS_CFLAGS)" $(HARNESS_MAKEFLAGS) \
-	    $(HARNESS_SOURCES) $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/top/build.log 2>&1 \
-	    || { tail -n 40 $(BUILD_DIR)/top/build.log; echo "FAIL top (build)"; exit 1; }
+	@mkdir -p $(call harness_obj,$(1))
+	@$(VERILATOR) $(VERILATOR_TEST) -Mdir $(call harness_obj,$(1)) -o hmd_top_tb --top-module hmd_top \
+	    $(call harness_flags,$(1)) $(HARNESS_MAKEFLAGS) \
+	    $(HARNESS_SOURCES) $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/top_$(1)/build.log 2>&1 \
+	    || { tail -n 40 $(BUILD_DIR)/top_$(1)/build.log; echo "FAIL top (build)"; exit 1; }
+
+.PHONY: top-build-$(1)
+top-build-$(1): $(call harness_bin,$(1))
+	@echo "PASS top-build-$(1)"
+endef
+
+$(foreach size,$(HARNESS_SIZES),$(eval $(call hmd_harness_build,$(size))))
 
 .PHONY: top-build
-top-build: $(HARNESS_BIN)
+top-build: top-build-full
 
 define hmd_top_body
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@echo "[$(1)] running"
-	@cd $(BUILD_DIR)/$(1) && $(abspath $(HARNESS_BIN)) +verilator+rand+reset+2 $(2) \
+	@cd $(BUILD_DIR)/$(1) && $(abspath $(call harness_bin,$(3))) +verilator+rand+reset+2 $(2) \
 	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
 endef
 
 define hmd_top_test
 TESTS += $(1)
+TOP_TESTS_$(or $(strip $(4)),full) += $(1)
+STEP_$(1) := :after=top-build-$(or $(strip $(4)),full)
 
 .PHONY: test-$(1)
-test-$(1): $(HARNESS_BIN) $(3)
-$(call hmd_top_body,$(1),$(2))
+test-$(1): $(call harness_bin,$(or $(strip $(4)),full)) $(3)
+$(call hmd_top_body,$(1),$(2),$(or $(strip $(4)),full))
 endef
 
 define hmd_top_run
 .PHONY: $(1)
-$(1): $(HARNESS_BIN) $(4)
-$(call hmd_top_body,$(2),$(3))
+$(1): $(call harness_bin,$(or $(strip $(5)),full)) $(4)
+$(call hmd_top_body,$(2),$(3),$(or $(strip $(5)),full))
 endef
 
 endif

@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the repository and run its test."""
 
 import argparse
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -39,6 +40,79 @@ def apply(copy_root, path, number, old, new):
     return True
 
 
+def copy_tree(copy_root):
+    shutil.rmtree(copy_root, ignore_errors=True)
+    os.makedirs(copy_root)
+    for item in COPY:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy_root, item),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(item, copy_root)
+
+
+def run_one(row, work, timeout, build_jobs, runtime):
+    ident, kind, path, number, old, new, test = row
+    copy_root = os.path.join(work, ident)
+    verdict_path = os.path.join(work, ident + ".verdict")
+    if os.path.exists(verdict_path):
+        os.remove(verdict_path)
+    copy_tree(copy_root)
+    start = time.monotonic()
+    if not apply(copy_root, path, number, old, new):
+        shutil.rmtree(copy_root, ignore_errors=True)
+        return "line gone", 0.0
+    command = ["make", "--no-print-directory", f"test-{test}"]
+    if build_jobs:
+        command.append(f"BUILD_JOBS={build_jobs}")
+    if runtime:
+        command.append(f"RUNTIME_DIR={os.path.abspath(runtime)}")
+    try:
+        proc = subprocess.run(command, cwd=copy_root, capture_output=True, text=True,
+                              timeout=timeout, stdin=subprocess.DEVNULL)
+        output = proc.stdout + proc.stderr
+        with open(os.path.join(work, ident + ".log"), "w") as log:
+            log.write(output)
+        if proc.returncode == 0:
+            verdict = "survived"
+        elif f"FAIL {test} (build)" in output or "FAIL top (build)" in output:
+            verdict = "build error"
+        else:
+            verdict = "killed"
+    except subprocess.TimeoutExpired:
+        verdict = "timeout"
+    shutil.rmtree(copy_root, ignore_errors=True)
+    return verdict, time.monotonic() - start
+
+
+def excuse(ident, waived, known):
+    if ident in waived:
+        return f"waived as equivalent: {waived[ident]}"
+    if ident in known:
+        return f"known issue: {known[ident]}"
+    return None
+
+
+def summarize(rows, verdicts, waived, known):
+    killed = [ident for ident, verdict in verdicts.items() if verdict == "killed"]
+    survived = [ident for ident, verdict in verdicts.items()
+                if verdict == "survived" and excuse(ident, waived, known) is None]
+    excused = [ident for ident, verdict in verdicts.items()
+               if verdict == "survived" and excuse(ident, waived, known) is not None]
+    other = [f"{ident} ({verdict})" for ident, verdict in verdicts.items()
+             if verdict not in ("killed", "survived")]
+    missing = [row[0] for row in rows if row[0] not in verdicts]
+    for ident in excused:
+        print(f"{ident} survived, {excuse(ident, waived, known)}")
+    print(f"{len(killed)} killed, {len(survived)} survived, {len(other) + len(missing)} not run, "
+          f"{len(excused)} waived or known")
+    if survived:
+        print("survivors: " + " ".join(survived))
+    if other or missing:
+        print("not run: " + " ".join(other + [f"{ident} (no result)" for ident in missing]))
+    return 0 if not survived and not other and not missing else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -46,6 +120,13 @@ def main():
     parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
+    parser.add_argument("--summary", action="store_true",
+                        help="only summarize the verdicts that earlier runs left in --work")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants to run at once")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of each mutant's Verilator build")
+    parser.add_argument("--runtime", default=None,
+                        help="folder of the compiled Verilator run-time library to link")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
@@ -55,62 +136,49 @@ def main():
     if len(waived) > 2:
         print(f"{len(waived)} waivers in {args.waivers}, at most two are allowed")
         return 1
-    if args.only:
-        rows = [row for row in rows if row[0] in args.only]
-    results = []
-    for ident, kind, path, number, old, new, test in rows:
-        copy_root = os.path.join(args.work, ident)
-        shutil.rmtree(copy_root, ignore_errors=True)
-        os.makedirs(copy_root)
-        for item in COPY:
-            if os.path.isdir(item):
-                shutil.copytree(item, os.path.join(copy_root, item),
-                                ignore=shutil.ignore_patterns("__pycache__"))
-            else:
-                shutil.copy(item, copy_root)
-        if not apply(copy_root, path, number, old, new):
-            results.append((ident, "line gone"))
-            print(f"{ident} {path}:{number}: line gone", flush=True)
-            continue
-        start = time.monotonic()
-        try:
-            proc = subprocess.run(["make", "--no-print-directory", f"test-{test}"],
-                                  cwd=copy_root, capture_output=True, text=True,
-                                  timeout=args.timeout)
-            output = proc.stdout + proc.stderr
-            if proc.returncode == 0:
-                verdict = "survived"
-            elif f"FAIL {test} (build)" in output:
-                verdict = "build error"
-            else:
-                verdict = "killed"
-        except subprocess.TimeoutExpired:
-            verdict = "timeout"
-        seconds = time.monotonic() - start
-        results.append((ident, verdict))
-        print(f"{ident} {kind} {path}:{number} test-{test}: {verdict} ({seconds:.0f} s)",
-              flush=True)
-        shutil.rmtree(copy_root, ignore_errors=True)
+    idents = {row[0] for row in rows}
+    for ident in list(waived) + list(known):
+        if ident not in idents:
+            print(f"{ident} is excused but is not in {args.table}")
+            return 1
+    os.makedirs(args.work, exist_ok=True)
 
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    survived = [ident for ident, verdict in results
-                if verdict == "survived" and ident not in waived and ident not in known]
-    for ident, verdict in results:
-        if verdict == "survived" and ident in waived:
-            print(f"{ident} survived, waived as equivalent: {waived[ident]}")
-        elif verdict == "survived" and ident in known:
-            print(f"{ident} survived, known issue: {known[ident]}")
-    other = [f"{ident} ({verdict})" for ident, verdict in results
-             if verdict not in ("killed", "survived")]
-    excused = [ident for ident, verdict in results
-               if verdict == "survived" and (ident in waived or ident in known)]
-    print(f"{killed} killed, {len(survived)} survived, {len(other)} not run, "
-          f"{len(excused)} waived or known")
-    if survived:
-        print("survivors: " + " ".join(survived))
-    if other:
-        print("not run: " + " ".join(other))
-    return 0 if not survived and not other else 1
+    # Summarize the verdict files of single-mutant runs
+    if args.summary:
+        verdicts = {}
+        for row in rows:
+            result = os.path.join(args.work, row[0] + ".verdict")
+            if os.path.exists(result):
+                with open(result) as verdict:
+                    verdicts[row[0]] = verdict.read().strip()
+        return summarize(rows, verdicts, waived, known)
+
+    if args.only:
+        unknown = [ident for ident in args.only if ident not in idents]
+        if unknown:
+            print("not in the table: " + " ".join(unknown))
+            return 1
+        rows = [row for row in rows if row[0] in args.only]
+
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, row, args.work, args.timeout, args.build_jobs,
+                               args.runtime): row
+                   for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            ident, kind, path, number, _, _, test = futures[future]
+            verdict, seconds = future.result()
+            verdicts[ident] = verdict
+            with open(os.path.join(args.work, ident + ".verdict"), "w") as result:
+                result.write(verdict + "\n")
+            print(f"{ident} {kind} {path}:{number} test-{test}: {verdict} ({seconds:.0f} s)",
+                  flush=True)
+            if verdict == "survived" and ident in waived:
+                print("note: survived, waived as equivalent", flush=True)
+            elif verdict == "survived" and ident in known:
+                print("note: survived, a known issue", flush=True)
+
+    return summarize(rows, {row[0]: verdicts[row[0]] for row in rows}, waived, known)
 
 
 if __name__ == "__main__":

@@ -3,11 +3,41 @@
 
 import argparse
 import os
+import re
 import signal
 import subprocess
 import sys
 import threading
 import time
+
+# A step names a make target and may carry options after colons:
+#   after=STEP[,STEP]  run only once these steps have passed
+#   cores=N            cores the step keeps busy, passed to make as BUILD_JOBS=N
+#   mem=G              peak memory of the step in GB
+STEP_OPTION = re.compile(r"^(after|cores|mem)=(.+)$")
+
+
+class Step:
+    def __init__(self, spec):
+        fields = spec.split(":")
+        self.target = fields[0]
+        self.name = step_name(self.target)
+        self.after = []
+        self.cores = 1
+        self.mem = 1.0
+        for field in fields[1:]:
+            match = STEP_OPTION.match(field)
+            if not match:
+                raise SystemExit("run_tests.py: bad option '%s' in step '%s'" % (field, spec))
+            key, value = match.groups()
+            if key == "after":
+                self.after = [step_name(name) for name in value.split(",") if name]
+            elif key == "cores":
+                self.cores = max(1, int(value))
+            else:
+                self.mem = float(value)
+        self.status = None
+        self.outcome = None
 
 
 def read_known(path):
@@ -27,14 +57,14 @@ def step_name(target):
     return target[len("test-"):] if target.startswith("test-") else target
 
 
-def run_step(make, target, log_dir, timeout, echo):
-    log_path = os.path.join(log_dir, step_name(target) + ".log")
+def run_step(make, step, log_dir, timeout, echo, lock):
+    log_path = os.path.join(log_dir, step.name + ".log")
     start = time.monotonic()
     with open(log_path, "w") as log:
         # Start each step in its own process group so that a timeout can
         # end the simulator along with make.
         process = subprocess.Popen(
-            make + ["--no-print-directory", target],
+            make + ["--no-print-directory", step.target, "BUILD_JOBS=%d" % step.cores],
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
@@ -42,18 +72,22 @@ def run_step(make, target, log_dir, timeout, echo):
             text=True,
             errors="replace",
         )
+        notes = []
 
         def copy_output():
             for text in process.stdout:
                 log.write(text)
+                if text.startswith("note: "):
+                    notes.append(text[len("note: "):].strip())
                 if echo:
-                    print("      | " + text.rstrip(), flush=True)
+                    with lock:
+                        print("      %s | %s" % (step.name, text.rstrip()), flush=True)
 
         reader = threading.Thread(target=copy_output, daemon=True)
         reader.start()
         try:
             code = process.wait(timeout=timeout)
-            note = ""
+            note = "; ".join(notes)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -68,53 +102,111 @@ def tail(path, count):
         return log.readlines()[-count:]
 
 
+def clock(seconds):
+    return "%dm%04.1fs" % (seconds // 60, seconds % 60)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run make targets as tests.")
-    parser.add_argument("targets", nargs="*", help="make targets, such as lint or test-prim_fifo")
+    parser.add_argument("targets", nargs="*",
+                        help="make targets, such as lint or test-prim_fifo, each with optional "
+                        ":after=STEP, :cores=N and :mem=G")
     parser.add_argument("--make", default="make", help="make command")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per target")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="cores to keep busy, 0 for every core of this machine")
+    parser.add_argument("--mem-gb", type=float, default=20.0,
+                        help="memory that the running steps may take together")
     parser.add_argument("--verbose", action="store_true", help="show the output of each target")
     args = parser.parse_args()
 
     os.makedirs(args.log_dir, exist_ok=True)
     known = read_known(args.known)
     make = args.make.split()
-    total = len(args.targets)
+    jobs = args.jobs or len(os.sched_getaffinity(0))
+    steps = [Step(spec) for spec in args.targets]
+    for step in steps:
+        step.cores = min(step.cores, jobs)
+    by_name = {step.name: step for step in steps}
+    for step in steps:
+        for name in step.after:
+            if name not in by_name:
+                raise SystemExit("run_tests.py: step '%s' waits for unknown step '%s'"
+                                 % (step.name, name))
     results = {"PASS": [], "FAIL": [], "KNOWN": []}
+    lock = threading.Lock()
+    wake = threading.Condition(lock)
+    begin = time.monotonic()
 
-    def report(target, outcome):
-        name = step_name(target)
+    def report(step, outcome, status=None):
         code, note, seconds, log_path = outcome
-        if code == 0:
-            status = "PASS"
-            if name in known:
-                note = "listed as a known issue but passes"
-        elif name in known:
-            status = "KNOWN"
-            note = note or "known issue: " + known[name]
-        else:
-            status = "FAIL"
-            note = note or "exit code %d" % code
-        results[status].append(name)
+        if status is None:
+            if code == 0:
+                status = "PASS"
+                if step.name in known:
+                    note = "listed as a known issue but passes" + ("; " + note if note else "")
+            elif step.name in known:
+                status = "KNOWN"
+                note = note or "known issue: " + known[step.name]
+            else:
+                status = "FAIL"
+                note = note or "exit code %d" % code
+        step.status = status
+        results[status].append(step.name)
 
-        line = "%-5s %-32s %7.1f s" % (status, name, seconds)
+        line = "%-5s %-32s %7.1f s" % (status, step.name, seconds)
         print(line + ("  (%s)" % note if note else ""), flush=True)
-        if status == "FAIL" and not args.verbose:
+        if status == "FAIL" and log_path and not args.verbose:
             for text in tail(log_path, 30):
                 print("      | " + text.rstrip(), flush=True)
 
-    print("running %d tests, logs in %s" % (total, args.log_dir), flush=True)
-    for index, target in enumerate(args.targets, 1):
-        print("[%d/%d] %s" % (index, total, step_name(target)), flush=True)
-        report(target, run_step(make, target, args.log_dir, args.timeout, args.verbose))
+    def worker(step):
+        outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock)
+        with wake:
+            report(step, outcome)
+            running.remove(step)
+            wake.notify()
+
+    print("running %d steps on %d cores within %.0f GB, logs in %s"
+          % (len(steps), jobs, args.mem_gb, args.log_dir), flush=True)
+
+    # Start steps in the order given as cores, memory and their waits allow.
+    # A step larger than the whole budget still runs, alone.
+    pending = list(steps)
+    running = []
+    with wake:
+        while pending or running:
+            started = False
+            for step in list(pending):
+                waits = [by_name[name] for name in step.after]
+                failed = [other.name for other in waits if other.status in ("FAIL", "KNOWN")]
+                if failed:
+                    pending.remove(step)
+                    report(step, (1, "not run, %s failed" % " ".join(failed), 0.0, None), "FAIL")
+                    continue
+                if any(other.status is None for other in waits):
+                    continue
+                cores = sum(other.cores for other in running)
+                mem = sum(other.mem for other in running)
+                fits = (cores + step.cores <= jobs or not running) and \
+                    (mem + step.mem <= args.mem_gb or not running)
+                if not fits:
+                    continue
+                pending.remove(step)
+                running.append(step)
+                threading.Thread(target=worker, args=(step,), daemon=True).start()
+                started = True
+            if not started and (pending or running):
+                wake.wait()
 
     # Summary
     if results["FAIL"]:
         print("failed: " + " ".join(results["FAIL"]))
     if results["KNOWN"]:
         print("known issues: " + " ".join(results["KNOWN"]))
+    print("wall time %s for %d steps" % (clock(time.monotonic() - begin), len(steps)))
     print("%d passed, %d failed" % (len(results["PASS"]), len(results["FAIL"])), flush=True)
     return 1 if results["FAIL"] else 0
 
