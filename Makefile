@@ -126,6 +126,7 @@ elab-%:
 	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang --std 1364-2005 -I $(RTL_INCDIR) --top $(call build_top,$*) $(call build_params,$*) $(RTL_FILES); script syn/elab.ys"
 
 include syn/syn.mk
+include dv/eqy/eqy.mk
 
 # Tests
 TESTS :=

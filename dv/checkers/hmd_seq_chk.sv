@@ -4,7 +4,8 @@ module hmd_seq_chk #(
     parameter int NUM_CTX = 4,
     parameter int NUM_BANKS = 2,
     parameter int CTX_W = 2,
-    parameter int NUM_PORTS = 3
+    parameter int NUM_PORTS = 3,
+    parameter int DESC_W = 446
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -14,6 +15,10 @@ module hmd_seq_chk #(
     input logic                         queue_head_dead,
     input logic                         admit_valid,
     input logic [            CTX_W-1:0] admit_ctx,
+    input logic                         abort_valid,
+    input logic                         head_dir,
+    input logic [         DESC_W-1:0] bank0_desc,
+    input logic [         DESC_W-1:0] bank1_desc,
     input logic [        NUM_BANKS-1:0] bank_busy,
     input logic [          NUM_CTX-1:0] ctx_valid,
     input logic [          NUM_CTX-1:0] ctx_dir,
@@ -158,6 +163,153 @@ module hmd_seq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) ctx_sent[c] |-> ctx_formed[c]);
   end
 
+  // Bank descriptors
+  // A bank's descriptor holds while the same context owns it
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_desc
+    logic [NUM_CTX-1:0] owner;
+    logic [NUM_CTX-1:0] owner_past;
+    logic [ DESC_W-1:0] desc;
+    logic [ DESC_W-1:0] desc_past;
+    always_comb begin
+      for (int c = 0; c < NUM_CTX; c++) owner[c] = ctx_has_bank[c] && (ctx_bank[c] == b[0]);
+      desc = (b == 0) ? bank0_desc : bank1_desc;
+    end
+
+    always_ff @(posedge clk) begin
+      owner_past <= rst_n ? owner : '0;
+      desc_past  <= desc;
+    end
+
+    a_bank_desc_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owner_past != '0 && owner == owner_past |-> desc == desc_past);
+  end
+
+  // Order queues of the model
+  // Every admission is pushed to the queues of the ports its direction uses,
+  // and a port's done or an end-of-job beat pops the head, so that the
+  // sequencer's heads must follow admission order with no job lost or
+  // repeated.
+  localparam int ORDER_LLR = 3;
+  localparam int ORDER_TX = 4;
+  localparam int NUM_ORDERS = 5;
+
+  logic [NUM_CTX-1:0] model_dir;
+  logic [NUM_ORDERS-1:0] model_push;
+  logic [NUM_ORDERS-1:0] model_pop;
+  logic [NUM_ORDERS-1:0] model_valid;
+  logic [CTX_W-1:0] model_head[NUM_ORDERS];
+  logic [NUM_ORDERS-1:0] head_valid;
+  logic [CTX_W-1:0] head_ctx[NUM_ORDERS];
+
+  always_comb begin
+    model_push[PORT_CE]   = admit_valid;
+    model_push[PORT_RX]   = admit_valid && !head_dir;
+    model_push[PORT_SYM]  = admit_valid && head_dir;
+    model_push[ORDER_LLR] = admit_valid && !head_dir;
+    model_push[ORDER_TX]  = admit_valid && head_dir;
+    model_pop[PORT_CE]    = ce_job_done;
+    model_pop[PORT_RX]    = rx_job_done;
+    model_pop[PORT_SYM]   = sym_job_done;
+    model_pop[ORDER_LLR]  = eoj_sent && !model_dir[eoj_ctx];
+    model_pop[ORDER_TX]   = eoj_sent && model_dir[eoj_ctx];
+    head_valid = {tx_head_valid, llr_head_valid, sym_job_valid, rx_job_valid, ce_job_valid};
+    head_ctx[PORT_CE]     = ce_job_ctx;
+    head_ctx[PORT_RX]     = rx_job_ctx;
+    head_ctx[PORT_SYM]    = sym_job_ctx;
+    head_ctx[ORDER_LLR]   = llr_head_ctx;
+    head_ctx[ORDER_TX]    = tx_head_ctx;
+  end
+
+  for (genvar q = 0; q < NUM_ORDERS; q++) begin : g_order
+    logic [CTX_W-1:0] entry[NUM_CTX];
+    logic [CTX_W-1:0] write_ptr;
+    logic [CTX_W-1:0] read_ptr;
+    logic [CTX_W:0] level;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_ptr <= '0;
+        read_ptr  <= '0;
+        level     <= '0;
+      end else begin
+        if (model_push[q]) begin
+          entry[write_ptr] <= admit_ctx;
+          write_ptr <= write_ptr + 1'b1;
+        end
+        if (model_pop[q]) read_ptr <= read_ptr + 1'b1;
+        level <= level + (CTX_W + 1)'(model_push[q]) - (CTX_W + 1)'(model_pop[q]);
+      end
+    end
+
+    assign model_valid[q] = level != '0;
+    assign model_head[q]  = entry[read_ptr];
+
+    a_order_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[q] == model_valid[q]);
+
+    a_order_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[q] |-> head_ctx[q] == model_head[q]);
+  end
+
+  // Job progress of the model
+  // A port the job's direction does not use counts as done at admission.
+  logic [NUM_CTX-1:0] sent_seen;
+  logic [NUM_CTX*NUM_PORTS-1:0] done_seen;
+  logic [NUM_CTX-1:0] release_ready;
+  logic admissible;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_dir <= '0;
+      sent_seen <= '0;
+      done_seen <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (admit_valid && admit_ctx == CTX_W'(c)) begin
+          model_dir[c] <= head_dir;
+          sent_seen[c] <= 1'b0;
+          done_seen[c*NUM_PORTS+:NUM_PORTS] <= {!head_dir, head_dir, 1'b0};
+        end else begin
+          if (eoj_sent && eoj_ctx == CTX_W'(c)) sent_seen[c] <= 1'b1;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (model_pop[p] && model_head[p] == CTX_W'(c)) done_seen[c*NUM_PORTS+p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      release_ready[c] = ctx_valid[c] && sent_seen[c] && (&done_seen[c*NUM_PORTS+:NUM_PORTS]) &&
+          !bld_busy_ctx[c] && !out_busy_ctx[c];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_release
+    // A context is freed only after its end-of-job beat and every stage,
+    // and then in the next cycle
+    a_free_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_valid[c] ##1 !ctx_valid[c] |-> $past(release_ready[c]));
+
+    a_free_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) release_ready[c] |=> !ctx_valid[c]);
+  end
+
+  // The queue head can be taken: enabled, no abort this cycle, a free
+  // context, and a free bank unless the job is dead. It waits at most one
+  // cycle, the first one after reset while the order queues come out of
+  // reset.
+  assign admissible = ctrl_enable && queue_head_valid && !abort_valid && ctx_valid != '1 &&
+      (queue_head_dead || bank_busy != '1);
+
+  a_admit_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admissible && !admit_valid |=> !admissible || admit_valid);
+
 endmodule
 
 bind hmd_seq hmd_seq_chk u_seq_chk (
@@ -169,6 +321,10 @@ bind hmd_seq hmd_seq_chk u_seq_chk (
     .queue_head_dead (queue_head_dead),
     .admit_valid     (admit_valid),
     .admit_ctx       (admit_ctx),
+    .abort_valid     (abort_valid),
+    .head_dir        (head_dir),
+    .bank0_desc      (bank0_desc),
+    .bank1_desc      (bank1_desc),
     .bank_busy       (bank_busy),
     .ctx_valid       (ctx_valid),
     .ctx_dir         (ctx_dir),

@@ -120,6 +120,8 @@ def main():
     parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
+    parser.add_argument("--apply-to", default=None, metavar="FOLDER",
+                        help="only write rtl/ with the one mutant of --only applied into FOLDER")
     parser.add_argument("--summary", action="store_true",
                         help="only summarize the verdicts that earlier runs left in --work")
     parser.add_argument("--jobs", type=int, default=1, help="mutants to run at once")
@@ -152,6 +154,20 @@ def main():
                 with open(result) as verdict:
                     verdicts[row[0]] = verdict.read().strip()
         return summarize(rows, verdicts, waived, known)
+
+    if args.apply_to:
+        chosen = [row for row in rows if args.only and row[0] in args.only]
+        if len(chosen) != 1:
+            print("--apply-to needs exactly one mutant in --only")
+            return 1
+        ident, _, path, number, old, new, _ = chosen[0]
+        shutil.rmtree(os.path.join(args.apply_to, "rtl"), ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(args.apply_to, "rtl"))
+        if not apply(args.apply_to, path, number, old, new):
+            print(f"{ident} {path}:{number}: line gone")
+            return 1
+        print(f"{ident} applied to {args.apply_to}/{path}")
+        return 0
 
     if args.only:
         unknown = [ident for ident in args.only if ident not in idents]

@@ -14,15 +14,22 @@ control_flags = -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -GNUM_ANT=$(1) -GNUM_LA
 $(eval $(call hmd_verilator_test,control,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,64,16,0),+verilator+seed+21 +seed=21))
 $(eval $(call hmd_verilator_test,control_built,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,32,8,1),+verilator+seed+22 +seed=22))
 
-# Proof of the sequencer with the banks at 4 antennas and 2 layers
+# Proof of the sequencer with the banks at 4 antennas and 2 layers, its tasks
+# in parallel. Every task of the .sby file must end in PASS.
 TESTS += formal_seq
+STEP_formal_seq := :cores=3:mem=3
+FORMAL_SEQ_DIR   = $(abspath $(BUILD_DIR))/formal_seq
+FORMAL_SEQ_TASKS = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z]/p}' dv/formal/hmd_seq.sby)
 
 .PHONY: test-formal_seq
 test-formal_seq:
-	@echo "[formal_seq] proving"
-	@mkdir -p $(BUILD_DIR)/formal_seq
-	@cd dv/formal && sby -f -d $(abspath $(BUILD_DIR))/formal_seq/run hmd_seq.sby \
-	    > $(abspath $(BUILD_DIR))/formal_seq/sby.log 2>&1 \
-	    && grep -q "DONE (PASS" $(abspath $(BUILD_DIR))/formal_seq/sby.log \
-	    && echo "PASS formal_seq" \
-	    || { tail -n 20 $(abspath $(BUILD_DIR))/formal_seq/sby.log; echo "FAIL formal_seq"; exit 1; }
+	@echo "[formal_seq] proving tasks $(FORMAL_SEQ_TASKS)"
+	@rm -rf $(FORMAL_SEQ_DIR) && mkdir -p $(FORMAL_SEQ_DIR)
+	@cd dv/formal && sby -f -j $(BUILD_JOBS) --prefix $(FORMAL_SEQ_DIR)/run hmd_seq.sby \
+	    > $(FORMAL_SEQ_DIR)/sby.log 2>&1; \
+	    failed=; for task in $(FORMAL_SEQ_TASKS); do \
+	        grep -q "^PASS" $(FORMAL_SEQ_DIR)/run_$$task/status 2>/dev/null || failed="$$failed $$task"; \
+	    done; \
+	    if test -z "$$failed" && test -n "$(FORMAL_SEQ_TASKS)"; then grep "DONE" $(FORMAL_SEQ_DIR)/sby.log; \
+	        echo "PASS formal_seq"; \
+	    else tail -n 20 $(FORMAL_SEQ_DIR)/sby.log; echo "FAIL formal_seq (not proven:$$failed)"; exit 1; fi

@@ -1,0 +1,28 @@
+# Equivalence proofs of surviving mutants
+#
+#   make eqy         every proof below
+#   make eqy-M11     one mutant
+#
+# Each proof applies its mutant to a copy of rtl/ and runs eqy with the
+# mutant's configuration, in which @GATE@ stands for the copy. A proof passes
+# only when eqy proves every partition. A failed, unknown or unfinished proof
+# fails the target.
+
+EQY          ?= eqy
+EQY_MUTANTS  := $(basename $(notdir $(wildcard dv/eqy/M*.eqy)))
+EQY_TIMEOUT  ?= 1800
+
+.PHONY: eqy $(addprefix eqy-,$(EQY_MUTANTS))
+eqy: $(addprefix eqy-,$(EQY_MUTANTS))
+
+$(addprefix eqy-,$(EQY_MUTANTS)): eqy-%:
+	@echo "[eqy $*] proving the mutant equivalent"
+	@rm -rf $(BUILD_DIR)/eqy/$* && mkdir -p $(BUILD_DIR)/eqy/$*
+	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --only $* \
+	    --apply-to $(BUILD_DIR)/eqy/$* > $(BUILD_DIR)/eqy/$*/apply.log \
+	    || { cat $(BUILD_DIR)/eqy/$*/apply.log; echo "FAIL eqy-$* (mutant not applied)"; exit 1; }
+	@sed -e 's#@GATE@#$(BUILD_DIR)/eqy/$*#g' dv/eqy/$*.eqy > $(BUILD_DIR)/eqy/$*/$*.eqy
+	@timeout $(EQY_TIMEOUT) $(EQY) -j $(BUILD_JOBS) -f -d $(BUILD_DIR)/eqy/$*/run $(BUILD_DIR)/eqy/$*/$*.eqy \
+	    > $(BUILD_DIR)/eqy/$*/eqy.log 2>&1; \
+	    if test -f $(BUILD_DIR)/eqy/$*/run/PASS; then echo "PASS eqy-$*"; \
+	    else tail -n 20 $(BUILD_DIR)/eqy/$*/eqy.log; echo "FAIL eqy-$* (not proven)"; exit 1; fi
