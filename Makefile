@@ -137,19 +137,19 @@ include $(sort $(wildcard dv/tests/*/test.mk))
 # Suite
 # The runner starts the steps in the order listed as cores and memory allow,
 # so the long ones come first. A step carries the cores and memory that its
-# own rules booked (STEP_<name>), and a top-level test waits for the build of
-# its size. Each mutant is a step of its own, and the mutant summary waits for
-# all of them.
+# own rules booked (STEP_<name>) and gets fewer cores when fewer are free. A
+# top-level test waits for the build of its size. Each mutant is a step of its
+# own, and the mutant summary waits for all of them.
 SUITE_JOBS   ?= 0
 SUITE_MEM_GB ?= 20
 
 TOP_BUILD_CORES := 6
 TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(TOP_TESTS_$(size)),top-build-$(size)))
-$(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=8))
-STEP_runtime    := :cores=2:mem=2
-STEP_lint       := :cores=3:mem=4
+$(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=6))
+STEP_runtime    := :cores=2:mem=1
+STEP_lint       := :cores=3:mem=2
 STEP_elab-units := :cores=2:mem=2
-$(foreach build,$(ELAB_TOP_BUILDS),$(eval STEP_elab-$(build) := :cores=1:mem=3))
+$(foreach build,$(ELAB_TOP_BUILDS),$(eval STEP_elab-$(build) := :cores=1:mem=2))
 
 # Long tests, started first
 SUITE_LEAD_TESTS ?= formal_seq control apply_out chol gram chol_64x8 apply_out_16x4 control_built \
@@ -160,13 +160,15 @@ MUTANT_ROWS := $(shell sed -e '/^\#/d' $(MUTANT_TABLE) | cut -f 1,7 | tr '\t' '=
 $(foreach row,$(MUTANT_ROWS),$(eval STEP_mutant-$(firstword $(subst =, ,$(row))) := \
     :after=runtime$(RESOURCES_$(lastword $(subst =, ,$(row))))))
 
-SUITE_LEAD   := $(filter $(SUITE_LEAD_TESTS),$(TESTS))
+SUITE_LEAD   := $(foreach name,$(SUITE_LEAD_TESTS),$(filter $(name),$(TESTS)))
 SUITE_TESTS  := $(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS))
 SUITE_ELAB   := $(if $(filter elab,$(SUITE_EXTRA)),$(addprefix elab-,$(ELAB_TOP_BUILDS)) elab-units)
-SUITE_STEPS   = $(foreach step,$(TOP_BUILD_STEPS) runtime,$(step)$(STEP_$(step))) \
+SUITE_STEPS   = $(foreach step,runtime,$(step)$(STEP_$(step))) \
+    $(foreach name,$(filter formal_seq,$(TESTS)),test-$(name)$(STEP_$(name))) \
+    $(foreach step,$(TOP_BUILD_STEPS),$(step)$(STEP_$(step))) \
     $(foreach step,$(filter elab-$(TOP_MODULE).%,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
+    $(foreach name,$(filter-out formal_seq,$(SUITE_TESTS)),test-$(name)$(STEP_$(name))) \
     $(foreach name,$(filter lint,$(SUITE_EXTRA)),$(name)$(STEP_$(name))) \
-    $(foreach name,$(SUITE_TESTS),test-$(name)$(STEP_$(name))) \
     $(foreach step,$(filter elab-units,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
     $(if $(filter mutants,$(SUITE_EXTRA)),$(foreach id,$(MUTANT_IDS),mutant-$(id)$(STEP_mutant-$(id))) \
         mutant-summary:after=$(subst $(space),$(comma),$(addprefix mutant-,$(MUTANT_IDS))))

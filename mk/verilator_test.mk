@@ -16,7 +16,7 @@
 # TB_, because the Verilator headers use short template names (N, T).
 #
 # A build compiles on BUILD_JOBS cores. The test runner books two cores and
-# 3 GB for a build at 64 antennas and one core and 2 GB for any other, which
+# 2 GB for a build at 64 antennas and one core and 1 GB for any other, which
 # covers the measured peak of about 0.8 GB for each compiler process.
 
 BUILD_JOBS ?= 2
@@ -56,7 +56,7 @@ test_size_full = $(findstring -GNUM_ANT=64,$(1))
 
 define hmd_verilator_test
 TESTS += $(1)
-RESOURCES_$(1) := $(if $(call test_size_full,$(5)),:cores=2:mem=3,:cores=1:mem=2)
+RESOURCES_$(1) := $(if $(call test_size_full,$(5)),:cores=2:mem=2,:cores=1:mem=1)
 STEP_$(1) := :after=runtime$$(RESOURCES_$(1))
 
 .PHONY: test-$(1)

@@ -40,10 +40,6 @@ group u_skid.m_data_reg
 group u_skid.skid_data_next
 group u_skid.skid_data_reg
 
-[strategy sat]
-use sat
-depth 5
-
 [strategy pdr]
 use sby
 engine abc pdr

@@ -172,13 +172,14 @@ def main():
     print("running %d steps on %d cores within %.0f GB, logs in %s"
           % (len(steps), jobs, args.mem_gb, args.log_dir), flush=True)
 
-    # Start steps in the order given as cores, memory and their waits allow.
-    # A step larger than the whole budget still runs, alone.
+    # Start the steps in the order given, each once its waits have passed. A
+    # step takes the cores it asked for or, when fewer are free, the free ones,
+    # so that a long step is never overtaken by short ones queued behind it.
+    # A step larger than the whole memory budget still runs, alone.
     pending = list(steps)
     running = []
     with wake:
         while pending or running:
-            started = False
             for step in list(pending):
                 waits = [by_name[name] for name in step.after]
                 failed = [other.name for other in waits if other.status in ("FAIL", "KNOWN")]
@@ -188,17 +189,15 @@ def main():
                     continue
                 if any(other.status is None for other in waits):
                     continue
-                cores = sum(other.cores for other in running)
+                free = jobs - sum(other.cores for other in running)
                 mem = sum(other.mem for other in running)
-                fits = (cores + step.cores <= jobs or not running) and \
-                    (mem + step.mem <= args.mem_gb or not running)
-                if not fits:
-                    continue
+                if free < 1 or (mem + step.mem > args.mem_gb and running):
+                    break
+                step.cores = min(step.cores, free)
                 pending.remove(step)
                 running.append(step)
                 threading.Thread(target=worker, args=(step,), daemon=True).start()
-                started = True
-            if not started and (pending or running):
+            if pending or running:
                 wake.wait()
 
     # Summary

@@ -17,7 +17,7 @@ $(eval $(call hmd_verilator_test,control_built,hmd_control_tb,$(control_files),$
 # Proof of the sequencer with the banks at 4 antennas and 2 layers, its tasks
 # in parallel. Every task of the .sby file must end in PASS.
 TESTS += formal_seq
-STEP_formal_seq := :cores=3:mem=3
+STEP_formal_seq := :cores=3:mem=2
 FORMAL_SEQ_DIR   = $(abspath $(BUILD_DIR))/formal_seq
 FORMAL_SEQ_TASKS = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z]/p}' dv/formal/hmd_seq.sby)
 
