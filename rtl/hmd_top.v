@@ -269,7 +269,7 @@ module hmd_top #(
   wire [                       1:0] bld_block;
   wire [           `HMD_BEAT_W-1:0] bld_wdata;
   wire                              bld_shift_we;
-  wire [                       3:0] bld_shift_row;
+  wire [                       5:0] bld_shift_row;
   wire [          `HMD_SHIFT_W-1:0] bld_shift;
   wire                              bld_ns_set;
   wire                              bld_done;
@@ -300,7 +300,7 @@ module hmd_top #(
   wire                              app_rd_slot;
   wire [                       1:0] app_rd_block;
   wire [NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
-  wire [`HMD_MAX_LAYERS*`HMD_SHIFT_W-1:0] app_shift_vec;
+  wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   wire                              app_release;
   wire                              app_release_slot;
@@ -312,9 +312,12 @@ module hmd_top #(
   wire [                 CTX_W-1:0] out_elem_ctx;
   wire                              out_elem_entry;
   wire                              xa_valid;
-  wire [NUM_LAYERS*2*`HMD_IQ_W-1:0] xa_data;
+  wire                              xa_tx;
+  wire [           `HMD_BEAT_W-1:0] xa_data;
+  wire [                       5:0] xa_sat;
   wire                              xa_entry;
   wire [      `HMD_U_SYMBOL_W-1:0] xa_symbol;
+  wire                              xa_elem_last;
   wire                              xa_group_last;
   wire                              xa_job_last;
   wire                              grp_load;
@@ -326,6 +329,7 @@ module hmd_top #(
 
   // Demap to egress
   wire                              beat_valid;
+  wire                              beat_tx;
   wire [           `HMD_BEAT_W-1:0] beat_data;
   wire [                       6:0] beat_bytes;
   wire [                 CTX_W-1:0] beat_ctx;
@@ -802,9 +806,12 @@ module hmd_top #(
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .m_xa_valid       (xa_valid),
+      .m_xa_tx          (xa_tx),
       .m_xa_data        (xa_data),
+      .m_xa_sat         (xa_sat),
       .m_xa_entry       (xa_entry),
       .m_xa_symbol      (xa_symbol),
+      .m_xa_elem_last   (xa_elem_last),
       .m_xa_group_last  (xa_group_last),
       .m_xa_job_last    (xa_job_last),
       .m_grp_load       (grp_load),
@@ -846,9 +853,12 @@ module hmd_top #(
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
       .s_xa_valid       (xa_valid),
+      .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
+      .s_xa_sat         (xa_sat),
       .s_xa_entry       (xa_entry),
       .s_xa_symbol      (xa_symbol),
+      .s_xa_elem_last   (xa_elem_last),
       .s_xa_group_last  (xa_group_last),
       .s_xa_job_last    (xa_job_last),
       .s_grp_load       (grp_load),
@@ -858,6 +868,7 @@ module hmd_top #(
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),
+      .m_beat_tx        (beat_tx),
       .m_beat_data      (beat_data),
       .m_beat_bytes     (beat_bytes),
       .m_beat_ctx       (beat_ctx),
@@ -877,6 +888,7 @@ module hmd_top #(
       .rst_n             (rst_n),
       .kill              (kill),
       .s_beat_valid      (beat_valid),
+      .s_beat_tx         (beat_tx),
       .s_beat_data       (beat_data),
       .s_beat_bytes      (beat_bytes),
       .s_beat_ctx        (beat_ctx),
