@@ -163,9 +163,8 @@ $(foreach row,$(MUTANT_ROWS),$(eval STEP_mutant-$(firstword $(subst =, ,$(row)))
 SUITE_LEAD   := $(foreach name,$(SUITE_LEAD_TESTS),$(filter $(name),$(TESTS)))
 SUITE_TESTS  := $(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS))
 SUITE_ELAB   := $(if $(filter elab,$(SUITE_EXTRA)),$(addprefix elab-,$(ELAB_TOP_BUILDS)) elab-units)
-SUITE_STEPS   = $(foreach step,runtime,$(step)$(STEP_$(step))) \
+SUITE_STEPS   = $(foreach step,$(TOP_BUILD_STEPS) runtime,$(step)$(STEP_$(step))) \
     $(foreach name,$(filter formal_seq,$(TESTS)),test-$(name)$(STEP_$(name))) \
-    $(foreach step,$(TOP_BUILD_STEPS),$(step)$(STEP_$(step))) \
     $(foreach step,$(filter elab-$(TOP_MODULE).%,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
     $(foreach name,$(filter-out formal_seq,$(SUITE_TESTS)),test-$(name)$(STEP_$(name))) \
     $(foreach name,$(filter lint,$(SUITE_EXTRA)),$(name)$(STEP_$(name))) \
