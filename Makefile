@@ -160,6 +160,11 @@ MUTANT_ROWS := $(shell sed -e '/^\#/d' $(MUTANT_TABLE) | cut -f 1,7 | tr '\t' '=
 $(foreach row,$(MUTANT_ROWS),$(eval STEP_mutant-$(firstword $(subst =, ,$(row))) := \
     :after=runtime$(RESOURCES_$(lastword $(subst =, ,$(row))))))
 
+# A top-level test that runs the shared build through its own rules rather
+# than hmd_top_test still waits for the build, by its name
+$(foreach name,$(filter top_%,$(TESTS)),$(if $(STEP_$(name)),,$(eval STEP_$(name) := \
+    $(if $(filter top-build-full,$(TOP_BUILD_STEPS)),:after=top-build-full))))
+
 SUITE_LEAD   := $(foreach name,$(SUITE_LEAD_TESTS),$(filter $(name),$(TESTS)))
 SUITE_TESTS  := $(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS))
 SUITE_ELAB   := $(if $(filter elab,$(SUITE_EXTRA)),$(addprefix elab-,$(ELAB_TOP_BUILDS)) elab-units)

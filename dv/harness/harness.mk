@@ -13,7 +13,9 @@
 #
 # `make top-build-SIZE` builds one size alone. The test runner builds each size
 # that a test uses as a step of its own and starts the tests of that size only
-# once it has passed, so that they never build it again.
+# once it has passed, so that they never build it again. A test that reaches
+# the build through hmd_top_run and rules of its own must be named top_*, so
+# that the runner holds it until the full-size build has passed.
 
 ifndef HMD_HARNESS_MK
 HMD_HARNESS_MK := 1
