@@ -21,7 +21,7 @@ ASAP7_LIBS    = asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 SYN_LIBS      = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_LIBS)))
 
-.PHONY: syn-unit
+.PHONY: syn-unit synth
 
 syn-unit: $(SYN_LIBS)
 	@test -n "$(UNIT)" || { echo "syn-unit: set UNIT, for example UNIT=hmd_recip"; exit 1; }
@@ -41,6 +41,27 @@ syn-unit: $(SYN_LIBS)
 	@grep -h "^\[syn" $(SYN_DIR)/$(UNIT)/cells.txt $(SYN_DIR)/$(UNIT)/sta.log
 	@grep -q "setup slack .* met" $(SYN_DIR)/$(UNIT)/sta.log \
 	    || { echo "FAIL syn $(UNIT) (setup violated, see $(SYN_DIR)/$(UNIT)/timing.rpt)"; exit 1; }
+
+# Top-level synthesis and timing
+#
+#   make synth [SYNTH_TOP=hmd_top] [SYNTH_PARAMS="-GNUM_ANT=64 -GNUM_LAYERS=16"]
+#
+# The top is synthesized with its hierarchy kept, so that a leaf used by many
+# instances is built once, then timed whole and unit by unit with the port
+# budgets of the SDC. Results go to $(BUILD_DIR)/synth/, the table to
+# summary.md there.
+SYNTH_TOP         ?= $(TOP_MODULE)
+SYNTH_PARAMS      ?= $(TOP_PARAMS_full)
+SYNTH_DIR          = $(BUILD_DIR)/synth
+SYNTH_STA_TIMEOUT ?= 3600
+
+synth: $(SYN_LIBS)
+	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(PYTHON) syn/run_synth.py --top $(SYNTH_TOP) --out $(SYNTH_DIR) \
+	    --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" --files "$(RTL_FILES)" \
+	    --libs "$(SYN_LIBS)" --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
+	    --sta-timeout $(SYNTH_STA_TIMEOUT)
 
 # Slow-corner Liberty files, unpacked for ABC
 $(SYN_LIB_DIR)/%.lib:

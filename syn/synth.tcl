@@ -1,0 +1,76 @@
+# Hierarchical synthesis onto ASAP7
+
+yosys -import
+
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set libs $::env(SYN_LIBS)
+set period 1739
+
+# ABC sees only the logic between registers, so its delay target leaves out
+# the clock-to-output and setup time of the ASAP7 flip-flops.
+set register_overhead 130
+
+# Cells the ASAP7 flow keeps out of the netlist
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set lib_args {}
+set dont_use_args {}
+foreach lib $libs {
+    lappend lib_args -liberty $lib
+}
+foreach pattern $dont_use {
+    lappend dont_use_args -dont_use $pattern
+}
+set seq_lib [lsearch -inline $libs *SEQ*]
+
+# Read the merged design
+# The cells are read as black boxes with their pin directions, so that the
+# final check sees the drivers.
+foreach lib $libs {
+    read_liberty -lib $lib
+}
+read_rtlil $out/merged.il
+hierarchy -check -top $top
+
+# Generic synthesis
+# Every module is synthesized on its own and kept, so a leaf used by many
+# instances is built once. The internal ABC run of synth is skipped because
+# the Liberty mapping below does the same logic optimization with real
+# delays, which halves the run time.
+synth -noabc -booth -extra-map +/choices/kogge-stone.v -top $top
+
+# Map to cells
+# ABC maps each module with the slow-corner Liberty and a delay target, then
+# buffers and sizes against the driver and load the ASAP7 flow uses. The
+# layout flow maps later with its own script, so the netlist here serves
+# cell counts and timing only.
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+
+dfflibmap -liberty $seq_lib {*}$dont_use_args
+opt -purge
+
+# The RAM wrappers hold their words in flip-flops until macros replace them.
+# They are mapped with the fast ABC script, because the full one spent more
+# than 20 minutes on the sample buffer's read multiplexer and finds nothing
+# to improve in a decoder and a multiplexer tree.
+set abc_target [expr {$period - $register_overhead}]
+abc -fast -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ram_*
+abc -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
+opt_clean -purge
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+opt_clean -purge
+yosys rename -wire -suffix _reg t:DFF*
+hierarchy -check -top $top
+check -assert
+
+# Results
+# The hierarchical statistics count each module once per instance.
+tee -q -o $out/stat.json stat -json -hierarchy -top $top {*}$lib_args
+tee -q -o $out/stat.txt stat -top $top {*}$lib_args
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
