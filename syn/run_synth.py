@@ -8,6 +8,7 @@ import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (-?[\d.]+) ps")
@@ -118,6 +119,7 @@ def main():
     parser.add_argument("--sta", default="sta")
     parser.add_argument("--sta-timeout", type=float, default=3600.0)
     parser.add_argument("--unit-timeout", type=float, default=1800.0)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
     out = args.out
@@ -195,17 +197,22 @@ def main():
         os.makedirs(unit_dir, exist_ok=True)
         environment = dict(sta_environment, SYN_DESIGN=module, SYN_OUT=unit_dir,
                            SYN_INSTANCES="")
-        step = Step(f"sta_{module}",
-                    [args.sta, "-no_init", "-no_splash", "-exit",
-                     os.path.join(HERE, "sta_synth.tcl")],
-                    unit_dir, env=environment, timeout=args.unit_timeout,
-                    stdout=f"{unit_dir}/sta.log")
+        unit_steps[module] = Step(f"sta_{module}",
+                                  [args.sta, "-no_init", "-no_splash", "-exit",
+                                   os.path.join(HERE, "sta_synth.tcl")],
+                                  unit_dir, env=environment, timeout=args.unit_timeout,
+                                  stdout=f"{unit_dir}/sta.log")
+    log(f"timing {len(units)} units, {args.jobs} at a time")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda step: step.run(), unit_steps.values()))
+    unit_slacks = {}
+    for instance, module in units:
+        step = unit_steps[module]
         steps.append(step)
-        step.run()
-        slack, _ = read_slacks(f"{unit_dir}/sta.log")
+        slack, _ = read_slacks(f"{out}/{module}/sta.log")
         if step.status == "ok" and slack is None:
             step.status = "no result"
-        unit_steps[module] = (step, slack)
+        unit_slacks[module] = slack
         log(f"{module}: {counts.get(module, 0):,} cells, alone "
             f"{slack_text(slack, step.status)}, at the top "
             f"{slack_text(in_context.get(instance), top_step.status)}")
@@ -218,7 +225,7 @@ def main():
         "|---|---:|---:|---:|",
     ]
     for instance, module in units:
-        step, slack = unit_steps[module]
+        step, slack = unit_steps[module], unit_slacks[module]
         lines.append(f"| `{module}` | {counts.get(module, 0):,} | "
                      f"{slack_text(slack, step.status)} | "
                      f"{slack_text(in_context.get(instance), top_step.status)} |")
@@ -231,8 +238,11 @@ def main():
     if top_step.status != "ok" or top_slack is None or top_slack < 0:
         failed.append(args.top)
     lines.append("")
-    lines.append(f"Wall time {format_time(wall)}, peak memory {peak / 1048576:.2f} GB "
-                 f"(largest step).")
+    unit_peaks = sorted((step.peak_kb for step in unit_steps.values()), reverse=True)
+    together = max(peak, sum(unit_peaks[:args.jobs]))
+    lines.append(f"Wall time {format_time(wall)}. Peak memory {peak / 1048576:.2f} GB "
+                 f"in one step, at most {together / 1048576:.2f} GB with {args.jobs} "
+                 f"unit timing runs side by side.")
     for step in steps:
         lines.append(f"- {step.summary()}")
     table = "\n".join(lines) + "\n"

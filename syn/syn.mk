@@ -54,6 +54,7 @@ SYNTH_TOP         ?= $(TOP_MODULE)
 SYNTH_PARAMS      ?= $(TOP_PARAMS_full)
 SYNTH_DIR          = $(BUILD_DIR)/synth
 SYNTH_STA_TIMEOUT ?= 3600
+SYNTH_JOBS        ?= 2
 
 synth: $(SYN_LIBS)
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
@@ -61,7 +62,7 @@ synth: $(SYN_LIBS)
 	@$(PYTHON) syn/run_synth.py --top $(SYNTH_TOP) --out $(SYNTH_DIR) \
 	    --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" --files "$(RTL_FILES)" \
 	    --libs "$(SYN_LIBS)" --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
-	    --sta-timeout $(SYNTH_STA_TIMEOUT)
+	    --sta-timeout $(SYNTH_STA_TIMEOUT) --jobs $(SYNTH_JOBS)
 
 # Slow-corner Liberty files, unpacked for ABC
 $(SYN_LIB_DIR)/%.lib:

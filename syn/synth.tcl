@@ -54,11 +54,13 @@ dfflibmap -liberty $seq_lib {*}$dont_use_args
 opt -purge
 
 # The RAM wrappers hold their words in flip-flops until macros replace them.
-# They are mapped with the fast ABC script, because the full one spent more
-# than 20 minutes on the sample buffer's read multiplexer and finds nothing
-# to improve in a decoder and a multiplexer tree.
+# They are mapped and buffered without the logic optimization and sizing of
+# the default script, which spent more than 20 minutes on the sample buffer's
+# read multiplexer and has nothing to improve in a decoder and a multiplexer
+# tree.
 set abc_target [expr {$period - $register_overhead}]
-abc -fast -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ram_*
+set ram_script "+strash;&get,-n;&nf,-D,$abc_target;&put;buffer,-p;stime,-p"
+abc -script $ram_script -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ram_*
 abc -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 opt_clean -purge
 setundef -zero
