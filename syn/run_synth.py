@@ -12,6 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (-?[\d.]+) ps")
+STA_BYTES_PER_CELL = 2800
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 
 
@@ -120,6 +121,8 @@ def main():
     parser.add_argument("--sta-timeout", type=float, default=3600.0)
     parser.add_argument("--unit-timeout", type=float, default=1800.0)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--sta-memory", type=float, default=16.0,
+                        help="largest OpenSTA run allowed for the whole top, in GB")
     args = parser.parse_args()
 
     out = args.out
@@ -171,11 +174,14 @@ def main():
     log(f"{counts['design']:,} cells in {args.top}")
 
     # Time the top level
+    # OpenSTA holds the whole instance tree, at about 2.8 kB a cell on this
+    # netlist, so the top is timed whole only when that fits the memory
+    # allowed for it. The units are timed on their own in any case.
     sta_environment = {"SYN_NETLIST": f"{out}/netlist.v", "SYN_LIBS": args.libs,
                        "SYN_SDC": args.sdc}
     top_dir = os.path.join(out, args.top)
     os.makedirs(top_dir, exist_ok=True)
-    log(f"timing {args.top}, log in {top_dir}/sta.log")
+    estimate_gb = counts["design"] * STA_BYTES_PER_CELL / 2**30
     environment = dict(sta_environment, SYN_DESIGN=args.top, SYN_OUT=top_dir,
                        SYN_INSTANCES=" ".join(instance for instance, _ in units))
     top_step = Step(f"sta_{args.top}",
@@ -183,9 +189,15 @@ def main():
                      os.path.join(HERE, "sta_synth.tcl")],
                     top_dir, env=environment, timeout=args.sta_timeout,
                     stdout=f"{top_dir}/sta.log")
-    steps.append(top_step)
-    top_step.run()
-    log(top_step.summary())
+    if estimate_gb > args.sta_memory:
+        top_step.status = f"not timed whole (about {estimate_gb:.0f} GB)"
+        log(f"{args.top} not timed whole: OpenSTA would need about {estimate_gb:.1f} GB, "
+            f"more than the {args.sta_memory:g} GB allowed (SYNTH_STA_GB)")
+    else:
+        log(f"timing {args.top}, about {estimate_gb:.1f} GB, log in {top_dir}/sta.log")
+        steps.append(top_step)
+        top_step.run()
+        log(top_step.summary())
     top_slack, in_context = read_slacks(f"{top_dir}/sta.log")
     if top_step.status == "ok" and top_slack is None:
         top_step.status = "no result"
@@ -235,7 +247,11 @@ def main():
                  f"{slack_text(in_context.get('ports'), top_step.status)} |")
     lines.append(f"| `{args.top}` total | {counts['design']:,} | | "
                  f"{slack_text(top_slack, top_step.status)} |")
-    if top_step.status != "ok" or top_slack is None or top_slack < 0:
+    if top_step.status.startswith("not timed whole"):
+        lines.append("")
+        lines.append(f"The top level was not timed whole, so every unit is timed on its own "
+                     f"with the port budgets of the SDC.")
+    elif top_step.status != "ok" or top_slack is None or top_slack < 0:
         failed.append(args.top)
     lines.append("")
     unit_peaks = sorted((step.peak_kb for step in unit_steps.values()), reverse=True)

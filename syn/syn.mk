@@ -56,13 +56,17 @@ SYNTH_DIR          = $(BUILD_DIR)/synth
 SYNTH_STA_TIMEOUT ?= 3600
 SYNTH_JOBS        ?= 2
 
+# OpenSTA needs about 2.8 kB a cell, so a top above about 6 million cells is
+# timed unit by unit, which leaves room for the rest of a 24 GB machine.
+SYNTH_STA_GB      ?= 16
+
 synth: $(SYN_LIBS)
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(PYTHON) syn/run_synth.py --top $(SYNTH_TOP) --out $(SYNTH_DIR) \
 	    --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" --files "$(RTL_FILES)" \
 	    --libs "$(SYN_LIBS)" --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
-	    --sta-timeout $(SYNTH_STA_TIMEOUT) --jobs $(SYNTH_JOBS)
+	    --sta-timeout $(SYNTH_STA_TIMEOUT) --jobs $(SYNTH_JOBS) --sta-memory $(SYNTH_STA_GB)
 
 # Slow-corner Liberty files, unpacked for ABC
 $(SYN_LIB_DIR)/%.lib:
