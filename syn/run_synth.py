@@ -12,7 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (-?[\d.]+) ps")
-STA_BYTES_PER_CELL = 2800
+STA_BYTES_PER_CELL = 3300
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 
 
@@ -174,7 +174,7 @@ def main():
     log(f"{counts['design']:,} cells in {args.top}")
 
     # Time the top level
-    # OpenSTA holds the whole instance tree, at about 2.8 kB a cell on this
+    # OpenSTA holds the whole instance tree, at about 3.3 kB a cell on this
     # netlist, so the top is timed whole only when that fits the memory
     # allowed for it. The units are timed on their own in any case.
     sta_environment = {"SYN_NETLIST": f"{out}/netlist.v", "SYN_LIBS": args.libs,
@@ -205,6 +205,8 @@ def main():
     # Time every unit on its own with the port budgets
     unit_steps = {}
     for instance, module in units:
+        if module in unit_steps:
+            continue
         unit_dir = os.path.join(out, module)
         os.makedirs(unit_dir, exist_ok=True)
         environment = dict(sta_environment, SYN_DESIGN=module, SYN_OUT=unit_dir,
@@ -218,7 +220,13 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         list(pool.map(lambda step: step.run(), unit_steps.values()))
     unit_slacks = {}
+    modules = []
     for instance, module in units:
+        if module not in modules:
+            modules.append(module)
+    instances_of = {module: [i for i, m in units if m == module] for module in modules}
+    for module in modules:
+        instance = instances_of[module][0]
         step = unit_steps[module]
         steps.append(step)
         slack, _ = read_slacks(f"{out}/{module}/sta.log")
@@ -236,11 +244,15 @@ def main():
         f"| Unit | Cells | Worst setup slack alone | Worst setup slack in {args.top} |",
         "|---|---:|---:|---:|",
     ]
-    for instance, module in units:
+    for module in modules:
         step, slack = unit_steps[module], unit_slacks[module]
-        lines.append(f"| `{module}` | {counts.get(module, 0):,} | "
+        found = [in_context[i] for i in instances_of[module] if i in in_context]
+        worst = min(found) if found else None
+        number = len(instances_of[module])
+        name = f"`{module}`" + (f" x{number}" if number > 1 else "")
+        lines.append(f"| {name} | {number * counts.get(module, 0):,} | "
                      f"{slack_text(slack, step.status)} | "
-                     f"{slack_text(in_context.get(instance), top_step.status)} |")
+                     f"{slack_text(worst, top_step.status)} |")
         if step.status != "ok" or slack is None or slack < 0:
             failed.append(module)
     lines.append(f"| chip-level outputs | | | "

@@ -56,7 +56,7 @@ SYNTH_DIR          = $(BUILD_DIR)/synth
 SYNTH_STA_TIMEOUT ?= 3600
 SYNTH_JOBS        ?= 2
 
-# OpenSTA needs about 2.8 kB a cell, so a top above about 6 million cells is
+# OpenSTA needs about 3.3 kB a cell, so a top above about 5 million cells is
 # timed unit by unit, which leaves room for the rest of a 24 GB machine.
 SYNTH_STA_GB      ?= 16
 
