@@ -255,8 +255,9 @@ def main():
                      f"{slack_text(worst, top_step.status)} |")
         if step.status != "ok" or slack is None or slack < 0:
             failed.append(module)
-    lines.append(f"| chip-level outputs | | | "
-                 f"{slack_text(in_context.get('ports'), top_step.status)} |")
+    if units:
+        lines.append(f"| output ports of `{args.top}` | | | "
+                     f"{slack_text(in_context.get('ports'), top_step.status)} |")
     lines.append(f"| `{args.top}` total | {counts['design']:,} | | "
                  f"{slack_text(top_slack, top_step.status)} |")
     if top_step.status.startswith("not timed whole"):
