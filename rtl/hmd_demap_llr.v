@@ -389,7 +389,7 @@ module hmd_demap_llr #(
       hmd_demap_mul #(
           .A_WIDTH(MULTIPLE_W),
           .B_WIDTH(SCALE_W + 1),
-          .CHUNKS (3)
+          .CHUNKS (4)
       ) u_llr (
           .clk(clk),
           .a  (multiples[slot*MULTIPLE_W+:MULTIPLE_W]),

@@ -47,7 +47,7 @@ module hmd_demap_param (
   // Pipeline depth from the request register to the request FIFO
   localparam FRONT_STAGES = 9;
   // From the results to the slot write
-  localparam BACK_STAGES = 9;
+  localparam BACK_STAGES = 10;
 
   localparam [ONE_W-1:0] ONE = 25'd1 << 24;
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
@@ -375,7 +375,7 @@ module hmd_demap_param (
   hmd_demap_mul #(
       .A_WIDTH(ONE_W + 1),
       .B_WIDTH(MANT_W + 1),
-      .CHUNKS (2)
+      .CHUNKS (3)
   ) u_gain (
       .clk(clk),
       .a  ({1'b0, c1_launch_reg}),
