@@ -82,6 +82,8 @@ def main():
                         help="file to test map, one 'file<TAB>test' a line")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--files", nargs="*",
+                        help="draw only from these RTL files, for a unit added after the first draw")
     args = parser.parse_args()
 
     tests = {}
@@ -100,6 +102,8 @@ def main():
 
     pools = {"control": [], "datapath": []}
     for name in sorted(tests):
+        if args.files and name not in args.files:
+            continue
         path = os.path.join("rtl", name)
         with open(path) as source:
             for number, text in enumerate(source, 1):
@@ -108,7 +112,8 @@ def main():
                     pools[kind].append(f"{path}:{number}")
 
     rows = list(existing)
-    next_id = len(existing) + 1
+    # Number after the highest id, because rows whose line is gone leave the table
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for kind in ("control", "datapath"):
         for pick in draw(pools[kind], args.count // 2, args.seed):
             path, number = pick.rsplit(":", 1)
