@@ -5,7 +5,8 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it by hand. The table keeps
 each fault they could show, the fix that is now part of the design, and the
 test or run that covers it. A case marked "not yet covered" has no test in the
-suite yet. C4 was found failing by its test and the estimate gate was fixed.
+suite yet. C4 was found failing by its test and the estimate gate was fixed. K1 to K4
+came from a code review of the uplink as built.
 For C2, the demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it now holds the context too.
 
@@ -48,8 +49,10 @@ Cholesky had let go of it, so it now holds the context too.
      - The kill is a level per job context. A ready slot is freed at once and
        an in-use slot after the apply pipeline drains. Demap parameters live in
        the slot record.
-     - ``top_errors`` (abort timed against the next group's weight build)
-       and ``apply_out`` (kill with the next W ready and half built)
+     - ``top_errors`` (abort timed against the next group's weight build),
+       ``top_downlink`` (abort of a downlink job with its next group's W half
+       built, followed by a job checked bit-exact) and ``apply_out`` (kill
+       with the next W ready and half built)
    * - R4
      - An uplink job has a tag error on RX after the CE port has moved to a
        downlink job. RX stays on the old job and the ordered sample buffer
@@ -57,8 +60,8 @@ Cholesky had let go of it, so it now holds the context too.
      - high
      - A job is closed in the sample buffer the moment it ends on its writing
        port, and a discard window never holds up the buffer.
-     - ``ingest`` unit test (corrupted RX tag followed by a downlink
-       job). Not yet at the top level (downlink not built).
+     - ``top_downlink`` (tag error on RX while a downlink job waits on SYM,
+       and the reverse) and the ``ingest`` unit test
    * - R5
      - A job ends on a short group and its window stays open. Software reuses
        its tag, the new job's beats are all dropped as the old job's, and
@@ -74,7 +77,8 @@ Cholesky had let go of it, so it now holds the context too.
      - high
      - Coefficients summed into one output share one exponent, and the
        per-layer power spread is limited to 24 dB.
-     - not yet covered (downlink not built)
+     - ``top_downlink`` and ``top_dl_accuracy`` (delivered power of every
+       layer by least squares, at power spreads up to 24 dB)
    * - R7
      - With 24-subcarrier groups a third group's estimates are accepted into a
        free CE slot while the second group's A still waits in the only Gram
@@ -99,9 +103,9 @@ Cholesky had let go of it, so it now holds the context too.
      - A bank is released once the job's last group has left ingest and the
        weight build. Apply settings travel with each W slot, and four job
        contexts carry tags, status and statistics.
-     - partly: ``top_throughput`` reports the output gap at every job
-       boundary. Alternating directions are not yet covered (downlink not
-       built).
+     - ``top_reconfig`` (apply idle cycles at every job boundary, measured
+       on the array, with alternating single-group jobs in opposite
+       directions) and ``top_dl_throughput``
    * - R10
      - A weight build of 650 to 690 cycles with a realistic reciprocal
        latency leaves no margin against a 672-cycle apply.
@@ -124,7 +128,8 @@ Cholesky had let go of it, so it now holds the context too.
      - None in the architecture. The next job's first weights need its own
        estimates, and its Cholesky alone outlasts the outgoing apply. The idle
        per boundary is reported and this case is listed as a known issue.
-     - not yet covered. Listed as a known issue.
+     - ``top_reconfig`` measures it, and the figure is listed as a known
+       issue.
    * - C1
      - Uplink jobs 5 and 6 are admitted and every RX beat of job 5 carries tag
        9. The RX port waits for job 5's first beat and drops everything else
@@ -168,3 +173,44 @@ Cholesky had let go of it, so it now holds the context too.
        the build in progress and its apply work are within 780 cycles.
      - ``top_latency``, ``top_review`` and ``top_throughput`` (latency
        under load)
+   * - K1
+     - The demapper has one slice per layer, each with two gain multipliers
+       and two multipliers behind each of its 8 LLR lanes, so 288
+       multipliers are busy a quarter of the time at 64 antennas and could
+       produce twice what the LLR port carries.
+     - medium
+     - The demapper takes 4 layers a cycle, time-shared over the layers of an
+       element, and apply waits for it when elements come faster. The
+       constellation levels sit on one spacing, so each level difference is
+       a small multiple of it and each LLR lane has one multiplier.
+     - ``apply_out``, ``top_throughput`` (4 cycles per element at 64x16)
+       and ``make syn-unit UNIT=hmd_demap``
+   * - K2
+     - Two layers that are exact copies, at zero regularization, leave a
+       rounding residue in the pivot above the fixed threshold of 2^-16 of
+       full scale. The group is not flagged and its weights are noise.
+     - high
+     - The threshold is 2^-10 of the column's own diagonal with a floor of
+       2^-11 of full scale, from a measurement of the residue of copied
+       columns.
+     - ``model_residue`` (32,792 copies and 1,410 zero columns, all flagged,
+       and no accuracy group flagged), ``top_corner`` (exact, scaled and
+       phase-rotated copies and zero columns on both directions, flag raised
+       and dependent layers saturated) and ``chol``
+   * - K3
+     - The accuracy figures were measured on the reference model alone, not
+       through the block.
+     - medium
+     - The accuracy runs drive the NumPy groups through ``hmd_top`` and take
+       the error from the output port's beats, which are also checked
+       against the model.
+     - ``top_accuracy`` and ``make top-accuracy-2000``
+   * - K4
+     - The full design had never been synthesized. The Gram unit did not
+       finish flat, and the apply and demap units were timed at reduced
+       sizes.
+     - medium
+     - ``make synth`` synthesizes ``hmd_top`` at 64x16 with the hierarchy
+       kept, so that each repeated leaf is mapped once, and times it at
+       575 MHz.
+     - ``make synth``

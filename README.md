@@ -1,11 +1,13 @@
 # Hamadan-MIMO
 
 Hamadan-MIMO is a massive-MIMO uplink detector and downlink precoder for a
-64-antenna TDD base station. It takes frequency-domain channel estimates and
-antenna samples on 512-bit AXI4-Stream ports, computes MMSE weights for every
+64-antenna TDD base station. It takes frequency-domain channel estimates with
+antenna samples or layer symbols on 512-bit AXI4-Stream ports, computes MMSE
+weights (uplink) or regularized zero-forcing precoders (downlink) for every
 group of resource elements with an exact Cholesky solve, and returns 8-bit
-max-log LLRs or unbiased equalized symbols. Software queues jobs through an
-AXI4-Lite register file. Everything runs on one 575 MHz clock.
+max-log LLRs, unbiased equalized symbols or precoded antenna samples. Software
+queues jobs of both directions through an AXI4-Lite register file. Everything
+runs on one 575 MHz clock.
 
 The interface is specified in `doc/interface.rst`, the bit-exact arithmetic in
 `doc/arithmetic.rst`, and the review of the microarchitecture with the test
@@ -25,19 +27,19 @@ through `sw/hmd_regs.h`.
                   bank settings, heads | kill[3:0]
        +------------------------------+-------------------------------+
        |                              |                               |
- CE -->+            +----------+  +---v-----+  +----------+  +--------v-+
- RX -->+ hmd_ingest +--> CE -->| hmd_gram |<->| hmd_chol |->| hmd_wbuf | (2 W slots)
-SYM -->+ ports,     |         | 128 lanes|  +----+-----+  +----+-----+
-       | sample buf |         +----------+       |             |
+ CE -->+            +----------+  +---v---------+  +----------+       |
+ RX -->+ hmd_ingest +--> CE -->| hmd_gram |<->| hmd_chol    |->| hmd_wbuf | (2 W slots)
+SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
+       | sample buf |         +----------+  +----+--------+       |
        +-----+------+              hmd_recip <---+--- hmd_demap (parameters)
-             |                                                 |
-             +------------------ samples ----------------> +---v------+
-                                                           | hmd_apply| 256 lanes
-                                                           +---+------+
-                                                               |
-                                          +-----------+    +---v------+
-                               LLR <------| hmd_egress|<---| hmd_demap|
-                                TX <------|           |    +----------+
+             |                                                    |
+             +------------- samples or symbols -----------> +-----v-----+
+                                                            | hmd_apply | 256 lanes,
+                                                            +-----+-----+ both directions
+                                                                  |
+                                          +-----------+     +-----v-----+
+                               LLR <------| hmd_egress|<----| hmd_demap | (TX beats
+                                TX <------|           |     +-----------+  pass by)
                                           +-----------+
 ```
 
@@ -48,15 +50,24 @@ SYM -->+ ports,     |         | 128 lanes|  +----+-----+  +----+-----+
   table-plus-Taylor reciprocal and inverse square root, a 16x16 complex
   Cholesky with forward and backward substitution on the shared 128-lane
   array, weights in a double-buffered W store, a 256-lane apply array, and
-  max-log demapping of QPSK to 256-QAM with per-layer modulation.
-- Equalized-symbol output as an alternative to LLRs.
+  max-log demapping of QPSK to 256-QAM with per-layer modulation, 4 layers a
+  cycle.
+- Downlink precoding at full size: the Gram matrix H Hᴴ + αI on the same
+  array, the same Cholesky and substitutions with the channel as right-hand
+  side, per-layer power normalization with one inverse square root per layer,
+  per-antenna-row exponents, and the apply array run as 64 by 16, one output
+  antenna block a cycle.
+- Uplink and downlink jobs in any mix in one queue. Equalized-symbol output
+  as an alternative to LLRs.
 - An eight-entry job queue, two shadow configuration banks and four job
   contexts, with abort by tag, tag, index and TLAST checks on every input
-  port, discard windows, and end-of-job beats with status codes.
-- Push checks with ten refusal reasons, completion records with per-job
+  port, discard windows, and end-of-job beats with status codes on the
+  direction's own port.
+- Push checks with nine refusal reasons, completion records with per-job
   statistics, and a level interrupt.
-- Pivot clamping with a near-singular flag in TUSER, and saturation instead
-  of wrap-around in every arithmetic stage.
+- Pivot clamping with a near-singular flag in TUSER, from a threshold
+  relative to the column's own diagonal, and saturation instead of
+  wrap-around in every arithmetic stage.
 
 ## Building and testing
 
@@ -66,99 +77,193 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs what the build needs and runs the same command. `make
-lint` runs Verilator with `-Wall` and slang on every module and on `hmd_top`
-at 64x16 and 16x4. `make test` runs the unit and top-level tests and closes
-with a line `N passed, N failed`. `make elab` reads the design into Yosys and
-fails on a latch, a combinational loop, or an undriven or multiply driven net.
-`make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv`, a
-table of thirty one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a
-copy of the repository and runs its test, which must fail. `make
-syn-unit UNIT=<module>` synthesizes one unit for the ASAP7 slow corner and
-times it with OpenSTA at 575 MHz.
+`.ci/run` installs what the build needs and runs the same command. The four
+goals run as steps of one test runner, in parallel on the cores present,
+within a memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default).
+Each step prints one line with its result and wall time, and the run closes
+with its total time and a line `N passed, N failed`.
 
-Longer runs have their own targets: `make top-bitexact-500`, `make
-top-accuracy-2000` and `make top-throughput-200`. `make test-formal_seq`,
-part of `make test`, proves the sequencer and its shadow banks at 4 antennas
-and 2 layers with SymbiYosys.
+- `make lint` runs Verilator with `-Wall` and slang on every module and on
+  `hmd_top` at 64x16 and 16x4, and Verilator on the bound checkers.
+- `make test` runs the unit and top-level tests. The top-level tests of one
+  size share one Verilator build (`make top-build-full`), and the unit tests
+  link one compiled Verilator run-time library (`make runtime`).
+- `make elab` reads the design into Yosys and fails on a latch, a
+  combinational loop, or an undriven or multiply driven net.
+- `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv`, a
+  table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
+  of the repository and runs it against the smallest build of its unit, which
+  must fail.
+
+`make test-formal_seq`, part of `make test`, proves the sequencer and its
+shadow banks at 4 antennas and 2 layers with SymbiYosys: admission, bank
+ownership, bank descriptors that hold while a bank is owned, order queues
+that hand jobs out in admission order with none lost or duplicated, contexts
+freed only after their end-of-job beat and every stage, and progress (an
+admissible job is admitted and a releasable context freed within one cycle).
+Every property is proven for all depths, the bank task by 3-step induction
+and the order and release tasks by PDR, and each is also a concurrent
+assertion in the sequencer's bound checker. `make eqy` proves mutant M11
+equivalent with eqy.
+
+Longer runs have their own targets: `make top-bitexact-500`,
+`make top-downlink-400`, `make top-accuracy-2000`,
+`make top-dl-accuracy-2000`, `make top-throughput-200` and
+`make top-mix-200`. `make syn-unit UNIT=<module>` synthesizes one unit for
+the ASAP7 slow corner and times it with OpenSTA at 575 MHz, and `make synth`
+does the same for `hmd_top` at 64x16 with its hierarchy kept (see below).
 
 ## Measured results
 
 Each figure names the make target that measured it. The top-level figures are
-at 64 antennas and 16 layers through `hmd_top`, with random backpressure and
-the bound checkers on.
+at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
+every port and the bound checkers on.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Bit-exact against the reference model, CI size | every beat | 150 groups, 0 mismatches | `make test-top_bitexact` |
-| Bit-exact against the reference model | 500 groups | 500 groups in 206 jobs, 220,958 output beats, 0 mismatches | `make top-bitexact-500` |
-| Equalized-symbol error against NumPy double-precision MMSE | at most -40 dB | -72.74 dB over 400 groups, -71.57 dB worst group | `make test-top_accuracy` |
-| Equalized-symbol error of the model, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group | `make top-accuracy-2000` |
-| Throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
-| Latency, last estimate beat to first LLR beat, idle | at most 900 cycles | 515 cycles | `make test-top_latency` |
-| Latency under load, every group | at most 900 cycles | 741 cycles | `make test-top_latency`, `make test-top_throughput` |
-| Output gap at a job boundary (changing mask, layers, modulation) | at most 64 cycles | 4 to 5 cycles | `make test-top_throughput` |
-| Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 484 cycles | `make test-chol` |
-| Deliberate one-line RTL faults caught | 30, at most two waived | 27 killed, 2 waived as equivalent, 1 survivor listed below | `make mutants` |
+| Uplink bit-exact against the reference model | every beat | 150 groups in 55 jobs, 66,415 output beats, 0 mismatches | `make test-top_bitexact` |
+| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 94 jobs, 147,237 output beats and 94 completion records, 0 mismatches | `make test-top_downlink` |
+| Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, -71.72 dB worst group, no group flagged | `make test-top_accuracy` |
+| Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups, -62.62 dB worst group | `make test-top_dl_accuracy` |
+| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0017 dB at a 251 to 1 spread | `make test-top_dl_accuracy`, `make test-top_downlink` |
+| Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
+| Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.210 cycles per element (136.6 M elements/s) | `make test-top_dl_throughput` |
+| Latency, last estimate beat to first LLR beat | at most 900 cycles | 510 idle, 746 under load on every group | `make test-top_latency`, `make test-top_throughput` |
+| Latency, last estimate beat to first TX beat | reported | 583 idle, 801 under load | `make test-top_dl_throughput` |
+| Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
+| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 2 to 3 cycles for changes of direction, mask, layers, modulation and output select, except the two cases in the known issues | `make test-top_reconfig` |
+| Random job sequences with aborts, port errors, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 12 of 12 sequences pass, and 12 more fail as a listed known issue | `make test-top_mix` |
+| Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 32 rows: 28 killed, M11 and M29 waived as equivalent, M04 and M17 surviving (known issues) | `make mutants` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 
-Uncoded bit-error rates of the LLR hard decisions match NumPy's double-precision
-MMSE decisions at 10 to 30 dB for QPSK to 256-QAM (`make test-top_accuracy`
-prints the table). At 10 dB 256-QAM both give a BER of about 4.1e-3.
+Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
+double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. At 10 dB
+256-QAM the port gives 4.0e-3 against 3.9e-3 for NumPy, and every other entry
+is zero for both (`make test-top_accuracy` prints the table).
 
-Unit synthesis with Yosys and timing with OpenSTA at the ASAP7 slow corner at
-575 MHz (1,739 ps), `make syn-unit UNIT=<module>`:
+## Synthesis
+
+`make synth` reads `hmd_top` at 64 antennas and 16 layers with its hierarchy
+kept and merges identical instances, so that each distinct leaf (an apply
+lane, an adder tree, a demapper lane) is synthesized once. Yosys maps every
+module with ABC against the ASAP7 slow-corner Liberty files, and OpenSTA times
+the result at 575 MHz (1,739 ps) against `syn/hmd.sdc`. The SDC gives every
+port an input or output delay, with its reason beside it: a port between two
+units gets half the cycle on each side. OpenSTA needs about 3.3 kB a cell, so
+a top above about 5 million cells is not timed whole, and every unit is then
+timed on its own with the port budgets. The RAM wrappers are built from
+flip-flops until memory macros replace them. Reset paths are not timed before
+placement. `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on
+one unit at its full-size defaults.
+
+Units timed alone with the port budgets (`make synth SYNTH_TOP=<unit>
+SYNTH_PARAMS=""`, on the design before the demapper's timing slices and the
+apply read-address change):
+
+| Unit | Cells | Worst setup slack | Worst internal path |
+|---|---|---|---|
+| `hmd_regs` | 29,940 | +145.5 ps | |
+| `hmd_stats` | 3,702 | +559.5 ps | |
+| `hmd_seq` | 3,944 | -237.6 ps | +371.5 ps |
+| `hmd_recip` | 14,724 | -69.4 ps | |
+| `hmd_egress` | 113,000 | -134.6 ps | +130.3 ps |
+| `hmd_apply` | 1,576,410 | -589.6 ps | -235.4 ps (array) |
+| `hmd_demap` | 352,511 | -369.4 ps | +140.1 ps |
+| `hmd_gram` | 2,003,873 | -142.6 ps | -19.2 ps (Gram buffer RAMs) |
+
+Units synthesized with `make syn-unit UNIT=<module>` before the port budgets
+were added to the SDC, so their slack counts registers only:
 
 | Unit | Cells | Worst setup slack |
 |---|---|---|
-| `hmd_recip` | 14,307 | +116 ps |
-| `hmd_chol` (64x16) | 709,277 | +35.8 ps |
-| `hmd_wbuf` (64x16) | 346,377 | +935 ps |
-| `hmd_egress` | 91,000 | +1,098 ps |
-| `hmd_demap_param` | 34,000 | +31 ps |
-| `hmd_demap_llr` (one layer) | 52,000 | +167 ps |
-| `hmd_apply` (16x2) | 167,000 | +251 ps |
-| `hmd_gram_stage` (64x16) | 153,082 | +925 ps |
-| `hmd_gram_acc` (64x16) | 54,742 | +137 ps |
-| `hmd_gram_bfp` (64x16) | 42,998 | +572 ps |
+| `hmd_precode` | 195,977 | +19.2 ps |
+| `hmd_demap` (last whole run) | 271,136 | -51.1 ps |
+| `hmd_demap_param` (after the fix of that path) | 36,528 | +78.5 ps |
+| `hmd_demap_llr` (one of four lanes) | 42,053 | +226.3 ps |
+| `hmd_apply` (16x4) | 358,216 | +228.8 ps |
+| `hmd_wbuf` (64x16) | 349,690 | +938.7 ps |
+| `hmd_egress` | 95,123 | +1,081.9 ps |
+| `hmd_ingest_port` (SYM, RX) | 1,314, 1,731 | +1,002.5 ps, +981.5 ps |
+| `hmd_ce_gate` | 4,983 | +1,255.3 ps |
 
-The `hmd_chol` figure is from the last full-size run, at 709,277 cells and
-+35.8 ps. The whole of `hmd_gram`, `hmd_apply` and `hmd_demap` at full size
-and the top level have not been synthesized. The layout flow (`make pnr`) has not been
-run.
+The layout flow (`make pnr`) has not been run.
 
 ## Known issues
 
-Every line below is a missing feature, a missed target or a check not yet
-run.
+Every line below is a missing feature, a missed target, an open
+disagreement or a check not yet run.
 
-- The downlink precoder (`hmd_precode`) and the weighted Jacobi mode
-  (`hmd_jacobi`) are not built. Their pushes are refused with reason
-  NOT_BUILT, the SYM port keeps TREADY low and the TX port stays idle.
-- `make lint test elab` takes about 20 minutes on this machine, against an
-  aim of ten, mostly in Verilator builds of the full-size units and the top
-  level.
-- Full-size synthesis of `hmd_gram` did not finish in Yosys within 18
-  minutes, so only its sub-blocks are timed. The estimate is about 1.5
-  million cells, mostly the 128 complex 18x24 multipliers.
-- The demapper is large: about 52,000 cells per layer, so about 840,000 at 16
-  layers, mostly the two multipliers behind each LLR lane.
-- The demapper's parameter step takes about 63 cycles for 16 layers against a
+- The weighted Jacobi mode (`hmd_jacobi`) is not built. Uplink Jacobi pushes
+  are refused with NOT_BUILT, and mode changes are not part of the
+  reconfiguration measurement.
+- `make synth` has not finished on the whole `hmd_top`. The first attempt
+  was stopped after ABC spent 20 minutes on the read multiplexer of the
+  flip-flop sample buffer, and the second was ended by the out-of-memory
+  killer after 38 minutes at 4.9 GB on a machine shared with other runs. So
+  there is no total cell count and no in-context timing. `hmd_chol`,
+  `hmd_wbuf`, `hmd_ingest` and `hmd_precode` have not been run through it,
+  `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes, so the new
+  pivot-threshold path is not timed, and `make syn-unit UNIT=hmd_ingest` ran
+  out of memory on its 1,344-beat sample buffer in flip-flops.
+- Units timed alone miss 575 MHz on these paths: `hmd_apply` from the W slot
+  record to the slot read address (-589.6 ps, 13 levels), `hmd_apply_array`
+  from a sample bit into the first multiplier stage (-358.2 ps alone, 27
+  levels, one bit fanning out to 16 rows), `hmd_demap_param` from a request
+  to its ready (-369.4 ps), `hmd_seq` from ENABLE to the queue pop
+  (-237.6 ps), `hmd_gram` from a kill level to the hand-over valid
+  (-142.6 ps), `hmd_egress` from TX ready to the end-of-job context
+  (-134.6 ps) and `hmd_recip` from one client's valid to the other's ready
+  (-69.4 ps). All but the array path run straight through their unit, where
+  the SDC leaves them no time, so only timing in context can tell which are
+  real. None has been fixed in the RTL yet.
+- A downlink job of four 12-subcarrier groups at 8 antennas followed by a
+  downlink 64x8 job leaves the apply array idle for 149 cycles, above the
+  limit of 64 (`make test-top_reconfig`, listed in
+  `dv/tests/known_failing.txt`).
+- The design review's R12 case, one 12-subcarrier group at 8 antennas on an
+  idle block followed by a 64x16 job, leaves the apply array idle for 276
+  cycles (`make test-top_reconfig`). The architecture has no fix for it.
+- Random job sequences disagree with the model in 12 of 24 CI sequences
+  (`top_mix_known` in `dv/tests/known_failing.txt`): the stray-beat count of
+  CMP_ERRORS differs by 1 to 5 beats where a job ends while its port drops
+  leftover beats, a leftover beat that arrives just after WIN_CLOSE ends the
+  next head with TAG where the model allows only a drop, and WIN_STATUS shows
+  a CE window closed where the model expects it open. On 200 sequences (run
+  before the last merge) two more kinds appeared: a beat of a job aborted
+  while queued is dropped before the job leaves the queue, where the
+  specification keeps its tag live, and JOB_ERROR is raised after a burst of
+  aborted queued jobs where the model does not expect it. The specification
+  does not yet fix the first two outcomes, and the RTL is suspected in the
+  other three.
+- The random job sequences draw downlink jobs only as pushes that must be
+  refused, and inject no wrong tags on the SYM port. Downlink errors are
+  covered by `make test-top_downlink` instead.
+- Mutant M04 (the reset value of the sequencer's per-context bank bit) and
+  mutant M17 (the reset value of the apply array's valid pipeline) survive
+  their tests. Both look equivalent, with the reasons in
+  `dv/mutants/known_survivors.tsv`, but their proofs have not finished
+  (`make eqy-M04`) or been written. The waiver of M29 rests on its line, a
+  constant bit of a lint sink, because `make eqy-M29` has not finished. Row
+  M27 left the table because the apply rewrite removed its line.
+- The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
+  beside the shared one, which brings the step from about 63 to 47 cycles
+  for 16 layers (61 with request gaps and Cholesky traffic), against a
   budget of about 35. It overlaps the backward substitution and does not
-  lengthen the 484-cycle weight build.
-- A rank-deficient channel whose layers are exact copies of each other with
-  zero regularization leaves a rounding residue above the pivot threshold, so
-  the near-singular flag is raised only for zero columns. The LLRs still
-  saturate with the correct sign.
-- The reconfiguration case of the design review (R12), a single 8-antenna
-  group followed by a 64x16 job whose estimates arrive only after the first
-  job's, is not measured. The architecture expects about 350 idle cycles
-  there.
-- Mutant M04 of `dv/mutants/mutants.tsv` (the reset value of the
-  sequencer's per-context bank bit) survives its test. It looks equivalent,
-  because the bit is loaded on every admission before it is read, but no
-  eqy proof has been run, and the two allowed waivers are taken by M11 and
-  M29.
-- `make lint test elab mutants` takes about 35 minutes on this machine, of
-  which the mutants take about 13.
+  lengthen the weight build. The demapper was about 840,000 cells and is
+  now 271,136. Its last whole run missed by 51.1 ps in the parameter step's
+  product, which was then split into slices and meets timing in
+  `hmd_demap_param` alone, but the whole demapper has not been run again.
+- The estimate gate's prediction of queued apply work counts 14·S·nb cycles
+  for a ready W slot, while an uplink element now takes the larger of nb and
+  ceil(L/4) cycles, so it is low for groups with few antennas and many
+  layers. The latency of such groups is not measured.
+- `.ci/run` on a clean clone took 14 minutes 4 seconds of wall time on 8
+  cores (64 minutes of CPU), against an aim of ten, with other jobs running
+  at low priority. The longest step is the full-size top-level build, 536
+  seconds there. A 2-core machine has not been measured; from the CPU time it
+  should take about 35 minutes.
+- The downlink accuracy preset is 64x16 only, so the per-layer power at
+  64x2 (design review R6) is checked only by the groups of
+  `make test-top_downlink`.
