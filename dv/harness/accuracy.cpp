@@ -107,12 +107,6 @@ class Capture : public Observer {
   std::map<int, Entry> pending_;
 };
 
-void progress(Bench& bench, const std::string& text) {
-  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
-              text.c_str());
-  std::fflush(stdout);
-}
-
 // Runs every group as a one-group job with the given output select
 void run_pass(Bench& bench, Host& host, Capture& capture, const std::vector<CaseGroup>& cases, bool symbols,
               std::vector<JobRun*>* runs) {

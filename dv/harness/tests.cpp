@@ -17,22 +17,7 @@ constexpr uint64_t kLatencyLimit = 900;
 constexpr double kCyclesPerElementLimit = 5.99;
 constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 
-std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* text, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, text);
-  std::vsnprintf(buffer, sizeof(buffer), text, args);
-  va_end(args);
-  return buffer;
-}
-
 // Job settings
-uint32_t reg_for(double snr_db) {
-  return uint32_t(std::lround(noise_variance(snr_db)));
-}
-
 uint32_t uniform_mods(int code) {
   uint32_t mod = 0;
   for (int layer = 0; layer < 16; ++layer) mod |= uint32_t(code & 3) << (2 * layer);
@@ -104,22 +89,6 @@ JobSpec random_spec(Rng& rng, int tag, int groups, int index) {
 }
 
 // Checks of the host's view of a job
-bool expect_status(Bench& bench, const JobRun* job, int status) {
-  if (job == nullptr) return false;
-  if (job->eoj && job->status == status) return true;
-  bench.error(format("%s ended with status %d, expected %d", job->spec.describe().c_str(), job->status, status));
-  return false;
-}
-
-void expect_complete(Bench& bench, const JobRun* job) {
-  if (!expect_status(bench, job, hmd::kStOk)) return;
-  const uint64_t beats = uint64_t(job->spec.groups) * job->spec.elements() * job->spec.beats_per_element();
-  if (job->data_beats != beats || job->groups_out != uint32_t(job->spec.groups)) {
-    bench.error(format("%s delivered %llu data beats in %u groups, expected %llu", job->spec.describe().c_str(),
-                       (unsigned long long)job->data_beats, job->groups_out, (unsigned long long)beats));
-  }
-}
-
 void expect_latency(Bench& bench, const char* what) {
   const Monitors& monitors = bench.monitors();
   if (monitors.latencies().empty()) {
@@ -145,12 +114,6 @@ void start(Bench& bench, Host& host) {
               (unsigned long long)bench.cycle());
 }
 
-void progress(Bench& bench, const std::string& text) {
-  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
-              text.c_str());
-  std::fflush(stdout);
-}
-
 JobRun* run_simple(Host& host, JobSpec spec, double snr_db = 20.0, const SendPlan& plan = SendPlan()) {
   spec.tag = host.free_tag();
   ChannelSettings channel;
@@ -172,19 +135,6 @@ JobSpec small_spec(Rng& rng, int groups) {
 }
 
 // A copy of a group's beats with one beat changed
-void retag(hmd::Beat* beat, int tag) {
-  beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
-}
-
-int unused_tag(Host& host, std::initializer_list<int> avoid) {
-  for (int tag = 200; tag < 256; ++tag) {
-    if (host.live(tag) != nullptr) continue;
-    if (std::find(avoid.begin(), avoid.end(), tag) != avoid.end()) continue;
-    return tag;
-  }
-  return 255;
-}
-
 // Smoke
 std::string test_smoke(Bench& bench, Host& host) {
   start(bench, host);

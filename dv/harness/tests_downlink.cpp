@@ -21,33 +21,12 @@ constexpr uint32_t kPowerSpread = 251;
 constexpr double kPowerErrorDb = 0.1;
 constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 
-std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* text, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, text);
-  std::vsnprintf(buffer, sizeof(buffer), text, args);
-  va_end(args);
-  return buffer;
-}
-
-void progress(Bench& bench, const std::string& text) {
-  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
-              text.c_str());
-  std::fflush(stdout);
-}
-
 void start(Bench& bench, Host& host) {
   host.read(hmd::kRegId);
   const uint32_t config = host.read(hmd::kRegConfig);
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
   progress(bench, format("block enabled, CONFIG 0x%08x", config));
-}
-
-uint32_t reg_for(double snr_db) {
-  return uint32_t(std::lround(noise_variance(snr_db)));
 }
 
 // Antennas spread over every block, or gathered into a few
@@ -171,42 +150,13 @@ JobSpec fixed_spec(bool downlink, int antennas, int layers, int gsize, int group
   return spec;
 }
 
-// Checks of the host's view of a job
-bool expect_status(Bench& bench, const JobRun* job, int status) {
-  if (job == nullptr) return false;
-  if (job->eoj && job->status == status) return true;
-  bench.error(format("%s ended with status %d, expected %d", job->spec.describe().c_str(), job->status, status));
-  return false;
-}
-
-void expect_complete(Bench& bench, const JobRun* job) {
-  if (!expect_status(bench, job, hmd::kStOk)) return;
-  const uint64_t beats = uint64_t(job->spec.groups) * job->spec.elements() * job->spec.beats_per_element();
-  if (job->data_beats != beats || job->groups_out != uint32_t(job->spec.groups)) {
-    bench.error(format("%s delivered %llu data beats in %u groups, expected %llu", job->spec.describe().c_str(),
-                       (unsigned long long)job->data_beats, job->groups_out, (unsigned long long)beats));
-  }
-}
-
+// Run one job with fresh groups
 JobRun* run_spec(Host& host, JobSpec spec, double snr_db = 20.0, double symbol_gain = 1.0) {
   spec.tag = host.free_tag();
   ChannelSettings channel;
   channel.snr_db = snr_db;
   channel.symbol_gain = symbol_gain;
   return host.run_job(spec, host.make_groups(spec, channel));
-}
-
-int unused_tag(Host& host, std::initializer_list<int> avoid) {
-  for (int tag = 200; tag < 256; ++tag) {
-    if (host.live(tag) != nullptr) continue;
-    if (std::find(avoid.begin(), avoid.end(), tag) != avoid.end()) continue;
-    return tag;
-  }
-  return 255;
-}
-
-void retag(hmd::Beat* beat, int tag) {
-  beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
 }
 
 void randomize_ports(Bench& bench) {

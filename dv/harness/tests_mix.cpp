@@ -21,17 +21,6 @@ constexpr uint64_t kAllMask = ~uint64_t(0) >> (64 - kNumAnt);
 constexpr int kFirstForeignTag = 200;
 constexpr int kQueueDepth = 8;
 
-std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* text, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, text);
-  std::vsnprintf(buffer, sizeof(buffer), text, args);
-  va_end(args);
-  return buffer;
-}
-
 // What goes wrong with one job
 enum class Fault {
   kNone,
@@ -231,10 +220,6 @@ uint64_t draw_mask(Rng& rng, int antennas) {
   uint64_t mask = 0;
   for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[size_t(i)];
   return mask;
-}
-
-uint32_t reg_for(double snr_db) {
-  return uint32_t(noise_variance(snr_db) + 0.5);
 }
 
 JobSpec draw_spec(Rng& rng, bool small) {

@@ -43,23 +43,6 @@ std::vector<ApplyGroup>& apply_groups() {
   return groups;
 }
 
-std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
-
-std::string format(const char* text, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, text);
-  std::vsnprintf(buffer, sizeof(buffer), text, args);
-  va_end(args);
-  return buffer;
-}
-
-void progress(Bench& bench, const std::string& text) {
-  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
-              text.c_str());
-  std::fflush(stdout);
-}
-
 uint32_t mods_of(int code) {
   return uint32_t(0x55555555u) * uint32_t(code & 3);
 }

@@ -1,0 +1,62 @@
+// Helpers shared by the top-level scenarios
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+
+#include "tests.h"
+
+namespace tb {
+
+std::string format(const char* text, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, text);
+  std::vsnprintf(buffer, sizeof(buffer), text, args);
+  va_end(args);
+  return buffer;
+}
+
+void progress(Bench& bench, const std::string& text) {
+  std::printf("[%s] cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
+              text.c_str());
+  std::fflush(stdout);
+}
+
+uint32_t reg_for(double snr_db) {
+  return uint32_t(std::lround(noise_variance(snr_db)));
+}
+
+// Check the host's view of a job
+bool expect_status(Bench& bench, const JobRun* job, int status) {
+  if (job == nullptr) return false;
+  if (job->eoj && job->status == status) return true;
+  bench.error(format("%s ended with status %d, expected %d", job->spec.describe().c_str(), job->status, status));
+  return false;
+}
+
+void expect_complete(Bench& bench, const JobRun* job) {
+  if (!expect_status(bench, job, hmd::kStOk)) return;
+  const uint64_t beats = uint64_t(job->spec.groups) * job->spec.elements() * job->spec.beats_per_element();
+  if (job->data_beats != beats || job->groups_out != uint32_t(job->spec.groups)) {
+    bench.error(format("%s delivered %llu data beats in %u groups, expected %llu", job->spec.describe().c_str(),
+                       (unsigned long long)job->data_beats, job->groups_out, (unsigned long long)beats));
+  }
+}
+
+// Pick a tag that no live job holds
+int unused_tag(Host& host, std::initializer_list<int> avoid) {
+  for (int tag = 200; tag < 256; ++tag) {
+    if (host.live(tag) != nullptr) continue;
+    if (std::find(avoid.begin(), avoid.end(), tag) != avoid.end()) continue;
+    return tag;
+  }
+  return 255;
+}
+
+void retag(hmd::Beat* beat, int tag) {
+  beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
+}
+
+}  // namespace tb
