@@ -8,14 +8,13 @@
 # only when eqy proves every partition. A failed, unknown or unfinished proof
 # fails the target.
 #
-# make eqy leaves out M04 and M29. Neither proof has finished: the sequencer of
-# M04 as one sequential partition ran for more than 30 minutes in PDR, and the
-# bit-level Gram unit of M29 took more than 25 minutes to prepare.
+# make eqy leaves out M29, whose proof has not finished: the bit-level Gram
+# unit took more than 25 minutes to prepare. M04 takes about 12 minutes.
 
 EQY          ?= eqy
 EQY_CONFIGS  := $(basename $(notdir $(wildcard dv/eqy/M*.eqy)))
-EQY_MUTANTS  ?= M11
-EQY_TIMEOUT  ?= 1800
+EQY_MUTANTS  ?= M11 M04
+EQY_TIMEOUT  ?= 3600
 
 .PHONY: eqy $(addprefix eqy-,$(EQY_CONFIGS))
 eqy: $(addprefix eqy-,$(EQY_MUTANTS))

@@ -85,7 +85,9 @@ def run_one(row, work, timeout, build_jobs, runtime):
     return verdict, time.monotonic() - start
 
 
-def excuse(ident, waived, known):
+def excuse(ident, waived, known, proven):
+    if ident in proven:
+        return f"proven equivalent: {proven[ident]}"
     if ident in waived:
         return f"waived as equivalent: {waived[ident]}"
     if ident in known:
@@ -93,19 +95,19 @@ def excuse(ident, waived, known):
     return None
 
 
-def summarize(rows, verdicts, waived, known):
+def summarize(rows, verdicts, waived, known, proven):
     killed = [ident for ident, verdict in verdicts.items() if verdict == "killed"]
     survived = [ident for ident, verdict in verdicts.items()
-                if verdict == "survived" and excuse(ident, waived, known) is None]
+                if verdict == "survived" and excuse(ident, waived, known, proven) is None]
     excused = [ident for ident, verdict in verdicts.items()
-               if verdict == "survived" and excuse(ident, waived, known) is not None]
+               if verdict == "survived" and excuse(ident, waived, known, proven) is not None]
     other = [f"{ident} ({verdict})" for ident, verdict in verdicts.items()
              if verdict not in ("killed", "survived")]
     missing = [row[0] for row in rows if row[0] not in verdicts]
     for ident in excused:
-        print(f"{ident} survived, {excuse(ident, waived, known)}")
+        print(f"{ident} survived, {excuse(ident, waived, known, proven)}")
     print(f"{len(killed)} killed, {len(survived)} survived, {len(other) + len(missing)} not run, "
-          f"{len(excused)} waived or known")
+          f"{len(excused)} proven, waived or known")
     if survived:
         print("survivors: " + " ".join(survived))
     if other or missing:
@@ -118,6 +120,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
+    parser.add_argument("--proven", default="dv/mutants/proven.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids to run")
     parser.add_argument("--apply-to", default=None, metavar="FOLDER",
@@ -135,11 +138,12 @@ def main():
     rows = load(args.table)
     waived = {row[0]: row[1] for row in load(args.waivers)} if os.path.exists(args.waivers) else {}
     known = {row[0]: row[1] for row in load(args.known)} if os.path.exists(args.known) else {}
+    proven = {row[0]: row[1] for row in load(args.proven)} if os.path.exists(args.proven) else {}
     if len(waived) > 2:
         print(f"{len(waived)} waivers in {args.waivers}, at most two are allowed")
         return 1
     idents = {row[0] for row in rows}
-    for ident in list(waived) + list(known):
+    for ident in list(waived) + list(known) + list(proven):
         if ident not in idents:
             print(f"{ident} is excused but is not in {args.table}")
             return 1
@@ -153,7 +157,7 @@ def main():
             if os.path.exists(result):
                 with open(result) as verdict:
                     verdicts[row[0]] = verdict.read().strip()
-        return summarize(rows, verdicts, waived, known)
+        return summarize(rows, verdicts, waived, known, proven)
 
     if args.apply_to:
         chosen = [row for row in rows if args.only and row[0] in args.only]
@@ -189,12 +193,14 @@ def main():
                 result.write(verdict + "\n")
             print(f"{ident} {kind} {path}:{number} test-{test}: {verdict} ({seconds:.0f} s)",
                   flush=True)
-            if verdict == "survived" and ident in waived:
+            if verdict == "survived" and ident in proven:
+                print("note: survived, proven equivalent", flush=True)
+            elif verdict == "survived" and ident in waived:
                 print("note: survived, waived as equivalent", flush=True)
             elif verdict == "survived" and ident in known:
                 print("note: survived, a known issue", flush=True)
 
-    return summarize(rows, {row[0]: verdicts[row[0]] for row in rows}, waived, known)
+    return summarize(rows, {row[0]: verdicts[row[0]] for row in rows}, waived, known, proven)
 
 
 if __name__ == "__main__":

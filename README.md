@@ -103,8 +103,8 @@ freed only after their end-of-job beat and every stage, and progress (an
 admissible job is admitted and a releasable context freed within one cycle).
 Every property is proven for all depths, the bank task by 3-step induction
 and the order and release tasks by PDR, and each is also a concurrent
-assertion in the sequencer's bound checker. `make eqy` proves mutant M11
-equivalent with eqy.
+assertion in the sequencer's bound checker. `make eqy` proves mutants M04
+and M11 equivalent with eqy, in about 12 and 9 minutes.
 
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-accuracy-2000`,
@@ -122,10 +122,13 @@ every port and the bound checkers on.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Uplink bit-exact against the reference model | every beat | 150 groups in 55 jobs, 66,415 output beats, 0 mismatches | `make test-top_bitexact` |
+| Uplink bit-exact, 500 groups | every beat | 500 groups in 194 jobs, 224,306 output beats, 0 mismatches | `make top-bitexact-500` |
 | Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 94 jobs, 147,237 output beats and 94 completion records, 0 mismatches | `make test-top_downlink` |
 | Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, -71.72 dB worst group, no group flagged | `make test-top_accuracy` |
+| The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
 | Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups, -62.62 dB worst group | `make test-top_dl_accuracy` |
-| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0017 dB at a 251 to 1 spread | `make test-top_dl_accuracy`, `make test-top_downlink` |
+| The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, no group flagged | `make top-dl-accuracy-2000` |
+| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0029 dB worst layer over 2,000 groups, 0.0017 dB at a 251 to 1 spread | `make top-dl-accuracy-2000`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.210 cycles per element (136.6 M elements/s) | `make test-top_dl_throughput` |
 | Latency, last estimate beat to first LLR beat | at most 900 cycles | 510 idle, 746 under load on every group | `make test-top_latency`, `make test-top_throughput` |
@@ -133,15 +136,17 @@ every port and the bound checkers on.
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 2 to 3 cycles for changes of direction, mask, layers, modulation and output select, except the two cases in the known issues | `make test-top_reconfig` |
 | Random job sequences with aborts, port errors, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 12 of 12 sequences pass, and 12 more fail as a listed known issue | `make test-top_mix` |
+| The same, 200 sequences | every sequence | 146 of 200 pass (known issue) | `make top-mix-200` |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 32 rows: 28 killed, M11 and M29 waived as equivalent, M04 and M17 surviving (known issues) | `make mutants` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 32 rows: 28 killed, M04 and M11 proven equivalent by eqy, M29 waived, M17 surviving (known issue) | `make mutants`, `make eqy` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
-double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. At 10 dB
-256-QAM the port gives 4.0e-3 against 3.9e-3 for NumPy, and every other entry
-is zero for both (`make test-top_accuracy` prints the table).
+double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. Over the
+2,000 groups, 256-QAM at 10 dB gives 4.438e-3 against 4.430e-3 for NumPy and
+at 15 dB 9.8e-6 against 1.0e-5, and every other entry is zero for both
+(`make top-accuracy-2000` prints the table).
 
 ## Synthesis
 
@@ -226,27 +231,30 @@ disagreement or a check not yet run.
   idle block followed by a 64x16 job, leaves the apply array idle for 276
   cycles (`make test-top_reconfig`). The architecture has no fix for it.
 - Random job sequences disagree with the model in 12 of 24 CI sequences
-  (`top_mix_known` in `dv/tests/known_failing.txt`): the stray-beat count of
+  (`top_mix_known` in `dv/tests/known_failing.txt`) and in 54 of 200 with
+  `make top-mix-200`: the stray-beat count of
   CMP_ERRORS differs by 1 to 5 beats where a job ends while its port drops
   leftover beats, a leftover beat that arrives just after WIN_CLOSE ends the
   next head with TAG where the model allows only a drop, and WIN_STATUS shows
-  a CE window closed where the model expects it open. On 200 sequences (run
-  before the last merge) two more kinds appeared: a beat of a job aborted
+  a CE window closed where the model expects it open. On 200 sequences two
+  more kinds appeared in an earlier run: a beat of a job aborted
   while queued is dropped before the job leaves the queue, where the
   specification keeps its tag live, and JOB_ERROR is raised after a burst of
-  aborted queued jobs where the model does not expect it. The specification
+  aborted queued jobs where the model does not expect it. The latest 200-run
+  also shows a job that the block ends with TAG before the model sees it end,
+  after which the model finds further CE beats of its tag with no job or
+  window to take them (seed 82, sequence 198). The specification
   does not yet fix the first two outcomes, and the RTL is suspected in the
   other three.
 - The random job sequences draw downlink jobs only as pushes that must be
   refused, and inject no wrong tags on the SYM port. Downlink errors are
   covered by `make test-top_downlink` instead.
-- Mutant M04 (the reset value of the sequencer's per-context bank bit) and
-  mutant M17 (the reset value of the apply array's valid pipeline) survive
-  their tests. Both look equivalent, with the reasons in
-  `dv/mutants/known_survivors.tsv`, but their proofs have not finished
-  (`make eqy-M04`) or been written. The waiver of M29 rests on its line, a
-  constant bit of a lint sink, because `make eqy-M29` has not finished. Row
-  M27 left the table because the apply rewrite removed its line.
+- Mutant M17 (the reset value of the apply array's valid pipeline) survives
+  its test. It looks equivalent, with the reason in
+  `dv/mutants/known_survivors.tsv`, but no proof has been written. The
+  waiver of M29 rests on its line, a constant bit of a lint sink, because
+  `make eqy-M29` has not finished. Row M27 left the table because the apply
+  rewrite removed its line.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
   beside the shared one, which brings the step from about 63 to 47 cycles
   for 16 layers (61 with request gaps and Cholesky traffic), against a
@@ -259,11 +267,10 @@ disagreement or a check not yet run.
   for a ready W slot, while an uplink element now takes the larger of nb and
   ceil(L/4) cycles, so it is low for groups with few antennas and many
   layers. The latency of such groups is not measured.
-- `.ci/run` on a clean clone took 14 minutes 4 seconds of wall time on 8
-  cores (64 minutes of CPU), against an aim of ten, with other jobs running
-  at low priority. The longest step is the full-size top-level build, 536
-  seconds there. A 2-core machine has not been measured; from the CPU time it
-  should take about 35 minutes.
+- `.ci/run` on a clean clone took 12 minutes 28 seconds of wall time on 8
+  cores (65 minutes of CPU), against an aim of ten. The longest step is the
+  full-size top-level build, about 9 minutes. A 2-core machine has not been
+  measured; from the CPU time it should take about 35 minutes.
 - The downlink accuracy preset is 64x16 only, so the per-layer power at
   64x2 (design review R6) is checked only by the groups of
   `make test-top_downlink`.
