@@ -269,7 +269,7 @@ disagreement or a check not yet run.
   layers. The latency of such groups is not measured.
 - `.ci/run` on a clean clone took 12 minutes 28 seconds of wall time on 8
   cores (65 minutes of CPU), against an aim of ten. The longest step is the
-  full-size top-level build, about 9 minutes. A 2-core machine has not been
+  full-size top-level build, 407 seconds. A 2-core machine has not been
   measured; from the CPU time it should take about 35 minutes.
 - The downlink accuracy preset is 64x16 only, so the per-layer power at
   64x2 (design review R6) is checked only by the groups of
