@@ -232,20 +232,19 @@ disagreement or a check not yet run.
   cycles (`make test-top_reconfig`). The architecture has no fix for it.
 - Random job sequences disagree with the model in 12 of 24 CI sequences
   (`top_mix_known` in `dv/tests/known_failing.txt`) and in 54 of 200 with
-  `make top-mix-200`: the stray-beat count of
-  CMP_ERRORS differs by 1 to 5 beats where a job ends while its port drops
-  leftover beats, a leftover beat that arrives just after WIN_CLOSE ends the
-  next head with TAG where the model allows only a drop, and WIN_STATUS shows
-  a CE window closed where the model expects it open. On 200 sequences two
-  more kinds appeared in an earlier run: a beat of a job aborted
-  while queued is dropped before the job leaves the queue, where the
-  specification keeps its tag live, and JOB_ERROR is raised after a burst of
-  aborted queued jobs where the model does not expect it. The latest 200-run
-  also shows a job that the block ends with TAG before the model sees it end,
-  after which the model finds further CE beats of its tag with no job or
-  window to take them (seed 82, sequence 198). The specification
-  does not yet fix the first two outcomes, and the RTL is suspected in the
-  other three.
+  `make top-mix-200`: the stray-beat count of CMP_ERRORS differs by 1 to 5
+  beats where a job ends while its port drops leftover beats, a leftover
+  beat that arrives just after WIN_CLOSE ends the next head with TAG where
+  the model allows only a drop, and WIN_STATUS shows a CE window closed
+  where the model expects it open. On 200 sequences two more kinds appeared
+  in an earlier run: a beat of a job aborted while queued is dropped before
+  the job leaves the queue, where the specification keeps its tag live, and
+  JOB_ERROR is raised after a burst of aborted queued jobs where the model
+  does not expect it. The latest 200-run also shows a job that the block
+  ends with TAG before the model sees it end, after which the model finds
+  further CE beats of its tag with no job or window to take them (seed 82,
+  sequence 198). The specification does not yet fix the first two outcomes,
+  and the RTL is suspected in the other three.
 - The random job sequences draw downlink jobs only as pushes that must be
   refused, and inject no wrong tags on the SYM port. Downlink errors are
   covered by `make test-top_downlink` instead.
