@@ -266,10 +266,11 @@ disagreement or a check not yet run.
   for a ready W slot, while an uplink element now takes the larger of nb and
   ceil(L/4) cycles, so it is low for groups with few antennas and many
   layers. The latency of such groups is not measured.
-- `.ci/run` on a clean clone took 12 minutes 28 seconds of wall time on 8
-  cores (65 minutes of CPU), against an aim of ten. The longest step is the
-  full-size top-level build, 407 seconds. A 2-core machine has not been
-  measured; from the CPU time it should take about 35 minutes.
+- `.ci/run` on a clean clone took 10 minutes 52 seconds of wall time on 8
+  cores (59 minutes of CPU), against an aim of ten, and 12 minutes 28
+  seconds in an earlier run. The longest step is the full-size top-level
+  build, 327 seconds. A 2-core machine has not been measured; from the CPU
+  time it should take about 35 minutes.
 - The downlink accuracy preset is 64x16 only, so the per-layer power at
   64x2 (design review R6) is checked only by the groups of
   `make test-top_downlink`.
