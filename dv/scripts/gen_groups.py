@@ -100,16 +100,11 @@ def pick_mask(rng, antennas):
     return mask
 
 
-def make_group(rng, setting):
-    """One group of setting: antennas, layers, mods, gsize, snr, reg mode,
-    zero and copied layer, LLR scale."""
+def draw_channel(rng, setting):
+    """Mask and 16-bit channel of a group, with its zero or copied layer."""
     layers = setting["layers"]
-    elements = SYMBOLS * (12 << setting["gsize"])
     mask = pick_mask(rng, setting["antennas"])
     enabled = np.array([(mask >> ant) & 1 for ant in range(NUM_ANT)], dtype=bool)
-    mods = setting["mods"]
-
-    # Channel
     part = CHANNEL_RMS / np.sqrt(2.0)
     h = rng.normal(0.0, part, (NUM_ANT, layers)) + 1j * rng.normal(0.0, part, (NUM_ANT, layers))
     if setting.get("zero_layer", -1) >= 0:
@@ -118,6 +113,24 @@ def make_group(rng, setting):
         h[:, setting["copy_layer"]] = h[:, setting.get("copy_source", 0)] * copy_factor(setting)
     h_int = clamp16(h.real) + 1j * clamp16(h.imag)
     h_int[~enabled, :] = 0
+    return mask, enabled, h_int
+
+
+def mod_word_of(mods):
+    """D_MOD word, the layer codes repeated over all 16 layers."""
+    word = 0
+    for layer in range(16):
+        word |= (mods[layer % len(mods)] & 3) << (2 * layer)
+    return word
+
+
+def make_group(rng, setting):
+    """One group of setting: antennas, layers, mods, gsize, snr, reg mode,
+    zero and copied layer, LLR scale."""
+    layers = setting["layers"]
+    elements = SYMBOLS * (12 << setting["gsize"])
+    mods = setting["mods"]
+    mask, enabled, h_int = draw_channel(rng, setting)
 
     # Symbols and samples
     bits = np.zeros((elements, layers, 8), dtype=np.uint8)
@@ -135,9 +148,7 @@ def make_group(rng, setting):
     y_int[:, ~enabled] = 0
 
     reg = 0 if setting["reg"] == "zero" else int(round(noise_var))
-    mod_word = 0
-    for layer in range(16):
-        mod_word |= (mods[layer % len(mods)] & 3) << (2 * layer)
+    mod_word = mod_word_of(mods)
     return {
         "layers": layers,
         "gsize": setting["gsize"],
@@ -186,19 +197,8 @@ def make_downlink_group(rng, setting):
     """One downlink group: channel, layer powers and unit-power QAM symbols."""
     layers = setting["layers"]
     elements = SYMBOLS * (12 << setting["gsize"])
-    mask = pick_mask(rng, setting["antennas"])
-    enabled = np.array([(mask >> ant) & 1 for ant in range(NUM_ANT)], dtype=bool)
     mods = setting["mods"]
-
-    # Channel
-    part = CHANNEL_RMS / np.sqrt(2.0)
-    h = rng.normal(0.0, part, (NUM_ANT, layers)) + 1j * rng.normal(0.0, part, (NUM_ANT, layers))
-    if setting.get("zero_layer", -1) >= 0:
-        h[:, setting["zero_layer"]] = 0.0
-    if setting.get("copy_layer", -1) >= 0:
-        h[:, setting["copy_layer"]] = h[:, setting.get("copy_source", 0)] * copy_factor(setting)
-    h_int = clamp16(h.real) + 1j * clamp16(h.imag)
-    h_int[~enabled, :] = 0
+    mask, enabled, h_int = draw_channel(rng, setting)
 
     # Symbols on the level spacing
     bits = np.zeros((elements, layers, 8), dtype=np.uint8)
@@ -218,9 +218,7 @@ def make_downlink_group(rng, setting):
     powers = setting.get("powers") or spread_powers(rng, layers)
     noise_var = CHANNEL_RMS**2 / 10.0 ** (setting["snr"] / 10.0)
     alpha = 0 if setting["reg"] == "zero" else int(round(noise_var))
-    mod_word = 0
-    for layer in range(16):
-        mod_word |= (mods[layer % len(mods)] & 3) << (2 * layer)
+    mod_word = mod_word_of(mods)
     return {
         "downlink": True,
         "layers": layers,
