@@ -13,10 +13,9 @@ weights for each group, and returns LLRs or equalized symbols on the uplink
 and precoded antenna samples on the downlink. Every job ends with exactly one
 end-of-job beat on its output port, whether it completed or not.
 
-This release builds the uplink and the downlink in exact (Cholesky) mode, and
-uplink and downlink jobs can be queued in any mix. The weighted Jacobi mode is
-described by the descriptor, but a push that selects it is refused with
-reason NOT_BUILT.
+The uplink runs in exact (Cholesky) mode or in weighted Jacobi mode, the
+downlink in exact mode, and jobs of both directions and modes can be queued in
+any mix.
 
 Ports
 -----
@@ -149,7 +148,7 @@ Offset  Name            Access  Content
 0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
                                 queue depth (8), [24] uplink exact built
                                 (1), [25] downlink built (1), [26] Jacobi
-                                built (0)
+                                built (1)
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
 0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
                                 is in use), [7:4] queue level, [9:8] one
@@ -233,6 +232,10 @@ the squared estimate LSB. The Jacobi weight ω is 1 to 32768 (ω at most one),
 the LLR scale is 1 to 65535 LLR LSBs per nat times 256, and a downlink layer
 power is 1 to 65535.
 
+An uplink job in Jacobi mode (MODE 1) runs ITER + 1 iterations with the
+weight ω of D_JACOBI, and uses every other uplink field as the exact mode
+does.
+
 A downlink job uses TAG, DIR, GSIZE, LAYERS, the group count, the mask, D_REG
 (the regularization α) and the layer powers. The layer power P_l is unsigned
 at F=14 and sets the squared norm of layer l's precoder column, so 16384 sends
@@ -253,7 +256,7 @@ Code  Reason        Condition
                     above 32768, or, for the downlink, the power of a layer
                     below L is 0
 3     DL_JACOBI     downlink with Jacobi mode
-4     NOT_BUILT     uplink Jacobi mode, which this release lacks
+4     NOT_BUILT     not used, because every mode is built
 5     FEW_ANT       fewer than 8 antennas are enabled
 6     LAYERS        L is above the number of enabled antennas
 7     POWER         downlink, and the largest layer power is above 251 times
@@ -283,6 +286,16 @@ A job aborted while still queued is dead. It leaves the queue in its turn,
 takes a context but no bank, ends at once with status ABORT on every port it
 uses, opening its discard windows, and its end-of-job beat follows the
 previous job's on its output port. Until then its tag stays live.
+
+A resource element takes the apply array for nb cycles on the downlink,
+for the larger of nb and ceil(L/4) cycles on the uplink in exact mode (the
+demapper takes four layers a cycle), and for the larger of nb + 1 + K and
+ceil(L/4) cycles in Jacobi mode (the matched filter, the initial estimate and
+K iterations), so a Jacobi job at 64 antennas runs at 5 + K cycles per
+element. Jacobi elements of one group, and of consecutive
+groups with the same iteration count, overlap on the array. A group whose
+mode or iteration count differs from the group before it starts when the
+earlier group's last iteration has been issued.
 
 Input port rules
 ----------------
@@ -330,7 +343,8 @@ Two limits hold back the input ports. The CE port accepts the first beat of a
 group only while no earlier group is still accumulating its Gram matrix, and
 while the predicted time until the apply stage is free for that group,
 counting the apply work queued in the W slots and the weight build in
-progress with its own apply work, is at most 780 cycles. This keeps every group within the
+progress with its own apply work at the element costs above, is at most 780
+cycles. This keeps every group within the
 latency target under load while still letting one group's weights be built
 ahead. The sample buffer holds 1,344 beats, so you must offer a group's
 channel estimates no later than 1,344 sample beats into that group, or the RX

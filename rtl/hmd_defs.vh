@@ -202,7 +202,12 @@
 `define HMD_R_OUTSEL_BIT    65
 `define HMD_R_NS_BIT        66
 `define HMD_R_GSIZE_LSB     67
-`define HMD_REC_W           69
+`define HMD_R_GSIZE_W       2
+`define HMD_R_ITER_LSB      69
+`define HMD_R_ITER_W        2
+`define HMD_R_JW_LSB        71
+`define HMD_R_JW_W          16
+`define HMD_REC_W           87
 
 // Demap parameters per layer: 1/mu mantissa and exponent, LLR multiplier and shift
 `define HMD_P_MG_LSB        0
@@ -210,5 +215,17 @@
 `define HMD_P_CM_LSB        29
 `define HMD_P_CS_LSB        45
 `define HMD_PRM_W           51
+
+// Jacobi inverse diagonal mr per layer, unsigned F=22 mantissa
+`define HMD_JR_W            24
+
+// W slot blocks: four antenna blocks, then the Jacobi matrix R
+`define HMD_WBLK_W          3
+`define HMD_WBLK_R          3'd4
+
+// Jacobi mode: diagonal floor (F=16), and the shift table entry of row 0 of R
+`define HMD_JAC_DIAG_MIN    18'd32
+`define HMD_JAC_R_SHIFT_ROW 16
+`define HMD_JAC_ITER_MAX    4
 
 `endif

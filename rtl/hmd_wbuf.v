@@ -59,7 +59,7 @@ module hmd_wbuf #(
   localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS;
   localparam CTX_W = `HMD_CTX_W;
   localparam BLOCKS_W = `HMD_R_MOD_LSB - `HMD_R_BLOCKS_LSB;
-  localparam GSIZE_W = `HMD_REC_W - `HMD_R_GSIZE_LSB;
+  localparam GSIZE_W = `HMD_R_GSIZE_W;
   localparam CYCLES_W = 16;
   localparam GROUP_CYCLES_W = 12;
   localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};

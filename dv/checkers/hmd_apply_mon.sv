@@ -36,6 +36,9 @@ module hmd_apply_mon (
   logic [          63:0] first_now;
   logic [          63:0] last_now;
   logic [           5:0] flags;
+  logic                  unused_jacobi_fields;
+
+  assign unused_jacobi_fields = ^rec_reg[`HMD_REC_W-1:`HMD_R_ITER_LSB];
 
   // Count cycles from reset
   always_ff @(posedge clk) begin
