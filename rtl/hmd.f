@@ -29,6 +29,7 @@ rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v
 rtl/hmd_precode.v
+rtl/hmd_jacobi_build.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

@@ -31,6 +31,9 @@ module hmd_chol_ctrl #(
     output wire        [             NUM_BLOCKS-1:0] blocks,
     output wire                                      dl,
     output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
+    output wire                                      take_jacobi,
+    output wire        [                NUM_ANT-1:0] take_mask,
+    output wire                                      jacobi,
     // Factorization status
     input  wire                                      fact_read,
     input  wire        [                        3:0] fact_col,
@@ -61,6 +64,7 @@ module hmd_chol_ctrl #(
     output wire                                      ceb_release,
     // W slot
     output wire                                      bld_claim,
+    output wire                                      bld_claimed,
     input  wire                                      bld_slot_free,
     input  wire                                      bld_claim_slot,
     output wire                                      bld_rec_we,
@@ -109,6 +113,11 @@ module hmd_chol_ctrl #(
   localparam [15:0] PRECODE_CYCLES = 16'd30;
   localparam [15:0] APPLY_UNIT = 16'd168;
 
+  // A Jacobi build writes one W row a cycle, the antenna blocks and R, then
+  // finishes the parameter step.
+  localparam [15:0] JACOBI_TAIL_CYCLES = 16'd30;
+  localparam [15:0] LAYER_ROWS = NUM_LAYERS[15:0];
+
   genvar unit;
   integer list_index;
 
@@ -125,6 +134,9 @@ module hmd_chol_ctrl #(
   reg [31:0] mod_reg;
   reg dir_reg;
   reg mode_reg;
+  reg jacobi_reg;
+  reg [`HMD_D_ITER_W-1:0] iter_reg;
+  reg [`HMD_D_JW_W-1:0] weight_reg;
   reg outsel_reg;
   reg [1:0] gsize_reg;
   reg [NUM_LAYERS*`HMD_POWER_W-1:0] power_reg;
@@ -150,6 +162,12 @@ module hmd_chol_ctrl #(
   assign dl      = dir_reg;
   assign power   = power_reg;
 
+  // An uplink group in Jacobi mode skips the factorization and both
+  // substitutions
+  assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
+  assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
+  assign jacobi      = jacobi_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
@@ -173,6 +191,9 @@ module hmd_chol_ctrl #(
       mod_reg       <= desc[`HMD_D_MOD_LSB+:32];
       dir_reg       <= desc[`HMD_D_DIR_BIT];
       mode_reg      <= desc[`HMD_D_MODE_BIT];
+      jacobi_reg    <= take_jacobi;
+      iter_reg      <= desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W];
+      weight_reg    <= desc[`HMD_D_JW_LSB+:`HMD_D_JW_W];
       outsel_reg    <= desc[`HMD_D_OUTSEL_BIT];
       gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:2];
       power_reg     <= desc[`HMD_D_POWER_LSB+:NUM_LAYERS*`HMD_POWER_W];
@@ -304,7 +325,7 @@ module hmd_chol_ctrl #(
       fwd_active_reg <= 1'b0;
       fwd_issued_reg <= 1'b0;
     end else if (gh_take) begin
-      fwd_active_reg <= 1'b1;
+      fwd_active_reg <= !take_jacobi;
       fwd_issued_reg <= 1'b0;
       fwd_row_reg    <= 4'd0;
       fwd_pos_reg    <= {POS_W{1'b0}};
@@ -448,7 +469,9 @@ module hmd_chol_ctrl #(
 
   wire claim;
 
-  assign claim = busy_reg && !abort && !claimed_reg && ms_valid[layers_reg[ROW_W-1:0]-1'b1] && bld_slot_free;
+  // A Jacobi group knows its flag from the diagonal of A, so it claims at once
+  assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || ms_valid[layers_reg[ROW_W-1:0]-1'b1])
+      && bld_slot_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -500,9 +523,14 @@ module hmd_chol_ctrl #(
     record[`HMD_R_OUTSEL_BIT] = outsel_reg;
     record[`HMD_R_NS_BIT] = near_singular;
     record[`HMD_R_GSIZE_LSB+:2] = gsize_reg;
+    if (jacobi_reg) begin
+      record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = iter_reg;
+      record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = weight_reg;
+    end
   end
 
   assign bld_claim    = claim;
+  assign bld_claimed  = claimed_reg;
   assign bld_rec_we   = record_reg && !abort;
   assign bld_rec_slot = slot_reg;
   assign bld_rec      = record;
@@ -610,11 +638,24 @@ module hmd_chol_ctrl #(
     end
   end
 
+  // Cycles of the apply array per resource element
+  wire [3:0] demap_cycles;
+  wire [3:0] matrix_cycles;
+  wire [3:0] element_cycles;
+
+  assign demap_cycles   = {1'b0, layers_reg[4:2]} + {3'd0, |layers_reg[1:0]};
+  assign matrix_cycles  = {1'b0, block_count} + (jacobi_reg ? {2'd0, iter_reg} + 4'd2 : 4'd0);
+  assign element_cycles = (!dir_reg && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
+
   always @(posedge clk) begin
     if (estimate_reg) begin
-      remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
-          + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
-      apply_reg <= (APPLY_UNIT * {13'd0, block_count}) << gsize_reg;
+      if (jacobi_reg) begin
+        remaining_reg <= LAYER_ROWS * ({13'd0, block_count} + 16'd1) + JACOBI_TAIL_CYCLES;
+      end else begin
+        remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
+            + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
+      end
+      apply_reg <= (APPLY_UNIT * {12'd0, element_cycles}) << gsize_reg;
     end else if (remaining_reg != 16'd0) begin
       remaining_reg <= remaining_reg - 16'd1;
     end

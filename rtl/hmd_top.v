@@ -266,7 +266,7 @@ module hmd_top #(
   wire                              bld_we;
   wire                              bld_slot;
   wire [                       3:0] bld_row;
-  wire [                       1:0] bld_block;
+  wire [           `HMD_WBLK_W-1:0] bld_block;
   wire [           `HMD_BEAT_W-1:0] bld_wdata;
   wire                              bld_shift_we;
   wire [                       5:0] bld_shift_row;
@@ -274,6 +274,10 @@ module hmd_top #(
   wire                              bld_ns_set;
   wire                              bld_done;
   wire                              bld_abandon;
+  wire                              jr_we;
+  wire                              jr_slot;
+  wire [                       3:0] jr_layer;
+  wire [             `HMD_JR_W-1:0] jr_data;
 
   // Parameter step
   wire                              prm_req_valid;
@@ -687,6 +691,10 @@ module hmd_top #(
       .bld_ns_set          (bld_ns_set),
       .bld_done            (bld_done),
       .bld_abandon         (bld_abandon),
+      .jr_we               (jr_we),
+      .jr_slot             (jr_slot),
+      .jr_layer            (jr_layer),
+      .jr_data             (jr_data),
       .prm_req_valid       (prm_req_valid),
       .prm_req_ready       (prm_req_ready),
       .prm_req_slot        (prm_req_slot),

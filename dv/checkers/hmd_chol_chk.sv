@@ -52,6 +52,7 @@ module hmd_chol_chk #(
     input logic                  fact_req_valid,
     input logic                  pc_req_valid,
     input logic                  dl,
+    input logic                  jacobi,
     input logic                  pivot_low,
     input logic                  pivot_wait,
     input logic                  pivot_accept,
@@ -73,6 +74,8 @@ module hmd_chol_chk #(
     input logic                  bld_ns_set,
     input logic                  bld_done,
     input logic                  bld_abandon,
+    input logic                  jr_we,
+    input logic                  jr_slot,
     // Parameter step
     input logic                  prm_req_valid,
     input logic                  prm_req_ready,
@@ -186,7 +189,7 @@ module hmd_chol_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !busy |-> !arr_op_valid && !chol_req_valid && !prm_req_valid && !bld_claim && !bld_we && !bld_shift_we
-                && !ceb_rd_en);
+                && !ceb_rd_en && !jr_we);
 
   a_group_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> !left_q);
@@ -236,7 +239,7 @@ module hmd_chol_chk #(
 
   // Pivots and the near-singular flag
   a_one_pivot :
-  assert property (@(posedge clk) disable iff (!rst_n) chol_req_valid |-> !pivot_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> !pivot_wait);
 
   a_pivot_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_accept |-> since_request_q >= 6'(PIVOT_LAT_MIN - 1));
@@ -260,7 +263,7 @@ module hmd_chol_chk #(
       op_read && op_type == OP_FWD && dl |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
 
   a_clamp_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) chol_req_valid && pivot_low |=> near_singular);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) fact_req_valid && pivot_low |=> near_singular);
 
   a_record_flag :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[NS_BIT] == near_singular);
@@ -269,7 +272,14 @@ module hmd_chol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q |-> $stable(near_singular));
 
   a_claim_after_pivots :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_claim |-> ms_valid[last_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) bld_claim && !jacobi |-> ms_valid[last_index]);
+
+  // A Jacobi group uses neither the array nor the factorization
+  a_jacobi_no_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !op_read && !fact_req_valid && !pc_req_valid);
+
+  a_jacobi_uplink :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !dl);
 
   // W slot ownership
   a_claim_free :
@@ -278,6 +288,10 @@ module hmd_chol_chk #(
   a_write_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       bld_we || bld_shift_we || bld_ns_set || bld_done |-> claimed_q && !ended_q && bld_slot == slot_q);
+
+  a_jr_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jr_we |-> busy && jacobi && claimed_q && !ended_q && jr_slot == slot_q);
 
   a_record_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> claimed_q && bld_rec_slot == slot_q);
@@ -363,6 +377,7 @@ bind hmd_chol hmd_chol_chk #(
     .fact_req_valid(fact_req_valid),
     .pc_req_valid  (pc_req_valid),
     .dl            (dl),
+    .jacobi        (jacobi),
     .pivot_low     (u_fact.pivot_low),
     .pivot_wait    (u_fact.wait_reg),
     .pivot_accept  (u_fact.accept),
@@ -382,6 +397,8 @@ bind hmd_chol hmd_chol_chk #(
     .bld_ns_set    (bld_ns_set),
     .bld_done      (bld_done),
     .bld_abandon   (bld_abandon),
+    .jr_we         (jr_we),
+    .jr_slot       (jr_slot),
     .prm_req_valid (prm_req_valid),
     .prm_req_ready (prm_req_ready),
     .prm_req_slot  (prm_req_slot),

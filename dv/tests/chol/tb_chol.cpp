@@ -33,6 +33,8 @@ constexpr uint64_t kWatchdog = 40000;
 // Descriptor, token and record fields, as in rtl/hmd_defs.vh
 constexpr int kDescTag = 0;
 constexpr int kDescDir = 8;
+constexpr int kDescMode = 9;
+constexpr int kDescIter = 10;
 constexpr int kDescGsize = 12;
 constexpr int kDescOutsel = 14;
 constexpr int kDescLayers = 15;
@@ -40,6 +42,7 @@ constexpr int kDescGroups = 20;
 constexpr int kDescMask = 30;
 constexpr int kDescMod = 94;
 constexpr int kDescReg = 126;
+constexpr int kDescJw = 158;
 constexpr int kDescLlrs = 174;
 constexpr int kDescPower = 190;
 constexpr int kTokBank = 0;
@@ -62,7 +65,12 @@ constexpr int kRecMod = 33;
 constexpr int kRecOutsel = 65;
 constexpr int kRecNs = 66;
 constexpr int kRecGsize = 67;
+constexpr int kRecIter = 69;
+constexpr int kRecJw = 71;
 constexpr int kShiftW = 6;
+constexpr int kJacobiBlock = 4;
+constexpr int kJacobiShiftRow = 16;
+constexpr int kJrW = 24;
 
 template <typename W>
 void put_bits(W& word, int lsb, int width, uint64_t value) {
@@ -114,6 +122,9 @@ struct Job {
     int kill_after_write = -1;
     bool killed = false;
     bool downlink = false;
+    bool jacobi = false;
+    int iter = 1;
+    uint32_t weight = 32768;
     bool must_flag = false;
     std::vector<uint32_t> power;
     std::vector<int> groups;
@@ -128,6 +139,7 @@ struct Group {
     hmd::GroupIn in;
     hmd::WeightOut expect;
     hmd::PrecodeOut precode;
+    hmd::JacobiOut jac;
     int seq = 0;
 
     int beats_sent = 0;
@@ -145,6 +157,17 @@ struct Group {
     uint64_t ready_cycle = 0;
     uint64_t claim_cycle = 0;
     int pending_estimate = 0;
+    int writes = 0;
+};
+
+// What the build wrote into one W slot, checked when the slot is offered
+struct SlotImage {
+    uint32_t rows[5][16][16] = {};
+    bool row_written[5][16] = {};
+    int shift[64] = {};
+    bool shift_written[64] = {};
+    uint32_t jr[16] = {};
+    bool jr_written[16] = {};
     int writes = 0;
 };
 
@@ -181,6 +204,9 @@ private:
     int prm_layer_ = -1;
     PendingPrm prm_active_{};
 
+    // Writes into each W slot since its record
+    SlotImage image_[2];
+
     // Apply model
     int app_state_ = 0;
     int app_slot_ = 0;
@@ -198,7 +224,7 @@ private:
 
     Channel gaussian(int layers, double rms);
     int add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                const std::vector<Channel>& channels, bool downlink = false);
+                const std::vector<Channel>& channels, bool downlink = false, bool jacobi = false);
     Channel copied(int layers, int source, int target, int how);
     void build_cases();
     bool job_alive(const Job& job) const;
@@ -209,6 +235,8 @@ private:
     void drive_prm();
     void drive_apply();
     void check_slot();
+    void check_jacobi_slot(const Group& g, int slot);
+    void observe_writes();
     void observe();
     void tick();
     void reset();
@@ -232,7 +260,7 @@ Channel Bench::gaussian(int layers, double rms) {
 
 // Channels are given for the first groups, and drawn at 2^11 rms for the rest
 int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                   const std::vector<Channel>& channels, bool downlink) {
+                   const std::vector<Channel>& channels, bool downlink, bool jacobi) {
     const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
     Job job;
     job.id = int(jobs_.size());
@@ -247,6 +275,9 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
     job.tag = 0x20 + job.id % 0xC0;
     job.bank = job.id % 2;
     job.downlink = downlink;
+    job.jacobi = jacobi;
+    job.iter = 1 + int(rng_() % 4);
+    job.weight = (rng_() % 4) == 0 ? 32768u : uint32_t(1 + rng_() % 32768);
 
     // Layer powers within the 24 dB spread, the first at unit power
     for (int l = 0; l < job.layers; l++) {
@@ -276,6 +307,11 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
         if (downlink) {
             g.precode = hmd::precode_build(g.in, job.power);
             g.expect = g.precode.w;
+        } else if (jacobi) {
+            g.jac = hmd::jacobi_build(g.in);
+            g.expect = g.jac.w;
+            g.expect.dd = g.jac.dd;
+            g.expect.near_singular = g.jac.near_singular;
         } else {
             g.expect = hmd::weight_build(g.in);
         }
@@ -437,6 +473,56 @@ void Bench::build_cases() {
         add_job("dl-random-shape", layers, mask, uint32_t(rng_() % 100000), 1 + int(rng_() % 2), {}, true);
     }
 
+    // Jacobi groups on an idle pipeline, then back to back and between exact
+    // and downlink groups
+    for (int i = 0; i < 2; i++) {
+        int job = add_job("jac-random", full, all, 42000, 1, {gaussian(full, 2048.0)}, false, true);
+        jobs_[job].timed = true;
+    }
+    add_job("jac-back-to-back", full, all, 20000, 4, {}, false, true);
+    add_job("exact-between", full, all, 20000, 1, {});
+    add_job("jac-after-exact", full, all, 20000, 2, {}, false, true);
+    add_job("dl-between", full, all, 20000, 1, {}, true);
+    add_job("jac-after-dl", full, all, 20000, 1, {}, false, true);
+    add_job("jac-full-scale", full, all, 1u << 20, 1, {groups_[full_scale_group].in.h}, false, true);
+
+    // A layer far below the others, a zero column and a zero channel, all
+    // under the diagonal floor
+    {
+        Channel h = gaussian(full, 2048.0);
+        Channel weak = gaussian(1, 16.0);
+        int layer = int(rng_() % full);
+        for (int k = 0; k < kNumAnt; k++) {
+            h[k][layer] = weak[k][0];
+        }
+        int job = add_job("jac-weak-layer", full, all, 0, 1, {h}, false, true);
+        jobs_[job].must_flag = true;
+        job = add_job("jac-zero-column", full, all, 0, 1, {copied(full, 0, layer, 3)}, false, true);
+        jobs_[job].must_flag = true;
+        job = add_job("jac-zero", full, all, 0, 1, {gaussian(full, 0.0)}, false, true);
+        jobs_[job].must_flag = true;
+        add_job("jac-tiny", full, all, 3, 1, {gaussian(full, 3.0)}, false, true);
+    }
+
+    // Every layer count, on random masks that a push accepts
+    for (int layers = 1; layers <= full; layers++) {
+        uint64_t mask = 0;
+        while (__builtin_popcountll(mask) < std::max(8, layers)) {
+            mask = 0;
+            for (int b = 0; b < kNumBlocks; b++) {
+                if (rng_() & 1) {
+                    mask |= (rng_() & 0xFFFF) << (16 * b);
+                }
+            }
+        }
+        add_job("jac-layers", layers, mask, uint32_t(rng_() % 100000), 1, {}, false, true);
+    }
+    if (kNumBlocks >= 2) {
+        uint64_t mask = kNumBlocks == 4 ? 0x00FF3FFF0000FFF0ull : 0xFFF0FF0Full;
+        add_job("jac-8-layer-2-block", std::min(8, full), mask, 30000, 2, {}, false, true);
+    }
+    add_job("jac-one-block", full, uint64_t(0xFFFF) << (16 * (kNumBlocks - 1)), 60000, 1, {}, false, true);
+
     // Rank-deficient channels at zero regularization, in both directions:
     // a layer that is an exact copy of another, twice another, another
     // times j, or zero. Every such group must be flagged.
@@ -488,6 +574,24 @@ void Bench::build_cases() {
         jobs_[job].kill_group = 0;
         jobs_[job].kill_after_take = 100;
         job = add_job("dl-after-kill", full, all, 42000, 1, {}, true);
+        jobs_[job].timed = true;
+
+        // Jacobi builds killed while the rows of R and the copy are written,
+        // after a number of W rows, and at the take
+        job = add_job("jac-killed-rows", full, all, 42000, 2, {}, false, true);
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_take = 20;
+        add_job("jac-after-kill", full, all, 42000, 1, {}, false, true);
+
+        job = add_job("jac-killed-copy", full, all, 42000, 2, {}, false, true);
+        jobs_[job].kill_group = 1;
+        jobs_[job].kill_after_write = 1 + int(rng_() % (kNumLayers * kNumBlocks));
+        add_job("after-kill", full, all, 42000, 1, {});
+
+        job = add_job("jac-killed-take", full, all, 42000, 2, {}, false, true);
+        jobs_[job].kill_group = 0;
+        jobs_[job].kill_after_take = 0;
+        job = add_job("jac-after-kill", full, all, 42000, 1, {}, false, true);
         jobs_[job].timed = true;
     }
 
@@ -658,6 +762,9 @@ void Bench::drive_ce() {
         }
         put_bits(desc, kDescTag, 8, job.tag);
         put_bits(desc, kDescDir, 1, job.downlink);
+        put_bits(desc, kDescMode, 1, job.jacobi);
+        put_bits(desc, kDescIter, 2, job.iter - 1);
+        put_bits(desc, kDescJw, 16, job.weight);
         for (int l = 0; l < int(job.power.size()); l++) {
             put_bits(desc, kDescPower + 16 * l, 16, job.power[l]);
         }
@@ -771,10 +878,14 @@ void Bench::check_slot() {
     const Group& g = groups_[app_group_];
     const Job& job = jobs_[g.job];
     if (int(rec(kRecCtx, 2)) != job.ctx || int(rec(kRecLayers, 5)) != job.layers || rec(kRecFirst, 1) != g.first
-        || rec(kRecLast, 1) != g.last || rec(kRecDir, 1) != uint64_t(job.downlink) || rec(kRecMode, 1) != 0
-        || uint32_t(rec(kRecMod, 32)) != job.mod || int(rec(kRecGsize, 2)) != job.gsize
-        || rec(kRecOutsel, 1) != uint64_t(job.outsel)) {
+        || rec(kRecLast, 1) != g.last || rec(kRecDir, 1) != uint64_t(job.downlink)
+        || rec(kRecMode, 1) != uint64_t(job.jacobi) || uint32_t(rec(kRecMod, 32)) != job.mod
+        || int(rec(kRecGsize, 2)) != job.gsize || rec(kRecOutsel, 1) != uint64_t(job.outsel)) {
         fail("record fields differ", g.id);
+    }
+    if (int(rec(kRecIter, 2)) != (job.jacobi ? job.iter - 1 : 0)
+        || uint32_t(rec(kRecJw, 16)) != (job.jacobi ? job.weight : 0)) {
+        fail("record iteration count or weight differs", g.id);
     }
     uint64_t blocks = rec(kRecBlocks, 4);
     app_blocks_.clear();
@@ -792,6 +903,89 @@ void Bench::check_slot() {
     }
     if (job.must_flag && !rec(kRecNs, 1)) {
         fail("rank-deficient " + job.kind + " group not flagged", g.id);
+    }
+
+    // A Jacobi slot is checked as written, so apply reads none of it
+    if (job.jacobi) {
+        check_jacobi_slot(g, top_->app_slot);
+        app_blocks_.clear();
+    }
+}
+
+// Every W row, shift and inverse diagonal entry of a Jacobi slot against
+// the model, rows and lanes outside L zero
+void Bench::check_jacobi_slot(const Group& g, int slot) {
+    const SlotImage& image = image_[slot];
+    const Job& job = jobs_[g.job];
+    const hmd::JacobiOut& j = g.jac;
+    const int layers = g.in.layers;
+    auto pack = [](const hmd::Cx& x) { return uint32_t(uint16_t(x.re)) | (uint32_t(uint16_t(x.im)) << 16); };
+    auto word = [](uint32_t w) {
+        char text[40];
+        std::snprintf(text, sizeof(text), "%d%+dj", int(int16_t(w & 0xFFFF)), int(int16_t(w >> 16)));
+        return std::string(text);
+    };
+
+    int blocks = 0;
+    for (int b = 0; b <= kJacobiBlock; b++) {
+        const bool antenna_block = b < kJacobiBlock;
+        const bool active = !antenna_block || ((job.mask >> (16 * b)) & 0xFFFF) != 0;
+        if (antenna_block && b >= kNumBlocks) {
+            continue;
+        }
+        blocks += active;
+        for (int row = 0; row < kNumLayers; row++) {
+            if (!active) {
+                if (image.row_written[b][row]) {
+                    fail("row " + std::to_string(row) + " of inactive block " + std::to_string(b) + " written", g.id);
+                }
+                continue;
+            }
+            if (!image.row_written[b][row]) {
+                fail("block " + std::to_string(b) + " row " + std::to_string(row) + " not written", g.id);
+                continue;
+            }
+            for (int lane = 0; lane < 16; lane++) {
+                uint32_t want = 0;
+                if (antenna_block && row < layers) {
+                    want = pack(j.Hm[row][16 * b + lane]);
+                } else if (!antenna_block && row < layers && lane < layers) {
+                    want = pack(j.Rm[row][lane]);
+                }
+                uint32_t got = image.rows[b][row][lane];
+                if (got != want) {
+                    fail(std::string(antenna_block ? "Hm" : "Rm") + " block " + std::to_string(b) + " row "
+                             + std::to_string(row) + " lane " + std::to_string(lane) + " is " + word(got) + ", want "
+                             + word(want),
+                         g.id);
+                }
+            }
+        }
+    }
+    if (image.writes != blocks * kNumLayers) {
+        fail(std::to_string(image.writes) + " W rows written, want " + std::to_string(blocks * kNumLayers), g.id);
+    }
+
+    for (int l = 0; l < kNumLayers; l++) {
+        const int entries[2] = {l, kJacobiShiftRow + l};
+        const int wants[2] = {l < layers ? j.shm[l] : 0, l < layers ? j.shr[l] : 0};
+        for (int e = 0; e < 2; e++) {
+            if (!image.shift_written[entries[e]]) {
+                fail("shift entry " + std::to_string(entries[e]) + " not written", g.id);
+            } else if (image.shift[entries[e]] != wants[e]) {
+                fail("shift entry " + std::to_string(entries[e]) + " is " + std::to_string(image.shift[entries[e]])
+                         + ", want " + std::to_string(wants[e]),
+                     g.id);
+            }
+        }
+        const uint32_t want_jr = l < layers ? j.rp[l].mr : 0;
+        if (!image.jr_written[l]) {
+            fail("mr of layer " + std::to_string(l) + " not written", g.id);
+        } else if (image.jr[l] != want_jr) {
+            fail("mr of layer " + std::to_string(l) + " is " + std::to_string(image.jr[l]) + ", want "
+                     + std::to_string(want_jr),
+                 g.id);
+        }
     }
 }
 
@@ -897,8 +1091,45 @@ void Bench::drive_apply() {
     last_progress_ = cycle_;
 }
 
+// W slot writes, collected per slot from its record on
+void Bench::observe_writes() {
+    if (top_->bld_rec_we) {
+        image_[top_->bld_rec_slot] = SlotImage();
+    }
+    if (top_->bld_write) {
+        SlotImage& image = image_[top_->bld_slot];
+        int block = top_->bld_block;
+        int row = top_->bld_row;
+        if (block > kJacobiBlock || row >= 16) {
+            fail("W row write outside the slot", in_chol_);
+        } else {
+            for (int lane = 0; lane < 16; lane++) {
+                image.rows[block][row][lane] = top_->bld_wdata[lane];
+            }
+            image.row_written[block][row] = true;
+        }
+        image.writes++;
+    }
+    if (top_->bld_shift_we) {
+        SlotImage& image = image_[top_->bld_slot];
+        image.shift[top_->bld_shift_row] = int(sign_extend(top_->bld_shift, kShiftW));
+        image.shift_written[top_->bld_shift_row] = true;
+    }
+    if (top_->jr_we) {
+        SlotImage& image = image_[top_->jr_slot];
+        if (top_->jr_layer >= kNumLayers) {
+            fail("mr write outside the layers", in_chol_);
+        } else {
+            image.jr[top_->jr_layer] = top_->jr_data & ((1u << kJrW) - 1);
+            image.jr_written[top_->jr_layer] = true;
+        }
+    }
+}
+
 // Events of the current cycle, after the inputs are set
 void Bench::observe() {
+    observe_writes();
+
     if (top_->s_ce_valid && top_->s_ce_ready) {
         Group& g = groups_[next_group_];
         if (g.beats_sent == 0) {
@@ -1058,6 +1289,8 @@ int Bench::run() {
 void Bench::report() {
     int worst = 0;
     int worst_dl = 0;
+    int worst_jac = 0;
+    int worst_jac_take = 0;
     for (const Job& job : jobs_) {
         if (!job.timed) {
             continue;
@@ -1073,11 +1306,28 @@ void Bench::report() {
             for (int b = 0; b < kNumBlocks; b++) {
                 blocks += ((job.mask >> (16 * b)) & 0xFFFF) != 0;
             }
-            int apply = 14 * (12 << job.gsize) * blocks;
+            int demap = (job.layers + 3) / 4;
+            int element = job.downlink ? blocks
+                                       : std::max(demap, job.jacobi ? blocks + 1 + job.iter : blocks);
+            int apply = 14 * (12 << job.gsize) * element;
             std::printf("  build time job %d (%s, %d layers): %d cycles to bld_done, %d to the last parameter "
                         "request, pending estimate %d for %d\n",
                         job.id, job.kind.c_str(), job.layers, to_done, to_prm, g.pending_estimate,
                         int(g.ready_cycle - g.take_cycle - 2) + apply);
+            if (job.jacobi) {
+                // The slot is ready once both the W writes and the parameter
+                // requests are done
+                int from_beat = std::max(to_done, to_prm);
+                int from_take = from_beat - int(g.take_cycle - g.last_beat_cycle);
+                std::printf("  jacobi job %d: %d cycles from the last estimate beat, %d from the hand-over, to the "
+                            "end of the build; slot offered %d cycles after the last beat\n",
+                            job.id, from_beat, from_take, int(g.ready_cycle - g.last_beat_cycle));
+                if (job.layers == 16 && kNumAnt == 64) {
+                    worst_jac = std::max(worst_jac, from_beat);
+                    worst_jac_take = std::max(worst_jac_take, from_take);
+                }
+                continue;
+            }
             if (job.layers == 16 && kNumAnt == 64) {
                 int& figure = job.downlink ? worst_dl : worst;
                 figure = std::max(figure, std::max(to_done, to_prm));
@@ -1087,8 +1337,10 @@ void Bench::report() {
     if (kNumAnt == 64 && kNumLayers == 16) {
         std::printf("  weight build at 64x16: %d cycles uplink, %d cycles downlink, budget %d\n", worst, worst_dl,
                     kBuildBudget);
-        if (worst == 0 || worst_dl == 0) {
-            fail("no 64x16 build was timed in each direction", -1);
+        std::printf("  jacobi build at 64x16: %d cycles from the last estimate beat, %d from the hand-over\n",
+                    worst_jac, worst_jac_take);
+        if (worst == 0 || worst_dl == 0 || worst_jac == 0) {
+            fail("no 64x16 build was timed in each direction and mode", -1);
         } else if (worst >= kBuildBudget || worst_dl >= kBuildBudget) {
             fail("weight build over budget", -1);
         }

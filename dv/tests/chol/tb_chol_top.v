@@ -53,6 +53,19 @@ module tb_chol_top #(
     output wire                                 bld_write,
     output wire                                 bld_abandon,
     output wire                                 bld_slot,
+    output wire [                          3:0] bld_row,
+    output wire [              `HMD_WBLK_W-1:0] bld_block,
+    output wire [                        511:0] bld_wdata,
+    output wire                                 bld_shift_we,
+    output wire [                          5:0] bld_shift_row,
+    output wire [             `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                                 bld_rec_we,
+    output wire                                 bld_rec_slot,
+    output wire [               `HMD_REC_W-1:0] bld_rec,
+    output wire                                 jr_we,
+    output wire                                 jr_slot,
+    output wire [                          3:0] jr_layer,
+    output wire [                `HMD_JR_W-1:0] jr_data,
     output wire                                 bld_group_done,
     output wire [                          1:0] bld_group_ctx,
     output wire                                 bld_group_last,
@@ -98,16 +111,7 @@ module tb_chol_top #(
   wire                                         rsp_zero;
   wire                                         bld_slot_free;
   wire                                         bld_claim_slot;
-  wire                                         bld_rec_we;
-  wire                                         bld_rec_slot;
-  wire        [                `HMD_REC_W-1:0] bld_rec;
   wire                                         bld_we;
-  wire        [                           3:0] bld_row;
-  wire        [                           1:0] bld_block;
-  wire        [                         511:0] bld_wdata;
-  wire                                         bld_shift_we;
-  wire        [                           5:0] bld_shift_row;
-  wire        [              `HMD_SHIFT_W-1:0] bld_shift;
   wire                                         bld_ns_set;
   wire        [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   wire        [                          15:0] queued_apply_cycles;
@@ -209,6 +213,10 @@ module tb_chol_top #(
       .bld_ns_set          (bld_ns_set),
       .bld_done            (bld_done),
       .bld_abandon         (bld_abandon),
+      .jr_we               (jr_we),
+      .jr_slot             (jr_slot),
+      .jr_layer            (jr_layer),
+      .jr_data             (jr_data),
       .prm_req_valid       (prm_req_valid),
       .prm_req_ready       (prm_req_ready),
       .prm_req_slot        (prm_req_slot),
@@ -246,6 +254,13 @@ module tb_chol_top #(
       .rsp_zero       (rsp_zero)
   );
 
+  // Keep the Jacobi matrix rows and their shifts out of a W buffer that has
+  // four blocks and a shift per layer. The testbench checks them at the
+  // write port.
+  wire matrix_row;
+
+  assign matrix_row = bld_we && (bld_block == `HMD_WBLK_R);
+
   hmd_wbuf #(
       .NUM_ANT   (NUM_ANT),
       .NUM_LAYERS(NUM_LAYERS)
@@ -259,12 +274,12 @@ module tb_chol_top #(
       .bld_rec_we         (bld_rec_we),
       .bld_rec_slot       (bld_rec_slot),
       .bld_rec            (bld_rec),
-      .bld_we             (bld_we),
+      .bld_we             (bld_we && !matrix_row),
       .bld_slot           (bld_slot),
       .bld_row            (bld_row),
-      .bld_block          (bld_block),
+      .bld_block          (bld_block[1:0]),
       .bld_wdata          (bld_wdata),
-      .bld_shift_we       (bld_shift_we),
+      .bld_shift_we       (bld_shift_we && !matrix_row),
       .bld_shift_row      (bld_shift_row),
       .bld_shift          (bld_shift),
       .bld_ns_set         (bld_ns_set),
