@@ -1,4 +1,4 @@
-// Exact-mode arithmetic
+// Detector and precoder arithmetic
 
 #include "hmd_arith.h"
 
@@ -22,6 +22,8 @@ constexpr int kCoefFrac = 21;
 constexpr int64_t kPivotMin = int64_t(1) << 21;
 constexpr int kPivotRelShift = 6;
 constexpr int64_t kLlrMax = 127;
+constexpr int64_t kJacobiDiagMin = int64_t(1) << 5;
+constexpr int kJacobiIterMax = 4;
 
 Wide shift_left(Wide x, int n) {
     return x * (Wide(1) << n);
@@ -450,26 +452,16 @@ int64_t llr_distance(int mod_code, int ci, int64_t z) {
     return best[1] - best[0];
 }
 
-ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
-               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y) {
-    ReOut out{};
-    const int layers = w.layers;
-    out.xa.assign(layers, Cx{0, 0});
+namespace {
+
+// z, LLRs and saturation count of one element from its biased estimate xa
+void demap_element(ReOut& out, const std::vector<LayerParams>& params, const std::vector<int>& mod,
+                   bool symbol_out) {
+    const int layers = int(out.xa.size());
     out.z.assign(layers, Cx{0, 0});
-
+    out.llr.clear();
+    out.saturated = 0;
     for (int l = 0; l < layers; l++) {
-        // Apply the row
-        Cx acc{0, 0};
-        for (int k = 0; k < w.num_ant; k++) {
-            if ((w.mask >> k) & 1) {
-                Cx p = cmul(w.Wm[l][k], y[k]);
-                acc.re += p.re;
-                acc.im += p.im;
-            }
-        }
-        check_acc(acc, kAccBits);
-        out.xa[l] = rnd_sat(acc, w.sh[l], kSymbolBits);
-
         // Remove the bias
         const LayerParams& prm = params[l];
         Wide zre = rnd_wide(Wide(out.xa[l].re) * prm.mg, 2 * prm.kg - 2);
@@ -492,6 +484,172 @@ ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
             }
             out.llr.push_back(int(value));
         }
+    }
+}
+
+}  // namespace
+
+ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
+               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y) {
+    ReOut out{};
+    const int layers = w.layers;
+    out.xa.assign(layers, Cx{0, 0});
+
+    // Apply the rows
+    for (int l = 0; l < layers; l++) {
+        Cx acc{0, 0};
+        for (int k = 0; k < w.num_ant; k++) {
+            if ((w.mask >> k) & 1) {
+                Cx p = cmul(w.Wm[l][k], y[k]);
+                acc.re += p.re;
+                acc.im += p.im;
+            }
+        }
+        check_acc(acc, kAccBits);
+        out.xa[l] = rnd_sat(acc, w.sh[l], kSymbolBits);
+    }
+
+    demap_element(out, params, mod, symbol_out);
+    return out;
+}
+
+JacobiOut jacobi_build(const GroupIn& in) {
+    JacobiOut j{};
+    j.w = gram_stage(in);
+    const int layers = j.w.layers;
+    const int ants = j.w.num_ant;
+    const int f = j.w.f;
+    std::vector<std::vector<Cx>> h = masked_estimates(in);
+
+    // Clamp and invert the diagonal
+    j.near_singular = false;
+    j.P.assign(layers, 0);
+    j.rp.assign(layers, RecipOut{});
+    for (int l = 0; l < layers; l++) {
+        const int64_t diagonal = j.w.A[l][l].re;
+        if (diagonal < kJacobiDiagMin) {
+            j.near_singular = true;
+        }
+        j.P[l] = uint32_t(std::max(diagonal, kJacobiDiagMin));
+        j.rp[l] = recip(j.P[l]);
+    }
+    j.w.near_singular = j.near_singular;
+
+    // Matched filter rows and shifts
+    j.Hm.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    j.shm.assign(layers, 0);
+    for (int l = 0; l < layers; l++) {
+        for (int k = 0; k < ants; k++) {
+            j.Hm[l][k] = Cx{h[k][l].re, sat(-Wide(h[k][l].im), kSymbolBits)};
+        }
+        j.shm[l] = 2 * f + 2 * j.rp[l].k - 12;
+    }
+
+    // Iteration matrix, one exponent per row
+    j.X.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    j.Rm.assign(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    j.er.assign(layers, 0);
+    j.shr.assign(layers, 0);
+    for (int r = 0; r < layers; r++) {
+        uint64_t peak = 0;
+        for (int c = 0; c < layers; c++) {
+            if (c == r) {
+                continue;
+            }
+            const Cx a = c > r ? j.w.A[r][c] : conj(j.w.A[c][r]);
+            j.X[r][c] = Cx{a.re * int64_t(j.rp[r].mr), a.im * int64_t(j.rp[r].mr)};
+            peak = std::max<uint64_t>(peak, uint64_t(std::llabs(j.X[r][c].re)));
+            peak = std::max<uint64_t>(peak, uint64_t(std::llabs(j.X[r][c].im)));
+        }
+        j.er[r] = std::max(0, bitlen(peak) - 15);
+        for (int c = 0; c < layers; c++) {
+            j.Rm[r][c] = rnd_sat(j.X[r][c], j.er[r], kWeightBits);
+        }
+        j.shr[r] = peak > 0 ? 22 + 2 * j.rp[r].k - j.er[r] : 0;
+    }
+
+    // Diagonal of P^-1 for the parameter step
+    j.dd.assign(layers, 0);
+    for (int l = 0; l < layers; l++) {
+        j.dd[l] = uint32_t(usat(rnd_wide(j.rp[l].mr, 2 * j.rp[l].k - 10), 32));
+    }
+    return j;
+}
+
+namespace {
+
+// R v with one rounding per row
+std::vector<Cx> jacobi_product(const JacobiOut& j, const std::vector<Cx>& v) {
+    const int layers = int(v.size());
+    std::vector<Cx> out(layers, Cx{0, 0});
+    for (int r = 0; r < layers; r++) {
+        Cx acc{0, 0};
+        for (int c = 0; c < layers; c++) {
+            Cx p = cmul(j.Rm[r][c], v[c]);
+            acc.re += p.re;
+            acc.im += p.im;
+        }
+        check_acc(acc, kAccBits);
+        out[r] = rnd_sat(acc, j.shr[r], kSymbolBits);
+    }
+    return out;
+}
+
+}  // namespace
+
+ReOut jacobi_apply_re(const JacobiOut& j, int iterations, uint32_t weight,
+                      const std::vector<LayerParams>& params, const std::vector<int>& mod,
+                      bool symbol_out, const std::vector<Cx>& y, JacobiTrace* trace) {
+    if (iterations < 1 || iterations > kJacobiIterMax || weight < 1 || weight > 32768) {
+        throw std::invalid_argument("jacobi_apply_re: iteration count or weight out of range");
+    }
+    const int layers = j.w.layers;
+    const uint64_t mask = j.w.mask;
+
+    // Matched filter and T = P^-1 b
+    std::vector<Cx> b(layers, Cx{0, 0});
+    std::vector<Cx> t(layers, Cx{0, 0});
+    for (int l = 0; l < layers; l++) {
+        Cx acc{0, 0};
+        for (int k = 0; k < j.w.num_ant; k++) {
+            if ((mask >> k) & 1) {
+                Cx p = cmul(j.Hm[l][k], y[k]);
+                acc.re += p.re;
+                acc.im += p.im;
+            }
+        }
+        check_acc(acc, kAccBits);
+        b[l] = rnd_sat(acc, j.shm[l], kSymbolBits);
+        t[l] = scale_sat(b[l], j.rp[l].mr, 22, kSymbolBits);
+    }
+
+    // Initial estimate s(0) = (I - R) T
+    std::vector<std::vector<Cx>> s(iterations + 1, std::vector<Cx>(layers, Cx{0, 0}));
+    std::vector<Cx> rt = jacobi_product(j, t);
+    for (int l = 0; l < layers; l++) {
+        s[0][l] = Cx{sat(Wide(t[l].re) - rt[l].re, kSymbolBits),
+                     sat(Wide(t[l].im) - rt[l].im, kSymbolBits)};
+    }
+
+    // Weighted iterations
+    for (int n = 1; n <= iterations; n++) {
+        std::vector<Cx> u = jacobi_product(j, s[n - 1]);
+        for (int l = 0; l < layers; l++) {
+            const Cx& prev = s[n - 1][l];
+            const int64_t ere = t[l].re - u[l].re - prev.re;
+            const int64_t eim = t[l].im - u[l].im - prev.im;
+            s[n][l] = Cx{sat(Wide(prev.re) + rnd_wide(Wide(weight) * ere, 15), kSymbolBits),
+                         sat(Wide(prev.im) + rnd_wide(Wide(weight) * eim, 15), kSymbolBits)};
+        }
+    }
+
+    ReOut out{};
+    out.xa = s[iterations];
+    demap_element(out, params, mod, symbol_out);
+    if (trace != nullptr) {
+        trace->b = b;
+        trace->T = t;
+        trace->s = s;
     }
     return out;
 }

@@ -1,4 +1,4 @@
-// Exact-mode arithmetic
+// Detector and precoder arithmetic
 
 #ifndef HMD_ARITH_H
 #define HMD_ARITH_H
@@ -143,7 +143,48 @@ struct ReOut {
 ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
                const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y);
 
-// Pivot threshold of a column, max(2^16, A[j][j] * 2^6) at F=32
+// Weighted Jacobi build of one uplink group
+//   P[l]        clamped diagonal of A, F=16
+//   rp[l]       reciprocal of P[l]: 1/P ~ mr * 2^(-6 - 2k) in value terms
+//   Hm[l][k]    conjugated estimates, L x num_ant, zero for masked antennas
+//   shm[l]      matched-filter shift, signed
+//   X[i][j]     exact products A[i][j] * mr[i], L x L, zero diagonal
+//   Rm, er, shr iteration matrix mantissas, row exponents and row shifts
+//   dd[l]       diagonal of P^-1, F=16, for layer_params
+// near_singular is set when A[l][l] < 2^5 for some l < L; w.near_singular
+// carries the same value.
+struct JacobiOut {
+    WeightOut w;
+    std::vector<uint32_t> P;
+    std::vector<RecipOut> rp;
+    std::vector<std::vector<Cx>> Hm;
+    std::vector<int> shm;
+    std::vector<std::vector<Cx>> X;
+    std::vector<std::vector<Cx>> Rm;
+    std::vector<int> er;
+    std::vector<int> shr;
+    std::vector<uint32_t> dd;
+    bool near_singular;
+};
+
+JacobiOut jacobi_build(const GroupIn& in);
+
+// Vectors of one resource element, L entries each, 16-bit I/Q at F=12
+//   b  matched filter, T = P^-1 b, s[n] the estimate after n iterations
+struct JacobiTrace {
+    std::vector<Cx> b;
+    std::vector<Cx> T;
+    std::vector<std::vector<Cx>> s;
+};
+
+// Jacobi apply and demap of one resource element. iterations is K (1 to 4)
+// and weight is w (unsigned F=15, 1 to 32768). xa = s(K); z, the LLRs and
+// the saturation count follow from xa as in apply_re.
+ReOut jacobi_apply_re(const JacobiOut& j, int iterations, uint32_t weight,
+                      const std::vector<LayerParams>& params, const std::vector<int>& mod,
+                      bool symbol_out, const std::vector<Cx>& y, JacobiTrace* trace = nullptr);
+
+// Pivot threshold of a column, max(2^21, A[j][j] * 2^6) at F=32
 int64_t pivot_threshold(int64_t diagonal);
 
 // Downlink precoder

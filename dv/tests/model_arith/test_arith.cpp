@@ -986,6 +986,372 @@ void run_downlink(const DlScenario& sc, std::mt19937_64& rng, bool copies) {
     check(saturated == 0, "no saturated antenna samples");
 }
 
+// Weighted Jacobi in double precision, Eq. 2.90 and 2.91
+//   s(0) = (I - R) T, s(n) = s(n-1) + w (T - R s(n-1) - s(n-1))
+// with P = diag(G), R = P^-1 (G - P) and T = P^-1 H^H y.
+std::vector<std::vector<Complex>> jacobi_double(const Matrix& gram, const std::vector<Complex>& matched,
+                                                int iterations, double weight) {
+    const int n = int(gram.size());
+    std::vector<Complex> t(n);
+    for (int i = 0; i < n; i++) {
+        t[i] = matched[i] / gram[i][i].real();
+    }
+    auto product = [&](const std::vector<Complex>& v) {
+        std::vector<Complex> out(n, 0.0);
+        for (int i = 0; i < n; i++) {
+            for (int j = 0; j < n; j++) {
+                if (j != i) {
+                    out[i] += gram[i][j] * v[j] / gram[i][i].real();
+                }
+            }
+        }
+        return out;
+    };
+    std::vector<std::vector<Complex>> s(iterations + 1, std::vector<Complex>(n));
+    std::vector<Complex> rt = product(t);
+    for (int i = 0; i < n; i++) {
+        s[0][i] = t[i] - rt[i];
+    }
+    for (int k = 1; k <= iterations; k++) {
+        std::vector<Complex> u = product(s[k - 1]);
+        for (int i = 0; i < n; i++) {
+            s[k][i] = s[k - 1][i] + weight * (t[i] - u[i] - s[k - 1][i]);
+        }
+    }
+    return s;
+}
+
+struct JacobiScenario {
+    std::string name;
+    int num_ant;
+    int layers;
+    uint64_t mask;
+    double snr_db;
+    int groups;
+    int mod;
+    int iterations;
+    uint32_t weight;
+};
+
+// Model Jacobi against double-precision Jacobi of the same K and weight
+void run_jacobi(const JacobiScenario& sc, std::mt19937_64& rng, double limit_db) {
+    const double scale = 2048.0;
+    const double sigma2 = scale * scale / std::pow(10.0, sc.snr_db / 10.0);
+    const uint32_t reg = uint32_t(std::lround(sigma2));
+    const int layers = sc.layers;
+    const int iterations = sc.iterations;
+    std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+    std::uniform_int_distribution<unsigned> pick(0, 255);
+
+    std::vector<double> step_num(iterations + 1, 0.0);
+    std::vector<double> step_den(iterations + 1, 0.0);
+    std::vector<double> mmse_num(iterations + 1, 0.0);
+    double mmse_den = 0.0;
+    double t_num = 0.0;
+    double t_den = 0.0;
+    double r_worst = 0.0;
+    double dd_worst = 0.0;
+    bool flag_clear = true;
+    bool shifts_in_range = true;
+    int exact_mismatch = 0;
+    int symbol_mismatch = 0;
+    int saturated = 0;
+
+    for (int g = 0; g < sc.groups; g++) {
+        hmd::GroupIn in{layers, sc.mask, reg, sc.num_ant, {}};
+        in.h.assign(sc.num_ant, std::vector<hmd::Cx>(layers, hmd::Cx{0, 0}));
+        Matrix h(sc.num_ant, std::vector<Complex>(layers, 0.0));
+        for (int k = 0; k < sc.num_ant; k++) {
+            for (int l = 0; l < layers; l++) {
+                in.h[k][l] = hmd::Cx{clip16(scale * normal(rng)), clip16(scale * normal(rng))};
+                if ((sc.mask >> k) & 1) {
+                    h[k][l] = to_complex(in.h[k][l]);
+                }
+            }
+        }
+        hmd::JacobiOut j = hmd::jacobi_build(in);
+        flag_clear = flag_clear && !j.near_singular && !j.w.near_singular;
+
+        Matrix gram(layers, std::vector<Complex>(layers, 0.0));
+        for (int r = 0; r < layers; r++) {
+            for (int c = 0; c < layers; c++) {
+                for (int k = 0; k < sc.num_ant; k++) {
+                    gram[r][c] += std::conj(h[k][r]) * h[k][c];
+                }
+            }
+            gram[r][r] += double(reg);
+        }
+        Matrix ginv = invert(gram);
+
+        // Iteration matrix and diagonal of P^-1 in value terms
+        std::vector<hmd::LayerParams> params;
+        for (int r = 0; r < layers; r++) {
+            shifts_in_range = shifts_in_range && j.shm[r] >= -24 && j.shm[r] <= 26 && j.shr[r] >= 0 &&
+                              j.shr[r] <= 31;
+            // R of the rounded A, whose 18-bit entries are the build's input
+            auto entry = [&](int row, int col) {
+                return col >= row ? to_complex(j.w.A[row][col]) : std::conj(to_complex(j.w.A[col][row]));
+            };
+            double row_peak = 0.0;
+            for (int c = 0; c < layers; c++) {
+                if (c != r) {
+                    row_peak = std::max(row_peak, std::abs(entry(r, c)) / double(j.P[r]));
+                }
+            }
+            for (int c = 0; c < layers; c++) {
+                Complex want = c == r ? 0.0 : entry(r, c) / double(j.P[r]);
+                Complex got = to_complex(j.Rm[r][c]) * std::ldexp(1.0, -j.shr[r]);
+                r_worst = std::max(r_worst, std::abs(got - want) / row_peak);
+            }
+            double dd_true = std::ldexp(1.0, 2 * j.w.f + 32) / gram[r][r].real();
+            dd_worst = std::max(dd_worst, std::abs(j.dd[r] / dd_true - 1.0));
+            params.push_back(hmd::layer_params(j.dd[r], j.w.f, reg, 64));
+        }
+
+        const std::vector<int> mods(layers, sc.mod);
+        const int bits = hmd::bits_per_symbol(sc.mod) / 2;
+        const double norm = std::sqrt(sc.mod == 0 ? 2.0 : sc.mod == 1 ? 10.0 : sc.mod == 2 ? 42.0 : 170.0);
+        for (int re = 0; re < 56; re++) {
+            std::vector<Complex> x(layers);
+            for (int l = 0; l < layers; l++) {
+                unsigned code_i = pick(rng) & ((1u << bits) - 1);
+                unsigned code_q = pick(rng) & ((1u << bits) - 1);
+                x[l] = Complex(hmd::gray_level(bits, code_i), hmd::gray_level(bits, code_q)) / norm;
+            }
+            std::vector<hmd::Cx> y(sc.num_ant);
+            std::vector<Complex> yd(sc.num_ant, 0.0);
+            for (int k = 0; k < sc.num_ant; k++) {
+                Complex sum = 0.0;
+                for (int l = 0; l < layers; l++) {
+                    sum += to_complex(in.h[k][l]) * x[l];
+                }
+                sum += std::sqrt(sigma2) * Complex(normal(rng), normal(rng));
+                y[k] = hmd::Cx{clip16(sum.real()), clip16(sum.imag())};
+                if ((sc.mask >> k) & 1) {
+                    yd[k] = to_complex(y[k]);
+                }
+            }
+
+            hmd::JacobiTrace trace;
+            hmd::ReOut out = hmd::jacobi_apply_re(j, iterations, sc.weight, params, mods, false, y, &trace);
+            hmd::ReOut symbols = hmd::jacobi_apply_re(j, iterations, sc.weight, params, mods, true, y);
+            saturated += symbols.saturated;
+            exact_mismatch += !llr_stage_matches(out, params, sc.mod, layers);
+            bool same = symbols.llr.empty() && int(trace.s.size()) == iterations + 1;
+            for (int l = 0; l < layers; l++) {
+                same = same && symbols.z[l].re == out.z[l].re && symbols.z[l].im == out.z[l].im &&
+                       out.xa[l].re == trace.s[iterations][l].re && out.xa[l].im == trace.s[iterations][l].im;
+            }
+            symbol_mismatch += !same;
+
+            std::vector<Complex> matched(layers, 0.0);
+            std::vector<Complex> mmse(layers, 0.0);
+            for (int l = 0; l < layers; l++) {
+                for (int k = 0; k < sc.num_ant; k++) {
+                    matched[l] += std::conj(h[k][l]) * yd[k];
+                }
+            }
+            for (int l = 0; l < layers; l++) {
+                for (int m = 0; m < layers; m++) {
+                    mmse[l] += ginv[l][m] * matched[m];
+                }
+                mmse_den += std::norm(mmse[l]);
+                Complex t_true = matched[l] / gram[l][l].real();
+                t_num += std::norm(to_complex(trace.T[l]) / 4096.0 - t_true);
+                t_den += std::norm(t_true);
+            }
+            std::vector<std::vector<Complex>> ref =
+                jacobi_double(gram, matched, iterations, double(sc.weight) / 32768.0);
+            for (int n = 0; n <= iterations; n++) {
+                for (int l = 0; l < layers; l++) {
+                    Complex got = to_complex(trace.s[n][l]) / 4096.0;
+                    step_num[n] += std::norm(got - ref[n][l]);
+                    step_den[n] += std::norm(ref[n][l]);
+                    mmse_num[n] += std::norm(got - mmse[l]);
+                }
+            }
+        }
+    }
+
+    std::printf("Jacobi %s: %d groups, %d x %d, SNR %.0f dB, K = %d, w = %u/32768\n", sc.name.c_str(),
+                sc.groups, sc.num_ant, layers, sc.snr_db, iterations, sc.weight);
+    std::printf("  T error %.1f dB, worst R entry %.2e of its row peak, dd worst relative %.2e\n",
+                to_db(t_num / t_den), r_worst, dd_worst);
+    double worst_step = -300.0;
+    for (int n = 0; n <= iterations; n++) {
+        double step_db = to_db(step_num[n] / step_den[n]);
+        worst_step = std::max(worst_step, step_db);
+        std::printf("  s(%d): %.1f dB from double Jacobi, %.1f dB from double MMSE\n", n, step_db,
+                    to_db(mmse_num[n] / mmse_den));
+    }
+    check(flag_clear, "near-singular flag clear");
+    check(shifts_in_range, "shm within -24 to 26, shr within 0 to 31");
+    check(r_worst < std::ldexp(1.0, -13), "R within 2^-13 of its row peak of A[i][j] / P[i]");
+    check(dd_worst < 1e-4, "dd within 1e-4 of 2^32 / P");
+    check(to_db(t_num / t_den) < -60.0, "T within -60 dB of P^-1 H^H y");
+    char text[80];
+    std::snprintf(text, sizeof(text), "every s(n) within %.0f dB of double Jacobi", limit_db);
+    check(worst_step < limit_db, text);
+    check(exact_mismatch == 0, "LLRs and saturated count exact from z");
+    check(symbol_mismatch == 0 && saturated == 0, "xa = s(K), symbol mode gives the same z, none saturated");
+    if (sc.weight == 32768 && iterations == 4) {
+        bool closer = mmse_num[4] < mmse_num[1] && mmse_num[1] < mmse_num[0];
+        check(closer, "s(4) nearer double MMSE than s(1), s(1) nearer than s(0)");
+    }
+}
+
+// Jacobi build of a hand-made group with antenna k carrying layer k alone
+hmd::JacobiOut diagonal_group(const std::vector<hmd::Cx>& column_peaks, uint32_t reg, uint64_t mask = ~0ull) {
+    const int layers = int(column_peaks.size());
+    hmd::GroupIn in{layers, mask, reg, 64, {}};
+    in.h.assign(64, std::vector<hmd::Cx>(layers, hmd::Cx{0, 0}));
+    for (int l = 0; l < layers; l++) {
+        in.h[l][l] = column_peaks[l];
+    }
+    return hmd::jacobi_build(in);
+}
+
+void test_jacobi_build() {
+    std::printf("Jacobi build by hand\n");
+
+    // 181^2 = 32761 gives f = 0, so A = G; 29 is flagged, 32 is not
+    hmd::JacobiOut weak = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{5, 2}}, 0);
+    check(weak.w.f == 0 && weak.w.A[1][1].re == 29 && weak.near_singular && weak.w.near_singular &&
+              weak.P[1] == 32 && weak.P[0] == 32761,
+          "A[1][1] = 29 flagged and clamped to P = 32");
+    hmd::JacobiOut edge = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{4, 4}}, 0);
+    check(edge.w.A[1][1].re == 32 && !edge.near_singular && edge.P[1] == 32, "A[1][1] = 32 not flagged");
+
+    // A zero column, a masked one and one lifted by the regularization
+    hmd::JacobiOut zero = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{0, 0}, hmd::Cx{100, 0}}, 0);
+    check(zero.near_singular && zero.P[1] == 32 && zero.rp[1].k == 2 && !zero.rp[1].zero,
+          "zero column flagged, P = 32 with k = 2");
+    hmd::JacobiOut masked = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{100, 0}}, 0, ~0ull ^ 2);
+    check(masked.near_singular && masked.w.A[1][1].re == 0, "column on a masked antenna flagged");
+    hmd::JacobiOut lifted = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{0, 0}}, 40);
+    check(!lifted.near_singular && lifted.w.A[1][1].re == 40, "zero column with A[1][1] = reg = 40 not flagged");
+
+    // A weak layer 40 dB below the strongest is flagged, 30 dB below is not
+    hmd::JacobiOut low = diagonal_group({hmd::Cx{2000, 0}, hmd::Cx{20, 0}}, 0);
+    hmd::JacobiOut mid = diagonal_group({hmd::Cx{2000, 0}, hmd::Cx{64, 0}}, 0);
+    check(low.near_singular && !mid.near_singular, "layer 40 dB down flagged, 30 dB down not");
+
+    // A copied column has a regular diagonal and is not flagged
+    {
+        hmd::GroupIn in{3, ~0ull, 0, 64, {}};
+        in.h.assign(64, std::vector<hmd::Cx>(3, hmd::Cx{0, 0}));
+        for (int k = 0; k < 64; k++) {
+            in.h[k][0] = hmd::Cx{int64_t(37 * k % 2001) - 1000, int64_t(53 * k % 1999) - 1000};
+            in.h[k][1] = hmd::Cx{int64_t(71 * k % 1997) - 1000, int64_t(29 * k % 2003) - 1000};
+            in.h[k][2] = in.h[k][0];
+        }
+        hmd::JacobiOut copy = hmd::jacobi_build(in);
+        hmd::WeightOut exact = hmd::weight_build(in);
+        check(!copy.near_singular && exact.near_singular, "copied column not flagged in Jacobi, flagged in exact");
+    }
+
+    // Conjugated estimates saturate at -32768
+    {
+        hmd::GroupIn in{2, ~0ull, 0, 64, {}};
+        in.h.assign(64, std::vector<hmd::Cx>(2, hmd::Cx{0, 0}));
+        in.h[0][0] = hmd::Cx{-32768, -32768};
+        in.h[1][1] = hmd::Cx{100, 32767};
+        in.h[2][0] = hmd::Cx{5, 7};
+        hmd::JacobiOut j = hmd::jacobi_build(in);
+        check(j.Hm[0][0].re == -32768 && j.Hm[0][0].im == 32767 && j.Hm[1][1].im == -32767 &&
+                  j.Hm[0][2].re == 5 && j.Hm[0][2].im == -7 && j.Hm[1][0].re == 0,
+              "Hm = (re h, sat16(-im h)), -32768 conjugates to 32767");
+    }
+
+    // One layer: R is empty, shr = 0, and s(n) = s(n-1) + w (T - s(n-1))
+    {
+        hmd::JacobiOut one = diagonal_group({hmd::Cx{181, 0}}, 0);
+        check(one.shr[0] == 0 && one.er[0] == 0 && one.Rm[0][0].re == 0 && one.shm[0] == 2 * one.rp[0].k - 12,
+              "one layer: shr = 0, shm = 2k - 12 at f = 0");
+        std::vector<hmd::LayerParams> params{hmd::layer_params(one.dd[0], one.w.f, 0, 256)};
+        std::vector<hmd::Cx> y(64, hmd::Cx{0, 0});
+        y[0] = hmd::Cx{181, -362};
+        hmd::JacobiTrace trace;
+        hmd::ReOut out = hmd::jacobi_apply_re(one, 3, 16384, params, {0}, true, y, &trace);
+        const hmd::Cx t = trace.T[0];
+        bool halving = trace.s[0][0].re == t.re && trace.s[0][0].im == t.im;
+        for (int n = 1; n <= 3; n++) {
+            halving = halving && trace.s[n][0].re == trace.s[n - 1][0].re && trace.s[n][0].im == trace.s[n - 1][0].im;
+        }
+        check(std::abs(t.re - 4096) <= 1 && std::abs(t.im + 8192) <= 1,
+              "T of y = h (1 - 2j) is 4096 - 8192j within one LSB");
+        check(halving && out.xa[0].re == t.re, "s(0) = T is a fixed point of the update");
+    }
+}
+
+// Weight and rounding of the update on a two-layer group
+void test_jacobi_update() {
+    std::printf("Jacobi update\n");
+    hmd::JacobiOut j = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{128, 0}}, 0);
+    std::vector<hmd::LayerParams> params;
+    for (int l = 0; l < 2; l++) {
+        params.push_back(hmd::layer_params(j.dd[l], j.w.f, 0, 256));
+    }
+    std::vector<hmd::Cx> y(64, hmd::Cx{0, 0});
+    y[0] = hmd::Cx{181, 0};
+    y[1] = hmd::Cx{0, 128};
+
+    // With R = 0 every update keeps s(0) = T, whatever the weight
+    bool kept = true;
+    for (uint32_t weight : {1u, 12345u, 32768u}) {
+        hmd::JacobiTrace trace;
+        hmd::jacobi_apply_re(j, 4, weight, params, {0, 0}, true, y, &trace);
+        for (int n = 0; n <= 4; n++) {
+            for (int l = 0; l < 2; l++) {
+                kept = kept && trace.s[n][l].re == trace.T[l].re && trace.s[n][l].im == trace.T[l].im;
+            }
+        }
+    }
+    check(kept, "diagonal Gram: s(n) = T for w = 1, 12345 and 32768");
+
+    // Coupled layers: the model's update equals the formula applied to its own trace
+    hmd::GroupIn in{2, ~0ull, 0, 64, {}};
+    in.h.assign(64, std::vector<hmd::Cx>(2, hmd::Cx{0, 0}));
+    for (int k = 0; k < 64; k++) {
+        in.h[k][0] = hmd::Cx{int64_t(97 * k % 4001) - 2000, int64_t(61 * k % 3989) - 2000};
+        in.h[k][1] = hmd::Cx{(in.h[k][0].re * 3) / 5 + int64_t(13 * k % 1001) - 500, int64_t(41 * k % 3001) - 1500};
+        y[k] = hmd::Cx{in.h[k][0].re - in.h[k][1].im, in.h[k][0].im + in.h[k][1].re};
+    }
+    hmd::JacobiOut coupled = hmd::jacobi_build(in);
+    params.clear();
+    for (int l = 0; l < 2; l++) {
+        params.push_back(hmd::layer_params(coupled.dd[l], coupled.w.f, 0, 256));
+    }
+    bool recurrence = true;
+    for (uint32_t weight : {1u, 20000u, 32767u, 32768u}) {
+        hmd::JacobiTrace trace;
+        hmd::jacobi_apply_re(coupled, 4, weight, params, {0, 0}, true, y, &trace);
+        for (int n = 1; n <= 4; n++) {
+            for (int l = 0; l < 2; l++) {
+                const int other = 1 - l;
+                auto row = [&](const std::vector<hmd::Cx>& v, bool imag) {
+                    const hmd::Cx& r = coupled.Rm[l][other];
+                    const hmd::Cx& x = v[other];
+                    const hmd::Wide acc = imag ? hmd::Wide(r.re) * x.im + hmd::Wide(r.im) * x.re
+                                               : hmd::Wide(r.re) * x.re - hmd::Wide(r.im) * x.im;
+                    return hmd::sat(hmd::rnd(acc, coupled.shr[l]), 16);
+                };
+                for (int part = 0; part < 2; part++) {
+                    const bool imag = part == 1;
+                    const int64_t t = imag ? trace.T[l].im : trace.T[l].re;
+                    const int64_t prev = imag ? trace.s[n - 1][l].im : trace.s[n - 1][l].re;
+                    const int64_t e = t - row(trace.s[n - 1], imag) - prev;
+                    const int64_t want = hmd::sat(prev + hmd::rnd(hmd::Wide(weight) * e, 15), 16);
+                    const int64_t got = imag ? trace.s[n][l].im : trace.s[n][l].re;
+                    recurrence = recurrence && got == want;
+                }
+            }
+        }
+    }
+    check(coupled.er[0] > 0 && coupled.shr[0] > 0, "coupled layers: row exponent and shift set");
+    check(recurrence, "s(n) = sat16(s(n-1) + rnd(w e, 15)) for w = 1, 20000, 32767 and 32768");
+}
+
 }  // namespace
 
 int main() {
@@ -1028,6 +1394,22 @@ int main() {
         run_downlink(sc, rng, false);
     }
     run_downlink({"downlink 64 x 8", 64, 8, ~0ull, 0.0, 6, 24.0}, rng, true);
+
+    test_jacobi_build();
+    test_jacobi_update();
+    const std::vector<JacobiScenario> jacobi = {
+        {"64 x 16, 256-QAM", 64, 16, ~0ull, 30.0, 8, 3, 4, 32768},
+        {"64 x 16, 64-QAM", 64, 16, ~0ull, 20.0, 8, 2, 2, 32768},
+        {"64 x 16, 16-QAM, w = 0.75", 64, 16, ~0ull, 15.0, 8, 1, 3, 24576},
+        {"64 x 16, QPSK, w = 0.5", 64, 16, ~0ull, 10.0, 6, 0, 1, 16384},
+        {"64 x 8", 64, 8, ~0ull, 20.0, 6, 3, 4, 32768},
+        {"32 of 64 antennas, 8 layers", 64, 8, 0x0000FFFF0000FFFFull, 25.0, 6, 2, 4, 30000},
+        {"16 x 4 reduced size", 16, 4, 0xFFFFull, 20.0, 6, 1, 4, 32768},
+        {"64 x 1", 64, 1, ~0ull, 10.0, 4, 1, 2, 32768},
+    };
+    for (const JacobiScenario& sc : jacobi) {
+        run_jacobi(sc, rng, -50.0);
+    }
 
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
