@@ -102,6 +102,7 @@ struct Group {
 
     // Uplink
     WeightOut weights;
+    JacobiOut jacobi;
     std::vector<LayerParams> params;
     std::vector<std::vector<Cx>> y;
     int rx_beats = 0;
@@ -529,12 +530,22 @@ struct Model::State {
             grp.h.clear();
             return;
         }
-        grp.weights = weight_build(in);
-        grp.near_singular = grp.weights.near_singular;
+        std::vector<uint32_t> dd;
+        int f = 0;
+        if (job.d.jacobi) {
+            grp.jacobi = jacobi_build(in);
+            grp.near_singular = grp.jacobi.near_singular;
+            dd = grp.jacobi.dd;
+            f = grp.jacobi.w.f;
+        } else {
+            grp.weights = weight_build(in);
+            grp.near_singular = grp.weights.near_singular;
+            dd = grp.weights.dd;
+            f = grp.weights.f;
+        }
         grp.params.clear();
         for (int l = 0; l < job.d.layers; l++) {
-            grp.params.push_back(layer_params(grp.weights.dd[l], grp.weights.f, job.d.reg,
-                                              job.d.llr_scale));
+            grp.params.push_back(layer_params(dd[l], f, job.d.reg, job.d.llr_scale));
         }
         grp.built = true;
         grp.h.clear();
@@ -574,7 +585,9 @@ struct Model::State {
         for (int l = 0; l < d.layers; l++) {
             mods[l] = d.mod_of(l);
         }
-        ReOut res = apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
+        ReOut res = d.jacobi ? jacobi_apply_re(grp.jacobi, d.iterations, d.jacobi_weight, grp.params, mods,
+                                               d.symbols_out, grp.y[element])
+                             : apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
 
         const int symbol = element / d.subcarriers();
         const bool group_end = element == kSymbols * d.subcarriers() - 1;
@@ -819,9 +832,6 @@ struct Model::State {
         }
         if (d.downlink && d.jacobi) {
             return kRsnDlJacobi;
-        }
-        if (d.jacobi) {
-            return kRsnNotBuilt;
         }
         int enabled = popcount64(d.mask);
         if (enabled < 8) {
@@ -1150,7 +1160,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         break;
     case kRegConfig:
         exact("CONFIG", uint32_t(s.config.num_ant) | (uint32_t(s.config.num_layers) << 8) |
-                            (uint32_t(kQueueDepth) << 16) | (1u << 24) | (1u << 25));
+                            (uint32_t(kQueueDepth) << 16) | (1u << 24) | (1u << 25) | (1u << 26));
         break;
     case kRegCtrl:
         exact("CTRL", s.ctrl);

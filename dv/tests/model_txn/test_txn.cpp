@@ -28,6 +28,7 @@ struct Job {
     int tag = 1;
     bool downlink = false;
     bool jacobi = false;
+    int iterations = 1;
     int gsize = 0;
     bool symbols = false;
     int layers = 2;
@@ -167,7 +168,15 @@ Reference reference(const JobData& data) {
     }
     for (int g = 0; g < job.groups; g++) {
         hmd::GroupIn in{job.layers, job.mask, job.reg, 64, data.h[g]};
-        hmd::WeightOut w = hmd::weight_build(in);
+        hmd::WeightOut w;
+        hmd::JacobiOut jacobi;
+        if (job.jacobi) {
+            jacobi = hmd::jacobi_build(in);
+            w = jacobi.w;
+            w.dd = jacobi.dd;
+        } else {
+            w = hmd::weight_build(in);
+        }
         std::vector<hmd::LayerParams> params;
         for (int l = 0; l < job.layers; l++) {
             params.push_back(hmd::layer_params(w.dd[l], w.f, job.reg, job.llr_scale));
@@ -175,7 +184,9 @@ Reference reference(const JobData& data) {
         ref.ns_groups += w.near_singular;
         const int elements = 14 * job.subcarriers();
         for (int e = 0; e < elements; e++) {
-            hmd::ReOut out = hmd::apply_re(w, params, mods, job.symbols, data.y[g][e]);
+            hmd::ReOut out = job.jacobi ? hmd::jacobi_apply_re(jacobi, job.iterations, job.weight, params, mods,
+                                                               job.symbols, data.y[g][e])
+                                        : hmd::apply_re(w, params, mods, job.symbols, data.y[g][e]);
             ref.saturated += out.saturated;
             uint32_t user = uint32_t(job.tag) | (uint32_t(g) << 8) |
                             (uint32_t(e / job.subcarriers()) << 18) | (uint32_t(w.near_singular) << 23);
@@ -274,7 +285,8 @@ struct Host {
 
     void stage(const Job& job) {
         uint32_t control = uint32_t(job.tag) | (uint32_t(job.downlink) << 8) |
-                           (uint32_t(job.jacobi) << 9) | (uint32_t(job.gsize) << 12) |
+                           (uint32_t(job.jacobi) << 9) | (uint32_t(job.iterations - 1) << 10) |
+                           (uint32_t(job.gsize) << 12) |
                            (uint32_t(job.symbols) << 14) | (uint32_t(job.layers) << 16);
         write(hmd::kRegDControl, control);
         write(hmd::kRegDGroups, uint32_t(job.groups));
@@ -384,7 +396,7 @@ Job base_job(int tag) {
 void test_registers() {
     std::printf("registers\n");
     Host host;
-    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x03081040) && host.clean(),
+    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x07081040) && host.clean(),
           "ID and CONFIG");
     host.read(hmd::kRegId, 0x484D0101);
     check(host.flagged(), "wrong ID flagged");
@@ -485,10 +497,12 @@ void test_refusals() {
         {"downlink LLR scale 0", [](Job& j) { j.downlink = true; j.llr_scale = 0; }, hmd::kRsnRange},
         {"downlink power 0 before Jacobi", [](Job& j) { j.downlink = true; j.jacobi = true; j.power = 0; },
          hmd::kRsnRange},
-        {"uplink Jacobi", [](Job& j) { j.jacobi = true; }, hmd::kRsnNotBuilt},
+        {"uplink Jacobi at weight one, seven antennas", [](Job& j) { j.jacobi = true; j.weight = 32768; j.mask = 0x7F; },
+         hmd::kRsnFewAnt},
         {"downlink Jacobi before few antennas", [](Job& j) { j.downlink = true; j.jacobi = true; j.mask = 1; },
          hmd::kRsnDlJacobi},
-        {"uplink Jacobi before few antennas", [](Job& j) { j.jacobi = true; j.mask = 1; }, hmd::kRsnNotBuilt},
+        {"uplink Jacobi, four iterations, nine layers", [](Job& j) { j.jacobi = true; j.iterations = 4; j.layers = 9; },
+         hmd::kRsnLayers},
         {"downlink, seven antennas", [](Job& j) { j.downlink = true; j.mask = 0x7F; }, hmd::kRsnFewAnt},
         {"downlink, nine layers on eight antennas", [](Job& j) { j.downlink = true; j.layers = 9; },
          hmd::kRsnLayers},
@@ -558,37 +572,13 @@ void test_refusals() {
     many.mask = 0xFFFF;
     many.layers = 5;
     reduced.push(many, hmd::kRsnRange);
-    check(reduced.clean() && reduced.read(hmd::kRegConfig, 0x03080410) && reduced.clean(),
+    check(reduced.clean() && reduced.read(hmd::kRegConfig, 0x07080410) && reduced.clean(),
           "reduced build refuses antenna 16 and layer 5");
 }
 
-void test_data_path(std::mt19937_64& rng) {
-    std::printf("data path\n");
-    Host host;
-    host.write(hmd::kRegCtrl, 1);
-
-    std::vector<Job> jobs;
-    Job a = base_job(10);
-    a.mask = 0x00FF00000000FFFFull;
-    a.layers = 3;
-    a.mod = 0x30 | 0x4;
-    a.groups = 2;
-    jobs.push_back(a);
-    Job b = base_job(11);
-    b.mask = ~0ull;
-    b.layers = 16;
-    b.mod = 0xFFFFFFFF;
-    b.reg = 20000;
-    b.llr_scale = 16;
-    jobs.push_back(b);
-    Job c = base_job(12);
-    c.mask = 0xFFFF0000;
-    c.layers = 4;
-    c.symbols = true;
-    c.gsize = 1;
-    c.mod = 0xAA;
-    jobs.push_back(c);
-
+// Push each job, send its inputs with the first group's samples ahead of its
+// estimates, and check the output and the completion record
+void run_jobs(Host& host, const std::vector<Job>& jobs, std::mt19937_64& rng) {
     for (const Job& job : jobs) {
         JobData data = make_data(job, rng);
         host.push(job, hmd::kRsnNone);
@@ -629,6 +619,36 @@ void test_data_path(std::mt19937_64& rng) {
         check(host.read(hmd::kRegIrqStatus, hmd::kIrqDone) && host.clean(), "DONE raised");
         host.write(hmd::kRegIrqStatus, 0xF);
     }
+}
+
+void test_data_path(std::mt19937_64& rng) {
+    std::printf("data path\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    std::vector<Job> jobs;
+    Job a = base_job(10);
+    a.mask = 0x00FF00000000FFFFull;
+    a.layers = 3;
+    a.mod = 0x30 | 0x4;
+    a.groups = 2;
+    jobs.push_back(a);
+    Job b = base_job(11);
+    b.mask = ~0ull;
+    b.layers = 16;
+    b.mod = 0xFFFFFFFF;
+    b.reg = 20000;
+    b.llr_scale = 16;
+    jobs.push_back(b);
+    Job c = base_job(12);
+    c.mask = 0xFFFF0000;
+    c.layers = 4;
+    c.symbols = true;
+    c.gsize = 1;
+    c.mod = 0xAA;
+    jobs.push_back(c);
+
+    run_jobs(host, jobs, rng);
 
     // Corrupted output is caught
     Job d = base_job(13);
@@ -1673,6 +1693,46 @@ void test_mixed_directions(std::mt19937_64& rng) {
           "every job retired, nothing owed");
 }
 
+// Uplink Jacobi jobs against jacobi_build and jacobi_apply_re
+void test_jacobi_data(std::mt19937_64& rng) {
+    std::printf("uplink Jacobi data path\n");
+    Host host;
+    check(host.read(hmd::kRegConfig, 0x07081040) && host.clean(), "CONFIG reports Jacobi built");
+    host.write(hmd::kRegCtrl, 1);
+
+    std::vector<Job> jobs;
+    Job full = base_job(20);
+    full.mask = ~0ull;
+    full.layers = 16;
+    full.mod = 0xE4E4E4E4;
+    full.jacobi = true;
+    full.iterations = 4;
+    full.weight = 32768;
+    jobs.push_back(full);
+    Job half = base_job(21);
+    half.mask = 0x0000FFFF0000FFFFull;
+    half.layers = 8;
+    half.symbols = true;
+    half.jacobi = true;
+    half.iterations = 2;
+    half.weight = 1;
+    half.groups = 2;
+    jobs.push_back(half);
+    Job exact = base_job(22);
+    exact.mask = 0xFFFF;
+    exact.layers = 4;
+    jobs.push_back(exact);
+    Job small = base_job(23);
+    small.mask = 0xFF00;
+    small.layers = 2;
+    small.reg = 0;
+    small.jacobi = true;
+    small.iterations = 3;
+    small.weight = 20000;
+    jobs.push_back(small);
+    run_jobs(host, jobs, rng);
+}
+
 }  // namespace
 
 int main() {
@@ -1691,6 +1751,7 @@ int main() {
     test_downlink_near_singular(rng);
     test_downlink_ports(rng);
     test_mixed_directions(rng);
+    test_jacobi_data(rng);
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
