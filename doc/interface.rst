@@ -292,7 +292,9 @@ for the larger of nb and ceil(L/4) cycles on the uplink in exact mode (the
 demapper takes four layers a cycle), and for the larger of nb + 1 + K and
 ceil(L/4) cycles in Jacobi mode (the matched filter, the initial estimate and
 K iterations), so a Jacobi job at 64 antennas runs at 5 + K cycles per
-element. Jacobi elements of one group, and of consecutive
+element. A near-singular group of a Jacobi job is built and applied in exact
+mode (see the arithmetic chapter), so its elements cost what exact-mode
+elements cost. Jacobi elements of one group, and of consecutive
 groups with the same iteration count, overlap on the array. A group whose
 mode or iteration count differs from the group before it starts when the
 earlier group's last iteration has been issued.

@@ -100,9 +100,10 @@ struct Group {
     bool built = false;
     bool near_singular = false;
 
-    // Uplink
+    // Uplink; a near-singular group of a Jacobi job is built in exact mode
     WeightOut weights;
     JacobiOut jacobi;
+    bool use_jacobi = false;
     std::vector<LayerParams> params;
     std::vector<std::vector<Cx>> y;
     int rx_beats = 0;
@@ -532,14 +533,14 @@ struct Model::State {
         }
         std::vector<uint32_t> dd;
         int f = 0;
-        if (job.d.jacobi) {
+        grp.weights = weight_build(in);
+        grp.near_singular = grp.weights.near_singular;
+        grp.use_jacobi = job.d.jacobi && !grp.near_singular;
+        if (grp.use_jacobi) {
             grp.jacobi = jacobi_build(in);
-            grp.near_singular = grp.jacobi.near_singular;
             dd = grp.jacobi.dd;
             f = grp.jacobi.w.f;
         } else {
-            grp.weights = weight_build(in);
-            grp.near_singular = grp.weights.near_singular;
             dd = grp.weights.dd;
             f = grp.weights.f;
         }
@@ -585,7 +586,7 @@ struct Model::State {
         for (int l = 0; l < d.layers; l++) {
             mods[l] = d.mod_of(l);
         }
-        ReOut res = d.jacobi ? jacobi_apply_re(grp.jacobi, d.iterations, d.jacobi_weight, grp.params, mods,
+        ReOut res = grp.use_jacobi ? jacobi_apply_re(grp.jacobi, d.iterations, d.jacobi_weight, grp.params, mods,
                                                d.symbols_out, grp.y[element])
                              : apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
 
