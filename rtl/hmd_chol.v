@@ -105,14 +105,12 @@ module hmd_chol #(
   wire [NUM_LAYERS*`HMD_POWER_W-1:0] power;
   wire take_jacobi;
   wire [NUM_ANT-1:0] take_mask;
-  wire jacobi;
   wire claimed;
 
   wire fact_read;
   wire [3:0] fact_col;
   wire fact_pass;
   wire [NUM_LAYERS-1:0] ms_valid;
-  wire fact_near_singular;
   wire near_singular;
   wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec;
   wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec;
@@ -144,9 +142,6 @@ module hmd_chol #(
   wire ul_rd_en;
   wire [1:0] ul_rd_block;
   wire [3:0] ul_rd_layer;
-  wire ul_ceb_done;
-  wire ul_dd_done;
-  wire [NUM_LAYERS*32-1:0] ul_dd_vec;
   wire ceb_done;
   wire dd_done;
   wire [NUM_LAYERS*32-1:0] dd_vec;
@@ -187,14 +182,14 @@ module hmd_chol #(
   wire [3:0] bc_row;
   wire [35:0] bc_value;
 
-  wire jac_near_singular;
   wire jac_req_valid;
+  wire jac_req_ready;
   wire [`HMD_RCP_IN_W-1:0] jac_req_value;
   wire [`HMD_RCP_TAG_W-1:0] jac_req_tag;
   wire jac_rd_en;
   wire [1:0] jac_rd_block;
   wire [3:0] jac_rd_layer;
-  wire jac_ceb_done;
+  wire jac_read_done;
   wire jac_we;
   wire [3:0] jac_row;
   wire [`HMD_WBLK_W-1:0] jac_block;
@@ -202,9 +197,9 @@ module hmd_chol #(
   wire jac_shift_we;
   wire [5:0] jac_shift_row;
   wire [`HMD_SHIFT_W-1:0] jac_shift;
-  wire jac_dd_done;
+  wire jac_dd_ready;
   wire [NUM_LAYERS*32-1:0] jac_dd_vec;
-  wire jac_done;
+  wire jac_written;
 
   // Group control and op schedule
   hmd_chol_ctrl #(
@@ -231,7 +226,6 @@ module hmd_chol #(
       .power               (power),
       .take_jacobi         (take_jacobi),
       .take_mask           (take_mask),
-      .jacobi              (jacobi),
       .fact_read           (fact_read),
       .fact_col            (fact_col),
       .fact_pass           (fact_pass),
@@ -254,6 +248,10 @@ module hmd_chol #(
       .dd_done             (dd_done),
       .dd_vec              (dd_vec),
       .w_done              (w_done),
+      .jacobi_read_done    (jac_read_done),
+      .jacobi_dd_ready     (jac_dd_ready),
+      .jacobi_dd_vec       (jac_dd_vec),
+      .jacobi_written      (jac_written),
       .ceb_rd_slot         (ceb_rd_slot),
       .ceb_release         (ceb_release),
       .bld_claim           (bld_claim),
@@ -328,7 +326,7 @@ module hmd_chol #(
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
-      .take          (take && !take_jacobi),
+      .take          (take),
       .take_a        (gh_a),
       .gen           (gen),
       .layers        (layers),
@@ -351,7 +349,7 @@ module hmd_chol #(
       .ms_vec        (ms_vec),
       .k_vec         (k_vec),
       .ms_valid      (ms_valid),
-      .near_singular (fact_near_singular)
+      .near_singular (near_singular)
   );
 
   // Substitution
@@ -378,7 +376,7 @@ module hmd_chol #(
       .ceb_rd_block (ul_rd_block),
       .ceb_rd_layer (ul_rd_layer),
       .ceb_rd_data  (ceb_rd_data),
-      .ceb_done     (ul_ceb_done),
+      .ceb_done     (ceb_done),
       .arr_res_sum  (arr_res_sum),
       .ms_vec       (ms_vec),
       .k_vec        (k_vec),
@@ -389,8 +387,8 @@ module hmd_chol #(
       .work_chunk   (work_chunk),
       .work_data    (work_data),
       .z_we         (z_we),
-      .dd_done      (ul_dd_done),
-      .dd_vec       (ul_dd_vec),
+      .dd_done      (dd_done),
+      .dd_vec       (dd_vec),
       .bld_we       (ul_we),
       .bld_row      (ul_row),
       .bld_block    (ul_block),
@@ -457,8 +455,8 @@ module hmd_chol #(
       .layers       (layers),
       .f            (f),
       .claimed      (claimed),
-      .near_singular(jac_near_singular),
       .req_valid    (jac_req_valid),
+      .req_ready    (jac_req_ready),
       .req_value    (jac_req_value),
       .req_tag      (jac_req_tag),
       .rsp_valid    (chol_rsp_valid),
@@ -469,7 +467,7 @@ module hmd_chol #(
       .ceb_rd_block (jac_rd_block),
       .ceb_rd_layer (jac_rd_layer),
       .ceb_rd_data  (ceb_rd_data),
-      .ceb_done     (jac_ceb_done),
+      .read_done    (jac_read_done),
       .bld_we       (jac_we),
       .bld_row      (jac_row),
       .bld_block    (jac_block),
@@ -480,37 +478,38 @@ module hmd_chol #(
       .jr_we        (jr_we),
       .jr_layer     (jr_layer),
       .jr_data      (jr_data),
-      .dd_done      (jac_dd_done),
+      .dd_ready     (jac_dd_ready),
       .dd_vec       (jac_dd_vec),
-      .done         (jac_done)
+      .written      (jac_written)
   );
 
   // Share the reciprocal port
-  // Only one of the factorization, the precoder and the Jacobi build
-  // requests in a cycle. The precoder starts with the backward substitution,
-  // and a Jacobi group runs neither of the others.
+  // The factorization and the precoder of one group never request in the
+  // same cycle, because the precoder starts with the backward substitution.
+  // The Jacobi build runs beside the factorization and waits for a cycle
+  // without a pivot request, which cannot be held.
+  assign jac_req_ready  = !fact_req_valid && !pc_req_valid;
   assign chol_req_valid = fact_req_valid || pc_req_valid || jac_req_valid;
-  assign chol_req_value = pc_req_valid ? pc_req_value : jac_req_valid ? jac_req_value : fact_req_value;
-  assign chol_req_tag   = pc_req_valid ? pc_req_tag : jac_req_valid ? jac_req_tag : fact_req_tag;
+  assign chol_req_value = fact_req_valid ? fact_req_value : pc_req_valid ? pc_req_value : jac_req_value;
+  assign chol_req_tag   = fact_req_valid ? fact_req_tag : pc_req_valid ? pc_req_tag : jac_req_tag;
 
-  // Estimate reads, dd and the flag of the mode
-  assign ceb_rd_en      = jacobi ? jac_rd_en : ul_rd_en;
-  assign ceb_rd_block   = jacobi ? jac_rd_block : ul_rd_block;
-  assign ceb_rd_layer   = jacobi ? jac_rd_layer : ul_rd_layer;
-  assign ceb_done       = jacobi ? jac_ceb_done : ul_ceb_done;
-  assign dd_done        = jacobi ? jac_dd_done : ul_dd_done;
-  assign dd_vec         = jacobi ? jac_dd_vec : ul_dd_vec;
-  assign near_singular  = jacobi ? jac_near_singular : fact_near_singular;
+  // Estimate reads
+  // A Jacobi group that falls back to the exact path starts its forward
+  // substitution after its own reads, so at most one side reads.
+  assign ceb_rd_en      = ul_rd_en || jac_rd_en;
+  assign ceb_rd_block   = jac_rd_en ? jac_rd_block : ul_rd_block;
+  assign ceb_rd_layer   = jac_rd_en ? jac_rd_layer : ul_rd_layer;
 
-  // W slot writes of the direction and mode
-  assign bld_we         = dl ? pc_we : jacobi ? jac_we : ul_we;
-  assign bld_row        = dl ? pc_row : jacobi ? jac_row : ul_row;
-  assign bld_block      = dl ? {1'b0, pc_block} : jacobi ? jac_block : {1'b0, ul_block};
-  assign bld_wdata      = dl ? pc_wdata : jacobi ? jac_wdata : ul_wdata;
-  assign bld_shift_we   = dl ? pc_shift_we : jacobi ? jac_shift_we : ul_shift_we;
-  assign bld_shift_row  = dl ? pc_shift_row : jacobi ? jac_shift_row : {2'b00, ul_shift_row};
-  assign bld_shift      = dl ? pc_shift : jacobi ? jac_shift : ul_shift;
-  assign w_done         = dl ? pc_done : jacobi ? jac_done : ul_done;
+  // W slot writes of the direction and mode, the Jacobi build finishing
+  // before a fallback writes
+  assign bld_we         = dl ? pc_we : (jac_we || ul_we);
+  assign bld_row        = dl ? pc_row : jac_we ? jac_row : ul_row;
+  assign bld_block      = dl ? {1'b0, pc_block} : jac_we ? jac_block : {1'b0, ul_block};
+  assign bld_wdata      = dl ? pc_wdata : jac_we ? jac_wdata : ul_wdata;
+  assign bld_shift_we   = dl ? pc_shift_we : (jac_shift_we || ul_shift_we);
+  assign bld_shift_row  = dl ? pc_shift_row : jac_shift_we ? jac_shift_row : {2'b00, ul_shift_row};
+  assign bld_shift      = dl ? pc_shift : jac_shift_we ? jac_shift : ul_shift;
+  assign w_done         = dl ? pc_done : ul_done;
   assign jr_slot        = bld_slot;
 
   // Inputs used by the bound checker only, or not at all

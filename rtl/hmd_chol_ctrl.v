@@ -33,7 +33,6 @@ module hmd_chol_ctrl #(
     output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
     output wire                                      take_jacobi,
     output wire        [                NUM_ANT-1:0] take_mask,
-    output wire                                      jacobi,
     // Factorization status
     input  wire                                      fact_read,
     input  wire        [                        3:0] fact_col,
@@ -59,6 +58,11 @@ module hmd_chol_ctrl #(
     input  wire                                      dd_done,
     input  wire        [          NUM_LAYERS*32-1:0] dd_vec,
     input  wire                                      w_done,
+    // Jacobi build progress
+    input  wire                                      jacobi_read_done,
+    input  wire                                      jacobi_dd_ready,
+    input  wire        [          NUM_LAYERS*32-1:0] jacobi_dd_vec,
+    input  wire                                      jacobi_written,
     // Channel-estimate slot
     output wire                                      ceb_rd_slot,
     output wire                                      ceb_release,
@@ -113,8 +117,8 @@ module hmd_chol_ctrl #(
   localparam [15:0] PRECODE_CYCLES = 16'd30;
   localparam [15:0] APPLY_UNIT = 16'd168;
 
-  // A Jacobi build writes one W row a cycle, the antenna blocks and R, then
-  // finishes the parameter step.
+  // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
+  // waits for the pivots before the parameter step.
   localparam [15:0] JACOBI_TAIL_CYCLES = 16'd30;
   localparam [15:0] LAYER_ROWS = NUM_LAYERS[15:0];
 
@@ -166,7 +170,16 @@ module hmd_chol_ctrl #(
   // substitutions
   assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
   assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
-  assign jacobi      = jacobi_reg;
+
+  // A Jacobi group is factored as well, and a clamped pivot sends it down
+  // the exact path once its Jacobi writes are finished
+  wire pivots_done;
+  wire jacobi_kept;
+  wire fallback;
+
+  assign pivots_done = ms_valid[layers_reg[ROW_W-1:0]-1'b1];
+  assign jacobi_kept = jacobi_reg && pivots_done && !near_singular;
+  assign fallback    = jacobi_reg && pivots_done && near_singular;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -281,8 +294,10 @@ module hmd_chol_ctrl #(
   reg fwd_issued_reg;
   reg [3:0] fwd_row_reg;
   reg [POS_W-1:0] fwd_pos_reg;
+  reg fallback_reg;
 
   wire [CHUNK_W-1:0] fwd_chunk;
+  wire fallback_start;
   wire [POS_W-1:0] fwd_antenna;
   wire fwd_pos_last;
   wire fwd_row_last;
@@ -320,15 +335,22 @@ module hmd_chol_ctrl #(
     end
   end
 
+  assign fallback_start = busy_reg && fallback && jacobi_written && !fallback_reg;
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       fwd_active_reg <= 1'b0;
       fwd_issued_reg <= 1'b0;
+      fallback_reg   <= 1'b0;
     end else if (gh_take) begin
       fwd_active_reg <= !take_jacobi;
       fwd_issued_reg <= 1'b0;
+      fallback_reg   <= 1'b0;
       fwd_row_reg    <= 4'd0;
       fwd_pos_reg    <= {POS_W{1'b0}};
+    end else if (fallback_start) begin
+      fwd_active_reg <= 1'b1;
+      fallback_reg   <= 1'b1;
     end else if (fwd_go) begin
       if (fwd_pos_last) begin
         fwd_pos_reg <= {POS_W{1'b0}};
@@ -439,18 +461,23 @@ module hmd_chol_ctrl #(
   assign op_ceb_last = op_ceb_last_reg;
 
   // Channel-estimate slot
+  // A Jacobi group keeps the estimates until it knows it needs no exact path
   reg ce_released_reg;
   reg release_reg;
+
+  wire ce_done;
+
+  assign ce_done = ceb_done || (jacobi_kept && jacobi_read_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ce_released_reg <= 1'b0;
       release_reg     <= 1'b0;
     end else begin
-      release_reg <= (abort && !ce_released_reg) || (busy_reg && !abort && ceb_done);
+      release_reg <= (abort && !ce_released_reg) || (busy_reg && !abort && ce_done && !ce_released_reg);
       if (gh_take) begin
         ce_released_reg <= 1'b0;
-      end else if (abort || ceb_done) begin
+      end else if (abort || (busy_reg && ce_done)) begin
         ce_released_reg <= 1'b1;
       end
     end
@@ -463,6 +490,7 @@ module hmd_chol_ctrl #(
   reg  slot_reg;
   reg  record_reg;
   reg  ns_set_reg;
+  reg  ns_sent_reg;
   reg  done_reg;
   reg  done_sent_reg;
   reg  abandon_reg;
@@ -470,26 +498,35 @@ module hmd_chol_ctrl #(
   wire claim;
 
   // A Jacobi group knows its flag from the diagonal of A, so it claims at once
-  assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || ms_valid[layers_reg[ROW_W-1:0]-1'b1])
-      && bld_slot_free;
+  assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || pivots_done) && bld_slot_free;
+
+  // The W rows are done when the exact path or the kept Jacobi build is
+  wire written;
+
+  assign written = w_done || (jacobi_kept && jacobi_written);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       claimed_reg   <= 1'b0;
       record_reg    <= 1'b0;
       ns_set_reg    <= 1'b0;
+      ns_sent_reg   <= 1'b0;
       done_reg      <= 1'b0;
       done_sent_reg <= 1'b0;
       abandon_reg   <= 1'b0;
     end else begin
       record_reg  <= claim;
-      ns_set_reg  <= record_reg && near_singular && !abort;
-      done_reg    <= w_done && !abort;
+      ns_set_reg  <= (record_reg || claimed_reg) && near_singular && !ns_set_reg && !ns_sent_reg && !abort;
+      done_reg    <= written && !done_reg && !done_sent_reg && !abort;
       abandon_reg <= abort && claimed_reg && !done_sent_reg;
       if (gh_take || abort) begin
         claimed_reg   <= 1'b0;
         done_sent_reg <= 1'b0;
+        ns_sent_reg   <= 1'b0;
       end else begin
+        if (ns_set_reg) begin
+          ns_sent_reg <= 1'b1;
+        end
         if (claim) begin
           claimed_reg <= 1'b1;
         end
@@ -562,7 +599,7 @@ module hmd_chol_ctrl #(
       prm_finished_reg <= 1'b0;
       prm_next_reg     <= 5'd0;
     end else begin
-      if (dd_done) begin
+      if (dd_done || (jacobi_kept && jacobi_dd_ready)) begin
         dd_ready_reg <= 1'b1;
       end
 
@@ -582,7 +619,8 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     if (prm_load) begin
       prm_layer_reg <= prm_next_reg[3:0];
-      prm_dd_reg    <= dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
+      prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*32+:32]
+          : dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
       prm_last_reg  <= (prm_next_reg == layers_reg - 5'd1);
     end
   end
@@ -647,10 +685,16 @@ module hmd_chol_ctrl #(
   assign matrix_cycles  = {1'b0, block_count} + (jacobi_reg ? {2'd0, iter_reg} + 4'd2 : 4'd0);
   assign element_cycles = (!dir_reg && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
 
+  wire [15:0] jacobi_rows;
+  wire [15:0] jacobi_pivots;
+
+  assign jacobi_rows   = LAYER_ROWS * ({13'd0, block_count} + 16'd1);
+  assign jacobi_pivots = PIVOT_CYCLES * {11'd0, layers_reg};
+
   always @(posedge clk) begin
     if (estimate_reg) begin
       if (jacobi_reg) begin
-        remaining_reg <= LAYER_ROWS * ({13'd0, block_count} + 16'd1) + JACOBI_TAIL_CYCLES;
+        remaining_reg <= ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
       end else begin
         remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
             + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);

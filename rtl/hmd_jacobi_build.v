@@ -21,9 +21,9 @@ module hmd_jacobi_build #(
     input  wire [                         4:0] layers,
     input  wire signed [                  4:0] f,
     input  wire                                claimed,
-    output wire                                near_singular,
     // Reciprocal requests
     output wire                                req_valid,
+    input  wire                                req_ready,
     output wire [           `HMD_RCP_IN_W-1:0] req_value,
     output wire [          `HMD_RCP_TAG_W-1:0] req_tag,
     input  wire                                rsp_valid,
@@ -35,7 +35,7 @@ module hmd_jacobi_build #(
     output wire [                         1:0] ceb_rd_block,
     output wire [                         3:0] ceb_rd_layer,
     input  wire [                       511:0] ceb_rd_data,
-    output wire                                ceb_done,
+    output wire                                read_done,
     // W slot writes
     output wire                                bld_we,
     output wire [                         3:0] bld_row,
@@ -48,9 +48,9 @@ module hmd_jacobi_build #(
     output wire [                         3:0] jr_layer,
     output wire [               `HMD_JR_W-1:0] jr_data,
     // Parameter step and completion
-    output wire                                dd_done,
+    output wire                                dd_ready,
     output wire [           NUM_LAYERS*32-1:0] dd_vec,
-    output wire                                done
+    output wire                                written
 );
 
   localparam C_W = `HMD_CHOL_W;
@@ -113,7 +113,6 @@ module hmd_jacobi_build #(
   reg [UPPER*36-1:0] a_reg;
   reg [NUM_ANT-1:0] mask_reg;
   reg [NUM_BLOCKS-1:0] blocks_reg;
-  reg [NUM_LAYERS-1:0] low_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -123,20 +122,8 @@ module hmd_jacobi_build #(
     end
   end
 
-  // Capture A, the mask and the diagonals under the floor
+  // Capture A and the mask
   generate
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_low
-      wire [C_W-1:0] diagonal;
-
-      assign diagonal = take_a[upper_index(layer, layer)*36+:C_W];
-
-      always @(posedge clk) begin
-        if (take && take_jacobi) begin
-          low_reg[layer] <= diagonal[C_W-1] || (diagonal < DIAG_MIN);
-        end
-      end
-    end
-
     for (lane = 0; lane < NUM_BLOCKS; lane = lane + 1) begin : g_blocks
       always @(posedge clk) begin
         if (take && take_jacobi) begin
@@ -153,18 +140,21 @@ module hmd_jacobi_build #(
     end
   end
 
-  assign near_singular = |(low_reg & layer_mask);
-
   // Request the reciprocal of P[l] = max(A[l][l], 2^5), one layer a cycle
+  // The requests carry the generation with its top bit inverted, so that the
+  // pivot results of the same group, which the factorization tags with the
+  // plain generation, never match them.
   reg [4:0] req_next_reg;
   reg req_valid_reg;
   reg [`HMD_RCP_IN_W-1:0] req_value_reg;
   reg [`HMD_RCP_TAG_W-1:0] req_tag_reg;
   reg [C_W-1:0] req_diagonal;
 
-  wire req_go;
+  wire [3:0] tag_gen;
+  wire req_load;
 
-  assign req_go = run_reg && (req_next_reg < layers);
+  assign tag_gen  = {!gen[3], gen[2:0]};
+  assign req_load = run_reg && (req_next_reg < layers) && (!req_valid_reg || req_ready);
 
   always @(*) begin
     req_diagonal = {C_W{1'b0}};
@@ -178,23 +168,27 @@ module hmd_jacobi_build #(
   always @(posedge clk) begin
     if (clear) begin
       req_valid_reg <= 1'b0;
-    end else begin
-      req_valid_reg <= req_go;
+    end else if (req_load) begin
+      req_valid_reg <= 1'b1;
+    end else if (req_ready) begin
+      req_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (take) begin
       req_next_reg <= 5'd0;
-    end else if (req_go) begin
+    end else if (req_load) begin
       req_next_reg <= req_next_reg + 5'd1;
     end
   end
 
   always @(posedge clk) begin
-    req_value_reg <= (req_diagonal[C_W-1] || (req_diagonal < DIAG_MIN))
-        ? {{(`HMD_RCP_IN_W - C_W) {1'b0}}, DIAG_MIN} : {{(`HMD_RCP_IN_W - C_W) {1'b0}}, req_diagonal};
-    req_tag_reg <= {gen, req_next_reg[3:0]};
+    if (req_load) begin
+      req_value_reg <= (req_diagonal[C_W-1] || (req_diagonal < DIAG_MIN))
+          ? {{(`HMD_RCP_IN_W - C_W) {1'b0}}, DIAG_MIN} : {{(`HMD_RCP_IN_W - C_W) {1'b0}}, req_diagonal};
+      req_tag_reg <= {tag_gen, req_next_reg[3:0]};
+    end
   end
 
   assign req_valid = req_valid_reg;
@@ -210,7 +204,7 @@ module hmd_jacobi_build #(
   wire [31:0] dd_value;
 
   assign rsp_layer = rsp_tag[ROW_W-1:0];
-  assign accept = run_reg && rsp_valid && (rsp_tag[7:4] == gen) && ({1'b0, rsp_tag[3:0]} < layers)
+  assign accept = run_reg && rsp_valid && (rsp_tag[7:4] == tag_gen) && ({1'b0, rsp_tag[3:0]} < layers)
       && !mr_valid[rsp_layer];
 
   assign dd_bias    = (rsp_exp == {EXP_W{1'b0}}) ? {DD_W{1'b0}} : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp, 1'b0}) >> 1;
@@ -254,26 +248,17 @@ module hmd_jacobi_build #(
   endgenerate
 
   // Report dd once every layer has its result
-  reg dd_sent_reg;
-  reg dd_done_reg;
-
-  wire dd_ready;
-
-  assign dd_ready = run_reg && ((mr_valid | ~layer_mask) == {NUM_LAYERS{1'b1}});
+  reg dd_ready_reg;
 
   always @(posedge clk) begin
     if (clear || take) begin
-      dd_sent_reg <= 1'b0;
-      dd_done_reg <= 1'b0;
+      dd_ready_reg <= 1'b0;
     end else begin
-      dd_done_reg <= dd_ready && !dd_sent_reg;
-      if (dd_ready) begin
-        dd_sent_reg <= 1'b1;
-      end
+      dd_ready_reg <= run_reg && ((mr_valid | ~layer_mask) == {NUM_LAYERS{1'b1}});
     end
   end
 
-  assign dd_done = dd_done_reg;
+  assign dd_ready = dd_ready_reg;
 
   // Row pipeline valid bits, numbered by stage
   reg [6:1] row_valid_reg;
@@ -644,7 +629,18 @@ module hmd_jacobi_build #(
     end
   endgenerate
 
-  assign ceb_done = c1_valid_reg && c1_last_reg;
+  // Hold the estimates until the last read has returned
+  reg read_done_reg;
+
+  always @(posedge clk) begin
+    if (clear || take) begin
+      read_done_reg <= 1'b0;
+    end else if (c1_valid_reg && c1_last_reg) begin
+      read_done_reg <= 1'b1;
+    end
+  end
+
+  assign read_done = read_done_reg;
 
   // Write mr[l] and shm[l] = 2f + 2k[l] - 12, one layer a cycle
   // The write is registered, so it yields to a row of R one stage earlier.
@@ -721,20 +717,12 @@ module hmd_jacobi_build #(
   reg rows_written_reg;
   reg copy_written_reg;
   reg layers_written_reg;
-  reg done_sent_reg;
-  reg done_reg;
-
-  wire finished;
-
-  assign finished = run_reg && rows_written_reg && copy_written_reg && layers_written_reg;
 
   always @(posedge clk) begin
     if (clear || take) begin
       rows_written_reg   <= 1'b0;
       copy_written_reg   <= 1'b0;
       layers_written_reg <= 1'b0;
-      done_sent_reg      <= 1'b0;
-      done_reg           <= 1'b0;
     end else begin
       if (row_write && ({1'b0, s6_row_reg} == LAST_ROW)) begin
         rows_written_reg <= 1'b1;
@@ -745,14 +733,10 @@ module hmd_jacobi_build #(
       if (layer_we_reg && ({1'b0, layer_reg} == LAST_ROW)) begin
         layers_written_reg <= 1'b1;
       end
-      done_reg <= finished && !done_sent_reg;
-      if (finished) begin
-        done_sent_reg <= 1'b1;
-      end
     end
   end
 
-  assign done = done_reg;
+  assign written = run_reg && rows_written_reg && copy_written_reg && layers_written_reg;
 
   // Unused sideband
   wire unused_build;

@@ -5,7 +5,7 @@
 module hmd_regs #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter JACOBI_BUILT = 0
+    parameter JACOBI_BUILT = 1
 ) (
     input  wire                          clk,
     input  wire                          rst_n,

@@ -51,8 +51,16 @@ module hmd_chol_chk #(
     input logic [          31:0] chol_req_value,
     input logic                  fact_req_valid,
     input logic                  pc_req_valid,
+    input logic                  jac_req_valid,
     input logic                  dl,
     input logic                  jacobi,
+    input logic                  fallback,
+    input logic                  ul_rd_en,
+    input logic                  jac_rd_en,
+    input logic                  ul_we,
+    input logic                  jac_we,
+    input logic                  ul_shift_we,
+    input logic                  jac_shift_we,
     input logic                  pivot_low,
     input logic                  pivot_wait,
     input logic                  pivot_accept,
@@ -172,7 +180,7 @@ module hmd_chol_chk #(
       ce_slot_q <= gh_ce_slot;
     end
 
-    if (!rst_n || chol_req_valid) begin
+    if (!rst_n || fact_req_valid) begin
       since_request_q <= '0;
     end else if (since_request_q != '1) begin
       since_request_q <= since_request_q + 6'd1;
@@ -249,7 +257,7 @@ module hmd_chol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
 
   a_one_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fact_req_valid, pc_req_valid, jac_req_valid}));
 
   a_precode_after_pivots :
   assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && ms_valid[last_index]);
@@ -268,18 +276,30 @@ module hmd_chol_chk #(
   a_record_flag :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[NS_BIT] == near_singular);
 
+  // A Jacobi group claims before its pivots and raises the flag later
   a_flag_before_claim :
-  assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q |-> $stable(near_singular));
+  assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q && !jacobi |-> $stable(near_singular));
 
   a_claim_after_pivots :
   assert property (@(posedge clk) disable iff (!rst_n) bld_claim && !jacobi |-> ms_valid[last_index]);
 
-  // A Jacobi group uses neither the array nor the factorization
-  a_jacobi_no_ops :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !op_read && !fact_req_valid && !pc_req_valid);
+  // A Jacobi group runs the substitutions only after a clamped pivot, and
+  // then only after its own reads and writes
+  a_jacobi_subst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && jacobi && op_read && op_type != OP_FACT |-> fallback && near_singular);
 
   a_jacobi_uplink :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !dl);
+  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !dl && !pc_req_valid);
+
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_rd_en && jac_rd_en));
+
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_we && jac_we) && !(ul_shift_we && jac_shift_we));
+
+  a_jacobi_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) jac_we || jac_shift_we || jac_rd_en |-> busy && jacobi);
 
   // W slot ownership
   a_claim_free :
@@ -376,8 +396,16 @@ bind hmd_chol hmd_chol_chk #(
     .chol_req_value(chol_req_value),
     .fact_req_valid(fact_req_valid),
     .pc_req_valid  (pc_req_valid),
+    .jac_req_valid (jac_req_valid),
     .dl            (dl),
-    .jacobi        (jacobi),
+    .jacobi        (u_ctrl.jacobi_reg),
+    .fallback      (u_ctrl.fallback_reg),
+    .ul_rd_en      (ul_rd_en),
+    .jac_rd_en     (jac_rd_en),
+    .ul_we         (ul_we),
+    .jac_we        (jac_we),
+    .ul_shift_we   (ul_shift_we),
+    .jac_shift_we  (jac_shift_we),
     .pivot_low     (u_fact.pivot_low),
     .pivot_wait    (u_fact.wait_reg),
     .pivot_accept  (u_fact.accept),

@@ -16,6 +16,7 @@ module hmd_jacobi_build_chk #(
     input logic                  claimed,
     // Reciprocal port
     input logic                  req_valid,
+    input logic                  req_ready,
     input logic [          31:0] req_value,
     input logic [           7:0] req_tag,
     input logic                  accept,
@@ -25,7 +26,7 @@ module hmd_jacobi_build_chk #(
     input logic                  ceb_rd_en,
     input logic [           1:0] ceb_rd_block,
     input logic [           3:0] ceb_rd_layer,
-    input logic                  ceb_done,
+    input logic                  read_done,
     // Writes
     input logic                  row_write,
     input logic [           3:0] row_index,
@@ -36,8 +37,8 @@ module hmd_jacobi_build_chk #(
     input logic [           5:0] bld_shift_row,
     input logic                  jr_we,
     input logic [           3:0] jr_layer,
-    input logic                  dd_done,
-    input logic                  done
+    input logic                  dd_ready,
+    input logic                  written
 );
 
   localparam int ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -51,8 +52,7 @@ module hmd_jacobi_build_chk #(
   logic [63:0] shifts_q;
   logic [7:0] copies_q;
   logic [4:0] next_row_q;
-  logic done_q;
-  logic ceb_done_q;
+  logic read_q;
 
   int active;
   logic [3:0] blocks_wide;
@@ -84,10 +84,9 @@ module hmd_jacobi_build_chk #(
       shifts_q    <= '0;
       copies_q    <= '0;
       next_row_q  <= '0;
-      done_q      <= 1'b0;
-      ceb_done_q  <= 1'b0;
+      read_q      <= 1'b0;
     end else begin
-      if (req_valid) begin
+      if (req_valid && req_ready) begin
         requested_q[request_index] <= 1'b1;
       end
       if (row_write) begin
@@ -103,11 +102,8 @@ module hmd_jacobi_build_chk #(
       if (copy_write) begin
         copies_q <= copies_q + 8'd1;
       end
-      if (done) begin
-        done_q <= 1'b1;
-      end
-      if (ceb_done) begin
-        ceb_done_q <= 1'b1;
+      if (ceb_rd_en) begin
+        read_q <= 1'b1;
       end
     end
   end
@@ -115,7 +111,12 @@ module hmd_jacobi_build_chk #(
   // Requests, one per layer below L, above the floor of the diagonal
   a_request_layer :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      req_valid |-> run && {1'b0, req_tag[3:0]} < layers && req_tag[7:4] == gen && !requested_q[request_index]);
+      req_valid |-> run && {1'b0, req_tag[3:0]} < layers && req_tag[7:4] == {!gen[3], gen[2:0]}
+          && !requested_q[request_index]);
+
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      req_valid && !req_ready |=> req_valid && $stable(req_value) && $stable(req_tag));
 
   a_request_floor :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_value >= DIAG_MIN && req_value <= DIAG_MAX);
@@ -149,18 +150,21 @@ module hmd_jacobi_build_chk #(
   // Reads stay inside the group's layers and active blocks
   a_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ceb_rd_en |-> {1'b0, ceb_rd_layer} < layers && blocks_wide[ceb_rd_block] && !ceb_done_q);
+      ceb_rd_en |-> {1'b0, ceb_rd_layer} < layers && blocks_wide[ceb_rd_block] && !read_done);
 
-  // The parameter step starts with every result in
+  // dd is offered with every result in
   a_dd_complete :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      dd_done |-> (mr_valid | ~layer_mask) == '1);
+      dd_ready |-> (mr_valid | ~layer_mask) == '1);
 
-  // Done once, with every row, shift, layer and copy op written
-  a_done_complete :
+  // Written with every row, shift, layer and copy op, after the reads
+  a_written_complete :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      done |-> !done_q && rows_q == '1 && layers_q == '1 && copies_q == 8'(active * NUM_LAYERS)
-          && ceb_done_q && shifts_q[NUM_LAYERS-1:0] == '1 && shifts_q[16+:NUM_LAYERS] == '1);
+      written |-> rows_q == '1 && layers_q == '1 && copies_q == 8'(active * NUM_LAYERS) && read_done
+          && shifts_q[NUM_LAYERS-1:0] == '1 && shifts_q[16+:NUM_LAYERS] == '1);
+
+  a_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) read_done |-> read_q);
 
   // Index bits above the build size and shift entries no group writes
   logic unused_bits;
@@ -183,6 +187,7 @@ bind hmd_jacobi_build hmd_jacobi_build_chk #(
     .blocks       (blocks_reg),
     .claimed      (claimed),
     .req_valid    (req_valid),
+    .req_ready    (req_ready),
     .req_value    (req_value),
     .req_tag      (req_tag),
     .accept       (accept),
@@ -191,7 +196,7 @@ bind hmd_jacobi_build hmd_jacobi_build_chk #(
     .ceb_rd_en    (ceb_rd_en),
     .ceb_rd_block (ceb_rd_block),
     .ceb_rd_layer (ceb_rd_layer),
-    .ceb_done     (ceb_done),
+    .read_done    (read_done),
     .row_write    (row_write),
     .row_index    (s6_row_reg),
     .copy_write   (c2_valid_reg),
@@ -201,6 +206,6 @@ bind hmd_jacobi_build hmd_jacobi_build_chk #(
     .bld_shift_row(bld_shift_row),
     .jr_we        (jr_we),
     .jr_layer     (jr_layer),
-    .dd_done      (dd_done),
-    .done         (done)
+    .dd_ready     (dd_ready),
+    .written      (written)
 );

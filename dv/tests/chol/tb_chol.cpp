@@ -140,6 +140,7 @@ struct Group {
     hmd::WeightOut expect;
     hmd::PrecodeOut precode;
     hmd::JacobiOut jac;
+    bool use_jacobi = false;
     int seq = 0;
 
     int beats_sent = 0;
@@ -307,13 +308,17 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
         if (downlink) {
             g.precode = hmd::precode_build(g.in, job.power);
             g.expect = g.precode.w;
-        } else if (jacobi) {
-            g.jac = hmd::jacobi_build(g.in);
-            g.expect = g.jac.w;
-            g.expect.dd = g.jac.dd;
-            g.expect.near_singular = g.jac.near_singular;
         } else {
+            // A Jacobi group is factored too, and built exactly when a pivot
+            // is clamped
             g.expect = hmd::weight_build(g.in);
+            if (jacobi) {
+                g.jac = hmd::jacobi_build(g.in);
+                g.use_jacobi = !g.expect.near_singular;
+                if (g.use_jacobi) {
+                    g.expect.dd = g.jac.dd;
+                }
+            }
         }
         g.beats_total = active * job.layers;
         job.groups.push_back(g.id);
@@ -528,12 +533,13 @@ void Bench::build_cases() {
     // times j, or zero. Every such group must be flagged.
     if (full >= 2) {
         const char* names[4] = {"exact-copy", "scaled-copy", "rotated-copy", "zero-column"};
-        for (int dir = 0; dir < 2; dir++) {
+        const char* prefixes[3] = {"", "dl-", "jac-"};
+        for (int dir = 0; dir < 3; dir++) {
             for (int how = 0; how < 4; how++) {
                 int target = (how == 3) ? int(rng_() % full) : full - 1;
                 int source = (how == 3) ? 0 : int(rng_() % (full - 1));
-                std::string kind = std::string(dir ? "dl-" : "") + names[how];
-                int job = add_job(kind, full, all, 0, 1, {copied(full, source, target, how)}, dir == 1);
+                std::string kind = std::string(prefixes[dir]) + names[how];
+                int job = add_job(kind, full, all, 0, 1, {copied(full, source, target, how)}, dir == 1, dir == 2);
                 jobs_[job].must_flag = true;
             }
         }
@@ -587,6 +593,14 @@ void Bench::build_cases() {
         jobs_[job].kill_group = 1;
         jobs_[job].kill_after_write = 1 + int(rng_() % (kNumLayers * kNumBlocks));
         add_job("after-kill", full, all, 42000, 1, {});
+
+        if (full >= 2) {
+            Channel copy = copied(full, 0, full - 1, 0);
+            job = add_job("jac-killed-fallback", full, all, 0, 2, {gaussian(full, 2048.0), copy}, false, true);
+            jobs_[job].kill_group = 1;
+            jobs_[job].kill_after_take = 17 * full + 40;
+            add_job("jac-after-kill", full, all, 42000, 1, {}, false, true);
+        }
 
         job = add_job("jac-killed-take", full, all, 42000, 2, {}, false, true);
         jobs_[job].kill_group = 0;
@@ -906,7 +920,7 @@ void Bench::check_slot() {
     }
 
     // A Jacobi slot is checked as written, so apply reads none of it
-    if (job.jacobi) {
+    if (g.use_jacobi) {
         check_jacobi_slot(g, top_->app_slot);
         app_blocks_.clear();
     }
