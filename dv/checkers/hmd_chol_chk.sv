@@ -52,6 +52,7 @@ module hmd_chol_chk #(
     input logic                  fact_req_valid,
     input logic                  pc_req_valid,
     input logic                  jac_req_valid,
+    input logic                  jac_req_ready,
     input logic                  dl,
     input logic                  jacobi,
     input logic                  fallback,
@@ -256,8 +257,13 @@ module hmd_chol_chk #(
   a_pivot_floor :
   assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
 
+  // A Jacobi request waits while another is offered
   a_one_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fact_req_valid, pc_req_valid, jac_req_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
+
+  a_jacobi_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jac_req_valid && (fact_req_valid || pc_req_valid) |-> chol_req_valid && !jac_req_ready);
 
   a_precode_after_pivots :
   assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && ms_valid[last_index]);
@@ -397,6 +403,7 @@ bind hmd_chol hmd_chol_chk #(
     .fact_req_valid(fact_req_valid),
     .pc_req_valid  (pc_req_valid),
     .jac_req_valid (jac_req_valid),
+    .jac_req_ready (jac_req_ready),
     .dl            (dl),
     .jacobi        (u_ctrl.jacobi_reg),
     .fallback      (u_ctrl.fallback_reg),
