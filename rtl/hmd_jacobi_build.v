@@ -80,13 +80,13 @@ module hmd_jacobi_build #(
   genvar lane;
   genvar layer;
   genvar part;
-  integer row_index;
+  integer req_index;
   integer block_index;
   integer or_index;
   integer bit_index;
 
   // Upper-triangle entry (i, j), i <= j, of the hand-over
-  function integer upper_index;
+  function automatic integer upper_index;
     input integer i;
     input integer j;
     begin
@@ -158,9 +158,9 @@ module hmd_jacobi_build #(
 
   always @(*) begin
     req_diagonal = {C_W{1'b0}};
-    for (row_index = 0; row_index < NUM_LAYERS; row_index = row_index + 1) begin
-      if (req_next_reg[ROW_W-1:0] == row_index[ROW_W-1:0]) begin
-        req_diagonal = a_reg[upper_index(row_index, row_index)*36+:C_W];
+    for (req_index = 0; req_index < NUM_LAYERS; req_index = req_index + 1) begin
+      if (req_next_reg[ROW_W-1:0] == req_index[ROW_W-1:0]) begin
+        req_diagonal = a_reg[upper_index(req_index, req_index)*36+:C_W];
       end
     end
   end
@@ -302,6 +302,8 @@ module hmd_jacobi_build #(
 
   generate
     for (lane = 0; lane < NUM_LAYERS; lane = lane + 1) begin : g_select
+      integer row_index;
+
       reg [35:0] entry;
       reg mirror;
 
