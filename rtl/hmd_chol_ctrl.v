@@ -151,20 +151,20 @@ module hmd_chol_ctrl #(
   wire abort;
   wire complete;
 
-  assign desc    = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
-  assign gh_ctx  = gh_tok[`HMD_T_CTX_LSB+:2];
-  assign ctx     = tok_reg[`HMD_T_CTX_LSB+:2];
-  assign gh_take = !busy_reg && gh_valid && !kill[gh_ctx];
-  assign abort   = busy_reg && kill[ctx];
+  assign desc        = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
+  assign gh_ctx      = gh_tok[`HMD_T_CTX_LSB+:2];
+  assign ctx         = tok_reg[`HMD_T_CTX_LSB+:2];
+  assign gh_take     = !busy_reg && gh_valid && !kill[gh_ctx];
+  assign abort       = busy_reg && kill[ctx];
 
-  assign take    = gh_take;
-  assign flush   = abort;
-  assign gen     = gen_reg;
-  assign layers  = layers_reg;
-  assign f       = f_reg;
-  assign blocks  = blocks_reg;
-  assign dl      = dir_reg;
-  assign power   = power_reg;
+  assign take        = gh_take;
+  assign flush       = abort;
+  assign gen         = gen_reg;
+  assign layers      = layers_reg;
+  assign f           = f_reg;
+  assign blocks      = blocks_reg;
+  assign dl          = dir_reg;
+  assign power       = power_reg;
 
   // An uplink group in Jacobi mode skips the factorization and both
   // substitutions
@@ -462,8 +462,8 @@ module hmd_chol_ctrl #(
 
   // Channel-estimate slot
   // A Jacobi group keeps the estimates until it knows it needs no exact path
-  reg ce_released_reg;
-  reg release_reg;
+  reg  ce_released_reg;
+  reg  release_reg;
 
   wire ce_done;
 
@@ -621,7 +621,7 @@ module hmd_chol_ctrl #(
       prm_layer_reg <= prm_next_reg[3:0];
       prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*32+:32]
           : dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
-      prm_last_reg  <= (prm_next_reg == layers_reg - 5'd1);
+      prm_last_reg <= (prm_next_reg == layers_reg - 5'd1);
     end
   end
 

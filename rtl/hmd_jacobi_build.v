@@ -9,48 +9,48 @@ module hmd_jacobi_build #(
     parameter NUM_BLOCKS = NUM_ANT / 16,
     parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                flush,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              flush,
     // Group start and settings
-    input  wire                                take,
-    input  wire                                take_jacobi,
-    input  wire [                UPPER*36-1:0] take_a,
-    input  wire [                 NUM_ANT-1:0] take_mask,
-    input  wire [                         3:0] gen,
-    input  wire [                         4:0] layers,
-    input  wire signed [                  4:0] f,
-    input  wire                                claimed,
+    input  wire                              take,
+    input  wire                              take_jacobi,
+    input  wire        [       UPPER*36-1:0] take_a,
+    input  wire        [        NUM_ANT-1:0] take_mask,
+    input  wire        [                3:0] gen,
+    input  wire        [                4:0] layers,
+    input  wire signed [                4:0] f,
+    input  wire                              claimed,
     // Reciprocal requests
-    output wire                                req_valid,
-    input  wire                                req_ready,
-    output wire [           `HMD_RCP_IN_W-1:0] req_value,
-    output wire [          `HMD_RCP_TAG_W-1:0] req_tag,
-    input  wire                                rsp_valid,
-    input  wire [          `HMD_RCP_TAG_W-1:0] rsp_tag,
-    input  wire [          `HMD_RCP_EXP_W-1:0] rsp_exp,
-    input  wire [         `HMD_RCP_MANT_W-1:0] rsp_recip,
+    output wire                              req_valid,
+    input  wire                              req_ready,
+    output wire        [  `HMD_RCP_IN_W-1:0] req_value,
+    output wire        [ `HMD_RCP_TAG_W-1:0] req_tag,
+    input  wire                              rsp_valid,
+    input  wire        [ `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire        [ `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire        [`HMD_RCP_MANT_W-1:0] rsp_recip,
     // Channel-estimate buffer
-    output wire                                ceb_rd_en,
-    output wire [                         1:0] ceb_rd_block,
-    output wire [                         3:0] ceb_rd_layer,
-    input  wire [                       511:0] ceb_rd_data,
-    output wire                                read_done,
+    output wire                              ceb_rd_en,
+    output wire        [                1:0] ceb_rd_block,
+    output wire        [                3:0] ceb_rd_layer,
+    input  wire        [              511:0] ceb_rd_data,
+    output wire                              read_done,
     // W slot writes
-    output wire                                bld_we,
-    output wire [                         3:0] bld_row,
-    output wire [             `HMD_WBLK_W-1:0] bld_block,
-    output wire [                       511:0] bld_wdata,
-    output wire                                bld_shift_we,
-    output wire [                         5:0] bld_shift_row,
-    output wire [            `HMD_SHIFT_W-1:0] bld_shift,
-    output wire                                jr_we,
-    output wire [                         3:0] jr_layer,
-    output wire [               `HMD_JR_W-1:0] jr_data,
+    output wire                              bld_we,
+    output wire        [                3:0] bld_row,
+    output wire        [    `HMD_WBLK_W-1:0] bld_block,
+    output wire        [              511:0] bld_wdata,
+    output wire                              bld_shift_we,
+    output wire        [                5:0] bld_shift_row,
+    output wire        [   `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                              jr_we,
+    output wire        [                3:0] jr_layer,
+    output wire        [      `HMD_JR_W-1:0] jr_data,
     // Parameter step and completion
-    output wire                                dd_ready,
-    output wire [           NUM_LAYERS*32-1:0] dd_vec,
-    output wire                                written
+    output wire                              dd_ready,
+    output wire        [  NUM_LAYERS*32-1:0] dd_vec,
+    output wire                              written
 );
 
   localparam C_W = `HMD_CHOL_W;
@@ -207,13 +207,13 @@ module hmd_jacobi_build #(
   assign accept = run_reg && rsp_valid && (rsp_tag[7:4] == tag_gen) && ({1'b0, rsp_tag[3:0]} < layers)
       && !mr_valid[rsp_layer];
 
-  assign dd_bias    = (rsp_exp == {EXP_W{1'b0}}) ? {DD_W{1'b0}} : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp, 1'b0}) >> 1;
-  assign dd_sum     = {1'b0, rsp_recip, 10'd0} + dd_bias;
+  assign dd_bias = (rsp_exp == {EXP_W{1'b0}}) ? {DD_W{1'b0}} : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp, 1'b0}) >> 1;
+  assign dd_sum = {1'b0, rsp_recip, 10'd0} + dd_bias;
   assign dd_shifted = dd_sum >> {rsp_exp, 1'b0};
-  assign dd_value   = (dd_shifted[DD_W-1:32] != {(DD_W - 32) {1'b0}}) ? 32'hFFFF_FFFF : dd_shifted[31:0];
+  assign dd_value = (dd_shifted[DD_W-1:32] != {(DD_W - 32) {1'b0}}) ? 32'hFFFF_FFFF : dd_shifted[31:0];
 
   wire [NUM_LAYERS*MANT_W-1:0] mr_vec;
-  wire [NUM_LAYERS*EXP_W-1:0] k_vec;
+  wire [ NUM_LAYERS*EXP_W-1:0] k_vec;
 
   generate
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_layer
@@ -327,8 +327,8 @@ module hmd_jacobi_build #(
       end
 
       assign lane_live = row_live && (lane < layers);
-      assign entry_re = {entry[C_W-1], entry[C_W-1:0]};
-      assign entry_im = {entry[2*C_W-1], entry[2*C_W-1:C_W]};
+      assign entry_re  = {entry[C_W-1], entry[C_W-1:0]};
+      assign entry_im  = {entry[2*C_W-1], entry[2*C_W-1:C_W]};
 
       always @(posedge clk) begin
         s1_a_reg[(2*lane)*A_W+:A_W]   <= lane_live ? entry_re : {A_W{1'b0}};
@@ -354,11 +354,11 @@ module hmd_jacobi_build #(
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_product
-      wire signed [A_W-1:0] a;
+      wire signed [ A_W-1:0] a;
       wire signed [PP_W-1:0] high;
       wire signed [PP_W-1:0] low;
-      wire signed [X_W-1:0] high_wide;
-      wire signed [X_W-1:0] low_wide;
+      wire signed [ X_W-1:0] high_wide;
+      wire signed [ X_W-1:0] low_wide;
 
       assign a = s1_a_reg[part*A_W+:A_W];
 

@@ -74,7 +74,7 @@
 #define HMD_RSN_QUEUE_FULL          1u
 #define HMD_RSN_RANGE               2u
 #define HMD_RSN_DL_JACOBI           3u
-#define HMD_RSN_NOT_BUILT           4u
+#define HMD_RSN_NOT_BUILT           4u  /* never reported, every mode is built */
 #define HMD_RSN_FEW_ANT             5u
 #define HMD_RSN_LAYERS              6u
 #define HMD_RSN_POWER               7u
@@ -119,6 +119,9 @@
 #define HMD_DC_EQ_SYMBOLS           (1u << 14)
 #define HMD_DC_LAYERS(n)            (((uint32_t)(n) & 0x1Fu) << 16)
 
+/* Jacobi iterations: an uplink Jacobi job runs 1 to HMD_JACOBI_ITER_MAX */
+#define HMD_JACOBI_ITER_MAX         4u
+
 #define HMD_GSIZE_12                0u
 #define HMD_GSIZE_24                1u
 #define HMD_GSIZE_48                2u
@@ -129,6 +132,10 @@
 #define HMD_MOD_QAM64               2u
 #define HMD_MOD_QAM256              3u
 #define HMD_D_MOD_LAYER(l, code)    (((uint32_t)(code) & 0x3u) << (2u * (l)))
+
+/* D_JACOBI: Jacobi weight, unsigned F=15, 1 to 32768 (one) */
+#define HMD_D_JACOBI_WEIGHT(w)      ((uint32_t)(w) & 0xFFFFu)
+#define HMD_JACOBI_WEIGHT_ONE       32768u
 
 /* D_POWER0..7: two downlink layer powers a word, unsigned F=14 */
 #define HMD_D_POWER_WORD(l)         HMD_D_POWER((uint32_t)(l) / 2u)

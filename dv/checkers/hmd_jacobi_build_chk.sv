@@ -115,8 +115,11 @@ module hmd_jacobi_build_chk #(
           && !requested_q[request_index]);
 
   a_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      req_valid && !req_ready |=> req_valid && $stable(req_value) && $stable(req_tag));
+  assert property (@(posedge clk) disable iff (!rst_n || flush) req_valid && !req_ready |=> req_valid && $stable(
+      req_value
+  ) && $stable(
+      req_tag
+  ));
 
   a_request_floor :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_value >= DIAG_MIN && req_value <= DIAG_MAX);
@@ -154,8 +157,7 @@ module hmd_jacobi_build_chk #(
 
   // dd is offered with every result in
   a_dd_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      dd_ready |-> (mr_valid | ~layer_mask) == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) dd_ready |-> (mr_valid | ~layer_mask) == '1);
 
   // Written with every row, shift, layer and copy op, after the reads
   a_written_complete :
