@@ -115,11 +115,8 @@ module hmd_jacobi_build_chk #(
           && !requested_q[request_index]);
 
   a_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) req_valid && !req_ready |=> req_valid && $stable(
-      req_value
-  ) && $stable(
-      req_tag
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      req_valid && !req_ready |=> req_valid && $stable(req_value) && $stable(req_tag));
 
   a_request_floor :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_value >= DIAG_MIN && req_value <= DIAG_MAX);
