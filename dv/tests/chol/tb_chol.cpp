@@ -1060,7 +1060,10 @@ void Bench::drive_apply() {
         }
     } else if (app_state_ == 2) {
         int b = app_blocks_[app_block_ - 1];
-        for (int entry = kNumLayers; entry < 64; entry++) {
+        // A Jacobi group built on the exact path keeps the shifts of R above
+        // the layer entries, which the exact apply never reads
+        const int unused_from = jobs_[g.job].jacobi ? kJacobiShiftRow + kNumLayers : kNumLayers;
+        for (int entry = unused_from; entry < 64; entry++) {
             if (get_bits(top_->app_shift_vec, entry * kShiftW, kShiftW) != 0) {
                 fail("uplink shift entry " + std::to_string(entry) + " is not zero", g.id);
             }
