@@ -195,6 +195,26 @@ module hmd_jacobi_build #(
   assign req_value = req_value_reg;
   assign req_tag   = req_tag_reg;
 
+  // Register the results, which arrive from another unit
+  reg rsp_valid_reg;
+  reg [`HMD_RCP_TAG_W-1:0] rsp_tag_reg;
+  reg [EXP_W-1:0] rsp_exp_reg;
+  reg [MANT_W-1:0] rsp_recip_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_tag_reg   <= rsp_tag;
+    rsp_exp_reg   <= rsp_exp;
+    rsp_recip_reg <= rsp_recip;
+  end
+
   // Take the results: k[l], mr[l] and dd[l] = usat32(rnd(mr[l], 2k[l] - 10))
   wire accept;
   wire [ROW_W-1:0] rsp_layer;
@@ -203,13 +223,14 @@ module hmd_jacobi_build #(
   wire [DD_W-1:0] dd_shifted;
   wire [31:0] dd_value;
 
-  assign rsp_layer = rsp_tag[ROW_W-1:0];
-  assign accept = run_reg && rsp_valid && (rsp_tag[7:4] == tag_gen) && ({1'b0, rsp_tag[3:0]} < layers)
+  assign rsp_layer = rsp_tag_reg[ROW_W-1:0];
+  assign accept = run_reg && rsp_valid_reg && (rsp_tag_reg[7:4] == tag_gen) && ({1'b0, rsp_tag_reg[3:0]} < layers)
       && !mr_valid[rsp_layer];
 
-  assign dd_bias = (rsp_exp == {EXP_W{1'b0}}) ? {DD_W{1'b0}} : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp, 1'b0}) >> 1;
-  assign dd_sum = {1'b0, rsp_recip, 10'd0} + dd_bias;
-  assign dd_shifted = dd_sum >> {rsp_exp, 1'b0};
+  assign dd_bias = (rsp_exp_reg == {EXP_W{1'b0}}) ? {DD_W{1'b0}}
+      : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp_reg, 1'b0}) >> 1;
+  assign dd_sum = {1'b0, rsp_recip_reg, 10'd0} + dd_bias;
+  assign dd_shifted = dd_sum >> {rsp_exp_reg, 1'b0};
   assign dd_value = (dd_shifted[DD_W-1:32] != {(DD_W - 32) {1'b0}}) ? 32'hFFFF_FFFF : dd_shifted[31:0];
 
   wire [NUM_LAYERS*MANT_W-1:0] mr_vec;
@@ -234,8 +255,8 @@ module hmd_jacobi_build #(
 
       always @(posedge clk) begin
         if (accept && (rsp_layer == LAYER_ID)) begin
-          mr_reg <= rsp_recip;
-          k_reg  <= rsp_exp;
+          mr_reg <= rsp_recip_reg;
+          k_reg  <= rsp_exp_reg;
           dd_reg <= dd_value;
         end
       end
@@ -493,8 +514,8 @@ module hmd_jacobi_build #(
   end
 
   // Copy Hm row by row into the active blocks
-  // A copy op writes two cycles after it issues, so it yields to a row of R
-  // that is four stages from its write.
+  // A copy op writes three cycles after it issues, so it yields to a row of R
+  // that is three stages from its write.
   reg copy_pending_reg;
   reg [BLOCK_W-1:0] copy_block_reg;
   reg [4:0] copy_row_reg;
@@ -525,7 +546,7 @@ module hmd_jacobi_build #(
     end
   end
 
-  assign copy_go       = run_reg && claimed && copy_pending_reg && !row_valid_reg[4];
+  assign copy_go       = run_reg && claimed && copy_pending_reg && !row_valid_reg[3];
   assign copy_row_last = (copy_row_reg == LAST_ROW);
   assign copy_last     = copy_row_last && !next_found;
   assign copy_read     = copy_go && (copy_row_reg < layers);
@@ -565,9 +586,32 @@ module hmd_jacobi_build #(
     end
   endgenerate
 
-  assign ceb_rd_en    = copy_read;
-  assign ceb_rd_block = block_wide;
-  assign ceb_rd_layer = copy_row_reg[3:0];
+  // Read the estimate beat from registers
+  reg c0_valid_reg;
+  reg c0_read_reg;
+  reg c0_last_reg;
+  reg [1:0] c0_block_reg;
+  reg [3:0] c0_row_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      c0_valid_reg <= 1'b0;
+      c0_read_reg  <= 1'b0;
+    end else begin
+      c0_valid_reg <= copy_go;
+      c0_read_reg  <= copy_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    c0_last_reg  <= copy_last;
+    c0_block_reg <= block_wide;
+    c0_row_reg   <= copy_row_reg[3:0];
+  end
+
+  assign ceb_rd_en    = c0_read_reg;
+  assign ceb_rd_block = c0_block_reg;
+  assign ceb_rd_layer = c0_row_reg;
 
   // Conjugate the beat, with sat16 on the negated imaginary part
   reg c1_valid_reg;
@@ -588,16 +632,16 @@ module hmd_jacobi_build #(
       c1_valid_reg <= 1'b0;
       c2_valid_reg <= 1'b0;
     end else begin
-      c1_valid_reg <= copy_go;
+      c1_valid_reg <= c0_valid_reg;
       c2_valid_reg <= c1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    c1_read_reg  <= copy_read;
-    c1_last_reg  <= copy_last;
-    c1_block_reg <= block_wide;
-    c1_row_reg   <= copy_row_reg[3:0];
+    c1_read_reg  <= c0_read_reg;
+    c1_last_reg  <= c0_last_reg;
+    c1_block_reg <= c0_block_reg;
+    c1_row_reg   <= c0_row_reg;
     c2_last_reg  <= c1_last_reg;
     c2_block_reg <= c1_block_reg;
     c2_row_reg   <= c1_row_reg;
