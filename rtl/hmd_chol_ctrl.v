@@ -166,8 +166,8 @@ module hmd_chol_ctrl #(
   assign dl          = dir_reg;
   assign power       = power_reg;
 
-  // An uplink group in Jacobi mode skips the factorization and both
-  // substitutions
+  // An uplink group in Jacobi mode runs the Jacobi build beside the
+  // factorization
   assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
   assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
 
@@ -497,7 +497,8 @@ module hmd_chol_ctrl #(
 
   wire claim;
 
-  // A Jacobi group knows its flag from the diagonal of A, so it claims at once
+  // A Jacobi group claims at once, and a clamped pivot raises its flag after
+  // the record
   assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || pivots_done) && bld_slot_free;
 
   // The W rows are done when the exact path or the kept Jacobi build is
