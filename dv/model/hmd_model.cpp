@@ -118,6 +118,7 @@ struct PortProgress {
     bool first = false;      // the job's first beat arrived
     bool finished = false;   // all groups arrived
     bool closed = false;     // the job ended and the port has opened its window
+    uint64_t closed_at = 0;
     bool shadow_done = false;
 };
 
@@ -218,7 +219,6 @@ struct Model::State {
 
     Window window[kInPorts];
     std::deque<Completion> cmp;
-    uint64_t cmp_changed = kNever;
 
     std::vector<std::string> errors;
     std::string last_error;
@@ -311,7 +311,13 @@ struct Model::State {
     // clear the admission may still be pending, as for a beat that a discard
     // window let in ahead of its job.
     void commit_admission(size_t index, uint64_t cycle, bool check = true) {
-        if (index >= jobs.size() || jobs[index]->admitted) {
+        if (index >= jobs.size()) {
+            return;
+        }
+        if (check) {
+            note_evidence(index, cycle);
+        }
+        if (jobs[index]->admitted) {
             return;
         }
         size_t limit = admit_limit();
@@ -329,6 +335,20 @@ struct Model::State {
         }
         reach_all(cycle);
         admit_dead_run(index + 1, cycle);
+    }
+
+    // The ports show every job up to index admitted by this cycle
+    void note_evidence(size_t index, uint64_t cycle) {
+        for (size_t i = first_live; i <= index && i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            if (job.admitted) {
+                job.admit_latest = std::min(job.admit_latest, cycle);
+            }
+        }
+    }
+
+    bool surely_admitted(const Job& job) const {
+        return job.admitted && job.admit_latest != kNever && job.admit_latest <= now;
     }
 
     // A dead job at the head of the queue is taken as admitted at once while
@@ -373,6 +393,7 @@ struct Model::State {
                 return;
             }
             pp.closed = true;
+            pp.closed_at = cycle;
             Window& win = window[p];
             win.open = true;
             win.tag = job.d.tag;
@@ -438,6 +459,44 @@ struct Model::State {
             }
         }
         return false;
+    }
+
+    // Stray beats
+    //
+    // A beat dropped by a window counts for the port's head while the head has
+    // taken no beat on the port. Admission, and the moment an abort or another
+    // port's error reaches the port, are not visible, so each job keeps the
+    // drops that surely counted and those that may have counted. With sure
+    // clear the drop itself may not have happened, as for a beat that meets a
+    // WIN_CLOSE in flight.
+    void count_stray(int p, bool sure) {
+        bool ahead_racing = false;
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished) {
+                continue;
+            }
+            const bool racing = job.ended && job.end_port != p && recent(job.end_cycle);
+            if (pp.closed) {
+                // An ended job may hold the port until its end arrives there
+                if (racing && !pp.first && pp.closed_at == job.end_cycle) {
+                    job.stray_max++;
+                }
+                ahead_racing = ahead_racing || racing;
+                continue;
+            }
+            if (pp.first) {
+                return;
+            }
+            if (!job.ended) {
+                job.stray_max++;
+                job.stray_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
+            } else if (racing) {
+                job.stray_max++;
+            }
+            return;
+        }
     }
 
     Job* port_head(int p) {
@@ -734,11 +793,10 @@ struct Model::State {
         rec.tag = job.d.tag;
         rec.status = status;
         rec.downlink = job.d.downlink;
+        // Admission follows the push and precedes the first sign of it at a port
         uint64_t admit_late = std::min(job.admit_latest, cycle);
-        uint64_t slack = uint64_t(config.race_cycles);
-        rec.cycles_max = cycle - job.push_cycle + slack;
-        rec.cycles_min = cycle - admit_late > slack ? cycle - admit_late - slack : 0;
-        rec.cycles_min = std::min<uint64_t>(rec.cycles_min, 0xFFFFFFFFull);
+        rec.cycles_max = cycle > job.push_cycle ? cycle - job.push_cycle - 1 : 0;
+        rec.cycles_min = std::min<uint64_t>(cycle - admit_late, 0xFFFFFFFFull);
         rec.cycles_max = std::min<uint64_t>(rec.cycles_max, 0xFFFFFFFFull);
         rec.saturated = job.saturated;
         rec.ns_groups = sat_count(job.ns_groups, 16);
@@ -756,7 +814,6 @@ struct Model::State {
             cmp.push_back(rec);
             set_irq(0, cycle);
         }
-        cmp_changed = cycle;
     }
 
     void set_irq(int bit, uint64_t cycle) {
@@ -1081,7 +1138,6 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
     case kRegCmpPop:
         if (strb != 0 && !s.cmp.empty()) {
             s.cmp.pop_front();
-            s.cmp_changed = cycle;
         }
         break;
     case kRegDControl:
@@ -1264,13 +1320,15 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             s.fail("read WIN_STATUS has reserved bits set");
         }
         break;
-    case kRegCmpLevel:
-        if (s.recent(s.cmp_changed)) {
-            expect("CMP_LEVEL", data, s.cmp.empty() ? 0 : s.cmp.size() - 1, s.cmp.size() + 1);
-        } else {
-            exact("CMP_LEVEL", uint32_t(s.cmp.size()));
+    case kRegCmpLevel: {
+        // A record may take race_cycles to show after its end-of-job beat
+        uint32_t settled = 0;
+        for (const Completion& rec : s.cmp) {
+            settled += s.recent(rec.written) ? 0 : 1;
         }
+        expect("CMP_LEVEL", data, settled, s.cmp.size());
         break;
+    }
     case kRegCmpHead:
     case kRegCmpCycles:
     case kRegCmpSat:
@@ -1279,10 +1337,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         if (addr == kRegCmpHead && !(data >> 31) && data != 0) {
             s.fail("read CMP_HEAD = " + hex(data) + " without the valid bit, expected zero");
         }
-        if (s.recent(s.cmp_changed)) {
-            break;
-        }
-        if (s.cmp.empty()) {
+        if (s.cmp.empty() || (data == 0 && s.recent(s.cmp.front().written))) {
             exact("completion register with an empty FIFO", 0);
             break;
         }
@@ -1357,20 +1412,16 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             if (tag == win.tag || !s.is_live(p, tag)) {
                 Job* next = s.port_head(p);
                 if (next != nullptr && !next->ended && !next->port[p].first) {
-                    next->stray_max++;
-                    next->stray_min += next->admitted ? 1 : 0;
                     res.tag = next->d.tag;
                 }
+                s.count_stray(p, true);
                 res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                 return res;
             }
             s.close_window(p, cycle, false);
         } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
             // WIN_CLOSE may not have reached the port yet
-            Job* next = s.port_head(p);
-            if (next != nullptr && !next->ended && !next->port[p].first) {
-                next->stray_max++;
-            }
+            s.count_stray(p, false);
             res.fate = InFate::kDropped;
             return res;
         }

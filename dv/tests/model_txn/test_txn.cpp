@@ -690,6 +690,10 @@ void test_port_errors(std::mt19937_64& rng) {
     host.push(b, hmd::kRsnNone);
     r = host.send(hmd::kPortCe, db.ce[0][0]);
     check(r.fate == InFate::kAccepted && r.tag == 21 && host.clean(), "next job's beat closes the CE window");
+
+    // A beat that closes a window does not show admission, so the stray count
+    // is exact only once the job is known admitted
+    host.model.note_admitted(host.cycle, 21);
     r = host.send(hmd::kPortRx, da.rx[0][1]);
     check(r.fate == InFate::kDropped && r.tag == 21, "old beat on RX counted as stray of the head");
     host.tick(20);
