@@ -335,9 +335,9 @@ earlier jobs' own beats cannot close it too soon. A port holds at most one
 window, and a new window replaces an older one. While a window is
 open TREADY stays high, even with no head, so leftover beats never block the
 port. WIN_STATUS shows the open windows, with a tag field of zero while its
-window is closed, and a write to WIN_CLOSE closes them.
-A beat dropped while its port waits for the head's first beat is counted as a
-stray beat of the head. A beat dropped by rules 4 and 5 is not a stray beat.
+window is closed, and a write to WIN_CLOSE closes them up to 8 cycles after
+the slave accepts it. A beat that a window drops can count as a stray beat
+(see Completion records and statistics).
 
 Two limits hold back the input ports. The CE port accepts the first beat of a
 group only while no earlier group is still accumulating its Gram matrix, and
@@ -362,30 +362,90 @@ possibly complete, followed by its end-of-job beat with the status. The data
 beats that do appear are exactly those of the normal output. The first event
 that ends a job sets its status, and ABORT wins over a port error in the same
 cycle. Errors on two ports in the same cycle report the lower-numbered port
-(CE, then RX, then SYM). Other jobs are never affected.
+(CE, then RX, then SYM). An abort reaches the job's ports up to 8 cycles after
+the slave accepts the ABORT write, and a port error found on one port reaches
+the job's other ports up to 8 cycles after the beat. Until then those ports go
+on judging the job's beats. Other jobs are never affected.
 
 Completion records and statistics
 ---------------------------------
 
-When a job's end-of-job beat leaves, its completion record is written to an
-eight-entry FIFO. If the FIFO is full the record is lost and LOST is set.
-While the FIFO is empty the CMP registers read as zero.
+Every pushed job writes exactly one completion record, whether it completed,
+was killed, was dead or ended with a port error. A refused push writes none.
+The record is written to an eight-entry FIFO in the cycle the job's
+end-of-job beat is accepted, and DONE is set. If the FIFO is full the record
+is lost and LOST is set instead. The record shows in CMP_LEVEL and the CMP
+registers within 8 cycles of that beat, so a read that returns its data in
+those 8 cycles may find the FIFO with or without it.
 
-===============  =========================================================
-Statistic        Counted
-===============  =========================================================
-cycles           from the cycle the job is admitted to the cycle its
-                 end-of-job beat is accepted
-saturated        output LLRs clamped to ±127, equalized-symbol parts
-                 clamped to 16 bits, or precoded sample parts (I or Q)
-                 clamped to 16 bits
-near-singular    groups with a clamped pivot whose last beat was output
-groups output    groups whose last beat was output
-port errors      port error events of the job
-stray beats      beats dropped while a port waited for the job's first beat
-===============  =========================================================
+CMP_HEAD and the statistics registers show the oldest record and read as zero
+while the FIFO is empty. A write to CMP_POP drops the oldest record, and every
+read that the slave accepts after the write's response shows the next one.
 
-Counters saturate at their full-scale value.
+==============  =================  ==========================================
+Statistic       Field              Counted
+==============  =================  ==========================================
+cycles          CMP_CYCLES         the cycle the end-of-job beat is accepted
+                                   minus the cycle the job was admitted
+saturated       CMP_SAT            LLRs, equalized-symbol parts and precoded
+                                   sample parts clamped by the output
+                                   rounding, in the data beats the job
+                                   outputs
+near-singular   CMP_GROUPS[15:0]   groups whose last data beat was output
+                                   with NS set
+groups output   CMP_GROUPS[31:16]  groups whose last data beat was output
+port errors     CMP_ERRORS[15:0]   port errors found against the job by rules
+                                   3 to 5 of the input port rules
+stray beats     CMP_ERRORS[31:16]  beats dropped by a discard window while
+                                   the job was the port's head and had taken
+                                   no beat on that port
+==============  =================  ==========================================
+
+Each count is taken in the cycle its beat is accepted, and every counter
+stops with the end-of-job beat and saturates at its full-scale value (2^32 - 1 for CMP_CYCLES and CMP_SAT, 65535
+for the 16-bit fields).
+
+The saturated and group counts cover only the data beats that leave the
+block, so a killed or error-ended job counts the prefix of its output that
+appeared, and a group cut short counts in neither group field. A clamp is
+counted as the arithmetic chapter defines it: an LLR whose rounded value lay
+outside ±127, a part (I or Q) of an equalized symbol of a layer below L that
+sat16 clamped, or a part of a precoded sample of an enabled antenna that sat16
+clamped. Clamps inside the weight build and the Jacobi iterations are not
+counted, so a Jacobi job counts its output stage exactly as an exact-mode job
+does.
+
+A port error ends its job, so a job that completes counts none and a job that
+ends with a port error normally counts one. Because the end reaches the job's
+other ports up to 8 cycles later (see Abort and kill), an error that another
+port finds in that time is counted as well. A job therefore counts at most one
+error per port it uses.
+
+A job becomes a port's head once it has been admitted and every earlier job
+that uses the port has finished or ended there. It stops being the head when
+the port accepts its first beat or when it ends. A beat dropped by rules 4 and
+5 is not a stray beat, and a dead job counts none.
+
+The cycle a job is admitted, and the cycle an abort, another port's error or a
+WIN_CLOSE write reaches a port, are not shown at the ports. The testbench
+therefore holds CMP_CYCLES, the port errors and the stray count to the bounds
+below and checks every other field exactly.
+
+- The job is admitted after the cycle of its push and no later than the first
+  cycle in which the ports show it admitted. They show it by a beat of the job
+  accepted while no discard window is open on that port, an output beat of the
+  job, a QUEUE_LEVEL or STATUS read that counts it out of the queue, or a later
+  push that fitted in the queue only because the job had left it.
+- The error that ended the job surely counts. An error that another port
+  finds within 8 cycles of the end may count, and so may an error found within
+  8 cycles of an ABORT write, whichever status the job ends with.
+- A dropped beat surely counts for the job if the job is known to be admitted
+  and no earlier job on the port ended by an abort or another port's error in
+  the 8 cycles before. It may count in every cycle in which the job may be the
+  head, which includes the cycles before its admission is shown and the 8
+  cycles after it ends by an abort or another port's error. A beat that carries
+  the tag of a window closed by WIN_CLOSE in the 8 cycles before may or may not
+  have been dropped.
 
 Reset
 -----

@@ -801,7 +801,9 @@ struct Model::State {
         rec.saturated = job.saturated;
         rec.ns_groups = sat_count(job.ns_groups, 16);
         rec.groups_out = sat_count(job.groups_out, 16);
-        rec.port_errors_min = sat_count(job.port_errors_min, 16);
+        // A status of a port error means that error ended the job
+        const uint32_t ended_by_error = status >= kStTag ? 1 : 0;
+        rec.port_errors_min = sat_count(std::max(job.port_errors_min, ended_by_error), 16);
         rec.port_errors_max = sat_count(job.port_errors_max, 16);
         rec.stray_min = sat_count(job.stray_min, 16);
         rec.stray_max = sat_count(job.stray_max, 16);
