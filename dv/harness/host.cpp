@@ -214,12 +214,24 @@ void Host::service() {
       bench_->error("completion record of tag " + std::to_string(head & 0xFF) + " with no end-of-job beat seen");
       continue;
     }
-    JobRun* job = ended_.front();
-    ended_.pop_front();
     const int tag = int(head & 0xFF);
     const int status = int((head >> 8) & 0xF);
-    if (tag != job->spec.tag || status != job->status || ((head >> 12) & 1) != uint32_t(job->spec.downlink)) {
-      if (lost_allowed_) continue;
+    auto matches = [&](const JobRun* run) {
+      return tag == run->spec.tag && status == run->status && ((head >> 12) & 1) == uint32_t(run->spec.downlink);
+    };
+
+    // A lost record leaves its end-of-job beat unmatched, and only then may a
+    // record skip ahead
+    if (lost_allowed_) {
+      auto found = std::find_if(ended_.begin(), ended_.end(), matches);
+      if (found != ended_.end()) {
+        records_lost_ += int(found - ended_.begin());
+        ended_.erase(ended_.begin(), found);
+      }
+    }
+    JobRun* job = ended_.front();
+    ended_.pop_front();
+    if (!matches(job)) {
       char text[160];
       std::snprintf(text, sizeof(text),
                     "completion record tag %d status %d, but the oldest end-of-job beat was tag %d status %d", tag,
@@ -243,6 +255,20 @@ void Host::service() {
                     " exceeds the LLRs seen at +-127 (" + std::to_string(job->llr_saturated) + ")");
     }
   }
+}
+
+void Host::finish_records() {
+  if (bench_->stopped()) return;
+  if (!live_.empty()) {
+    std::string tags;
+    for (const auto& entry : live_) tags += " " + std::to_string(entry.first);
+    bench_->error("the test ended with no end-of-job beat from tags" + tags);
+  }
+  bench_->run(16);
+  service();
+  if (!ended_.empty()) bench_->error(std::to_string(ended_.size()) + " end-of-job beats without a record");
+  std::printf("[%s] %d completion records read and checked, %d lost\n", bench_->options().test.c_str(),
+              records_checked_, records_lost_);
 }
 
 bool Host::wait_room(size_t jobs, uint64_t limit) {

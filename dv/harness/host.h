@@ -100,9 +100,16 @@ class Host : public Observer {
   // Completion records, checked against the end-of-job beats seen
   void service();
   int records_checked() const { return records_checked_; }
+  int records_lost() const { return records_lost_; }
+
+  // Reads the records left at the end of a test; every job must have one
+  void finish_records();
   void expect_lost_records(bool on) { lost_allowed_ = on; }
   void hold_records(bool on) { hold_records_ = on; }
-  void forget_ended() { ended_.clear(); }
+  void forget_ended() {
+    records_lost_ += int(ended_.size());
+    ended_.clear();
+  }
   size_t ended_unread() const { return ended_.size(); }
   size_t live_count() const { return live_.size(); }
 
@@ -139,6 +146,7 @@ class Host : public Observer {
   int next_tag_ = 1;
   int last_reason_ = 0;
   int records_checked_ = 0;
+  int records_lost_ = 0;
   bool lost_allowed_ = false;
   bool hold_records_ = false;
   int serial_ = 0;

@@ -17,5 +17,6 @@ int main(int argc, char** argv) {
   tb::Bench bench(argc, argv, options);
   tb::Host host(&bench);
   const std::string summary = entry->body(bench, host);
+  host.finish_records();
   return bench.finish(summary);
 }
