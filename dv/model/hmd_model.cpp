@@ -144,6 +144,8 @@ struct Job {
     uint64_t end_cycle = 0;
     uint64_t abort_cycle = kNever;
     int end_port = -1;        // port of the error that ended the job
+    uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
+    int maybe_tag_port = -1;
 
     PortProgress port[kInPorts];
 
@@ -183,6 +185,8 @@ struct Window {
     uint64_t changed = kNever;   // cycle of the last open or close
     int closed_tag = -1;       // tag of the window closed by WIN_CLOSE last
     uint64_t closed_at = kNever;
+    uint64_t close_write = kNever;   // cycle of the last WIN_CLOSE write
+    bool doubtful = false;           // opened while a WIN_CLOSE was in flight
 };
 
 struct IrqBit {
@@ -400,6 +404,7 @@ struct Model::State {
             win.open = true;
             win.tag = job.d.tag;
             win.changed = cycle;
+            win.doubtful = recent_at(cycle, win.close_write);
         }
     }
 
@@ -445,8 +450,25 @@ struct Model::State {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
         }
+        if (by_write) {
+            win.close_write = cycle;
+        }
         win.open = false;
+        win.doubtful = false;
         win.changed = cycle;
+    }
+
+    // A beat that the block may have judged where the model drops it, because
+    // a WIN_CLOSE may have reached the port first. It would end the head with
+    // TAG, which only the head's end-of-job beat can tell.
+    void maybe_tag_end(int p, int tag, uint64_t cycle) {
+        Job* head = port_head(p);
+        if (head != nullptr && !head->ended && head->d.tag != tag && head->maybe_tag_cycle == kNever) {
+            head->allowed |= 1u << kStTag;
+            head->port_errors_max++;
+            head->maybe_tag_cycle = cycle;
+            head->maybe_tag_port = p;
+        }
     }
 
     // A dead job's tag stays live until it leaves the queue. Once admitted,
@@ -491,13 +513,27 @@ struct Model::State {
             if (pp.first) {
                 return;
             }
+            if (!job.ended && job.maybe_tag_cycle != kNever) {
+                // Perhaps ended by a beat after WIN_CLOSE, in which case the
+                // next job holds the port
+                job.stray_max++;
+                ahead_racing = true;
+                continue;
+            }
             if (!job.ended) {
                 job.stray_max++;
                 job.stray_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
-            } else if (racing) {
+                return;
+            }
+            if (racing) {
                 job.stray_max++;
             }
-            return;
+
+            // A dead job may leave the queue, and pass the port on, unseen
+            if (size_t(job.index) >= admit_limit()) {
+                return;
+            }
+            ahead_racing = true;
         }
     }
 
@@ -818,7 +854,7 @@ struct Model::State {
         // A status of a port error means that error ended the job
         const uint32_t ended_by_error = status >= kStTag ? 1 : 0;
         rec.port_errors_min = sat_count(std::max(job.port_errors_min, ended_by_error), 16);
-        rec.port_errors_max = sat_count(job.port_errors_max, 16);
+        rec.port_errors_max = sat_count(std::max(job.port_errors_max, ended_by_error), 16);
         rec.stray_min = sat_count(job.stray_min, 16);
         rec.stray_max = sat_count(job.stray_max, 16);
         rec.written = cycle;
@@ -969,7 +1005,7 @@ struct Model::State {
             const Window& win = window[p];
             bool nominal = win.open && win.tag == tag;
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
-                          (win.open && win.tag == tag && recent(win.changed));
+                          (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
             window_maybe = window_maybe || nominal || racing || waiting;
@@ -1319,7 +1355,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed)) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful) {
                 continue;
             }
             if (open != win.open) {
@@ -1427,7 +1463,10 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
                 if (next != nullptr && !next->ended && !next->port[p].first) {
                     res.tag = next->d.tag;
                 }
-                s.count_stray(p, true);
+                s.count_stray(p, !win.doubtful);
+                if (win.doubtful) {
+                    s.maybe_tag_end(p, tag, cycle);
+                }
                 res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                 return res;
             }
@@ -1435,6 +1474,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
         } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
             // WIN_CLOSE may not have reached the port yet
             s.count_stray(p, false);
+            s.maybe_tag_end(p, tag, cycle);
             res.fate = InFate::kDropped;
             return res;
         }
@@ -1524,6 +1564,10 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         }
 
         bool at_boundary = job->consumed == 0 || job->out[job->consumed - 1].element_end;
+        if (!job->ended && status == kStTag && job->maybe_tag_cycle != kNever) {
+            s.end_job(*job, kStTag, job->maybe_tag_cycle, job->maybe_tag_port);
+            job->port_errors_max--;
+        }
         if (!job->ended) {
             if (status != kStOk || !job->output_complete()) {
                 s.fail(who + " ended with " + status_name(status) + " after " +
