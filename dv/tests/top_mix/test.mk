@@ -5,7 +5,7 @@ include dv/harness/harness.mk
 
 # Sequences of seed 81 that fail are left out of top_mix and run together in
 # top_mix_known, which dv/tests/known_failing.txt lists with the reasons
-top_mix_known := 0,1,4,7,8,9,10,13,14,17,20,21
+top_mix_known := 21
 
 $(eval $(call hmd_top_test,top_mix,+test=mix +seed=81 +verilator+seed+81 +sequences=24 +skip=$(top_mix_known)))
 $(eval $(call hmd_top_test,top_mix_known,+test=mix +seed=81 +verilator+seed+81 +sequence=$(top_mix_known)))
