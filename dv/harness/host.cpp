@@ -198,10 +198,10 @@ void Host::service() {
   const int level = int(read(hmd::kRegCmpLevel) & 0xF);
   for (int i = 0; i < level && !bench_->stopped(); ++i) {
     const uint32_t head = read(hmd::kRegCmpHead);
-    read(hmd::kRegCmpCycles);
+    const uint32_t cycles = read(hmd::kRegCmpCycles);
     const uint32_t saturated = read(hmd::kRegCmpSat);
     const uint32_t groups = read(hmd::kRegCmpGroups);
-    read(hmd::kRegCmpErrors);
+    const uint32_t errors = read(hmd::kRegCmpErrors);
     write(hmd::kRegCmpPop, 1);
     records_checked_++;
 
@@ -239,6 +239,11 @@ void Host::service() {
       bench_->error(text);
       continue;
     }
+    job->record = true;
+    job->record_cycles = cycles;
+    job->record_saturated = saturated;
+    job->record_groups = groups;
+    job->record_errors = errors;
     if ((groups >> 16) != job->groups_out || (groups & 0xFFFF) != job->ns_groups) {
       char text[160];
       std::snprintf(text, sizeof(text),

@@ -42,6 +42,13 @@ struct JobRun {
   bool eoj = false;
   int status = -1;
   uint64_t eoj_cycle = 0;
+
+  // Completion record as read
+  bool record = false;
+  uint32_t record_cycles = 0;
+  uint32_t record_saturated = 0;
+  uint32_t record_groups = 0;
+  uint32_t record_errors = 0;
   uint64_t llr_count = 0;
   uint64_t llr_saturated = 0;
   uint64_t sign_checked = 0;

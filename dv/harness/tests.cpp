@@ -1141,6 +1141,7 @@ const TestEntry kTests[] = {
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
+    {"stats", test_stats, "completion records of waiting, dead and error-ended jobs"},
 };
 
 }  // namespace

@@ -28,6 +28,8 @@ std::string test_reconfig(Bench& bench, Host& host);
 std::string test_downlink(Bench& bench, Host& host);
 std::string test_dl_accuracy(Bench& bench, Host& host);
 std::string test_dl_throughput(Bench& bench, Host& host);
+// Completion statistics
+std::string test_stats(Bench& bench, Host& host);
 
 void list_tests();
 
