@@ -222,12 +222,17 @@ void Host::service() {
 
     // A lost record leaves its end-of-job beat unmatched, and only then may a
     // record skip ahead
+    drop_lost();
     if (lost_allowed_) {
       auto found = std::find_if(ended_.begin(), ended_.end(), matches);
       if (found != ended_.end()) {
         records_lost_ += int(found - ended_.begin());
         ended_.erase(ended_.begin(), found);
       }
+    }
+    if (ended_.empty()) {
+      bench_->error("completion record of tag " + std::to_string(tag) + " with no end-of-job beat left to match");
+      continue;
     }
     JobRun* job = ended_.front();
     ended_.pop_front();
@@ -262,6 +267,21 @@ void Host::service() {
   }
 }
 
+// Drops the end-of-job beats, oldest first, whose records the model saw lost
+// to a full FIFO
+void Host::drop_lost() {
+  const std::vector<hmd::Completion>& lost = bench_->model().lost_records();
+  while (!ended_.empty()) {
+    const JobRun* job = ended_.front();
+    const bool gone = std::any_of(lost.begin(), lost.end(), [&](const hmd::Completion& record) {
+      return record.tag == job->spec.tag && record.written == job->eoj_cycle;
+    });
+    if (!gone) return;
+    ended_.pop_front();
+    records_lost_++;
+  }
+}
+
 void Host::finish_records() {
   if (bench_->stopped()) return;
   if (!live_.empty()) {
@@ -271,6 +291,7 @@ void Host::finish_records() {
   }
   bench_->run(16);
   service();
+  drop_lost();
   if (!ended_.empty()) bench_->error(std::to_string(ended_.size()) + " end-of-job beats without a record");
   std::printf("[%s] %d completion records read and checked, %d lost\n", bench_->options().test.c_str(),
               records_checked_, records_lost_);
@@ -324,6 +345,7 @@ bool Host::drain(uint64_t limit) {
   read(hmd::kRegQueueLevel);
   read(hmd::kRegCmpLevel);
   read(hmd::kRegWinStatus);
+  drop_lost();
   if (!ended_.empty()) bench_->error(std::to_string(ended_.size()) + " end-of-job beats without a record");
   return !bench_->stopped();
 }

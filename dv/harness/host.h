@@ -142,6 +142,7 @@ class Host : public Observer {
 
  private:
   bool wait_op(const OpPtr& op);
+  void drop_lost();
   void check_signs(JobRun* job, const hmd::Beat& beat, int group);
   void check_tx(JobRun* job, const hmd::Beat& beat);
 

@@ -225,6 +225,7 @@ struct Model::State {
 
     Window window[kInPorts];
     std::deque<Completion> cmp;
+    std::vector<Completion> lost;
 
     std::vector<std::string> errors;
     std::string last_error;
@@ -859,6 +860,7 @@ struct Model::State {
         rec.stray_max = sat_count(job.stray_max, 16);
         rec.written = cycle;
         if (int(cmp.size()) == kCmpDepth) {
+            lost.push_back(rec);
             error_lost = true;
             error_lost_changed = cycle;
             set_irq(3, cycle);
@@ -1491,12 +1493,15 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             return res;
         }
         // A beat that a window let in ahead of a queued dead job waits for it
-        // to leave the queue, and its window then drops the beat
-        if (head->dead && !head->admitted && window_ready && size_t(head->index) >= s.admit_limit()) {
+        // to leave the queue, and its window then drops the beat. Dead jobs
+        // open windows at moments the ports do not show, so the beat of a
+        // dead job proves nothing about admission.
+        const bool dead_waiting = head->dead && !head->admitted;
+        if (dead_waiting && (window_ready || size_t(head->index) >= s.admit_limit())) {
             res.fate = InFate::kDropped;
             return res;
         }
-        s.commit_admission(size_t(head->index), cycle, !window_ready);
+        s.commit_admission(size_t(head->index), cycle, !window_ready && !dead_waiting);
         if (head->ended) {
             s.reach(p, cycle);
             continue;
@@ -1730,6 +1735,10 @@ void Model::note_admitted(uint64_t cycle, int tag) {
 
 std::vector<Completion> Model::completions() const {
     return std::vector<Completion>(state_->cmp.begin(), state_->cmp.end());
+}
+
+const std::vector<Completion>& Model::lost_records() const {
+    return state_->lost;
 }
 
 const std::string& Model::last_error() const {

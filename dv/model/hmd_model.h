@@ -252,6 +252,9 @@ public:
     // Completion records written and not yet popped, oldest first
     std::vector<Completion> completions() const;
 
+    // Records lost to a full FIFO since reset, oldest first
+    const std::vector<Completion>& lost_records() const;
+
     // Diagnostics
     const std::string& last_error() const;
     const std::vector<std::string>& errors() const;
