@@ -1465,18 +1465,20 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
                 if (next != nullptr && !next->ended && !next->port[p].first) {
                     res.tag = next->d.tag;
                 }
-                s.count_stray(p, !win.doubtful);
                 if (win.doubtful) {
                     s.maybe_tag_end(p, tag, cycle);
                 }
+                s.count_stray(p, !win.doubtful);
                 res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                 return res;
             }
             s.close_window(p, cycle, false);
         } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
-            // WIN_CLOSE may not have reached the port yet
-            s.count_stray(p, false);
+            // WIN_CLOSE may not have reached the port yet. If it has, the
+            // beat ends the head with TAG and is then dropped as a stray beat
+            // of the next job.
             s.maybe_tag_end(p, tag, cycle);
+            s.count_stray(p, false);
             res.fate = InFate::kDropped;
             return res;
         }
