@@ -445,9 +445,9 @@ below and checks every other field exactly.
   and no earlier job on the port ended by an abort or another port's error in
   the 8 cycles before. It may count in every cycle in which the job may be the
   head, which includes the cycles before its admission is shown and the 8
-  cycles after it ends by an abort or another port's error. A beat that carries
-  the tag of a window closed by WIN_CLOSE in the 8 cycles before may or may not
-  have been dropped.
+  cycles after it ends by an abort or another port's error. A beat that a
+  window closed by WIN_CLOSE in the 8 cycles before would have dropped may or
+  may not have been dropped.
 
 Reset
 -----

@@ -494,7 +494,7 @@ struct Model::State {
     // drops that surely counted and those that may have counted. With sure
     // clear the drop itself may not have happened, as for a beat that meets a
     // WIN_CLOSE in flight.
-    void count_stray(int p, bool sure) {
+    void count_stray(int p, bool sure, bool past_dead = false) {
         bool ahead_racing = false;
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
@@ -531,7 +531,7 @@ struct Model::State {
             }
 
             // A dead job may leave the queue, and pass the port on, unseen
-            if (size_t(job.index) >= admit_limit()) {
+            if (!past_dead && size_t(job.index) >= admit_limit()) {
                 return;
             }
             ahead_racing = true;
@@ -1473,7 +1473,8 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
                 return res;
             }
             s.close_window(p, cycle, false);
-        } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
+        } else if (win.closed_tag >= 0 && s.recent(win.closed_at) &&
+                   (tag == win.closed_tag || !s.is_live(p, tag))) {
             // WIN_CLOSE may not have reached the port yet. If it has, the
             // beat ends the head with TAG and is then dropped as a stray beat
             // of the next job.
@@ -1494,12 +1495,14 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             res.fate = InFate::kIllegal;
             return res;
         }
-        // A beat that a window let in ahead of a queued dead job waits for it
-        // to leave the queue, and its window then drops the beat. Dead jobs
-        // open windows at moments the ports do not show, so the beat of a
-        // dead job proves nothing about admission.
+        // A beat of a queued dead job that a window let in waits for the job
+        // to leave the queue, and its window then drops the beat. A later
+        // job's beat closes that window instead and is judged. Dead jobs open
+        // windows at moments the ports do not show, so neither beat proves
+        // anything about admission.
         const bool dead_waiting = head->dead && !head->admitted;
-        if (dead_waiting && (window_ready || size_t(head->index) >= s.admit_limit())) {
+        if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= s.admit_limit())) {
+            s.count_stray(p, false, true);
             res.fate = InFate::kDropped;
             return res;
         }
