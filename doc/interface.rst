@@ -376,9 +376,10 @@ Every pushed job writes exactly one completion record, whether it completed,
 was killed, was dead or ended with a port error. A refused push writes none.
 The record is written to an eight-entry FIFO in the cycle the job's
 end-of-job beat is accepted, and DONE is set. If the FIFO is full the record
-is lost and LOST is set instead. The record shows in CMP_LEVEL and the CMP
-registers within 8 cycles of that beat, so a read that returns its data in
-those 8 cycles may find the FIFO with or without it.
+is lost and LOST is set instead. The record, DONE, LOST and JOB_ERROR show in
+the registers and on ``irq`` within 8 cycles of that beat, so a read that
+returns its data in those 8 cycles may find them either way, and a write of
+one to IRQ_STATUS in those 8 cycles may leave the bit set.
 
 CMP_HEAD and the statistics registers show the oldest record and read as zero
 while the FIFO is empty. A write to CMP_POP drops the oldest record, and every

@@ -192,6 +192,8 @@ struct Window {
 struct IrqBit {
     bool value = false;
     uint64_t changed = kNever;
+    uint64_t set_at = kNever;
+    bool maybe = false;   // a clear that may have come before the set it meant to clear
 };
 
 struct Model::State {
@@ -870,9 +872,12 @@ struct Model::State {
         }
     }
 
+    // A cause is set up to race_cycles after its event
     void set_irq(int bit, uint64_t cycle) {
         irq[bit].value = true;
+        irq[bit].maybe = false;
         irq[bit].changed = cycle;
+        irq[bit].set_at = cycle;
     }
 
     // Register decode
@@ -1148,8 +1153,10 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
     case kRegIrqStatus:
         for (int bit = 0; bit < 4; bit++) {
             if ((data & mask) >> bit & 1) {
-                s.irq[bit].value = false;
-                s.irq[bit].changed = cycle;
+                IrqBit& b = s.irq[bit];
+                b.maybe = s.recent(b.set_at);
+                b.value = false;
+                b.changed = cycle;
             }
         }
         break;
@@ -1310,7 +1317,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (int bit = 0; bit < 4; bit++) {
             const IrqBit& b = s.irq[bit];
             bool got = (data >> bit) & 1;
-            if (got != b.value && !s.recent(b.changed)) {
+            if (got != b.value && !s.recent(b.changed) && !b.maybe) {
                 s.fail("read IRQ_STATUS bit " + std::to_string(bit) + " = " + std::to_string(got));
             }
         }
@@ -1649,7 +1656,7 @@ bool Model::irq_allowed(uint64_t cycle, bool level) const {
     for (int bit = 0; bit < 4; bit++) {
         const IrqBit& b = s.irq[bit];
         bool enabled = (s.irq_enable >> bit) & 1;
-        bool loose = s.recent_at(cycle, b.changed);
+        bool loose = s.recent_at(cycle, b.changed) || b.maybe;
         if (enabled && b.value && !loose) {
             must = true;
         }

@@ -1099,6 +1099,99 @@ void test_completion_fifo(std::mt19937_64& rng) {
     check(host.model.outstanding().empty() && host.clean(), "nothing owed after the output");
 }
 
+// Completion statistics against the bounds of the moments the ports hide
+void test_statistics(std::mt19937_64& rng) {
+    std::printf("completion statistics\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    // Admission lies after the push and by the first beat taken outside a window
+    Job a = base_job(80);
+    JobData da = make_data(a, rng);
+    host.push(a, hmd::kRsnNone);
+    const uint64_t pushed = host.cycle;
+    host.tick(5);
+    const uint64_t first = host.cycle + 1;
+    host.send_job(da);
+    host.drain();
+    const uint64_t ended = host.model.completions().front().written;
+    check(host.read(hmd::kRegCmpCycles, uint32_t(ended - first)) &&
+              host.read(hmd::kRegCmpCycles, uint32_t(ended - pushed - 1)) && host.clean(),
+          "cycles from the first beat and from the cycle after the push allowed");
+    host.read(hmd::kRegCmpCycles, uint32_t(ended - first - 1));
+    check(host.flagged(), "admission after the first beat flagged");
+    host.read(hmd::kRegCmpCycles, uint32_t(ended - pushed));
+    check(host.flagged(), "admission in the cycle of the push flagged");
+    host.pop();
+
+    // Stray beats of a waiting head, of a killed head and of the job behind it
+    Job x = base_job(81);
+    Job y = base_job(82);
+    Job z = base_job(83);
+    JobData dx = make_data(x, rng);
+    JobData dy = make_data(y, rng);
+    JobData dz = make_data(z, rng);
+    host.push(x, hmd::kRsnNone);
+    host.push(y, hmd::kRsnNone);
+    host.push(z, hmd::kRsnNone);
+    Beat foreign = dx.ce[0][0];
+    foreign.user = (foreign.user & ~0xFFu) | 99;
+    host.send(hmd::kPortCe, foreign);
+    host.send_all(hmd::kPortCe, dy.ce[0]);
+    host.send_all(hmd::kPortCe, dz.ce[0]);
+    host.quiet();
+    host.send_all(hmd::kPortRx, dx.rx[0], 3);
+    host.write(hmd::kRegAbort, 82);
+    host.send_all(hmd::kPortRx, std::vector<Beat>(dx.rx[0].begin() + 3, dx.rx[0].begin() + 5));
+    host.quiet();
+    host.send_all(hmd::kPortRx, std::vector<Beat>(dx.rx[0].begin() + 5, dx.rx[0].begin() + 9));
+    host.send_all(hmd::kPortRx, dz.rx[0]);
+    host.drain();
+    check(host.model.outstanding().empty() && host.model.completions().size() == 3 && host.clean(),
+          "ended, killed and waiting jobs retire");
+    check(host.read(hmd::kRegCmpHead, 81 | (hmd::kStTag << 8) | (1u << 31)) &&
+              host.read(hmd::kRegCmpErrors, 1) && host.clean(),
+          "job ended on its first beat counts one port error");
+    host.pop();
+    // The foreign beat itself may count too, because the job's admission was
+    // not shown when it was dropped
+    check(host.read(hmd::kRegCmpErrors, 3u << 16) && host.read(hmd::kRegCmpErrors, 6u << 16) && host.clean(),
+          "killed head counts the sure drops and may count those before the abort arrives");
+    host.read(hmd::kRegCmpErrors, 2u << 16);
+    check(host.flagged(), "killed head short of its sure drops flagged");
+    host.read(hmd::kRegCmpErrors, 7u << 16);
+    check(host.flagged(), "killed head counting a drop after the race flagged");
+    host.pop();
+    check(host.read(hmd::kRegCmpErrors, 4u << 16) && host.read(hmd::kRegCmpErrors, 6u << 16) && host.clean(),
+          "next head counts the drops after the race and may count those in it");
+    host.read(hmd::kRegCmpErrors, 3u << 16);
+    check(host.flagged(), "next head short of its sure drops flagged");
+    host.pop();
+
+    // A write of one to IRQ_STATUS racing a new cause may leave it set
+    host.write(hmd::kRegIrqStatus, 0xF);
+    host.write(hmd::kRegIrqEnable, hmd::kIrqDone);
+    Job w = base_job(84);
+    JobData dw = make_data(w, rng);
+    host.push(w, hmd::kRsnNone);
+    host.send_job(dw);
+    host.drain(int(host.model.expected(hmd::kOutLlr).size()) - 1);
+    Beat done;
+    done.last = true;
+    done.user = 84u | (1u << hmd::kUserEojBit);
+    host.tick();
+    host.model.output(host.cycle, hmd::kOutLlr, done);
+    host.write(hmd::kRegIrqStatus, hmd::kIrqDone);
+    host.quiet();
+    host.tick(20);
+    check(host.model.irq_allowed(host.cycle, true) && host.model.irq_allowed(host.cycle, false) &&
+              host.read(hmd::kRegIrqStatus, hmd::kIrqDone) && host.clean(),
+          "DONE cleared right after its end-of-job beat may stay set");
+    host.write(hmd::kRegIrqStatus, hmd::kIrqDone);
+    host.quiet();
+    check(!host.model.irq_allowed(host.cycle, true) && host.clean(), "a later clear is certain");
+}
+
 // Random job mix played back through the model's own expectation
 void test_random_mix(std::mt19937_64& rng) {
     std::printf("random job mix\n");
@@ -1749,6 +1842,7 @@ int main() {
     test_window_order(rng);
     test_dead_job_and_reset(rng);
     test_completion_fifo(rng);
+    test_statistics(rng);
     test_random_mix(rng);
     test_pipelined_mix(rng);
     test_downlink_data(rng);
