@@ -1385,6 +1385,9 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             settled += s.recent(rec.written) ? 0 : 1;
         }
         expect("CMP_LEVEL", data, settled, s.cmp.size());
+        for (size_t i = 0; i < s.cmp.size() && i < data; i++) {
+            s.cmp[i].shown = true;
+        }
         break;
     }
     case kRegCmpHead:
@@ -1395,11 +1398,12 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         if (addr == kRegCmpHead && !(data >> 31) && data != 0) {
             s.fail("read CMP_HEAD = " + hex(data) + " without the valid bit, expected zero");
         }
-        if (s.cmp.empty() || (data == 0 && s.recent(s.cmp.front().written))) {
+        if (s.cmp.empty() || (data == 0 && !s.cmp.front().shown && s.recent(s.cmp.front().written))) {
             exact("completion register with an empty FIFO", 0);
             break;
         }
-        const Completion& rec = s.cmp.front();
+        Completion& rec = s.cmp.front();
+        rec.shown = rec.shown || addr == kRegCmpHead;
         if (addr == kRegCmpHead) {
             exact("CMP_HEAD", uint32_t(rec.tag) | (uint32_t(rec.status) << 8) |
                                   (uint32_t(rec.downlink) << 12) | (1u << 31));

@@ -191,6 +191,7 @@ struct Completion {
     uint32_t stray_min = 0;
     uint32_t stray_max = 0;
     uint64_t written = 0;   // cycle of the end-of-job beat
+    bool shown = false;     // a register read has shown the record in the FIFO
 };
 
 struct ModelConfig {
