@@ -338,7 +338,8 @@ window, and a new window replaces an older one. While a window is
 open TREADY stays high, even with no head, so leftover beats never block the
 port. WIN_STATUS shows the open windows, with a tag field of zero while its
 window is closed, and a write to WIN_CLOSE closes them up to 8 cycles after
-the slave accepts it. A beat that a window drops can count as a stray beat
+the slave accepts it, which can also close a window that opens in those 8
+cycles. A beat that a window drops can count as a stray beat
 (see Completion records and statistics).
 
 Two limits hold back the input ports. The CE port accepts the first beat of a
@@ -404,9 +405,9 @@ stray beats     CMP_ERRORS[31:16]  beats dropped by a discard window while
                                    no beat on that port
 ==============  =================  ==========================================
 
-Each count is taken in the cycle its beat is accepted, and every counter
-stops with the end-of-job beat and saturates at its full-scale value (2^32 - 1 for CMP_CYCLES and CMP_SAT, 65535
-for the 16-bit fields).
+Each count is taken in the cycle its beat is accepted, and every counter stops
+with the end-of-job beat and saturates at its full-scale value (2^32 - 1 for
+CMP_CYCLES and CMP_SAT, 65535 for the 16-bit fields).
 
 The saturated and group counts cover only the data beats that leave the
 block, so a killed or error-ended job counts the prefix of its output that
