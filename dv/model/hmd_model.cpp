@@ -811,7 +811,9 @@ struct Model::State {
     // A job that ended within the race window may still have been alive in
     // the block. Judge the beat as the live job would have, so that its
     // output may run on and its status may be the port error instead.
-    void shadow(int p, const Beat& beat) {
+    // Returns true when the live job would have judged the beat, so that the
+    // model's own drop of it is only possible.
+    bool shadow(int p, const Beat& beat) {
         const int tag = int(beat.user & 0xFF);
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
@@ -820,7 +822,7 @@ struct Model::State {
                 continue;
             }
             if (!pp.closed) {
-                return;
+                return false;
             }
             if (!job.admitted || pp.shadow_done || !recent(job.end_cycle) || job.end_port == p) {
                 continue;
@@ -836,8 +838,9 @@ struct Model::State {
                 advance_port(job, p);
                 take_data(job, p, g, index, beat);
             }
-            return;
+            return true;
         }
+        return false;
     }
 
     // Completion records
@@ -1462,7 +1465,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     const std::string where = std::string(p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM") +
                               " beat tag " + std::to_string(tag);
 
-    s.shadow(p, beat);
+    const bool shadowed = s.shadow(p, beat);
     const bool window_ready = s.window[p].open;
 
     // Each pass either settles the beat or ends one job, so the loop is bounded
@@ -1479,7 +1482,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
                 if (win.doubtful) {
                     s.maybe_tag_end(p, tag, cycle);
                 }
-                s.count_stray(p, !win.doubtful);
+                s.count_stray(p, !win.doubtful && !shadowed);
                 res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                 return res;
             }
