@@ -42,6 +42,13 @@ struct JobRun {
   bool eoj = false;
   int status = -1;
   uint64_t eoj_cycle = 0;
+
+  // Completion record as read
+  bool record = false;
+  uint32_t record_cycles = 0;
+  uint32_t record_saturated = 0;
+  uint32_t record_groups = 0;
+  uint32_t record_errors = 0;
   uint64_t llr_count = 0;
   uint64_t llr_saturated = 0;
   uint64_t sign_checked = 0;
@@ -100,9 +107,16 @@ class Host : public Observer {
   // Completion records, checked against the end-of-job beats seen
   void service();
   int records_checked() const { return records_checked_; }
+  int records_lost() const { return records_lost_; }
+
+  // Reads the records left at the end of a test; every job must have one
+  void finish_records();
   void expect_lost_records(bool on) { lost_allowed_ = on; }
   void hold_records(bool on) { hold_records_ = on; }
-  void forget_ended() { ended_.clear(); }
+  void forget_ended() {
+    records_lost_ += int(ended_.size());
+    ended_.clear();
+  }
   size_t ended_unread() const { return ended_.size(); }
   size_t live_count() const { return live_.size(); }
 
@@ -128,6 +142,7 @@ class Host : public Observer {
 
  private:
   bool wait_op(const OpPtr& op);
+  void drop_lost();
   void check_signs(JobRun* job, const hmd::Beat& beat, int group);
   void check_tx(JobRun* job, const hmd::Beat& beat);
 
@@ -139,6 +154,7 @@ class Host : public Observer {
   int next_tag_ = 1;
   int last_reason_ = 0;
   int records_checked_ = 0;
+  int records_lost_ = 0;
   bool lost_allowed_ = false;
   bool hold_records_ = false;
   int serial_ = 0;

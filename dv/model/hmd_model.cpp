@@ -120,6 +120,7 @@ struct PortProgress {
     bool first = false;      // the job's first beat arrived
     bool finished = false;   // all groups arrived
     bool closed = false;     // the job ended and the port has opened its window
+    uint64_t closed_at = 0;
     bool shadow_done = false;
 };
 
@@ -143,6 +144,8 @@ struct Job {
     uint64_t end_cycle = 0;
     uint64_t abort_cycle = kNever;
     int end_port = -1;        // port of the error that ended the job
+    uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
+    int maybe_tag_port = -1;
 
     PortProgress port[kInPorts];
 
@@ -182,11 +185,15 @@ struct Window {
     uint64_t changed = kNever;   // cycle of the last open or close
     int closed_tag = -1;       // tag of the window closed by WIN_CLOSE last
     uint64_t closed_at = kNever;
+    uint64_t close_write = kNever;   // cycle of the last WIN_CLOSE write
+    bool doubtful = false;           // opened while a WIN_CLOSE was in flight
 };
 
 struct IrqBit {
     bool value = false;
     uint64_t changed = kNever;
+    uint64_t set_at = kNever;
+    bool maybe = false;   // a clear that may have come before the set it meant to clear
 };
 
 struct Model::State {
@@ -220,7 +227,7 @@ struct Model::State {
 
     Window window[kInPorts];
     std::deque<Completion> cmp;
-    uint64_t cmp_changed = kNever;
+    std::vector<Completion> lost;
 
     std::vector<std::string> errors;
     std::string last_error;
@@ -313,7 +320,13 @@ struct Model::State {
     // clear the admission may still be pending, as for a beat that a discard
     // window let in ahead of its job.
     void commit_admission(size_t index, uint64_t cycle, bool check = true) {
-        if (index >= jobs.size() || jobs[index]->admitted) {
+        if (index >= jobs.size()) {
+            return;
+        }
+        if (check) {
+            note_evidence(index, cycle);
+        }
+        if (jobs[index]->admitted) {
             return;
         }
         size_t limit = admit_limit();
@@ -331,6 +344,20 @@ struct Model::State {
         }
         reach_all(cycle);
         admit_dead_run(index + 1, cycle);
+    }
+
+    // The ports show every job up to index admitted by this cycle
+    void note_evidence(size_t index, uint64_t cycle) {
+        for (size_t i = first_live; i <= index && i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            if (job.admitted) {
+                job.admit_latest = std::min(job.admit_latest, cycle);
+            }
+        }
+    }
+
+    bool surely_admitted(const Job& job) const {
+        return job.admitted && job.admit_latest != kNever && job.admit_latest <= now;
     }
 
     // A dead job at the head of the queue is taken as admitted at once while
@@ -375,10 +402,12 @@ struct Model::State {
                 return;
             }
             pp.closed = true;
+            pp.closed_at = cycle;
             Window& win = window[p];
             win.open = true;
             win.tag = job.d.tag;
             win.changed = cycle;
+            win.doubtful = recent_at(cycle, win.close_write);
         }
     }
 
@@ -424,8 +453,25 @@ struct Model::State {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
         }
+        if (by_write) {
+            win.close_write = cycle;
+        }
         win.open = false;
+        win.doubtful = false;
         win.changed = cycle;
+    }
+
+    // A beat that the block may have judged where the model drops it, because
+    // a WIN_CLOSE may have reached the port first. It would end the head with
+    // TAG, which only the head's end-of-job beat can tell.
+    void maybe_tag_end(int p, int tag, uint64_t cycle) {
+        Job* head = port_head(p);
+        if (head != nullptr && !head->ended && head->d.tag != tag && head->maybe_tag_cycle == kNever) {
+            head->allowed |= 1u << kStTag;
+            head->port_errors_max++;
+            head->maybe_tag_cycle = cycle;
+            head->maybe_tag_port = p;
+        }
     }
 
     // A dead job's tag stays live until it leaves the queue. Once admitted,
@@ -440,6 +486,58 @@ struct Model::State {
             }
         }
         return false;
+    }
+
+    // Stray beats
+    //
+    // A beat dropped by a window counts for the port's head while the head has
+    // taken no beat on the port. Admission, and the moment an abort or another
+    // port's error reaches the port, are not visible, so each job keeps the
+    // drops that surely counted and those that may have counted. With sure
+    // clear the drop itself may not have happened, as for a beat that meets a
+    // WIN_CLOSE in flight.
+    void count_stray(int p, bool sure, bool past_dead = false) {
+        bool ahead_racing = false;
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            Job& job = *jobs[i];
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished) {
+                continue;
+            }
+            const bool racing = job.ended && job.end_port != p && recent(job.end_cycle);
+            if (pp.closed) {
+                // An ended job may hold the port until its end arrives there
+                if (racing && !pp.first && pp.closed_at == job.end_cycle) {
+                    job.stray_max++;
+                }
+                ahead_racing = ahead_racing || racing;
+                continue;
+            }
+            if (pp.first) {
+                return;
+            }
+            if (!job.ended && job.maybe_tag_cycle != kNever) {
+                // Perhaps ended by a beat after WIN_CLOSE, in which case the
+                // next job holds the port
+                job.stray_max++;
+                ahead_racing = true;
+                continue;
+            }
+            if (!job.ended) {
+                job.stray_max++;
+                job.stray_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
+                return;
+            }
+            if (racing) {
+                job.stray_max++;
+            }
+
+            // A dead job may leave the queue, and pass the port on, unseen
+            if (!past_dead && size_t(job.index) >= admit_limit()) {
+                return;
+            }
+            ahead_racing = true;
+        }
     }
 
     Job* port_head(int p) {
@@ -713,7 +811,9 @@ struct Model::State {
     // A job that ended within the race window may still have been alive in
     // the block. Judge the beat as the live job would have, so that its
     // output may run on and its status may be the port error instead.
-    void shadow(int p, const Beat& beat) {
+    // Returns true when the live job would have judged the beat, so that the
+    // model's own drop of it is only possible.
+    bool shadow(int p, const Beat& beat) {
         const int tag = int(beat.user & 0xFF);
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
@@ -722,7 +822,7 @@ struct Model::State {
                 continue;
             }
             if (!pp.closed) {
-                return;
+                return false;
             }
             if (!job.admitted || pp.shadow_done || !recent(job.end_cycle) || job.end_port == p) {
                 continue;
@@ -738,8 +838,9 @@ struct Model::State {
                 advance_port(job, p);
                 take_data(job, p, g, index, beat);
             }
-            return;
+            return true;
         }
+        return false;
     }
 
     // Completion records
@@ -748,21 +849,23 @@ struct Model::State {
         rec.tag = job.d.tag;
         rec.status = status;
         rec.downlink = job.d.downlink;
+        // Admission follows the push and precedes the first sign of it at a port
         uint64_t admit_late = std::min(job.admit_latest, cycle);
-        uint64_t slack = uint64_t(config.race_cycles);
-        rec.cycles_max = cycle - job.push_cycle + slack;
-        rec.cycles_min = cycle - admit_late > slack ? cycle - admit_late - slack : 0;
-        rec.cycles_min = std::min<uint64_t>(rec.cycles_min, 0xFFFFFFFFull);
+        rec.cycles_max = cycle > job.push_cycle ? cycle - job.push_cycle - 1 : 0;
+        rec.cycles_min = std::min<uint64_t>(cycle - admit_late, 0xFFFFFFFFull);
         rec.cycles_max = std::min<uint64_t>(rec.cycles_max, 0xFFFFFFFFull);
         rec.saturated = job.saturated;
         rec.ns_groups = sat_count(job.ns_groups, 16);
         rec.groups_out = sat_count(job.groups_out, 16);
-        rec.port_errors_min = sat_count(job.port_errors_min, 16);
-        rec.port_errors_max = sat_count(job.port_errors_max, 16);
+        // A status of a port error means that error ended the job
+        const uint32_t ended_by_error = status >= kStTag ? 1 : 0;
+        rec.port_errors_min = sat_count(std::max(job.port_errors_min, ended_by_error), 16);
+        rec.port_errors_max = sat_count(std::max(job.port_errors_max, ended_by_error), 16);
         rec.stray_min = sat_count(job.stray_min, 16);
         rec.stray_max = sat_count(job.stray_max, 16);
         rec.written = cycle;
         if (int(cmp.size()) == kCmpDepth) {
+            lost.push_back(rec);
             error_lost = true;
             error_lost_changed = cycle;
             set_irq(3, cycle);
@@ -770,12 +873,14 @@ struct Model::State {
             cmp.push_back(rec);
             set_irq(0, cycle);
         }
-        cmp_changed = cycle;
     }
 
+    // A cause is set up to race_cycles after its event
     void set_irq(int bit, uint64_t cycle) {
         irq[bit].value = true;
+        irq[bit].maybe = false;
         irq[bit].changed = cycle;
+        irq[bit].set_at = cycle;
     }
 
     // Register decode
@@ -910,7 +1015,7 @@ struct Model::State {
             const Window& win = window[p];
             bool nominal = win.open && win.tag == tag;
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
-                          (win.open && win.tag == tag && recent(win.changed));
+                          (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
             window_maybe = window_maybe || nominal || racing || waiting;
@@ -1051,8 +1156,10 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
     case kRegIrqStatus:
         for (int bit = 0; bit < 4; bit++) {
             if ((data & mask) >> bit & 1) {
-                s.irq[bit].value = false;
-                s.irq[bit].changed = cycle;
+                IrqBit& b = s.irq[bit];
+                b.maybe = s.recent(b.set_at);
+                b.value = false;
+                b.changed = cycle;
             }
         }
         break;
@@ -1092,7 +1199,6 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
     case kRegCmpPop:
         if (strb != 0 && !s.cmp.empty()) {
             s.cmp.pop_front();
-            s.cmp_changed = cycle;
         }
         break;
     case kRegDControl:
@@ -1214,7 +1320,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (int bit = 0; bit < 4; bit++) {
             const IrqBit& b = s.irq[bit];
             bool got = (data >> bit) & 1;
-            if (got != b.value && !s.recent(b.changed)) {
+            if (got != b.value && !s.recent(b.changed) && !b.maybe) {
                 s.fail("read IRQ_STATUS bit " + std::to_string(bit) + " = " + std::to_string(got));
             }
         }
@@ -1261,7 +1367,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed)) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful) {
                 continue;
             }
             if (open != win.open) {
@@ -1275,13 +1381,18 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             s.fail("read WIN_STATUS has reserved bits set");
         }
         break;
-    case kRegCmpLevel:
-        if (s.recent(s.cmp_changed)) {
-            expect("CMP_LEVEL", data, s.cmp.empty() ? 0 : s.cmp.size() - 1, s.cmp.size() + 1);
-        } else {
-            exact("CMP_LEVEL", uint32_t(s.cmp.size()));
+    case kRegCmpLevel: {
+        // A record may take race_cycles to show after its end-of-job beat
+        uint32_t settled = 0;
+        for (const Completion& rec : s.cmp) {
+            settled += s.recent(rec.written) ? 0 : 1;
+        }
+        expect("CMP_LEVEL", data, settled, s.cmp.size());
+        for (size_t i = 0; i < s.cmp.size() && i < data; i++) {
+            s.cmp[i].shown = true;
         }
         break;
+    }
     case kRegCmpHead:
     case kRegCmpCycles:
     case kRegCmpSat:
@@ -1290,14 +1401,12 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         if (addr == kRegCmpHead && !(data >> 31) && data != 0) {
             s.fail("read CMP_HEAD = " + hex(data) + " without the valid bit, expected zero");
         }
-        if (s.recent(s.cmp_changed)) {
-            break;
-        }
-        if (s.cmp.empty()) {
+        if (s.cmp.empty() || (data == 0 && !s.cmp.front().shown && s.recent(s.cmp.front().written))) {
             exact("completion register with an empty FIFO", 0);
             break;
         }
-        const Completion& rec = s.cmp.front();
+        Completion& rec = s.cmp.front();
+        rec.shown = rec.shown || addr == kRegCmpHead;
         if (addr == kRegCmpHead) {
             exact("CMP_HEAD", uint32_t(rec.tag) | (uint32_t(rec.status) << 8) |
                                   (uint32_t(rec.downlink) << 12) | (1u << 31));
@@ -1356,7 +1465,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     const std::string where = std::string(p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM") +
                               " beat tag " + std::to_string(tag);
 
-    s.shadow(p, beat);
+    const bool shadowed = s.shadow(p, beat);
     const bool window_ready = s.window[p].open;
 
     // Each pass either settles the beat or ends one job, so the loop is bounded
@@ -1368,20 +1477,23 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             if (tag == win.tag || !s.is_live(p, tag)) {
                 Job* next = s.port_head(p);
                 if (next != nullptr && !next->ended && !next->port[p].first) {
-                    next->stray_max++;
-                    next->stray_min += next->admitted ? 1 : 0;
                     res.tag = next->d.tag;
                 }
+                if (win.doubtful) {
+                    s.maybe_tag_end(p, tag, cycle);
+                }
+                s.count_stray(p, !win.doubtful && !shadowed);
                 res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                 return res;
             }
             s.close_window(p, cycle, false);
-        } else if (win.closed_tag == tag && s.recent(win.closed_at)) {
-            // WIN_CLOSE may not have reached the port yet
-            Job* next = s.port_head(p);
-            if (next != nullptr && !next->ended && !next->port[p].first) {
-                next->stray_max++;
-            }
+        } else if (win.closed_tag >= 0 && s.recent(win.closed_at) &&
+                   (tag == win.closed_tag || !s.is_live(p, tag))) {
+            // WIN_CLOSE may not have reached the port yet. If it has, the
+            // beat ends the head with TAG and is then dropped as a stray beat
+            // of the next job.
+            s.maybe_tag_end(p, tag, cycle);
+            s.count_stray(p, false);
             res.fate = InFate::kDropped;
             return res;
         }
@@ -1397,13 +1509,18 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
             res.fate = InFate::kIllegal;
             return res;
         }
-        // A beat that a window let in ahead of a queued dead job waits for it
-        // to leave the queue, and its window then drops the beat
-        if (head->dead && !head->admitted && window_ready && size_t(head->index) >= s.admit_limit()) {
+        // A beat of a queued dead job that a window let in waits for the job
+        // to leave the queue, and its window then drops the beat. A later
+        // job's beat closes that window instead and is judged. Dead jobs open
+        // windows at moments the ports do not show, so neither beat proves
+        // anything about admission.
+        const bool dead_waiting = head->dead && !head->admitted;
+        if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= s.admit_limit())) {
+            s.count_stray(p, false, true);
             res.fate = InFate::kDropped;
             return res;
         }
-        s.commit_admission(size_t(head->index), cycle, !window_ready);
+        s.commit_admission(size_t(head->index), cycle, !window_ready && !dead_waiting);
         if (head->ended) {
             s.reach(p, cycle);
             continue;
@@ -1471,6 +1588,10 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         }
 
         bool at_boundary = job->consumed == 0 || job->out[job->consumed - 1].element_end;
+        if (!job->ended && status == kStTag && job->maybe_tag_cycle != kNever) {
+            s.end_job(*job, kStTag, job->maybe_tag_cycle, job->maybe_tag_port);
+            job->port_errors_max--;
+        }
         if (!job->ended) {
             if (status != kStOk || !job->output_complete()) {
                 s.fail(who + " ended with " + status_name(status) + " after " +
@@ -1542,7 +1663,7 @@ bool Model::irq_allowed(uint64_t cycle, bool level) const {
     for (int bit = 0; bit < 4; bit++) {
         const IrqBit& b = s.irq[bit];
         bool enabled = (s.irq_enable >> bit) & 1;
-        bool loose = s.recent_at(cycle, b.changed);
+        bool loose = s.recent_at(cycle, b.changed) || b.maybe;
         if (enabled && b.value && !loose) {
             must = true;
         }
@@ -1633,6 +1754,10 @@ void Model::note_admitted(uint64_t cycle, int tag) {
 
 std::vector<Completion> Model::completions() const {
     return std::vector<Completion>(state_->cmp.begin(), state_->cmp.end());
+}
+
+const std::vector<Completion>& Model::lost_records() const {
+    return state_->lost;
 }
 
 const std::string& Model::last_error() const {
