@@ -15,9 +15,10 @@ module hmd_apply #(
     input  wire [                       `HMD_REC_W-1:0] app_rec,
     output wire                                         app_take,
     output wire                                         app_rd_slot,
-    output wire [                                  1:0] app_rd_block,
+    output wire [                          `HMD_WBLK_W-1:0] app_rd_block,
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] app_rd_coef,
     input  wire [        `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
+    input  wire [        `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
     input  wire [       `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
     output wire                                         app_release,
     output wire                                         app_release_slot,
@@ -64,7 +65,13 @@ module hmd_apply #(
   localparam NUM_CTX = `HMD_NUM_CTX;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1) + 1;
   localparam CREDIT_W = $clog2(OUT_DEPTH + 1);
-  localparam REMAINING_W = 12;
+  localparam REMAINING_W = 13;
+  localparam ITER_W = `HMD_R_ITER_W;
+  localparam LOOP_W = 7;
+
+  // A Jacobi result is back at the array input this many cycles after the
+  // issue that produced it: nine through the array, three for the update
+  localparam LOOP_DELAY = 12;
 
   // Steps reach the array's sums after the beat register, the multipliers
   // and one adder level per lane doubling
@@ -86,7 +93,13 @@ module hmd_apply #(
   localparam C_TX = C_ELEM_LAST + 1;
   localparam C_DONE = C_TX + 1;
   localparam C_FIRST = C_DONE + 1;
-  localparam CTL_W = C_FIRST + 1;
+  localparam C_PASS = C_FIRST + 1;
+  localparam C_FILTER = C_PASS + 1;
+  localparam C_STEP = C_FILTER + 1;
+  localparam CTL_W = C_STEP + 3;
+
+  // Element fields that travel with a Jacobi element through its passes
+  localparam TAG_W = 3 + `HMD_U_SYMBOL_W + 1;
 
   localparam [3:0] BLOCK_MASK = 4'hF >> (4 - NUM_BLOCKS);
   localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
@@ -101,15 +114,20 @@ module hmd_apply #(
   wire [             3:0] rec_block_bits;
   wire [             1:0] rec_gsize;
   wire                    rec_tx;
+  wire                    rec_jacobi;
+  wire [      ITER_W-1:0] rec_iter;
   wire [             5:0] rec_passes_wide;
   wire [             2:0] rec_passes;
-  wire [             2:0] rec_cost;
+  wire [             3:0] rec_loop_cost;
+  wire [             3:0] rec_cost;
   wire [             2:0] rec_need;
 
   assign rec_layers     = app_rec[`HMD_R_LAYERS_LSB+:5];
   assign rec_block_bits = app_rec[`HMD_R_BLOCKS_LSB+:4] & BLOCK_MASK;
   assign rec_gsize      = app_rec[`HMD_R_GSIZE_LSB+:2];
   assign rec_tx         = app_rec[`HMD_R_DIR_BIT];
+  assign rec_jacobi     = app_rec[`HMD_R_MODE_BIT] && !rec_tx;
+  assign rec_iter       = app_rec[`HMD_R_ITER_LSB+:ITER_W];
 
   always @(*) begin : b_record
     integer l;
@@ -142,10 +160,13 @@ module hmd_apply #(
   // Work out the cost of one element
   // The demapper spends one cycle per group of layers on an uplink element
   // and one per block of a downlink element. An element holds the array for
-  // the larger of its blocks and its demapper cycles.
+  // the larger of its array issues and its demapper cycles. A Jacobi element
+  // issues its blocks, the initial estimate and K iterations.
   assign rec_passes_wide = ({1'b0, rec_layers} + WAYS_ROUND) >> WAYS_LOG2;
   assign rec_passes = rec_passes_wide[2:0];
-  assign rec_cost = rec_tx ? rec_blocks : (rec_passes > rec_blocks) ? rec_passes : rec_blocks;
+  assign rec_loop_cost = rec_jacobi ? {1'b0, rec_blocks} + {2'd0, rec_iter} + 4'd2 : {1'b0, rec_blocks};
+  assign rec_cost = rec_tx ? {1'b0, rec_blocks}
+                  : ({1'b0, rec_passes} > rec_loop_cost) ? {1'b0, rec_passes} : rec_loop_cost;
   assign rec_need = rec_tx ? rec_blocks : (rec_bytes > 8'd64) ? 3'd2 : 3'd1;
 
   reg                     info_valid_reg;
@@ -153,7 +174,9 @@ module hmd_apply #(
   reg  [             7:0] info_bytes_reg;
   reg  [NUM_LAYERS*4-1:0] info_len_reg;
   reg  [             2:0] info_need_reg;
-  reg  [             2:0] info_cost_reg;
+  reg  [             3:0] info_cost_reg;
+  reg                     info_jacobi_reg;
+  reg  [      ITER_W-1:0] info_iter_reg;
   reg  [             2:0] info_passes_reg;
   reg  [             7:0] info_order_reg;
   reg  [             1:0] info_steps_reg;
@@ -161,7 +184,7 @@ module hmd_apply #(
   wire [ REMAINING_W-1:0] rec_cycles;
 
   // Count 14 x S elements at their cost
-  assign rec_cycles = ({9'd0, rec_cost} * 12'd168) << rec_gsize;
+  assign rec_cycles = ({{(REMAINING_W - 4) {1'b0}}, rec_cost} * 13'd168) << rec_gsize;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -177,6 +200,8 @@ module hmd_apply #(
     info_len_reg    <= rec_len;
     info_need_reg   <= rec_need;
     info_cost_reg   <= rec_cost;
+    info_jacobi_reg <= rec_jacobi;
+    info_iter_reg   <= rec_iter;
     info_passes_reg <= rec_tx ? 3'd1 : rec_passes;
     info_order_reg  <= rec_order;
     info_steps_reg  <= rec_blocks[1:0] - 2'd1;
@@ -189,9 +214,10 @@ module hmd_apply #(
   reg  [          CTX_W-1:0] cur_ctx_reg;
   reg  [ `HMD_U_GROUP_W-1:0] cur_group_reg;
   reg                        cur_tx_reg;
+  reg                        cur_jacobi_reg;
   reg  [                4:0] cur_layers_reg;
   reg  [                2:0] cur_need_reg;
-  reg  [                2:0] cur_cost_reg;
+  reg  [                3:0] cur_cost_reg;
   reg  [                2:0] cur_passes_reg;
   reg  [                7:0] cur_order_reg;
   reg  [                1:0] cur_steps_reg;
@@ -204,6 +230,19 @@ module hmd_apply #(
   reg  [NUM_CTX*COUNT_W-1:0] ctx_count_reg;
   reg  [      2*COUNT_W-1:0] entry_count_reg;
   reg  [                1:0] demap_wait_reg;
+  reg  [                1:0] final_wait_reg;
+
+  // Class of the last group taken, for the drain on a change
+  reg                        last_jacobi_reg;
+  reg  [         ITER_W-1:0] last_iter_reg;
+
+  // Jacobi loop: return reservations, elements in flight per slot and
+  // releases that wait for them
+  reg  [     LOOP_DELAY-1:0] reserve_reg;
+  reg  [       2*LOOP_W-1:0] loop_count_reg;
+  reg  [                1:0] pend_reg;
+  reg  [        2*CTX_W-1:0] pend_ctx_reg;
+  reg  [                3:0] slot_passes_reg;
 
   // Downlink element in progress
   reg                        stepping_reg;
@@ -220,6 +259,10 @@ module hmd_apply #(
   wire                       take_credit;
   wire                       cur_credit;
   wire                       demap_free;
+  wire                       final_free;
+  wire                       last_free;
+  wire                       loop_idle;
+  wire                       class_free;
   wire                       take;
   wire                       stop;
   wire                       cancel;
@@ -227,13 +270,17 @@ module hmd_apply #(
   wire                       drop;
   wire                       beat;
   wire                       start;
+  wire                       sample_issue;
   wire                       array_issue;
   wire                       issue_tx;
   wire                       issue_done;
   wire                       issue_last_step;
   wire                       elem_end;
   wire                       group_end;
+  wire                       loop_start;
+  wire                       will_return;
   wire                       beat_slot;
+  wire                       beat_jacobi;
   wire [          CTX_W-1:0] beat_ctx;
   wire [                2:0] beat_need;
   wire [                2:0] beat_passes;
@@ -242,6 +289,14 @@ module hmd_apply #(
   wire [`HMD_U_SYMBOL_W-1:0] issue_symbol;
   wire                       issue_group_last;
   wire                       issue_job_last;
+
+  // Returns from the Jacobi update
+  wire                       ret_valid;
+  wire                       ret_final;
+  wire [                2:0] ret_pass;
+  wire                       ret_entry;
+  wire [          TAG_W-1:0] ret_tag;
+  wire [    `HMD_BEAT_W-1:0] ret_data;
 
   assign rec_ctx = app_rec[`HMD_R_CTX_LSB+:CTX_W];
   assign rec_group = app_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W];
@@ -254,22 +309,34 @@ module hmd_apply #(
   // Pace the demapper
   // An element leaves the array in its last step and reaches the demapper
   // a fixed time later. The next element's last step waits until the
-  // demapper has finished with this one.
+  // demapper has finished with this one. A Jacobi element reaches the
+  // demapper a constant time after its last sample beat, so it is paced
+  // there. The last Jacobi element before an exact or downlink group is
+  // paced again from its final pass, which the next group's last step
+  // follows.
   assign demap_free = demap_wait_reg == 2'd0;
+  assign final_free = final_wait_reg == 2'd0;
+  assign last_free = demap_free && (beat_jacobi || final_free);
+
+  // Drain the loop on a change of mode or iteration count
+  assign loop_idle = reserve_reg == {LOOP_DELAY{1'b0}};
+  assign class_free = loop_idle || (info_jacobi_reg && last_jacobi_reg && (info_iter_reg == last_iter_reg));
 
   // Take the oldest ready slot when its group's first beat is at the head
+  // Returning Jacobi passes own the array in their cycle.
   assign take = !active_reg && app_valid && info_valid_reg && (info_slot_reg == app_slot)
              && entry_free && s_samp_valid && rec_match && !kill[rec_ctx] && take_credit
-             && (demap_free || !s_samp_re_last);
+             && (last_free || !s_samp_re_last) && class_free && !ret_valid;
 
   // Issue beats of the group in use
   // A kill stops an uplink group at once, and an element that has started is
   // cancelled, because its remaining beats may never be presented. A
   // downlink element holds its only beat, so it runs to its end first.
+  // Jacobi elements past their last beat are in the loop and finish.
   assign stop = active_reg && kill[cur_ctx_reg] && !stepping_reg;
   assign cancel = stop && !boundary_reg;
-  assign accept = active_reg && !stop && !stepping_reg && s_samp_valid && cur_match
-               && (!boundary_reg || cur_credit) && (demap_free || !s_samp_re_last);
+  assign accept = active_reg && !stop && !stepping_reg && !ret_valid && s_samp_valid && cur_match
+               && (!boundary_reg || cur_credit) && (last_free || !s_samp_re_last);
 
   // Beats of a killed context are taken and dropped
   assign drop = s_samp_valid && kill[s_samp_ctx] && !accept;
@@ -282,50 +349,64 @@ module hmd_apply #(
   assign beat_need = active_reg ? cur_need_reg : info_need_reg;
   assign beat_passes = active_reg ? cur_passes_reg : info_passes_reg;
   assign beat_steps = active_reg ? cur_steps_reg : info_steps_reg;
+  assign beat_jacobi = active_reg ? cur_jacobi_reg : info_jacobi_reg;
 
   // Steps of the array
   // A downlink beat is applied once per active block, the first block in
   // the cycle the beat is taken and the others in the cycles after it.
-  assign array_issue = beat || stepping_reg;
+  assign sample_issue = beat || stepping_reg;
+  assign array_issue = sample_issue || ret_valid;
   assign issue_tx = active_reg ? cur_tx_reg : rec_tx;
   assign issue_block = !issue_tx ? s_samp_block
                      : stepping_reg ? cur_order_reg[step_reg*2+:2]
                      : active_reg ? cur_order_reg[1:0] : info_order_reg[1:0];
   assign issue_last_step = stepping_reg ? (step_reg == cur_steps_reg) : (beat_steps == 2'd0);
-  assign issue_done = issue_tx ? array_issue : beat && s_samp_re_last;
-  assign elem_end = issue_tx ? array_issue && issue_last_step : beat && s_samp_re_last;
+  assign issue_done = issue_tx ? sample_issue : beat && s_samp_re_last;
+  assign elem_end = issue_tx ? sample_issue && issue_last_step : beat && s_samp_re_last;
   assign issue_symbol = stepping_reg ? step_symbol_reg : s_samp_symbol;
   assign issue_group_last = stepping_reg ? step_group_last_reg : s_samp_group_last;
   assign issue_job_last = stepping_reg ? step_job_last_reg : s_samp_job_last;
   assign group_end = elem_end && issue_group_last;
 
+  // An element enters the loop with its last beat, and every pass but the
+  // final one returns
+  assign loop_start = beat && s_samp_re_last && beat_jacobi;
+  assign will_return = loop_start || (ret_valid && !ret_final);
+
   assign app_take = take;
   assign s_samp_ready = beat || drop;
-  assign app_rd_slot = active_reg ? cur_slot_reg : app_slot;
-  assign app_rd_block = issue_block;
+  assign app_rd_slot = ret_valid ? ret_entry : active_reg ? cur_slot_reg : app_slot;
+  assign app_rd_block = ret_valid ? `HMD_WBLK_R : {1'b0, issue_block};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg     <= 1'b0;
-      boundary_reg   <= 1'b1;
-      release_reg    <= 1'b0;
-      stepping_reg   <= 1'b0;
-      step_reg       <= 2'd0;
-      demap_wait_reg <= 2'd0;
-      remaining_reg  <= {REMAINING_W{1'b0}};
+      active_reg      <= 1'b0;
+      boundary_reg    <= 1'b1;
+      stepping_reg    <= 1'b0;
+      step_reg        <= 2'd0;
+      demap_wait_reg  <= 2'd0;
+      final_wait_reg  <= 2'd0;
+      remaining_reg   <= {REMAINING_W{1'b0}};
+      reserve_reg     <= {LOOP_DELAY{1'b0}};
+      last_jacobi_reg <= 1'b0;
+      last_iter_reg   <= {ITER_W{1'b0}};
     end else begin
       active_reg  <= (take || active_reg) && !group_end && !stop;
-      release_reg <= group_end || stop;
+      reserve_reg <= {will_return, reserve_reg[LOOP_DELAY-1:1]};
+      if (take) begin
+        last_jacobi_reg <= info_jacobi_reg;
+        last_iter_reg   <= info_iter_reg;
+      end
       if (beat) begin
         boundary_reg <= s_samp_re_last;
       end else if (stop) begin
         boundary_reg <= 1'b1;
       end
 
-      if (array_issue && issue_tx && !issue_last_step) begin
+      if (sample_issue && issue_tx && !issue_last_step) begin
         stepping_reg <= 1'b1;
         step_reg     <= stepping_reg ? step_reg + 2'd1 : 2'd1;
-      end else if (array_issue) begin
+      end else if (sample_issue) begin
         stepping_reg <= 1'b0;
         step_reg     <= 2'd0;
       end
@@ -336,12 +417,19 @@ module hmd_apply #(
         demap_wait_reg <= demap_wait_reg - 2'd1;
       end
 
+      if (ret_valid && ret_final) begin
+        final_wait_reg <= slot_passes_reg[ret_entry*2+:2] - 2'd1;
+      end else if (!final_free) begin
+        final_wait_reg <= final_wait_reg - 2'd1;
+      end
+
       if (group_end || stop) begin
         remaining_reg <= {REMAINING_W{1'b0}};
       end else if (take) begin
-        remaining_reg <= info_cycles_reg - (elem_end ? {9'd0, info_cost_reg} : {REMAINING_W{1'b0}});
+        remaining_reg <= info_cycles_reg
+            - (elem_end ? {{(REMAINING_W - 4) {1'b0}}, info_cost_reg} : {REMAINING_W{1'b0}});
       end else if (elem_end) begin
-        remaining_reg <= remaining_reg - {9'd0, cur_cost_reg};
+        remaining_reg <= remaining_reg - {{(REMAINING_W - 4) {1'b0}}, cur_cost_reg};
       end
     end
   end
@@ -352,21 +440,84 @@ module hmd_apply #(
       cur_ctx_reg    <= rec_ctx;
       cur_group_reg  <= rec_group;
       cur_tx_reg     <= rec_tx;
+      cur_jacobi_reg <= info_jacobi_reg;
       cur_layers_reg <= rec_layers;
       cur_need_reg   <= info_need_reg;
       cur_cost_reg   <= info_cost_reg;
       cur_passes_reg <= info_passes_reg;
       cur_order_reg  <= info_order_reg;
       cur_steps_reg  <= info_steps_reg;
+      slot_passes_reg[app_slot*2+:2] <= info_passes_reg[1:0];
     end
     if (beat) begin
       step_symbol_reg     <= s_samp_symbol;
       step_group_last_reg <= s_samp_group_last;
       step_job_last_reg   <= s_samp_job_last;
     end
-    if (group_end || stop) begin
-      release_slot_reg <= beat_slot;
-      release_ctx_reg  <= beat_ctx;
+  end
+
+  // Release the slots
+  // A slot is released when its group has ended and no element of it is
+  // left in the loop, so that its R rows, shifts and inverse diagonal stay
+  // in place for the last pass. Exact and downlink slots have nothing in the
+  // loop and go at once. Two slots ready together go one after the other.
+  wire                   end_any;
+  wire                   end_slot;
+  wire [            1:0] xa_done_slot;
+  reg  [            1:0] pend_now;
+  reg  [    2*CTX_W-1:0] pend_ctx_now;
+  reg  [            1:0] free_now;
+  reg                    release_pick;
+
+  assign end_any = group_end || stop;
+  assign end_slot = active_reg ? cur_slot_reg : app_slot;
+
+  always @(*) begin : b_release
+    integer slot;
+
+    pend_now     = pend_reg;
+    pend_ctx_now = pend_ctx_reg;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (end_any && (end_slot == slot[0])) begin
+        pend_now[slot]                    = 1'b1;
+        pend_ctx_now[slot*CTX_W+:CTX_W] = beat_ctx;
+      end
+      free_now[slot] = pend_now[slot] && (loop_count_reg[slot*LOOP_W+:LOOP_W] == {LOOP_W{1'b0}})
+                    && !(loop_start && (beat_slot == slot[0]));
+    end
+    release_pick = !free_now[0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_reg <= 1'b0;
+      pend_reg    <= 2'b00;
+    end else begin
+      release_reg <= |free_now;
+      pend_reg    <= pend_now & ~((|free_now) ? (2'b01 << release_pick) : 2'b00);
+    end
+  end
+
+  always @(posedge clk) begin
+    pend_ctx_reg <= pend_ctx_now;
+    if (|free_now) begin
+      release_slot_reg <= release_pick;
+      release_ctx_reg  <= pend_ctx_now[release_pick*CTX_W+:CTX_W];
+    end
+  end
+
+  // Count elements in the loop per slot
+  always @(posedge clk) begin : b_loop
+    integer slot;
+
+    if (!rst_n) begin
+      loop_count_reg <= {(2 * LOOP_W) {1'b0}};
+    end else begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        loop_count_reg[slot*LOOP_W+:LOOP_W] <= loop_count_reg[slot*LOOP_W+:LOOP_W]
+            + {{(LOOP_W - 1) {1'b0}}, loop_start && (beat_slot == slot[0])}
+            - {{(LOOP_W - 1) {1'b0}}, xa_done_slot[slot]};
+      end
     end
   end
 
@@ -418,7 +569,9 @@ module hmd_apply #(
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       busy[c] = (ctx_count_reg[c*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}})
              || (active_reg && (cur_ctx_reg == c[CTX_W-1:0]))
-             || (release_reg && (release_ctx_reg == c[CTX_W-1:0]));
+             || (release_reg && (release_ctx_reg == c[CTX_W-1:0]))
+             || (pend_reg[0] && (pend_ctx_reg[0+:CTX_W] == c[CTX_W-1:0]))
+             || (pend_reg[1] && (pend_ctx_reg[CTX_W+:CTX_W] == c[CTX_W-1:0]));
     end
   end
 
@@ -451,7 +604,7 @@ module hmd_apply #(
 
   // Register the beat
   // The coefficients of the step's block arrive one cycle after the read,
-  // together with the beat held here.
+  // together with the beat or pass vector held here.
   reg  [      `HMD_BEAT_W-1:0] samp_data_reg;
   reg                          load_reg;
   reg                          load_entry_reg;
@@ -462,18 +615,23 @@ module hmd_apply #(
   reg  [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
   reg  [     CTL_STAGES-1:0] valid_pipe_reg;
 
-  assign ctl_issue[C_FIRST] = issue_tx || start;
-  assign ctl_issue[C_DONE] = issue_done;
-  assign ctl_issue[C_TX] = issue_tx;
-  assign ctl_issue[C_ELEM_LAST] = elem_end;
+  assign ctl_issue[C_FIRST] = !ret_valid && (issue_tx || start);
+  assign ctl_issue[C_DONE] = issue_done || ret_valid;
+  assign ctl_issue[C_TX] = !ret_valid && issue_tx;
+  assign ctl_issue[C_PASS] = ret_valid;
+  assign ctl_issue[C_FILTER] = !ret_valid && beat_jacobi;
+  assign ctl_issue[C_STEP+:3] = ret_pass;
   assign ctl_issue[C_BLOCK+:2] = issue_block;
-  assign ctl_issue[C_ENTRY] = beat_slot;
-  assign ctl_issue[C_SYMBOL+:`HMD_U_SYMBOL_W] = issue_symbol;
-  assign ctl_issue[C_GROUP_LAST] = elem_end && issue_group_last;
-  assign ctl_issue[C_JOB_LAST] = elem_end && issue_job_last;
+  assign ctl_issue[C_ELEM_LAST] = ret_valid ? ret_tag[TAG_W-2] : elem_end;
+  assign ctl_issue[C_ENTRY] = ret_valid ? ret_entry : beat_slot;
+  assign ctl_issue[C_SYMBOL+:`HMD_U_SYMBOL_W] = ret_valid ? ret_tag[2+:`HMD_U_SYMBOL_W] : issue_symbol;
+  assign ctl_issue[C_GROUP_LAST] = ret_valid ? ret_tag[1] : elem_end && issue_group_last;
+  assign ctl_issue[C_JOB_LAST] = ret_valid ? ret_tag[0] : elem_end && issue_job_last;
 
   always @(posedge clk) begin
-    if (beat) begin
+    if (ret_valid) begin
+      samp_data_reg <= ret_data;
+    end else if (beat) begin
       samp_data_reg <= issue_tx ? symbols : s_samp_data;
     end
     ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
@@ -496,9 +654,11 @@ module hmd_apply #(
   end
 
   // Keep the shifts of both slots
-  // An uplink slot uses the first NUM_LAYERS entries, a downlink slot one
-  // entry per antenna.
-  localparam TABLE_W = NUM_ANT * SHIFT_W;
+  // An uplink slot uses the first NUM_LAYERS entries and, in Jacobi mode,
+  // the R rows from entry 16, a downlink slot one entry per antenna.
+  localparam R_ROW = `HMD_JAC_R_SHIFT_ROW;
+  localparam TABLE_ENTRIES = (NUM_ANT > R_ROW + NUM_LAYERS) ? NUM_ANT : R_ROW + NUM_LAYERS;
+  localparam TABLE_W = TABLE_ENTRIES * SHIFT_W;
 
   reg [2*TABLE_W-1:0] shift_table_reg;
 
@@ -520,6 +680,7 @@ module hmd_apply #(
   wire                          valid_sum;
   wire                          tx_sum;
   wire                          first_sum;
+  wire                          pass_sum;
   wire                          entry_sum;
   wire [                   1:0] block_sum;
   reg                           done_reg;
@@ -529,18 +690,23 @@ module hmd_apply #(
   assign valid_sum = valid_pipe_reg[CTL_STAGES-1];
   assign tx_sum    = ctl_sum[C_TX];
   assign first_sum = ctl_sum[C_FIRST];
+  assign pass_sum  = ctl_sum[C_PASS];
   assign entry_sum = ctl_sum[C_ENTRY];
   assign block_sum = ctl_sum[C_BLOCK+:2];
 
   // Select the shifts of the step
   wire [NUM_LAYERS*SHIFT_W-1:0] row_shifts;
   wire [  LANES*SHIFT_W-1:0] antenna_shifts;
+  wire [        TABLE_W-1:0] sum_table;
 
-  assign row_shifts     = shift_table_reg[entry_sum*TABLE_W+:NUM_LAYERS*SHIFT_W];
-  assign antenna_shifts = shift_table_reg[entry_sum*TABLE_W+block_sum*LANES*SHIFT_W+:LANES*SHIFT_W];
+  assign sum_table      = shift_table_reg[entry_sum*TABLE_W+:TABLE_W];
+  assign row_shifts     = pass_sum ? sum_table[R_ROW*SHIFT_W+:NUM_LAYERS*SHIFT_W]
+                                   : sum_table[NUM_LAYERS*SHIFT_W-1:0];
+  assign antenna_shifts = sum_table[block_sum*LANES*SHIFT_W+:LANES*SHIFT_W];
 
   // Multiply, sum and round
-  wire [2*LANES-1:0] saturated;
+  wire [   2*LANES-1:0] saturated;
+  wire [`HMD_BEAT_W-1:0] results;
 
   hmd_apply_array #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -551,28 +717,29 @@ module hmd_apply #(
       .sum_valid     (valid_sum),
       .sum_first     (first_sum),
       .sum_tx        (tx_sum),
+      .sum_pass      (pass_sum),
       .row_shifts    (row_shifts),
       .antenna_shifts(antenna_shifts),
-      .results       (m_xa_data),
+      .results       (results),
       .saturated     (saturated)
   );
 
   // Follow the step to the results
-  reg             xa_valid_reg;
-  reg [CTL_W-1:0] ctl_xa_reg;
+  reg             res_valid_reg;
+  reg [CTL_W-1:0] ctl_res_reg;
 
   always @(posedge clk) begin
     ctl_done_reg <= ctl_sum;
-    ctl_xa_reg   <= ctl_done_reg;
+    ctl_res_reg  <= ctl_done_reg;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_reg     <= 1'b0;
-      xa_valid_reg <= 1'b0;
+      done_reg      <= 1'b0;
+      res_valid_reg <= 1'b0;
     end else begin
-      done_reg     <= valid_sum && ctl_sum[C_DONE];
-      xa_valid_reg <= done_reg;
+      done_reg      <= valid_sum && ctl_sum[C_DONE];
+      res_valid_reg <= done_reg;
     end
   end
 
@@ -589,16 +756,65 @@ module hmd_apply #(
     end
   end
 
-  assign m_xa_valid      = xa_valid_reg;
-  assign m_xa_tx         = ctl_xa_reg[C_TX];
-  assign m_xa_sat        = ctl_xa_reg[C_TX] ? saturated_count : 6'd0;
-  assign m_xa_entry      = ctl_xa_reg[C_ENTRY];
-  assign m_xa_symbol     = ctl_xa_reg[C_SYMBOL+:`HMD_U_SYMBOL_W];
-  assign m_xa_elem_last  = ctl_xa_reg[C_ELEM_LAST];
-  assign m_xa_group_last = ctl_xa_reg[C_GROUP_LAST];
-  assign m_xa_job_last   = ctl_xa_reg[C_JOB_LAST];
+  // Update Jacobi elements and delay the other results to the same latency
+  // Every result leaves three cycles after the array, so the results of
+  // exact, downlink and Jacobi groups reach the demapper in issue order.
+  wire [          1:0] res_kind;
+  wire [    TAG_W-1:0] res_tag;
+  wire [    TAG_W-1:0] xa_tag;
+  wire                 xa_final;
+  wire                 xa_entry;
+  wire                 xa_valid;
+
+  assign res_kind = ctl_res_reg[C_PASS] ? 2'd2 : ctl_res_reg[C_FILTER] ? 2'd1 : 2'd0;
+  assign res_tag  = {ctl_res_reg[C_TX], ctl_res_reg[C_ELEM_LAST], ctl_res_reg[C_SYMBOL+:`HMD_U_SYMBOL_W],
+                     ctl_res_reg[C_GROUP_LAST], ctl_res_reg[C_JOB_LAST]};
+
+  hmd_jacobi #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .TAG_W     (TAG_W)
+  ) u_jacobi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_load       (load_reg),
+      .s_load_entry (load_entry_reg),
+      .s_load_iter  (load_rec_reg[`HMD_R_ITER_LSB+:ITER_W]),
+      .s_load_weight(load_rec_reg[`HMD_R_JW_LSB+:`HMD_R_JW_W]),
+      .s_load_layers(load_rec_reg[`HMD_R_LAYERS_LSB+:5]),
+      .s_load_jr    (app_jr_vec[NUM_LAYERS*`HMD_JR_W-1:0]),
+      .s_res_valid  (res_valid_reg),
+      .s_res_kind   (res_kind),
+      .s_res_pass   (ctl_res_reg[C_STEP+:3]),
+      .s_res_entry  (ctl_res_reg[C_ENTRY]),
+      .s_res_tag    (res_tag),
+      .s_res_data   (results),
+      .s_res_sat    (ctl_res_reg[C_TX] ? saturated_count : 6'd0),
+      .m_ret_valid  (ret_valid),
+      .m_ret_final  (ret_final),
+      .m_ret_pass   (ret_pass),
+      .m_ret_entry  (ret_entry),
+      .m_ret_tag    (ret_tag),
+      .m_ret_data   (ret_data),
+      .m_xa_valid   (xa_valid),
+      .m_xa_final   (xa_final),
+      .m_xa_entry   (xa_entry),
+      .m_xa_tag     (xa_tag),
+      .m_xa_data    (m_xa_data),
+      .m_xa_sat     (m_xa_sat)
+  );
+
+  assign xa_done_slot    = {xa_valid && xa_final && xa_entry, xa_valid && xa_final && !xa_entry};
+
+  assign m_xa_valid      = xa_valid;
+  assign m_xa_tx         = xa_tag[TAG_W-1];
+  assign m_xa_entry      = xa_entry;
+  assign m_xa_symbol     = xa_tag[2+:`HMD_U_SYMBOL_W];
+  assign m_xa_elem_last  = xa_tag[TAG_W-2];
+  assign m_xa_group_last = xa_tag[1];
+  assign m_xa_job_last   = xa_tag[0];
 
   wire unused_inputs;
-  assign unused_inputs = ^{app_rec, app_shift_vec, ctl_xa_reg, rec_passes_wide, beat_passes[2]};
+  assign unused_inputs = ^{app_rec, app_shift_vec, app_jr_vec, ctl_res_reg, load_rec_reg, rec_passes_wide,
+                           beat_passes[2], slot_passes_reg};
 
 endmodule

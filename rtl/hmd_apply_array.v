@@ -11,6 +11,7 @@ module hmd_apply_array #(
     input  wire                                         sum_valid,
     input  wire                                         sum_first,
     input  wire                                         sum_tx,
+    input  wire                                         sum_pass,
     input  wire [          NUM_LAYERS*`HMD_SHIFT_W-1:0] row_shifts,
     input  wire [          `HMD_LANES*`HMD_SHIFT_W-1:0] antenna_shifts,
     output wire [                      `HMD_BEAT_W-1:0] results,
@@ -144,7 +145,8 @@ module hmd_apply_array #(
 
   // Accumulate uplink rows over the active blocks, or load antenna sums
   // Disabled antennas need no mask. Their coefficients are zero, and so is
-  // the rounded sum.
+  // the rounded sum. A Jacobi pass goes to a register of its own, so that
+  // it can fall between two beats of an element without disturbing its sum.
   wire [2*OUT_ROWS*ACC_W-1:0] acc_bus;
   wire [OUT_ROWS*SHIFT_W-1:0] shift_bus;
 
@@ -170,6 +172,9 @@ module hmd_apply_array #(
         wire [TREE_W-1:0] row_im;
         wire [ ACC_W-1:0] term_re;
         wire [ ACC_W-1:0] term_im;
+        reg  [TREE_W-1:0] pass_re_reg;
+        reg  [TREE_W-1:0] pass_im_reg;
+        reg               pass_out_reg;
 
         assign row_re  = sum_re[row*TREE_W+:TREE_W];
         assign row_im  = sum_im[row*TREE_W+:TREE_W];
@@ -177,7 +182,10 @@ module hmd_apply_array #(
         assign term_im = sum_tx ? antenna_term_im : {{(ACC_W - TREE_W) {row_im[TREE_W-1]}}, row_im};
 
         always @(posedge clk) begin
-          if (sum_valid) begin
+          if (sum_valid && sum_pass) begin
+            pass_re_reg <= row_re;
+            pass_im_reg <= row_im;
+          end else if (sum_valid) begin
             if (sum_first) begin
               acc_re_reg <= term_re;
               acc_im_reg <= term_im;
@@ -185,9 +193,17 @@ module hmd_apply_array #(
               acc_re_reg <= acc_re_reg + term_re;
               acc_im_reg <= acc_im_reg + term_im;
             end
+          end
+          if (sum_valid) begin
             row_shift_reg <= sum_tx ? tx_shift : row_shifts[row*SHIFT_W+:SHIFT_W];
           end
+          pass_out_reg <= sum_valid && sum_pass;
         end
+
+        assign acc_bus[2*row*ACC_W+:ACC_W] = pass_out_reg
+            ? {{(ACC_W - TREE_W) {pass_re_reg[TREE_W-1]}}, pass_re_reg} : acc_re_reg;
+        assign acc_bus[(2*row+1)*ACC_W+:ACC_W] = pass_out_reg
+            ? {{(ACC_W - TREE_W) {pass_im_reg[TREE_W-1]}}, pass_im_reg} : acc_im_reg;
       end else begin : g_antenna_only
         always @(posedge clk) begin
           if (sum_valid) begin
@@ -196,21 +212,26 @@ module hmd_apply_array #(
             row_shift_reg <= tx_shift;
           end
         end
+
+        assign acc_bus[2*row*ACC_W+:ACC_W]     = acc_re_reg;
+        assign acc_bus[(2*row+1)*ACC_W+:ACC_W] = acc_im_reg;
       end
 
-      assign acc_bus[2*row*ACC_W+:ACC_W]     = acc_re_reg;
-      assign acc_bus[(2*row+1)*ACC_W+:ACC_W] = acc_im_reg;
       assign shift_bus[row*SHIFT_W+:SHIFT_W] = row_shift_reg;
     end
   endgenerate
 
   // Round each output to sat16(rnd(acc, sh))
+  // Layer rows take left shifts down to -24, the matched filter shifts of
+  // weak Jacobi layers. Antenna rows stop at the downlink's -6.
   generate
     for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_round
+      localparam MAX_LEFT = (row < NUM_LAYERS) ? 24 : 6;
+
       hmd_round_sat #(
           .IN_WIDTH   (ACC_W),
           .SHIFT_WIDTH(SHIFT_W),
-          .MAX_LEFT   (6),
+          .MAX_LEFT   (MAX_LEFT),
           .OUT_WIDTH  (IQ_W),
           .OUT_SIGNED (1),
           .SYMMETRIC  (0)
@@ -225,7 +246,7 @@ module hmd_apply_array #(
       hmd_round_sat #(
           .IN_WIDTH   (ACC_W),
           .SHIFT_WIDTH(SHIFT_W),
-          .MAX_LEFT   (6),
+          .MAX_LEFT   (MAX_LEFT),
           .OUT_WIDTH  (IQ_W),
           .OUT_SIGNED (1),
           .SYMMETRIC  (0)

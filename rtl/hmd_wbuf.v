@@ -18,7 +18,7 @@ module hmd_wbuf #(
     input  wire                                  bld_we,
     input  wire                                  bld_slot,
     input  wire [                           3:0] bld_row,
-    input  wire [                           1:0] bld_block,
+    input  wire [               `HMD_WBLK_W-1:0] bld_block,
     input  wire [               `HMD_BEAT_W-1:0] bld_wdata,
     input  wire                                  bld_shift_we,
     input  wire [                           5:0] bld_shift_row,
@@ -26,6 +26,10 @@ module hmd_wbuf #(
     input  wire                                  bld_ns_set,
     input  wire                                  bld_done,
     input  wire                                  bld_abandon,
+    input  wire                                  jr_we,
+    input  wire                                  jr_slot,
+    input  wire [                           3:0] jr_layer,
+    input  wire [                 `HMD_JR_W-1:0] jr_data,
     input  wire                                  prm_we,
     input  wire                                  prm_slot,
     input  wire [                           3:0] prm_layer,
@@ -36,10 +40,11 @@ module hmd_wbuf #(
     output wire [                `HMD_REC_W-1:0] app_rec,
     input  wire                                  app_take,
     input  wire                                  app_rd_slot,
-    input  wire [                           1:0] app_rd_block,
+    input  wire [               `HMD_WBLK_W-1:0] app_rd_block,
     output wire [    NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
     output wire [ `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     output wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
+    output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
     input  wire                                  app_release,
     input  wire                                  app_release_slot,
     input  wire [                          15:0] app_remaining,
@@ -56,12 +61,17 @@ module hmd_wbuf #(
   localparam GRANULES = `HMD_LANES;
   localparam GRANULE_W = NUM_LAYERS * 32;
   localparam ROW_GRANULES = GRANULES / NUM_LAYERS;
-  localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS;
+  localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS + 1;
+  localparam BLOCK_R = `HMD_WBLK_R;
+  localparam JR_W = `HMD_JR_W;
+  localparam R_ROW = `HMD_JAC_R_SHIFT_ROW;
+  localparam WORD_W = $clog2(SLOTS * BLOCK_SLOTS);
+  localparam [WORD_W-1:0] SLOT_STRIDE = BLOCK_SLOTS;
   localparam CTX_W = `HMD_CTX_W;
   localparam BLOCKS_W = `HMD_R_MOD_LSB - `HMD_R_BLOCKS_LSB;
   localparam GSIZE_W = `HMD_R_GSIZE_W;
   localparam CYCLES_W = 16;
-  localparam GROUP_CYCLES_W = 12;
+  localparam GROUP_CYCLES_W = 13;
   localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};
 
   // Slot states
@@ -71,7 +81,7 @@ module hmd_wbuf #(
   localparam [STATE_W-1:0] SLOT_READY = 2'd2;
   localparam [STATE_W-1:0] SLOT_IN_USE = 2'd3;
 
-  // Apply cycles per active block of one group, 14 symbols by S subcarriers
+  // Apply cycles per element cycle of one group, 14 symbols by S subcarriers
   localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_12 = `HMD_SYMBOLS * 12;
   localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_24 = `HMD_SYMBOLS * 24;
   localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_48 = `HMD_SYMBOLS * 48;
@@ -119,6 +129,7 @@ module hmd_wbuf #(
   wire    [               SLOTS-1:0] release_hit;
   wire    [               SLOTS-1:0] not_free_next;
   wire    [               SLOTS-1:0] slot_dl;
+  wire    [               SLOTS-1:0] slot_jacobi;
 
   wire                               candidate;
 
@@ -131,6 +142,8 @@ module hmd_wbuf #(
       assign ctx = rec_reg[slot_index*REC_W+`HMD_R_CTX_LSB+:CTX_W];
 
       assign slot_dl[slot_index] = rec_valid_reg[slot_index] && rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT];
+      assign slot_jacobi[slot_index] = rec_valid_reg[slot_index] && !rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT]
+          && rec_reg[slot_index*REC_W+`HMD_R_MODE_BIT];
       assign is_free[slot_index] = (state == SLOT_FREE);
       assign is_building[slot_index] = (state == SLOT_BUILDING);
       assign is_ready[slot_index] = (state == SLOT_READY);
@@ -260,16 +273,37 @@ module hmd_wbuf #(
   end
 
   // Records
-  // The apply cycles of the group are worked out when its record arrives.
+  // The apply cycles of the group are worked out when its record arrives,
+  // at the cost of one element: its blocks on the downlink, the larger of
+  // its blocks and its demapper cycles on the uplink, and in Jacobi mode
+  // the blocks, the initial estimate and the K iterations in place of the
+  // blocks.
+  localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
+  localparam WAYS_LOG2 = $clog2(DEMAP_WAYS);
+  localparam integer WAYS_LESS_ONE = DEMAP_WAYS - 1;
+  localparam [5:0] WAYS_ROUND = WAYS_LESS_ONE[5:0];
+
   wire [BLOCKS_W-1:0] rec_blocks;
-  wire [2:0] rec_block_count;
+  wire [         2:0] rec_block_count;
+  wire [         5:0] rec_passes;
+  wire [         3:0] rec_loop_cost;
+  wire [         3:0] rec_cost;
+  wire                rec_dl;
+  wire                rec_jacobi;
 
   reg [GROUP_CYCLES_W-1:0] rec_block_cycles;
-  reg [GROUP_CYCLES_W-1:0] rec_group_cycles;
+  wire [GROUP_CYCLES_W-1:0] rec_group_cycles;
 
   assign rec_blocks = bld_rec[`HMD_R_BLOCKS_LSB+:BLOCKS_W];
   assign rec_block_count = {2'b00, rec_blocks[0]} + {2'b00, rec_blocks[1]}
       + {2'b00, rec_blocks[2]} + {2'b00, rec_blocks[3]};
+  assign rec_dl = bld_rec[`HMD_R_DIR_BIT];
+  assign rec_jacobi = bld_rec[`HMD_R_MODE_BIT] && !rec_dl;
+  assign rec_passes = ({1'b0, bld_rec[`HMD_R_LAYERS_LSB+:5]} + WAYS_ROUND) >> WAYS_LOG2;
+  assign rec_loop_cost = rec_jacobi ? {1'b0, rec_block_count} + {2'b00, bld_rec[`HMD_R_ITER_LSB+:`HMD_R_ITER_W]} + 4'd2
+                       : {1'b0, rec_block_count};
+  assign rec_cost = rec_dl ? {1'b0, rec_block_count}
+                  : ({2'b00, rec_loop_cost} < rec_passes) ? rec_passes[3:0] : rec_loop_cost;
 
   always @(*) begin
     case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
@@ -279,15 +313,7 @@ module hmd_wbuf #(
     endcase
   end
 
-  always @(*) begin
-    case (rec_block_count)
-      3'd1: rec_group_cycles = rec_block_cycles;
-      3'd2: rec_group_cycles = {rec_block_cycles[GROUP_CYCLES_W-2:0], 1'b0};
-      3'd3: rec_group_cycles = rec_block_cycles + {rec_block_cycles[GROUP_CYCLES_W-2:0], 1'b0};
-      3'd4: rec_group_cycles = {rec_block_cycles[GROUP_CYCLES_W-3:0], 2'b00};
-      default: rec_group_cycles = {GROUP_CYCLES_W{1'b0}};
-    endcase
-  end
+  assign rec_group_cycles = rec_block_cycles * {{(GROUP_CYCLES_W - 4) {1'b0}}, rec_cost};
 
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_record
@@ -309,7 +335,7 @@ module hmd_wbuf #(
     queued_sum = {1'b0, app_remaining};
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       if (is_ready[queued_slot] && !killed[queued_slot]) begin
-        queued_sum = queued_sum + {5'd0, group_cycles_reg[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
+        queued_sum = queued_sum + {4'd0, group_cycles_reg[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
     end
   end
@@ -329,11 +355,14 @@ module hmd_wbuf #(
   // Coefficient storage
   // Each block word of a slot is cut into sixteen granules of one antenna's
   // layers. A downlink write fills one granule, an uplink write fills the
-  // granules of one layer row. The read port registers the block of
-  // app_rd_slot for every granule.
-  wire write_dl;
+  // granules of one layer row. The Jacobi matrix is a fifth block of layer
+  // rows. The read port registers the block of app_rd_slot for every
+  // granule.
+  wire                                   write_dl;
+  wire [         WORD_W-1:0] rd_word;
 
   assign write_dl = slot_dl[bld_slot];
+  assign rd_word  = app_rd_slot ? SLOT_STRIDE + {1'b0, app_rd_block} : {1'b0, app_rd_block};
 
   generate
     for (row = 0; row < GRANULES; row = row + 1) begin : g_granule
@@ -353,7 +382,7 @@ module hmd_wbuf #(
 
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
         for (block = 0; block < BLOCK_SLOTS; block = block + 1) begin : g_block
-          if (block < NUM_BLOCKS) begin : g_stored
+          if (block < NUM_BLOCKS || block == BLOCK_R) begin : g_stored
             reg [GRANULE_W-1:0] coef_reg;
 
             always @(posedge clk) begin
@@ -371,7 +400,7 @@ module hmd_wbuf #(
       end
 
       always @(posedge clk) begin
-        rd_coef_reg <= words[{app_rd_slot, app_rd_block}*GRANULE_W+:GRANULE_W];
+        rd_coef_reg <= words[rd_word*GRANULE_W+:GRANULE_W];
       end
 
       assign app_rd_coef[row*GRANULE_W+:GRANULE_W] = rd_coef_reg;
@@ -380,18 +409,26 @@ module hmd_wbuf #(
 
   // Shift storage
   // An uplink slot has a shift per layer and reads zero above them, a
-  // downlink slot has a shift per antenna.
+  // downlink slot has a shift per antenna. A Jacobi slot also has the
+  // shifts of its R rows from entry 16.
   wire read_dl;
+  wire read_jacobi;
 
   assign read_dl = slot_dl[app_rd_slot];
+  assign read_jacobi = slot_jacobi[app_rd_slot];
 
   generate
     for (row = 0; row < ENTRIES; row = row + 1) begin : g_entry
-      if (row < NUM_ANT || row < NUM_LAYERS) begin : g_stored
+      localparam R_ENTRY = (row >= R_ROW) && (row < R_ROW + NUM_LAYERS);
+
+      if (row < NUM_ANT || row < NUM_LAYERS || R_ENTRY) begin : g_stored
         localparam [5:0] ENTRY_ID = row;
         localparam [0:0] LAYER_ENTRY = (row < NUM_LAYERS) ? 1'b1 : 1'b0;
+        localparam [0:0] ANTENNA_ENTRY = (row < NUM_ANT) ? 1'b1 : 1'b0;
+        localparam [0:0] JACOBI_ENTRY = R_ENTRY ? 1'b1 : 1'b0;
 
         wire [SLOTS*SHIFT_W-1:0] shifts;
+        wire                     visible;
 
         reg [SHIFT_W-1:0] rd_shift_reg;
 
@@ -408,8 +445,10 @@ module hmd_wbuf #(
           assign shifts[slot_index*SHIFT_W+:SHIFT_W] = shift_reg;
         end
 
+        assign visible = (read_dl && ANTENNA_ENTRY) || LAYER_ENTRY || (read_jacobi && JACOBI_ENTRY);
+
         always @(posedge clk) begin
-          rd_shift_reg <= (read_dl || LAYER_ENTRY) ? shifts[app_rd_slot*SHIFT_W+:SHIFT_W] : {SHIFT_W{1'b0}};
+          rd_shift_reg <= visible ? shifts[app_rd_slot*SHIFT_W+:SHIFT_W] : {SHIFT_W{1'b0}};
         end
 
         assign app_shift_vec[row*SHIFT_W+:SHIFT_W] = rd_shift_reg;
@@ -446,6 +485,37 @@ module hmd_wbuf #(
         assign app_prm_vec[row*PRM_W+:PRM_W] = rd_prm_reg;
       end else begin : g_unused
         assign app_prm_vec[row*PRM_W+:PRM_W] = {PRM_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Inverse diagonal storage
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_jr
+      if (row < NUM_LAYERS) begin : g_layer
+        wire [SLOTS*JR_W-1:0] values;
+
+        reg [JR_W-1:0] rd_jr_reg;
+
+        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+          reg [JR_W-1:0] jr_reg;
+
+          always @(posedge clk) begin
+            if (jr_we && is_building[slot_index] && (jr_slot == slot_index) && (jr_layer == row)) begin
+              jr_reg <= jr_data;
+            end
+          end
+
+          assign values[slot_index*JR_W+:JR_W] = jr_reg;
+        end
+
+        always @(posedge clk) begin
+          rd_jr_reg <= values[app_rd_slot*JR_W+:JR_W];
+        end
+
+        assign app_jr_vec[row*JR_W+:JR_W] = rd_jr_reg;
+      end else begin : g_unused
+        assign app_jr_vec[row*JR_W+:JR_W] = {JR_W{1'b0}};
       end
     end
   endgenerate

@@ -13,12 +13,15 @@ module hmd_wbuf_chk #(
     input logic       bld_we,
     input logic       bld_slot,
     input logic [3:0] bld_row,
-    input logic [1:0] bld_block,
+    input logic [2:0] bld_block,
     input logic       bld_shift_we,
     input logic [5:0] bld_shift_row,
     input logic       bld_ns_set,
     input logic       bld_done,
     input logic       bld_abandon,
+    input logic       jr_we,
+    input logic       jr_slot,
+    input logic [3:0] jr_layer,
     input logic       prm_we,
     input logic       prm_slot,
     input logic [3:0] prm_layer,
@@ -33,6 +36,7 @@ module hmd_wbuf_chk #(
     input logic [1:0] killed,
     input logic       oldest_reg,
     input logic [1:0] slot_dl,
+    input logic [1:0] slot_jacobi,
     input logic [1:0] w_done_reg
 );
 
@@ -66,6 +70,9 @@ module hmd_wbuf_chk #(
   a_rec_write_open :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> open_slot(bld_rec_slot));
 
+  a_jr_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) jr_we |-> open_slot(jr_slot));
+
   a_prm_write_open :
   assert property (@(posedge clk) disable iff (!rst_n) prm_we |-> open_slot(prm_slot));
 
@@ -78,14 +85,22 @@ module hmd_wbuf_chk #(
   a_prm_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) prm_done |-> open_slot(prm_slot));
 
-  // Uplink rows are layers, downlink rows are antennas
+  // Uplink rows are layers, downlink rows are antennas. Only a Jacobi slot
+  // has the R block, the shifts of its rows from entry 16 and the inverse
+  // diagonal.
   a_coef_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_we |-> 32'(bld_row) < (slot_dl[bld_slot] ? 16 : NUM_LAYERS) && 32'(bld_block) < NUM_BLOCKS);
+      bld_we |-> 32'(bld_row) < (slot_dl[bld_slot] ? 16 : NUM_LAYERS)
+          && (32'(bld_block) < NUM_BLOCKS || (bld_block == 3'd4 && slot_jacobi[bld_slot])));
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_shift_we |-> 32'(bld_shift_row) < (slot_dl[bld_slot] ? NUM_ANT : NUM_LAYERS));
+      bld_shift_we |-> 32'(bld_shift_row) < (slot_dl[bld_slot] ? NUM_ANT : NUM_LAYERS)
+          || (slot_jacobi[bld_slot] && bld_shift_row >= 6'd16 && 32'(bld_shift_row) < 16 + NUM_LAYERS));
+
+  a_jr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jr_we |-> 32'(jr_layer) < NUM_LAYERS && slot_jacobi[jr_slot]);
 
   // The record, and with it the direction, is in place before any write
   a_write_recorded :

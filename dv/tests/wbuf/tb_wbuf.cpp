@@ -1,6 +1,7 @@
 // W slot buffer testbench
 
 #include <array>
+#include <algorithm>
 #include <deque>
 
 #include "../prim_common/prim_tb.h"
@@ -16,14 +17,21 @@ constexpr int kRows = 16;
 constexpr int kEntries = 64;
 constexpr int kBlockWords = 16 * kNumLayers;
 constexpr int kMaxBlocks = 4;
+constexpr int kBlockR = 4;
+constexpr int kStoredBlocks = 5;
+constexpr int kRShiftRow = 16;
+constexpr int kJrWidth = 24;
 constexpr int kBeatWords = 16;
 constexpr int kCycles = 300000;
 
 // Record fields
-constexpr int kRecWidth = 69;
+constexpr int kRecWidth = 87;
 constexpr int kRecCtxLsb = 0;
 constexpr int kRecDirBit = 22;
+constexpr int kRecModeBit = 23;
+constexpr int kRecLayersLsb = 24;
 constexpr int kRecBlocksLsb = 29;
+constexpr int kRecIterLsb = 69;
 constexpr int kRecNsBit = 66;
 constexpr int kRecGsizeLsb = 67;
 constexpr int kPrmWidth = 51;
@@ -69,14 +77,17 @@ struct Slot {
   uint32_t cycles = 0;
   // Block words as apply reads them: uplink word 16 * layer + lane,
   // downlink word NUM_LAYERS * lane + layer
-  std::array<BlockWords, kMaxBlocks> coef{};
-  std::array<std::array<bool, kBlockWords>, kMaxBlocks> coef_written{};
+  std::array<BlockWords, kStoredBlocks> coef{};
+  std::array<std::array<bool, kBlockWords>, kStoredBlocks> coef_written{};
   std::array<uint32_t, kEntries> shift{};
   std::array<bool, kEntries> shift_written{};
 
   bool downlink() const { return rec_valid && get_bits(rec, kRecDirBit, 1); }
+  bool jacobi() const { return rec_valid && !get_bits(rec, kRecDirBit, 1) && get_bits(rec, kRecModeBit, 1); }
   std::array<uint64_t, kRows> prm{};
   std::array<bool, kRows> prm_written{};
+  std::array<uint32_t, kRows> jr{};
+  std::array<bool, kRows> jr_written{};
 };
 
 struct Inputs {
@@ -96,6 +107,10 @@ struct Inputs {
   bool ns_set = false;
   bool done = false;
   bool abandon = false;
+  bool jr_we = false;
+  int jr_slot = 0;
+  int jr_layer = 0;
+  uint32_t jr_data = 0;
   bool prm_we = false;
   int prm_slot = 0;
   int prm_layer = 0;
@@ -141,11 +156,21 @@ class Reference {
     return rec;
   }
 
+  // Apply cycles of one element: its blocks on the downlink, the larger of
+  // its array issues and its demapper cycles on the uplink
   static uint32_t group_cycles(const Record& rec) {
     const uint64_t gsize = get_bits(rec, kRecGsizeLsb, 2);
     const uint32_t subcarriers = gsize == 0 ? 12 : gsize == 1 ? 24 : 48;
     const uint32_t blocks = __builtin_popcountll(get_bits(rec, kRecBlocksLsb, 4));
-    return 14 * subcarriers * blocks;
+    const bool downlink = get_bits(rec, kRecDirBit, 1);
+    const bool jacobi = !downlink && get_bits(rec, kRecModeBit, 1);
+    const uint32_t layers = uint32_t(get_bits(rec, kRecLayersLsb, 5));
+    const uint32_t ways = kNumLayers < 4 ? kNumLayers : 4;
+    const uint32_t demap = (layers + ways - 1) / ways;
+    const uint32_t iterations = uint32_t(get_bits(rec, kRecIterLsb, 2)) + 1;
+    const uint32_t issues = jacobi ? blocks + 1 + iterations : blocks;
+    const uint32_t cost = downlink ? blocks : std::max(issues, demap);
+    return 14 * subcarriers * cost;
   }
 
   uint32_t queued(const Inputs& in) const {
@@ -188,6 +213,10 @@ class Reference {
         if (in.prm_we && in.prm_slot == index) {
           s.prm[in.prm_layer] = in.prm_data;
           s.prm_written[in.prm_layer] = true;
+        }
+        if (in.jr_we && in.jr_slot == index) {
+          s.jr[in.jr_layer] = in.jr_data;
+          s.jr_written[in.jr_layer] = true;
         }
       }
 
@@ -293,16 +322,26 @@ class Clients {
           in.rec = random_record();
         }
         const bool downlink = s.downlink();
+        // A Jacobi slot also takes its R block, the shifts of the R rows
+        // and the inverse diagonal
         if (s.rec_valid && bench_.chance(0.6)) {
           in.we = true;
           in.row = static_cast<int>(bench_.uniform(0, downlink ? 15 : kNumLayers - 1));
           in.block = static_cast<int>(bench_.uniform(0, kNumBlocks - 1));
+          if (s.jacobi() && bench_.chance(0.3)) in.block = kBlockR;
           for (uint32_t& word : in.wdata) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
         }
         if (s.rec_valid && bench_.chance(0.3)) {
           in.shift_we = true;
           in.shift_row = static_cast<int>(bench_.uniform(0, downlink ? kNumAnt - 1 : kNumLayers - 1));
+          if (s.jacobi() && bench_.chance(0.5)) in.shift_row += kRShiftRow;
           in.shift = static_cast<uint32_t>(bench_.uniform(0, 63));
+        }
+        if (s.jacobi() && bench_.chance(0.2)) {
+          in.jr_we = true;
+          in.jr_slot = index;
+          in.jr_layer = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
+          in.jr_data = static_cast<uint32_t>(bench_.uniform(0, (1u << kJrWidth) - 1));
         }
         in.ns_set = bench_.chance(0.01);
         in.done = s.rec_valid && !s.w_done && bench_.chance(0.04);
@@ -331,7 +370,7 @@ class Clients {
       }
     }
     in.rd_slot = static_cast<int>(bench_.uniform(0, 1));
-    in.rd_block = static_cast<int>(bench_.uniform(0, 3));
+    in.rd_block = static_cast<int>(bench_.uniform(0, 4));
     in.remaining = bench_.chance(0.02) ? 0xFFFF : static_cast<uint32_t>(bench_.uniform(0, 3000));
     return in;
   }
@@ -365,6 +404,10 @@ void drive(Vhmd_wbuf& top, const Inputs& in) {
   top.bld_ns_set = in.ns_set;
   top.bld_done = in.done;
   top.bld_abandon = in.abandon;
+  top.jr_we = in.jr_we;
+  top.jr_slot = in.jr_slot;
+  top.jr_layer = in.jr_layer;
+  top.jr_data = in.jr_data;
   top.prm_we = in.prm_we;
   top.prm_slot = in.prm_slot;
   top.prm_layer = in.prm_layer;
@@ -390,6 +433,9 @@ struct Coverage {
   uint64_t data_checks = 0;
   uint64_t downlink_checks = 0;
   uint64_t downlink_ready = 0;
+  uint64_t r_checks = 0;
+  uint64_t r_shift_checks = 0;
+  uint64_t jr_checks = 0;
 };
 
 }  // namespace
@@ -443,7 +489,7 @@ int main(int argc, char** argv) {
     // Read port, registered from the previous cycle
     if (cycle > 0) {
       const Slot& s = before.slot[previous.rd_slot];
-      const bool stored = previous.rd_block < kNumBlocks;
+      const bool stored = previous.rd_block < kNumBlocks || previous.rd_block == kBlockR;
       int compared = 0;
       for (int word = 0; word < kBlockWords; ++word) {
         if (stored && !s.coef_written[previous.rd_block][word]) continue;
@@ -454,9 +500,12 @@ int main(int argc, char** argv) {
         ++compared;
       }
       if (compared > 0) ++coverage.data_checks;
+      if (s.jacobi() && previous.rd_block == kBlockR && compared > 0) ++coverage.r_checks;
       if (s.downlink() && compared > 0) ++coverage.downlink_checks;
       for (int entry = 0; entry < kEntries; ++entry) {
-        const bool used = entry < (s.downlink() ? kNumAnt : kNumLayers);
+        const bool r_entry = s.jacobi() && entry >= kRShiftRow && entry < kRShiftRow + kNumLayers;
+        const bool used = entry < (s.downlink() ? kNumAnt : kNumLayers) || r_entry;
+        if (r_entry && s.shift_written[entry]) ++coverage.r_shift_checks;
         if (!used || s.shift_written[entry]) {
           const uint64_t want = used ? s.shift[entry] : 0;
           const uint64_t seen = get_bits(top.app_shift_vec, entry * kShiftWidth, kShiftWidth);
@@ -471,6 +520,17 @@ int main(int argc, char** argv) {
           const uint64_t want = used ? s.prm[row] : 0;
           const uint64_t seen = get_bits(top.app_prm_vec, row * kPrmWidth, kPrmWidth);
           bench.check(seen == want, "parameters slot %d layer %d differ", previous.rd_slot, row);
+        }
+      }
+      for (int row = 0; row < kRows; ++row) {
+        const bool used = row < kNumLayers;
+        if (!used || s.jr_written[row]) {
+          const uint64_t want = used ? s.jr[row] : 0;
+          const uint64_t seen = get_bits(top.app_jr_vec, row * kJrWidth, kJrWidth);
+          bench.check(seen == want, "inverse diagonal slot %d layer %d: 0x%06llx, expected 0x%06llx",
+                      previous.rd_slot, row, static_cast<unsigned long long>(seen),
+                      static_cast<unsigned long long>(want));
+          if (used) ++coverage.jr_checks;
         }
       }
     }
@@ -520,6 +580,12 @@ int main(int argc, char** argv) {
   std::printf("[wbuf] %llu downlink block reads, %llu downlink slots ready without parameters\n",
               static_cast<unsigned long long>(coverage.downlink_checks),
               static_cast<unsigned long long>(coverage.downlink_ready));
+  std::printf("[wbuf] %llu Jacobi R block reads, %llu R row shifts and %llu inverse diagonal layers compared\n",
+              static_cast<unsigned long long>(coverage.r_checks),
+              static_cast<unsigned long long>(coverage.r_shift_checks),
+              static_cast<unsigned long long>(coverage.jr_checks));
+  bench.check(coverage.r_checks > 1000 && coverage.r_shift_checks > 1000 && coverage.jr_checks > 1000,
+              "too little Jacobi traffic");
   bench.check(coverage.downlink_checks > 20000 && coverage.downlink_ready > 100, "too little downlink traffic");
   bench.check(coverage.takes > 1000 && coverage.releases > 1000, "too few takes and releases");
   bench.check(coverage.ready_killed > 20 && coverage.building_killed > 20 && coverage.abandons > 20,

@@ -1,0 +1,342 @@
+// Jacobi element updates
+
+`include "hmd_defs.vh"
+
+module hmd_jacobi #(
+    parameter NUM_LAYERS = 16,
+    parameter TAG_W = 8
+) (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   s_load,
+    input  wire                                   s_load_entry,
+    input  wire [             `HMD_R_ITER_W-1:0] s_load_iter,
+    input  wire [               `HMD_R_JW_W-1:0] s_load_weight,
+    input  wire [                            4:0] s_load_layers,
+    input  wire [     NUM_LAYERS*`HMD_JR_W-1:0] s_load_jr,
+    input  wire                                   s_res_valid,
+    input  wire [                            1:0] s_res_kind,
+    input  wire [                            2:0] s_res_pass,
+    input  wire                                   s_res_entry,
+    input  wire [                      TAG_W-1:0] s_res_tag,
+    input  wire [                `HMD_BEAT_W-1:0] s_res_data,
+    input  wire [                            5:0] s_res_sat,
+    output wire                                   m_ret_valid,
+    output wire                                   m_ret_final,
+    output wire [                            2:0] m_ret_pass,
+    output wire                                   m_ret_entry,
+    output wire [                      TAG_W-1:0] m_ret_tag,
+    output wire [                `HMD_BEAT_W-1:0] m_ret_data,
+    output wire                                   m_xa_valid,
+    output wire                                   m_xa_final,
+    output wire                                   m_xa_entry,
+    output wire [                      TAG_W-1:0] m_xa_tag,
+    output wire [                `HMD_BEAT_W-1:0] m_xa_data,
+    output wire [                            5:0] m_xa_sat
+);
+
+  localparam LANES = `HMD_LANES;
+  localparam IQ_W = `HMD_IQ_W;
+  localparam JR_W = `HMD_JR_W;
+  localparam JW_W = `HMD_R_JW_W;
+  localparam ITER_W = `HMD_R_ITER_W;
+  localparam A_W = IQ_W + 2;
+  localparam B_W = JR_W;
+  localparam P_W = A_W + B_W;
+  localparam VEC_W = NUM_LAYERS * 2 * IQ_W;
+  localparam RING_DEPTH = 16;
+  localparam TIME_W = 4;
+
+  // Results come back from the array nine cycles after their issue, and the
+  // ring is read one cycle ahead of them
+  localparam [TIME_W-1:0] RING_LAG = 4'd8;
+
+  // Result kinds
+  localparam [1:0] KIND_COPY = 2'd0;
+  localparam [1:0] KIND_FILTER = 2'd1;
+  localparam [1:0] KIND_PASS = 2'd2;
+
+  localparam signed [P_W:0] FILTER_HALF = 1 <<< 21;
+  localparam signed [P_W:0] STEP_HALF = 1 <<< 14;
+  localparam signed [P_W:0] CLAMP_HIGH = 32767;
+  localparam signed [P_W:0] CLAMP_LOW = -32768;
+
+  genvar lane;
+  genvar part;
+
+  function [IQ_W-1:0] clamp16;
+    input signed [P_W:0] value;
+    begin
+      if (value > CLAMP_HIGH) begin
+        clamp16 = 16'h7FFF;
+      end else if (value < CLAMP_LOW) begin
+        clamp16 = 16'h8000;
+      end else begin
+        clamp16 = value[IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  // Keep the constants of both slots
+  reg [   2*NUM_LAYERS*JR_W-1:0] mr_table_reg;
+  reg [          2*ITER_W-1:0] iter_table_reg;
+  reg [            2*JW_W-1:0] weight_table_reg;
+  reg [                 2*5-1:0] layers_table_reg;
+
+  always @(posedge clk) begin
+    if (s_load) begin
+      mr_table_reg[s_load_entry*NUM_LAYERS*JR_W+:NUM_LAYERS*JR_W] <= s_load_jr;
+      iter_table_reg[s_load_entry*ITER_W+:ITER_W] <= s_load_iter;
+      weight_table_reg[s_load_entry*JW_W+:JW_W] <= s_load_weight;
+      layers_table_reg[s_load_entry*5+:5] <= s_load_layers;
+    end
+  end
+
+  // Hold T and the pass vector for the pass's return
+  // Each issued pass writes the ring at its issue time, and its array
+  // result finds the pair nine cycles later at the same address.
+  reg  [   TIME_W-1:0] time_reg;
+  wire [ 2*VEC_W-1:0] ring_rdata;
+  wire [   VEC_W-1:0] ring_t;
+  wire [   VEC_W-1:0] ring_v;
+  wire [   VEC_W-1:0] out_vector;
+  wire [   VEC_W-1:0] out_t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_reg <= {TIME_W{1'b0}};
+    end else begin
+      time_reg <= time_reg + 1'b1;
+    end
+  end
+
+  hmd_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(2 * VEC_W)
+  ) u_ring (
+      .clk  (clk),
+      .we   (m_ret_valid),
+      .waddr(time_reg),
+      .wdata({out_t, out_vector}),
+      .re   (1'b1),
+      .raddr(time_reg - RING_LAG),
+      .rdata(ring_rdata)
+  );
+
+  assign ring_t = ring_rdata[VEC_W+:VEC_W];
+  assign ring_v = ring_rdata[VEC_W-1:0];
+
+  // Decode the result
+  wire [ITER_W-1:0] res_iter;
+  wire [  JW_W-1:0] res_weight;
+  wire              res_final;
+  wire              res_first_pass;
+
+  assign res_iter       = iter_table_reg[s_res_entry*ITER_W+:ITER_W];
+  assign res_weight     = weight_table_reg[s_res_entry*JW_W+:JW_W];
+  assign res_final      = (s_res_kind == KIND_PASS) && (s_res_pass == {1'b0, res_iter} + 3'd1);
+  assign res_first_pass = s_res_pass == 3'd0;
+
+  // Control through the three update stages
+  reg              valid1_reg;
+  reg              valid2_reg;
+  reg              valid3_reg;
+  reg [       1:0] kind1_reg;
+  reg [       1:0] kind2_reg;
+  reg [       1:0] kind3_reg;
+  reg [       2:0] pass1_reg;
+  reg [       2:0] pass2_reg;
+  reg [       2:0] pass3_reg;
+  reg              final1_reg;
+  reg              final2_reg;
+  reg              final3_reg;
+  reg              entry1_reg;
+  reg              entry2_reg;
+  reg              entry3_reg;
+  reg [ TAG_W-1:0] tag1_reg;
+  reg [ TAG_W-1:0] tag2_reg;
+  reg [ TAG_W-1:0] tag3_reg;
+  reg [       5:0] sat1_reg;
+  reg [       5:0] sat2_reg;
+  reg [       5:0] sat3_reg;
+  reg              first1_reg;
+  reg              first2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid1_reg <= 1'b0;
+      valid2_reg <= 1'b0;
+      valid3_reg <= 1'b0;
+    end else begin
+      valid1_reg <= s_res_valid;
+      valid2_reg <= valid1_reg;
+      valid3_reg <= valid2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    kind1_reg  <= s_res_kind;
+    pass1_reg  <= s_res_pass;
+    final1_reg <= res_final;
+    entry1_reg <= s_res_entry;
+    tag1_reg   <= s_res_tag;
+    sat1_reg   <= s_res_sat;
+    first1_reg <= res_first_pass;
+
+    kind2_reg  <= kind1_reg;
+    pass2_reg  <= pass1_reg;
+    final2_reg <= final1_reg;
+    entry2_reg <= entry1_reg;
+    tag2_reg   <= tag1_reg;
+    sat2_reg   <= sat1_reg;
+    first2_reg <= first1_reg;
+
+    kind3_reg  <= kind2_reg;
+    pass3_reg  <= (kind2_reg == KIND_FILTER) ? 3'd0 : pass2_reg + 3'd1;
+    final3_reg <= final2_reg;
+    entry3_reg <= entry2_reg;
+    tag3_reg   <= tag2_reg;
+    sat3_reg   <= sat2_reg;
+  end
+
+  // Update the layers
+  // Each part of layer l goes through: the operands (T - u - s, or b and
+  // mr[l]), the product, then the rounding with the add and the clamp.
+  wire [2*LANES*IQ_W-1:0] layer_out;
+  wire [       VEC_W-1:0] layer_t;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      if (lane < NUM_LAYERS) begin : g_layer
+        wire [B_W-1:0] mr;
+        wire           layer_on3;
+
+        reg  [B_W-1:0] b1_reg;
+
+        assign mr = mr_table_reg[(s_res_entry*NUM_LAYERS+lane)*JR_W+:JR_W];
+        assign layer_on3 = lane < layers_table_reg[entry3_reg*5+:5];
+
+        always @(posedge clk) begin
+          b1_reg <= (s_res_kind == KIND_FILTER) ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
+        end
+
+        for (part = 0; part < 2; part = part + 1) begin : g_part
+          localparam LSB = (2 * lane + part) * IQ_W;
+
+          wire signed [ IQ_W-1:0] result;
+          wire signed [ IQ_W-1:0] t_old;
+          wire signed [ IQ_W-1:0] v_old;
+          wire signed [  A_W-1:0] difference;
+          wire signed [  A_W-1:0] error;
+          wire signed [  A_W-1:0] a_next;
+          wire signed [    P_W:0] product;
+          wire signed [    P_W:0] filter_round;
+          wire signed [    P_W:0] step_round;
+          wire signed [    P_W:0] step_sum;
+          wire signed [    P_W:0] keep;
+
+          reg signed  [  A_W-1:0] a1_reg;
+          reg signed  [ IQ_W-1:0] t1_reg;
+          reg signed  [ IQ_W-1:0] v1_reg;
+          reg signed  [    P_W:0] p2_reg;
+          reg signed  [  A_W-1:0] a2_reg;
+          reg signed  [ IQ_W-1:0] t2_reg;
+          reg signed  [ IQ_W-1:0] v2_reg;
+          reg         [ IQ_W-1:0] out3_reg;
+          reg         [ IQ_W-1:0] t3_reg;
+          reg         [ IQ_W-1:0] out_next;
+          reg         [ IQ_W-1:0] t_next;
+
+          assign result = s_res_data[LSB+:IQ_W];
+          assign t_old  = ring_t[LSB+:IQ_W];
+          assign v_old  = ring_v[LSB+:IQ_W];
+
+          // Form the operand
+          assign difference = {{2{t_old[IQ_W-1]}}, t_old} - {{2{result[IQ_W-1]}}, result};
+          assign error = difference - {{2{v_old[IQ_W-1]}}, v_old};
+          assign a_next = (s_res_kind != KIND_PASS) ? {{2{result[IQ_W-1]}}, result}
+                        : res_first_pass ? difference : error;
+
+          always @(posedge clk) begin
+            a1_reg <= a_next;
+            t1_reg <= t_old;
+            v1_reg <= v_old;
+          end
+
+          // Multiply by mr or by the weight
+          assign product = a1_reg * $signed({1'b0, b1_reg});
+
+          always @(posedge clk) begin
+            p2_reg <= product;
+            a2_reg <= a1_reg;
+            t2_reg <= t1_reg;
+            v2_reg <= v1_reg;
+          end
+
+          // Round, add and clamp
+          assign filter_round = (p2_reg + FILTER_HALF) >>> 22;
+          assign step_round = (p2_reg + STEP_HALF) >>> 15;
+          assign step_sum = step_round + {{(P_W + 1 - IQ_W) {v2_reg[IQ_W-1]}}, v2_reg};
+          assign keep = {{(P_W + 1 - A_W) {a2_reg[A_W-1]}}, a2_reg};
+
+          always @(*) begin
+            out_next = keep[IQ_W-1:0];
+            t_next   = t2_reg;
+            if (kind2_reg == KIND_FILTER) begin
+              out_next = clamp16(filter_round);
+              t_next   = out_next;
+            end else if (kind2_reg == KIND_PASS) begin
+              out_next = first2_reg ? clamp16(keep) : clamp16(step_sum);
+            end
+          end
+
+          always @(posedge clk) begin
+            out3_reg <= out_next;
+            t3_reg   <= t_next;
+          end
+
+          // Layers at or above L stay zero
+          assign layer_out[LSB+:IQ_W] = (kind3_reg == KIND_COPY || layer_on3) ? out3_reg : {IQ_W{1'b0}};
+          assign layer_t[LSB+:IQ_W]   = layer_on3 ? t3_reg : {IQ_W{1'b0}};
+        end
+      end else begin : g_copy
+        reg [2*IQ_W-1:0] copy1_reg;
+        reg [2*IQ_W-1:0] copy2_reg;
+        reg [2*IQ_W-1:0] copy3_reg;
+
+        always @(posedge clk) begin
+          copy1_reg <= s_res_data[2*lane*IQ_W+:2*IQ_W];
+          copy2_reg <= copy1_reg;
+          copy3_reg <= copy2_reg;
+        end
+
+        assign layer_out[2*lane*IQ_W+:2*IQ_W] = (kind3_reg == KIND_COPY) ? copy3_reg : {(2 * IQ_W) {1'b0}};
+      end
+    end
+  endgenerate
+
+  assign out_vector = layer_out[VEC_W-1:0];
+  assign out_t      = layer_t;
+
+  // Send the result back to the array or out to the demapper
+  wire [ITER_W-1:0] out_iter;
+  wire              out_return;
+
+  assign out_iter    = iter_table_reg[entry3_reg*ITER_W+:ITER_W];
+  assign out_return  = (kind3_reg == KIND_FILTER) || ((kind3_reg == KIND_PASS) && !final3_reg);
+
+  assign m_ret_valid = valid3_reg && out_return;
+  assign m_ret_pass  = pass3_reg;
+  assign m_ret_final = pass3_reg == {1'b0, out_iter} + 3'd1;
+  assign m_ret_entry = entry3_reg;
+  assign m_ret_tag   = tag3_reg;
+  assign m_ret_data  = layer_out;
+
+  assign m_xa_valid  = valid3_reg && !out_return;
+  assign m_xa_final  = kind3_reg == KIND_PASS;
+  assign m_xa_entry  = entry3_reg;
+  assign m_xa_tag    = tag3_reg;
+  assign m_xa_data   = layer_out;
+  assign m_xa_sat    = sat3_reg;
+
+endmodule
