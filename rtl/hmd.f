@@ -53,6 +53,7 @@ rtl/hmd_demap_param.v
 rtl/hmd_demap_llr.v
 rtl/hmd_demap.v
 rtl/hmd_apply_array.v
+rtl/hmd_jacobi.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 

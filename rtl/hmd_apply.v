@@ -72,6 +72,7 @@ module hmd_apply #(
   // A Jacobi result is back at the array input this many cycles after the
   // issue that produced it: nine through the array, three for the update
   localparam LOOP_DELAY = 12;
+  localparam [2:0] UPDATE_STAGES = 3'd3;
 
   // Steps reach the array's sums after the beat register, the multipliers
   // and one adder level per lane doubling
@@ -230,7 +231,7 @@ module hmd_apply #(
   reg  [NUM_CTX*COUNT_W-1:0] ctx_count_reg;
   reg  [      2*COUNT_W-1:0] entry_count_reg;
   reg  [                1:0] demap_wait_reg;
-  reg  [                1:0] final_wait_reg;
+  reg  [                2:0] final_wait_reg;
 
   // Class of the last group taken, for the drain on a change
   reg                        last_jacobi_reg;
@@ -311,11 +312,12 @@ module hmd_apply #(
   // a fixed time later. The next element's last step waits until the
   // demapper has finished with this one. A Jacobi element reaches the
   // demapper a constant time after its last sample beat, so it is paced
-  // there. The last Jacobi element before an exact or downlink group is
-  // paced again from its final pass, which the next group's last step
-  // follows.
+  // there. Its result comes out of the update three cycles after those of
+  // exact and downlink steps, so the last step of an exact or downlink
+  // group after a Jacobi group also waits those three cycles from the final
+  // pass. That keeps the results in issue order on the xa bus.
   assign demap_free = demap_wait_reg == 2'd0;
-  assign final_free = final_wait_reg == 2'd0;
+  assign final_free = final_wait_reg == 3'd0;
   assign last_free = demap_free && (beat_jacobi || final_free);
 
   // Drain the loop on a change of mode or iteration count
@@ -385,7 +387,7 @@ module hmd_apply #(
       stepping_reg    <= 1'b0;
       step_reg        <= 2'd0;
       demap_wait_reg  <= 2'd0;
-      final_wait_reg  <= 2'd0;
+      final_wait_reg  <= 3'd0;
       remaining_reg   <= {REMAINING_W{1'b0}};
       reserve_reg     <= {LOOP_DELAY{1'b0}};
       last_jacobi_reg <= 1'b0;
@@ -418,9 +420,9 @@ module hmd_apply #(
       end
 
       if (ret_valid && ret_final) begin
-        final_wait_reg <= slot_passes_reg[ret_entry*2+:2] - 2'd1;
+        final_wait_reg <= {1'b0, slot_passes_reg[ret_entry*2+:2] - 2'd1} + UPDATE_STAGES;
       end else if (!final_free) begin
-        final_wait_reg <= final_wait_reg - 2'd1;
+        final_wait_reg <= final_wait_reg - 3'd1;
       end
 
       if (group_end || stop) begin
@@ -756,19 +758,22 @@ module hmd_apply #(
     end
   end
 
-  // Update Jacobi elements and delay the other results to the same latency
-  // Every result leaves three cycles after the array, so the results of
-  // exact, downlink and Jacobi groups reach the demapper in issue order.
-  wire [          1:0] res_kind;
+  // Update Jacobi elements
+  // Exact and downlink results go straight to the demapper. The pacing
+  // above keeps them apart from the Jacobi results, which leave the update
+  // three cycles later.
   wire [    TAG_W-1:0] res_tag;
-  wire [    TAG_W-1:0] xa_tag;
-  wire                 xa_final;
-  wire                 xa_entry;
+  wire [    TAG_W-1:0] jacobi_tag;
+  wire [`HMD_BEAT_W-1:0] jacobi_data;
+  wire                 jacobi_entry;
+  wire                 jacobi_valid;
+  wire                 res_jacobi;
   wire                 xa_valid;
+  wire                 xa_entry;
 
-  assign res_kind = ctl_res_reg[C_PASS] ? 2'd2 : ctl_res_reg[C_FILTER] ? 2'd1 : 2'd0;
-  assign res_tag  = {ctl_res_reg[C_TX], ctl_res_reg[C_ELEM_LAST], ctl_res_reg[C_SYMBOL+:`HMD_U_SYMBOL_W],
-                     ctl_res_reg[C_GROUP_LAST], ctl_res_reg[C_JOB_LAST]};
+  assign res_jacobi = ctl_res_reg[C_PASS] || ctl_res_reg[C_FILTER];
+  assign res_tag    = {ctl_res_reg[C_TX], ctl_res_reg[C_ELEM_LAST], ctl_res_reg[C_SYMBOL+:`HMD_U_SYMBOL_W],
+                       ctl_res_reg[C_GROUP_LAST], ctl_res_reg[C_JOB_LAST]};
 
   hmd_jacobi #(
       .NUM_LAYERS(NUM_LAYERS),
@@ -782,30 +787,35 @@ module hmd_apply #(
       .s_load_weight(load_rec_reg[`HMD_R_JW_LSB+:`HMD_R_JW_W]),
       .s_load_layers(load_rec_reg[`HMD_R_LAYERS_LSB+:5]),
       .s_load_jr    (app_jr_vec[NUM_LAYERS*`HMD_JR_W-1:0]),
-      .s_res_valid  (res_valid_reg),
-      .s_res_kind   (res_kind),
+      .s_res_valid  (res_valid_reg && res_jacobi),
+      .s_res_filter (ctl_res_reg[C_FILTER]),
       .s_res_pass   (ctl_res_reg[C_STEP+:3]),
       .s_res_entry  (ctl_res_reg[C_ENTRY]),
       .s_res_tag    (res_tag),
       .s_res_data   (results),
-      .s_res_sat    (ctl_res_reg[C_TX] ? saturated_count : 6'd0),
       .m_ret_valid  (ret_valid),
       .m_ret_final  (ret_final),
       .m_ret_pass   (ret_pass),
       .m_ret_entry  (ret_entry),
       .m_ret_tag    (ret_tag),
       .m_ret_data   (ret_data),
-      .m_xa_valid   (xa_valid),
-      .m_xa_final   (xa_final),
-      .m_xa_entry   (xa_entry),
-      .m_xa_tag     (xa_tag),
-      .m_xa_data    (m_xa_data),
-      .m_xa_sat     (m_xa_sat)
+      .m_xa_valid   (jacobi_valid),
+      .m_xa_entry   (jacobi_entry),
+      .m_xa_tag     (jacobi_tag),
+      .m_xa_data    (jacobi_data)
   );
 
-  assign xa_done_slot    = {xa_valid && xa_final && xa_entry, xa_valid && xa_final && !xa_entry};
+  // Merge the results
+  wire [TAG_W-1:0] xa_tag;
+
+  assign xa_valid        = jacobi_valid || (res_valid_reg && !res_jacobi);
+  assign xa_entry        = jacobi_valid ? jacobi_entry : ctl_res_reg[C_ENTRY];
+  assign xa_tag          = jacobi_valid ? jacobi_tag : res_tag;
+  assign xa_done_slot    = {jacobi_valid && jacobi_entry, jacobi_valid && !jacobi_entry};
 
   assign m_xa_valid      = xa_valid;
+  assign m_xa_data       = jacobi_valid ? jacobi_data : results;
+  assign m_xa_sat        = (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : 6'd0;
   assign m_xa_tx         = xa_tag[TAG_W-1];
   assign m_xa_entry      = xa_entry;
   assign m_xa_symbol     = xa_tag[2+:`HMD_U_SYMBOL_W];

@@ -15,12 +15,11 @@ module hmd_jacobi #(
     input  wire [                            4:0] s_load_layers,
     input  wire [     NUM_LAYERS*`HMD_JR_W-1:0] s_load_jr,
     input  wire                                   s_res_valid,
-    input  wire [                            1:0] s_res_kind,
+    input  wire                                   s_res_filter,
     input  wire [                            2:0] s_res_pass,
     input  wire                                   s_res_entry,
     input  wire [                      TAG_W-1:0] s_res_tag,
     input  wire [                `HMD_BEAT_W-1:0] s_res_data,
-    input  wire [                            5:0] s_res_sat,
     output wire                                   m_ret_valid,
     output wire                                   m_ret_final,
     output wire [                            2:0] m_ret_pass,
@@ -28,11 +27,9 @@ module hmd_jacobi #(
     output wire [                      TAG_W-1:0] m_ret_tag,
     output wire [                `HMD_BEAT_W-1:0] m_ret_data,
     output wire                                   m_xa_valid,
-    output wire                                   m_xa_final,
     output wire                                   m_xa_entry,
     output wire [                      TAG_W-1:0] m_xa_tag,
-    output wire [                `HMD_BEAT_W-1:0] m_xa_data,
-    output wire [                            5:0] m_xa_sat
+    output wire [                `HMD_BEAT_W-1:0] m_xa_data
 );
 
   localparam LANES = `HMD_LANES;
@@ -50,11 +47,6 @@ module hmd_jacobi #(
   // Results come back from the array nine cycles after their issue, and the
   // ring is read one cycle ahead of them
   localparam [TIME_W-1:0] RING_LAG = 4'd8;
-
-  // Result kinds
-  localparam [1:0] KIND_COPY = 2'd0;
-  localparam [1:0] KIND_FILTER = 2'd1;
-  localparam [1:0] KIND_PASS = 2'd2;
 
   localparam signed [P_W:0] FILTER_HALF = 1 <<< 21;
   localparam signed [P_W:0] STEP_HALF = 1 <<< 14;
@@ -134,16 +126,16 @@ module hmd_jacobi #(
 
   assign res_iter       = iter_table_reg[s_res_entry*ITER_W+:ITER_W];
   assign res_weight     = weight_table_reg[s_res_entry*JW_W+:JW_W];
-  assign res_final      = (s_res_kind == KIND_PASS) && (s_res_pass == {1'b0, res_iter} + 3'd1);
+  assign res_final      = !s_res_filter && (s_res_pass == {1'b0, res_iter} + 3'd1);
   assign res_first_pass = s_res_pass == 3'd0;
 
   // Control through the three update stages
   reg              valid1_reg;
   reg              valid2_reg;
   reg              valid3_reg;
-  reg [       1:0] kind1_reg;
-  reg [       1:0] kind2_reg;
-  reg [       1:0] kind3_reg;
+  reg              filter1_reg;
+  reg              filter2_reg;
+  reg              filter3_reg;
   reg [       2:0] pass1_reg;
   reg [       2:0] pass2_reg;
   reg [       2:0] pass3_reg;
@@ -156,9 +148,6 @@ module hmd_jacobi #(
   reg [ TAG_W-1:0] tag1_reg;
   reg [ TAG_W-1:0] tag2_reg;
   reg [ TAG_W-1:0] tag3_reg;
-  reg [       5:0] sat1_reg;
-  reg [       5:0] sat2_reg;
-  reg [       5:0] sat3_reg;
   reg              first1_reg;
   reg              first2_reg;
 
@@ -175,28 +164,25 @@ module hmd_jacobi #(
   end
 
   always @(posedge clk) begin
-    kind1_reg  <= s_res_kind;
+    filter1_reg <= s_res_filter;
     pass1_reg  <= s_res_pass;
     final1_reg <= res_final;
     entry1_reg <= s_res_entry;
     tag1_reg   <= s_res_tag;
-    sat1_reg   <= s_res_sat;
     first1_reg <= res_first_pass;
 
-    kind2_reg  <= kind1_reg;
+    filter2_reg <= filter1_reg;
     pass2_reg  <= pass1_reg;
     final2_reg <= final1_reg;
     entry2_reg <= entry1_reg;
     tag2_reg   <= tag1_reg;
-    sat2_reg   <= sat1_reg;
     first2_reg <= first1_reg;
 
-    kind3_reg  <= kind2_reg;
-    pass3_reg  <= (kind2_reg == KIND_FILTER) ? 3'd0 : pass2_reg + 3'd1;
+    filter3_reg <= filter2_reg;
+    pass3_reg  <= filter2_reg ? 3'd0 : pass2_reg + 3'd1;
     final3_reg <= final2_reg;
     entry3_reg <= entry2_reg;
     tag3_reg   <= tag2_reg;
-    sat3_reg   <= sat2_reg;
   end
 
   // Update the layers
@@ -217,7 +203,7 @@ module hmd_jacobi #(
         assign layer_on3 = lane < layers_table_reg[entry3_reg*5+:5];
 
         always @(posedge clk) begin
-          b1_reg <= (s_res_kind == KIND_FILTER) ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
+          b1_reg <= s_res_filter ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
         end
 
         for (part = 0; part < 2; part = part + 1) begin : g_part
@@ -254,7 +240,7 @@ module hmd_jacobi #(
           // Form the operand
           assign difference = {{2{t_old[IQ_W-1]}}, t_old} - {{2{result[IQ_W-1]}}, result};
           assign error = difference - {{2{v_old[IQ_W-1]}}, v_old};
-          assign a_next = (s_res_kind != KIND_PASS) ? {{2{result[IQ_W-1]}}, result}
+          assign a_next = s_res_filter ? {{2{result[IQ_W-1]}}, result}
                         : res_first_pass ? difference : error;
 
           always @(posedge clk) begin
@@ -280,13 +266,12 @@ module hmd_jacobi #(
           assign keep = {{(P_W + 1 - A_W) {a2_reg[A_W-1]}}, a2_reg};
 
           always @(*) begin
-            out_next = keep[IQ_W-1:0];
-            t_next   = t2_reg;
-            if (kind2_reg == KIND_FILTER) begin
+            if (filter2_reg) begin
               out_next = clamp16(filter_round);
               t_next   = out_next;
-            end else if (kind2_reg == KIND_PASS) begin
+            end else begin
               out_next = first2_reg ? clamp16(keep) : clamp16(step_sum);
+              t_next   = t2_reg;
             end
           end
 
@@ -296,21 +281,11 @@ module hmd_jacobi #(
           end
 
           // Layers at or above L stay zero
-          assign layer_out[LSB+:IQ_W] = (kind3_reg == KIND_COPY || layer_on3) ? out3_reg : {IQ_W{1'b0}};
+          assign layer_out[LSB+:IQ_W] = layer_on3 ? out3_reg : {IQ_W{1'b0}};
           assign layer_t[LSB+:IQ_W]   = layer_on3 ? t3_reg : {IQ_W{1'b0}};
         end
-      end else begin : g_copy
-        reg [2*IQ_W-1:0] copy1_reg;
-        reg [2*IQ_W-1:0] copy2_reg;
-        reg [2*IQ_W-1:0] copy3_reg;
-
-        always @(posedge clk) begin
-          copy1_reg <= s_res_data[2*lane*IQ_W+:2*IQ_W];
-          copy2_reg <= copy1_reg;
-          copy3_reg <= copy2_reg;
-        end
-
-        assign layer_out[2*lane*IQ_W+:2*IQ_W] = (kind3_reg == KIND_COPY) ? copy3_reg : {(2 * IQ_W) {1'b0}};
+      end else begin : g_unused
+        assign layer_out[2*lane*IQ_W+:2*IQ_W] = {(2 * IQ_W) {1'b0}};
       end
     end
   endgenerate
@@ -323,7 +298,7 @@ module hmd_jacobi #(
   wire              out_return;
 
   assign out_iter    = iter_table_reg[entry3_reg*ITER_W+:ITER_W];
-  assign out_return  = (kind3_reg == KIND_FILTER) || ((kind3_reg == KIND_PASS) && !final3_reg);
+  assign out_return  = filter3_reg || !final3_reg;
 
   assign m_ret_valid = valid3_reg && out_return;
   assign m_ret_pass  = pass3_reg;
@@ -333,10 +308,8 @@ module hmd_jacobi #(
   assign m_ret_data  = layer_out;
 
   assign m_xa_valid  = valid3_reg && !out_return;
-  assign m_xa_final  = kind3_reg == KIND_PASS;
   assign m_xa_entry  = entry3_reg;
   assign m_xa_tag    = tag3_reg;
   assign m_xa_data   = layer_out;
-  assign m_xa_sat    = sat3_reg;
 
 endmodule

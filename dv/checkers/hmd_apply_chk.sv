@@ -3,7 +3,9 @@
 module hmd_apply_chk #(
     parameter int OUT_DEPTH = 32,
     parameter int COUNT_W   = 7,
-    parameter int CREDIT_W  = 6
+    parameter int CREDIT_W  = 6,
+    parameter int LOOP_DELAY = 12,
+    parameter int LOOP_W    = 7
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -35,7 +37,19 @@ module hmd_apply_chk #(
     input logic                 demap_free,
     input logic [ CREDIT_W-1:0] credit_reg,
     input logic [4*COUNT_W-1:0] ctx_count_reg,
-    input logic [2*COUNT_W-1:0] entry_count_reg
+    input logic [2*COUNT_W-1:0] entry_count_reg,
+    input logic                  beat,
+    input logic                  ret_valid,
+    input logic                  ret_final,
+    input logic                  ret_entry,
+    input logic                  final_free,
+    input logic                  beat_jacobi,
+    input logic [LOOP_DELAY-1:0] reserve_reg,
+    input logic [ 2*LOOP_W-1:0] loop_count_reg,
+    input logic                  jacobi_valid,
+    input logic                  jacobi_entry,
+    input logic                  res_valid_reg,
+    input logic                  res_jacobi
 );
 
   // Slot hand-over
@@ -91,13 +105,49 @@ module hmd_apply_chk #(
         out_elem_done && out_elem_entry == 1'(e) |-> entry_count_reg[e*COUNT_W+:COUNT_W] != '0);
   end
 
+  // Jacobi loop
+  // A result comes back exactly when its issue reserved the cycle, and it
+  // always issues then.
+  a_return_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == reserve_reg[0]);
+
+  a_return_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> !beat && !stepping_reg);
+
+  // A slot is released only when none of its elements is left in the loop
+  a_release_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      app_release |-> loop_count_reg[app_release_slot*LOOP_W+:LOOP_W] == '0);
+
+  for (genvar e = 0; e < 2; e++) begin : g_loop
+    a_loop_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jacobi_valid && jacobi_entry == 1'(e) |-> loop_count_reg[e*LOOP_W+:LOOP_W] != '0);
+
+    a_pass_in_loop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ret_valid && ret_entry == 1'(e) |-> loop_count_reg[e*LOOP_W+:LOOP_W] != '0);
+  end
+
+  // Jacobi results never meet exact or downlink results on the xa bus
+  a_xa_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(jacobi_valid && res_valid_reg && !res_jacobi));
+
+  // A Jacobi element's final result is followed by the next exact or
+  // downlink result only after the demapper is done with it
+  a_final_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_done && !beat_jacobi |-> final_free);
+
   logic unused_inputs;
-  assign unused_inputs = ^{take, boundary_reg};
+  assign unused_inputs = ^{take, boundary_reg, ret_final, reserve_reg[LOOP_DELAY-1:1]};
 
 endmodule
 
 bind hmd_apply hmd_apply_chk #(
     .OUT_DEPTH(OUT_DEPTH),
     .COUNT_W  (COUNT_W),
-    .CREDIT_W (CREDIT_W)
+    .CREDIT_W (CREDIT_W),
+    .LOOP_DELAY(LOOP_DELAY),
+    .LOOP_W   (LOOP_W)
 ) u_apply_chk (.*);

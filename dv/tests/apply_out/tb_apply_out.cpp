@@ -860,6 +860,7 @@ void step_build() {
     top->bld_rec_we = 0;
     top->bld_we = 0;
     top->bld_shift_we = 0;
+    top->jr_we = 0;
     top->bld_ns_set = 0;
     top->bld_done = 0;
     top->bld_abandon = 0;
@@ -1151,6 +1152,7 @@ void reset() {
     top->bld_rec_we = 0;
     top->bld_we = 0;
     top->bld_shift_we = 0;
+    top->jr_we = 0;
     top->bld_ns_set = 0;
     top->bld_done = 0;
     top->bld_abandon = 0;

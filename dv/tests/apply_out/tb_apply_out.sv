@@ -19,8 +19,12 @@ module tb_apply_out #(
     input  logic                                           bld_we,
     input  logic                                           bld_slot,
     input  logic        [                             3:0] bld_row,
-    input  logic        [                             1:0] bld_block,
+    input  logic        [                             2:0] bld_block,
     input  logic        [                 `HMD_BEAT_W-1:0] bld_wdata,
+    input  logic                                           jr_we,
+    input  logic                                           jr_slot,
+    input  logic        [                             3:0] jr_layer,
+    input  logic        [                   `HMD_JR_W-1:0] jr_data,
     input  logic                                           bld_shift_we,
     input  logic        [                             5:0] bld_shift_row,
     input  logic        [                `HMD_SHIFT_W-1:0] bld_shift,
@@ -110,10 +114,11 @@ module tb_apply_out #(
   logic                                    app_slot;
   logic [                  `HMD_REC_W-1:0] app_rec;
   logic                                    app_rd_slot;
-  logic [                             1:0] app_rd_block;
+  logic [                             2:0] app_rd_block;
   logic [      NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
   logic [   `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   logic [  `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
+  logic [   `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec;
   logic                                    app_release_slot;
   logic [                            15:0] app_remaining;
 
@@ -141,6 +146,10 @@ module tb_apply_out #(
       .bld_ns_set         (bld_ns_set),
       .bld_done           (bld_done),
       .bld_abandon        (bld_abandon),
+      .jr_we              (jr_we),
+      .jr_slot            (jr_slot),
+      .jr_layer           (jr_layer),
+      .jr_data            (jr_data),
       .prm_we             (prm_we),
       .prm_slot           (prm_slot),
       .prm_layer          (prm_layer),
@@ -155,6 +164,7 @@ module tb_apply_out #(
       .app_rd_coef        (app_rd_coef),
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
+      .app_jr_vec         (app_jr_vec),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
@@ -229,6 +239,7 @@ module tb_apply_out #(
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
       .app_prm_vec      (app_prm_vec),
+      .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
       .app_remaining    (app_remaining),
