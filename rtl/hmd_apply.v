@@ -107,6 +107,8 @@ module hmd_apply #(
 
   // Decode the oldest ready record
   // The take decision uses these values one cycle after the record appears.
+  // A near-singular group of a Jacobi job was built as an exact group, and
+  // it is applied as one.
   reg  [             7:0] rec_bytes;
   reg  [NUM_LAYERS*4-1:0] rec_len;
   reg  [             2:0] rec_blocks;
@@ -127,7 +129,7 @@ module hmd_apply #(
   assign rec_block_bits = app_rec[`HMD_R_BLOCKS_LSB+:4] & BLOCK_MASK;
   assign rec_gsize      = app_rec[`HMD_R_GSIZE_LSB+:2];
   assign rec_tx         = app_rec[`HMD_R_DIR_BIT];
-  assign rec_jacobi     = app_rec[`HMD_R_MODE_BIT] && !rec_tx;
+  assign rec_jacobi     = app_rec[`HMD_R_MODE_BIT] && !rec_tx && !app_rec[`HMD_R_NS_BIT];
   assign rec_iter       = app_rec[`HMD_R_ITER_LSB+:ITER_W];
 
   always @(*) begin : b_record

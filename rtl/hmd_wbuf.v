@@ -111,6 +111,7 @@ module hmd_wbuf #(
   // Slot records
   reg     [         SLOTS*REC_W-1:0] rec_reg;
   reg     [SLOTS*GROUP_CYCLES_W-1:0] group_cycles_reg;
+  reg     [SLOTS*GROUP_CYCLES_W-1:0] exact_cycles_reg;
   reg     [               REC_W-1:0] app_rec_value;
 
   // Per-slot conditions
@@ -277,7 +278,8 @@ module hmd_wbuf #(
   // at the cost of one element: its blocks on the downlink, the larger of
   // its blocks and its demapper cycles on the uplink, and in Jacobi mode
   // the blocks, the initial estimate and the K iterations in place of the
-  // blocks.
+  // blocks. A Jacobi group found near-singular later is applied as an
+  // exact group, so its exact cost is kept as well.
   localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
   localparam WAYS_LOG2 = $clog2(DEMAP_WAYS);
   localparam integer WAYS_LESS_ONE = DEMAP_WAYS - 1;
@@ -288,11 +290,13 @@ module hmd_wbuf #(
   wire [         5:0] rec_passes;
   wire [         3:0] rec_loop_cost;
   wire [         3:0] rec_cost;
+  wire [         3:0] rec_exact_cost;
   wire                rec_dl;
   wire                rec_jacobi;
 
   reg [GROUP_CYCLES_W-1:0] rec_block_cycles;
   wire [GROUP_CYCLES_W-1:0] rec_group_cycles;
+  wire [GROUP_CYCLES_W-1:0] rec_exact_cycles;
 
   assign rec_blocks = bld_rec[`HMD_R_BLOCKS_LSB+:BLOCKS_W];
   assign rec_block_count = {2'b00, rec_blocks[0]} + {2'b00, rec_blocks[1]}
@@ -304,6 +308,8 @@ module hmd_wbuf #(
                        : {1'b0, rec_block_count};
   assign rec_cost = rec_dl ? {1'b0, rec_block_count}
                   : ({2'b00, rec_loop_cost} < rec_passes) ? rec_passes[3:0] : rec_loop_cost;
+  assign rec_exact_cost = (rec_dl || {3'b000, rec_block_count} >= rec_passes) ? {1'b0, rec_block_count}
+                        : rec_passes[3:0];
 
   always @(*) begin
     case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
@@ -314,6 +320,7 @@ module hmd_wbuf #(
   end
 
   assign rec_group_cycles = rec_block_cycles * {{(GROUP_CYCLES_W - 4) {1'b0}}, rec_cost};
+  assign rec_exact_cycles = rec_block_cycles * {{(GROUP_CYCLES_W - 4) {1'b0}}, rec_exact_cost};
 
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_record
@@ -321,6 +328,7 @@ module hmd_wbuf #(
         if (rec_hit[slot_index]) begin
           rec_reg[slot_index*REC_W+:REC_W] <= bld_rec;
           group_cycles_reg[slot_index*GROUP_CYCLES_W+:GROUP_CYCLES_W] <= rec_group_cycles;
+          exact_cycles_reg[slot_index*GROUP_CYCLES_W+:GROUP_CYCLES_W] <= rec_exact_cycles;
         end
       end
     end
@@ -330,12 +338,24 @@ module hmd_wbuf #(
   // A READY slot counts until apply takes it, and the IN_USE slot counts
   // through app_remaining.
   reg [CYCLES_W:0] queued_sum;
+  reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
+
+  always @(*) begin : b_slot_cycles
+    integer index;
+
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      slot_cycles[index*GROUP_CYCLES_W+:GROUP_CYCLES_W] =
+          (ns_reg[index] || rec_reg[index*REC_W+`HMD_R_NS_BIT])
+          ? exact_cycles_reg[index*GROUP_CYCLES_W+:GROUP_CYCLES_W]
+          : group_cycles_reg[index*GROUP_CYCLES_W+:GROUP_CYCLES_W];
+    end
+  end
 
   always @(*) begin
     queued_sum = {1'b0, app_remaining};
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       if (is_ready[queued_slot] && !killed[queued_slot]) begin
-        queued_sum = queued_sum + {4'd0, group_cycles_reg[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
+        queued_sum = queued_sum + {4'd0, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
     end
   end

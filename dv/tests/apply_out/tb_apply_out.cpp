@@ -39,11 +39,18 @@ constexpr int kRecGroup = 10;
 constexpr int kRecFirst = 20;
 constexpr int kRecLast = 21;
 constexpr int kRecDir = 22;
+constexpr int kRecMode = 23;
 constexpr int kRecLayers = 24;
 constexpr int kRecBlocks = 29;
 constexpr int kRecMod = 33;
 constexpr int kRecOutsel = 65;
 constexpr int kRecGsize = 67;
+constexpr int kRecIter = 69;
+constexpr int kRecWeight = 71;
+
+// Jacobi block of the W slot and the shift entry of row 0 of R
+constexpr int kBlockR = 4;
+constexpr int kRShiftRow = 16;
 
 int failures = 0;
 
@@ -123,6 +130,10 @@ struct Group {
     // Downlink: coefficients cm[antenna][layer] and one shift per antenna
     std::vector<std::vector<hmd::Cx>> cm;
     std::vector<int> ant_sh;
+
+    // Uplink Jacobi: a group of a Jacobi job that is not near-singular
+    bool use_jacobi = false;
+    hmd::JacobiOut j;
 };
 
 struct KillPlan {
@@ -150,6 +161,9 @@ struct Job {
     KillPlan kill;
     bool measure = false;
     std::string name;
+    bool jacobi = false;
+    int iterations = 1;
+    uint32_t weight = 32768;
 
     // Progress
     bool admitted = false;
@@ -369,6 +383,14 @@ Group make_group(const Job& job, int index, bool realistic, bool rank_deficient)
         g.reg = in.reg;
         g.ns = g.w.near_singular;
 
+        // A near-singular group of a Jacobi job is built and applied exactly
+        if (job.jacobi && !g.ns) {
+            g.use_jacobi = true;
+            g.j = hmd::jacobi_build(in);
+            g.dd = g.j.dd;
+            g.f = g.j.w.f;
+        }
+
         // Samples y = H s + n
         const int elements = 14 * job.subcarriers;
         const double noise_std = std::sqrt(noise_var / 2.0);
@@ -416,6 +438,32 @@ Group make_group(const Job& job, int index, bool realistic, bool rank_deficient)
             g.dd.push_back(uint32_t(std::min<double>(4294967295.0, std::exp(rand_unit() * 22.0))));
         }
         g.ns = rand_unit() < 0.3;
+        if (job.jacobi) {
+            // Random matched filter, iteration matrix, shifts and inverse
+            // diagonal, reaching the extreme shifts and saturation
+            g.ns = false;
+            g.use_jacobi = true;
+            g.j.w = g.w;
+            g.j.Hm = g.w.Wm;
+            g.j.shm.assign(L, 0);
+            g.j.rp.assign(L, hmd::RecipOut{0, 0, 0, false});
+            g.j.Rm.assign(L, std::vector<hmd::Cx>(L, hmd::Cx{0, 0}));
+            g.j.shr.assign(L, 0);
+            const int r_span = rand_int(4, 15);
+            for (int l = 0; l < L; l++) {
+                const double pick = rand_unit();
+                g.j.shm[l] = pick < 0.1 ? rand_int(-24, -1) : pick < 0.15 ? rand_int(23, 26) : rand_int(4, 22);
+                g.j.rp[l].mr = uint32_t(rand_int(0, (1 << 24) - 1));
+                for (int c = 0; c < L; c++) {
+                    if (c != l) {
+                        g.j.Rm[l][c] = hmd::Cx{rand_int(-(1 << r_span), (1 << r_span) - 1),
+                                               rand_int(-(1 << r_span), (1 << r_span) - 1)};
+                    }
+                }
+                g.j.shr[l] = rand_unit() < 0.1 ? rand_int(0, 31) : rand_int(14, 24);
+            }
+            g.j.dd = g.dd;
+        }
         const int elements = 14 * job.subcarriers;
         for (int e = 0; e < elements; e++) {
             Element el;
@@ -435,7 +483,9 @@ Group make_group(const Job& job, int index, bool realistic, bool rank_deficient)
     }
     for (std::size_t e = 0; e < g.elements.size(); e++) {
         Element& el = g.elements[e];
-        el.out = hmd::apply_re(g.w, g.params, job.mod, job.outsel, el.y);
+        el.out = g.use_jacobi ? hmd::jacobi_apply_re(g.j, job.iterations, job.weight, g.params, job.mod,
+                                                     job.outsel, el.y)
+                              : hmd::apply_re(g.w, g.params, job.mod, job.outsel, el.y);
         pack_element(job, g, el, e + 1 == g.elements.size());
     }
     return g;
@@ -453,6 +503,9 @@ struct JobSpec {
     bool rank_deficient = false;
     bool measure = false;
     bool tx = false;
+    bool jacobi = false;
+    int iterations = 0;  // 0: random
+    int weight = -1;     // -1: random
 };
 
 Job make_job(int id, const JobSpec& spec) {
@@ -460,6 +513,9 @@ Job make_job(int id, const JobSpec& spec) {
     job.id = id;
     job.name = spec.name;
     job.tx = spec.tx;
+    job.jacobi = spec.jacobi && !spec.tx;
+    job.iterations = spec.iterations > 0 ? spec.iterations : rand_int(1, 4);
+    job.weight = spec.weight > 0 ? uint32_t(spec.weight) : uint32_t(rand_int(1, 32768));
     job.tag = uint8_t(0x30 + id * 7);
     job.ctx = id % kNumCtx;
     job.layers = spec.layers;
@@ -627,6 +683,9 @@ uint64_t record_word(const Job& job, const Group& g, int part) {
     wide_put(rec, kRecMod, 32, mods);
     wide_put(rec, kRecOutsel, 1, job.outsel);
     wide_put(rec, kRecGsize, 2, job.gsize);
+    wide_put(rec, kRecMode, 1, job.jacobi);
+    wide_put(rec, kRecIter, 2, job.iterations - 1);
+    wide_put(rec, kRecWeight, 16, job.weight);
     return part == 0 ? (uint64_t(rec[1]) << 32 | rec[0]) : rec[2];
 }
 
@@ -895,23 +954,46 @@ void step_build() {
             top->bld_shift_row = antenna;
             top->bld_shift = uint8_t(g.ant_sh[antenna]) & 0x3F;
             build_step++;
+        } else if (build_step < build_steps && build_step >= job.layers * int(job.active_blocks.size())) {
+            // Jacobi matrix row, with its shift and the layer's inverse
+            // diagonal
+            const int row = build_step - job.layers * int(job.active_blocks.size());
+            top->bld_we = 1;
+            top->bld_slot = build_slot;
+            top->bld_row = row;
+            top->bld_block = kBlockR;
+            for (int c = 0; c < 16; c++) {
+                const hmd::Cx r = c < job.layers ? g.j.Rm[row][c] : hmd::Cx{0, 0};
+                wide_put(top->bld_wdata, 32 * c, 16, uint64_t(r.re) & 0xFFFF);
+                wide_put(top->bld_wdata, 32 * c + 16, 16, uint64_t(r.im) & 0xFFFF);
+            }
+            top->bld_shift_we = 1;
+            top->bld_shift_row = kRShiftRow + row;
+            top->bld_shift = uint8_t(g.j.shr[row]) & 0x3F;
+            top->jr_we = 1;
+            top->jr_slot = build_slot;
+            top->jr_layer = row;
+            top->jr_data = g.j.rp[row].mr;
+            build_step++;
         } else if (build_step < build_steps) {
             const int blocks = int(job.active_blocks.size());
             const int row = build_step / blocks;
             const int block = job.active_blocks[build_step % blocks];
+            const std::vector<std::vector<hmd::Cx>>& rows = g.use_jacobi ? g.j.Hm : g.w.Wm;
+            const std::vector<int>& shifts = g.use_jacobi ? g.j.shm : g.w.sh;
             top->bld_we = 1;
             top->bld_slot = build_slot;
             top->bld_row = row;
             top->bld_block = block;
             for (int k = 0; k < 16; k++) {
-                const hmd::Cx w = g.w.Wm[row][16 * block + k];
+                const hmd::Cx w = rows[row][16 * block + k];
                 wide_put(top->bld_wdata, 32 * k, 16, uint64_t(w.re) & 0xFFFF);
                 wide_put(top->bld_wdata, 32 * k + 16, 16, uint64_t(w.im) & 0xFFFF);
             }
             if (build_step < job.layers) {
                 top->bld_shift_we = 1;
                 top->bld_shift_row = build_step;
-                top->bld_shift = uint8_t(g.w.sh[build_step]) & 0x3F;
+                top->bld_shift = uint8_t(shifts[build_step]) & 0x3F;
             }
             build_step++;
         } else {
@@ -963,7 +1045,7 @@ void step_build() {
     build_active = true;
     build_slot = slot;
     build_step = 0;
-    build_steps = (job.tx ? 16 : job.layers) * int(job.active_blocks.size());
+    build_steps = (job.tx ? 16 : job.layers) * int(job.active_blocks.size()) + (g.use_jacobi ? job.layers : 0);
 }
 
 void drive_requests() {
@@ -1197,8 +1279,10 @@ void run(const char* phase) {
 void report_jobs(int first) {
     for (int j = first; j < int(jobs.size()); j++) {
         Job& job = jobs[j];
-        std::printf("[apply_out]   job %2d %-22s L=%2d nb=%d %s%s: %ld/%ld elements, %ld beats, sat %ld\n", job.id,
+        std::printf("[apply_out]   job %2d %-22s L=%2d nb=%d %s%s%s: %ld/%ld elements, %ld beats, sat %ld\n", job.id,
                     job.name.c_str(), job.layers, int(job.active_blocks.size()),
+                    job.jacobi ? ("Jacobi K=" + std::to_string(job.iterations) + " w=" +
+                                  std::to_string(job.weight) + " ").c_str() : "",
                     job.tx ? "TX" : job.outsel ? "symbols" : "LLRs", job.killed ? " killed" : "", job.elements_out,
                     job.elements_total, job.beats_out, job.tx ? job.tx_sat_seen : job.sat_seen);
         CHECK(job.eoj_seen, "job %d has no end-of-job beat", job.id);
@@ -1228,11 +1312,15 @@ void report_jobs(int first) {
             const double beats = double(job.beats_out) / double(job.elements_out);
             const int ways = std::min(4, kNumLayers);
             const int passes = job.tx ? 1 : (job.layers + ways - 1) / ways;
-            const int cost = std::max(int(job.active_blocks.size()), passes);
+            bool jacobi = job.jacobi;
+            for (const Group& g : job.groups) jacobi = jacobi && g.use_jacobi;
+            const int issues = int(job.active_blocks.size()) + (jacobi ? 1 + job.iterations : 0);
+            const int cost = std::max(issues, passes);
             const double limit = std::max(double(cost), beats / port_share) + 0.03;
-            std::printf("[apply_out]   job %2d throughput: %.3f cycles per element, port ready %.1f%%, "
+            std::printf("[apply_out]   job %2d throughput%s: %.3f cycles per element, port ready %.1f%%, "
                         "%ld ready cycles without a beat (limit %.3f)\n",
-                        job.id, per_element, 100.0 * port_share, job.idle_ready_cycles, limit);
+                        job.id, jacobi ? (" K=" + std::to_string(job.iterations)).c_str() : "", per_element,
+                        100.0 * port_share, job.idle_ready_cycles, limit);
             CHECK(per_element <= limit, "job %d takes %.3f cycles per element", job.id, per_element);
         }
     }
@@ -1252,6 +1340,8 @@ JobSpec random_spec() {
     if (spec.rank_deficient) spec.name = "rank deficient";
     spec.tx = !spec.rank_deficient && rand_unit() < 0.3;
     if (spec.tx) spec.name = "downlink";
+    spec.jacobi = !spec.tx && rand_unit() < 0.35;
+    if (spec.jacobi) spec.name = spec.rank_deficient ? "Jacobi rank deficient" : "Jacobi";
     return spec;
 }
 
@@ -1293,6 +1383,72 @@ int main(int argc, char** argv) {
     std::printf("[apply_out] parameter step of %d layers, requests back to back: %ld cycles at most\n", kNumLayers,
                 params_max);
     params_max = -1;
+
+    // Jacobi throughput at full rate, one iteration count a job, then an
+    // exact job behind the last Jacobi group and a Jacobi job behind it
+    std::printf("[apply_out] building Jacobi throughput jobs\n");
+    const int first_jacobi = int(jobs.size());
+    {
+        const int weights[] = {32768, 16384, 1, -1};
+        for (int k = 1; k <= 4; k++) {
+            JobSpec spec{"Jacobi throughput", kNumLayers, top_mod, false, full_blocks, 0, 2, true, false, true};
+            spec.jacobi = true;
+            spec.iterations = k;
+            spec.weight = weights[k - 1];
+            jobs.push_back(make_job(int(jobs.size()), spec));
+        }
+        jobs.push_back(make_job(int(jobs.size()), JobSpec{"exact after Jacobi", kNumLayers, top_mod, false,
+                                                          full_blocks, 0, 1, true, false, true}));
+        JobSpec spec{"Jacobi after exact", kNumLayers, -1, true, full_blocks, 0, 1, true, false, true};
+        spec.jacobi = true;
+        spec.iterations = 2;
+        jobs.push_back(make_job(int(jobs.size()), spec));
+    }
+    ready_probability = 0.95;
+    sample_probability = 1.0;
+    run("Jacobi throughput");
+    report_jobs(first_jacobi);
+
+    // Jacobi at every layer count, with random masks, weights and shifts,
+    // kills in the middle of the iterations and near-singular groups, under
+    // backpressure
+    std::printf("[apply_out] building Jacobi sweep jobs\n");
+    const int first_sweep = int(jobs.size());
+    {
+        const int weights[] = {1, 16384, 32768, -1};
+        for (int l = 1; l <= kNumLayers; l++) {
+            JobSpec spec{"Jacobi sweep", l, -1, rand_unit() < 0.25, -1, 0, 1, l % 2 == 0};
+            spec.jacobi = true;
+            spec.iterations = 1 + l % 4;
+            spec.weight = weights[(l / 4) % 4];
+            jobs.push_back(make_job(int(jobs.size()), spec));
+        }
+        for (int i = 0; i < 3; i++) {
+            JobSpec spec{"Jacobi killed", kNumLayers, -1, false, full_blocks, 0, 2, i != 1};
+            spec.jacobi = true;
+            spec.iterations = 1 + 3 * (i % 2);
+            Job job = make_job(int(jobs.size()), spec);
+            job.kill.enabled = true;
+            job.kill.element = 60 + 70 * i;
+            job.kill.mid = full_blocks > 1 && i != 2;
+            job.kill.drain = i == 0;
+            jobs.push_back(job);
+            spec.name = "Jacobi after kill";
+            spec.groups = 1;
+            jobs.push_back(make_job(int(jobs.size()), spec));
+        }
+        JobSpec singular{"Jacobi rank deficient", std::min(6, kNumLayers), -1, false, full_blocks, 0, 2, true, true};
+        singular.jacobi = true;
+        jobs.push_back(make_job(int(jobs.size()), singular));
+    }
+    ready_probability = 0.7;
+    sample_probability = 0.9;
+    request_probability = 0.8;
+    run("Jacobi sweep");
+    report_jobs(first_sweep);
+    ready_probability = 1.0;
+    sample_probability = 1.0;
+    request_probability = 1.0;
 
     // Kills while the next group's weights are ready and while they are
     // half built, each followed by a job that must come out bit-exact

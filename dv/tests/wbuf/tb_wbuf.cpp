@@ -74,7 +74,6 @@ struct Slot {
   bool rec_valid = false;
   bool ns = false;
   Record rec{};
-  uint32_t cycles = 0;
   // Block words as apply reads them: uplink word 16 * layer + lane,
   // downlink word NUM_LAYERS * lane + layer
   std::array<BlockWords, kStoredBlocks> coef{};
@@ -163,7 +162,7 @@ class Reference {
     const uint32_t subcarriers = gsize == 0 ? 12 : gsize == 1 ? 24 : 48;
     const uint32_t blocks = __builtin_popcountll(get_bits(rec, kRecBlocksLsb, 4));
     const bool downlink = get_bits(rec, kRecDirBit, 1);
-    const bool jacobi = !downlink && get_bits(rec, kRecModeBit, 1);
+    const bool jacobi = !downlink && get_bits(rec, kRecModeBit, 1) && !get_bits(rec, kRecNsBit, 1);
     const uint32_t layers = uint32_t(get_bits(rec, kRecLayersLsb, 5));
     const uint32_t ways = kNumLayers < 4 ? kNumLayers : 4;
     const uint32_t demap = (layers + ways - 1) / ways;
@@ -176,7 +175,11 @@ class Reference {
   uint32_t queued(const Inputs& in) const {
     uint32_t total = in.remaining;
     for (int index = 0; index < kSlots; ++index) {
-      if (slot[index].state == kReady && !killed(index, in.kill)) total += slot[index].cycles;
+      if (slot[index].state == kReady && !killed(index, in.kill)) {
+        Record rec = slot[index].rec;
+        if (slot[index].ns) set_bits(rec, kRecNsBit, 1, 1);
+        total += group_cycles(rec);
+      }
     }
     return total > 0xFFFF ? 0xFFFF : total;
   }
@@ -256,7 +259,6 @@ class Reference {
       if (rec_hit) {
         s.rec = in.rec;
         s.rec_valid = true;
-        s.cycles = group_cycles(in.rec);
       }
       if (ns_hit) s.ns = true;
     }
