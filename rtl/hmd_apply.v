@@ -794,7 +794,7 @@ module hmd_apply #(
       .s_res_pass   (ctl_res_reg[C_STEP+:3]),
       .s_res_entry  (ctl_res_reg[C_ENTRY]),
       .s_res_tag    (res_tag),
-      .s_res_data   (results),
+      .s_res_data   (results[NUM_LAYERS*2*IQ_W-1:0]),
       .m_ret_valid  (ret_valid),
       .m_ret_final  (ret_final),
       .m_ret_pass   (ret_pass),

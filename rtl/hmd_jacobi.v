@@ -19,7 +19,7 @@ module hmd_jacobi #(
     input  wire [                            2:0] s_res_pass,
     input  wire                                   s_res_entry,
     input  wire [                      TAG_W-1:0] s_res_tag,
-    input  wire [                `HMD_BEAT_W-1:0] s_res_data,
+    input  wire [    NUM_LAYERS*2*`HMD_IQ_W-1:0] s_res_data,
     output wire                                   m_ret_valid,
     output wire                                   m_ret_final,
     output wire [                            2:0] m_ret_pass,
