@@ -266,8 +266,12 @@ module hmd_top #(
   wire                              bld_we;
   wire                              bld_slot;
   wire [                       3:0] bld_row;
-  wire [                       1:0] bld_block;
+  wire [          `HMD_WBLK_W-1:0] bld_block;
   wire [           `HMD_BEAT_W-1:0] bld_wdata;
+  wire                              jr_we;
+  wire                              jr_slot;
+  wire [                       3:0] jr_layer;
+  wire [             `HMD_JR_W-1:0] jr_data;
   wire                              bld_shift_we;
   wire [                       5:0] bld_shift_row;
   wire [          `HMD_SHIFT_W-1:0] bld_shift;
@@ -298,10 +302,11 @@ module hmd_top #(
   wire [            `HMD_REC_W-1:0] app_rec;
   wire                              app_take;
   wire                              app_rd_slot;
-  wire [                       1:0] app_rd_block;
+  wire [          `HMD_WBLK_W-1:0] app_rd_block;
   wire [NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
   wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
+  wire [`HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec;
   wire                              app_release;
   wire                              app_release_slot;
   wire [                      15:0] app_remaining;
@@ -748,6 +753,10 @@ module hmd_top #(
       .bld_ns_set         (bld_ns_set),
       .bld_done           (bld_done),
       .bld_abandon        (bld_abandon),
+      .jr_we              (jr_we),
+      .jr_slot            (jr_slot),
+      .jr_layer           (jr_layer),
+      .jr_data            (jr_data),
       .prm_we             (prm_we),
       .prm_slot           (prm_slot),
       .prm_layer          (prm_layer),
@@ -762,6 +771,7 @@ module hmd_top #(
       .app_rd_coef        (app_rd_coef),
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
+      .app_jr_vec         (app_jr_vec),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
@@ -785,6 +795,7 @@ module hmd_top #(
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
       .app_prm_vec      (app_prm_vec),
+      .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
       .app_remaining    (app_remaining),
