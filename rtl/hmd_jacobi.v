@@ -6,30 +6,30 @@ module hmd_jacobi #(
     parameter NUM_LAYERS = 16,
     parameter TAG_W = 8
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire                                   s_load,
-    input  wire                                   s_load_entry,
-    input  wire [             `HMD_R_ITER_W-1:0] s_load_iter,
-    input  wire [               `HMD_R_JW_W-1:0] s_load_weight,
-    input  wire [                            4:0] s_load_layers,
-    input  wire [     NUM_LAYERS*`HMD_JR_W-1:0] s_load_jr,
-    input  wire                                   s_res_valid,
-    input  wire                                   s_res_filter,
-    input  wire [                            2:0] s_res_pass,
-    input  wire                                   s_res_entry,
-    input  wire [                      TAG_W-1:0] s_res_tag,
-    input  wire [    NUM_LAYERS*2*`HMD_IQ_W-1:0] s_res_data,
-    output wire                                   m_ret_valid,
-    output wire                                   m_ret_final,
-    output wire [                            2:0] m_ret_pass,
-    output wire                                   m_ret_entry,
-    output wire [                      TAG_W-1:0] m_ret_tag,
-    output wire [                `HMD_BEAT_W-1:0] m_ret_data,
-    output wire                                   m_xa_valid,
-    output wire                                   m_xa_entry,
-    output wire [                      TAG_W-1:0] m_xa_tag,
-    output wire [                `HMD_BEAT_W-1:0] m_xa_data
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              s_load,
+    input  wire                              s_load_entry,
+    input  wire [         `HMD_R_ITER_W-1:0] s_load_iter,
+    input  wire [           `HMD_R_JW_W-1:0] s_load_weight,
+    input  wire [                       4:0] s_load_layers,
+    input  wire [  NUM_LAYERS*`HMD_JR_W-1:0] s_load_jr,
+    input  wire                              s_res_valid,
+    input  wire                              s_res_filter,
+    input  wire [                       2:0] s_res_pass,
+    input  wire                              s_res_entry,
+    input  wire [                 TAG_W-1:0] s_res_tag,
+    input  wire [NUM_LAYERS*2*`HMD_IQ_W-1:0] s_res_data,
+    output wire                              m_ret_valid,
+    output wire                              m_ret_final,
+    output wire [                       2:0] m_ret_pass,
+    output wire                              m_ret_entry,
+    output wire [                 TAG_W-1:0] m_ret_tag,
+    output wire [           `HMD_BEAT_W-1:0] m_ret_data,
+    output wire                              m_xa_valid,
+    output wire                              m_xa_entry,
+    output wire [                 TAG_W-1:0] m_xa_tag,
+    output wire [           `HMD_BEAT_W-1:0] m_xa_data
 );
 
   localparam LANES = `HMD_LANES;
@@ -56,7 +56,7 @@ module hmd_jacobi #(
   genvar lane;
   genvar part;
 
-  function [IQ_W-1:0] clamp16;
+  function automatic [IQ_W-1:0] clamp16;
     input signed [P_W:0] value;
     begin
       if (value > CLAMP_HIGH) begin
@@ -70,10 +70,10 @@ module hmd_jacobi #(
   endfunction
 
   // Keep the constants of both slots
-  reg [   2*NUM_LAYERS*JR_W-1:0] mr_table_reg;
-  reg [          2*ITER_W-1:0] iter_table_reg;
-  reg [            2*JW_W-1:0] weight_table_reg;
-  reg [                 2*5-1:0] layers_table_reg;
+  reg [2*NUM_LAYERS*JR_W-1:0] mr_table_reg;
+  reg [         2*ITER_W-1:0] iter_table_reg;
+  reg [           2*JW_W-1:0] weight_table_reg;
+  reg [              2*5-1:0] layers_table_reg;
 
   always @(posedge clk) begin
     if (s_load) begin
@@ -87,12 +87,12 @@ module hmd_jacobi #(
   // Hold T and the pass vector for the pass's return
   // Each issued pass writes the ring at its issue time, and its array
   // result finds the pair nine cycles later at the same address.
-  reg  [   TIME_W-1:0] time_reg;
-  wire [ 2*VEC_W-1:0] ring_rdata;
-  wire [   VEC_W-1:0] ring_t;
-  wire [   VEC_W-1:0] ring_v;
-  wire [   VEC_W-1:0] out_vector;
-  wire [   VEC_W-1:0] out_t;
+  reg  [ TIME_W-1:0] time_reg;
+  wire [2*VEC_W-1:0] ring_rdata;
+  wire [  VEC_W-1:0] ring_t;
+  wire [  VEC_W-1:0] ring_v;
+  wire [  VEC_W-1:0] out_vector;
+  wire [  VEC_W-1:0] out_t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,26 +130,26 @@ module hmd_jacobi #(
   assign res_first_pass = s_res_pass == 3'd0;
 
   // Control through the three update stages
-  reg              valid1_reg;
-  reg              valid2_reg;
-  reg              valid3_reg;
-  reg              filter1_reg;
-  reg              filter2_reg;
-  reg              filter3_reg;
-  reg [       2:0] pass1_reg;
-  reg [       2:0] pass2_reg;
-  reg [       2:0] pass3_reg;
-  reg              final1_reg;
-  reg              final2_reg;
-  reg              final3_reg;
-  reg              entry1_reg;
-  reg              entry2_reg;
-  reg              entry3_reg;
-  reg [ TAG_W-1:0] tag1_reg;
-  reg [ TAG_W-1:0] tag2_reg;
-  reg [ TAG_W-1:0] tag3_reg;
-  reg              first1_reg;
-  reg              first2_reg;
+  reg             valid1_reg;
+  reg             valid2_reg;
+  reg             valid3_reg;
+  reg             filter1_reg;
+  reg             filter2_reg;
+  reg             filter3_reg;
+  reg [      2:0] pass1_reg;
+  reg [      2:0] pass2_reg;
+  reg [      2:0] pass3_reg;
+  reg             final1_reg;
+  reg             final2_reg;
+  reg             final3_reg;
+  reg             entry1_reg;
+  reg             entry2_reg;
+  reg             entry3_reg;
+  reg [TAG_W-1:0] tag1_reg;
+  reg [TAG_W-1:0] tag2_reg;
+  reg [TAG_W-1:0] tag3_reg;
+  reg             first1_reg;
+  reg             first2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,24 +165,24 @@ module hmd_jacobi #(
 
   always @(posedge clk) begin
     filter1_reg <= s_res_filter;
-    pass1_reg  <= s_res_pass;
+    pass1_reg <= s_res_pass;
     final1_reg <= res_final;
     entry1_reg <= s_res_entry;
-    tag1_reg   <= s_res_tag;
+    tag1_reg <= s_res_tag;
     first1_reg <= res_first_pass;
 
     filter2_reg <= filter1_reg;
-    pass2_reg  <= pass1_reg;
+    pass2_reg <= pass1_reg;
     final2_reg <= final1_reg;
     entry2_reg <= entry1_reg;
-    tag2_reg   <= tag1_reg;
+    tag2_reg <= tag1_reg;
     first2_reg <= first1_reg;
 
     filter3_reg <= filter2_reg;
-    pass3_reg  <= filter2_reg ? 3'd0 : pass2_reg + 3'd1;
+    pass3_reg <= filter2_reg ? 3'd0 : pass2_reg + 3'd1;
     final3_reg <= final2_reg;
     entry3_reg <= entry2_reg;
-    tag3_reg   <= tag2_reg;
+    tag3_reg <= tag2_reg;
   end
 
   // Update the layers
@@ -209,33 +209,33 @@ module hmd_jacobi #(
         for (part = 0; part < 2; part = part + 1) begin : g_part
           localparam LSB = (2 * lane + part) * IQ_W;
 
-          wire signed [ IQ_W-1:0] result;
-          wire signed [ IQ_W-1:0] t_old;
-          wire signed [ IQ_W-1:0] v_old;
-          wire signed [  A_W-1:0] difference;
-          wire signed [  A_W-1:0] error;
-          wire signed [  A_W-1:0] a_next;
-          wire signed [    P_W:0] product;
-          wire signed [    P_W:0] filter_round;
-          wire signed [    P_W:0] step_round;
-          wire signed [    P_W:0] step_sum;
-          wire signed [    P_W:0] keep;
+          wire signed [IQ_W-1:0] result;
+          wire signed [IQ_W-1:0] t_old;
+          wire signed [IQ_W-1:0] v_old;
+          wire signed [ A_W-1:0] difference;
+          wire signed [ A_W-1:0] error;
+          wire signed [ A_W-1:0] a_next;
+          wire signed [   P_W:0] product;
+          wire signed [   P_W:0] filter_round;
+          wire signed [   P_W:0] step_round;
+          wire signed [   P_W:0] step_sum;
+          wire signed [   P_W:0] keep;
 
-          reg signed  [  A_W-1:0] a1_reg;
-          reg signed  [ IQ_W-1:0] t1_reg;
-          reg signed  [ IQ_W-1:0] v1_reg;
-          reg signed  [    P_W:0] p2_reg;
-          reg signed  [  A_W-1:0] a2_reg;
-          reg signed  [ IQ_W-1:0] t2_reg;
-          reg signed  [ IQ_W-1:0] v2_reg;
-          reg         [ IQ_W-1:0] out3_reg;
-          reg         [ IQ_W-1:0] t3_reg;
-          reg         [ IQ_W-1:0] out_next;
-          reg         [ IQ_W-1:0] t_next;
+          reg signed  [ A_W-1:0] a1_reg;
+          reg signed  [IQ_W-1:0] t1_reg;
+          reg signed  [IQ_W-1:0] v1_reg;
+          reg signed  [   P_W:0] p2_reg;
+          reg signed  [ A_W-1:0] a2_reg;
+          reg signed  [IQ_W-1:0] t2_reg;
+          reg signed  [IQ_W-1:0] v2_reg;
+          reg         [IQ_W-1:0] out3_reg;
+          reg         [IQ_W-1:0] t3_reg;
+          reg         [IQ_W-1:0] out_next;
+          reg         [IQ_W-1:0] t_next;
 
           assign result = s_res_data[LSB+:IQ_W];
-          assign t_old  = ring_t[LSB+:IQ_W];
-          assign v_old  = ring_v[LSB+:IQ_W];
+          assign t_old = ring_t[LSB+:IQ_W];
+          assign v_old = ring_v[LSB+:IQ_W];
 
           // Form the operand
           assign difference = {{2{t_old[IQ_W-1]}}, t_old} - {{2{result[IQ_W-1]}}, result};
