@@ -69,14 +69,16 @@ module hmd_apply #(
   localparam ITER_W = `HMD_R_ITER_W;
   localparam LOOP_W = 7;
 
-  // A Jacobi result is back at the array input this many cycles after the
-  // issue that produced it: nine through the array, three for the update
-  localparam LOOP_DELAY = 12;
-  localparam [2:0] UPDATE_STAGES = 3'd3;
-
   // Steps reach the array's sums after the beat register, the multipliers
   // and one adder level per lane doubling
   localparam CTL_STAGES = 1 + 2 + $clog2(LANES);
+
+  // A Jacobi result is back at the array input LOOP_DELAY cycles after the
+  // issue that produced it
+  localparam RESULT_DELAY = CTL_STAGES + 2;
+  localparam integer UPDATE_DEPTH = 3;
+  localparam LOOP_DELAY = RESULT_DELAY + UPDATE_DEPTH;
+  localparam [2:0] UPDATE_STAGES = UPDATE_DEPTH[2:0];
 
   // The demapper takes up to four layers a cycle
   localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
@@ -778,8 +780,9 @@ module hmd_apply #(
                        ctl_res_reg[C_GROUP_LAST], ctl_res_reg[C_JOB_LAST]};
 
   hmd_jacobi #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .TAG_W     (TAG_W)
+      .NUM_LAYERS  (NUM_LAYERS),
+      .TAG_W       (TAG_W),
+      .RESULT_DELAY(RESULT_DELAY)
   ) u_jacobi (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -4,7 +4,8 @@
 
 module hmd_jacobi #(
     parameter NUM_LAYERS = 16,
-    parameter TAG_W = 8
+    parameter TAG_W = 8,
+    parameter RESULT_DELAY = 9
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -44,9 +45,9 @@ module hmd_jacobi #(
   localparam RING_DEPTH = 16;
   localparam TIME_W = 4;
 
-  // Results come back from the array nine cycles after their issue, and the
-  // ring is read one cycle ahead of them
-  localparam [TIME_W-1:0] RING_LAG = 4'd8;
+  // Read the ring one cycle ahead of the array result
+  localparam integer RING_LAG_VALUE = RESULT_DELAY - 1;
+  localparam [TIME_W-1:0] RING_LAG = RING_LAG_VALUE[TIME_W-1:0];
 
   localparam signed [P_W:0] FILTER_HALF = 1 <<< 21;
   localparam signed [P_W:0] STEP_HALF = 1 <<< 14;
@@ -86,7 +87,7 @@ module hmd_jacobi #(
 
   // Hold T and the pass vector for the pass's return
   // Each issued pass writes the ring at its issue time, and its array
-  // result finds the pair nine cycles later at the same address.
+  // result finds the pair RESULT_DELAY cycles later at the same address.
   reg  [ TIME_W-1:0] time_reg;
   wire [2*VEC_W-1:0] ring_rdata;
   wire [  VEC_W-1:0] ring_t;
