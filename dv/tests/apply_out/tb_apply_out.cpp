@@ -1403,6 +1403,11 @@ int main(int argc, char** argv) {
         spec.jacobi = true;
         spec.iterations = 2;
         jobs.push_back(make_job(int(jobs.size()), spec));
+        spec.name = "Jacobi, same K";
+        spec.outsel = false;
+        jobs.push_back(make_job(int(jobs.size()), spec));
+        jobs.push_back(make_job(int(jobs.size()), JobSpec{"downlink after Jacobi", kNumLayers, -1, false,
+                                                          full_blocks, 0, 1, true, false, true, true}));
     }
     ready_probability = 0.95;
     sample_probability = 1.0;
