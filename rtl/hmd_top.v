@@ -266,18 +266,18 @@ module hmd_top #(
   wire                              bld_we;
   wire                              bld_slot;
   wire [                       3:0] bld_row;
-  wire [          `HMD_WBLK_W-1:0] bld_block;
+  wire [           `HMD_WBLK_W-1:0] bld_block;
   wire [           `HMD_BEAT_W-1:0] bld_wdata;
-  wire                              jr_we;
-  wire                              jr_slot;
-  wire [                       3:0] jr_layer;
-  wire [             `HMD_JR_W-1:0] jr_data;
   wire                              bld_shift_we;
   wire [                       5:0] bld_shift_row;
   wire [          `HMD_SHIFT_W-1:0] bld_shift;
   wire                              bld_ns_set;
   wire                              bld_done;
   wire                              bld_abandon;
+  wire                              jr_we;
+  wire                              jr_slot;
+  wire [                       3:0] jr_layer;
+  wire [             `HMD_JR_W-1:0] jr_data;
 
   // Parameter step
   wire                              prm_req_valid;
