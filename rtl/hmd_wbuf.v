@@ -335,8 +335,11 @@ module hmd_wbuf #(
   endgenerate
 
   // Queued apply work
-  // A READY slot counts until apply takes it, and the IN_USE slot counts
-  // through app_remaining.
+  // A slot counts from the end of its weight writes until apply takes it,
+  // and the IN_USE slot counts through app_remaining. The build stops
+  // counting its group when the last parameter request is taken, several
+  // cycles before prm_done, so a slot waiting for its parameters is counted
+  // here to leave no gap for a group to slip through the estimate gate.
   reg [CYCLES_W:0] queued_sum;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
 
@@ -354,7 +357,8 @@ module hmd_wbuf #(
   always @(*) begin
     queued_sum = {1'b0, app_remaining};
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
-      if (is_ready[queued_slot] && !killed[queued_slot]) begin
+      if ((is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
+          && !killed[queued_slot]) begin
         queued_sum = queued_sum + {4'd0, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
     end

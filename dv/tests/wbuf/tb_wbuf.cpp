@@ -175,7 +175,8 @@ class Reference {
   uint32_t queued(const Inputs& in) const {
     uint32_t total = in.remaining;
     for (int index = 0; index < kSlots; ++index) {
-      if (slot[index].state == kReady && !killed(index, in.kill)) {
+      const bool written = slot[index].state == kBuilding && slot[index].w_done;
+      if ((slot[index].state == kReady || written) && !killed(index, in.kill)) {
         Record rec = slot[index].rec;
         if (slot[index].ns) set_bits(rec, kRecNsBit, 1, 1);
         total += group_cycles(rec);
