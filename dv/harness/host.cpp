@@ -198,10 +198,10 @@ void Host::service() {
   const int level = int(read(hmd::kRegCmpLevel) & 0xF);
   for (int i = 0; i < level && !bench_->stopped(); ++i) {
     const uint32_t head = read(hmd::kRegCmpHead);
-    read(hmd::kRegCmpCycles);
+    const uint32_t cycles = read(hmd::kRegCmpCycles);
     const uint32_t saturated = read(hmd::kRegCmpSat);
     const uint32_t groups = read(hmd::kRegCmpGroups);
-    read(hmd::kRegCmpErrors);
+    const uint32_t errors = read(hmd::kRegCmpErrors);
     write(hmd::kRegCmpPop, 1);
     records_checked_++;
 
@@ -214,12 +214,29 @@ void Host::service() {
       bench_->error("completion record of tag " + std::to_string(head & 0xFF) + " with no end-of-job beat seen");
       continue;
     }
-    JobRun* job = ended_.front();
-    ended_.pop_front();
     const int tag = int(head & 0xFF);
     const int status = int((head >> 8) & 0xF);
-    if (tag != job->spec.tag || status != job->status || ((head >> 12) & 1) != uint32_t(job->spec.downlink)) {
-      if (lost_allowed_) continue;
+    auto matches = [&](const JobRun* run) {
+      return tag == run->spec.tag && status == run->status && ((head >> 12) & 1) == uint32_t(run->spec.downlink);
+    };
+
+    // A lost record leaves its end-of-job beat unmatched, and only then may a
+    // record skip ahead
+    drop_lost();
+    if (lost_allowed_) {
+      auto found = std::find_if(ended_.begin(), ended_.end(), matches);
+      if (found != ended_.end()) {
+        records_lost_ += int(found - ended_.begin());
+        ended_.erase(ended_.begin(), found);
+      }
+    }
+    if (ended_.empty()) {
+      bench_->error("completion record of tag " + std::to_string(tag) + " with no end-of-job beat left to match");
+      continue;
+    }
+    JobRun* job = ended_.front();
+    ended_.pop_front();
+    if (!matches(job)) {
       char text[160];
       std::snprintf(text, sizeof(text),
                     "completion record tag %d status %d, but the oldest end-of-job beat was tag %d status %d", tag,
@@ -227,6 +244,11 @@ void Host::service() {
       bench_->error(text);
       continue;
     }
+    job->record = true;
+    job->record_cycles = cycles;
+    job->record_saturated = saturated;
+    job->record_groups = groups;
+    job->record_errors = errors;
     if ((groups >> 16) != job->groups_out || (groups & 0xFFFF) != job->ns_groups) {
       char text[160];
       std::snprintf(text, sizeof(text),
@@ -243,6 +265,36 @@ void Host::service() {
                     " exceeds the LLRs seen at +-127 (" + std::to_string(job->llr_saturated) + ")");
     }
   }
+}
+
+// Drops the end-of-job beats, oldest first, whose records the model saw lost
+// to a full FIFO
+void Host::drop_lost() {
+  const std::vector<hmd::Completion>& lost = bench_->model().lost_records();
+  while (!ended_.empty()) {
+    const JobRun* job = ended_.front();
+    const bool gone = std::any_of(lost.begin(), lost.end(), [&](const hmd::Completion& record) {
+      return record.tag == job->spec.tag && record.written == job->eoj_cycle;
+    });
+    if (!gone) return;
+    ended_.pop_front();
+    records_lost_++;
+  }
+}
+
+void Host::finish_records() {
+  if (bench_->stopped()) return;
+  if (!live_.empty()) {
+    std::string tags;
+    for (const auto& entry : live_) tags += " " + std::to_string(entry.first);
+    bench_->error("the test ended with no end-of-job beat from tags" + tags);
+  }
+  bench_->run(16);
+  service();
+  drop_lost();
+  if (!ended_.empty()) bench_->error(std::to_string(ended_.size()) + " end-of-job beats without a record");
+  std::printf("[%s] %d completion records read and checked, %d lost\n", bench_->options().test.c_str(),
+              records_checked_, records_lost_);
 }
 
 bool Host::wait_room(size_t jobs, uint64_t limit) {
@@ -293,6 +345,7 @@ bool Host::drain(uint64_t limit) {
   read(hmd::kRegQueueLevel);
   read(hmd::kRegCmpLevel);
   read(hmd::kRegWinStatus);
+  drop_lost();
   if (!ended_.empty()) bench_->error(std::to_string(ended_.size()) + " end-of-job beats without a record");
   return !bench_->stopped();
 }
