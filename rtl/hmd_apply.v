@@ -830,6 +830,6 @@ module hmd_apply #(
 
   wire unused_inputs;
   assign unused_inputs = ^{app_rec, app_shift_vec, app_jr_vec, ctl_res_reg, load_rec_reg, rec_passes_wide,
-                           beat_passes[2], slot_passes_reg};
+                           beat_passes[2]};
 
 endmodule
