@@ -302,10 +302,11 @@ module hmd_top #(
   wire [            `HMD_REC_W-1:0] app_rec;
   wire                              app_take;
   wire                              app_rd_slot;
-  wire [                       1:0] app_rd_block;
+  wire [          `HMD_WBLK_W-1:0] app_rd_block;
   wire [NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef;
   wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec;
   wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
+  wire [`HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec;
   wire                              app_release;
   wire                              app_release_slot;
   wire [                      15:0] app_remaining;
@@ -756,6 +757,10 @@ module hmd_top #(
       .bld_ns_set         (bld_ns_set),
       .bld_done           (bld_done),
       .bld_abandon        (bld_abandon),
+      .jr_we              (jr_we),
+      .jr_slot            (jr_slot),
+      .jr_layer           (jr_layer),
+      .jr_data            (jr_data),
       .prm_we             (prm_we),
       .prm_slot           (prm_slot),
       .prm_layer          (prm_layer),
@@ -770,6 +775,7 @@ module hmd_top #(
       .app_rd_coef        (app_rd_coef),
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
+      .app_jr_vec         (app_jr_vec),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
@@ -793,6 +799,7 @@ module hmd_top #(
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
       .app_prm_vec      (app_prm_vec),
+      .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
       .app_remaining    (app_remaining),
