@@ -919,10 +919,10 @@ void Bench::check_slot() {
         fail("rank-deficient " + job.kind + " group not flagged", g.id);
     }
 
-    // A Jacobi slot is checked as written, so apply reads none of it
+    // A Jacobi slot is checked as written, then read back with R
     if (g.use_jacobi) {
         check_jacobi_slot(g, top_->app_slot);
-        app_blocks_.clear();
+        app_blocks_.push_back(kJacobiBlock);
     }
 }
 
@@ -1056,6 +1056,34 @@ void Bench::drive_apply() {
                 fail("shift of antenna " + std::to_string(ant) + " is " + std::to_string(shift) + ", want "
                          + std::to_string(g.precode.sh[ant]),
                      g.id);
+            }
+        }
+    } else if (app_state_ == 2 && g.use_jacobi) {
+        // Hm rows of the antenna blocks, R rows in block 4, both shifts and mr
+        const int b = app_blocks_[app_block_ - 1];
+        const int layers = g.in.layers;
+        auto pack = [](const hmd::Cx& x) { return uint32_t(uint16_t(x.re)) | (uint32_t(uint16_t(x.im)) << 16); };
+        for (int row = 0; row < kNumLayers; row++) {
+            for (int lane = 0; lane < 16; lane++) {
+                uint32_t want = 0;
+                if (b < kJacobiBlock && row < layers) {
+                    want = pack(g.jac.Hm[row][16 * b + lane]);
+                } else if (b == kJacobiBlock && row < layers && lane < layers) {
+                    want = pack(g.jac.Rm[row][lane]);
+                }
+                if (uint32_t(get_bits(top_->app_rd_coef, (row * 16 + lane) * 32, 32)) != want) {
+                    fail("read-back of block " + std::to_string(b) + " row " + std::to_string(row) + " lane "
+                             + std::to_string(lane) + " differs",
+                         g.id);
+                }
+            }
+        }
+        for (int l = 0; l < layers; l++) {
+            int shm = int(sign_extend(get_bits(top_->app_shift_vec, l * kShiftW, kShiftW), kShiftW));
+            int shr = int(sign_extend(get_bits(top_->app_shift_vec, (kJacobiShiftRow + l) * kShiftW, kShiftW), kShiftW));
+            uint32_t mr = uint32_t(get_bits(top_->app_jr_vec, l * kJrW, kJrW));
+            if (shm != g.jac.shm[l] || shr != g.jac.shr[l] || mr != g.jac.rp[l].mr) {
+                fail("read-back of the shifts or mr of layer " + std::to_string(l) + " differs", g.id);
             }
         }
     } else if (app_state_ == 2) {

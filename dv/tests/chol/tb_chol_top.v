@@ -41,9 +41,10 @@ module tb_chol_top #(
     output wire [               `HMD_REC_W-1:0] app_rec,
     input  wire                                 app_take,
     input  wire                                 app_rd_slot,
-    input  wire [                          1:0] app_rd_block,
+    input  wire [              `HMD_WBLK_W-1:0] app_rd_block,
     output wire [   NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
     output wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
+    output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
     input  wire                                 app_release,
     input  wire                                 app_release_slot,
     // Observation
@@ -254,13 +255,6 @@ module tb_chol_top #(
       .rsp_zero       (rsp_zero)
   );
 
-  // Keep the Jacobi matrix rows and their shifts out of a W buffer that has
-  // four blocks and a shift per layer. The testbench checks them at the
-  // write port.
-  wire matrix_row;
-
-  assign matrix_row = bld_we && (bld_block == `HMD_WBLK_R);
-
   hmd_wbuf #(
       .NUM_ANT   (NUM_ANT),
       .NUM_LAYERS(NUM_LAYERS)
@@ -274,17 +268,21 @@ module tb_chol_top #(
       .bld_rec_we         (bld_rec_we),
       .bld_rec_slot       (bld_rec_slot),
       .bld_rec            (bld_rec),
-      .bld_we             (bld_we && !matrix_row),
+      .bld_we             (bld_we),
       .bld_slot           (bld_slot),
       .bld_row            (bld_row),
-      .bld_block          (bld_block[1:0]),
+      .bld_block          (bld_block),
       .bld_wdata          (bld_wdata),
-      .bld_shift_we       (bld_shift_we && !matrix_row),
+      .bld_shift_we       (bld_shift_we),
       .bld_shift_row      (bld_shift_row),
       .bld_shift          (bld_shift),
       .bld_ns_set         (bld_ns_set),
       .bld_done           (bld_done),
       .bld_abandon        (bld_abandon),
+      .jr_we              (jr_we),
+      .jr_slot            (jr_slot),
+      .jr_layer           (jr_layer),
+      .jr_data            (jr_data),
       .prm_we             (prm_we),
       .prm_slot           (prm_slot),
       .prm_layer          (prm_layer),
@@ -299,6 +297,7 @@ module tb_chol_top #(
       .app_rd_coef        (app_rd_coef),
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
+      .app_jr_vec         (app_jr_vec),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),
