@@ -76,7 +76,7 @@ module hmd_apply #(
   // A Jacobi result is back at the array input LOOP_DELAY cycles after the
   // issue that produced it
   localparam RESULT_DELAY = CTL_STAGES + 2;
-  localparam integer UPDATE_DEPTH = 3;
+  localparam integer UPDATE_DEPTH = 4;
   localparam LOOP_DELAY = RESULT_DELAY + UPDATE_DEPTH;
   localparam [2:0] UPDATE_STAGES = UPDATE_DEPTH[2:0];
 
@@ -316,9 +316,9 @@ module hmd_apply #(
   // a fixed time later. The next element's last step waits until the
   // demapper has finished with this one. A Jacobi element reaches the
   // demapper a constant time after its last sample beat, so it is paced
-  // there. Its result comes out of the update three cycles after those of
+  // there. Its result comes out of the update four cycles after those of
   // exact and downlink steps, so the last step of an exact or downlink
-  // group after a Jacobi group also waits those three cycles from the final
+  // group after a Jacobi group also waits those four cycles from the final
   // pass. That keeps the results in issue order on the xa bus.
   assign demap_free = demap_wait_reg == 2'd0;
   assign final_free = final_wait_reg == 3'd0;
@@ -765,7 +765,7 @@ module hmd_apply #(
   // Update Jacobi elements
   // Exact and downlink results go straight to the demapper. The pacing
   // above keeps them apart from the Jacobi results, which leave the update
-  // three cycles later.
+  // four cycles later.
   wire [    TAG_W-1:0] res_tag;
   wire [    TAG_W-1:0] jacobi_tag;
   wire [`HMD_BEAT_W-1:0] jacobi_data;

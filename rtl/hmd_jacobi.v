@@ -41,6 +41,9 @@ module hmd_jacobi #(
   localparam A_W = IQ_W + 2;
   localparam B_W = JR_W;
   localparam P_W = A_W + B_W;
+  localparam B_LOW_W = B_W / 2;
+  localparam B_HIGH_W = B_W - B_LOW_W;
+  localparam PART_W = A_W + B_HIGH_W + 1;
   localparam VEC_W = NUM_LAYERS * 2 * IQ_W;
   localparam RING_DEPTH = 16;
   localparam TIME_W = 4;
@@ -130,37 +133,46 @@ module hmd_jacobi #(
   assign res_final      = !s_res_filter && (s_res_pass == {1'b0, res_iter} + 3'd1);
   assign res_first_pass = s_res_pass == 3'd0;
 
-  // Control through the three update stages
+  // Control through the four update stages
   reg             valid1_reg;
   reg             valid2_reg;
   reg             valid3_reg;
+  reg             valid4_reg;
   reg             filter1_reg;
   reg             filter2_reg;
   reg             filter3_reg;
+  reg             filter4_reg;
   reg [      2:0] pass1_reg;
   reg [      2:0] pass2_reg;
   reg [      2:0] pass3_reg;
+  reg [      2:0] pass4_reg;
   reg             final1_reg;
   reg             final2_reg;
   reg             final3_reg;
+  reg             final4_reg;
   reg             entry1_reg;
   reg             entry2_reg;
   reg             entry3_reg;
+  reg             entry4_reg;
   reg [TAG_W-1:0] tag1_reg;
   reg [TAG_W-1:0] tag2_reg;
   reg [TAG_W-1:0] tag3_reg;
+  reg [TAG_W-1:0] tag4_reg;
   reg             first1_reg;
   reg             first2_reg;
+  reg             first3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
       valid3_reg <= 1'b0;
+      valid4_reg <= 1'b0;
     end else begin
       valid1_reg <= s_res_valid;
       valid2_reg <= valid1_reg;
       valid3_reg <= valid2_reg;
+      valid4_reg <= valid3_reg;
     end
   end
 
@@ -180,15 +192,23 @@ module hmd_jacobi #(
     first2_reg <= first1_reg;
 
     filter3_reg <= filter2_reg;
-    pass3_reg <= filter2_reg ? 3'd0 : pass2_reg + 3'd1;
+    pass3_reg <= pass2_reg;
     final3_reg <= final2_reg;
     entry3_reg <= entry2_reg;
     tag3_reg <= tag2_reg;
+    first3_reg <= first2_reg;
+
+    filter4_reg <= filter3_reg;
+    pass4_reg <= filter3_reg ? 3'd0 : pass3_reg + 3'd1;
+    final4_reg <= final3_reg;
+    entry4_reg <= entry3_reg;
+    tag4_reg <= tag3_reg;
   end
 
   // Update the layers
-  // Each part of layer l goes through: the operands (T - u - s, or b and
-  // mr[l]), the product, then the rounding with the add and the clamp.
+  // Each part of layer l goes through the operands (T - u - s, or b and
+  // mr[l]), two partial products, their sum with the rounding half, then
+  // the shift with the add and the clamp.
   wire [2*LANES*IQ_W-1:0] layer_out;
   wire [       VEC_W-1:0] layer_t;
 
@@ -196,12 +216,12 @@ module hmd_jacobi #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       if (lane < NUM_LAYERS) begin : g_layer
         wire [B_W-1:0] mr;
-        wire           layer_on3;
+        wire           layer_on4;
 
         reg  [B_W-1:0] b1_reg;
 
         assign mr = mr_table_reg[(s_res_entry*NUM_LAYERS+lane)*JR_W+:JR_W];
-        assign layer_on3 = lane < layers_table_reg[entry3_reg*5+:5];
+        assign layer_on4 = lane < layers_table_reg[entry4_reg*5+:5];
 
         always @(posedge clk) begin
           b1_reg <= s_res_filter ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
@@ -216,21 +236,30 @@ module hmd_jacobi #(
           wire signed [ A_W-1:0] difference;
           wire signed [ A_W-1:0] error;
           wire signed [ A_W-1:0] a_next;
-          wire signed [   P_W:0] product;
-          wire signed [   P_W:0] filter_round;
-          wire signed [   P_W:0] step_round;
-          wire signed [   P_W:0] step_sum;
-          wire signed [   P_W:0] keep;
+          wire signed [PART_W-1:0] low_next;
+          wire signed [PART_W-1:0] high_next;
+          wire signed [     P_W:0] low_wide;
+          wire signed [     P_W:0] high_wide;
+          wire signed [     P_W:0] half;
+          wire signed [     P_W:0] filter_round;
+          wire signed [     P_W:0] step_round;
+          wire signed [     P_W:0] step_sum;
+          wire signed [     P_W:0] keep;
 
-          reg signed  [ A_W-1:0] a1_reg;
-          reg signed  [IQ_W-1:0] t1_reg;
-          reg signed  [IQ_W-1:0] v1_reg;
-          reg signed  [   P_W:0] p2_reg;
-          reg signed  [ A_W-1:0] a2_reg;
-          reg signed  [IQ_W-1:0] t2_reg;
-          reg signed  [IQ_W-1:0] v2_reg;
-          reg         [IQ_W-1:0] out3_reg;
-          reg         [IQ_W-1:0] t3_reg;
+          reg signed  [   A_W-1:0] a1_reg;
+          reg signed  [  IQ_W-1:0] t1_reg;
+          reg signed  [  IQ_W-1:0] v1_reg;
+          reg signed  [PART_W-1:0] low2_reg;
+          reg signed  [PART_W-1:0] high2_reg;
+          reg signed  [   A_W-1:0] a2_reg;
+          reg signed  [  IQ_W-1:0] t2_reg;
+          reg signed  [  IQ_W-1:0] v2_reg;
+          reg signed  [     P_W:0] p3_reg;
+          reg signed  [   A_W-1:0] a3_reg;
+          reg signed  [  IQ_W-1:0] t3_reg;
+          reg signed  [  IQ_W-1:0] v3_reg;
+          reg         [  IQ_W-1:0] out4_reg;
+          reg         [  IQ_W-1:0] t4_reg;
           reg         [IQ_W-1:0] out_next;
           reg         [IQ_W-1:0] t_next;
 
@@ -250,40 +279,54 @@ module hmd_jacobi #(
             v1_reg <= v_old;
           end
 
-          // Multiply by mr or by the weight
-          assign product = a1_reg * $signed({1'b0, b1_reg});
+          // Multiply by the low and high halves of mr or the weight
+          assign low_next  = a1_reg * $signed({1'b0, b1_reg[B_LOW_W-1:0]});
+          assign high_next = a1_reg * $signed({1'b0, b1_reg[B_W-1:B_LOW_W]});
 
           always @(posedge clk) begin
-            p2_reg <= product;
-            a2_reg <= a1_reg;
-            t2_reg <= t1_reg;
-            v2_reg <= v1_reg;
+            low2_reg  <= low_next;
+            high2_reg <= high_next;
+            a2_reg    <= a1_reg;
+            t2_reg    <= t1_reg;
+            v2_reg    <= v1_reg;
           end
 
-          // Round, add and clamp
-          assign filter_round = (p2_reg + FILTER_HALF) >>> 22;
-          assign step_round = (p2_reg + STEP_HALF) >>> 15;
-          assign step_sum = step_round + {{(P_W + 1 - IQ_W) {v2_reg[IQ_W-1]}}, v2_reg};
-          assign keep = {{(P_W + 1 - A_W) {a2_reg[A_W-1]}}, a2_reg};
+          // Add the halves and the rounding half
+          assign low_wide  = {{(P_W + 1 - PART_W) {low2_reg[PART_W-1]}}, low2_reg};
+          assign high_wide = {{(P_W + 1 - PART_W) {high2_reg[PART_W-1]}}, high2_reg};
+          assign half      = filter2_reg ? FILTER_HALF : STEP_HALF;
+
+          always @(posedge clk) begin
+            p3_reg <= low_wide + (high_wide <<< B_LOW_W) + half;
+            a3_reg <= a2_reg;
+            t3_reg <= t2_reg;
+            v3_reg <= v2_reg;
+          end
+
+          // Shift, add and clamp
+          assign filter_round = p3_reg >>> 22;
+          assign step_round = p3_reg >>> 15;
+          assign step_sum = step_round + {{(P_W + 1 - IQ_W) {v3_reg[IQ_W-1]}}, v3_reg};
+          assign keep = {{(P_W + 1 - A_W) {a3_reg[A_W-1]}}, a3_reg};
 
           always @(*) begin
-            if (filter2_reg) begin
+            if (filter3_reg) begin
               out_next = clamp16(filter_round);
               t_next   = out_next;
             end else begin
-              out_next = first2_reg ? clamp16(keep) : clamp16(step_sum);
-              t_next   = t2_reg;
+              out_next = first3_reg ? clamp16(keep) : clamp16(step_sum);
+              t_next   = t3_reg;
             end
           end
 
           always @(posedge clk) begin
-            out3_reg <= out_next;
-            t3_reg   <= t_next;
+            out4_reg <= out_next;
+            t4_reg   <= t_next;
           end
 
           // Layers at or above L stay zero
-          assign layer_out[LSB+:IQ_W] = layer_on3 ? out3_reg : {IQ_W{1'b0}};
-          assign layer_t[LSB+:IQ_W]   = layer_on3 ? t3_reg : {IQ_W{1'b0}};
+          assign layer_out[LSB+:IQ_W] = layer_on4 ? out4_reg : {IQ_W{1'b0}};
+          assign layer_t[LSB+:IQ_W]   = layer_on4 ? t4_reg : {IQ_W{1'b0}};
         end
       end else begin : g_unused
         assign layer_out[2*lane*IQ_W+:2*IQ_W] = {(2 * IQ_W) {1'b0}};
@@ -298,19 +341,19 @@ module hmd_jacobi #(
   wire [ITER_W-1:0] out_iter;
   wire              out_return;
 
-  assign out_iter    = iter_table_reg[entry3_reg*ITER_W+:ITER_W];
-  assign out_return  = filter3_reg || !final3_reg;
+  assign out_iter    = iter_table_reg[entry4_reg*ITER_W+:ITER_W];
+  assign out_return  = filter4_reg || !final4_reg;
 
-  assign m_ret_valid = valid3_reg && out_return;
-  assign m_ret_pass  = pass3_reg;
-  assign m_ret_final = pass3_reg == {1'b0, out_iter} + 3'd1;
-  assign m_ret_entry = entry3_reg;
-  assign m_ret_tag   = tag3_reg;
+  assign m_ret_valid = valid4_reg && out_return;
+  assign m_ret_pass  = pass4_reg;
+  assign m_ret_final = pass4_reg == {1'b0, out_iter} + 3'd1;
+  assign m_ret_entry = entry4_reg;
+  assign m_ret_tag   = tag4_reg;
   assign m_ret_data  = layer_out;
 
-  assign m_xa_valid  = valid3_reg && !out_return;
-  assign m_xa_entry  = entry3_reg;
-  assign m_xa_tag    = tag3_reg;
+  assign m_xa_valid  = valid4_reg && !out_return;
+  assign m_xa_entry  = entry4_reg;
+  assign m_xa_tag    = tag4_reg;
   assign m_xa_data   = layer_out;
 
 endmodule

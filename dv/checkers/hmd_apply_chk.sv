@@ -4,7 +4,7 @@ module hmd_apply_chk #(
     parameter int OUT_DEPTH = 32,
     parameter int COUNT_W   = 7,
     parameter int CREDIT_W  = 6,
-    parameter int LOOP_DELAY = 12,
+    parameter int LOOP_DELAY = 13,
     parameter int LOOP_W    = 7
 ) (
     input logic                 clk,

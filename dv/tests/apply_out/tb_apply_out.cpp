@@ -1326,6 +1326,45 @@ void report_jobs(int first) {
     }
 }
 
+// Measure the Jacobi element cost over antenna blocks, layers and
+// iteration counts, with the port always ready so that only the array, the
+// demapper and the output buffer set the pace
+void cost_sweep() {
+    std::printf("[apply_out] building Jacobi cost jobs\n");
+    const int top_mod = 3;
+    const int first_cost = int(jobs.size());
+    for (int nb : {1, 2, 4}) {
+        if (nb > kNumBlocks) continue;
+        for (int l : {4, 12, 16}) {
+            if (l > kNumLayers) continue;
+            for (int k = 1; k <= 4; k++) {
+                JobSpec spec{"Jacobi cost", l, top_mod, false, nb, 0, 2, true, false, true};
+                spec.jacobi = true;
+                spec.iterations = k;
+                jobs.push_back(make_job(int(jobs.size()), spec));
+            }
+        }
+    }
+    ready_probability = 1.0;
+    sample_probability = 1.0;
+    run("Jacobi cost");
+    report_jobs(first_cost);
+    for (int j = first_cost; j < int(jobs.size()); j++) {
+        const Job& job = jobs[j];
+        bool jacobi = true;
+        for (const Group& g : job.groups) jacobi = jacobi && g.use_jacobi;
+        const int nb = int(job.active_blocks.size());
+        const int stated = jacobi ? std::max(nb + 1 + job.iterations, (job.layers + 3) / 4)
+                                  : std::max(nb, (job.layers + 3) / 4);
+        const long window = job.last_out_cycle - job.first_out_cycle + 1;
+        const double per_element = double(window) / double(std::max(1L, job.elements_out));
+        std::printf("[apply_out] cost nb=%d L=%2d K=%d%s: %.3f cycles per element, stated %d\n", nb, job.layers,
+                    job.iterations, jacobi ? "" : " (exact fallback)", per_element, stated);
+        CHECK(per_element <= double(stated) + 0.03, "cost nb=%d L=%d K=%d is %.3f cycles per element, above %d", nb,
+              job.layers, job.iterations, per_element, stated);
+    }
+}
+
 JobSpec random_spec() {
     JobSpec spec;
     spec.name = "random";
@@ -1350,12 +1389,27 @@ JobSpec random_spec() {
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     uint64_t seed = 7;
+    bool cost_only = false;
     for (int i = 1; i < argc; i++) {
         if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+        if (std::string(argv[i]) == "+cost") cost_only = true;
     }
     rng.seed(seed);
     top = new Vtb_apply_out;
     std::printf("[apply_out] %d antennas, %d layers, seed %llu\n", kNumAnt, kNumLayers, (unsigned long long)seed);
+
+    if (cost_only) {
+        reset();
+        cost_sweep();
+        top->final();
+        delete top;
+        if (failures) {
+            std::printf("[apply_out] FAIL: %d errors\n", failures);
+            return 1;
+        }
+        std::printf("[apply_out] PASS\n");
+        return 0;
+    }
 
     // Throughput at full rate: samples always offered, LLR port ready 95%
     const int full_blocks = kNumBlocks;
