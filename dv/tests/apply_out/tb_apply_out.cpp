@@ -141,6 +141,7 @@ struct KillPlan {
     int element = 0;        // element index within the job
     bool mid = false;       // after the first beat of that element
     bool drain = false;     // keep presenting the element's remaining beats
+    bool after_last = false;  // in the cycle after the element's last beat is taken
 };
 
 struct Job {
@@ -173,6 +174,7 @@ struct Job {
     bool freed = false;
     long elements_total = 0;
     long elements_out = 0;
+    long xa_matched = 0;
     long beats_out = 0;
     long sat_expected = 0;
     long sat_seen = 0;
@@ -825,6 +827,18 @@ void sample() {
         Job& job = jobs[samp_job];
         const int beats = job.tx ? 1 : int(job.active_blocks.size());
         samp_beat++;
+        if (samp_beat == beats && job.kill.enabled && job.kill.after_last) {
+            // The abort reaches apply one cycle after the element's last
+            // beat was taken, so that element must still come out
+            long index = samp_element;
+            for (int g = 0; g < samp_group; g++) index += long(job.groups[g].elements.size());
+            if (index == job.kill.element) {
+                std::printf("[apply_out] job %d aborted after element %ld, %s\n", job.id, index,
+                            top->app_take ? "taken with its group's slot" : "inside its group");
+                CHECK(top->app_take, "job %d: element %ld did not start its group", job.id, index);
+                raise_kill(job);
+            }
+        }
         if (samp_beat == beats) {
             job.groups[samp_group].elements[samp_element].in_cycle = cycle;
             samp_beat = 0;
@@ -884,6 +898,7 @@ void sample() {
             }
             CHECK(same, "xa of job %d group %d element %d differs from the model", job.id, xa_group, xa_element);
             matched = true;
+            job.xa_matched++;
             xa_element++;
             if (xa_element == int(job.groups[xa_group].elements.size())) {
                 xa_element = 0;
@@ -1089,7 +1104,8 @@ void drive_samples() {
     // Kill plan: the sequencer raises kill once ingest reaches the element
     long index = samp_element;
     for (int g = 0; g < samp_group; g++) index += long(job.groups[g].elements.size());
-    if (job.kill.enabled && !job.killed && index == job.kill.element && samp_beat == (job.kill.mid ? 1 : 0)) {
+    if (job.kill.enabled && !job.kill.after_last && !job.killed && index == job.kill.element &&
+        samp_beat == (job.kill.mid ? 1 : 0)) {
         raise_kill(job);
     }
     if (job.killed && !samp_skip_job) {
@@ -1294,6 +1310,11 @@ void report_jobs(int first) {
               job.ns_expected);
         CHECK(job.groups_seen == job.groups_expected, "job %d groups out %d, expected %d", job.id, job.groups_seen,
               job.groups_expected);
+        if (job.kill.enabled && job.kill.after_last) {
+            CHECK(job.killed && job.xa_matched == job.kill.element + 1,
+                  "job %d killed after the last beat of element %d has %ld elements out bit-exact", job.id,
+                  job.kill.element, job.xa_matched);
+        }
         if (!job.killed) {
             CHECK(job.group_done_seen == int(job.groups.size()), "job %d app_group_done %d of %d", job.id,
                   job.group_done_seen, int(job.groups.size()));
@@ -1496,6 +1517,19 @@ int main(int argc, char** argv) {
             spec.groups = 1;
             jobs.push_back(make_job(int(jobs.size()), spec));
         }
+        // Abort a 16-antenna job right after the first element of its
+        // second group, ready in the other slot, has issued its only beat
+        JobSpec first_beat{"Jacobi killed first beat", kNumLayers, -1, false, 1, 0, 3, true};
+        first_beat.jacobi = true;
+        first_beat.iterations = 2;
+        Job first_beat_job = make_job(int(jobs.size()), first_beat);
+        first_beat_job.kill.enabled = true;
+        first_beat_job.kill.after_last = true;
+        first_beat_job.kill.element = int(first_beat_job.groups[0].elements.size());
+        jobs.push_back(first_beat_job);
+        first_beat.name = "Jacobi after kill";
+        first_beat.groups = 1;
+        jobs.push_back(make_job(int(jobs.size()), first_beat));
         JobSpec singular{"Jacobi rank deficient", std::min(6, kNumLayers), -1, false, full_blocks, 0, 2, true, true};
         singular.jacobi = true;
         jobs.push_back(make_job(int(jobs.size()), singular));
