@@ -45,6 +45,8 @@ module hmd_jacobi #(
   localparam B_HIGH_W = B_W - B_LOW_W;
   localparam PART_W = A_W + B_HIGH_W + 1;
   localparam VEC_W = NUM_LAYERS * 2 * IQ_W;
+  localparam GAP_W = IQ_W + 1;
+  localparam GAP_VEC_W = NUM_LAYERS * 2 * GAP_W;
   localparam RING_DEPTH = 16;
   localparam TIME_W = 4;
 
@@ -88,15 +90,17 @@ module hmd_jacobi #(
     end
   end
 
-  // Hold T and the pass vector for the pass's return
+  // Hold T and the gap to the pass vector for the pass's return
   // Each issued pass writes the ring at its issue time, and its array
   // result finds the pair RESULT_DELAY cycles later at the same address.
-  reg  [ TIME_W-1:0] time_reg;
-  wire [2*VEC_W-1:0] ring_rdata;
-  wire [  VEC_W-1:0] ring_t;
-  wire [  VEC_W-1:0] ring_v;
-  wire [  VEC_W-1:0] out_vector;
-  wire [  VEC_W-1:0] out_t;
+  // The ring keeps T - s, or T before the first pass, so that only one
+  // subtraction follows the array result.
+  reg  [         TIME_W-1:0] time_reg;
+  wire [VEC_W+GAP_VEC_W-1:0] ring_rdata;
+  wire [          VEC_W-1:0] ring_t;
+  wire [      GAP_VEC_W-1:0] ring_gap;
+  wire [      GAP_VEC_W-1:0] out_gap;
+  wire [          VEC_W-1:0] out_t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -108,19 +112,19 @@ module hmd_jacobi #(
 
   hmd_ram_1r1w #(
       .DEPTH(RING_DEPTH),
-      .WIDTH(2 * VEC_W)
+      .WIDTH(VEC_W + GAP_VEC_W)
   ) u_ring (
       .clk  (clk),
       .we   (m_ret_valid),
       .waddr(time_reg),
-      .wdata({out_t, out_vector}),
+      .wdata({out_t, out_gap}),
       .re   (1'b1),
       .raddr(time_reg - RING_LAG),
       .rdata(ring_rdata)
   );
 
-  assign ring_t = ring_rdata[VEC_W+:VEC_W];
-  assign ring_v = ring_rdata[VEC_W-1:0];
+  assign ring_t   = ring_rdata[GAP_VEC_W+:VEC_W];
+  assign ring_gap = ring_rdata[GAP_VEC_W-1:0];
 
   // Decode the result
   wire [ITER_W-1:0] res_iter;
@@ -229,13 +233,15 @@ module hmd_jacobi #(
 
         for (part = 0; part < 2; part = part + 1) begin : g_part
           localparam LSB = (2 * lane + part) * IQ_W;
+          localparam GAP_LSB = (2 * lane + part) * GAP_W;
 
           wire signed [IQ_W-1:0] result;
           wire signed [IQ_W-1:0] t_old;
           wire signed [IQ_W-1:0] v_old;
-          wire signed [ A_W-1:0] difference;
+          wire signed [GAP_W-1:0] gap_old;
           wire signed [ A_W-1:0] error;
           wire signed [ A_W-1:0] a_next;
+          wire signed [GAP_W-1:0] gap_next;
           wire signed [PART_W-1:0] low_next;
           wire signed [PART_W-1:0] high_next;
           wire signed [     P_W:0] low_wide;
@@ -265,13 +271,12 @@ module hmd_jacobi #(
 
           assign result = s_res_data[LSB+:IQ_W];
           assign t_old = ring_t[LSB+:IQ_W];
-          assign v_old = ring_v[LSB+:IQ_W];
+          assign gap_old = ring_gap[GAP_LSB+:GAP_W];
+          assign v_old = t_old - gap_old[IQ_W-1:0];
 
           // Form the operand
-          assign difference = {{2{t_old[IQ_W-1]}}, t_old} - {{2{result[IQ_W-1]}}, result};
-          assign error = difference - {{2{v_old[IQ_W-1]}}, v_old};
-          assign a_next = s_res_filter ? {{2{result[IQ_W-1]}}, result}
-                        : res_first_pass ? difference : error;
+          assign error = {gap_old[GAP_W-1], gap_old} - {{2{result[IQ_W-1]}}, result};
+          assign a_next = s_res_filter ? {{2{result[IQ_W-1]}}, result} : error;
 
           always @(posedge clk) begin
             a1_reg <= a_next;
@@ -327,6 +332,11 @@ module hmd_jacobi #(
           // Layers at or above L stay zero
           assign layer_out[LSB+:IQ_W] = layer_on4 ? out4_reg : {IQ_W{1'b0}};
           assign layer_t[LSB+:IQ_W]   = layer_on4 ? t4_reg : {IQ_W{1'b0}};
+
+          // Keep T alone for the first pass, T - s after it
+          assign gap_next = {layer_t[LSB+IQ_W-1], layer_t[LSB+:IQ_W]}
+              - (filter4_reg ? {GAP_W{1'b0}} : {layer_out[LSB+IQ_W-1], layer_out[LSB+:IQ_W]});
+          assign out_gap[GAP_LSB+:GAP_W] = gap_next;
         end
       end else begin : g_unused
         assign layer_out[2*lane*IQ_W+:2*IQ_W] = {(2 * IQ_W) {1'b0}};
@@ -334,7 +344,6 @@ module hmd_jacobi #(
     end
   endgenerate
 
-  assign out_vector = layer_out[VEC_W-1:0];
   assign out_t      = layer_t;
 
   // Send the result back to the array or out to the demapper
