@@ -610,8 +610,10 @@ module hmd_apply #(
 
   // Register the beat
   // The coefficients of the step's block arrive one cycle after the read,
-  // together with the beat or pass vector held here.
-  reg  [      `HMD_BEAT_W-1:0] samp_data_reg;
+  // together with the beat or pass vector that the array rows register. The
+  // rows load in every cycle but those of a downlink step after the first,
+  // which reuse the beat, so that no issue decision reaches their enables.
+  wire [      `HMD_BEAT_W-1:0] samp_data_next;
   reg                          load_reg;
   reg                          load_entry_reg;
   reg  [       `HMD_REC_W-1:0] load_rec_reg;
@@ -634,12 +636,9 @@ module hmd_apply #(
   assign ctl_issue[C_GROUP_LAST] = ret_valid ? ret_tag[1] : elem_end && issue_group_last;
   assign ctl_issue[C_JOB_LAST] = ret_valid ? ret_tag[0] : elem_end && issue_job_last;
 
+  assign samp_data_next = ret_valid ? ret_data : issue_tx ? symbols : s_samp_data;
+
   always @(posedge clk) begin
-    if (ret_valid) begin
-      samp_data_reg <= ret_data;
-    end else if (beat) begin
-      samp_data_reg <= issue_tx ? symbols : s_samp_data;
-    end
     ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
     if (take) begin
       load_entry_reg <= app_slot;
@@ -719,7 +718,8 @@ module hmd_apply #(
   ) u_array (
       .clk           (clk),
       .coef          (app_rd_coef),
-      .samples       (samp_data_reg),
+      .samples_next  (samp_data_next),
+      .samples_hold  (stepping_reg),
       .sum_valid     (valid_sum),
       .sum_first     (first_sum),
       .sum_tx        (tx_sum),

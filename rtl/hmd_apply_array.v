@@ -7,7 +7,8 @@ module hmd_apply_array #(
 ) (
     input  wire                                         clk,
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] coef,
-    input  wire [                      `HMD_BEAT_W-1:0] samples,
+    input  wire [                      `HMD_BEAT_W-1:0] samples_next,
+    input  wire                                         samples_hold,
     input  wire                                         sum_valid,
     input  wire                                         sum_first,
     input  wire                                         sum_tx,
@@ -25,7 +26,8 @@ module hmd_apply_array #(
   localparam ACC_W = `HMD_ACC_W;
 
   // Row r multiplies lane c of the samples by word r*16 + c of the
-  // coefficients. An uplink row sums its 16 lanes, one layer. A downlink row
+  // coefficients. Every row registers its own copy of the samples, because a
+  // single register would drive all rows and miss the clock on its fanout. An uplink row sums its 16 lanes, one layer. A downlink row
   // holds 16 / NUM_LAYERS antennas of NUM_LAYERS lanes each, summed part way
   // up the same tree. The sums come out 2 + $clog2(16) cycles after the
   // samples, and the results two cycles after the sums.
@@ -53,6 +55,14 @@ module hmd_apply_array #(
       wire [ANT_PER_ROW*GROUP_W-1:0] part_re;
       wire [ANT_PER_ROW*GROUP_W-1:0] part_im;
 
+      reg [`HMD_BEAT_W-1:0] samples_reg;
+
+      always @(posedge clk) begin
+        if (!samples_hold) begin
+          samples_reg <= samples_next;
+        end
+      end
+
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam COEF_LSB = (row * LANES + lane) * 2 * IQ_W;
 
@@ -65,8 +75,8 @@ module hmd_apply_array #(
             .conj_a(1'b0),
             .a_re  (coef[COEF_LSB+:IQ_W]),
             .a_im  (coef[COEF_LSB+IQ_W+:IQ_W]),
-            .b_re  (samples[2*lane*IQ_W+:IQ_W]),
-            .b_im  (samples[(2*lane+1)*IQ_W+:IQ_W]),
+            .b_re  (samples_reg[2*lane*IQ_W+:IQ_W]),
+            .b_im  (samples_reg[(2*lane+1)*IQ_W+:IQ_W]),
             .p_re  (products_re[lane*PRODUCT_W+:PRODUCT_W]),
             .p_im  (products_im[lane*PRODUCT_W+:PRODUCT_W])
         );
