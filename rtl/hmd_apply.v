@@ -79,6 +79,8 @@ module hmd_apply #(
   localparam integer UPDATE_DEPTH = 4;
   localparam LOOP_DELAY = RESULT_DELAY + UPDATE_DEPTH;
   localparam [2:0] UPDATE_STAGES = UPDATE_DEPTH[2:0];
+  localparam DRAIN_W = 7;
+  localparam [DRAIN_W-1:0] DRAIN_STEP = LOOP_DELAY[DRAIN_W-1:0];
 
   // The demapper takes up to four layers a cycle
   localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
@@ -241,6 +243,10 @@ module hmd_apply #(
   reg                        last_jacobi_reg;
   reg  [         ITER_W-1:0] last_iter_reg;
 
+  // Cycles until the final pass of an ended Jacobi group
+  reg  [        DRAIN_W-1:0] drain_reg;
+  reg  [        DRAIN_W-1:0] drain_start;
+
   // Jacobi loop: return reservations, elements in flight per slot and
   // releases that wait for them
   reg  [     LOOP_DELAY-1:0] reserve_reg;
@@ -328,6 +334,20 @@ module hmd_apply #(
   assign loop_idle = reserve_reg == {LOOP_DELAY{1'b0}};
   assign class_free = loop_idle || (info_jacobi_reg && last_jacobi_reg && (info_iter_reg == last_iter_reg));
 
+  // Count the passes still due after a Jacobi group ends
+  // The last element issues its final pass (K + 1) loop delays after its
+  // last beat. Those cycles are reported as remaining apply work, because a
+  // group of another class cannot start before then.
+  wire [ITER_W-1:0] drain_iter;
+  wire [ DRAIN_W-1:0] drain_passes;
+
+  assign drain_iter   = active_reg ? last_iter_reg : info_iter_reg;
+  assign drain_passes = {{(DRAIN_W - ITER_W) {1'b0}}, drain_iter} + 7'd2;
+
+  always @(*) begin
+    drain_start = drain_passes * DRAIN_STEP;
+  end
+
   // Take the oldest ready slot when its group's first beat is at the head
   // Returning Jacobi passes own the array in their cycle.
   assign take = !active_reg && app_valid && info_valid_reg && (info_slot_reg == app_slot)
@@ -396,6 +416,7 @@ module hmd_apply #(
       reserve_reg     <= {LOOP_DELAY{1'b0}};
       last_jacobi_reg <= 1'b0;
       last_iter_reg   <= {ITER_W{1'b0}};
+      drain_reg       <= {DRAIN_W{1'b0}};
     end else begin
       active_reg  <= (take || active_reg) && !group_end && !stop;
       reserve_reg <= {will_return, reserve_reg[LOOP_DELAY-1:1]};
@@ -427,6 +448,12 @@ module hmd_apply #(
         final_wait_reg <= {1'b0, slot_passes_reg[ret_entry*2+:2] - 2'd1} + UPDATE_STAGES;
       end else if (!final_free) begin
         final_wait_reg <= final_wait_reg - 3'd1;
+      end
+
+      if ((group_end || stop) && beat_jacobi) begin
+        drain_reg <= drain_start;
+      end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+        drain_reg <= drain_reg - 1'b1;
       end
 
       if (group_end || stop) begin
@@ -586,7 +613,9 @@ module hmd_apply #(
   assign app_release_slot = release_slot_reg;
   assign app_group_done   = release_reg;
   assign app_group_ctx    = release_ctx_reg;
-  assign app_remaining    = {{(16 - REMAINING_W) {1'b0}}, remaining_reg};
+  assign app_remaining    = {{(16 - REMAINING_W) {1'b0}},
+                             (remaining_reg > {{(REMAINING_W - DRAIN_W) {1'b0}}, drain_reg})
+                             ? remaining_reg : {{(REMAINING_W - DRAIN_W) {1'b0}}, drain_reg}};
 
   // Place the symbols on the lanes
   // A downlink row repeats the layer symbols once per antenna it holds, and

@@ -774,7 +774,28 @@ void check_port(PortWalk& walk, bool valid, bool ready, const Data& data, uint64
 }
 
 // Everything the design presents in this cycle, before the clock edge
+// queued_apply_cycles of every cycle, for the drain check
+std::vector<uint32_t> queued_history;
+
+// Upper bound on the cycles from a pass's issue to its xa
+const long kPassToResult = 16;
+
+// The apply work still queued never falls below the cycles until a Jacobi
+// group's final pass, from the cycle after its last sample beat, which the
+// W buffer's register reports one cycle later
+void check_drain(const Job& job, const Group& g, const Element& last) {
+    const long final_pass = cycle - kPassToResult;
+    for (long c = last.in_cycle + 2; c <= final_pass && c < long(queued_history.size()); c++) {
+        CHECK(long(queued_history[c]) >= final_pass - c,
+              "job %d group %d: queued_apply_cycles %u at %ld cycles before the final pass", job.id, g.index,
+              queued_history[c], final_pass - c);
+        if (long(queued_history[c]) < final_pass - c) break;
+    }
+}
+
 void sample() {
+    if (long(queued_history.size()) <= cycle) queued_history.resize(cycle + 1024, 0);
+    queued_history[cycle] = top->queued_apply_cycles;
     // Parameter requests
     if (top->prm_req_valid && top->prm_req_ready) {
         Group& g = jobs[requests.front().job].groups[requests.front().group];
@@ -899,6 +920,10 @@ void sample() {
             CHECK(same, "xa of job %d group %d element %d differs from the model", job.id, xa_group, xa_element);
             matched = true;
             job.xa_matched++;
+            const Group& xg = job.groups[xa_group];
+            if (xg.use_jacobi && !job.killed && xa_element + 1 == int(xg.elements.size())) {
+                check_drain(job, xg, e);
+            }
             xa_element++;
             if (xa_element == int(job.groups[xa_group].elements.size())) {
                 xa_element = 0;
