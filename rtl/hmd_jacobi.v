@@ -220,12 +220,12 @@ module hmd_jacobi #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       if (lane < NUM_LAYERS) begin : g_layer
         wire [B_W-1:0] mr;
-        wire           layer_on4;
+        wire           layer_on3;
 
         reg  [B_W-1:0] b1_reg;
 
         assign mr = mr_table_reg[(s_res_entry*NUM_LAYERS+lane)*JR_W+:JR_W];
-        assign layer_on4 = lane < layers_table_reg[entry4_reg*5+:5];
+        assign layer_on3 = lane < layers_table_reg[entry3_reg*5+:5];
 
         always @(posedge clk) begin
           b1_reg <= s_res_filter ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
@@ -324,14 +324,14 @@ module hmd_jacobi #(
             end
           end
 
+          // Clear layers at or above L
           always @(posedge clk) begin
-            out4_reg <= out_next;
-            t4_reg   <= t_next;
+            out4_reg <= layer_on3 ? out_next : {IQ_W{1'b0}};
+            t4_reg   <= layer_on3 ? t_next : {IQ_W{1'b0}};
           end
 
-          // Layers at or above L stay zero
-          assign layer_out[LSB+:IQ_W] = layer_on4 ? out4_reg : {IQ_W{1'b0}};
-          assign layer_t[LSB+:IQ_W]   = layer_on4 ? t4_reg : {IQ_W{1'b0}};
+          assign layer_out[LSB+:IQ_W] = out4_reg;
+          assign layer_t[LSB+:IQ_W]   = t4_reg;
 
           // Keep T alone for the first pass, T - s after it
           assign gap_next = {layer_t[LSB+IQ_W-1], layer_t[LSB+:IQ_W]}
