@@ -1140,6 +1140,8 @@ const TestEntry kTests[] = {
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
+    {"jacobi_accuracy", test_jacobi_accuracy, "NumPy groups in Jacobi mode, K = 1 to 4, +cases= +ref="},
+    {"jacobi_throughput", test_jacobi_throughput, "64x16 Jacobi mode, K = 1 to 4, LLR port ready 95%"},
 };
 
 }  // namespace

@@ -22,6 +22,8 @@ const TestEntry* find_test(const std::string& name);
 
 // Tests kept in their own files
 std::string test_accuracy(Bench& bench, Host& host);
+std::string test_jacobi_accuracy(Bench& bench, Host& host);
+std::string test_jacobi_throughput(Bench& bench, Host& host);
 std::string test_mix(Bench& bench, Host& host);
 std::string test_reconfig(Bench& bench, Host& host);
 // Downlink scenarios
