@@ -1135,13 +1135,13 @@ const TestEntry kTests[] = {
     {"reset", test_reset, "reset in traffic and the first cycle after it"},
     {"review", test_review, "design-review cases"},
     {"accuracy", test_accuracy, "NumPy groups with symbol and LLR output, +cases="},
+    {"jacobi_accuracy", test_jacobi_accuracy, "NumPy groups in Jacobi mode, K = 1 to 4, +cases= +ref="},
+    {"jacobi_throughput", test_jacobi_throughput, "64x16 Jacobi mode, K = 1 to 4, LLR port ready 95%"},
     {"mix", test_mix, "random job sequences with errors, +sequence=N +sequences=N"},
     {"reconfig", test_reconfig, "apply idle cycles at job boundaries"},
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
-    {"jacobi_accuracy", test_jacobi_accuracy, "NumPy groups in Jacobi mode, K = 1 to 4, +cases= +ref="},
-    {"jacobi_throughput", test_jacobi_throughput, "64x16 Jacobi mode, K = 1 to 4, LLR port ready 95%"},
 };
 
 }  // namespace
