@@ -521,19 +521,18 @@ JacobiOut jacobi_build(const GroupIn& in) {
     const int f = j.w.f;
     std::vector<std::vector<Cx>> h = masked_estimates(in);
 
+    // Factor as in exact mode for the flag, because a copied column has a
+    // regular diagonal
+    cholesky_stage(j.w);
+    j.near_singular = j.w.near_singular;
+
     // Clamp and invert the diagonal
-    j.near_singular = false;
     j.P.assign(layers, 0);
     j.rp.assign(layers, RecipOut{});
     for (int l = 0; l < layers; l++) {
-        const int64_t diagonal = j.w.A[l][l].re;
-        if (diagonal < kJacobiDiagMin) {
-            j.near_singular = true;
-        }
-        j.P[l] = uint32_t(std::max(diagonal, kJacobiDiagMin));
+        j.P[l] = uint32_t(std::max(j.w.A[l][l].re, kJacobiDiagMin));
         j.rp[l] = recip(j.P[l]);
     }
-    j.w.near_singular = j.near_singular;
 
     // Matched filter rows and shifts
     j.Hm.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));

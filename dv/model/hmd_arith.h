@@ -151,8 +151,9 @@ ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
 //   X[i][j]     exact products A[i][j] * mr[i], L x L, zero diagonal
 //   Rm, er, shr iteration matrix mantissas, row exponents and row shifts
 //   dd[l]       diagonal of P^-1, F=16, for layer_params
-// near_singular is set when A[l][l] < 2^5 for some l < L; w.near_singular
-// carries the same value.
+// w holds the exact-mode factorization (d, piv, L and residue) as well, and
+// near_singular is its pivot clamp flag. A flagged group is built and applied
+// in exact mode, so its Jacobi fields are for unit testbenches only.
 struct JacobiOut {
     WeightOut w;
     std::vector<uint32_t> P;

@@ -1214,7 +1214,8 @@ hmd::JacobiOut diagonal_group(const std::vector<hmd::Cx>& column_peaks, uint32_t
 void test_jacobi_build() {
     std::printf("Jacobi build by hand\n");
 
-    // 181^2 = 32761 gives f = 0, so A = G; 29 is flagged, 32 is not
+    // 181^2 = 32761 gives f = 0, so A = G. A diagonal of 29 clamps its pivot
+    // 29 * 2^16 to 2^21, and 32 meets the floor exactly
     hmd::JacobiOut weak = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{5, 2}}, 0);
     check(weak.w.f == 0 && weak.w.A[1][1].re == 29 && weak.near_singular && weak.w.near_singular &&
               weak.P[1] == 32 && weak.P[0] == 32761,
@@ -1234,7 +1235,16 @@ void test_jacobi_build() {
     // A weak layer 40 dB below the strongest is flagged, 30 dB below is not
     hmd::JacobiOut low = diagonal_group({hmd::Cx{2000, 0}, hmd::Cx{20, 0}}, 0);
     hmd::JacobiOut mid = diagonal_group({hmd::Cx{2000, 0}, hmd::Cx{64, 0}}, 0);
-    check(low.near_singular && !mid.near_singular, "layer 40 dB down flagged, 30 dB down not");
+    check(low.near_singular && low.w.A[1][1].re == 6 && !mid.near_singular && mid.w.A[1][1].re == 64,
+          "layer 40 dB down (A = 6) flagged, 30 dB down (A = 64) not");
+
+    // Every diagonal below 2^5 clamps its pivot, so the floor on P only acts in flagged groups
+    bool floor_flags = true;
+    for (int64_t part = 0; part <= 8; part++) {
+        hmd::JacobiOut j = diagonal_group({hmd::Cx{181, 0}, hmd::Cx{part, 1}}, 0);
+        floor_flags = floor_flags && j.near_singular == (j.w.A[1][1].re < 32);
+    }
+    check(floor_flags, "flag set exactly when A[1][1] = part^2 + 1 is below 32");
 
     // A copied column has a regular diagonal and is not flagged
     {
@@ -1247,7 +1257,8 @@ void test_jacobi_build() {
         }
         hmd::JacobiOut copy = hmd::jacobi_build(in);
         hmd::WeightOut exact = hmd::weight_build(in);
-        check(!copy.near_singular && exact.near_singular, "copied column not flagged in Jacobi, flagged in exact");
+        check(copy.near_singular && exact.near_singular && copy.w.d == exact.d,
+              "copied column flagged by the exact factorization of the Jacobi build");
     }
 
     // Conjugated estimates saturate at -32768

@@ -29,6 +29,7 @@ struct Job {
     bool downlink = false;
     bool jacobi = false;
     int iterations = 1;
+    int copy_layer = -1;   // this layer's channel copies layer 0
     int gsize = 0;
     bool symbols = false;
     int layers = 2;
@@ -108,6 +109,9 @@ JobData make_data(const Job& job, std::mt19937_64& rng) {
             for (auto& v : row) {
                 v = hmd::Cx{sample(), sample()};
             }
+            if (job.copy_layer > 0) {
+                row[job.copy_layer] = row[0];
+            }
         }
         std::vector<Beat> ce;
         for (size_t bi = 0; bi < blocks.size(); bi++) {
@@ -168,14 +172,13 @@ Reference reference(const JobData& data) {
     }
     for (int g = 0; g < job.groups; g++) {
         hmd::GroupIn in{job.layers, job.mask, job.reg, 64, data.h[g]};
-        hmd::WeightOut w;
-        hmd::JacobiOut jacobi;
-        if (job.jacobi) {
-            jacobi = hmd::jacobi_build(in);
-            w = jacobi.w;
+        // A near-singular group of a Jacobi job runs in exact mode
+        hmd::WeightOut w = hmd::weight_build(in);
+        hmd::JacobiOut jacobi = hmd::jacobi_build(in);
+        const bool use_jacobi = job.jacobi && !jacobi.near_singular;
+        if (use_jacobi) {
             w.dd = jacobi.dd;
-        } else {
-            w = hmd::weight_build(in);
+            w.f = jacobi.w.f;
         }
         std::vector<hmd::LayerParams> params;
         for (int l = 0; l < job.layers; l++) {
@@ -184,7 +187,7 @@ Reference reference(const JobData& data) {
         ref.ns_groups += w.near_singular;
         const int elements = 14 * job.subcarriers();
         for (int e = 0; e < elements; e++) {
-            hmd::ReOut out = job.jacobi ? hmd::jacobi_apply_re(jacobi, job.iterations, job.weight, params, mods,
+            hmd::ReOut out = use_jacobi ? hmd::jacobi_apply_re(jacobi, job.iterations, job.weight, params, mods,
                                                                job.symbols, data.y[g][e])
                                         : hmd::apply_re(w, params, mods, job.symbols, data.y[g][e]);
             ref.saturated += out.saturated;
@@ -1730,6 +1733,16 @@ void test_jacobi_data(std::mt19937_64& rng) {
     small.iterations = 3;
     small.weight = 20000;
     jobs.push_back(small);
+    Job copied = base_job(24);
+    copied.mask = ~0ull;
+    copied.layers = 6;
+    copied.copy_layer = 5;
+    copied.reg = 0;
+    copied.jacobi = true;
+    copied.iterations = 4;
+    copied.weight = 32768;
+    copied.groups = 2;
+    jobs.push_back(copied);
     run_jobs(host, jobs, rng);
 }
 
