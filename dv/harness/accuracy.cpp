@@ -566,6 +566,9 @@ std::string test_jacobi_throughput(Bench& bench, Host& host) {
     row.cycles = bench.monitors().cycles_per_element();
     row.elements = bench.monitors().elements();
     row.loaded_latency = bench.monitors().latency_max();
+    bench.monitors().print_latency(format("K = %d, latency under load, last estimate beat to first LLR beat",
+                                          iterations).c_str(),
+                                   bench.options().verbose);
     if (row.elements == 0 || row.cycles > row.aim + 0.05) {
       bench.error(format("K = %d: %.3f cycles per element, the element cost is %.0f", iterations, row.cycles,
                          row.aim));
