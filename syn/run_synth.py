@@ -115,6 +115,10 @@ def main():
     parser.add_argument("--params", default="")
     parser.add_argument("--files", required=True)
     parser.add_argument("--libs", required=True)
+    parser.add_argument("--ram-libs", default="",
+                        help="Liberty models of the RAM macros, space separated")
+    parser.add_argument("--ram-max-bits", type=int, default=4096,
+                        help="largest RAM left in flip-flops")
     parser.add_argument("--sdc", required=True)
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--sta", default="sta")
@@ -162,7 +166,9 @@ def main():
 
     # Synthesize every module once
     log(f"synthesizing, log in {out}/yosys.log")
-    environment = {"SYN_TOP": args.top, "SYN_OUT": out, "SYN_LIBS": args.libs}
+    environment = {"SYN_TOP": args.top, "SYN_OUT": out, "SYN_LIBS": args.libs,
+                   "SYN_RAM_LIBS": args.ram_libs, "SYN_RAM_MAX_BITS": str(args.ram_max_bits),
+                   "SYN_PYTHON": sys.executable}
     step = Step("synthesize", [args.yosys, "-q", "-l", f"{out}/yosys.log", "-c",
                                os.path.join(HERE, "synth.tcl")], out, env=environment)
     steps.append(step)
@@ -170,6 +176,10 @@ def main():
         log(step.summary() + f", see {out}/yosys.log")
         sys.exit(1)
     log(step.summary())
+    if os.path.exists(f"{out}/ram_macros.txt"):
+        with open(f"{out}/ram_macros.txt") as handle:
+            for line in handle:
+                log("RAM " + line.strip())
     counts = cell_counts(f"{out}/stat.json")
     log(f"{counts['design']:,} cells in {args.top}")
 
@@ -177,7 +187,8 @@ def main():
     # OpenSTA holds the whole instance tree, at about 3.3 kB a cell on this
     # netlist, so the top is timed whole only when that fits the memory
     # allowed for it. The units are timed on their own in any case.
-    sta_environment = {"SYN_NETLIST": f"{out}/netlist.v", "SYN_LIBS": args.libs,
+    sta_environment = {"SYN_NETLIST": f"{out}/netlist.v",
+                       "SYN_LIBS": f"{args.libs} {args.ram_libs}".strip(),
                        "SYN_SDC": args.sdc}
     top_dir = os.path.join(out, args.top)
     os.makedirs(top_dir, exist_ok=True)

@@ -21,9 +21,19 @@ ASAP7_LIBS    = asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 SYN_LIBS      = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_LIBS)))
 
-.PHONY: syn-unit synth
+# RAM macros
+# The layout flow maps every RAM above SYN_RAM_MAX_BITS to the fakeram macros
+# of the platform, so the wrappers of such RAMs are built from those macros
+# and timed from their Liberty models. Smaller RAMs stay in flip-flops.
+SYN_RAM_LIBS     = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))
+SYN_RAM_MAX_BITS ?= 4096
 
-syn-unit: $(SYN_LIBS)
+.PHONY: syn-unit synth syn-ram-libs
+
+syn-ram-libs:
+	@test -n "$(SYN_RAM_LIBS)" || { echo "syn: no fakeram Liberty models in $(ASAP7_LIB_DIR)"; exit 1; }
+
+syn-unit: $(SYN_LIBS) syn-ram-libs
 	@test -n "$(UNIT)" || { echo "syn-unit: set UNIT, for example UNIT=hmd_recip"; exit 1; }
 	@test -f rtl/$(UNIT).v || { echo "syn-unit: rtl/$(UNIT).v not found"; exit 1; }
 	@test -f $(SYN_SDC) || { echo "syn-unit: $(SYN_SDC) not found"; exit 1; }
@@ -31,11 +41,12 @@ syn-unit: $(SYN_LIBS)
 	@echo "[syn $(UNIT)] synthesizing, log in $(SYN_DIR)/$(UNIT)/yosys.log"
 	@SYN_UNIT=$(UNIT) SYN_PARAMS="$(SYN_PARAMS)" SYN_INCDIR=$(RTL_INCDIR) \
 	    SYN_FILES="$(sort $(RTL_FILES) rtl/$(UNIT).v)" SYN_LIBS="$(SYN_LIBS)" \
+	    SYN_RAM_LIBS="$(SYN_RAM_LIBS)" SYN_RAM_MAX_BITS=$(SYN_RAM_MAX_BITS) SYN_PYTHON=$(PYTHON) \
 	    SYN_OUT=$(SYN_DIR)/$(UNIT) \
 	    $(YOSYS) -q -l $(SYN_DIR)/$(UNIT)/yosys.log -c syn/syn_unit.tcl \
 	    || { tail -n 30 $(SYN_DIR)/$(UNIT)/yosys.log; echo "FAIL syn $(UNIT) (synthesis)"; exit 1; }
 	@echo "[syn $(UNIT)] timing at the slow corner"
-	@SYN_UNIT=$(UNIT) SYN_LIBS="$(SYN_LIBS)" SYN_SDC=$(SYN_SDC) SYN_OUT=$(SYN_DIR)/$(UNIT) \
+	@SYN_UNIT=$(UNIT) SYN_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" SYN_SDC=$(SYN_SDC) SYN_OUT=$(SYN_DIR)/$(UNIT) \
 	    $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $(SYN_DIR)/$(UNIT)/sta.log 2>&1 \
 	    || { tail -n 30 $(SYN_DIR)/$(UNIT)/sta.log; echo "FAIL syn $(UNIT) (timing)"; exit 1; }
 	@grep -h "^\[syn" $(SYN_DIR)/$(UNIT)/cells.txt $(SYN_DIR)/$(UNIT)/sta.log
@@ -60,12 +71,13 @@ SYNTH_JOBS        ?= 2
 # timed unit by unit, which leaves room for the rest of a 24 GB machine.
 SYNTH_STA_GB      ?= 16
 
-synth: $(SYN_LIBS)
+synth: $(SYN_LIBS) syn-ram-libs
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(PYTHON) syn/run_synth.py --top $(SYNTH_TOP) --out $(SYNTH_DIR) \
 	    --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" --files "$(RTL_FILES)" \
-	    --libs "$(SYN_LIBS)" --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
+	    --libs "$(SYN_LIBS)" --ram-libs "$(SYN_RAM_LIBS)" --ram-max-bits $(SYN_RAM_MAX_BITS) \
+	    --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
 	    --sta-timeout $(SYNTH_STA_TIMEOUT) --jobs $(SYNTH_JOBS) --sta-memory $(SYNTH_STA_GB)
 
 # Slow-corner Liberty files, unpacked for ABC

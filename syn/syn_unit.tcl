@@ -6,6 +6,7 @@ set unit $::env(SYN_UNIT)
 set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
 set params $::env(SYN_PARAMS)
+set ram_libs $::env(SYN_RAM_LIBS)
 set period 1739
 
 # ABC sees only the logic between registers, so its delay target leaves out
@@ -24,6 +25,12 @@ foreach pattern $dont_use {
     lappend dont_use_args -dont_use $pattern
 }
 set seq_lib [lsearch -inline $libs *SEQ*]
+set stat_args $lib_args
+foreach lib $ram_libs {
+    lappend stat_args -liberty $lib
+}
+
+source [file join [file dirname [file normalize [info script]]] ram_macros.tcl]
 
 # Read
 # The cells are read as black boxes with their pin directions, so that the
@@ -31,7 +38,13 @@ set seq_lib [lsearch -inline $libs *SEQ*]
 foreach lib $libs {
     read_liberty -lib $lib
 }
-read_slang --std 1364-2005 -I $::env(SYN_INCDIR) --top $unit {*}$params {*}$::env(SYN_FILES)
+# The hierarchy is kept until the RAM wrappers have been replaced.
+read_slang --std 1364-2005 -I $::env(SYN_INCDIR) --top $unit {*}$params --keep-hierarchy \
+    {*}$::env(SYN_FILES)
+hierarchy -check -top $unit
+
+# Large RAMs as macros
+map_ram_macros $out $ram_libs $::env(SYN_RAM_MAX_BITS) $::env(SYN_PYTHON)
 hierarchy -check -top $unit
 
 # Generic synthesis
@@ -57,7 +70,7 @@ yosys rename -wire -suffix _reg t:DFF*
 check -assert
 
 # Results
-tee -q -o $out/stat.txt stat {*}$lib_args
+tee -q -o $out/stat.txt stat {*}$stat_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 
 set cells 0

@@ -5,6 +5,7 @@ yosys -import
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
+set ram_libs $::env(SYN_RAM_LIBS)
 set period 1739
 
 # ABC sees only the logic between registers, so its delay target leaves out
@@ -23,6 +24,12 @@ foreach pattern $dont_use {
     lappend dont_use_args -dont_use $pattern
 }
 set seq_lib [lsearch -inline $libs *SEQ*]
+set stat_args $lib_args
+foreach lib $ram_libs {
+    lappend stat_args -liberty $lib
+}
+
+source [file join [file dirname [file normalize [info script]]] ram_macros.tcl]
 
 # Read the merged design
 # The cells are read as black boxes with their pin directions, so that the
@@ -31,6 +38,10 @@ foreach lib $libs {
     read_liberty -lib $lib
 }
 read_rtlil $out/merged.il
+hierarchy -check -top $top
+
+# Large RAMs as macros
+map_ram_macros $out $ram_libs $::env(SYN_RAM_MAX_BITS) $::env(SYN_PYTHON)
 hierarchy -check -top $top
 
 # Generic synthesis
@@ -53,11 +64,10 @@ close $constr
 dfflibmap -liberty $seq_lib {*}$dont_use_args
 opt -purge
 
-# The RAM wrappers hold their words in flip-flops until macros replace them.
-# They are mapped and buffered without the logic optimization and sizing of
-# the default script, which spent more than 20 minutes on the sample buffer's
-# read multiplexer and has nothing to improve in a decoder and a multiplexer
-# tree.
+# The RAM wrappers left in flip-flops are mapped and buffered without the
+# logic optimization and sizing of the default script, which has nothing to
+# improve in a decoder and a multiplexer tree and once spent more than 20
+# minutes on the flip-flop sample buffer.
 set abc_target [expr {$period - $register_overhead}]
 set ram_script "+strash;&get,-n;&nf,-D,$abc_target;&put;buffer,-p;stime,-p"
 abc -script $ram_script -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ram_*
@@ -73,6 +83,6 @@ check -assert
 
 # Results
 # The hierarchical statistics count each module once per instance.
-tee -q -o $out/stat.json stat -json -hierarchy -top $top {*}$lib_args
-tee -q -o $out/stat.txt stat -top $top {*}$lib_args
+tee -q -o $out/stat.json stat -json -hierarchy -top $top {*}$stat_args
+tee -q -o $out/stat.txt stat -top $top {*}$stat_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
