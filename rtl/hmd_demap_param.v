@@ -66,6 +66,7 @@ module hmd_demap_param (
 
   wire                  request_killed;
   wire                  room;
+  wire                  accept;
   wire                  start;
   wire                  more;
   wire                  take;
@@ -76,15 +77,17 @@ module hmd_demap_param (
   wire                  write_last;
 
   // Accept requests
-  // Requests of a killed context are taken and dropped. A new group starts
-  // only when the previous one has left, so recip tags need no group field.
-  assign request_killed = prm_req_valid && kill[prm_req_ctx];
+  // The ready is formed from registers alone, so that it does not run back
+  // through the request and the kill vector to hmd_chol. Requests of a killed
+  // context are taken and dropped. A new group starts only when the previous
+  // one has left, so recip tags need no group field.
   assign room = reserved_reg < DEPTH_COUNT;
-  assign start = prm_req_valid && !request_killed && !group_live_reg && room;
-  assign more           = prm_req_valid && !request_killed && group_live_reg && !group_last_reg
-                       && !group_drop_reg && room;
+  assign prm_req_ready = room && (!group_live_reg || (!group_last_reg && !group_drop_reg));
+  assign accept = prm_req_valid && prm_req_ready;
+  assign request_killed = kill[prm_req_ctx];
+  assign start = accept && !request_killed && !group_live_reg;
+  assign more = accept && !request_killed && group_live_reg;
   assign take = start || more;
-  assign prm_req_ready = request_killed || take;
 
   assign group_killed = group_live_reg && kill[group_ctx_reg];
   assign drained = layers_out_reg == layers_in_reg;

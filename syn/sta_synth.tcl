@@ -51,3 +51,42 @@ if {[info exists ::env(SYN_INSTANCES)] && $::env(SYN_INSTANCES) ne ""} {
         }
     }
 }
+
+# Worst slack of each port
+# A path through several units is timed from these figures before the top
+# level can be: its slack in context is the sum of the slacks of its parts
+# at the ports they share, since every port between units is given half the
+# cycle on each side.
+set buses {}
+foreach port [get_ports -quiet *] {
+    set name [get_full_name $port]
+    regsub {\[\d+\]$} $name {} base
+    if {$base eq "clk" || $base eq "rst_n"} {
+        continue
+    }
+    set direction [get_property $port direction]
+    if {![info exists bits($direction,$base)]} {
+        lappend buses [list $direction $base]
+    }
+    lappend bits($direction,$base) $port
+}
+set report [open $out/ports.rpt w]
+foreach bus $buses {
+    lassign $bus direction base
+    set side [expr {$direction eq "input" ? "-from" : "-to"}]
+    set paths [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+                   $side $bits($direction,$base)]
+    set worst ""
+    foreach path $paths {
+        set value [get_property $path slack]
+        if {$worst eq "" || $value < $worst} {
+            set worst $value
+        }
+    }
+    if {$worst eq ""} {
+        puts $report [format {%-6s %-28s unconstrained} $direction $base]
+    } else {
+        puts $report [format {%-6s %-28s %8.1f ps} $direction $base $worst]
+    }
+}
+close $report
