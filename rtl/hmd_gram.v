@@ -474,7 +474,10 @@ module hmd_gram #(
   );
 
   // Hand over
-  assign gh_valid = group_state_reg == GROUP_READY && !kill[group_ctx_reg];
+  // gh_valid leaves the kill level out, so that it does not run from hmd_seq
+  // through this unit to hmd_chol. hmd_chol never takes a group of a killed
+  // context, and the group is abandoned in the next cycle.
+  assign gh_valid = group_state_reg == GROUP_READY;
   assign gh_tok = group_tok_reg;
   assign gh_ce_slot = group_slot_reg;
   assign gram_busy_ctx   = (group_state_reg != GROUP_IDLE) ?

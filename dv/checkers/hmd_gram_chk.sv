@@ -135,13 +135,17 @@ module hmd_gram_chk #(
   a_take_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) gh_take |-> gh_valid);
 
+  // hmd_chol never takes a group of a killed context
+  a_take_live :
+  assert property (@(posedge clk) disable iff (!rst_n) gh_take |-> !kill[group_ctx]);
+
   a_handover_built :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gh_valid |-> group_state == GROUP_READY && !kill[group_ctx] && !stage_busy &&
+      gh_valid |-> group_state == GROUP_READY && !stage_busy &&
                    !gram_in_flight && bfp_count == 3'd0);
 
   a_handover_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) gh_valid && !gh_take |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) gh_valid && !gh_take && !kill[group_ctx] |=> $stable(
       gh_a
   ) && $stable(
       gh_f

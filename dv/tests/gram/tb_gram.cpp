@@ -712,6 +712,8 @@ void GramBench::observe() {
       }
       if (job.kill_waiting && job.kill_group == group.index && !job.killed) {
         kill_waiting_pending_ = holder_;
+      } else if ((kill_ >> job.ctx) & 1) {
+        // Leave a killed group, as hmd_chol does
       } else if (take_wait_ > 0) {
         --take_wait_;
       } else {
