@@ -201,8 +201,9 @@ module hmd_ingest #(
 
   wire    [      NUM_CTX-1:0] admitted;
   wire    [      NUM_CTX-1:0] writer_ended;
-  wire                        writer_rx;
-  wire                        writer_sym;
+  reg                         writer_rx_reg;
+  reg                         writer_sym_reg;
+  reg     [        CTX_W-1:0] writer_ctx_reg;
 
   // Sample buffer write side
   wire                        buf_wr_valid;
@@ -541,32 +542,49 @@ module hmd_ingest #(
 
   // Pick the writing port
   // A job leaves the sample buffer's writer when it ends on its writing port
-  // or its context is freed.
+  // or its context is freed. The choice is registered to keep the context
+  // scan off the ports' TREADY. It lags by one cycle, which is safe because
+  // a job that has ended on its port is no longer that port's head, so the
+  // old writer cannot match a head in that cycle.
   assign writer_ended = ~ctx_valid | (ctx_dir & sym_ended) | (~ctx_dir & rx_ended);
-  assign writer_rx = writer_valid && (ctx_dir[writer_ctx] == `HMD_DIR_UL);
-  assign writer_sym = writer_valid && (ctx_dir[writer_ctx] == `HMD_DIR_DL);
 
-  assign rx_beat_ready = writer_rx && rx_head_valid && (rx_head_ctx == writer_ctx) && buf_wr_ready;
-  assign sym_beat_ready = writer_sym && sym_head_valid && (sym_head_ctx == writer_ctx) &&
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writer_rx_reg  <= 1'b0;
+      writer_sym_reg <= 1'b0;
+    end else begin
+      writer_rx_reg  <= writer_valid && (ctx_dir[writer_ctx] == `HMD_DIR_UL);
+      writer_sym_reg <= writer_valid && (ctx_dir[writer_ctx] == `HMD_DIR_DL);
+    end
+  end
+
+  always @(posedge clk) begin
+    writer_ctx_reg <= writer_ctx;
+  end
+
+  assign rx_beat_ready = writer_rx_reg && rx_head_valid && (rx_head_ctx == writer_ctx_reg) &&
+      buf_wr_ready;
+  assign sym_beat_ready = writer_sym_reg && sym_head_valid && (sym_head_ctx == writer_ctx_reg) &&
       buf_wr_ready;
 
-  assign buf_wr_valid = writer_sym ? sym_beat_valid : rx_beat_valid;
-  assign buf_lane_en = writer_sym ? sym_beat_lane_en : rx_beat_lane_en;
-  assign buf_wr_ctx = writer_sym ? sym_beat_ctx : rx_beat_ctx;
-  assign buf_wr_group = writer_sym ? sym_beat_group : rx_beat_group;
-  assign buf_wr_symbol = writer_sym ? sym_beat_symbol : rx_beat_symbol;
-  assign buf_wr_block = writer_sym ? sym_beat_block : rx_beat_block;
-  assign buf_wr_re_first = writer_sym ? sym_beat_re_first : rx_beat_re_first;
-  assign buf_wr_re_last = writer_sym ? sym_beat_re_last : rx_beat_re_last;
-  assign buf_wr_group_last = writer_sym ? sym_beat_group_last : rx_beat_group_last;
-  assign buf_wr_job_first = writer_sym ? sym_head_first : rx_head_first;
-  assign buf_wr_job_last = writer_sym ? sym_beat_job_last : rx_beat_job_last;
+  assign buf_wr_valid = writer_sym_reg ? sym_beat_valid : rx_beat_valid;
+  assign buf_lane_en = writer_sym_reg ? sym_beat_lane_en : rx_beat_lane_en;
+  assign buf_wr_ctx = writer_sym_reg ? sym_beat_ctx : rx_beat_ctx;
+  assign buf_wr_group = writer_sym_reg ? sym_beat_group : rx_beat_group;
+  assign buf_wr_symbol = writer_sym_reg ? sym_beat_symbol : rx_beat_symbol;
+  assign buf_wr_block = writer_sym_reg ? sym_beat_block : rx_beat_block;
+  assign buf_wr_re_first = writer_sym_reg ? sym_beat_re_first : rx_beat_re_first;
+  assign buf_wr_re_last = writer_sym_reg ? sym_beat_re_last : rx_beat_re_last;
+  assign buf_wr_group_last = writer_sym_reg ? sym_beat_group_last : rx_beat_group_last;
+  assign buf_wr_job_first = writer_sym_reg ? sym_head_first : rx_head_first;
+  assign buf_wr_job_last = writer_sym_reg ? sym_beat_job_last : rx_beat_job_last;
 
   // Zero disabled antennas
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       assign buf_wr_data[lane*LANE_W+:LANE_W] = buf_lane_en[lane] ?
-          (writer_sym ? sym_beat_data[lane*LANE_W+:LANE_W] : rx_beat_data[lane*LANE_W+:LANE_W]) :
+          (writer_sym_reg ? sym_beat_data[lane*LANE_W+:LANE_W] :
+          rx_beat_data[lane*LANE_W+:LANE_W]) :
           {LANE_W{1'b0}};
     end
   endgenerate

@@ -76,17 +76,17 @@ foreach bus $buses {
     set side [expr {$direction eq "input" ? "-from" : "-to"}]
     set paths [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 \
                    $side $bits($direction,$base)]
-    set worst ""
+    set port_worst ""
     foreach path $paths {
         set value [get_property $path slack]
-        if {$worst eq "" || $value < $worst} {
-            set worst $value
+        if {$port_worst eq "" || $value < $port_worst} {
+            set port_worst $value
         }
     }
-    if {$worst eq ""} {
+    if {$port_worst eq ""} {
         puts $report [format {%-6s %-28s unconstrained} $direction $base]
     } else {
-        puts $report [format {%-6s %-28s %8.1f ps} $direction $base $worst]
+        puts $report [format {%-6s %-28s %8.1f ps} $direction $base $port_worst]
     }
 }
 close $report

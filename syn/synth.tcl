@@ -71,6 +71,12 @@ opt -purge
 set abc_target [expr {$period - $register_overhead}]
 set ram_script "+strash;&get,-n;&nf,-D,$abc_target;&put;buffer,-p;stime,-p"
 abc -script $ram_script -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ram_*
+
+# An input port forms its TREADY in the cycle from the beat's TUSER, which
+# leaves 20% of the period between the SDC's chip-level budgets. ABC sees no
+# port budgets, so the port modules are mapped against that shorter target.
+set port_target [expr {0.2 * $period}]
+abc -D $port_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args hmd_ingest_port*
 abc -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 opt_clean -purge
 setundef -zero
