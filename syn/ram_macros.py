@@ -30,6 +30,8 @@ SIZE_RE = re.compile(r"_(\d+)x(\d+)$")
 WRAPPER_KINDS = {"hmd_ram_sp": "sp", "hmd_ram_1r1w": "1r1w"}
 SP_PORTS = ["clk", "en", "we", "addr", "wdata", "rdata"]
 DUAL_PORTS = ["clk", "we", "waddr", "wdata", "re", "raddr", "rdata"]
+BUFFER = "BUFx4_ASAP7_75t_R"
+LEAF_BUFFER = "BUFx2_ASAP7_75t_R"
 
 
 def log(message):
@@ -156,6 +158,27 @@ def bank_match(signal, addr_width, macro, bank, banks):
     return f"({signal}[{addr_width - 1}:{macro.addr_width}] == {bank})"
 
 
+def fan_out(out, signal, width, copies, name):
+    # Drive each macro pin of a shared input through its own buffer, behind
+    # one buffer at the wrapper input, so that neither the driver outside
+    # nor one gate inside sees the pins of every macro.
+    if copies == 1:
+        return [signal]
+    out.write(f"  wire [{width - 1}:0] {name}_root;\n")
+    for bit in range(width):
+        source = f"{signal}[{bit}]" if width > 1 else signal
+        out.write(f"  {BUFFER} {name}_root_{bit} (.A({source}), .Y({name}_root[{bit}]));\n")
+    names = []
+    for copy in range(copies):
+        copy_name = f"{name}_{copy}"
+        out.write(f"  wire [{width - 1}:0] {copy_name};\n")
+        for bit in range(width):
+            out.write(f"  {LEAF_BUFFER} {copy_name}_{bit} (.A({name}_root[{bit}]), "
+                      f".Y({copy_name}[{bit}]));\n")
+        names.append(copy_name)
+    return names
+
+
 def write_wrapper(out, wrapper, macro, banks, columns):
     width = wrapper["width"]
     addr_width = wrapper["ports"]["addr" if wrapper["kind"] == "sp" else "raddr"]
@@ -175,26 +198,40 @@ def write_wrapper(out, wrapper, macro, banks, columns):
     out.write(f"  wire [{padded - 1}:0] word_in;\n")
     out.write(f"  assign word_in = {{{{{padded - width}{{1'b0}}}}, wdata}};\n" if padded > width
               else "  assign word_in = wdata;\n")
+    macros = banks * columns
+    if sp:
+        addr = fan_out(out, "addr", addr_width, macros, "addr_copy")
+        write = fan_out(out, "we", 1, macros, "we_copy")
+    else:
+        write_addr = fan_out(out, "waddr", addr_width, macros, "waddr_copy")
+        read_addr = fan_out(out, "raddr", addr_width, macros, "raddr_copy")
     for bank in range(banks):
         out.write(f"  wire [{padded - 1}:0] word_out_{bank};\n")
         if sp:
             out.write(f"  wire select_{bank} = en & {bank_match('addr', addr_width, macro, bank, banks)};\n")
+            select = fan_out(out, f"select_{bank}", 1, columns, f"select_{bank}_copy")
         else:
             out.write(f"  wire write_{bank} = we & {bank_match('waddr', addr_width, macro, bank, banks)};\n")
             out.write(f"  wire read_{bank} = re & {bank_match('raddr', addr_width, macro, bank, banks)};\n")
+            write_select = fan_out(out, f"write_{bank}", 1, columns, f"write_{bank}_copy")
+            read_select = fan_out(out, f"read_{bank}", 1, columns, f"read_{bank}_copy")
         for column in range(columns):
+            index = bank * columns + column
+            pick = index if macros > 1 else 0
             bits = f"[{(column + 1) * macro.width - 1}:{column * macro.width}]"
             out.write(f"  {macro.name} macro_{bank}_{column} (\n")
             if sp:
                 out.write("    .clk(clk),\n")
-                out.write(f"    .ce_in(select_{bank}),\n    .we_in(we),\n")
-                out.write(f"    .addr_in({address_slice('addr', addr_width, macro)}),\n")
+                out.write(f"    .ce_in({select[column if columns > 1 else 0]}),\n")
+                out.write(f"    .we_in({write[pick]}),\n")
+                out.write(f"    .addr_in({address_slice(addr[pick], addr_width, macro)}),\n")
                 out.write(f"    .wd_in(word_in{bits}),\n    .rd_out(word_out_{bank}{bits})\n")
             else:
                 out.write("    .wclk(clk),\n    .rclk(clk),\n")
-                out.write(f"    .wen_in(write_{bank}),\n    .ren_in(read_{bank}),\n")
-                out.write(f"    .waddr_in({address_slice('waddr', addr_width, macro)}),\n")
-                out.write(f"    .raddr_in({address_slice('raddr', addr_width, macro)}),\n")
+                out.write(f"    .wen_in({write_select[column if columns > 1 else 0]}),\n")
+                out.write(f"    .ren_in({read_select[column if columns > 1 else 0]}),\n")
+                out.write(f"    .waddr_in({address_slice(write_addr[pick], addr_width, macro)}),\n")
+                out.write(f"    .raddr_in({address_slice(read_addr[pick], addr_width, macro)}),\n")
                 out.write(f"    .wdata_in(word_in{bits}),\n    .wmask_in({{{macro.width}{{1'b1}}}}),\n")
                 out.write(f"    .rdata_out(word_out_{bank}{bits})\n")
             out.write("  );\n")
