@@ -117,8 +117,10 @@ module hmd_sample_buf (
   wire    [           1:0] staged;
   wire    [           1:0] held_back;
   wire    [     PTR_W-1:0] commit_ptr;
-  wire    [WORD_PTR_W-1:0] claimed_words;
-  wire    [WORD_PTR_W-1:0] used_words;
+  reg     [     PTR_W-1:0] rd_ptr_next;
+  reg                      word_room_reg;
+  wire    [WORD_PTR_W-1:0] claimed_words_next;
+  wire    [WORD_PTR_W-1:0] used_words_next;
   wire                     word_room;
   wire                     pending_room;
   wire                     entry_room;
@@ -205,17 +207,38 @@ module hmd_sample_buf (
   assign staged = {pending_valid_reg, half_valid};
   assign held_back = (staged > uncommitted_reg) ? staged : uncommitted_reg;
   assign commit_ptr = ptr_back(accept_ptr_reg, uncommitted_reg);
-  assign claimed_words = !half_valid ? accept_ptr_reg[PTR_W-1:1] :
-      (accept_ptr_reg[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
-      accept_ptr_reg[PTR_W-1:1] + 1'b1;
-  assign used_words    = (claimed_words >= rd_ptr_reg[PTR_W-1:1]) ?
-      (claimed_words - rd_ptr_reg[PTR_W-1:1]) :
-      (claimed_words + WORD_LAP - rd_ptr_reg[PTR_W-1:1]);
+  // Keep the word room in a register
+  // The room is formed from the pointers of the next cycle, so that the
+  // pointer arithmetic stays off the input ports' TREADY.
+  always @(*) begin
+    if (read_grant) begin
+      rd_ptr_next = rd_pair ? ptr_add(rd_ptr_reg, 2'd2) : rd_ptr_plus1;
+    end else if (rd_retire) begin
+      rd_ptr_next = round_even(rd_end);
+    end else begin
+      rd_ptr_next = rd_ptr_reg;
+    end
+  end
+
+  assign claimed_words_next = !accept_ptr_next[0] ? accept_ptr_next[PTR_W-1:1] :
+      (accept_ptr_next[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
+      accept_ptr_next[PTR_W-1:1] + 1'b1;
+  assign used_words_next    = (claimed_words_next >= rd_ptr_next[PTR_W-1:1]) ?
+      (claimed_words_next - rd_ptr_next[PTR_W-1:1]) :
+      (claimed_words_next + WORD_LAP - rd_ptr_next[PTR_W-1:1]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_room_reg <= 1'b1;
+    end else begin
+      word_room_reg <= (used_words_next < WORD_COUNT);
+    end
+  end
 
   // Accept a beat
   // A beat that completes a word needs the pending word to leave in this
   // cycle at the latest. The first beat of a job also needs a free entry.
-  assign word_room = (used_words < WORD_COUNT);
+  assign word_room = word_room_reg;
   assign pending_room = !pending_valid_reg || write_grant;
   assign entry_room = wr_job_first ? (!entry_open_reg && !entry_valid_reg[wr_entry_reg]) :
       entry_open_reg;
@@ -421,10 +444,8 @@ module hmd_sample_buf (
         favor_read_reg <= !favor_read_reg;
       end
 
-      if (read_grant) begin
-        rd_ptr_reg <= rd_pair ? ptr_add(rd_ptr_reg, 2'd2) : rd_ptr_plus1;
-      end else if (rd_retire) begin
-        rd_ptr_reg      <= round_even(rd_end);
+      rd_ptr_reg <= rd_ptr_next;
+      if (!read_grant && rd_retire) begin
         rd_entry_reg    <= rd_entry_reg + 1'b1;
         rd_boundary_reg <= 1'b1;
       end

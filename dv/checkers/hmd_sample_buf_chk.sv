@@ -3,7 +3,7 @@
 module hmd_sample_buf_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic [10:0] used_words,
+    input logic [10:0] used_words_next,
     input logic        wr_fire,
     input logic        half_valid,
     input logic        read_grant,
@@ -30,10 +30,10 @@ module hmd_sample_buf_chk (
 
   // Never overflow
   a_used_range :
-  assert property (used_words <= WORDS);
+  assert property (used_words_next <= WORDS);
 
   a_no_overflow :
-  assert property (wr_fire && !half_valid |-> used_words < WORDS);
+  assert property (wr_fire && !half_valid |-> $past(used_words_next) < WORDS);
 
   // Never read unpublished beats
   a_no_underflow :
