@@ -119,8 +119,10 @@ module hmd_sample_buf (
   wire    [     PTR_W-1:0] commit_ptr;
   reg     [     PTR_W-1:0] rd_ptr_next;
   reg                      word_room_reg;
-  wire    [WORD_PTR_W-1:0] claimed_words_next;
-  wire    [WORD_PTR_W-1:0] used_words_next;
+  wire    [     PTR_W-1:0] accept_idle;
+  wire    [     PTR_W-1:0] accept_taken;
+  wire    [WORD_PTR_W-1:0] used_idle_next;
+  wire    [WORD_PTR_W-1:0] used_taken_next;
   wire                     word_room;
   wire                     pending_room;
   wire                     entry_room;
@@ -184,6 +186,19 @@ module hmd_sample_buf (
     end
   endfunction
 
+  // Words claimed between the accept pointer and the read word
+  function automatic [WORD_PTR_W-1:0] used_of;
+    input [PTR_W-1:0] accept_ptr;
+    input [WORD_PTR_W-1:0] read_word;
+    reg [WORD_PTR_W-1:0] claimed;
+    begin
+      claimed = !accept_ptr[0] ? accept_ptr[PTR_W-1:1] :
+          (accept_ptr[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
+          accept_ptr[PTR_W-1:1] + 1'b1;
+      used_of = (claimed >= read_word) ? (claimed - read_word) : (claimed + WORD_LAP - read_word);
+    end
+  endfunction
+
   function automatic [PTR_W-1:0] round_even;
     input [PTR_W-1:0] ptr;
     begin
@@ -220,18 +235,20 @@ module hmd_sample_buf (
     end
   end
 
-  assign claimed_words_next = !accept_ptr_next[0] ? accept_ptr_next[PTR_W-1:1] :
-      (accept_ptr_next[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
-      accept_ptr_next[PTR_W-1:1] + 1'b1;
-  assign used_words_next    = (claimed_words_next >= rd_ptr_next[PTR_W-1:1]) ?
-      (claimed_words_next - rd_ptr_next[PTR_W-1:1]) :
-      (claimed_words_next + WORD_LAP - rd_ptr_next[PTR_W-1:1]);
+  // Form both outcomes of the beat offered in this cycle, so that the late
+  // write fire only selects between them.
+  assign accept_idle = close_done ? round_even(close_end_reg) : accept_ptr_reg;
+  assign accept_taken = ptr_add(accept_ptr_reg, 2'd1);
+  assign used_idle_next = used_of(accept_idle, rd_ptr_next[PTR_W-1:1]);
+  assign used_taken_next = used_of(accept_taken, rd_ptr_next[PTR_W-1:1]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       word_room_reg <= 1'b1;
+    end else if (wr_fire) begin
+      word_room_reg <= (used_taken_next < WORD_COUNT);
     end else begin
-      word_room_reg <= (used_words_next < WORD_COUNT);
+      word_room_reg <= (used_idle_next < WORD_COUNT);
     end
   end
 

@@ -3,7 +3,8 @@
 module hmd_sample_buf_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic [10:0] used_words_next,
+    input logic [10:0] used_idle_next,
+    input logic [10:0] used_taken_next,
     input logic        wr_fire,
     input logic        half_valid,
     input logic        read_grant,
@@ -29,6 +30,12 @@ module hmd_sample_buf_chk (
   endclocking
 
   // Never overflow
+  // The buffer forms the occupancy of the next cycle for both outcomes of
+  // the offered beat.
+  logic [10:0] used_words_next;
+
+  assign used_words_next = wr_fire ? used_taken_next : used_idle_next;
+
   a_used_range :
   assert property (used_words_next <= WORDS);
 
