@@ -1,22 +1,14 @@
 #!/usr/bin/env python3
-"""Replace the large RAM wrappers of an RTLIL design by ASAP7 fakeram macros.
+"""Build the large RAM wrappers of an RTLIL design from ASAP7 fakeram macros.
 
-The layout flow maps every RAM above the size limit to the macros of the
-platform, so synthesis builds those wrappers from the same macros and times
-them from the macros' Liberty models. A single-port wrapper (hmd_ram_sp) is
-built from the single-port fakeram macros, which have no write mask, and a
-one-read one-write wrapper (hmd_ram_1r1w) from the fakeregfile macros, whose
-write mask is tied high. Smaller wrappers are left alone and stay flip-flops.
-
-The macro type of a wrapper is the one that needs the fewest macros, then the
-least area. Words are split across macros side by side, and a wrapper deeper
-than the macro is split into banks selected by the top address bits, with the
-bank of the last read kept in a register to steer the read data.
+The layout flow maps every RAM above the size limit to the platform's macros,
+so synthesis builds those wrappers from the same macros and times them from
+their Liberty models. The macro type of a wrapper is the one that needs the
+fewest macros, then the least area.
 """
 
 import argparse
 import math
-import os
 import re
 import sys
 
