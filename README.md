@@ -158,25 +158,75 @@ the result at 575 MHz (1,739 ps) against `syn/hmd.sdc`. The SDC gives every
 port an input or output delay, with its reason beside it: a port between two
 units gets half the cycle on each side. OpenSTA needs about 3.3 kB a cell, so
 a top above about 5 million cells is not timed whole, and every unit is then
-timed on its own with the port budgets. The RAM wrappers are built from
-flip-flops until memory macros replace them. Reset paths are not timed before
+timed on its own with the port budgets. Reset paths are not timed before
 placement. `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on
-one unit at its full-size defaults.
+one unit at its full-size defaults, and `make syn-unit UNIT=<module>` the
+older flattened flow.
 
-Units timed alone with the port budgets (`make synth SYNTH_TOP=<unit>
-SYNTH_PARAMS=""`, on the design before the demapper's timing slices and the
-apply read-address change):
+### Memory macros
+
+The layout flow maps every RAM above 4,096 bits to the fakeram macros of the
+ASAP7 platform, so synthesis does the same with the RAM wrappers. A wrapper
+above 4,096 bits (`SYN_RAM_MAX_BITS`) is replaced by an array of macros before
+mapping: `hmd_ram_sp` by the single-port fakeram macros, which have no write
+mask, and `hmd_ram_1r1w` by the one-read one-write fakeregfile macros with the
+write mask tied high. The macro type is the one that needs the fewest macros,
+then the least area. Words are split across macros side by side, and a RAM
+deeper than the macro is split into banks selected by the top address bits,
+with the bank of the last read kept in a register. A macro input shared by
+several macros is driven through a buffer per macro, as the layout flow's
+buffering would do. The macros are black boxes timed from their Liberty
+models, and their area is counted in the statistics. Smaller wrappers stay in
+flip-flops. `syn/ram_macros.py` writes the replacement and
+`ram_macros.txt` beside the results lists it. At full size every RAM wrapper
+is above the limit:
+
+| RAM | Wrapper | Words x bits | Macros |
+|---|---|---|---|
+| Sample buffer (`hmd_ingest`) | `hmd_ram_sp` | 672 x 1,068 | 15 `fakeram7_256x256`, 3 banks of 5 |
+| Channel-estimate buffers `u_ceb_0` and `u_ceb_1` (`hmd_gram`) | `hmd_ram_sp` | 64 x 512 each | 2 `fakeram7_64x256` each |
+| Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 32 x 557 | 9 `fakeregfile_64x64` |
+| Precoded-sample store (`hmd_demap`) | `hmd_ram_1r1w` | 16 x 512 | 8 `fakeregfile_64x64` |
+
+Note that the fakeram models have one typical corner, with a flat 218 ps from
+clock to read data and 50 ps of setup, while the standard cells are timed at
+the slow corner.
+
+An input port decides TREADY in the cycle from the beat's TUSER, which leaves
+it 20% of the period between the chip-level budgets. ABC sees no port
+budgets, so the `hmd_ingest_port` modules are mapped against a 348 ps target
+instead of the period.
+
+### Results
+
+Units timed alone with the port budgets and the memory macros. A path from
+one port of a unit to another crosses two or three units at the top, where it
+gets the sum of the slacks of its parts, because each side of a port between
+units is given half the cycle. Each run writes the worst slack of every port
+to `ports.rpt`, and the last column gives the in-context slack of the worst
+port path formed that way, or the worst path inside the unit where no port
+path fails.
+
+| Unit | Cells | Worst setup slack | Worst internal path | Worst port path in context | Make target |
+|---|---|---|---|---|---|
+| `hmd_seq` | 3,944 | -237.6 ps | +371.5 ps | +793.0 ps | `make synth SYNTH_TOP=hmd_seq SYNTH_PARAMS=""` |
+| `hmd_recip` | 14,724 | -69.4 ps | | +394.1 ps and the slack of `hmd_chol` | `make synth SYNTH_TOP=hmd_recip SYNTH_PARAMS=""` |
+| `hmd_stats` | 3,702 | +559.5 ps | | | `make synth SYNTH_TOP=hmd_stats SYNTH_PARAMS=""` |
+| `hmd_egress` | 13,739 | -132.9 ps | +84.4 ps | +364.6 ps | `make synth SYNTH_TOP=hmd_egress SYNTH_PARAMS=""` |
+| `hmd_demap_param` | 51,824 | -172.4 ps | +216.8 ps | +1,157.2 ps | `make synth SYNTH_TOP=hmd_demap_param SYNTH_PARAMS=""` |
+| `hmd_demap` | 340,829 | -172.3 ps | +156.9 ps | +1,157.3 ps | `make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""` |
+| `hmd_gram` | GRAM_CELLS | GRAM_SLACK | GRAM_INTERNAL | +1,151.7 ps | `make synth SYNTH_TOP=hmd_gram SYNTH_PARAMS=""` |
+| `hmd_ingest` | 35,668 | -484.4 ps | +30.4 ps | -166.7 ps (TUSER to TREADY) | `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""` |
+| `hmd_regs` | 29,940 | +145.5 ps | | | `make synth SYNTH_TOP=hmd_regs SYNTH_PARAMS=""` |
+| `hmd_wbuf` | 349,864 | -253.5 ps | +186.5 ps | kill to `app_valid`, not formed | `make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""` |
+
+Units timed alone with the port budgets on the design before the demapper's
+timing slices, the apply read-address change and the memory macros
+(`make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""`):
 
 | Unit | Cells | Worst setup slack | Worst internal path |
 |---|---|---|---|
-| `hmd_regs` | 29,940 | +145.5 ps | |
-| `hmd_stats` | 3,702 | +559.5 ps | |
-| `hmd_seq` | 3,944 | -237.6 ps | +371.5 ps |
-| `hmd_recip` | 14,724 | -69.4 ps | |
-| `hmd_egress` | 113,000 | -134.6 ps | +130.3 ps |
 | `hmd_apply` | 1,576,410 | -589.6 ps | -235.4 ps (array) |
-| `hmd_demap` | 352,511 | -369.4 ps | +140.1 ps |
-| `hmd_gram` | 2,003,873 | -142.6 ps | -19.2 ps (Gram buffer RAMs) |
 
 Units synthesized with `make syn-unit UNIT=<module>` before the port budgets
 were added to the SDC, so their slack counts registers only:
@@ -184,13 +234,7 @@ were added to the SDC, so their slack counts registers only:
 | Unit | Cells | Worst setup slack |
 |---|---|---|
 | `hmd_precode` | 195,977 | +19.2 ps |
-| `hmd_demap` (last whole run) | 271,136 | -51.1 ps |
-| `hmd_demap_param` (after the fix of that path) | 36,528 | +78.5 ps |
-| `hmd_demap_llr` (one of four lanes) | 42,053 | +226.3 ps |
 | `hmd_apply` (16x4) | 358,216 | +228.8 ps |
-| `hmd_wbuf` (64x16) | 349,690 | +938.7 ps |
-| `hmd_egress` | 95,123 | +1,081.9 ps |
-| `hmd_ingest_port` (SYM, RX) | 1,314, 1,731 | +1,002.5 ps, +981.5 ps |
 | `hmd_ce_gate` | 4,983 | +1,255.3 ps |
 
 The layout flow (`make pnr`) has not been run.
@@ -203,26 +247,53 @@ disagreement or a check not yet run.
 - The weighted Jacobi mode (`hmd_jacobi`) is not built. Uplink Jacobi pushes
   are refused with NOT_BUILT, and mode changes are not part of the
   reconfiguration measurement.
-- `make synth` has not finished on the whole `hmd_top`. The first attempt
-  was stopped after ABC spent 20 minutes on the read multiplexer of the
-  flip-flop sample buffer, and the second was ended by the out-of-memory
-  killer after 38 minutes at 4.9 GB on a machine shared with other runs. So
-  there is no total cell count and no in-context timing. `hmd_chol`,
-  `hmd_wbuf`, `hmd_ingest` and `hmd_precode` have not been run through it,
-  `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes, so the new
-  pivot-threshold path is not timed, and `make syn-unit UNIT=hmd_ingest` ran
-  out of memory on its 1,344-beat sample buffer in flip-flops.
+- `make synth` has not been run on the whole `hmd_top` with the memory
+  macros, so there is no total cell count and no in-context timing. Of the
+  two attempts with flip-flop RAMs, the first was stopped after ABC spent
+  20 minutes on the read multiplexer of the sample buffer, and the second was
+  ended by the out-of-memory killer after 38 minutes at 4.9 GB on a machine
+  shared with other runs. `hmd_chol` and `hmd_precode` have not been run
+  through it, and `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes,
+  so the pivot-threshold path is not timed.
 - Units timed alone miss 575 MHz on these paths: `hmd_apply` from the W slot
-  record to the slot read address (-589.6 ps, 13 levels), `hmd_apply_array`
-  from a sample bit into the first multiplier stage (-358.2 ps alone, 27
-  levels, one bit fanning out to 16 rows), `hmd_demap_param` from a request
-  to its ready (-369.4 ps), `hmd_seq` from ENABLE to the queue pop
-  (-237.6 ps), `hmd_gram` from a kill level to the hand-over valid
-  (-142.6 ps), `hmd_egress` from TX ready to the end-of-job context
-  (-134.6 ps) and `hmd_recip` from one client's valid to the other's ready
-  (-69.4 ps). All but the array path run straight through their unit, where
-  the SDC leaves them no time, so only timing in context can tell which are
-  real. None has been fixed in the RTL yet.
+  record to the slot read address (-589.6 ps, 13 levels) and
+  `hmd_apply_array` from a sample bit into the first multiplier stage
+  (-358.2 ps alone, 27 levels, one bit fanning out to 16 rows).
+- The input ports miss the chip-level budgets from TUSER to TREADY by
+  166.7 ps (RX), 123.1 ps (CE) and 108.8 ps (SYM), and from the sample
+  buffer's read state to TREADY by 66.0 ps (RX) and 1.2 ps (SYM)
+  (`make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""`). A port
+  must judge the beat's tag, group and symbol in the cycle it is offered, so
+  the path runs from the 30% input budget of TUSER to the 50% output budget
+  of TREADY through 14 tag comparisons. Registering TREADY behind a skid
+  buffer would change which beats a window close, an abort or an admission
+  catches, so it needs a change of the specification. Mapping the port
+  modules against their budget brought the RX port from -213.7 ps to
+  -166.7 ps. The read-state path runs through the arbitration of the sample
+  buffer's one RAM port, which decides whether the pending word is written
+  in the cycle, so it needs that decision to be registered.
+- Some paths fail in a unit timed alone only because they run from one port
+  to another, where the SDC leaves them no time. Their slack in context,
+  from the port slacks of the units on each side in the `ports.rpt` of
+  `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""`, is positive, but the top
+  level has not been timed to confirm it:
+
+  | Path | Alone | In context | Sides |
+  |---|---|---|---|
+  | `hmd_seq` ABORT write to the queue pop | -231.7 ps | +793.0 ps | `hmd_regs` +381.0 ps at `abort_valid`, +643.7 ps at `queue_pop` |
+  | `hmd_seq` ENABLE to the queue pop | -237.6 ps | +1,174.0 ps | `hmd_regs` +767.9 ps at `ctrl_enable` |
+  | `hmd_egress` TX ready to the end-of-job context | -132.9 ps | +364.6 ps | the SDC's half cycle for TREADY, `hmd_seq` +497.5 ps at `eoj_ctx` |
+  | `hmd_recip` CHOL valid to DEMAP ready | -69.4 ps | +394.1 ps and the slack of `hmd_chol` at `chol_req_valid` | `hmd_demap` +463.5 ps at `demap_req_ready`, `hmd_chol` drives the valid as the OR of two registers |
+  | `hmd_gram` kill level to the CE ready | -151.9 ps | +1,151.7 ps | `hmd_seq` +765.0 ps at `kill`, `hmd_ingest` +538.6 ps at `m_ce_ready` |
+  | `hmd_demap_param` kill level to the parameter write | -172.4 ps | +1,157.2 ps | `hmd_seq` +765.0 ps at `kill`, `hmd_wbuf` +564.6 ps at `prm_we` |
+  | `hmd_ingest` context tag to TREADY | -484.4 ps | +282.0 ps | `hmd_seq` +766.4 ps at `ctx_tag`, the SDC's half cycle for TREADY |
+
+  `hmd_wbuf` also fails alone from a kill level to `app_valid` (-253.5 ps).
+  The kill comes from a register of `hmd_seq` (+765.0 ps), but `hmd_apply`
+  has not been timed on the current design, so that path is not formed.
+  The seq, egress and recip paths were kept as they are because a register
+  on any of them would change the cycle in which a job is admitted, its
+  end-of-job beat is counted or the demapper's two reciprocals return.
 - A downlink job of four 12-subcarrier groups at 8 antennas followed by a
   downlink 64x8 job leaves the apply array idle for 149 cycles, above the
   limit of 64 (`make test-top_reconfig`, listed in
@@ -259,9 +330,8 @@ disagreement or a check not yet run.
   for 16 layers (61 with request gaps and Cholesky traffic), against a
   budget of about 35. It overlaps the backward substitution and does not
   lengthen the weight build. The demapper was about 840,000 cells and is
-  now 271,136. Its last whole run missed by 51.1 ps in the parameter step's
-  product, which was then split into slices and meets timing in
-  `hmd_demap_param` alone, but the whole demapper has not been run again.
+  now 340,829 with its precoded-sample store as macros, and it meets timing
+  inside (`make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""`).
 - The estimate gate's prediction of queued apply work counts 14·S·nb cycles
   for a ready W slot, while an uplink element now takes the larger of nb and
   ceil(L/4) cycles, so it is low for groups with few antennas and many
