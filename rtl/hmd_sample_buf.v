@@ -222,6 +222,7 @@ module hmd_sample_buf (
   assign staged = {pending_valid_reg, half_valid};
   assign held_back = (staged > uncommitted_reg) ? staged : uncommitted_reg;
   assign commit_ptr = ptr_back(accept_ptr_reg, uncommitted_reg);
+
   // Keep the word room in a register
   // The room is formed from the pointers of the next cycle, so that the
   // pointer arithmetic stays off the input ports' TREADY.
