@@ -215,7 +215,7 @@ path fails.
 | `hmd_egress` | 13,739 | -132.9 ps | +84.4 ps | +364.6 ps | `make synth SYNTH_TOP=hmd_egress SYNTH_PARAMS=""` |
 | `hmd_demap_param` | 51,824 | -172.4 ps | +216.8 ps | +1,157.2 ps | `make synth SYNTH_TOP=hmd_demap_param SYNTH_PARAMS=""` |
 | `hmd_demap` | 340,829 | -172.3 ps | +156.9 ps | +1,157.3 ps | `make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""` |
-| `hmd_gram` | 1,638,466 | -151.9 ps | +241.7 ps | +1,151.7 ps | `make synth SYNTH_TOP=hmd_gram SYNTH_PARAMS=""` |
+| `hmd_gram` | 1,638,514 | -151.9 ps | +253.8 ps | +1,151.7 ps | `make synth SYNTH_TOP=hmd_gram SYNTH_PARAMS=""` |
 | `hmd_ingest` | 35,668 | -484.4 ps | +30.4 ps | -166.7 ps (TUSER to TREADY) | `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""` |
 | `hmd_regs` | 29,940 | +145.5 ps | | | `make synth SYNTH_TOP=hmd_regs SYNTH_PARAMS=""` |
 | `hmd_wbuf` | 349,864 | -253.5 ps | +186.5 ps | kill to `app_valid`, not formed | `make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""` |
