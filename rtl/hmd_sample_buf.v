@@ -117,8 +117,12 @@ module hmd_sample_buf (
   wire    [           1:0] staged;
   wire    [           1:0] held_back;
   wire    [     PTR_W-1:0] commit_ptr;
-  wire    [WORD_PTR_W-1:0] claimed_words;
-  wire    [WORD_PTR_W-1:0] used_words;
+  reg     [     PTR_W-1:0] rd_ptr_next;
+  reg                      word_room_reg;
+  wire    [     PTR_W-1:0] accept_idle;
+  wire    [     PTR_W-1:0] accept_taken;
+  wire    [WORD_PTR_W-1:0] used_idle_next;
+  wire    [WORD_PTR_W-1:0] used_taken_next;
   wire                     word_room;
   wire                     pending_room;
   wire                     entry_room;
@@ -182,6 +186,19 @@ module hmd_sample_buf (
     end
   endfunction
 
+  // Words claimed between the accept pointer and the read word
+  function automatic [WORD_PTR_W-1:0] used_of;
+    input [PTR_W-1:0] accept_ptr;
+    input [WORD_PTR_W-1:0] read_word;
+    reg [WORD_PTR_W-1:0] claimed;
+    begin
+      claimed = !accept_ptr[0] ? accept_ptr[PTR_W-1:1] :
+          (accept_ptr[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
+          accept_ptr[PTR_W-1:1] + 1'b1;
+      used_of = (claimed >= read_word) ? (claimed - read_word) : (claimed + WORD_LAP - read_word);
+    end
+  endfunction
+
   function automatic [PTR_W-1:0] round_even;
     input [PTR_W-1:0] ptr;
     begin
@@ -205,17 +222,41 @@ module hmd_sample_buf (
   assign staged = {pending_valid_reg, half_valid};
   assign held_back = (staged > uncommitted_reg) ? staged : uncommitted_reg;
   assign commit_ptr = ptr_back(accept_ptr_reg, uncommitted_reg);
-  assign claimed_words = !half_valid ? accept_ptr_reg[PTR_W-1:1] :
-      (accept_ptr_reg[PTR_W-1:1] == WORD_LAP - 1'b1) ? {WORD_PTR_W{1'b0}} :
-      accept_ptr_reg[PTR_W-1:1] + 1'b1;
-  assign used_words    = (claimed_words >= rd_ptr_reg[PTR_W-1:1]) ?
-      (claimed_words - rd_ptr_reg[PTR_W-1:1]) :
-      (claimed_words + WORD_LAP - rd_ptr_reg[PTR_W-1:1]);
+
+  // Keep the word room in a register
+  // The room is formed from the pointers of the next cycle, so that the
+  // pointer arithmetic stays off the input ports' TREADY.
+  always @(*) begin
+    if (read_grant) begin
+      rd_ptr_next = rd_pair ? ptr_add(rd_ptr_reg, 2'd2) : rd_ptr_plus1;
+    end else if (rd_retire) begin
+      rd_ptr_next = round_even(rd_end);
+    end else begin
+      rd_ptr_next = rd_ptr_reg;
+    end
+  end
+
+  // Form both outcomes of the beat offered in this cycle, so that the late
+  // write fire only selects between them.
+  assign accept_idle = close_done ? round_even(close_end_reg) : accept_ptr_reg;
+  assign accept_taken = ptr_add(accept_ptr_reg, 2'd1);
+  assign used_idle_next = used_of(accept_idle, rd_ptr_next[PTR_W-1:1]);
+  assign used_taken_next = used_of(accept_taken, rd_ptr_next[PTR_W-1:1]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_room_reg <= 1'b1;
+    end else if (wr_fire) begin
+      word_room_reg <= (used_taken_next < WORD_COUNT);
+    end else begin
+      word_room_reg <= (used_idle_next < WORD_COUNT);
+    end
+  end
 
   // Accept a beat
   // A beat that completes a word needs the pending word to leave in this
   // cycle at the latest. The first beat of a job also needs a free entry.
-  assign word_room = (used_words < WORD_COUNT);
+  assign word_room = word_room_reg;
   assign pending_room = !pending_valid_reg || write_grant;
   assign entry_room = wr_job_first ? (!entry_open_reg && !entry_valid_reg[wr_entry_reg]) :
       entry_open_reg;
@@ -421,10 +462,8 @@ module hmd_sample_buf (
         favor_read_reg <= !favor_read_reg;
       end
 
-      if (read_grant) begin
-        rd_ptr_reg <= rd_pair ? ptr_add(rd_ptr_reg, 2'd2) : rd_ptr_plus1;
-      end else if (rd_retire) begin
-        rd_ptr_reg      <= round_even(rd_end);
+      rd_ptr_reg <= rd_ptr_next;
+      if (!read_grant && rd_retire) begin
         rd_entry_reg    <= rd_entry_reg + 1'b1;
         rd_boundary_reg <= 1'b1;
       end
