@@ -800,6 +800,7 @@ module hmd_apply #(
   wire [`HMD_BEAT_W-1:0] jacobi_data;
   wire                 jacobi_entry;
   wire                 jacobi_valid;
+  wire [    LANES-1:0] jacobi_select;
   wire                 res_jacobi;
   wire                 xa_valid;
   wire                 xa_entry;
@@ -834,13 +835,24 @@ module hmd_apply #(
       .m_ret_tag    (ret_tag),
       .m_ret_data   (ret_data),
       .m_xa_valid   (jacobi_valid),
+      .m_xa_select  (jacobi_select),
       .m_xa_entry   (jacobi_entry),
       .m_xa_tag     (jacobi_tag),
       .m_xa_data    (jacobi_data)
   );
 
   // Merge the results
-  wire [TAG_W-1:0] xa_tag;
+  // Each lane takes the Jacobi result by its own copy of the select.
+  wire [      TAG_W-1:0] xa_tag;
+  reg  [`HMD_BEAT_W-1:0] xa_data;
+
+  always @(*) begin : b_xa_data
+    integer c;
+
+    for (c = 0; c < LANES; c = c + 1) begin
+      xa_data[c*2*IQ_W+:2*IQ_W] = jacobi_select[c] ? jacobi_data[c*2*IQ_W+:2*IQ_W] : results[c*2*IQ_W+:2*IQ_W];
+    end
+  end
 
   assign xa_valid        = jacobi_valid || (res_valid_reg && !res_jacobi);
   assign xa_entry        = jacobi_valid ? jacobi_entry : ctl_res_reg[C_ENTRY];
@@ -848,7 +860,7 @@ module hmd_apply #(
   assign xa_done_slot    = {jacobi_valid && jacobi_entry, jacobi_valid && !jacobi_entry};
 
   assign m_xa_valid      = xa_valid;
-  assign m_xa_data       = jacobi_valid ? jacobi_data : results;
+  assign m_xa_data       = xa_data;
   assign m_xa_sat        = (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : 6'd0;
   assign m_xa_tx         = xa_tag[TAG_W-1];
   assign m_xa_entry      = xa_entry;

@@ -28,6 +28,7 @@ module hmd_jacobi #(
     output wire [                 TAG_W-1:0] m_ret_tag,
     output wire [           `HMD_BEAT_W-1:0] m_ret_data,
     output wire                              m_xa_valid,
+    output wire [             `HMD_LANES-1:0] m_xa_select,
     output wire                              m_xa_entry,
     output wire [                 TAG_W-1:0] m_xa_tag,
     output wire [           `HMD_BEAT_W-1:0] m_xa_data
@@ -141,7 +142,6 @@ module hmd_jacobi #(
   reg             valid1_reg;
   reg             valid2_reg;
   reg             valid3_reg;
-  reg             valid4_reg;
   reg             filter1_reg;
   reg             filter2_reg;
   reg             filter3_reg;
@@ -153,7 +153,6 @@ module hmd_jacobi #(
   reg             final1_reg;
   reg             final2_reg;
   reg             final3_reg;
-  reg             final4_reg;
   reg             entry1_reg;
   reg             entry2_reg;
   reg             entry3_reg;
@@ -162,6 +161,9 @@ module hmd_jacobi #(
   reg [TAG_W-1:0] tag2_reg;
   reg [TAG_W-1:0] tag3_reg;
   reg [TAG_W-1:0] tag4_reg;
+  reg             ret4_reg;
+  reg             xa4_reg;
+  reg [LANES-1:0] select4_reg;
   reg             first1_reg;
   reg             first2_reg;
   reg             first3_reg;
@@ -171,12 +173,26 @@ module hmd_jacobi #(
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
       valid3_reg <= 1'b0;
-      valid4_reg <= 1'b0;
     end else begin
       valid1_reg <= s_res_valid;
       valid2_reg <= valid1_reg;
       valid3_reg <= valid2_reg;
-      valid4_reg <= valid3_reg;
+    end
+  end
+
+  // Decide the result's way one stage early
+  // A final result leaves for the demapper and every other one returns.
+  // The way is registered apart from the stage control and once per lane
+  // for the output selection, to keep its fanout small.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret4_reg    <= 1'b0;
+      xa4_reg     <= 1'b0;
+      select4_reg <= {LANES{1'b0}};
+    end else begin
+      ret4_reg    <= valid3_reg && (filter3_reg || !final3_reg);
+      xa4_reg     <= valid3_reg && !filter3_reg && final3_reg;
+      select4_reg <= {LANES{valid3_reg && !filter3_reg && final3_reg}};
     end
   end
 
@@ -204,7 +220,6 @@ module hmd_jacobi #(
 
     filter4_reg <= filter3_reg;
     pass4_reg <= filter3_reg ? 3'd0 : pass3_reg + 3'd1;
-    final4_reg <= final3_reg;
     entry4_reg <= entry3_reg;
     tag4_reg <= tag3_reg;
   end
@@ -348,19 +363,18 @@ module hmd_jacobi #(
 
   // Send the result back to the array or out to the demapper
   wire [ITER_W-1:0] out_iter;
-  wire              out_return;
 
   assign out_iter    = iter_table_reg[entry4_reg*ITER_W+:ITER_W];
-  assign out_return  = filter4_reg || !final4_reg;
 
-  assign m_ret_valid = valid4_reg && out_return;
+  assign m_ret_valid = ret4_reg;
   assign m_ret_pass  = pass4_reg;
   assign m_ret_final = pass4_reg == {1'b0, out_iter} + 3'd1;
   assign m_ret_entry = entry4_reg;
   assign m_ret_tag   = tag4_reg;
   assign m_ret_data  = layer_out;
 
-  assign m_xa_valid  = valid4_reg && !out_return;
+  assign m_xa_valid  = xa4_reg;
+  assign m_xa_select = select4_reg;
   assign m_xa_entry  = entry4_reg;
   assign m_xa_tag    = tag4_reg;
   assign m_xa_data   = layer_out;
