@@ -303,6 +303,7 @@ module hmd_apply #(
 
   // Returns from the Jacobi update
   wire                       ret_valid;
+  wire [                LANES-1:0] ret_select;
   wire                       ret_final;
   wire [                2:0] ret_pass;
   wire                       ret_entry;
@@ -665,7 +666,19 @@ module hmd_apply #(
   assign ctl_issue[C_GROUP_LAST] = ret_valid ? ret_tag[1] : elem_end && issue_group_last;
   assign ctl_issue[C_JOB_LAST] = ret_valid ? ret_tag[0] : elem_end && issue_job_last;
 
-  assign samp_data_next = ret_valid ? ret_data : issue_tx ? symbols : s_samp_data;
+  // Select the pass vector lane by lane, each by its own copy of the return
+  reg [`HMD_BEAT_W-1:0] samp_data_mux;
+
+  always @(*) begin : b_samp_data
+    integer c;
+
+    for (c = 0; c < LANES; c = c + 1) begin
+      samp_data_mux[c*2*IQ_W+:2*IQ_W] = ret_select[c] ? ret_data[c*2*IQ_W+:2*IQ_W]
+                                      : issue_tx ? symbols[c*2*IQ_W+:2*IQ_W] : s_samp_data[c*2*IQ_W+:2*IQ_W];
+    end
+  end
+
+  assign samp_data_next = samp_data_mux;
 
   always @(posedge clk) begin
     ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
@@ -829,6 +842,7 @@ module hmd_apply #(
       .s_res_tag    (res_tag),
       .s_res_data   (results[NUM_LAYERS*2*IQ_W-1:0]),
       .m_ret_valid  (ret_valid),
+      .m_ret_select (ret_select),
       .m_ret_final  (ret_final),
       .m_ret_pass   (ret_pass),
       .m_ret_entry  (ret_entry),

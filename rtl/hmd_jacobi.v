@@ -22,6 +22,7 @@ module hmd_jacobi #(
     input  wire [                 TAG_W-1:0] s_res_tag,
     input  wire [NUM_LAYERS*2*`HMD_IQ_W-1:0] s_res_data,
     output wire                              m_ret_valid,
+    output wire [             `HMD_LANES-1:0] m_ret_select,
     output wire                              m_ret_final,
     output wire [                       2:0] m_ret_pass,
     output wire                              m_ret_entry,
@@ -164,6 +165,7 @@ module hmd_jacobi #(
   reg             ret4_reg;
   reg             xa4_reg;
   reg [LANES-1:0] select4_reg;
+  reg [LANES-1:0] return4_reg;
   reg             first1_reg;
   reg             first2_reg;
   reg             first3_reg;
@@ -189,10 +191,12 @@ module hmd_jacobi #(
       ret4_reg    <= 1'b0;
       xa4_reg     <= 1'b0;
       select4_reg <= {LANES{1'b0}};
+      return4_reg <= {LANES{1'b0}};
     end else begin
       ret4_reg    <= valid3_reg && (filter3_reg || !final3_reg);
       xa4_reg     <= valid3_reg && !filter3_reg && final3_reg;
       select4_reg <= {LANES{valid3_reg && !filter3_reg && final3_reg}};
+      return4_reg <= {LANES{valid3_reg && (filter3_reg || !final3_reg)}};
     end
   end
 
@@ -366,7 +370,8 @@ module hmd_jacobi #(
 
   assign out_iter    = iter_table_reg[entry4_reg*ITER_W+:ITER_W];
 
-  assign m_ret_valid = ret4_reg;
+  assign m_ret_valid  = ret4_reg;
+  assign m_ret_select = return4_reg;
   assign m_ret_pass  = pass4_reg;
   assign m_ret_final = pass4_reg == {1'b0, out_iter} + 3'd1;
   assign m_ret_entry = entry4_reg;
