@@ -219,14 +219,14 @@ path fails.
 | `hmd_ingest` | 35,668 | -484.4 ps | +30.4 ps | -166.7 ps (TUSER to TREADY) | `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""` |
 | `hmd_regs` | 29,940 | +145.5 ps | | | `make synth SYNTH_TOP=hmd_regs SYNTH_PARAMS=""` |
 | `hmd_wbuf` | 349,864 | -253.5 ps | +186.5 ps | kill to `app_valid`, not formed | `make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""` |
+| `hmd_apply` | 1,688,417 | -433.0 ps | -28.9 ps | not formed | `make synth SYNTH_TOP=hmd_apply SYNTH_PARAMS=""` |
+| `hmd_jacobi` | 99,534 | -12.2 ps | +282.2 ps | +759.3 ps (from the result register of `hmd_round_sat`, +771.5 ps at its output) | `make syn-unit UNIT=hmd_jacobi` |
+| `hmd_round_sat` (40-bit input, left shifts to -24) | 1,085 | +43.8 ps | | | `make syn-unit UNIT=hmd_round_sat SYN_PARAMS="-GIN_WIDTH=40 -GMAX_LEFT=24"` |
 
-Units timed alone with the port budgets on the design before the demapper's
-timing slices, the apply read-address change and the memory macros
-(`make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""`):
-
-| Unit | Cells | Worst setup slack | Worst internal path |
-|---|---|---|---|
-| `hmd_apply` | 1,576,410 | -589.6 ps | -235.4 ps (array) |
+The `hmd_apply` run was made before the Jacobi result's return and output
+flags got registers of their own (one copy per lane for the data
+selection), and the port report did not finish in the time given to it.
+Its paths are listed in the known issues.
 
 Units synthesized with `make syn-unit UNIT=<module>` before the port budgets
 were added to the SDC, so their slack counts registers only:
@@ -255,10 +255,28 @@ disagreement or a check not yet run.
   shared with other runs. `hmd_chol` and `hmd_precode` have not been run
   through it, and `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes,
   so the pivot-threshold path is not timed.
-- Units timed alone miss 575 MHz on these paths: `hmd_apply` from the W slot
-  record to the slot read address (-589.6 ps, 13 levels) and
-  `hmd_apply_array` from a sample bit into the first multiplier stage
-  (-358.2 ps alone, 27 levels, one bit fanning out to 16 rows).
+- `hmd_apply` at full size misses 575 MHz alone (`make synth
+  SYNTH_TOP=hmd_apply SYNTH_PARAMS=""`) from the sample group to
+  `s_samp_ready` (-433.0 ps), which runs from port to port through the take
+  decision, and from a coefficient input into the array's first multiplier
+  stage (-235.4 ps), which `hmd_wbuf` drives from a register. The same run
+  found the update stage flag of `hmd_jacobi` driving its fanout through a
+  chain of 13 to 17 buffers, which cost -28.9 ps inside the unit (to
+  `remaining_reg` through the take decision), -286.5 ps to the slot read
+  address and -347.0 ps to `m_xa_data` and `m_xa_sat`. The return and output
+  flags now have registers of their own, but the unit has not been timed at
+  full size since. The earlier misses, from the W slot record to the slot
+  read address (-589.6 ps) and from a sample bit into the first multiplier
+  stage (-358.2 ps alone, -235.4 ps in `hmd_apply`), are gone: every array
+  row now registers its own copy of the samples, a sample reaches those
+  registers with +381.3 ps from the record input, and no path from them is
+  among the three worst inside `hmd_apply` (all +49.4 ps or better).
+- A 16-antenna Jacobi job with more than 64 bytes of output per element runs
+  above its stated cost, up to 4.708 cycles per element where 4 are stated
+  (L = 16, K = 2), because the 32-beat output buffer holds too few elements
+  for the loop latency (`make test-apply_out_cost`, listed in
+  `dv/tests/known_failing.txt`). With a 64-beat buffer every point of the
+  sweep over nb = 1, 2, 4, L = 4, 12, 16 and K = 1 to 4 meets its cost.
 - The input ports miss the chip-level budgets from TUSER to TREADY by
   166.7 ps (RX), 123.1 ps (CE) and 108.8 ps (SYM), and from the sample
   buffer's read state to TREADY by 66.0 ps (RX) and 1.2 ps (SYM)
@@ -289,8 +307,8 @@ disagreement or a check not yet run.
   | `hmd_ingest` context tag to TREADY | -484.4 ps | +282.0 ps | `hmd_seq` +766.4 ps at `ctx_tag`, the SDC's half cycle for TREADY |
 
   `hmd_wbuf` also fails alone from a kill level to `app_valid` (-253.5 ps).
-  The kill comes from a register of `hmd_seq` (+765.0 ps), but `hmd_apply`
-  has not been timed on the current design, so that path is not formed.
+  The kill comes from a register of `hmd_seq` (+765.0 ps), but the port
+  report of `hmd_apply` has not finished, so that path is not formed.
   The seq, egress and recip paths were kept as they are because a register
   on any of them would change the cycle in which a job is admitted, its
   end-of-job beat is counted or the demapper's two reciprocals return.
