@@ -272,11 +272,13 @@ disagreement or a check not yet run.
   registers with +381.3 ps from the record input, and no path from them is
   among the three worst inside `hmd_apply` (all +49.4 ps or better).
 - A 16-antenna Jacobi job with more than 64 bytes of output per element runs
-  above its stated cost, up to 4.708 cycles per element where 4 are stated
-  (L = 16, K = 2), because the 32-beat output buffer holds too few elements
+  above its stated cost, by up to 0.78 cycles per element (6.780 where 6
+  are stated at L = 16 and K = 4, 3.771 where 3 are stated at L = 12 and
+  K = 1), because the 32-beat output buffer holds too few elements
   for the loop latency (`make test-apply_out_cost`, listed in
-  `dv/tests/known_failing.txt`). With a 64-beat buffer every point of the
-  sweep over nb = 1, 2, 4, L = 4, 12, 16 and K = 1 to 4 meets its cost.
+  `dv/tests/known_failing.txt`). With the testbench's buffer deepened to 64
+  beats, every point of the sweep over nb = 1, 2, 4, L = 4, 12, 16 and
+  K = 1 to 4 meets its cost.
 - The input ports miss the chip-level budgets from TUSER to TREADY by
   166.7 ps (RX), 123.1 ps (CE) and 108.8 ps (SYM), and from the sample
   buffer's read state to TREADY by 66.0 ps (RX) and 1.2 ps (SYM)
