@@ -264,13 +264,16 @@ disagreement or a check not yet run.
   chain of 13 to 17 buffers, which cost -28.9 ps inside the unit (to
   `remaining_reg` through the take decision), -286.5 ps to the slot read
   address and -347.0 ps to `m_xa_data` and `m_xa_sat`. The return and output
-  flags now have registers of their own, but the unit has not been timed at
-  full size since. The earlier misses, from the W slot record to the slot
-  read address (-589.6 ps) and from a sample bit into the first multiplier
-  stage (-358.2 ps alone, -235.4 ps in `hmd_apply`), are gone: every array
-  row now registers its own copy of the samples, a sample reaches those
-  registers with +381.3 ps from the record input, and no path from them is
-  among the three worst inside `hmd_apply` (all +49.4 ps or better).
+  flags now have registers of their own, with a copy per lane for the data
+  selection, but the unit has not been timed at full size since. Note that
+  Yosys merges identical flip-flops, so the per-lane copies, like the
+  per-row sample registers of the array, are one register each in the
+  netlist. The earlier miss from the W slot record to the slot read address
+  (-589.6 ps) is gone. The sample path is now registered inside the array,
+  where the merged register drives all 16 rows, and it meets the clock: a
+  sample reaches that register with +381.3 ps from the record input, and no
+  path from it is among the three worst inside `hmd_apply` (all +49.4 ps or
+  better), against -358.2 ps for the array alone before.
 - A 16-antenna Jacobi job with more than 64 bytes of output per element runs
   above its stated cost, by up to 0.78 cycles per element (6.780 where 6
   are stated at L = 16 and K = 4, 3.771 where 3 are stated at L = 12 and
