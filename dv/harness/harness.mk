@@ -26,7 +26,7 @@ HARNESS_DIR     := dv/harness
 HARNESS_SRCS    := $(addprefix $(HARNESS_DIR)/,main.cpp bench.cpp axil_master.cpp axis_bfm.cpp \
     host.cpp monitors.cpp scoreboard.cpp stimulus.cpp tests.cpp test_util.cpp accuracy.cpp tests_mix.cpp \
     tests_reconfig.cpp) $(HMD_MODEL_SRCS)
-HARNESS_SRCS    += $(HARNESS_DIR)/tests_downlink.cpp
+HARNESS_SRCS    += $(HARNESS_DIR)/tests_downlink.cpp $(HARNESS_DIR)/tests_jacobi.cpp
 HARNESS_HDRS    := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard $(HMD_MODEL_DIR)/*.h)
 HARNESS_TOP     := rtl/hmd_top.v
 HARNESS_SOURCES := $(RTL_FILES) $(CHECKER_FILES)

@@ -81,6 +81,7 @@ std::string JobSpec::describe() const {
   text << "tag " << tag << " " << antennas() << "x" << layers << " "
        << (uniform_mod ? kMod[mod_of(0)] : "mixed") << " S=" << subcarriers() << " "
        << groups << (groups == 1 ? " group" : " groups") << (symbols_out ? " symbols" : " LLR");
+  if (jacobi) text << " Jacobi K=" << iterations << " w=" << jacobi_weight;
   return text.str();
 }
 

@@ -39,7 +39,7 @@ struct JobSpec {
   int tag = 1;
   bool downlink = false;
   bool jacobi = false;
-  int iterations = 1;
+  int iterations = 1;              // Jacobi iterations K, 1 to 4
   int gsize = 0;
   bool symbols_out = false;
   int layers = 1;
@@ -47,7 +47,7 @@ struct JobSpec {
   uint64_t mask = ~uint64_t(0);
   uint32_t mod = 0;
   uint32_t reg = 0;
-  uint32_t jacobi_weight = 16384;
+  uint32_t jacobi_weight = 16384;  // unsigned F=15, 1 to 32768
   uint32_t llr_scale = 256;
   std::array<uint32_t, 8> power{};
 

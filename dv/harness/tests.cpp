@@ -1140,6 +1140,9 @@ const TestEntry kTests[] = {
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
+    {"jacobi", test_jacobi, "random uplink Jacobi jobs and four-iteration streams, +groups=N"},
+    {"jacobi_b2b", test_jacobi_b2b, "Jacobi jobs against other modes back to back, aborts in the loop and build"},
+    {"mix_jacobi", test_mix_jacobi, "random job sequences with Jacobi jobs, +sequence=N +sequences=N"},
 };
 
 }  // namespace

@@ -3,8 +3,10 @@
 #ifndef TB_TESTS_H
 #define TB_TESTS_H
 
+#include <cstdint>
 #include <initializer_list>
 #include <string>
+#include <vector>
 
 #include "host.h"
 
@@ -24,12 +26,36 @@ const TestEntry* find_test(const std::string& name);
 std::string test_accuracy(Bench& bench, Host& host);
 std::string test_mix(Bench& bench, Host& host);
 std::string test_reconfig(Bench& bench, Host& host);
+std::string test_mix_jacobi(Bench& bench, Host& host);
+// Uplink Jacobi scenarios
+std::string test_jacobi(Bench& bench, Host& host);
+std::string test_jacobi_b2b(Bench& bench, Host& host);
 // Downlink scenarios
 std::string test_downlink(Bench& bench, Host& host);
 std::string test_dl_accuracy(Bench& bench, Host& host);
 std::string test_dl_throughput(Bench& bench, Host& host);
 
 void list_tests();
+
+// One group as the bound apply monitor saw it, from its W slot record. The
+// issues are those between the take of this record and the next.
+struct ApplyGroup {
+  int tag = 0;
+  int ctx = 0;
+  int group = 0;
+  int layers = 0;
+  int blocks = 0;
+  int gsize = 0;
+  uint32_t modulation = 0;
+  int flags = 0;
+  int64_t issues = 0;
+  int64_t first_issue = 0;
+  int64_t last_issue = 0;
+  int64_t taken = 0;
+};
+
+// Groups reported by the monitor since the list was last cleared
+std::vector<ApplyGroup>& apply_groups();
 
 // Helpers shared by the scenarios
 std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));

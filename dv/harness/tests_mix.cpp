@@ -222,7 +222,7 @@ uint64_t draw_mask(Rng& rng, int antennas) {
   return mask;
 }
 
-JobSpec draw_spec(Rng& rng, bool small) {
+JobSpec draw_spec(Rng& rng, bool small, bool jacobi = false) {
   JobSpec spec;
   const int antennas = small ? uniform_int(rng, 8, 16) : uniform_int(rng, 8, kNumAnt);
   spec.mask = draw_mask(rng, antennas);
@@ -233,6 +233,15 @@ JobSpec draw_spec(Rng& rng, bool small) {
   spec.symbols_out = chance(rng, 0.3);
   spec.llr_scale = uint32_t(uniform_int(rng, 64, 4096));
   spec.reg = chance(rng, 0.1) ? 0 : reg_for(uniform(rng, 5.0, 35.0));
+
+  // Draw the Jacobi settings last, so that sequences without them keep their seeds
+  if (jacobi && chance(rng, 0.5)) {
+    static const uint32_t kWeights[] = {32768, 16384, 1};
+    spec.jacobi = true;
+    spec.iterations = uniform_int(rng, 1, 4);
+    const int pick = uniform_int(rng, 0, 3);
+    spec.jacobi_weight = pick < 3 ? kWeights[pick] : uint32_t(uniform_int(rng, 1, 32768));
+  }
   return spec;
 }
 
@@ -315,7 +324,7 @@ std::string describe(const Item& item) {
   return text + "]";
 }
 
-std::vector<Item> draw_sequence(Rng& rng) {
+std::vector<Item> draw_sequence(Rng& rng, bool jacobi) {
   std::vector<Item> items;
   std::set<int> tags;
   auto draw_tag = [&]() {
@@ -326,7 +335,7 @@ std::vector<Item> draw_sequence(Rng& rng) {
   const int jobs = uniform_int(rng, 3, 7);
   for (int index = 0; index < jobs; ++index) {
     Item item;
-    item.spec = draw_spec(rng, false);
+    item.spec = draw_spec(rng, false, jacobi);
     item.spec.tag = draw_tag();
     item.snr = uniform(rng, 5.0, 35.0);
     draw_fault(rng, &item);
@@ -469,8 +478,8 @@ void corrupt(Rng& rng, const Item& item, int foreign, JobBeats* beats) {
 
 class Sequence {
  public:
-  Sequence(Bench& bench, Host& host, Tally& tally, int index, const std::vector<Item>& items)
-      : bench_(bench), host_(host), tally_(tally), index_(index) {
+  Sequence(Bench& bench, Host& host, Tally& tally, int index, const std::vector<Item>& items, bool jacobi)
+      : bench_(bench), host_(host), tally_(tally), index_(index), jacobi_(jacobi) {
     for (const Item& item : items) used_tags_.insert(item.spec.tag);
   }
 
@@ -496,6 +505,7 @@ class Sequence {
   Host& host_;
   Tally& tally_;
   int index_;
+  bool jacobi_;
   std::vector<std::unique_ptr<MixJob>> jobs_;
   std::set<int> used_tags_;
   uint32_t config_ = 0;
@@ -630,7 +640,7 @@ void Sequence::refused(const Item& item) {
   if (item.refusal == Refusal::kTagUsed) {
     // A job pushed with no beats yet cannot end, so its tag stays in use
     Item holder;
-    holder.spec = draw_spec(bench_.rng(), true);
+    holder.spec = draw_spec(bench_.rng(), true, jacobi_);
     holder.spec.tag = -1;
     MixJob* job = push_job(holder, false);
     if (job == nullptr) return;
@@ -655,7 +665,7 @@ void Sequence::burst(Rng& rng) {
   std::vector<MixJob*> queued;
   for (int i = level; i < kQueueDepth; ++i) {
     Item item;
-    item.spec = draw_spec(rng, true);
+    item.spec = draw_spec(rng, true, jacobi_);
     item.spec.tag = -1;
     item.fault = chance(rng, 0.3) ? Fault::kAbortQueued : Fault::kNone;
     item.send_dead = chance(rng, 0.5);
@@ -663,7 +673,7 @@ void Sequence::burst(Rng& rng) {
     if (job == nullptr) break;
     queued.push_back(job);
   }
-  JobSpec extra = draw_spec(rng, true);
+  JobSpec extra = draw_spec(rng, true, jacobi_);
   extra.tag = fresh_tag();
   expect_refusal(extra, hmd::kRsnQueueFull, "full queue");
   host_.write(hmd::kRegError, 0x100);
@@ -686,6 +696,7 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
   for (const Item& item : items) {
     if (bench_.stopped()) return false;
     if (item.kind == Item::kJob) (*coverage)[std::string("job: ") + fault_name(item.fault)]++;
+    if (item.kind == Item::kJob && item.spec.jacobi) (*coverage)["Jacobi jobs"]++;
     switch (item.kind) {
       case Item::kRefused:
         (*coverage)[std::string("refused: ") + refusal_name(item.refusal)]++;
@@ -741,7 +752,7 @@ bool Sequence::finish() {
     for (int i = 0; i < 3000 && !bench_.sources_empty() && !bench_.stopped(); ++i) step();
     if (bench_.sources_empty() || bench_.stopped()) break;
     Item sweeper;
-    sweeper.spec = draw_spec(bench_.rng(), true);
+    sweeper.spec = draw_spec(bench_.rng(), true, jacobi_);
     sweeper.spec.tag = -1;
     sweeper.fault = Fault::kCount;
     push_job(sweeper, true);
@@ -759,7 +770,7 @@ bool Sequence::finish() {
   const uint32_t windows = host_.read(hmd::kRegWinStatus);
   for (int port = 0; port < 2; ++port) {
     if (!((windows >> (24 + port)) & 1)) continue;
-    JobSpec spec = draw_spec(bench_.rng(), true);
+    JobSpec spec = draw_spec(bench_.rng(), true, jacobi_);
     spec.tag = int((windows >> (8 * port)) & 0xFF);
     expect_refusal(spec, hmd::kRsnTagWindow, "tag of an open window");
     host_.write(hmd::kRegError, 0x100);
@@ -797,11 +808,9 @@ bool Sequence::finish() {
   return !bench_.stopped();
 }
 
-}  // namespace
-
 // Each sequence starts from reset with its own seed, so that one can be rerun
 // alone with +sequence=
-std::string test_mix(Bench& bench, Host& host) {
+std::string run_mix(Bench& bench, Host& host, bool jacobi) {
   const Options& options = bench.options();
   const int count = options.sequences > 0 ? options.sequences : kDefaultSequences;
   std::vector<int> chosen = numbers(options.sequence);
@@ -828,7 +837,7 @@ std::string test_mix(Bench& bench, Host& host) {
     if (bench.stopped()) break;
     Rng& rng = bench.rng();
     rng.seed(sequence_seed(options.seed, index));
-    const std::vector<Item> items = draw_sequence(rng);
+    const std::vector<Item> items = draw_sequence(rng, jacobi);
     bench.sink(kLlr).set_ready(uniform(rng, 0.4, 1.0));
     for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(uniform(rng, 0.0, 0.3));
     std::printf("[%s] sequence %d (+seed=%llu +sequence=%d), LLR ready %.0f%%:\n", options.test.c_str(), index,
@@ -841,7 +850,7 @@ std::string test_mix(Bench& bench, Host& host) {
     host.read(hmd::kRegId);
     host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
     host.enable(true);
-    Sequence sequence(bench, host, tally, index, items);
+    Sequence sequence(bench, host, tally, index, items, jacobi);
     const uint64_t start = bench.cycle();
     const bool ok = sequence.run(items, &coverage) && bench.errors() == errors_before;
     run++;
@@ -853,8 +862,8 @@ std::string test_mix(Bench& bench, Host& host) {
                 (unsigned long long)(bench.cycle() - start));
     if (!ok) {
       failed += format(" %d", index);
-      std::printf("[%s] rerun alone with +test=mix +seed=%llu +sequence=%d\n", options.test.c_str(),
-                  (unsigned long long)options.seed, index);
+      std::printf("[%s] rerun alone with +test=%s +seed=%llu +sequence=%d\n", options.test.c_str(),
+                  options.test.c_str(), (unsigned long long)options.seed, index);
     }
     std::fflush(stdout);
   }
@@ -866,7 +875,19 @@ std::string test_mix(Bench& bench, Host& host) {
   if (run == 0) bench.error("no sequence ran");
   if (run < int(chosen.size())) std::printf("[%s] %zu sequences not run after the stop\n", options.test.c_str(),
                                             chosen.size() - size_t(run));
+  if (jacobi && coverage.count("Jacobi jobs") == 0) bench.error("no Jacobi job was drawn");
   return format("%d of %d sequences passed%s%s", passed, run, failed.empty() ? "" : ", failed:", failed.c_str());
+}
+
+}  // namespace
+
+std::string test_mix(Bench& bench, Host& host) {
+  return run_mix(bench, host, false);
+}
+
+// The same sequences with half of the jobs in Jacobi mode, on seeds of their own
+std::string test_mix_jacobi(Bench& bench, Host& host) {
+  return run_mix(bench, host, true);
 }
 
 }  // namespace tb

@@ -22,27 +22,6 @@ constexpr uint64_t kChainTimeout = 2000000;
 constexpr uint64_t kIdleLimit = 64;
 constexpr uint64_t kFullMask = ~uint64_t(0) >> (64 - kNumAnt);
 
-// One group as the apply monitor saw it, from its W slot record
-struct ApplyGroup {
-  int tag = 0;
-  int ctx = 0;
-  int group = 0;
-  int layers = 0;
-  int blocks = 0;
-  int gsize = 0;
-  uint32_t modulation = 0;
-  int flags = 0;
-  int64_t issues = 0;
-  int64_t first_issue = 0;
-  int64_t last_issue = 0;
-  int64_t taken = 0;
-};
-
-std::vector<ApplyGroup>& apply_groups() {
-  static std::vector<ApplyGroup> groups;
-  return groups;
-}
-
 uint32_t mods_of(int code) {
   return uint32_t(0x55555555u) * uint32_t(code & 3);
 }
@@ -190,6 +169,11 @@ struct Boundary {
 
 }  // namespace
 
+std::vector<ApplyGroup>& apply_groups() {
+  static std::vector<ApplyGroup> groups;
+  return groups;
+}
+
 // Idle cycles of the apply array at each job boundary, from the bound
 // monitor on hmd_apply
 std::string test_reconfig(Bench& bench, Host& host) {
@@ -317,7 +301,7 @@ std::string test_reconfig(Bench& bench, Host& host) {
   for (const auto& entry : worst) {
     std::printf("  %-40s %10d %8lld\n", entry.first.c_str(), entry.second.first, (long long)entry.second.second);
   }
-  std::printf("  mode changes are not measured, because Jacobi mode is not built\n");
+  std::printf("  mode changes are measured by make test-top_jacobi_b2b\n");
   if (boundaries.empty()) bench.error("no job boundary was measured");
   if (worst.count("R12: one 8-antenna group, then 64x16") == 0) bench.error("the R12 case was not measured");
   return format("%zu boundaries measured, %d over %llu cycles outside R12, %d monitor mismatches", boundaries.size(),
