@@ -90,10 +90,10 @@ JobSpec shaped(Rng& rng, int antennas, int layers, int iterations, int gsize, in
   return spec;
 }
 
-// The iteration count, weight kind, antenna count, group size and layer
-// extremes cycle with the job index, so that 16 jobs meet every pair of
-// iteration count and weight kind
-JobSpec random_spec(Rng& rng, int groups, int index, int* weight_kind) {
+// The iteration count, weight kind, antenna count and group size cycle with
+// the job index, so that 16 jobs meet every pair of iteration count and
+// weight kind. Layer counts come from a shuffled deck of 1 to 16.
+JobSpec random_spec(Rng& rng, int groups, int index, std::vector<int>* deck, int* weight_kind) {
   static const int kAntennas[] = {64, 48, 32, 16, 8};
   JobSpec spec;
   spec.jacobi = true;
@@ -102,8 +102,13 @@ JobSpec random_spec(Rng& rng, int groups, int index, int* weight_kind) {
   spec.jacobi_weight = weight_of(rng, *weight_kind);
   const int antennas = chance(rng, 0.25) ? uniform_int(rng, 8, kNumAnt) : std::min(kAntennas[index % 5], kNumAnt);
   spec.mask = pick_mask(rng, antennas);
+  if (deck->empty()) {
+    for (int layers = 1; layers <= kNumLayers; ++layers) deck->push_back(layers);
+    std::shuffle(deck->begin(), deck->end(), rng);
+  }
   const int most = std::min(kNumLayers, antennas);
-  spec.layers = index % 7 == 0 ? 1 : index % 7 == 3 ? most : uniform_int(rng, 1, most);
+  spec.layers = deck->back() <= most ? deck->back() : uniform_int(rng, 1, most);
+  deck->pop_back();
   spec.gsize = index % 3;
   spec.groups = spec.gsize == 2 ? std::min(groups, 3) : groups;
   spec.mod = chance(rng, 0.5) ? uniform_mods(uniform_int(rng, 0, 3)) : uint32_t(rng());
@@ -440,6 +445,7 @@ std::string test_jacobi(Bench& bench, Host& host) {
   const int total = bench.options().groups > 0 ? bench.options().groups : 120;
   std::map<std::string, int> coverage;
   std::vector<JobRun*> runs;
+  std::vector<int> deck;
   int groups_sent = 0;
 
   // Random jobs
@@ -447,7 +453,7 @@ std::string test_jacobi(Bench& bench, Host& host) {
     host.wait_room(4, kJobTimeout);
     bench.wait_until([&] { return bench.source(kRx).pending() < 2000; }, kJobTimeout, "room for the next job");
     int weight_kind = 0;
-    JobSpec spec = random_spec(rng, std::min(total - groups_sent, uniform_int(rng, 1, 4)), int(runs.size()),
+    JobSpec spec = random_spec(rng, std::min(total - groups_sent, uniform_int(rng, 1, 4)), int(runs.size()), &deck,
                                &weight_kind);
     ChannelSettings channel;
     channel.snr_db = uniform(rng, 5.0, 35.0);
@@ -501,6 +507,9 @@ std::string test_jacobi(Bench& bench, Host& host) {
         bench.error(format("no group ran with K=%d and %s", iterations, kind));
       }
     }
+  }
+  for (int layers = 1; layers <= kNumLayers; ++layers) {
+    if (coverage.count(format("%2d layers", layers)) == 0) bench.error(format("no group ran with %d layers", layers));
   }
   return format("%zu random jobs, %d groups bit-exact, %d groups in four-iteration streams, %d monitor mismatches, "
                 "%d records checked",
