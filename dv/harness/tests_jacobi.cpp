@@ -21,6 +21,7 @@ constexpr int64_t kIdleLimit = 64;
 constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 constexpr uint32_t kJacobiBuilt = 1u << 26;
 constexpr int kModeBit = 3;
+constexpr int kNearSingularBit = 5;
 
 bool start(Bench& bench, Host& host) {
   host.read(hmd::kRegId);
@@ -153,9 +154,10 @@ JobSpec downlink_spec(Rng& rng, int antennas, int layers, int groups) {
 }
 
 // Array issues of one group: nb sample beats per element, and on a Jacobi
-// group one pass for the initial estimate and one per iteration
-int64_t own_issues(const JobSpec& spec) {
-  const int64_t per_element = spec.jacobi ? spec.block_count() + 1 + spec.iterations : spec.block_count();
+// group one pass for the initial estimate and one per iteration. A
+// near-singular group of a Jacobi job runs in exact mode.
+int64_t own_issues(const JobSpec& spec, bool jacobi) {
+  const int64_t per_element = jacobi ? spec.block_count() + 1 + spec.iterations : spec.block_count();
   return int64_t(spec.elements()) * per_element;
 }
 
@@ -187,17 +189,20 @@ int trace(Bench& bench, const std::map<int, const JobSpec*>& by_tag, std::vector
     entry.seen = group;
     entry.spec = found->second;
     entry.carried_in = carried;
-    entry.carried_out = own_issues(*entry.spec) + carried - group.issues;
     const bool mode = (group.flags >> kModeBit) & 1;
-    const bool jacobi = entry.spec->jacobi;
-    if (entry.carried_out < 0 || (!jacobi && entry.carried_out != 0) || mode != jacobi ||
+    const bool near_singular = (group.flags >> kNearSingularBit) & 1;
+    const bool jacobi = entry.spec->jacobi && !near_singular;
+    const int64_t own = own_issues(*entry.spec, jacobi);
+    entry.carried_out = own + carried - group.issues;
+    const bool mode_ok = mode == jacobi || (near_singular && entry.spec->jacobi);
+    if (entry.carried_out < 0 || (!jacobi && entry.carried_out != 0) || !mode_ok ||
         group.layers != entry.spec->layers || group.gsize != entry.spec->gsize) {
       if (++mismatched <= 4) {
         bench.error(format("apply monitor: tag %d group %d counted %lld issues with MODE %d, %d layers and GSIZE "
                            "%d, expected %lld of its own and %lld carried in from the group before, MODE %d, %d "
                            "and %d",
                            group.tag, group.group, (long long)group.issues, int(mode), group.layers, group.gsize,
-                           (long long)own_issues(*entry.spec), (long long)carried, int(jacobi),
+                           (long long)own, (long long)carried, int(jacobi),
                            entry.spec->layers, entry.spec->gsize));
       }
       entry.carried_out = std::max<int64_t>(0, entry.carried_out);
