@@ -1144,6 +1144,7 @@ const TestEntry kTests[] = {
     {"jacobi", test_jacobi, "random uplink Jacobi jobs and four-iteration streams, +groups=N"},
     {"jacobi_b2b", test_jacobi_b2b, "Jacobi jobs against other modes back to back, aborts in the loop and build"},
     {"mix_jacobi", test_mix_jacobi, "random job sequences with Jacobi jobs, +sequence=N +sequences=N"},
+    {"stats", test_stats, "completion records of waiting, dead and error-ended jobs"},
 };
 
 }  // namespace
