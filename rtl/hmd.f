@@ -29,6 +29,7 @@ rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v
 rtl/hmd_precode.v
+rtl/hmd_jacobi_build.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 
@@ -53,6 +54,7 @@ rtl/hmd_demap_param.v
 rtl/hmd_demap_llr.v
 rtl/hmd_demap.v
 rtl/hmd_apply_array.v
+rtl/hmd_jacobi.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 

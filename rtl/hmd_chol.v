@@ -57,7 +57,7 @@ module hmd_chol #(
     output wire                              bld_we,
     output wire                              bld_slot,
     output wire        [                3:0] bld_row,
-    output wire        [                1:0] bld_block,
+    output wire        [    `HMD_WBLK_W-1:0] bld_block,
     output wire        [              511:0] bld_wdata,
     output wire                              bld_shift_we,
     output wire        [                5:0] bld_shift_row,
@@ -65,6 +65,11 @@ module hmd_chol #(
     output wire                              bld_ns_set,
     output wire                              bld_done,
     output wire                              bld_abandon,
+    // Inverse diagonal of a Jacobi slot
+    output wire                              jr_we,
+    output wire                              jr_slot,
+    output wire        [                3:0] jr_layer,
+    output wire        [      `HMD_JR_W-1:0] jr_data,
     // Parameter step
     output wire                              prm_req_valid,
     input  wire                              prm_req_ready,
@@ -98,6 +103,9 @@ module hmd_chol #(
   wire [NUM_BLOCKS-1:0] blocks;
   wire dl;
   wire [NUM_LAYERS*`HMD_POWER_W-1:0] power;
+  wire take_jacobi;
+  wire [NUM_ANT-1:0] take_mask;
+  wire claimed;
 
   wire fact_read;
   wire [3:0] fact_col;
@@ -131,6 +139,9 @@ module hmd_chol #(
   wire [SLOTS*48-1:0] work_data;
   wire z_we;
 
+  wire ul_rd_en;
+  wire [1:0] ul_rd_block;
+  wire [3:0] ul_rd_layer;
   wire ceb_done;
   wire dd_done;
   wire [NUM_LAYERS*32-1:0] dd_vec;
@@ -171,6 +182,25 @@ module hmd_chol #(
   wire [3:0] bc_row;
   wire [35:0] bc_value;
 
+  wire jac_req_valid;
+  wire jac_req_ready;
+  wire [`HMD_RCP_IN_W-1:0] jac_req_value;
+  wire [`HMD_RCP_TAG_W-1:0] jac_req_tag;
+  wire jac_rd_en;
+  wire [1:0] jac_rd_block;
+  wire [3:0] jac_rd_layer;
+  wire jac_read_done;
+  wire jac_we;
+  wire [3:0] jac_row;
+  wire [`HMD_WBLK_W-1:0] jac_block;
+  wire [511:0] jac_wdata;
+  wire jac_shift_we;
+  wire [5:0] jac_shift_row;
+  wire [`HMD_SHIFT_W-1:0] jac_shift;
+  wire jac_dd_ready;
+  wire [NUM_LAYERS*32-1:0] jac_dd_vec;
+  wire jac_written;
+
   // Group control and op schedule
   hmd_chol_ctrl #(
       .NUM_ANT   (NUM_ANT),
@@ -194,6 +224,8 @@ module hmd_chol #(
       .blocks              (blocks),
       .dl                  (dl),
       .power               (power),
+      .take_jacobi         (take_jacobi),
+      .take_mask           (take_mask),
       .fact_read           (fact_read),
       .fact_col            (fact_col),
       .fact_pass           (fact_pass),
@@ -216,9 +248,14 @@ module hmd_chol #(
       .dd_done             (dd_done),
       .dd_vec              (dd_vec),
       .w_done              (w_done),
+      .jacobi_read_done    (jac_read_done),
+      .jacobi_dd_ready     (jac_dd_ready),
+      .jacobi_dd_vec       (jac_dd_vec),
+      .jacobi_written      (jac_written),
       .ceb_rd_slot         (ceb_rd_slot),
       .ceb_release         (ceb_release),
       .bld_claim           (bld_claim),
+      .bld_claimed         (claimed),
       .bld_slot_free       (bld_slot_free),
       .bld_claim_slot      (bld_claim_slot),
       .bld_rec_we          (bld_rec_we),
@@ -335,9 +372,9 @@ module hmd_chol #(
       .op_row_last  (op_row_last),
       .op_dd_last   (op_dd_last),
       .op_ceb_last  (op_ceb_last),
-      .ceb_rd_en    (ceb_rd_en),
-      .ceb_rd_block (ceb_rd_block),
-      .ceb_rd_layer (ceb_rd_layer),
+      .ceb_rd_en    (ul_rd_en),
+      .ceb_rd_block (ul_rd_block),
+      .ceb_rd_layer (ul_rd_layer),
       .ceb_rd_data  (ceb_rd_data),
       .ceb_done     (ceb_done),
       .arr_res_sum  (arr_res_sum),
@@ -402,26 +439,82 @@ module hmd_chol #(
       .done         (pc_done)
   );
 
+  // Jacobi build
+  hmd_jacobi_build #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_jacobi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .take         (take),
+      .take_jacobi  (take_jacobi),
+      .take_a       (gh_a),
+      .take_mask    (take_mask),
+      .gen          (gen),
+      .layers       (layers),
+      .f            (f),
+      .claimed      (claimed),
+      .req_valid    (jac_req_valid),
+      .req_ready    (jac_req_ready),
+      .req_value    (jac_req_value),
+      .req_tag      (jac_req_tag),
+      .rsp_valid    (chol_rsp_valid),
+      .rsp_tag      (rsp_tag),
+      .rsp_exp      (rsp_exp),
+      .rsp_recip    (rsp_recip),
+      .ceb_rd_en    (jac_rd_en),
+      .ceb_rd_block (jac_rd_block),
+      .ceb_rd_layer (jac_rd_layer),
+      .ceb_rd_data  (ceb_rd_data),
+      .read_done    (jac_read_done),
+      .bld_we       (jac_we),
+      .bld_row      (jac_row),
+      .bld_block    (jac_block),
+      .bld_wdata    (jac_wdata),
+      .bld_shift_we (jac_shift_we),
+      .bld_shift_row(jac_shift_row),
+      .bld_shift    (jac_shift),
+      .jr_we        (jr_we),
+      .jr_layer     (jr_layer),
+      .jr_data      (jr_data),
+      .dd_ready     (jac_dd_ready),
+      .dd_vec       (jac_dd_vec),
+      .written      (jac_written)
+  );
+
   // Share the reciprocal port
   // The factorization and the precoder of one group never request in the
   // same cycle, because the precoder starts with the backward substitution.
-  assign chol_req_valid = fact_req_valid || pc_req_valid;
-  assign chol_req_value = pc_req_valid ? pc_req_value : fact_req_value;
-  assign chol_req_tag   = pc_req_valid ? pc_req_tag : fact_req_tag;
+  // The Jacobi build runs beside the factorization and waits for a cycle
+  // without a pivot request, which cannot be held.
+  assign jac_req_ready  = !fact_req_valid && !pc_req_valid;
+  assign chol_req_valid = fact_req_valid || pc_req_valid || jac_req_valid;
+  assign chol_req_value = fact_req_valid ? fact_req_value : pc_req_valid ? pc_req_value : jac_req_value;
+  assign chol_req_tag   = fact_req_valid ? fact_req_tag : pc_req_valid ? pc_req_tag : jac_req_tag;
 
-  // W slot writes of the direction
-  assign bld_we         = dl ? pc_we : ul_we;
-  assign bld_row        = dl ? pc_row : ul_row;
-  assign bld_block      = dl ? pc_block : ul_block;
-  assign bld_wdata      = dl ? pc_wdata : ul_wdata;
-  assign bld_shift_we   = dl ? pc_shift_we : ul_shift_we;
-  assign bld_shift_row  = dl ? pc_shift_row : {2'b00, ul_shift_row};
-  assign bld_shift      = dl ? pc_shift : ul_shift;
+  // Estimate reads
+  // A Jacobi group that falls back to the exact path starts its forward
+  // substitution after its own reads, so at most one side reads.
+  assign ceb_rd_en      = ul_rd_en || jac_rd_en;
+  assign ceb_rd_block   = jac_rd_en ? jac_rd_block : ul_rd_block;
+  assign ceb_rd_layer   = jac_rd_en ? jac_rd_layer : ul_rd_layer;
+
+  // W slot writes of the direction and mode, the Jacobi build finishing
+  // before a fallback writes
+  assign bld_we         = dl ? pc_we : (jac_we || ul_we);
+  assign bld_row        = dl ? pc_row : jac_we ? jac_row : ul_row;
+  assign bld_block      = dl ? {1'b0, pc_block} : jac_we ? jac_block : {1'b0, ul_block};
+  assign bld_wdata      = dl ? pc_wdata : jac_we ? jac_wdata : ul_wdata;
+  assign bld_shift_we   = dl ? pc_shift_we : (jac_shift_we || ul_shift_we);
+  assign bld_shift_row  = dl ? pc_shift_row : jac_shift_we ? jac_shift_row : {2'b00, ul_shift_row};
+  assign bld_shift      = dl ? pc_shift : jac_shift_we ? jac_shift : ul_shift;
   assign w_done         = dl ? pc_done : ul_done;
+  assign jr_slot        = bld_slot;
 
   // Inputs used by the bound checker only, or not at all
   wire unused_inputs;
 
-  assign unused_inputs = &{1'b0, arr_res_valid, arr_res_tag, chol_req_ready, rsp_recip, rsp_zero};
+  assign unused_inputs = &{1'b0, arr_res_valid, arr_res_tag, chol_req_ready, rsp_zero};
 
 endmodule

@@ -31,6 +31,8 @@ module hmd_chol_ctrl #(
     output wire        [             NUM_BLOCKS-1:0] blocks,
     output wire                                      dl,
     output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
+    output wire                                      take_jacobi,
+    output wire        [                NUM_ANT-1:0] take_mask,
     // Factorization status
     input  wire                                      fact_read,
     input  wire        [                        3:0] fact_col,
@@ -56,11 +58,17 @@ module hmd_chol_ctrl #(
     input  wire                                      dd_done,
     input  wire        [          NUM_LAYERS*32-1:0] dd_vec,
     input  wire                                      w_done,
+    // Jacobi build progress
+    input  wire                                      jacobi_read_done,
+    input  wire                                      jacobi_dd_ready,
+    input  wire        [          NUM_LAYERS*32-1:0] jacobi_dd_vec,
+    input  wire                                      jacobi_written,
     // Channel-estimate slot
     output wire                                      ceb_rd_slot,
     output wire                                      ceb_release,
     // W slot
     output wire                                      bld_claim,
+    output wire                                      bld_claimed,
     input  wire                                      bld_slot_free,
     input  wire                                      bld_claim_slot,
     output wire                                      bld_rec_we,
@@ -109,6 +117,11 @@ module hmd_chol_ctrl #(
   localparam [15:0] PRECODE_CYCLES = 16'd30;
   localparam [15:0] APPLY_UNIT = 16'd168;
 
+  // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
+  // waits for the pivots before the parameter step.
+  localparam [15:0] JACOBI_TAIL_CYCLES = 16'd30;
+  localparam [15:0] LAYER_ROWS = NUM_LAYERS[15:0];
+
   genvar unit;
   integer list_index;
 
@@ -125,6 +138,9 @@ module hmd_chol_ctrl #(
   reg [31:0] mod_reg;
   reg dir_reg;
   reg mode_reg;
+  reg jacobi_reg;
+  reg [`HMD_D_ITER_W-1:0] iter_reg;
+  reg [`HMD_D_JW_W-1:0] weight_reg;
   reg outsel_reg;
   reg [1:0] gsize_reg;
   reg [NUM_LAYERS*`HMD_POWER_W-1:0] power_reg;
@@ -135,20 +151,35 @@ module hmd_chol_ctrl #(
   wire abort;
   wire complete;
 
-  assign desc    = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
-  assign gh_ctx  = gh_tok[`HMD_T_CTX_LSB+:2];
-  assign ctx     = tok_reg[`HMD_T_CTX_LSB+:2];
-  assign gh_take = !busy_reg && gh_valid && !kill[gh_ctx];
-  assign abort   = busy_reg && kill[ctx];
+  assign desc        = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
+  assign gh_ctx      = gh_tok[`HMD_T_CTX_LSB+:2];
+  assign ctx         = tok_reg[`HMD_T_CTX_LSB+:2];
+  assign gh_take     = !busy_reg && gh_valid && !kill[gh_ctx];
+  assign abort       = busy_reg && kill[ctx];
 
-  assign take    = gh_take;
-  assign flush   = abort;
-  assign gen     = gen_reg;
-  assign layers  = layers_reg;
-  assign f       = f_reg;
-  assign blocks  = blocks_reg;
-  assign dl      = dir_reg;
-  assign power   = power_reg;
+  assign take        = gh_take;
+  assign flush       = abort;
+  assign gen         = gen_reg;
+  assign layers      = layers_reg;
+  assign f           = f_reg;
+  assign blocks      = blocks_reg;
+  assign dl          = dir_reg;
+  assign power       = power_reg;
+
+  // An uplink group in Jacobi mode runs the Jacobi build beside the
+  // factorization
+  assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
+  assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
+
+  // A Jacobi group is factored as well, and a clamped pivot sends it down
+  // the exact path once its Jacobi writes are finished
+  wire pivots_done;
+  wire jacobi_kept;
+  wire fallback;
+
+  assign pivots_done = ms_valid[layers_reg[ROW_W-1:0]-1'b1];
+  assign jacobi_kept = jacobi_reg && pivots_done && !near_singular;
+  assign fallback    = jacobi_reg && pivots_done && near_singular;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +204,9 @@ module hmd_chol_ctrl #(
       mod_reg       <= desc[`HMD_D_MOD_LSB+:32];
       dir_reg       <= desc[`HMD_D_DIR_BIT];
       mode_reg      <= desc[`HMD_D_MODE_BIT];
+      jacobi_reg    <= take_jacobi;
+      iter_reg      <= desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W];
+      weight_reg    <= desc[`HMD_D_JW_LSB+:`HMD_D_JW_W];
       outsel_reg    <= desc[`HMD_D_OUTSEL_BIT];
       gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:2];
       power_reg     <= desc[`HMD_D_POWER_LSB+:NUM_LAYERS*`HMD_POWER_W];
@@ -260,8 +294,10 @@ module hmd_chol_ctrl #(
   reg fwd_issued_reg;
   reg [3:0] fwd_row_reg;
   reg [POS_W-1:0] fwd_pos_reg;
+  reg fallback_reg;
 
   wire [CHUNK_W-1:0] fwd_chunk;
+  wire fallback_start;
   wire [POS_W-1:0] fwd_antenna;
   wire fwd_pos_last;
   wire fwd_row_last;
@@ -299,15 +335,22 @@ module hmd_chol_ctrl #(
     end
   end
 
+  assign fallback_start = busy_reg && fallback && jacobi_written && !fallback_reg;
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       fwd_active_reg <= 1'b0;
       fwd_issued_reg <= 1'b0;
+      fallback_reg   <= 1'b0;
     end else if (gh_take) begin
-      fwd_active_reg <= 1'b1;
+      fwd_active_reg <= !take_jacobi;
       fwd_issued_reg <= 1'b0;
+      fallback_reg   <= 1'b0;
       fwd_row_reg    <= 4'd0;
       fwd_pos_reg    <= {POS_W{1'b0}};
+    end else if (fallback_start) begin
+      fwd_active_reg <= 1'b1;
+      fallback_reg   <= 1'b1;
     end else if (fwd_go) begin
       if (fwd_pos_last) begin
         fwd_pos_reg <= {POS_W{1'b0}};
@@ -418,18 +461,23 @@ module hmd_chol_ctrl #(
   assign op_ceb_last = op_ceb_last_reg;
 
   // Channel-estimate slot
-  reg ce_released_reg;
-  reg release_reg;
+  // A Jacobi group keeps the estimates until it knows it needs no exact path
+  reg  ce_released_reg;
+  reg  release_reg;
+
+  wire ce_done;
+
+  assign ce_done = ceb_done || (jacobi_kept && jacobi_read_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ce_released_reg <= 1'b0;
       release_reg     <= 1'b0;
     end else begin
-      release_reg <= (abort && !ce_released_reg) || (busy_reg && !abort && ceb_done);
+      release_reg <= (abort && !ce_released_reg) || (busy_reg && !abort && ce_done && !ce_released_reg);
       if (gh_take) begin
         ce_released_reg <= 1'b0;
-      end else if (abort || ceb_done) begin
+      end else if (abort || (busy_reg && ce_done)) begin
         ce_released_reg <= 1'b1;
       end
     end
@@ -442,31 +490,44 @@ module hmd_chol_ctrl #(
   reg  slot_reg;
   reg  record_reg;
   reg  ns_set_reg;
+  reg  ns_sent_reg;
   reg  done_reg;
   reg  done_sent_reg;
   reg  abandon_reg;
 
   wire claim;
 
-  assign claim = busy_reg && !abort && !claimed_reg && ms_valid[layers_reg[ROW_W-1:0]-1'b1] && bld_slot_free;
+  // A Jacobi group claims at once, and a clamped pivot raises its flag after
+  // the record
+  assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || pivots_done) && bld_slot_free;
+
+  // The W rows are done when the exact path or the kept Jacobi build is
+  wire written;
+
+  assign written = w_done || (jacobi_kept && jacobi_written);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       claimed_reg   <= 1'b0;
       record_reg    <= 1'b0;
       ns_set_reg    <= 1'b0;
+      ns_sent_reg   <= 1'b0;
       done_reg      <= 1'b0;
       done_sent_reg <= 1'b0;
       abandon_reg   <= 1'b0;
     end else begin
       record_reg  <= claim;
-      ns_set_reg  <= record_reg && near_singular && !abort;
-      done_reg    <= w_done && !abort;
+      ns_set_reg  <= (record_reg || claimed_reg) && near_singular && !ns_set_reg && !ns_sent_reg && !abort;
+      done_reg    <= written && !done_reg && !done_sent_reg && !abort;
       abandon_reg <= abort && claimed_reg && !done_sent_reg;
       if (gh_take || abort) begin
         claimed_reg   <= 1'b0;
         done_sent_reg <= 1'b0;
+        ns_sent_reg   <= 1'b0;
       end else begin
+        if (ns_set_reg) begin
+          ns_sent_reg <= 1'b1;
+        end
         if (claim) begin
           claimed_reg <= 1'b1;
         end
@@ -500,9 +561,14 @@ module hmd_chol_ctrl #(
     record[`HMD_R_OUTSEL_BIT] = outsel_reg;
     record[`HMD_R_NS_BIT] = near_singular;
     record[`HMD_R_GSIZE_LSB+:2] = gsize_reg;
+    if (jacobi_reg) begin
+      record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = iter_reg;
+      record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = weight_reg;
+    end
   end
 
   assign bld_claim    = claim;
+  assign bld_claimed  = claimed_reg;
   assign bld_rec_we   = record_reg && !abort;
   assign bld_rec_slot = slot_reg;
   assign bld_rec      = record;
@@ -534,7 +600,7 @@ module hmd_chol_ctrl #(
       prm_finished_reg <= 1'b0;
       prm_next_reg     <= 5'd0;
     end else begin
-      if (dd_done) begin
+      if (dd_done || (jacobi_kept && jacobi_dd_ready)) begin
         dd_ready_reg <= 1'b1;
       end
 
@@ -554,8 +620,9 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     if (prm_load) begin
       prm_layer_reg <= prm_next_reg[3:0];
-      prm_dd_reg    <= dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
-      prm_last_reg  <= (prm_next_reg == layers_reg - 5'd1);
+      prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*32+:32]
+          : dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
+      prm_last_reg <= (prm_next_reg == layers_reg - 5'd1);
     end
   end
 
@@ -610,11 +677,30 @@ module hmd_chol_ctrl #(
     end
   end
 
+  // Cycles of the apply array per resource element
+  wire [3:0] demap_cycles;
+  wire [3:0] matrix_cycles;
+  wire [3:0] element_cycles;
+
+  assign demap_cycles   = {1'b0, layers_reg[4:2]} + {3'd0, |layers_reg[1:0]};
+  assign matrix_cycles  = {1'b0, block_count} + (jacobi_reg ? {2'd0, iter_reg} + 4'd2 : 4'd0);
+  assign element_cycles = (!dir_reg && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
+
+  wire [15:0] jacobi_rows;
+  wire [15:0] jacobi_pivots;
+
+  assign jacobi_rows   = LAYER_ROWS * ({13'd0, block_count} + 16'd1);
+  assign jacobi_pivots = PIVOT_CYCLES * {11'd0, layers_reg};
+
   always @(posedge clk) begin
     if (estimate_reg) begin
-      remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
-          + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
-      apply_reg <= (APPLY_UNIT * {13'd0, block_count}) << gsize_reg;
+      if (jacobi_reg) begin
+        remaining_reg <= ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
+      end else begin
+        remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
+            + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
+      end
+      apply_reg <= (APPLY_UNIT * {12'd0, element_cycles}) << gsize_reg;
     end else if (remaining_reg != 16'd0) begin
       remaining_reg <= remaining_reg - 16'd1;
     end

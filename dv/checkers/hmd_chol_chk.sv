@@ -51,7 +51,17 @@ module hmd_chol_chk #(
     input logic [          31:0] chol_req_value,
     input logic                  fact_req_valid,
     input logic                  pc_req_valid,
+    input logic                  jac_req_valid,
+    input logic                  jac_req_ready,
     input logic                  dl,
+    input logic                  jacobi,
+    input logic                  fallback,
+    input logic                  ul_rd_en,
+    input logic                  jac_rd_en,
+    input logic                  ul_we,
+    input logic                  jac_we,
+    input logic                  ul_shift_we,
+    input logic                  jac_shift_we,
     input logic                  pivot_low,
     input logic                  pivot_wait,
     input logic                  pivot_accept,
@@ -73,6 +83,8 @@ module hmd_chol_chk #(
     input logic                  bld_ns_set,
     input logic                  bld_done,
     input logic                  bld_abandon,
+    input logic                  jr_we,
+    input logic                  jr_slot,
     // Parameter step
     input logic                  prm_req_valid,
     input logic                  prm_req_ready,
@@ -169,7 +181,7 @@ module hmd_chol_chk #(
       ce_slot_q <= gh_ce_slot;
     end
 
-    if (!rst_n || chol_req_valid) begin
+    if (!rst_n || fact_req_valid) begin
       since_request_q <= '0;
     end else if (since_request_q != '1) begin
       since_request_q <= since_request_q + 6'd1;
@@ -186,7 +198,7 @@ module hmd_chol_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !busy |-> !arr_op_valid && !chol_req_valid && !prm_req_valid && !bld_claim && !bld_we && !bld_shift_we
-                && !ceb_rd_en);
+                && !ceb_rd_en && !jr_we);
 
   a_group_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> !left_q);
@@ -236,7 +248,7 @@ module hmd_chol_chk #(
 
   // Pivots and the near-singular flag
   a_one_pivot :
-  assert property (@(posedge clk) disable iff (!rst_n) chol_req_valid |-> !pivot_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> !pivot_wait);
 
   a_pivot_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_accept |-> since_request_q >= 6'(PIVOT_LAT_MIN - 1));
@@ -245,8 +257,13 @@ module hmd_chol_chk #(
   a_pivot_floor :
   assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
 
+  // A Jacobi request waits while another is offered
   a_one_requester :
   assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
+
+  a_jacobi_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jac_req_valid && (fact_req_valid || pc_req_valid) |-> chol_req_valid && !jac_req_ready);
 
   a_precode_after_pivots :
   assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && ms_valid[last_index]);
@@ -260,16 +277,35 @@ module hmd_chol_chk #(
       op_read && op_type == OP_FWD && dl |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
 
   a_clamp_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) chol_req_valid && pivot_low |=> near_singular);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) fact_req_valid && pivot_low |=> near_singular);
 
   a_record_flag :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[NS_BIT] == near_singular);
 
+  // A Jacobi group claims before its pivots and raises the flag later
   a_flag_before_claim :
-  assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q |-> $stable(near_singular));
+  assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q && !jacobi |-> $stable(near_singular));
 
   a_claim_after_pivots :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_claim |-> ms_valid[last_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) bld_claim && !jacobi |-> ms_valid[last_index]);
+
+  // A Jacobi group runs the substitutions only after a clamped pivot, and
+  // then only after its own reads and writes
+  a_jacobi_subst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && jacobi && op_read && op_type != OP_FACT |-> fallback && near_singular);
+
+  a_jacobi_uplink :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !dl && !pc_req_valid);
+
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_rd_en && jac_rd_en));
+
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_we && jac_we) && !(ul_shift_we && jac_shift_we));
+
+  a_jacobi_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) jac_we || jac_shift_we || jac_rd_en |-> busy && jacobi);
 
   // W slot ownership
   a_claim_free :
@@ -278,6 +314,10 @@ module hmd_chol_chk #(
   a_write_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       bld_we || bld_shift_we || bld_ns_set || bld_done |-> claimed_q && !ended_q && bld_slot == slot_q);
+
+  a_jr_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jr_we |-> busy && jacobi && claimed_q && !ended_q && jr_slot == slot_q);
 
   a_record_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> claimed_q && bld_rec_slot == slot_q);
@@ -362,7 +402,17 @@ bind hmd_chol hmd_chol_chk #(
     .chol_req_value(chol_req_value),
     .fact_req_valid(fact_req_valid),
     .pc_req_valid  (pc_req_valid),
+    .jac_req_valid (jac_req_valid),
+    .jac_req_ready (jac_req_ready),
     .dl            (dl),
+    .jacobi        (u_ctrl.jacobi_reg),
+    .fallback      (u_ctrl.fallback_reg),
+    .ul_rd_en      (ul_rd_en),
+    .jac_rd_en     (jac_rd_en),
+    .ul_we         (ul_we),
+    .jac_we        (jac_we),
+    .ul_shift_we   (ul_shift_we),
+    .jac_shift_we  (jac_shift_we),
     .pivot_low     (u_fact.pivot_low),
     .pivot_wait    (u_fact.wait_reg),
     .pivot_accept  (u_fact.accept),
@@ -382,6 +432,8 @@ bind hmd_chol hmd_chol_chk #(
     .bld_ns_set    (bld_ns_set),
     .bld_done      (bld_done),
     .bld_abandon   (bld_abandon),
+    .jr_we         (jr_we),
+    .jr_slot       (jr_slot),
     .prm_req_valid (prm_req_valid),
     .prm_req_ready (prm_req_ready),
     .prm_req_slot  (prm_req_slot),

@@ -41,9 +41,10 @@ module tb_chol_top #(
     output wire [               `HMD_REC_W-1:0] app_rec,
     input  wire                                 app_take,
     input  wire                                 app_rd_slot,
-    input  wire [                          1:0] app_rd_block,
+    input  wire [              `HMD_WBLK_W-1:0] app_rd_block,
     output wire [   NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
     output wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
+    output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
     input  wire                                 app_release,
     input  wire                                 app_release_slot,
     // Observation
@@ -53,6 +54,19 @@ module tb_chol_top #(
     output wire                                 bld_write,
     output wire                                 bld_abandon,
     output wire                                 bld_slot,
+    output wire [                          3:0] bld_row,
+    output wire [              `HMD_WBLK_W-1:0] bld_block,
+    output wire [                        511:0] bld_wdata,
+    output wire                                 bld_shift_we,
+    output wire [                          5:0] bld_shift_row,
+    output wire [             `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                                 bld_rec_we,
+    output wire                                 bld_rec_slot,
+    output wire [               `HMD_REC_W-1:0] bld_rec,
+    output wire                                 jr_we,
+    output wire                                 jr_slot,
+    output wire [                          3:0] jr_layer,
+    output wire [                `HMD_JR_W-1:0] jr_data,
     output wire                                 bld_group_done,
     output wire [                          1:0] bld_group_ctx,
     output wire                                 bld_group_last,
@@ -98,16 +112,7 @@ module tb_chol_top #(
   wire                                         rsp_zero;
   wire                                         bld_slot_free;
   wire                                         bld_claim_slot;
-  wire                                         bld_rec_we;
-  wire                                         bld_rec_slot;
-  wire        [                `HMD_REC_W-1:0] bld_rec;
   wire                                         bld_we;
-  wire        [                           3:0] bld_row;
-  wire        [                           1:0] bld_block;
-  wire        [                         511:0] bld_wdata;
-  wire                                         bld_shift_we;
-  wire        [                           5:0] bld_shift_row;
-  wire        [              `HMD_SHIFT_W-1:0] bld_shift;
   wire                                         bld_ns_set;
   wire        [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   wire        [                          15:0] queued_apply_cycles;
@@ -209,6 +214,10 @@ module tb_chol_top #(
       .bld_ns_set          (bld_ns_set),
       .bld_done            (bld_done),
       .bld_abandon         (bld_abandon),
+      .jr_we               (jr_we),
+      .jr_slot             (jr_slot),
+      .jr_layer            (jr_layer),
+      .jr_data             (jr_data),
       .prm_req_valid       (prm_req_valid),
       .prm_req_ready       (prm_req_ready),
       .prm_req_slot        (prm_req_slot),
@@ -270,6 +279,10 @@ module tb_chol_top #(
       .bld_ns_set         (bld_ns_set),
       .bld_done           (bld_done),
       .bld_abandon        (bld_abandon),
+      .jr_we              (jr_we),
+      .jr_slot            (jr_slot),
+      .jr_layer           (jr_layer),
+      .jr_data            (jr_data),
       .prm_we             (prm_we),
       .prm_slot           (prm_slot),
       .prm_layer          (prm_layer),
@@ -284,6 +297,7 @@ module tb_chol_top #(
       .app_rd_coef        (app_rd_coef),
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
+      .app_jr_vec         (app_jr_vec),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),
