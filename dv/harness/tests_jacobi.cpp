@@ -231,6 +231,7 @@ struct Boundary {
   std::string to;
   int64_t idle = 0;
   bool bound = false;
+  int64_t outgoing_idle = 0;
 };
 
 // Idle cycles between the last issue of one job and the first of the next.
@@ -247,6 +248,7 @@ void find_boundaries(const std::string& chain, const std::vector<Traced>& traced
     entry.change = change_of(*before.spec, *after.spec);
     entry.from = before.spec->describe();
     entry.to = after.spec->describe();
+    entry.outgoing_idle = before.seen.last_issue - before.seen.first_issue + 1 - before.seen.issues;
     if (before.carried_out == 0) {
       entry.idle = after.seen.first_issue - before.seen.last_issue - 1;
     } else {
@@ -418,12 +420,13 @@ void abort_in_build(Bench& bench, Host& host) {
 void print_boundaries(Bench& bench, const std::vector<Boundary>& boundaries, int* over) {
   std::printf("apply array idle cycles at each job boundary (make test-top_jacobi_b2b), limit %lld\n",
               (long long)kIdleLimit);
-  std::printf("  %-36s %-50s %-50s %6s\n", "change", "outgoing job", "incoming job", "idle");
+  std::printf("  %-36s %-58s %-58s %6s %9s\n", "change", "outgoing job", "incoming job", "idle", "drain");
   std::map<std::string, std::pair<int, int64_t>> worst;
   for (const Boundary& entry : boundaries) {
     const bool above = entry.idle > kIdleLimit;
-    std::printf("  %-36s %-50s %-50s %s%5lld%s\n", entry.change.c_str(), entry.from.c_str(), entry.to.c_str(),
-                entry.bound ? "<=" : "  ", (long long)entry.idle, above ? "  over" : "");
+    std::printf("  %-36s %-58s %-58s %s%4lld %9lld%s\n", entry.change.c_str(), entry.from.c_str(), entry.to.c_str(),
+                entry.bound ? "<=" : "  ", (long long)entry.idle, (long long)entry.outgoing_idle,
+                above ? "  over" : "");
     auto& slot = worst[entry.change];
     slot.first++;
     slot.second = std::max(slot.second, entry.idle);
@@ -439,6 +442,8 @@ void print_boundaries(Bench& bench, const std::vector<Boundary>& boundaries, int
   }
   std::printf("  \"<=\" marks a boundary whose incoming record was taken before the last pass of the outgoing "
               "group, where the idle shown is every idle cycle of the incoming group's span\n");
+  std::printf("  drain is every idle cycle inside the outgoing group's span, where a Jacobi group's last passes "
+              "wait on the array latency\n");
 }
 
 }  // namespace
