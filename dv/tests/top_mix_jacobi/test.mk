@@ -3,4 +3,4 @@
 
 include dv/harness/harness.mk
 
-$(eval $(call hmd_top_test,top_mix_jacobi,+test=mix_jacobi +seed=83 +verilator+seed+83 +sequences=12))
+$(eval $(call hmd_top_test,top_mix_jacobi,+test=mix_jacobi +seed=83 +verilator+seed+83 +sequences=24))
