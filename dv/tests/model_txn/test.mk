@@ -2,4 +2,7 @@
 
 include dv/model/model.mk
 
-$(eval $(call hmd_model_test,model_txn,dv/tests/model_txn/test_txn.cpp,))
+# Seeds of the random mix of both directions
+model_txn_seeds := $(shell seq 1 20)
+
+$(eval $(call hmd_model_test,model_txn,dv/tests/model_txn/test_txn.cpp,$(model_txn_seeds)))

@@ -1708,8 +1708,9 @@ void test_downlink_ports(std::mt19937_64& rng) {
 }
 
 // Random mix of both directions played back through the model's expectation
-void test_mixed_directions(std::mt19937_64& rng) {
-    std::printf("random mix of uplink and downlink jobs\n");
+void test_mixed_directions(uint64_t seed) {
+    std::printf("random mix of uplink and downlink jobs, seed %llu\n", (unsigned long long)seed);
+    std::mt19937_64 rng(seed);
     Host host;
     host.write(hmd::kRegCtrl, 1);
     std::uniform_int_distribution<int> percent(0, 99);
@@ -1739,6 +1740,12 @@ void test_mixed_directions(std::mt19937_64& rng) {
         job.symbol_rms = 1000.0 + percent(rng) * 100.0;
         JobData data = make_data(job, rng);
         host.push(job, hmd::kRsnNone);
+
+        // Drain the outputs while four earlier jobs hold the contexts. The block
+        // admits no job until an end-of-job beat leaves, so these beats would wait.
+        if (i - int(host.model.jobs_retired()) >= 4) {
+            host.drain_both();
+        }
 
         int mishap = percent(rng);
         int total = 0;
@@ -1845,7 +1852,16 @@ void test_jacobi_data(std::mt19937_64& rng) {
 
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+    // Take the seeds of the mixed-direction test from the command line
+    std::vector<uint64_t> seeds;
+    for (int i = 1; i < argc; i++) {
+        seeds.push_back(std::stoull(argv[i]));
+    }
+    if (seeds.empty()) {
+        seeds.push_back(1);
+    }
+
     std::mt19937_64 rng(424242);
     test_registers();
     test_refusals();
@@ -1861,8 +1877,10 @@ int main() {
     test_downlink_data(rng);
     test_downlink_near_singular(rng);
     test_downlink_ports(rng);
-    test_mixed_directions(rng);
     test_jacobi_data(rng);
+    for (uint64_t seed : seeds) {
+        test_mixed_directions(seed);
+    }
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
