@@ -993,6 +993,57 @@ void test_window_order(std::mt19937_64& rng) {
           "job ahead completes, dead job ends with ABORT");
 }
 
+// Beats of a job that no free context or bank lets in
+void test_admission_limits(std::mt19937_64& rng) {
+    std::printf("admission limits\n");
+
+    // Hold all four contexts with jobs whose end-of-job beats have not left
+    for (bool drained : {false, true}) {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        std::vector<JobData> data;
+        for (int i = 0; i < 5; i++) {
+            data.push_back(make_data(base_job(60 + i), rng));
+            host.push(data.back().job, hmd::kRsnNone);
+        }
+        for (int i = 0; i < 4; i++) {
+            host.send_job(data[i]);
+        }
+        host.quiet();
+        check(host.clean(), "four jobs take the four contexts");
+        if (drained) {
+            host.drain();
+            host.send_job(data[4]);
+            check(host.clean(), "fifth job's beats accepted once end-of-job beats have left");
+        } else {
+            host.send(hmd::kPortCe, data[4].ce[0][0]);
+            check(host.flagged(), "fifth job's beat with every context held flagged");
+        }
+    }
+
+    // Hold both banks with jobs whose samples are still to come
+    for (bool completed : {false, true}) {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        std::vector<JobData> data;
+        for (int i = 0; i < 3; i++) {
+            data.push_back(make_data(base_job(70 + i), rng));
+            host.push(data.back().job, hmd::kRsnNone);
+        }
+        host.send_all(hmd::kPortCe, data[0].ce[0]);
+        host.send_all(hmd::kPortCe, data[1].ce[0]);
+        check(host.clean(), "two jobs take the two banks");
+        if (completed) {
+            host.send_all(hmd::kPortRx, data[0].rx[0]);
+            host.send_all(hmd::kPortCe, data[2].ce[0]);
+            check(host.clean(), "third job's estimates accepted once the first job's samples are in");
+        } else {
+            host.send(hmd::kPortCe, data[2].ce[0][0]);
+            check(host.flagged(), "third job's estimate with both banks held flagged");
+        }
+    }
+}
+
 void test_dead_job_and_reset(std::mt19937_64& rng) {
     std::printf("dead job in the queue and reset\n");
     Host host;
@@ -1870,6 +1921,7 @@ int main(int argc, char** argv) {
     test_aborts(rng);
     test_window_order(rng);
     test_dead_job_and_reset(rng);
+    test_admission_limits(rng);
     test_completion_fifo(rng);
     test_statistics(rng);
     test_random_mix(rng);
