@@ -993,6 +993,57 @@ void test_window_order(std::mt19937_64& rng) {
           "job ahead completes, dead job ends with ABORT");
 }
 
+// Beats of a job that no free context or bank lets in
+void test_admission_limits(std::mt19937_64& rng) {
+    std::printf("admission limits\n");
+
+    // Hold all four contexts with jobs whose end-of-job beats have not left
+    for (bool drained : {false, true}) {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        std::vector<JobData> data;
+        for (int i = 0; i < 5; i++) {
+            data.push_back(make_data(base_job(60 + i), rng));
+            host.push(data.back().job, hmd::kRsnNone);
+        }
+        for (int i = 0; i < 4; i++) {
+            host.send_job(data[i]);
+        }
+        host.quiet();
+        check(host.clean(), "four jobs take the four contexts");
+        if (drained) {
+            host.drain();
+            host.send_job(data[4]);
+            check(host.clean(), "fifth job's beats accepted once end-of-job beats have left");
+        } else {
+            host.send(hmd::kPortCe, data[4].ce[0][0]);
+            check(host.flagged(), "fifth job's beat with every context held flagged");
+        }
+    }
+
+    // Hold both banks with jobs whose samples are still to come
+    for (bool completed : {false, true}) {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        std::vector<JobData> data;
+        for (int i = 0; i < 3; i++) {
+            data.push_back(make_data(base_job(70 + i), rng));
+            host.push(data.back().job, hmd::kRsnNone);
+        }
+        host.send_all(hmd::kPortCe, data[0].ce[0]);
+        host.send_all(hmd::kPortCe, data[1].ce[0]);
+        check(host.clean(), "two jobs take the two banks");
+        if (completed) {
+            host.send_all(hmd::kPortRx, data[0].rx[0]);
+            host.send_all(hmd::kPortCe, data[2].ce[0]);
+            check(host.clean(), "third job's estimates accepted once the first job's samples are in");
+        } else {
+            host.send(hmd::kPortCe, data[2].ce[0][0]);
+            check(host.flagged(), "third job's estimate with both banks held flagged");
+        }
+    }
+}
+
 void test_dead_job_and_reset(std::mt19937_64& rng) {
     std::printf("dead job in the queue and reset\n");
     Host host;
@@ -1708,8 +1759,9 @@ void test_downlink_ports(std::mt19937_64& rng) {
 }
 
 // Random mix of both directions played back through the model's expectation
-void test_mixed_directions(std::mt19937_64& rng) {
-    std::printf("random mix of uplink and downlink jobs\n");
+void test_mixed_directions(uint64_t seed) {
+    std::printf("random mix of uplink and downlink jobs, seed %llu\n", (unsigned long long)seed);
+    std::mt19937_64 rng(seed);
     Host host;
     host.write(hmd::kRegCtrl, 1);
     std::uniform_int_distribution<int> percent(0, 99);
@@ -1739,6 +1791,12 @@ void test_mixed_directions(std::mt19937_64& rng) {
         job.symbol_rms = 1000.0 + percent(rng) * 100.0;
         JobData data = make_data(job, rng);
         host.push(job, hmd::kRsnNone);
+
+        // Drain the outputs while four earlier jobs hold the contexts. The block
+        // admits no job until an end-of-job beat leaves, so these beats would wait.
+        if (i - int(host.model.jobs_retired()) >= 4) {
+            host.drain_both();
+        }
 
         int mishap = percent(rng);
         int total = 0;
@@ -1845,7 +1903,16 @@ void test_jacobi_data(std::mt19937_64& rng) {
 
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+    // Take the seeds of the mixed-direction test from the command line
+    std::vector<uint64_t> seeds;
+    for (int i = 1; i < argc; i++) {
+        seeds.push_back(std::stoull(argv[i]));
+    }
+    if (seeds.empty()) {
+        seeds.push_back(1);
+    }
+
     std::mt19937_64 rng(424242);
     test_registers();
     test_refusals();
@@ -1854,6 +1921,7 @@ int main() {
     test_aborts(rng);
     test_window_order(rng);
     test_dead_job_and_reset(rng);
+    test_admission_limits(rng);
     test_completion_fifo(rng);
     test_statistics(rng);
     test_random_mix(rng);
@@ -1861,8 +1929,10 @@ int main() {
     test_downlink_data(rng);
     test_downlink_near_singular(rng);
     test_downlink_ports(rng);
-    test_mixed_directions(rng);
     test_jacobi_data(rng);
+    for (uint64_t seed : seeds) {
+        test_mixed_directions(seed);
+    }
     std::printf("%s: %d failure(s)\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
