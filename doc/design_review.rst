@@ -6,7 +6,8 @@ part in it and who worked concrete cases through it by hand. The table keeps
 each fault they could show, the fix that is now part of the design, and the
 test or run that covers it. A case marked "not yet covered" has no test in the
 suite yet. C4 was found failing by its test and the estimate gate was fixed. K1 to K4
-came from a code review of the uplink as built.
+came from a code review of the uplink as built, and J1 to J7 from a review of
+the Jacobi mode's arithmetic and apply loop before it was built.
 For C2, the demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it now holds the context too.
 
@@ -38,9 +39,10 @@ Cholesky had let go of it, so it now holds the context too.
      - high
      - A slot is freed only after the last read of the group's last element.
        A checker asserts that no build writes a slot with reads outstanding.
-     - not yet covered (Jacobi mode not built). The W buffer checker that
-       forbids a build write to a ready or in-use slot is bound in every
-       test.
+     - ``top_jacobi`` (four-iteration streams with back-to-back groups and
+       jobs, bit-exact), ``top_jacobi_b2b``, and the bound assertions that a
+       slot is released only with no element in flight and that no build
+       write reaches a ready or in-use slot
    * - R3
      - An abort with one group in apply and the next group's W ready leaves
        both slots owned for ever, and a separate demap-parameter FIFO would
@@ -214,3 +216,60 @@ Cholesky had let go of it, so it now holds the context too.
        kept, so that each repeated leaf is mapped once, and times it at
        575 MHz.
      - ``make synth``
+   * - J1
+     - A rank-deficient channel in Jacobi mode (64x4, three copies of one
+       layer, zero regularization) has regular diagonals, so a check on the
+       diagonal alone never flags it, and the iteration diverges to
+       saturated LLRs of arbitrary sign.
+     - high
+     - Every Jacobi group is factored as in exact mode. A group with a
+       clamped pivot is flagged and built and applied as an exact group.
+     - ``chol`` (copied layers on the exact path), ``top_jacobi``, and
+       ``model_arith``
+   * - J2
+     - A Jacobi element's last result and the next exact element's result
+       reach the demapper one cycle apart at a Jacobi-to-exact boundary,
+       because the demapper spacing was armed at the matched filter.
+     - high
+     - The first exact or downlink element after a Jacobi group waits for
+       the last Jacobi result and the demapper's time, and a bound assertion
+       checks that two results never meet on the demapper's input.
+     - ``top_jacobi_b2b``, ``apply_out``
+   * - J3
+     - The drain at a change of mode or iteration count adds up to about 50
+       idle cycles of the apply array at K = 4, against the 64-cycle target.
+     - medium
+     - None beyond the drain. The idle at every boundary and the drain of
+       the outgoing group are measured and reported.
+     - ``top_jacobi_b2b`` (idle per boundary and drain)
+   * - J4
+     - The estimate gate admits a group at a predicted 780 cycles to a free
+       apply stage, but a Jacobi element takes about (2 + K) loop delays
+       before its first result, which could push a group past 900 cycles.
+     - medium
+     - The gate counts Jacobi elements at their own cost and a slot's work
+       from the end of its weight writes.
+     - ``top_jacobi_throughput`` (latency under load for K = 1 to 4)
+   * - J5
+     - A Jacobi slot freed at the last pass issue is still read by the last
+       element's rounding shift, weight and parameters.
+     - high
+     - A slot's count of elements in flight drops when the final result
+       leaves the update, and the apply stage reads its own copies of the
+       shifts, inverse diagonal and weight until then.
+     - ``top_jacobi`` and the bound release assertion
+   * - J6
+     - With a loop delay D that shares a factor with ceil(L/4), a held
+       matched-filter beat can land on a reserved return, so an element
+       costs more than max(nb + 1 + K, ceil(L/4)) cycles.
+     - low
+     - The update multiplier takes two stages, so that D = 13.
+     - ``apply_out`` (cycles per element over nb, L and K)
+   * - J7
+     - An abort in the cycle in which the next group's only matched-filter
+       beat issues could free that group's slot while the element still
+       reads it.
+     - low
+     - A killed group's slot is freed only through the per-slot count of
+       elements in flight, decided at the point that increments it.
+     - ``apply_out`` (abort in the issue cycle)

@@ -4,8 +4,9 @@ Hamadan-MIMO is a massive-MIMO uplink detector and downlink precoder for a
 64-antenna TDD base station. It takes frequency-domain channel estimates with
 antenna samples or layer symbols on 512-bit AXI4-Stream ports, computes MMSE
 weights (uplink) or regularized zero-forcing precoders (downlink) for every
-group of resource elements with an exact Cholesky solve, and returns 8-bit
-max-log LLRs, unbiased equalized symbols or precoded antenna samples. Software
+group of resource elements with an exact Cholesky solve, or runs a weighted
+Jacobi iteration per element on the uplink, and returns 8-bit max-log LLRs,
+unbiased equalized symbols or precoded antenna samples. Software
 queues jobs of both directions through an AXI4-Lite register file. Everything
 runs on one 575 MHz clock.
 
@@ -32,10 +33,11 @@ through `sw/hmd_regs.h`.
 SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
        | sample buf |         +----------+  +----+--------+       |
        +-----+------+              hmd_recip <---+--- hmd_demap (parameters)
-             |                                                    |
+             |                    hmd_jacobi_build (in hmd_chol)  |
              +------------- samples or symbols -----------> +-----v-----+
                                                             | hmd_apply | 256 lanes,
-                                                            +-----+-----+ both directions
+                                                            | hmd_jacobi| both directions,
+                                                            +-----+-----+ Jacobi loop
                                                                   |
                                           +-----------+     +-----v-----+
                                LLR <------| hmd_egress|<----| hmd_demap | (TX beats
@@ -57,6 +59,14 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   side, per-layer power normalization with one inverse square root per layer,
   per-antenna-row exponents, and the apply array run as 64 by 16, one output
   antenna block a cycle.
+- Uplink weighted Jacobi mode with 1 to 4 iterations and a programmable
+  weight: the weight build writes the conjugated channel, the iteration
+  matrix R = P⁻¹Q with one exponent per row and the inverse diagonal into the
+  W slot, and the apply array runs the matched filter, the initial estimate
+  and every iteration, with the element-wise updates in a fixed-latency loop
+  that keeps elements of one group and of consecutive groups in flight. A
+  Jacobi group whose factorization clamps a pivot is built and applied in
+  exact mode, so dependent layers raise the flag in both modes.
 - Uplink and downlink jobs in any mix in one queue. Equalized-symbol output
   as an alternative to LLRs.
 - An eight-entry job queue, two shadow configuration banks and four job
@@ -107,7 +117,8 @@ assertion in the sequencer's bound checker. `make eqy` proves mutants M04
 and M11 equivalent with eqy, in about 12 and 9 minutes.
 
 Longer runs have their own targets: `make top-bitexact-500`,
-`make top-downlink-400`, `make top-accuracy-2000`,
+`make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
+`make top-jacobi-accuracy-2000`,
 `make top-dl-accuracy-2000`, `make top-throughput-200` and
 `make top-mix-200`. `make syn-unit UNIT=<module>` synthesizes one unit for
 the ASAP7 slow corner and times it with OpenSTA at 575 MHz, and `make synth`
@@ -135,10 +146,19 @@ every port and the bound checkers on.
 | Latency, last estimate beat to first TX beat | reported | 583 idle, 801 under load | `make test-top_dl_throughput` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 2 to 3 cycles for changes of direction, mask, layers, modulation and output select, except the two cases in the known issues | `make test-top_reconfig` |
-| Random job sequences with aborts, port errors, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 12 of 12 sequences pass, and 12 more fail as a listed known issue | `make test-top_mix` |
-| The same, 200 sequences | every sequence | 146 of 200 pass (known issue) | `make top-mix-200` |
+| Random job sequences with aborts, port errors, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 23 of 23 sequences pass, and one more fails on a testbench fault (known issue) | `make test-top_mix` |
+| The same, 200 sequences | every sequence | 200 of 200 pass | `make top-mix-200` |
+| Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked | `make test-top_stats` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
 | Deliberate one-line RTL faults caught | every row, at most two waived | 32 rows: 28 killed, M04 and M11 proven equivalent by eqy, M29 waived, M17 surviving (known issue) | `make mutants`, `make eqy` |
+| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 50 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
+| The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches | `make top-jacobi-500` |
+| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode | `make top-jacobi-accuracy-2000`; 24 groups in `make test-top_jacobi_accuracy` |
+| Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 364 to 400 idle, 774 to 808 under load | `make test-top_jacobi_throughput` |
+| Jacobi weight build at 64x16, last estimate beat to W ready | reported | 281 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
+| Apply array idle at a Jacobi job boundary | at most 64 cycles | 0 to 6 cycles at the boundary, plus 16 to 37 cycles of drain at the end of the outgoing Jacobi group, at most 43 in all | `make test-top_jacobi_b2b` |
+| Random job sequences with Jacobi jobs, aborts and port errors | every sequence | 24 of 24 | `make test-top_mix_jacobi` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 
@@ -244,9 +264,6 @@ The layout flow (`make pnr`) has not been run.
 Every line below is a missing feature, a missed target, an open
 disagreement or a check not yet run.
 
-- The weighted Jacobi mode (`hmd_jacobi`) is not built. Uplink Jacobi pushes
-  are refused with NOT_BUILT, and mode changes are not part of the
-  reconfiguration measurement.
 - `make synth` has not been run on the whole `hmd_top` with the memory
   macros, so there is no total cell count and no in-context timing. Of the
   two attempts with flip-flop RAMs, the first was stopped after ABC spent
@@ -301,21 +318,12 @@ disagreement or a check not yet run.
 - The design review's R12 case, one 12-subcarrier group at 8 antennas on an
   idle block followed by a 64x16 job, leaves the apply array idle for 276
   cycles (`make test-top_reconfig`). The architecture has no fix for it.
-- Random job sequences disagree with the model in 12 of 24 CI sequences
-  (`top_mix_known` in `dv/tests/known_failing.txt`) and in 54 of 200 with
-  `make top-mix-200`: the stray-beat count of CMP_ERRORS differs by 1 to 5
-  beats where a job ends while its port drops leftover beats, a leftover
-  beat that arrives just after WIN_CLOSE ends the next head with TAG where
-  the model allows only a drop, and WIN_STATUS shows a CE window closed
-  where the model expects it open. On 200 sequences two more kinds appeared
-  in an earlier run: a beat of a job aborted while queued is dropped before
-  the job leaves the queue, where the specification keeps its tag live, and
-  JOB_ERROR is raised after a burst of aborted queued jobs where the model
-  does not expect it. The latest 200-run also shows a job that the block
-  ends with TAG before the model sees it end, after which the model finds
-  further CE beats of its tag with no job or window to take them (seed 82,
-  sequence 198). The specification does not yet fix the first two outcomes,
-  and the RTL is suspected in the other three.
+- One random job sequence of `make test-top_mix` (sequence 21 of seed 81,
+  `top_mix_known` in `dv/tests/known_failing.txt`) fails on a testbench
+  fault. A beat with a live tag that is presented on a port with no head
+  closes the discard window, as the input port rules say, and waits with
+  TREADY low, but the model learns of a beat only when it is taken, so it
+  expects the window open at a WIN_STATUS read in between.
 - The random job sequences draw downlink jobs only as pushes that must be
   refused, and inject no wrong tags on the SYM port. Downlink errors are
   covered by `make test-top_downlink` instead.
@@ -332,10 +340,14 @@ disagreement or a check not yet run.
   lengthen the weight build. The demapper was about 840,000 cells and is
   now 340,829 with its precoded-sample store as macros, and it meets timing
   inside (`make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""`).
-- The estimate gate's prediction of queued apply work counts 14·S·nb cycles
-  for a ready W slot, while an uplink element now takes the larger of nb and
-  ceil(L/4) cycles, so it is low for groups with few antennas and many
-  layers. The latency of such groups is not measured.
+- The estimate gate counts an uplink element at the larger of nb and
+  ceil(L/4) cycles and a Jacobi element at the larger of nb + 1 + K and
+  ceil(L/4), but the latency of groups with few antennas and many layers is
+  not measured.
+- The Jacobi mode is an approximation whose error is set by the weight and
+  the iteration count, and at weight 1.0 the iteration diverges on some
+  64x16 i.i.d. groups (one of 2,000 ends at +8.55 dB). No pass limit is set
+  for its accuracy.
 - `.ci/run` on a clean clone took 10 minutes 52 seconds of wall time on 8
   cores (59 minutes of CPU), against an aim of ten, and 12 minutes 28
   seconds in an earlier run. The longest step is the full-size top-level
