@@ -150,7 +150,7 @@ every port and the bound checkers on.
 | The same, 200 sequences | every sequence | 200 of 200 pass | `make top-mix-200` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked | `make test-top_stats` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 32 rows: 28 killed, M04 and M11 proven equivalent by eqy, M29 waived, M17 surviving (known issue) | `make mutants`, `make eqy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 36 rows: 31 killed, M04 and M11 proven equivalent by eqy, M29 and M35 waived, M17 surviving (known issue) | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 50 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode | `make top-jacobi-accuracy-2000`; 24 groups in `make test-top_jacobi_accuracy` |
@@ -264,12 +264,14 @@ The layout flow (`make pnr`) has not been run.
 Every line below is a missing feature, a missed target, an open
 disagreement or a check not yet run.
 
-- `make synth` has not been run on the whole `hmd_top` with the memory
-  macros, so there is no total cell count and no in-context timing. Of the
-  two attempts with flip-flop RAMs, the first was stopped after ABC spent
-  20 minutes on the read multiplexer of the sample buffer, and the second was
-  ended by the out-of-memory killer after 38 minutes at 4.9 GB on a machine
-  shared with other runs. `hmd_chol` and `hmd_precode` have not been run
+- `make synth` has not finished on the whole `hmd_top`, so there is no
+  total cell count and no in-context timing. Of the two attempts with
+  flip-flop RAMs, the first was stopped after ABC spent 20 minutes on the
+  read multiplexer of the sample buffer, and the second was ended by the
+  out-of-memory killer after 38 minutes at 4.9 GB on a machine shared with
+  other runs. The third, with the memory macros and `SYNTH_JOBS=1`, was
+  stopped after 75 minutes of mapping at the 71st of 79 distinct modules
+  (Yosys at 4.9 GB), to free the machine, and is the best figure so far. `hmd_chol` and `hmd_precode` have not been run
   through it, and `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes,
   so the pivot-threshold path is not timed.
 - `hmd_apply` at full size misses 575 MHz alone (`make synth
