@@ -155,9 +155,9 @@ every port and the bound checkers on.
 | The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode | `make top-jacobi-accuracy-2000`; 24 groups in `make test-top_jacobi_accuracy` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
-| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 364 to 400 idle, 774 to 808 under load | `make test-top_jacobi_throughput` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 367 to 406 idle, at most 778 to 814 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 281 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
-| Apply array idle at a Jacobi job boundary | at most 64 cycles | 0 to 6 cycles at the boundary, plus 16 to 37 cycles of drain at the end of the outgoing Jacobi group, at most 43 in all | `make test-top_jacobi_b2b` |
+| Apply array idle at a Jacobi job boundary | at most 64 cycles | 0 to 7 cycles at the boundary, plus up to 43 cycles of drain at the end of the outgoing Jacobi group, at most 48 in all | `make test-top_jacobi_b2b` |
 | Random job sequences with Jacobi jobs, aborts and port errors | every sequence | 24 of 24 | `make test-top_mix_jacobi` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
@@ -356,8 +356,11 @@ disagreement or a check not yet run.
   its test. It looks equivalent, with the reason in
   `dv/mutants/known_survivors.tsv`, but no proof has been written. The
   waiver of M29 rests on its line, a constant bit of a lint sink, because
-  `make eqy-M29` has not finished. Row M27 left the table because the apply
-  rewrite removed its line.
+  `make eqy-M29` has not finished. The waiver of M35, the default of the
+  Jacobi build's first active block, rests on the push rule that refuses a
+  job with fewer than eight antennas, which an eqy proof would need as an
+  assumption. Row M27 left the table because the apply rewrite removed its
+  line.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
   beside the shared one, which brings the step from about 63 to 47 cycles
   for 16 layers (61 with request gaps and Cholesky traffic), against a
@@ -373,11 +376,10 @@ disagreement or a check not yet run.
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups (one of 2,000 ends at +8.55 dB). No pass limit is set
   for its accuracy.
-- `.ci/run` on a clean clone took 10 minutes 52 seconds of wall time on 8
-  cores (59 minutes of CPU), against an aim of ten, and 12 minutes 28
-  seconds in an earlier run. The longest step is the full-size top-level
-  build, 327 seconds. A 2-core machine has not been measured; from the CPU
-  time it should take about 35 minutes.
+- `.ci/run` on a clean clone took 12 minutes 14 seconds of wall time on 8
+  cores for 107 steps, against an aim of ten. The longest steps are the
+  lint (226 seconds) and the full-size top-level build (218 seconds). A
+  2-core machine has not been measured.
 - The downlink accuracy preset is 64x16 only, so the per-layer power at
   64x2 (design review R6) is checked only by the groups of
   `make test-top_downlink`.
