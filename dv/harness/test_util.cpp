@@ -28,6 +28,29 @@ uint32_t reg_for(double snr_db) {
   return uint32_t(std::lround(noise_variance(snr_db)));
 }
 
+// Antennas spread over every block, or gathered into a few
+uint64_t random_mask(Rng& rng, int antennas) {
+  if (antennas >= kNumAnt) return kAllAntennas;
+  std::vector<int> pool;
+  if (chance(rng, 0.5)) {
+    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
+  } else {
+    // Gather the antennas into a few blocks, leaving others inactive
+    std::vector<int> blocks;
+    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
+    std::shuffle(blocks.begin(), blocks.end(), rng);
+    const int needed = (antennas + 15) / 16;
+    blocks.resize(size_t(uniform_int(rng, needed, kNumBlocks)));
+    for (int block : blocks) {
+      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
+    }
+  }
+  std::shuffle(pool.begin(), pool.end(), rng);
+  uint64_t mask = 0;
+  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[size_t(i)];
+  return mask;
+}
+
 // Check the host's view of a job
 bool expect_status(Bench& bench, const JobRun* job, int status) {
   if (job == nullptr) return false;

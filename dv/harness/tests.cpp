@@ -15,7 +15,6 @@ namespace {
 constexpr uint64_t kJobTimeout = 4000000;
 constexpr uint64_t kLatencyLimit = 900;
 constexpr double kCyclesPerElementLimit = 5.99;
-constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 
 // Job settings
 uint32_t uniform_mods(int code) {
@@ -27,28 +26,6 @@ uint32_t uniform_mods(int code) {
 // Random codes for every layer, so that the unused ones carry junk too
 uint32_t random_mods(Rng& rng) {
   return uint32_t(rng());
-}
-
-uint64_t random_mask(Rng& rng, int antennas) {
-  if (antennas >= kNumAnt) return kAllAntennas;
-  std::vector<int> pool;
-  if (chance(rng, 0.5)) {
-    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
-  } else {
-    // Gather the antennas into a few blocks, leaving others inactive
-    std::vector<int> blocks;
-    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
-    std::shuffle(blocks.begin(), blocks.end(), rng);
-    const int needed = (antennas + 15) / 16;
-    blocks.resize(size_t(uniform_int(rng, needed, kNumBlocks)));
-    for (int block : blocks) {
-      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
-    }
-  }
-  std::shuffle(pool.begin(), pool.end(), rng);
-  uint64_t mask = 0;
-  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[i];
-  return mask;
 }
 
 uint32_t random_llr_scale(Rng& rng) {

@@ -62,9 +62,12 @@ struct ApplyGroup {
 std::vector<ApplyGroup>& apply_groups();
 
 // Helpers shared by the scenarios
+constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
+
 std::string format(const char* text, ...) __attribute__((format(printf, 1, 2)));
 void progress(Bench& bench, const std::string& text);
 uint32_t reg_for(double snr_db);
+uint64_t random_mask(Rng& rng, int antennas);
 bool expect_status(Bench& bench, const JobRun* job, int status);
 void expect_complete(Bench& bench, const JobRun* job);
 int unused_tag(Host& host, std::initializer_list<int> avoid);

@@ -19,7 +19,6 @@ constexpr double kCyclesPerElementLimit = 5.99;
 constexpr uint64_t kLatencyReference = 900;
 constexpr uint32_t kPowerSpread = 251;
 constexpr double kPowerErrorDb = 0.1;
-constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 
 void start(Bench& bench, Host& host) {
   host.read(hmd::kRegId);
@@ -27,27 +26,6 @@ void start(Bench& bench, Host& host) {
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
   progress(bench, format("block enabled, CONFIG 0x%08x", config));
-}
-
-// Antennas spread over every block, or gathered into a few
-uint64_t pick_mask(Rng& rng, int antennas) {
-  if (antennas >= kNumAnt) return kAllAntennas;
-  std::vector<int> pool;
-  if (chance(rng, 0.5)) {
-    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
-  } else {
-    std::vector<int> blocks;
-    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
-    std::shuffle(blocks.begin(), blocks.end(), rng);
-    blocks.resize(size_t(uniform_int(rng, (antennas + 15) / 16, kNumBlocks)));
-    for (int block : blocks) {
-      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
-    }
-  }
-  std::shuffle(pool.begin(), pool.end(), rng);
-  uint64_t mask = 0;
-  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[i];
-  return mask;
 }
 
 // Layer powers with the given spread in dB, the strongest layer between a
@@ -105,7 +83,7 @@ JobSpec dl_spec(Rng& rng, int groups, int index) {
   spec.downlink = true;
   spec.groups = groups;
   const int antennas = chance(rng, 0.25) ? uniform_int(rng, 8, kNumAnt) : std::min(kAntennas[index % 8], kNumAnt);
-  spec.mask = pick_mask(rng, antennas);
+  spec.mask = random_mask(rng, antennas);
   const int most = std::min(kNumLayers, antennas);
   spec.layers = chance(rng, 0.3) ? most : uniform_int(rng, 1, most);
   spec.gsize = index % 3;
@@ -125,7 +103,7 @@ JobSpec ul_spec(Rng& rng, int groups, int index) {
   JobSpec spec;
   spec.groups = groups;
   const int antennas = std::min(kAntennas[index % 5], kNumAnt);
-  spec.mask = pick_mask(rng, antennas);
+  spec.mask = random_mask(rng, antennas);
   spec.layers = uniform_int(rng, 1, std::min(kNumLayers, antennas));
   spec.gsize = uniform_int(rng, 0, 2);
   spec.mod = uint32_t(rng());
@@ -140,7 +118,7 @@ JobSpec fixed_spec(bool downlink, int antennas, int layers, int gsize, int group
   JobSpec spec;
   spec.downlink = downlink;
   spec.groups = groups;
-  spec.mask = pick_mask(rng, std::min(antennas, kNumAnt));
+  spec.mask = random_mask(rng, std::min(antennas, kNumAnt));
   spec.layers = std::min(layers, std::min(kNumLayers, antennas));
   spec.gsize = gsize;
   spec.reg = reg_for(20.0);

@@ -18,7 +18,6 @@ namespace {
 constexpr uint64_t kJobTimeout = 4000000;
 constexpr uint64_t kChainTimeout = 2000000;
 constexpr int64_t kIdleLimit = 64;
-constexpr uint64_t kAllAntennas = ~uint64_t(0) >> (64 - kNumAnt);
 constexpr uint32_t kJacobiBuilt = 1u << 26;
 constexpr int kModeBit = 3;
 constexpr int kNearSingularBit = 5;
@@ -32,27 +31,6 @@ bool start(Bench& bench, Host& host) {
   if (config & kJacobiBuilt) return true;
   bench.error("CONFIG[26] is clear, so the block has no Jacobi mode to test");
   return false;
-}
-
-// Antennas spread over every block, or gathered into a few
-uint64_t pick_mask(Rng& rng, int antennas) {
-  if (antennas >= kNumAnt) return kAllAntennas;
-  std::vector<int> pool;
-  if (chance(rng, 0.5)) {
-    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
-  } else {
-    std::vector<int> blocks;
-    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
-    std::shuffle(blocks.begin(), blocks.end(), rng);
-    blocks.resize(size_t(uniform_int(rng, (antennas + 15) / 16, kNumBlocks)));
-    for (int block : blocks) {
-      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
-    }
-  }
-  std::shuffle(pool.begin(), pool.end(), rng);
-  uint64_t mask = 0;
-  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[size_t(i)];
-  return mask;
 }
 
 uint32_t uniform_mods(int code) {
@@ -81,7 +59,7 @@ JobSpec shaped(Rng& rng, int antennas, int layers, int iterations, int gsize, in
   spec.iterations = iterations;
   spec.jacobi_weight = weight_of(rng, uniform_int(rng, 0, 3));
   spec.groups = groups;
-  spec.mask = pick_mask(rng, std::min(antennas, kNumAnt));
+  spec.mask = random_mask(rng, std::min(antennas, kNumAnt));
   spec.layers = std::min(layers, std::min(kNumLayers, antennas));
   spec.gsize = gsize;
   spec.mod = uint32_t(rng());
@@ -102,7 +80,7 @@ JobSpec random_spec(Rng& rng, int groups, int index, std::vector<int>* deck, int
   *weight_kind = (index + index / 4) % 4;
   spec.jacobi_weight = weight_of(rng, *weight_kind);
   const int antennas = chance(rng, 0.25) ? uniform_int(rng, 8, kNumAnt) : std::min(kAntennas[index % 5], kNumAnt);
-  spec.mask = pick_mask(rng, antennas);
+  spec.mask = random_mask(rng, antennas);
   if (deck->empty()) {
     for (int layers = 1; layers <= kNumLayers; ++layers) deck->push_back(layers);
     std::shuffle(deck->begin(), deck->end(), rng);

@@ -17,7 +17,6 @@ namespace {
 
 constexpr uint64_t kSequenceTimeout = 400000;
 constexpr int kDefaultSequences = 12;
-constexpr uint64_t kAllMask = ~uint64_t(0) >> (64 - kNumAnt);
 constexpr int kFirstForeignTag = 200;
 constexpr int kQueueDepth = 8;
 
@@ -202,30 +201,10 @@ uint64_t sequence_seed(uint64_t seed, int sequence) {
   return value;
 }
 
-uint64_t draw_mask(Rng& rng, int antennas) {
-  if (antennas >= kNumAnt) return kAllMask;
-  std::vector<int> pool;
-  if (chance(rng, 0.5)) {
-    for (int ant = 0; ant < kNumAnt; ++ant) pool.push_back(ant);
-  } else {
-    std::vector<int> blocks;
-    for (int block = 0; block < kNumBlocks; ++block) blocks.push_back(block);
-    std::shuffle(blocks.begin(), blocks.end(), rng);
-    blocks.resize(size_t(uniform_int(rng, (antennas + 15) / 16, kNumBlocks)));
-    for (int block : blocks) {
-      for (int lane = 0; lane < kLanes; ++lane) pool.push_back(16 * block + lane);
-    }
-  }
-  std::shuffle(pool.begin(), pool.end(), rng);
-  uint64_t mask = 0;
-  for (int i = 0; i < antennas; ++i) mask |= uint64_t(1) << pool[size_t(i)];
-  return mask;
-}
-
 JobSpec draw_spec(Rng& rng, bool small, bool jacobi = false) {
   JobSpec spec;
   const int antennas = small ? uniform_int(rng, 8, 16) : uniform_int(rng, 8, kNumAnt);
-  spec.mask = draw_mask(rng, antennas);
+  spec.mask = random_mask(rng, antennas);
   spec.layers = uniform_int(rng, 1, std::min(kNumLayers, antennas));
   spec.gsize = small ? 0 : uniform_int(rng, 0, 2);
   spec.groups = small ? 1 : (spec.gsize == 2 ? uniform_int(rng, 1, 2) : uniform_int(rng, 1, 4));
@@ -406,11 +385,11 @@ int make_refused(Rng& rng, Refusal refusal, uint32_t config, JobSpec* spec) {
       spec->llr_scale = 0;
       return hmd::kRsnRange;
     case Refusal::kFewAntennas:
-      spec->mask = draw_mask(rng, 7);
+      spec->mask = random_mask(rng, 7);
       spec->layers = 1;
       return hmd::kRsnFewAnt;
     case Refusal::kLayers:
-      spec->mask = draw_mask(rng, 8);
+      spec->mask = random_mask(rng, 8);
       spec->layers = 9;
       return hmd::kRsnLayers;
     default:
