@@ -376,8 +376,9 @@ disagreement or a check not yet run.
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups (one of 2,000 ends at +8.55 dB). No pass limit is set
   for its accuracy.
-- `.ci/run` on a clean clone took 12 minutes 14 seconds of wall time on 8
-  cores for 107 steps, against an aim of ten. The longest steps are the
+- `.ci/run` on a clean clone took 10 minutes 35 seconds of wall time on 8
+  cores for 107 steps (12 minutes 14 seconds in the run before), against an
+  aim of ten. The longest steps are the
   lint (226 seconds) and the full-size top-level build (218 seconds). A
   2-core machine has not been measured.
 - The downlink accuracy preset is 64x16 only, so the per-layer power at
