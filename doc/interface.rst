@@ -307,15 +307,28 @@ the RX port uplink jobs and the SYM port downlink jobs. Each port works
 through the admitted jobs that use it in queue order. The job a port is
 working on is its head. A job must be pushed before you send any of its beats.
 
+Each input port takes beats into a two-beat input buffer, and TREADY is a
+register that is high while the buffer has room. A beat is taken in the cycle
+TVALID and TREADY are both high. The rules below judge the beat at the front
+of the buffer, one beat a cycle, in the order the beats were taken. A beat is
+judged no earlier than the cycle after it is taken, and it waits at the front
+of the buffer while the rules hold it (no head, the CE limits below, or a
+full sample buffer). A beat leaves the buffer when it is accepted or dropped,
+and the port can take a new beat in the cycle after that, so a beat has
+always been judged before the cycle in which the port takes the second beat
+after it. Everything below that happens to a beat happens when it is judged,
+not when it is taken.
+
 A beat is judged in this order:
 
 1. If a discard window is open on the port and the beat's tag is the
    window's tag, or is not a live tag, the beat is dropped. A live tag is the
    tag of a queued job, or of an admitted job that uses the port and has
    neither finished on it nor ended. A beat with a live tag closes the window
-   and is not taken until the rules below have judged it.
-2. If the port has no head, TREADY is low until a job that uses the port is
-   admitted.
+   and stays at the front of the buffer until the rules below have judged it.
+2. If the port has no head, the beat waits at the front of the buffer until a
+   job that uses the port is admitted. The port goes on taking beats until
+   the buffer is full.
 3. If the beat's tag is not the head's tag, the head ends with status TAG and
    opens a discard window on this port, and the beat is judged again from
    step 1. This holds both before and after the head's first beat, so a job
@@ -335,15 +348,15 @@ when the port reaches the job, which is at once if the job is the port's head
 and otherwise when every earlier job has finished on that port, so that the
 earlier jobs' own beats cannot close it too soon. A port holds at most one
 window, and a new window replaces an older one. While a window is
-open TREADY stays high, even with no head, so leftover beats never block the
-port. WIN_STATUS shows the open windows, with a tag field of zero while its
+open the port drops beats at the front of the buffer even with no head, so
+leftover beats never block the port. WIN_STATUS shows the open windows, with a tag field of zero while its
 window is closed, and a write to WIN_CLOSE closes them up to 8 cycles after
 the slave accepts it, which can also close a window that opens in those 8
 cycles. A beat that a window drops can count as a stray beat
 (see Completion records and statistics).
 
 Two limits hold back the input ports. The CE port accepts the first beat of a
-group only while no earlier group is still accumulating its Gram matrix, and
+group, which waits at the front of its buffer until then, only while no earlier group is still accumulating its Gram matrix, and
 while the predicted time until the apply stage is free for that group,
 counting the apply work queued in the W slots and the weight build in
 progress with its own apply work at the element costs above, is at most 780
@@ -401,11 +414,11 @@ groups output   CMP_GROUPS[31:16]  groups whose last data beat was output
 port errors     CMP_ERRORS[15:0]   port errors found against the job by rules
                                    3 to 5 of the input port rules
 stray beats     CMP_ERRORS[31:16]  beats dropped by a discard window while
-                                   the job was the port's head and had taken
-                                   no beat on that port
+                                   the job was the port's head and had
+                                   accepted no beat on that port
 ==============  =================  ==========================================
 
-Each count is taken in the cycle its beat is accepted, and every counter stops
+Each count is taken in the cycle its beat is judged, and every counter stops
 with the end-of-job beat and saturates at its full-scale value (2^32 - 1 for
 CMP_CYCLES and CMP_SAT, 65535 for the 16-bit fields).
 
@@ -437,7 +450,8 @@ below and checks every other field exactly.
 
 - The job is admitted after the cycle of its push and no later than the first
   cycle in which the ports show it admitted. They show it by a beat of the job
-  accepted while no discard window is open on that port, an output beat of the
+  that left the input buffer while no discard window was open on that port
+  (shown by the port taking the second beat after it), an output beat of the
   job, a QUEUE_LEVEL or STATUS read that counts it out of the queue, or a later
   push that fitted in the queue only because the job had left it.
 - The error that ended the job surely counts. An error that another port
@@ -449,7 +463,10 @@ below and checks every other field exactly.
   head, which includes the cycles before its admission is shown and the 8
   cycles after it ends by an abort or another port's error. A beat that a
   window closed by WIN_CLOSE in the 8 cycles before would have dropped may or
-  may not have been dropped.
+  may not have been dropped. A beat that waited in the input buffer is judged
+  in some cycle from the one after it was taken to the one before the port
+  took the second beat after it, and the bounds above hold for any of those
+  cycles.
 
 Reset
 -----
@@ -460,8 +477,10 @@ queue, both banks, all job contexts, all discard windows, the completion
 FIFO, the sticky errors, IRQ_STATUS, IRQ_ENABLE, CTRL and every staging
 register, and discards every beat held inside the block. In the first cycle
 after ``rst_n`` returns high, AWREADY, WREADY and ARREADY are high and a
-register access is accepted. The stream inputs keep TREADY low until a job
-that uses them is admitted, so a beat offered in that cycle waits.
+register access is accepted. The stream inputs raise TREADY in the second
+cycle after reset, so a beat offered in the first cycle waits one cycle, and
+beats taken before a job that uses the port is admitted wait in the input
+buffer.
 
 Ordering of meeting requests
 ----------------------------
@@ -487,7 +506,7 @@ the same cycle                           the start of the cycle counts.
 Kill while the job's groups are only in  The job ends with its status and no
 ingest                                   data beats, and its windows open.
 Window close in the cycle a beat with    The beat is dropped and the window
-the window's tag arrives                 closes.
+the window's tag is judged               closes.
 Staging writes around a push             Writes take effect in the order the
                                          slave accepts them. A push uses the
                                          staging values written before it.
