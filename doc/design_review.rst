@@ -7,7 +7,10 @@ each fault they could show, the fix that is now part of the design, and the
 test or run that covers it. A case marked "not yet covered" has no test in the
 suite yet. C4 was found failing by its test and the estimate gate was fixed. K1 to K4
 came from a code review of the uplink as built, and J1 to J7 from a review of
-the Jacobi mode's arithmetic and apply loop before it was built.
+the Jacobi mode's arithmetic and apply loop before it was built. I1 to I6
+came from a review of the input buffer, which registers TREADY and judges a
+beat at the front of a two-beat buffer, made from the specification alone
+before the change was built.
 For C2, the demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it now holds the context too.
 
@@ -159,8 +162,8 @@ Cholesky had let go of it, so it now holds the context too.
        downlink job. The RX port has no head and drops TREADY, so the rest of
        the uplink samples block a single-threaded host for ever.
      - high
-     - An open window keeps TREADY high, even with no head, until a beat
-       with a live tag arrives or software closes it. A job must be pushed
+     - An open window drains the port's input buffer, even with no head,
+       until a beat with a live tag arrives or software closes it. A job must be pushed
        before its data is sent.
      - ``top_errors`` (corrupted sample tag with no further uplink job)
        and ``ingest``
@@ -273,3 +276,57 @@ Cholesky had let go of it, so it now holds the context too.
      - A killed group's slot is freed only through the per-slot count of
        elements in flight, decided at the point that increments it.
      - ``apply_out`` (abort in the issue cycle)
+   * - I1
+     - A WIN_CLOSE write overtakes a leftover beat that waits in the input
+       buffer. The leftover is judged with no window open and ends the next
+       job with TAG.
+     - high
+     - WIN_CLOSE acts 3 to 8 cycles after the write, and an open window
+       drains the buffer at one beat a cycle, so every beat taken up to the
+       write is judged with the window open.
+     - ``top_inbuf`` (WIN_CLOSE in the cycle of the last leftover and one
+       and two cycles after it, on each port)
+   * - I2
+     - A tag is pushed again while a leftover beat of the old job with that
+       tag waits in an input buffer, and the new job takes it as its own
+       first beat.
+     - high
+     - Covered by the I1 rule. A leftover taken before the WIN_CLOSE write is
+       dropped by the window, and no beat with the window's tag may follow
+       the write.
+     - ``top_inbuf`` (the tag pushed again as soon as the window shows
+       closed)
+   * - I3
+     - The cycle in which a buffered beat is judged had no upper bound, so
+       WIN_STATUS, the refusal of a window's tag and the statistics bounds
+       could not be decided.
+     - medium
+     - A beat is judged in the cycle after it is taken or after the beat
+       ahead of it leaves, and a held beat again in every cycle until it
+       leaves.
+     - ``top_inbuf`` (WIN_STATUS three cycles after a live beat) and the
+       statistics bounds of every top-level test
+   * - I4
+     - The CE limits or a full sample buffer could hold a leftover beat past
+       a WIN_CLOSE, so that it ends the next job.
+     - medium
+     - Step 1 comes before any hold. Only a beat that step 6 would accept is
+       held by the CE limits or the sample buffer.
+     - ``top_inbuf`` (leftovers while the CE limit holds, and an abort of an
+       RX job stalled on a full sample buffer)
+   * - I5
+     - The status of a job with errors on two ports, or an error and an
+       abort, could not be predicted from the ports.
+     - medium
+     - A port error is ordered by the cycle in which its beat is judged.
+       Where the ports do not order two events, either status is allowed.
+     - ``top_inbuf`` (errors on two ports at offsets of -3 to +3 cycles)
+       and ``top_mix``
+   * - I6
+     - A registered TREADY could still be high in the first cycle of reset,
+       and its value in the first cycle after reset was not defined.
+     - low
+     - TREADY is low throughout reset and in the first cycle after it, and
+       high from the second cycle while the buffer has room.
+     - ``top_reset`` and ``top_inbuf`` (reset with one and two beats in the
+       buffer)

@@ -282,7 +282,8 @@ it, and no stage holds any more of the job's work. Its tag stays in use until
 then, so a tag cannot be pushed again while one of its windows is still
 waiting to open.
 
-A job aborted while still queued is dead. It leaves the queue in its turn,
+A job aborted while still queued is dead. It never becomes a port's head,
+and its beats are dropped by its windows. It leaves the queue in its turn,
 takes a context but no bank, ends at once with status ABORT on every port it
 uses, opening its discard windows, and its end-of-job beat follows the
 previous job's on its output port. Until then its tag stays live.
@@ -307,25 +308,33 @@ the RX port uplink jobs and the SYM port downlink jobs. Each port works
 through the admitted jobs that use it in queue order. The job a port is
 working on is its head. A job must be pushed before you send any of its beats.
 
-Each input port takes beats into a two-beat input buffer, and TREADY is a
-register that is high while the buffer has room. A beat is taken in the cycle
-TVALID and TREADY are both high. The rules below judge the beat at the front
-of the buffer, one beat a cycle, in the order the beats were taken. A beat is
-judged no earlier than the cycle after it is taken, and it waits at the front
-of the buffer while the rules hold it (no head, the CE limits below, or a
-full sample buffer). A beat leaves the buffer when it is accepted or dropped,
-and the port can take a new beat in the cycle after that, so a beat has
-always been judged before the cycle in which the port takes the second beat
-after it. Everything below that happens to a beat happens when it is judged,
-not when it is taken.
+Each input port takes beats into a two-beat input buffer. A beat is taken in
+the cycle TVALID and TREADY are both high. TREADY comes from a register: it is
+high in a cycle when rst_n is high and the buffer held at most one beat at the
+end of the previous cycle, in which rst_n was also high. It is therefore low
+throughout reset and in the first cycle after it.
+
+The rules below judge the beat at the front of the buffer. A beat reaches the
+front in the cycle after it is taken or in the cycle after the beat ahead of
+it leaves, whichever is later, and it is judged in that cycle. A beat leaves
+the buffer in the cycle it is accepted or dropped. A beat that the rules hold
+stays at the front and is judged again from step 1 in every cycle until it
+leaves. Only two things hold a beat: a missing head (step 2), and, for a beat
+that step 6 would accept, the CE limits described below or a data path behind
+the port that is not ready (a full sample buffer, for one). Step 1 comes
+before any hold, so an open window drains the buffer at one beat a cycle, and
+steps 3 to 5 act on a beat at once. Throughout this specification, what
+happens to an input beat (a drop, an acceptance, a port error, a window close,
+a count) happens in the cycle in which it is judged, not in the cycle in which
+it is taken.
 
 A beat is judged in this order:
 
 1. If a discard window is open on the port and the beat's tag is the
    window's tag, or is not a live tag, the beat is dropped. A live tag is the
    tag of a queued job, or of an admitted job that uses the port and has
-   neither finished on it nor ended. A beat with a live tag closes the window
-   and stays at the front of the buffer until the rules below have judged it.
+   neither finished on it nor ended. A beat with a live tag closes the window,
+   and the rules below judge it in the same cycle.
 2. If the port has no head, the beat waits at the front of the buffer until a
    job that uses the port is admitted. The port goes on taking beats until
    the buffer is full.
@@ -347,41 +356,48 @@ with its tag on every port that it uses and has not finished. The window opens
 when the port reaches the job, which is at once if the job is the port's head
 and otherwise when every earlier job has finished on that port, so that the
 earlier jobs' own beats cannot close it too soon. A port holds at most one
-window, and a new window replaces an older one. While a window is
-open the port drops beats at the front of the buffer even with no head, so
-leftover beats never block the port. WIN_STATUS shows the open windows, with a tag field of zero while its
-window is closed, and a write to WIN_CLOSE closes them up to 8 cycles after
-the slave accepts it, which can also close a window that opens in those 8
-cycles. A beat that a window drops can count as a stray beat
-(see Completion records and statistics).
+window, and a new window replaces an older one. While a window is open the
+port drops beats at the front of the buffer even with no head, so leftover
+beats never block the port. WIN_STATUS shows the open windows, with a tag
+field of zero while its window is closed. A write to WIN_CLOSE closes the
+selected windows in one of the cycles from 3 to 8 after the slave accepts it,
+which can also close a window that opens in those cycles. Because an open
+window drains the buffer at one beat a cycle, every beat that the port took up
+to the cycle in which the slave accepted the write is judged while the window
+is still open. You can therefore write WIN_CLOSE as soon as the port has taken
+the last leftover beat, and you must send no beat with the window's tag after
+the write. A beat that a window drops can count as a stray beat (see
+Completion records and statistics).
 
-Two limits hold back the input ports. The CE port accepts the first beat of a
-group, which waits at the front of its buffer until then, only while no earlier group is still accumulating its Gram matrix, and
-while the predicted time until the apply stage is free for that group,
-counting the apply work queued in the W slots and the weight build in
-progress with its own apply work at the element costs above, is at most 780
-cycles. This keeps every group within the
-latency target under load while still letting one group's weights be built
-ahead. The sample buffer holds 1,344 beats, so you must offer a group's
-channel estimates no later than 1,344 sample beats into that group, or the RX
-port stalls waiting for estimates that never come.
+Two limits hold back the input ports. The CE port holds a beat that step 6
+would accept as the first beat of the head's next group while an earlier group
+is still accumulating its Gram matrix, or while the predicted time until the
+apply stage is free for that group, counting the apply work queued in the W
+slots and the weight build in progress with its own apply work at the element
+costs above, is above 780 cycles. This keeps every group within the latency
+target under load while still letting one group's weights be built ahead. The
+RX and SYM ports hold a beat that step 6 would accept while the sample buffer
+is full. The sample buffer holds 1,344 beats, so you must offer a group's
+channel estimates before the RX port has taken 1,344 beats of that group, or
+the RX port stalls waiting for estimates that never come.
 
 Abort and kill
 --------------
 
 A write to ABORT with a tag marks a queued job with that tag dead, or kills an
 admitted job with that tag whose end-of-job beat has not been presented. An
-abort of a tag that matches neither is ignored. A kill, a port error or a
-dead job all have the same effect on the outputs: the job's output is a
-prefix of whole resource elements of its normal output, possibly empty and
-possibly complete, followed by its end-of-job beat with the status. The data
-beats that do appear are exactly those of the normal output. The first event
-that ends a job sets its status, and ABORT wins over a port error in the same
-cycle. Errors on two ports in the same cycle report the lower-numbered port
-(CE, then RX, then SYM). An abort reaches the job's ports up to 8 cycles after
-the slave accepts the ABORT write, and a port error found on one port reaches
-the job's other ports up to 8 cycles after the beat. Until then those ports go
-on judging the job's beats. Other jobs are never affected.
+abort of a tag that matches neither is ignored. A kill, a port error or a dead
+job all have the same effect on the outputs: the job's output is a prefix of
+whole resource elements of its normal output, possibly empty and possibly
+complete, followed by its end-of-job beat with the status. The data beats that
+do appear are exactly those of the normal output. The first event that ends a
+job sets its status, and ABORT wins over a port error in the same cycle.
+Errors on two ports in the same cycle report the lower-numbered port (CE, then
+RX, then SYM) when both beats are judged in the same cycle. An abort reaches
+the job's ports up to 8 cycles after the slave accepts the ABORT write, and a
+port error found on one port reaches the job's other ports up to 8 cycles
+after the cycle in which the beat is judged. Until then those ports go on
+judging the job's beats. Other jobs are never affected.
 
 Completion records and statistics
 ---------------------------------
@@ -418,7 +434,9 @@ stray beats     CMP_ERRORS[31:16]  beats dropped by a discard window while
                                    accepted no beat on that port
 ==============  =================  ==========================================
 
-Each count is taken in the cycle its beat is judged, and every counter stops
+Port errors and stray beats are counted in the cycle their input beat is
+judged, and the saturated and group counts in the cycle their output beat is
+accepted. Every counter stops
 with the end-of-job beat and saturates at its full-scale value (2^32 - 1 for
 CMP_CYCLES and CMP_SAT, 65535 for the 16-bit fields).
 
@@ -439,8 +457,9 @@ port finds in that time is counted as well. A job therefore counts at most one
 error per port it uses.
 
 A job becomes a port's head once it has been admitted and every earlier job
-that uses the port has finished or ended there. It stops being the head when
-the port accepts its first beat or when it ends. A beat dropped by rules 4 and
+that uses the port has finished or ended there. It collects stray beats until
+the port accepts its first beat or until it ends, and it stays the port's head
+until it finishes or ends there. A beat dropped by rules 4 and
 5 is not a stray beat, and a dead job counts none.
 
 The cycle a job is admitted, and the cycle an abort, another port's error or a
@@ -450,8 +469,10 @@ below and checks every other field exactly.
 
 - The job is admitted after the cycle of its push and no later than the first
   cycle in which the ports show it admitted. They show it by a beat of the job
-  that left the input buffer while no discard window was open on that port
-  (shown by the port taking the second beat after it), an output beat of the
+  that left the input buffer before the job ended (shown by the port taking
+  the second beat after it, or by TREADY rising after the buffer was full),
+  because a beat of a job that has not ended is never dropped by a window, an
+  output beat of the
   job, a QUEUE_LEVEL or STATUS read that counts it out of the queue, or a later
   push that fitted in the queue only because the job had left it.
 - The error that ended the job surely counts. An error that another port
@@ -463,10 +484,14 @@ below and checks every other field exactly.
   head, which includes the cycles before its admission is shown and the 8
   cycles after it ends by an abort or another port's error. A beat that a
   window closed by WIN_CLOSE in the 8 cycles before would have dropped may or
-  may not have been dropped. A beat that waited in the input buffer is judged
-  in some cycle from the one after it was taken to the one before the port
-  took the second beat after it, and the bounds above hold for any of those
-  cycles.
+  may not have been dropped. The cycle in which a beat is judged follows from
+  the handshakes, as the input port rules give it, except while a beat is
+  held. A held beat is judged in every cycle until it leaves, so the bounds
+  above hold for each of those cycles.
+- The status is that of the first event that ends the job. A port error is
+  ordered by the cycle in which its beat is judged. Where two events cannot
+  be ordered from what the ports show, or an error falls within 8 cycles of
+  an ABORT write, either status is allowed.
 
 Reset
 -----
