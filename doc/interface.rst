@@ -496,6 +496,7 @@ below and checks every other field exactly.
 Reset
 -----
 
+A reset of one cycle is enough, and a longer one has the same effect.
 While ``rst_n`` is low, every ready and valid output of the block is low,
 ``irq`` is low, and no transfer is accepted on any port. Reset clears the
 queue, both banks, all job contexts, all discard windows, the completion
