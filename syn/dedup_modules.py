@@ -92,6 +92,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--map", help="write instance-module to merged-module map here")
     parser.add_argument("--units", help="write the instances of the top and their modules here")
+    parser.add_argument("--tree", help="write each merged module and the modules it instantiates here")
     args = parser.parse_args()
 
     header, prefixes, modules = read_modules(args.input)
@@ -173,6 +174,18 @@ def main():
                 if match and match.group(2) in final:
                     instance = match.group(3).strip().lstrip("\\")
                     out.write(f"{instance} {final[match.group(2)].lstrip(chr(92))}\n")
+
+    if args.tree:
+        with open(args.tree, "w") as out:
+            for name in kept:
+                used = Counter()
+                for line in modules[name]:
+                    match = CELL_RE.match(line)
+                    if match and match.group(2) in final:
+                        used[final[match.group(2)].lstrip(chr(92))] += 1
+                row = [final[name].lstrip(chr(92))]
+                row += [f"{child}:{count}" for child, count in sorted(used.items())]
+                out.write(" ".join(row) + "\n")
 
     print(f"[synth] {len(order)} module instances merged into {len(kept)} modules")
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize the top level with its hierarchy kept and time it with OpenSTA."""
+"""Synthesize the top level module by module and time it with OpenSTA."""
 
 import argparse
 import json
@@ -7,61 +7,20 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (-?[\d.]+) ps")
 STA_BYTES_PER_CELL = 3300
+GB = 2**30
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
+SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (none|-?[\d.]+)")
+HOLD_RE = re.compile(r"^\[synth (\S+)\] worst hold slack (none|-?[\d.]+)")
+FAIL_RE = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)")
 
 
 def log(message):
     print(f"[synth] {message}", flush=True)
-
-
-class Step:
-    """One tool run, with its wall time, peak memory and outcome."""
-
-    def __init__(self, name, command, out_dir, env=None, timeout=None, stdout=None):
-        self.name = name
-        self.command = command
-        self.out_dir = out_dir
-        self.env = env
-        self.timeout = timeout
-        self.stdout = stdout
-        self.seconds = 0.0
-        self.peak_kb = 0
-        self.status = "not run"
-
-    def run(self):
-        time_file = os.path.join(self.out_dir, f"{self.name}.time")
-        command = ["/usr/bin/time", "-v", "-o", time_file] + self.command
-        environment = dict(os.environ)
-        environment.update(self.env or {})
-        start = time.monotonic()
-        output = open(self.stdout, "w") if self.stdout else subprocess.DEVNULL
-        try:
-            result = subprocess.run(command, env=environment, stdout=output,
-                                    stderr=subprocess.STDOUT, timeout=self.timeout,
-                                    start_new_session=True)
-            self.status = "ok" if result.returncode == 0 else f"failed ({result.returncode})"
-        except subprocess.TimeoutExpired:
-            self.status = "not finished"
-        finally:
-            if self.stdout:
-                output.close()
-        self.seconds = time.monotonic() - start
-        if os.path.exists(time_file):
-            with open(time_file) as handle:
-                match = RSS_RE.search(handle.read())
-            if match:
-                self.peak_kb = int(match.group(1))
-        return self.status == "ok"
-
-    def summary(self):
-        return (f"{self.name}: {self.status} in {format_time(self.seconds)}, "
-                f"peak {self.peak_kb / 1048576:.2f} GB")
 
 
 def format_time(seconds):
@@ -69,42 +28,182 @@ def format_time(seconds):
     return f"{minutes} min {seconds:02d} s"
 
 
-def read_slacks(path):
-    # Worst slack of the design and of each owner of endpoints
-    design_slack = None
+def group_rss(pgid):
+    # Resident memory of every process in one session, in bytes
+    total = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            if int(fields[2]) == pgid:
+                total += int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, IndexError, ValueError):
+            continue
+    return total
+
+
+class Step:
+    """One tool run, with its wall time, peak memory and outcome."""
+
+    def __init__(self, name, command, out_dir, env=None, timeout=None, log_file=None,
+                 estimate=0.5 * GB, priority=0):
+        self.name = name
+        self.command = command
+        self.out_dir = out_dir
+        self.env = env or {}
+        self.timeout = timeout
+        self.log_file = log_file
+        self.estimate = estimate
+        self.priority = priority
+        self.seconds = 0.0
+        self.peak_kb = 0
+        self.status = "not run"
+        self.process = None
+        self.start = None
+
+    def launch(self):
+        os.makedirs(self.out_dir, exist_ok=True)
+        time_file = os.path.join(self.out_dir, f"{self.name}.time")
+        environment = dict(os.environ, TMPDIR="/tmp", TERM="xterm")
+        environment.update(self.env)
+        output = open(self.log_file, "w") if self.log_file else subprocess.DEVNULL
+        self.start = time.monotonic()
+        self.process = subprocess.Popen(["/usr/bin/time", "-v", "-o", time_file] + self.command,
+                                        env=environment, stdout=output,
+                                        stderr=subprocess.STDOUT, start_new_session=True)
+        if self.log_file:
+            output.close()
+
+    def poll(self):
+        # True once the run has ended
+        code = self.process.poll()
+        elapsed = time.monotonic() - self.start
+        if code is None and self.timeout and elapsed > self.timeout:
+            os.killpg(self.process.pid, 9)
+            self.process.wait()
+            code = "timeout"
+        if code is None:
+            return False
+        self.seconds = elapsed
+        self.status = "ok" if code == 0 else ("not finished" if code == "timeout"
+                                              else f"failed ({code})")
+        time_file = os.path.join(self.out_dir, f"{self.name}.time")
+        if os.path.exists(time_file):
+            with open(time_file) as handle:
+                match = RSS_RE.search(handle.read())
+            if match:
+                self.peak_kb = int(match.group(1))
+        return True
+
+    def summary(self):
+        return (f"{self.name}: {self.status} in {format_time(self.seconds)}, "
+                f"peak {self.peak_kb / 1048576:.2f} GB")
+
+
+class Pool:
+    """Runs steps side by side within a number of jobs and a memory budget."""
+
+    def __init__(self, jobs, budget):
+        self.jobs = jobs
+        self.budget = budget
+        self.peak = 0
+
+    def run(self, steps):
+        pending = sorted(steps, key=lambda step: -step.priority)
+        running = []
+        while pending or running:
+            # Count a run at its estimate until it has grown past it
+            used = sum(max(step.estimate, group_rss(step.process.pid)) for step in running)
+            self.peak = max(self.peak, sum(group_rss(step.process.pid) for step in running))
+            while pending and len(running) < self.jobs:
+                step = pending[0]
+                if running and used + step.estimate > self.budget:
+                    break
+                pending.pop(0)
+                step.launch()
+                running.append(step)
+                used += step.estimate
+                log(f"{step.name} started, {len(running)} running, "
+                    f"{len(pending)} waiting, about {used / GB:.1f} GB in use")
+            for step in list(running):
+                if step.poll():
+                    running.remove(step)
+                    log(step.summary())
+            time.sleep(2)
+        return all(step.status == "ok" for step in steps)
+
+
+def read_tree(path):
+    # Module -> {child module: number of instances}, leaves first
+    tree = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            tree[words[0]] = {}
+            for word in words[1:]:
+                child, count = word.rsplit(":", 1)
+                tree[words[0]][child] = int(count)
+    return tree
+
+
+def subtree(tree, root, stop=()):
+    # Modules under root, each once, leaves first, not entering stop
+    order = []
+
+    def visit(name):
+        if name in order:
+            return
+        for child in tree[name]:
+            if child not in stop:
+                visit(child)
+        order.append(name)
+
+    visit(root)
+    return order
+
+
+def read_sta(path):
+    # Setup slack of the design and of each owner, and the hold slack
+    design = hold = None
     owners = {}
     if not os.path.exists(path):
-        return design_slack, owners
+        return design, owners, hold
     with open(path) as handle:
         for line in handle:
             match = SLACK_RE.match(line)
-            if not match:
-                continue
-            if match.group(2) is None:
-                design_slack = float(match.group(3))
-            else:
-                owners[match.group(2)] = float(match.group(3))
-    return design_slack, owners
-
-
-def cell_counts(stat_path):
-    with open(stat_path) as handle:
-        text = handle.read()
-    # The statistics are preceded by the tee'd log header in some versions
-    data = json.loads(text[text.index("{"):])
-    counts = {}
-    for name, module in data["modules"].items():
-        counts[name.lstrip("\\")] = int(module["num_cells"]["count"])
-    counts["design"] = int(data["design"]["num_cells"]["count"])
-    return counts
+            if match:
+                value = "none" if match.group(3) == "none" else float(match.group(3))
+                if match.group(2) is None:
+                    design = value
+                else:
+                    owners[match.group(2)] = value
+            match = HOLD_RE.match(line)
+            if match and match.group(2) != "none":
+                hold = float(match.group(2))
+    return design, owners, hold
 
 
 def slack_text(value, status="ok"):
     if status != "ok":
         return status
     if value is None:
-        return "no timed path"
+        return "missing"
+    if value == "none":
+        return "no path"
     return f"{value:+,.1f} ps"
+
+
+def numeric(value):
+    return value if isinstance(value, float) else None
+
+
+def write_netlist(path, out, modules):
+    with open(path, "w") as netlist:
+        for module in modules:
+            with open(f"{out}/modules/{module}/netlist.v") as handle:
+                netlist.write(handle.read())
 
 
 def main():
@@ -122,167 +221,272 @@ def main():
     parser.add_argument("--sdc", required=True)
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--sta", default="sta")
-    parser.add_argument("--sta-timeout", type=float, default=3600.0)
-    parser.add_argument("--unit-timeout", type=float, default=1800.0)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--sta-memory", type=float, default=16.0,
-                        help="largest OpenSTA run allowed for the whole top, in GB")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--memory", type=float, default=9.0,
+                        help="memory for all runs together, in GB")
+    parser.add_argument("--timeout", type=float, default=7200.0,
+                        help="longest single run, in seconds")
+    parser.add_argument("--model-cells", type=int, default=100000,
+                        help="a unit of the top at or above this size is timed alone and "
+                             "modelled when the top is too large to time whole")
+    parser.add_argument("--booth", default="auto", choices=["auto", "on", "off"])
+    parser.add_argument("--only", default="",
+                        help="synthesize and time alone only these merged modules")
     args = parser.parse_args()
 
     out = args.out
     os.makedirs(out, exist_ok=True)
-    steps = []
-    failed = []
     wall_start = time.monotonic()
+    pool = Pool(args.jobs, args.memory * GB)
+    steps = []
+
+    def run_one(step):
+        steps.append(step)
+        pool.run([step])
+        if step.status != "ok":
+            log(f"FAIL {step.summary()}, see {step.log_file}")
+            sys.exit(1)
 
     # Elaborate with one module per instance
     log(f"elaborating {args.top} {args.params}".rstrip())
     read = (f"read_slang --std 1364-2005 -I {args.incdir} --top {args.top} {args.params} "
             f"--keep-hierarchy {args.files}; hierarchy -top {args.top}; "
             f"write_rtlil {out}/elaborated.il")
-    step = Step("elaborate", [args.yosys, "-q", "-l", f"{out}/elaborate.log", "-p", read], out)
-    steps.append(step)
-    if not step.run():
-        log(step.summary() + f", see {out}/elaborate.log")
-        sys.exit(1)
-    log(step.summary())
+    run_one(Step("elaborate", [args.yosys, "-q", "-l", f"{out}/elaborate.log", "-p", read],
+                 out, log_file=f"{out}/elaborate.out", estimate=2 * GB))
 
     # Merge identical modules
-    step = Step("merge", [sys.executable, os.path.join(HERE, "dedup_modules.py"),
-                          f"{out}/elaborated.il", f"{out}/merged.il", "--top", args.top,
-                          "--map", f"{out}/modules.map", "--units", f"{out}/units.txt"],
-                out, stdout=f"{out}/merge.log")
-    steps.append(step)
-    if not step.run():
-        log(step.summary() + f", see {out}/merge.log")
-        sys.exit(1)
+    run_one(Step("merge", [sys.executable, os.path.join(HERE, "dedup_modules.py"),
+                           f"{out}/elaborated.il", f"{out}/merged.il", "--top", args.top,
+                           "--map", f"{out}/modules.map", "--units", f"{out}/units.txt",
+                           "--tree", f"{out}/tree.txt"],
+                 out, log_file=f"{out}/merge.log"))
     with open(f"{out}/merge.log") as handle:
         log(handle.read().strip().replace("[synth] ", ""))
+    tree = read_tree(f"{out}/tree.txt")
     units = []
     with open(f"{out}/units.txt") as handle:
         for line in handle:
             instance, module = line.split()
             units.append((instance, module))
+    modules = subtree(tree, args.top)
+    if args.only:
+        modules = args.only.split()
 
-    # Synthesize every module once
-    log(f"synthesizing, log in {out}/yosys.log")
-    environment = {"SYN_TOP": args.top, "SYN_OUT": out, "SYN_LIBS": args.libs,
-                   "SYN_RAM_LIBS": args.ram_libs, "SYN_RAM_MAX_BITS": str(args.ram_max_bits),
-                   "SYN_PYTHON": sys.executable}
-    step = Step("synthesize", [args.yosys, "-q", "-l", f"{out}/yosys.log", "-c",
-                               os.path.join(HERE, "synth.tcl")], out, env=environment)
-    steps.append(step)
-    if not step.run():
-        log(step.summary() + f", see {out}/yosys.log")
-        sys.exit(1)
-    log(step.summary())
-    if os.path.exists(f"{out}/ram_macros.txt"):
-        with open(f"{out}/ram_macros.txt") as handle:
-            for line in handle:
-                log("RAM " + line.strip())
-    counts = cell_counts(f"{out}/stat.json")
-    log(f"{counts['design']:,} cells in {args.top}")
+    # Estimate each module's run from the size of its RTLIL
+    size = {name: 0 for name in tree}
+    current = None
+    with open(f"{out}/merged.il") as handle:
+        for line in handle:
+            if line.startswith("module "):
+                current = line.split()[1].lstrip("\\")
+            elif current and line.lstrip().startswith("cell "):
+                size[current] += 1
 
-    # Time the top level
-    # OpenSTA holds the whole instance tree, at about 3.3 kB a cell on this
-    # netlist, so the top is timed whole only when that fits the memory
-    # allowed for it. The units are timed on their own in any case.
-    sta_environment = {"SYN_NETLIST": f"{out}/netlist.v",
-                       "SYN_LIBS": f"{args.libs} {args.ram_libs}".strip(),
-                       "SYN_SDC": args.sdc}
-    top_dir = os.path.join(out, args.top)
-    os.makedirs(top_dir, exist_ok=True)
-    estimate_gb = counts["design"] * STA_BYTES_PER_CELL / 2**30
-    environment = dict(sta_environment, SYN_DESIGN=args.top, SYN_OUT=top_dir,
-                       SYN_INSTANCES=" ".join(instance for instance, _ in units))
-    top_step = Step(f"sta_{args.top}",
-                    [args.sta, "-no_init", "-no_splash", "-exit",
-                     os.path.join(HERE, "sta_synth.tcl")],
-                    top_dir, env=environment, timeout=args.sta_timeout,
-                    stdout=f"{top_dir}/sta.log")
-    if estimate_gb > args.sta_memory:
-        top_step.status = f"not timed whole (about {estimate_gb:.0f} GB)"
-        log(f"{args.top} not timed whole: OpenSTA would need about {estimate_gb:.1f} GB, "
-            f"more than the {args.sta_memory:g} GB allowed (SYNTH_STA_GB)")
-    else:
-        log(f"timing {args.top}, about {estimate_gb:.1f} GB, log in {top_dir}/sta.log")
-        steps.append(top_step)
-        top_step.run()
-        log(top_step.summary())
-    top_slack, in_context = read_slacks(f"{top_dir}/sta.log")
-    if top_step.status == "ok" and top_slack is None:
-        top_step.status = "no result"
-
-    # Time every unit on its own with the port budgets
-    unit_steps = {}
-    for instance, module in units:
-        if module in unit_steps:
-            continue
-        unit_dir = os.path.join(out, module)
-        os.makedirs(unit_dir, exist_ok=True)
-        environment = dict(sta_environment, SYN_DESIGN=module, SYN_OUT=unit_dir,
-                           SYN_INSTANCES="")
-        unit_steps[module] = Step(f"sta_{module}",
-                                  [args.sta, "-no_init", "-no_splash", "-exit",
-                                   os.path.join(HERE, "sta_synth.tcl")],
-                                  unit_dir, env=environment, timeout=args.unit_timeout,
-                                  stdout=f"{unit_dir}/sta.log")
-    log(f"timing {len(units)} units, {args.jobs} at a time")
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda step: step.run(), unit_steps.values()))
-    unit_slacks = {}
-    modules = []
-    for instance, module in units:
-        if module not in modules:
-            modules.append(module)
-    instances_of = {module: [i for i, m in units if m == module] for module in modules}
+    # Synthesize every module in its own run
+    log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
+        f"{args.memory:g} GB")
+    synth_steps = []
     for module in modules:
-        instance = instances_of[module][0]
-        step = unit_steps[module]
-        steps.append(step)
-        slack, _ = read_slacks(f"{out}/{module}/sta.log")
-        if step.status == "ok" and slack is None:
-            step.status = "no result"
-        unit_slacks[module] = slack
-        log(f"{module}: {counts.get(module, 0):,} cells, alone "
-            f"{slack_text(slack, step.status)}, at the top "
-            f"{slack_text(in_context.get(instance), top_step.status)}")
+        module_dir = f"{out}/modules/{module}"
+        environment = {"SYN_MODULE": module, "SYN_CHILDREN": " ".join(tree[module]),
+                       "SYN_DESIGN": f"{out}/merged.il", "SYN_OUT": module_dir,
+                       "SYN_LIBS": args.libs, "SYN_RAM_LIBS": args.ram_libs,
+                       "SYN_RAM_MAX_BITS": str(args.ram_max_bits),
+                       "SYN_PYTHON": sys.executable, "SYN_BOOTH": args.booth}
+        synth_steps.append(Step(f"synth_{module}",
+                                [args.yosys, "-q", "-l", f"{module_dir}/yosys.log", "-c",
+                                 os.path.join(HERE, "synth.tcl")],
+                                module_dir, env=environment, timeout=args.timeout,
+                                log_file=f"{module_dir}/yosys.out",
+                                estimate=(0.4 + size[module] / 8000) * GB,
+                                priority=size[module]))
+    steps += synth_steps
+    if not pool.run(synth_steps):
+        for step in synth_steps:
+            if step.status != "ok":
+                log(f"FAIL {step.summary()}, see {step.out_dir}/yosys.log")
+        sys.exit(1)
+    log(f"synthesis done after {format_time(time.monotonic() - wall_start)}")
+
+    # Count cells and area per module, then through the hierarchy
+    own_cells, own_area, macros = {}, {}, {}
+    for module in modules:
+        with open(f"{out}/modules/{module}/stat.json") as handle:
+            data = json.load(handle)
+        stat = data["modules"]["\\" + module]
+        by_type = stat["num_cells_by_type"]
+        own_cells[module] = stat["num_cells"] - sum(by_type.get(c, 0) for c in tree[module])
+        own_area[module] = stat["area"]
+        macros[module] = sum(count for cell, count in by_type.items()
+                             if cell.startswith("fake"))
+        ram_table = f"{out}/modules/{module}/ram_macros.txt"
+        if os.path.exists(ram_table):
+            with open(ram_table) as handle:
+                for line in handle:
+                    log("RAM " + line.strip())
+    total_cells, total_area, total_macros = {}, {}, {}
+    for module in subtree(tree, args.top) if not args.only else modules:
+        total_cells[module] = own_cells[module] + sum(
+            count * total_cells[child] for child, count in tree[module].items())
+        total_area[module] = own_area[module] + sum(
+            count * total_area[child] for child, count in tree[module].items())
+        total_macros[module] = macros[module] + sum(
+            count * total_macros[child] for child, count in tree[module].items())
+
+    # Time modules alone
+    sta_libs = f"{args.libs} {args.ram_libs}".strip()
+    if args.only:
+        sta_steps = []
+        for module in modules:
+            unit_dir = f"{out}/{module}"
+            os.makedirs(unit_dir, exist_ok=True)
+            write_netlist(f"{unit_dir}/netlist.v", out, [module])
+            sta_steps.append(Step(f"sta_{module}", [args.sta, "-no_init", "-no_splash", "-exit",
+                                                    os.path.join(HERE, "sta_synth.tcl")],
+                                  unit_dir, env={"SYN_DESIGN": module, "SYN_OUT": unit_dir,
+                                                 "SYN_NETLIST": f"{unit_dir}/netlist.v",
+                                                 "SYN_LIBS": sta_libs, "SYN_SDC": args.sdc},
+                                  log_file=f"{unit_dir}/sta.log", timeout=args.timeout))
+        pool.run(sta_steps)
+        lines = ["| Module | Booth | Cells | Area (um2) | Worst setup slack |",
+                 "|---|---|---:|---:|---:|"]
+        for module, step in zip(modules, sta_steps):
+            slack, _, _ = read_sta(step.log_file)
+            lines.append(f"| `{module}` | {args.booth} | {own_cells[module]:,} | "
+                         f"{own_area[module]:,.1f} | {slack_text(slack, step.status)} |")
+        with open(f"{out}/summary.md", "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        print("\n".join(lines), flush=True)
+        sys.exit(0 if all(step.status == "ok" for step in sta_steps) else 1)
+
+    # Link the module netlists
+    write_netlist(f"{out}/netlist.v", out, subtree(tree, args.top))
+    design_cells = total_cells[args.top]
+    log(f"{design_cells:,} cells and {total_macros[args.top]} macros in {args.top}, "
+        f"area {total_area[args.top]:,.1f} um2")
+
+    # Choose how to time the top
+    # OpenSTA needs about 3.3 kB a cell. A top that does not fit the memory
+    # budget is timed with a Liberty model of each large unit, written by
+    # OpenSTA from the unit timed alone.
+    estimate = design_cells * STA_BYTES_PER_CELL
+    modelled = []
+    if estimate > args.memory * GB:
+        modelled = sorted({module for _, module in units
+                           if total_cells[module] >= args.model_cells})
+    if modelled:
+        method = ("timed with OpenSTA with Liberty timing models (write_timing_model) of "
+                  + ", ".join(f"`{module}`" for module in modelled)
+                  + ", each timed alone for the paths inside it, so that every path "
+                  "between units is timed in context")
+    else:
+        method = "timed whole with OpenSTA"
+    log(f"{args.top} is {method}")
+
+    model_steps = {}
+    for module in modelled:
+        unit_dir = f"{out}/{module}"
+        os.makedirs(unit_dir, exist_ok=True)
+        write_netlist(f"{unit_dir}/netlist.v", out, subtree(tree, module))
+        model_steps[module] = Step(
+            f"sta_{module}", [args.sta, "-no_init", "-no_splash", "-exit",
+                              os.path.join(HERE, "sta_synth.tcl")],
+            unit_dir, env={"SYN_DESIGN": module, "SYN_OUT": unit_dir,
+                           "SYN_NETLIST": f"{unit_dir}/netlist.v", "SYN_LIBS": sta_libs,
+                           "SYN_SDC": args.sdc, "SYN_MODEL": f"{unit_dir}/{module}.lib"},
+            log_file=f"{unit_dir}/sta.log", timeout=args.timeout,
+            estimate=total_cells[module] * STA_BYTES_PER_CELL + 0.5 * GB,
+            priority=total_cells[module])
+    steps += model_steps.values()
+    if model_steps and not pool.run(list(model_steps.values())):
+        for step in model_steps.values():
+            if step.status != "ok":
+                log(f"FAIL {step.summary()}, see {step.log_file}")
+
+    top_dir = f"{out}/{args.top}"
+    os.makedirs(top_dir, exist_ok=True)
+    write_netlist(f"{top_dir}/netlist.v", out, subtree(tree, args.top, stop=modelled))
+    flat_cells = design_cells - sum(total_cells[m] * sum(1 for _, u in units if u == m)
+                                    for m in modelled)
+    top_step = Step(
+        f"sta_{args.top}", [args.sta, "-no_init", "-no_splash", "-exit",
+                            os.path.join(HERE, "sta_synth.tcl")],
+        top_dir, env={"SYN_DESIGN": args.top, "SYN_OUT": top_dir,
+                      "SYN_NETLIST": f"{top_dir}/netlist.v", "SYN_LIBS": sta_libs,
+                      "SYN_SDC": args.sdc,
+                      "SYN_MODELS": " ".join(f"{out}/{m}/{m}.lib" for m in modelled),
+                      "SYN_INSTANCES": " ".join(instance for instance, _ in units)},
+        log_file=f"{top_dir}/sta.log", timeout=args.timeout,
+        estimate=flat_cells * STA_BYTES_PER_CELL + 0.5 * GB)
+    steps.append(top_step)
+    if all(step.status == "ok" for step in model_steps.values()):
+        pool.run([top_step])
+    else:
+        top_step.status = "not run (a unit model is missing)"
+    top_slack, in_context, top_hold = read_sta(top_step.log_file)
 
     # Table
-    wall = time.monotonic() - wall_start
-    peak = max(step.peak_kb for step in steps)
-    lines = [
-        f"| Unit | Cells | Worst setup slack alone | Worst setup slack in {args.top} |",
-        "|---|---:|---:|---:|",
-    ]
-    for module in modules:
-        step, slack = unit_steps[module], unit_slacks[module]
-        found = [in_context[i] for i in instances_of[module] if i in in_context]
-        worst = min(found) if found else None
-        number = len(instances_of[module])
-        name = f"`{module}`" + (f" x{number}" if number > 1 else "")
-        lines.append(f"| {name} | {number * counts.get(module, 0):,} | "
-                     f"{slack_text(slack, step.status)} | "
-                     f"{slack_text(worst, top_step.status)} |")
-        if step.status != "ok" or slack is None or slack < 0:
+    failed = []
+    lines = [f"`{args.top}` at 575 MHz (1,739 ps) on the ASAP7 slow corner, {method}.",
+             "",
+             "| Unit | Instances | Cells | Macros | Area (um2) | Worst setup slack alone "
+             "| Worst setup slack in context | Worst setup slack |",
+             "|---|---:|---:|---:|---:|---:|---:|---:|"]
+    seen = []
+    for instance, module in units:
+        if module in seen:
+            continue
+        seen.append(module)
+        instances = [i for i, m in units if m == module]
+        context = [in_context.get(i) for i in instances]
+        context_value = None
+        if top_step.status == "ok" and None not in context:
+            values = [value for value in context if numeric(value) is not None]
+            context_value = min(values) if values else "none"
+        parts = [numeric(context_value)]
+        alone_text = "in the top run"
+        if module in model_steps:
+            alone, _, _ = read_sta(model_steps[module].log_file)
+            alone_text = slack_text(alone, model_steps[module].status)
+            parts.append(numeric(alone))
+            if model_steps[module].status != "ok" or alone is None:
+                failed.append(module)
+        if context_value is None:
             failed.append(module)
-    if units:
-        lines.append(f"| output ports of `{args.top}` | | | "
-                     f"{slack_text(in_context.get('ports'), top_step.status)} |")
-    lines.append(f"| `{args.top}` total | {counts['design']:,} | | "
-                 f"{slack_text(top_slack, top_step.status)} |")
-    if top_step.status.startswith("not timed whole"):
-        lines.append("")
-        lines.append(f"The top level was not timed whole, so every unit is timed on its own "
-                     f"with the port budgets of the SDC.")
-    elif top_step.status != "ok" or top_slack is None or top_slack < 0:
+        known = [value for value in parts if value is not None]
+        worst = min(known) if known else None
+        if worst is not None and worst < 0:
+            failed.append(module)
+        count = len(instances)
+        lines.append(f"| `{module}` ({', '.join(instances)}) | {count} | "
+                     f"{count * total_cells[module]:,} | {count * total_macros[module]} | "
+                     f"{count * total_area[module]:,.1f} | {alone_text} | "
+                     f"{slack_text(context_value, top_step.status)} | "
+                     f"{slack_text(worst)} |")
+    ports = in_context.get("ports")
+    lines.append(f"| own logic and output ports of `{args.top}` | | | | | | "
+                 f"{slack_text(ports, top_step.status)} | {slack_text(ports, top_step.status)} |")
+    alone_values = [numeric(read_sta(step.log_file)[0]) for step in model_steps.values()]
+    overall = [numeric(top_slack)] + alone_values
+    overall_known = [value for value in overall if value is not None]
+    overall_worst = min(overall_known) if overall_known else None
+    lines.append(f"| `{args.top}` total | | {design_cells:,} | {total_macros[args.top]} | "
+                 f"{total_area[args.top]:,.1f} | | {slack_text(top_slack, top_step.status)} | "
+                 f"{slack_text(overall_worst)} |")
+    if top_step.status != "ok" or numeric(top_slack) is None or None in overall:
+        failed.append(args.top)
+    elif overall_worst < 0:
         failed.append(args.top)
     lines.append("")
-    unit_peaks = sorted((step.peak_kb for step in unit_steps.values()), reverse=True)
-    together = max(peak, sum(unit_peaks[:args.jobs]))
-    lines.append(f"Wall time {format_time(wall)}. Peak memory {peak / 1048576:.2f} GB "
-                 f"in one step, at most {together / 1048576:.2f} GB with {args.jobs} "
-                 f"unit timing runs side by side.")
+    lines.append("Area includes the RAM macros. The worst hold slack at the top with ideal "
+                 f"clocks is {slack_text(top_hold, top_step.status)}.")
+    lines.append("")
+    wall = time.monotonic() - wall_start
+    lines.append(f"Wall time {format_time(wall)}. Peak memory of the runs together "
+                 f"{pool.peak / GB:.2f} GB (sampled), of one run "
+                 f"{max(step.peak_kb for step in steps) / 1048576:.2f} GB.")
+    lines.append("")
     for step in steps:
         lines.append(f"- {step.summary()}")
     table = "\n".join(lines) + "\n"
@@ -291,7 +495,7 @@ def main():
     print(table, flush=True)
 
     if failed:
-        log("FAIL " + ", ".join(failed) + f" (see {out}/<unit>/timing.rpt)")
+        log("FAIL " + ", ".join(dict.fromkeys(failed)) + f" (see {out}/<unit>/timing.rpt)")
         sys.exit(1)
     log("setup met in every unit and at the top")
 

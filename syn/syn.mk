@@ -57,28 +57,47 @@ syn-unit: $(SYN_LIBS) syn-ram-libs
 #
 #   make synth [SYNTH_TOP=hmd_top] [SYNTH_PARAMS="-GNUM_ANT=64 -GNUM_LAYERS=16"]
 #
-# The top is synthesized with its hierarchy kept, so that a leaf used by many
-# instances is built once, then timed whole and unit by unit with the port
-# budgets of the SDC. Results go to $(BUILD_DIR)/synth/, the table to
-# summary.md there.
+# The top is elaborated with its hierarchy kept and identical modules merged,
+# then every distinct module is synthesized in its own Yosys run, several side
+# by side within SYNTH_MEM_GB, with its submodules as black boxes. The module
+# netlists are linked and timed. Results go to $(BUILD_DIR)/synth/, the table
+# to summary.md there.
 SYNTH_TOP         ?= $(TOP_MODULE)
 SYNTH_PARAMS      ?= $(TOP_PARAMS_full)
 SYNTH_DIR          = $(BUILD_DIR)/synth
-SYNTH_STA_TIMEOUT ?= 3600
-SYNTH_JOBS        ?= 2
+SYNTH_JOBS        ?= 4
+SYNTH_MEM_GB      ?= 9
+SYNTH_TIMEOUT     ?= 7200
+SYNTH_BOOTH       ?= auto
 
-# OpenSTA needs about 3.3 kB a cell, so a top above about 5 million cells is
-# timed unit by unit, which leaves room for the rest of a 24 GB machine.
-SYNTH_STA_GB      ?= 16
+# A unit of the top at or above this size is timed alone and replaced by its
+# timing model when the top is too large for OpenSTA in SYNTH_MEM_GB.
+SYNTH_MODEL_CELLS ?= 100000
+
+# Leaves with the multipliers of the two arrays, hmd_chol and hmd_demap
+SYNTH_BOOTH_MODULES ?= hmd_cmul_v1 hmd_cmul_v2 hmd_chol_cmul hmd_demap_mul_v2
+
+SYNTH_ARGS = --top $(SYNTH_TOP) --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" \
+    --files "$(RTL_FILES)" --libs "$(SYN_LIBS)" --ram-libs "$(SYN_RAM_LIBS)" \
+    --ram-max-bits $(SYN_RAM_MAX_BITS) --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
+    --jobs $(SYNTH_JOBS) --memory $(SYNTH_MEM_GB) --timeout $(SYNTH_TIMEOUT)
+
+.PHONY: synth-booth
 
 synth: $(SYN_LIBS) syn-ram-libs
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@$(PYTHON) syn/run_synth.py --top $(SYNTH_TOP) --out $(SYNTH_DIR) \
-	    --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" --files "$(RTL_FILES)" \
-	    --libs "$(SYN_LIBS)" --ram-libs "$(SYN_RAM_LIBS)" --ram-max-bits $(SYN_RAM_MAX_BITS) \
-	    --sdc $(SYN_SDC) --yosys $(YOSYS) --sta $(STA) \
-	    --sta-timeout $(SYNTH_STA_TIMEOUT) --jobs $(SYNTH_JOBS) --sta-memory $(SYNTH_STA_GB)
+	@$(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR) --booth $(SYNTH_BOOTH) \
+	    --model-cells $(SYNTH_MODEL_CELLS)
+
+# Booth multipliers against the default mapping, on one leaf of each unit
+# with multipliers, each timed alone with the port budgets
+synth-booth: $(SYN_LIBS) syn-ram-libs
+	@rm -rf $(SYNTH_DIR)-booth && mkdir -p $(SYNTH_DIR)-booth
+	@for booth in on off; do \
+	    $(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR)-booth/$$booth \
+	        --booth $$booth --only "$(SYNTH_BOOTH_MODULES)" || exit 1; \
+	done
 
 # Slow-corner Liberty files, unpacked for ABC
 $(SYN_LIB_DIR)/%.lib:
