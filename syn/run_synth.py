@@ -16,7 +16,7 @@ GB = 2**30
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 SLACK_RE = re.compile(r"^\[synth (\S+)\] (?:(\S+) )?worst setup slack (none|-?[\d.]+)")
 HOLD_RE = re.compile(r"^\[synth (\S+)\] worst hold slack (none|-?[\d.]+)")
-FAIL_RE = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)")
+INPUT_RE = re.compile(r"^\s*input (?:\[(\d+):(\d+)\] )?\S+;")
 
 
 def log(message):
@@ -89,6 +89,11 @@ class Step:
         self.seconds = elapsed
         self.status = "ok" if code == 0 else ("not finished" if code == "timeout"
                                               else f"failed ({code})")
+        # A module OpenSTA cannot find is linked as an empty black box
+        if self.status == "ok" and self.name.startswith("sta_"):
+            with open(self.log_file) as handle:
+                if "Creating black box" in handle.read():
+                    self.status = "failed (a module is missing)"
         time_file = os.path.join(self.out_dir, f"{self.name}.time")
         if os.path.exists(time_file):
             with open(time_file) as handle:
@@ -199,6 +204,17 @@ def numeric(value):
     return value if isinstance(value, float) else None
 
 
+def count_inputs(path):
+    # Input bits of a one-module netlist
+    bits = 0
+    with open(path) as handle:
+        for line in handle:
+            match = INPUT_RE.match(line)
+            if match:
+                bits += abs(int(match.group(1)) - int(match.group(2))) + 1 if match.group(1) else 1
+    return bits
+
+
 def write_netlist(path, out, modules):
     with open(path, "w") as netlist:
         for module in modules:
@@ -229,7 +245,12 @@ def main():
     parser.add_argument("--model-cells", type=int, default=100000,
                         help="a unit of the top at or above this size is timed alone and "
                              "modelled when the top is too large to time whole")
+    parser.add_argument("--model-search", type=float, default=4e8,
+                        help="input bits times cells of the largest unit modelled in one run, "
+                             "about ten minutes of write_timing_model")
     parser.add_argument("--booth", default="auto", choices=["auto", "on", "off"])
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the module netlists of an earlier run in --out")
     parser.add_argument("--only", default="",
                         help="synthesize and time alone only these merged modules")
     args = parser.parse_args()
@@ -301,6 +322,14 @@ def main():
                                 log_file=f"{module_dir}/yosys.out",
                                 estimate=(0.4 + size[module] / 8000) * GB,
                                 priority=size[module]))
+    if args.reuse:
+        kept = [step for step in synth_steps
+                if os.path.exists(f"{step.out_dir}/stat.json")
+                and os.path.exists(f"{step.out_dir}/netlist.v")]
+        for step in kept:
+            step.status = "ok (earlier run)"
+        synth_steps = [step for step in synth_steps if step not in kept]
+        log(f"{len(kept)} module netlists kept from an earlier run")
     steps += synth_steps
     if not pool.run(synth_steps):
         for step in synth_steps:
@@ -326,7 +355,7 @@ def main():
                 for line in handle:
                     log("RAM " + line.strip())
     total_cells, total_area, total_macros = {}, {}, {}
-    for module in subtree(tree, args.top) if not args.only else modules:
+    for module in [] if args.only else subtree(tree, args.top):
         total_cells[module] = own_cells[module] + sum(
             count * total_cells[child] for child, count in tree[module].items())
         total_area[module] = own_area[module] + sum(
@@ -369,58 +398,96 @@ def main():
     # Choose how to time the top
     # OpenSTA needs about 3.3 kB a cell. A top that does not fit the memory
     # budget is timed with a Liberty model of each large unit, written by
-    # OpenSTA from the unit timed alone.
-    estimate = design_cells * STA_BYTES_PER_CELL
+    # OpenSTA from the unit timed alone. The model search runs once per input
+    # bit over the whole unit, so a unit with too many inputs times cells is
+    # in turn timed with models of its largest parts.
+    inputs = {module: count_inputs(f"{out}/modules/{module}/netlist.v") for module in modules}
     modelled = []
-    if estimate > args.memory * GB:
+    if design_cells * STA_BYTES_PER_CELL > args.memory * GB:
         modelled = sorted({module for _, module in units
                            if total_cells[module] >= args.model_cells})
+
+    def flat_size(module):
+        return own_cells[module] + sum(
+            count * (1 if child in modelled else flat_size(child))
+            for child, count in tree[module].items())
+
+    def flat_counts(module):
+        # Instances of each unmodelled part of a module, through the hierarchy
+        counts = {}
+        for child, count in tree[module].items():
+            if child in modelled:
+                continue
+            counts[child] = counts.get(child, 0) + count
+            for name, number in flat_counts(child).items():
+                counts[name] = counts.get(name, 0) + count * number
+        return counts
+
+    work = list(modelled)
+    while work:
+        module = work.pop()
+        while inputs[module] * flat_size(module) > args.model_search:
+            parts = flat_counts(module)
+            if not parts:
+                break
+            part = max(parts, key=lambda child: total_cells[child] * parts[child])
+            modelled.append(part)
+            work.append(part)
     if modelled:
         method = ("timed with OpenSTA with Liberty timing models (write_timing_model) of "
                   + ", ".join(f"`{module}`" for module in modelled)
-                  + ", each timed alone for the paths inside it, so that every path "
-                  "between units is timed in context")
+                  + ", each timed alone for the paths inside it with the models of its "
+                  "own modelled parts, so that every path between units is timed in context")
     else:
         method = "timed whole with OpenSTA"
     log(f"{args.top} is {method}")
 
-    model_steps = {}
-    for module in modelled:
+    def model_libs(module):
+        below = sorted({child for name in subtree(tree, module, stop=modelled)
+                        for child in tree[name] if child in modelled})
+        return " ".join(f"{out}/{child}/{child}.lib" for child in below)
+
+    def sta_step(module, model):
         unit_dir = f"{out}/{module}"
         os.makedirs(unit_dir, exist_ok=True)
-        write_netlist(f"{unit_dir}/netlist.v", out, subtree(tree, module))
-        model_steps[module] = Step(
-            f"sta_{module}", [args.sta, "-no_init", "-no_splash", "-exit",
-                              os.path.join(HERE, "sta_synth.tcl")],
-            unit_dir, env={"SYN_DESIGN": module, "SYN_OUT": unit_dir,
-                           "SYN_NETLIST": f"{unit_dir}/netlist.v", "SYN_LIBS": sta_libs,
-                           "SYN_SDC": args.sdc, "SYN_MODEL": f"{unit_dir}/{module}.lib"},
-            log_file=f"{unit_dir}/sta.log", timeout=args.timeout,
-            estimate=total_cells[module] * STA_BYTES_PER_CELL + 0.5 * GB,
-            priority=total_cells[module])
-    steps += model_steps.values()
-    if model_steps and not pool.run(list(model_steps.values())):
-        for step in model_steps.values():
-            if step.status != "ok":
-                log(f"FAIL {step.summary()}, see {step.log_file}")
+        keep = [name for name in subtree(tree, module, stop=modelled)
+                if name == module or name not in modelled]
+        write_netlist(f"{unit_dir}/netlist.v", out, keep)
+        environment = {"SYN_DESIGN": module, "SYN_OUT": unit_dir,
+                       "SYN_NETLIST": f"{unit_dir}/netlist.v", "SYN_LIBS": sta_libs,
+                       "SYN_SDC": args.sdc, "SYN_MODELS": model_libs(module)}
+        if model:
+            environment["SYN_MODEL"] = f"{unit_dir}/{module}.lib"
+        else:
+            environment["SYN_INSTANCES"] = " ".join(instance for instance, _ in units)
+        return Step(f"sta_{module}", [args.sta, "-no_init", "-no_splash", "-exit",
+                                      os.path.join(HERE, "sta_synth.tcl")],
+                    unit_dir, env=environment, log_file=f"{unit_dir}/sta.log",
+                    timeout=args.timeout, priority=inputs[module] * flat_size(module),
+                    estimate=flat_size(module) * STA_BYTES_PER_CELL + 0.5 * GB)
 
-    top_dir = f"{out}/{args.top}"
-    os.makedirs(top_dir, exist_ok=True)
-    write_netlist(f"{top_dir}/netlist.v", out, subtree(tree, args.top, stop=modelled))
-    flat_cells = design_cells - sum(total_cells[m] * sum(1 for _, u in units if u == m)
-                                    for m in modelled)
-    top_step = Step(
-        f"sta_{args.top}", [args.sta, "-no_init", "-no_splash", "-exit",
-                            os.path.join(HERE, "sta_synth.tcl")],
-        top_dir, env={"SYN_DESIGN": args.top, "SYN_OUT": top_dir,
-                      "SYN_NETLIST": f"{top_dir}/netlist.v", "SYN_LIBS": sta_libs,
-                      "SYN_SDC": args.sdc,
-                      "SYN_MODELS": " ".join(f"{out}/{m}/{m}.lib" for m in modelled),
-                      "SYN_INSTANCES": " ".join(instance for instance, _ in units)},
-        log_file=f"{top_dir}/sta.log", timeout=args.timeout,
-        estimate=flat_cells * STA_BYTES_PER_CELL + 0.5 * GB)
+    # Time and model the units, the deepest first
+    model_steps = {}
+    done = set()
+    while len(done) < len(modelled):
+        ready = [module for module in modelled if module not in done and all(
+            child in done for child in subtree(tree, module) if child != module
+            and child in modelled)]
+        batch = [sta_step(module, True) for module in ready]
+        for module, step in zip(ready, batch):
+            model_steps[module] = step
+        steps.extend(batch)
+        done.update(ready)
+        if not pool.run(batch):
+            for step in batch:
+                if step.status != "ok":
+                    log(f"FAIL {step.summary()}, see {step.log_file}")
+            break
+
+    top_step = sta_step(args.top, False)
     steps.append(top_step)
-    if all(step.status == "ok" for step in model_steps.values()):
+    if len(model_steps) == len(modelled) and all(
+            step.status == "ok" for step in model_steps.values()):
         pool.run([top_step])
     else:
         top_step.status = "not run (a unit model is missing)"
@@ -433,6 +500,11 @@ def main():
              "| Unit | Instances | Cells | Macros | Area (um2) | Worst setup slack alone "
              "| Worst setup slack in context | Worst setup slack |",
              "|---|---:|---:|---:|---:|---:|---:|---:|"]
+    alone_slack = {}
+    for module, step in model_steps.items():
+        alone_slack[module] = read_sta(step.log_file)[0]
+        if step.status != "ok" or alone_slack[module] is None:
+            failed.append(module)
     seen = []
     for instance, module in units:
         if module in seen:
@@ -444,17 +516,21 @@ def main():
         if top_step.status == "ok" and None not in context:
             values = [value for value in context if numeric(value) is not None]
             context_value = min(values) if values else "none"
-        parts = [numeric(context_value)]
+        runs = [name for name in subtree(tree, module) if name in model_steps]
         alone_text = "in the top run"
-        if module in model_steps:
-            alone, _, _ = read_sta(model_steps[module].log_file)
-            alone_text = slack_text(alone, model_steps[module].status)
-            parts.append(numeric(alone))
-            if model_steps[module].status != "ok" or alone is None:
+        alone_values = []
+        if runs:
+            bad = [model_steps[name].status for name in runs
+                   if model_steps[name].status != "ok" or alone_slack[name] is None]
+            alone_values = [numeric(alone_slack[name]) for name in runs
+                            if numeric(alone_slack[name]) is not None]
+            alone_text = (bad[0] if bad else slack_text(min(alone_values))
+                          if alone_values else "no path")
+            if bad:
                 failed.append(module)
         if context_value is None:
             failed.append(module)
-        known = [value for value in parts if value is not None]
+        known = [value for value in [numeric(context_value)] + alone_values if value is not None]
         worst = min(known) if known else None
         if worst is not None and worst < 0:
             failed.append(module)
@@ -467,17 +543,23 @@ def main():
     ports = in_context.get("ports")
     lines.append(f"| own logic and output ports of `{args.top}` | | | | | | "
                  f"{slack_text(ports, top_step.status)} | {slack_text(ports, top_step.status)} |")
-    alone_values = [numeric(read_sta(step.log_file)[0]) for step in model_steps.values()]
-    overall = [numeric(top_slack)] + alone_values
+    overall = [numeric(top_slack)] + [numeric(value) for value in alone_slack.values()]
     overall_known = [value for value in overall if value is not None]
     overall_worst = min(overall_known) if overall_known else None
     lines.append(f"| `{args.top}` total | | {design_cells:,} | {total_macros[args.top]} | "
                  f"{total_area[args.top]:,.1f} | | {slack_text(top_slack, top_step.status)} | "
                  f"{slack_text(overall_worst)} |")
-    if top_step.status != "ok" or numeric(top_slack) is None or None in overall:
+    if top_step.status != "ok" or numeric(top_slack) is None or failed:
         failed.append(args.top)
     elif overall_worst < 0:
         failed.append(args.top)
+    if model_steps:
+        lines += ["", "Modules timed alone and modelled:", "",
+                  "| Module | Cells in its run | Input bits | Worst setup slack inside |",
+                  "|---|---:|---:|---:|"]
+        for module, step in model_steps.items():
+            lines.append(f"| `{module}` | {flat_size(module):,} | {inputs[module]:,} | "
+                         f"{slack_text(alone_slack[module], step.status)} |")
     lines.append("")
     lines.append("Area includes the RAM macros. The worst hold slack at the top with ideal "
                  f"clocks is {slack_text(top_hold, top_step.status)}.")

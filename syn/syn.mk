@@ -70,9 +70,17 @@ SYNTH_MEM_GB      ?= 9
 SYNTH_TIMEOUT     ?= 7200
 SYNTH_BOOTH       ?= auto
 
+# Set SYNTH_REUSE=1 to keep the module netlists of the last run and time again
+SYNTH_REUSE       ?=
+
 # A unit of the top at or above this size is timed alone and replaced by its
 # timing model when the top is too large for OpenSTA in SYNTH_MEM_GB.
 SYNTH_MODEL_CELLS ?= 100000
+
+# OpenSTA's model search runs once per input bit over the whole unit, so a
+# unit whose input bits times cells pass this is timed with models of its
+# largest parts. The default gives runs of about ten minutes.
+SYNTH_MODEL_SEARCH ?= 4e8
 
 # Leaves with the multipliers of the two arrays, hmd_chol and hmd_demap
 SYNTH_BOOTH_MODULES ?= hmd_cmul_v1 hmd_cmul_v2 hmd_chol_cmul hmd_demap_mul_v2
@@ -86,17 +94,17 @@ SYNTH_ARGS = --top $(SYNTH_TOP) --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)
 
 synth: $(SYN_LIBS) syn-ram-libs
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
-	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(if $(SYNTH_REUSE),,rm -rf $(SYNTH_DIR) && )mkdir -p $(SYNTH_DIR)
 	@$(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR) --booth $(SYNTH_BOOTH) \
-	    --model-cells $(SYNTH_MODEL_CELLS)
+	    --model-cells $(SYNTH_MODEL_CELLS) --model-search $(SYNTH_MODEL_SEARCH) $(if $(SYNTH_REUSE),--reuse)
 
 # Booth multipliers against the default mapping, on one leaf of each unit
 # with multipliers, each timed alone with the port budgets
 synth-booth: $(SYN_LIBS) syn-ram-libs
-	@rm -rf $(SYNTH_DIR)-booth && mkdir -p $(SYNTH_DIR)-booth
+	@$(if $(SYNTH_REUSE),,rm -rf $(SYNTH_DIR)-booth && )mkdir -p $(SYNTH_DIR)-booth
 	@for booth in on off; do \
 	    $(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR)-booth/$$booth \
-	        --booth $$booth --only "$(SYNTH_BOOTH_MODULES)" || exit 1; \
+	        --booth $$booth --only "$(SYNTH_BOOTH_MODULES)" $(if $(SYNTH_REUSE),--reuse) || exit 1; \
 	done
 
 # Slow-corner Liberty files, unpacked for ABC
