@@ -245,9 +245,8 @@ def main():
     parser.add_argument("--model-cells", type=int, default=100000,
                         help="a unit of the top at or above this size is timed alone and "
                              "modelled when the top is too large to time whole")
-    parser.add_argument("--model-search", type=float, default=4e8,
-                        help="input bits times cells of the largest unit modelled in one run, "
-                             "about ten minutes of write_timing_model")
+    parser.add_argument("--model-search", type=float, default=1e8,
+                        help="input bits times cells of the largest unit modelled in one run")
     parser.add_argument("--booth", default="auto", choices=["auto", "on", "off"])
     parser.add_argument("--reuse", action="store_true",
                         help="keep the module netlists of an earlier run in --out")
@@ -292,7 +291,9 @@ def main():
             units.append((instance, module))
     modules = subtree(tree, args.top)
     if args.only:
-        modules = args.only.split()
+        modules = []
+        for name in args.only.split():
+            modules += [module for module in subtree(tree, name) if module not in modules]
 
     # Estimate each module's run from the size of its RTLIL
     size = {name: 0 for name in tree}
@@ -355,7 +356,7 @@ def main():
                 for line in handle:
                     log("RAM " + line.strip())
     total_cells, total_area, total_macros = {}, {}, {}
-    for module in [] if args.only else subtree(tree, args.top):
+    for module in modules if args.only else subtree(tree, args.top):
         total_cells[module] = own_cells[module] + sum(
             count * total_cells[child] for child, count in tree[module].items())
         total_area[module] = own_area[module] + sum(
@@ -367,10 +368,10 @@ def main():
     sta_libs = f"{args.libs} {args.ram_libs}".strip()
     if args.only:
         sta_steps = []
-        for module in modules:
+        for module in args.only.split():
             unit_dir = f"{out}/{module}"
             os.makedirs(unit_dir, exist_ok=True)
-            write_netlist(f"{unit_dir}/netlist.v", out, [module])
+            write_netlist(f"{unit_dir}/netlist.v", out, subtree(tree, module))
             sta_steps.append(Step(f"sta_{module}", [args.sta, "-no_init", "-no_splash", "-exit",
                                                     os.path.join(HERE, "sta_synth.tcl")],
                                   unit_dir, env={"SYN_DESIGN": module, "SYN_OUT": unit_dir,
@@ -380,10 +381,10 @@ def main():
         pool.run(sta_steps)
         lines = ["| Module | Booth | Cells | Area (um2) | Worst setup slack |",
                  "|---|---|---:|---:|---:|"]
-        for module, step in zip(modules, sta_steps):
+        for module, step in zip(args.only.split(), sta_steps):
             slack, _, _ = read_sta(step.log_file)
-            lines.append(f"| `{module}` | {args.booth} | {own_cells[module]:,} | "
-                         f"{own_area[module]:,.1f} | {slack_text(slack, step.status)} |")
+            lines.append(f"| `{module}` | {args.booth} | {total_cells[module]:,} | "
+                         f"{total_area[module]:,.1f} | {slack_text(slack, step.status)} |")
         with open(f"{out}/summary.md", "w") as handle:
             handle.write("\n".join(lines) + "\n")
         print("\n".join(lines), flush=True)
@@ -423,16 +424,34 @@ def main():
                 counts[name] = counts.get(name, 0) + count * number
         return counts
 
-    work = list(modelled)
-    while work:
-        module = work.pop()
-        while inputs[module] * flat_size(module) > args.model_search:
-            parts = flat_counts(module)
-            if not parts:
+    # Split a unit whose model search is too long into models of its largest
+    # parts. A part that stays too long even so is timed in its parent's run,
+    # and at the top if need be, where no model is written.
+    costly = set()
+    changed = True
+    while changed:
+        changed = False
+        for module in list(modelled):
+            while inputs[module] * flat_size(module) > args.model_search:
+                parts = {part: number for part, number in flat_counts(module).items()
+                         if part not in costly}
+                if not parts:
+                    break
+                modelled.append(max(parts, key=lambda part: total_cells[part] * parts[part]))
+                changed = True
+            if inputs[module] * flat_size(module) > args.model_search:
+                modelled.remove(module)
+                costly.add(module)
+                changed = True
                 break
-            part = max(parts, key=lambda child: total_cells[child] * parts[child])
-            modelled.append(part)
-            work.append(part)
+    top_gb = (flat_size(args.top) * STA_BYTES_PER_CELL + 0.5 * GB) / GB
+    log(f"{args.top} run: {flat_size(args.top):,} cells, about {top_gb:.1f} GB, "
+        f"with models of {', '.join(sorted(modelled)) or 'none'}; timed in their "
+        f"parents' runs: {', '.join(sorted(costly)) or 'none'}")
+    if top_gb > args.memory:
+        log(f"FAIL {args.top} does not fit {args.memory:g} GB with these models "
+            f"(raise SYNTH_MODEL_SEARCH or lower SYNTH_MODEL_CELLS)")
+        sys.exit(1)
     if modelled:
         method = ("timed with OpenSTA with Liberty timing models (write_timing_model) of "
                   + ", ".join(f"`{module}`" for module in modelled)

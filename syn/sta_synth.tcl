@@ -38,7 +38,7 @@ if {$model ne ""} {
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
     -fields {slew cap fanout} -digits 1 > $out/timing.rpt
 report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
-    -slack_max 0 -format end -digits 1 > $out/failing.rpt
+    -slack_max 0 -format summary -digits 1 > $out/failing.rpt
 report_checks -path_delay min -digits 1 > $out/hold.rpt
 report_tns -digits 1 > $out/tns.rpt
 

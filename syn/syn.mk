@@ -79,8 +79,9 @@ SYNTH_MODEL_CELLS ?= 100000
 
 # OpenSTA's model search runs once per input bit over the whole unit, so a
 # unit whose input bits times cells pass this is timed with models of its
-# largest parts. The default gives runs of about ten minutes.
-SYNTH_MODEL_SEARCH ?= 4e8
+# largest parts, or in its parent's run. The default keeps each model run to a
+# few minutes.
+SYNTH_MODEL_SEARCH ?= 1e8
 
 # Leaves with the multipliers of the two arrays, hmd_chol and hmd_demap
 SYNTH_BOOTH_MODULES ?= hmd_cmul_v1 hmd_cmul_v2 hmd_chol_cmul hmd_demap_mul_v2
