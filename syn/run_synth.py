@@ -296,6 +296,7 @@ def main():
             modules += [module for module in subtree(tree, name) if module not in modules]
 
     # Estimate each module's run from the size of its RTLIL
+    # A multiplier takes ABC about as long as 300 other cells.
     size = {name: 0 for name in tree}
     current = None
     with open(f"{out}/merged.il") as handle:
@@ -303,7 +304,7 @@ def main():
             if line.startswith("module "):
                 current = line.split()[1].lstrip("\\")
             elif current and line.lstrip().startswith("cell "):
-                size[current] += 1
+                size[current] += 300 if line.split()[1] == "$mul" else 1
 
     # Synthesize every module in its own run
     log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
@@ -321,7 +322,7 @@ def main():
                                  os.path.join(HERE, "synth.tcl")],
                                 module_dir, env=environment, timeout=args.timeout,
                                 log_file=f"{module_dir}/yosys.out",
-                                estimate=(0.4 + size[module] / 8000) * GB,
+                                estimate=(0.4 + size[module] / 40000) * GB,
                                 priority=size[module]))
     if args.reuse:
         kept = [step for step in synth_steps

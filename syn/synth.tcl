@@ -17,9 +17,10 @@ set register_overhead 130
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Modules built without Booth multipliers
-# Booth recoding gave the leaves below more cells and less slack than the
-# default multiplier mapping (make synth-booth), so it is left off there.
-set no_booth {}
+# Booth recoding left the chunked demapper multipliers 168 ps slower than
+# the default mapping (make synth-booth), so it is left off there. It gave
+# the array and Cholesky multipliers fewer cells and more slack.
+set no_booth {hmd_demap_mul*}
 
 set lib_args {}
 set dont_use_args {}
