@@ -28,8 +28,13 @@ rtl/hmd_chol_store.v
 rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v
+rtl/hmd_precode_norm.v
+rtl/hmd_precode_gain.v
 rtl/hmd_precode.v
+rtl/hmd_jacobi_pivot.v
+rtl/hmd_jacobi_rows.v
 rtl/hmd_jacobi_build.v
+rtl/hmd_chol_sched.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

@@ -6,35 +6,48 @@ module hmd_chol #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
     // Derived, leave at default
-    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2
+    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2,
+    parameter A_WORD_W = 2 * `HMD_CHOL_W,
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
+    parameter ARR_A_W = ARR_SLOTS * `HMD_LANES * A_WORD_W,
+    parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * WORD_W,
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
+    parameter ROW_INDEX_W = 4,
+    parameter BLOCK_INDEX_W = 2,
+    parameter OP_TYPE_W = 2,
+    parameter ANT_INDEX_W = 6,
+    parameter OP_TAG_W = 8,
+    parameter DD_W = 32,
+    parameter CYCLES_W = 16
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
-    input  wire        [                3:0] kill,
+    input  wire        [   `HMD_NUM_CTX-1:0] kill,
     input  wire        [    `HMD_DESC_W-1:0] bank0_desc,
     input  wire        [    `HMD_DESC_W-1:0] bank1_desc,
     // Gram hand-over
     input  wire                              gh_valid,
     output wire                              gh_take,
-    input  wire        [       UPPER*36-1:0] gh_a,
-    input  wire signed [                4:0] gh_f,
+    input  wire        [ UPPER*A_WORD_W-1:0] gh_a,
+    input  wire signed [ `HMD_BFP_EXP_W-1:0] gh_f,
     input  wire        [     `HMD_TOK_W-1:0] gh_tok,
     input  wire                              gh_ce_slot,
     // Matrix array
     output wire                              arr_op_valid,
     output wire                              arr_op_conj_a,
-    output wire        [        8*16*36-1:0] arr_op_a,
-    output wire        [        8*16*48-1:0] arr_op_b,
-    output wire        [                7:0] arr_op_tag,
+    output wire        [        ARR_A_W-1:0] arr_op_a,
+    output wire        [        ARR_B_W-1:0] arr_op_b,
+    output wire        [       OP_TAG_W-1:0] arr_op_tag,
     input  wire                              arr_res_valid,
-    input  wire        [                7:0] arr_res_tag,
-    input  wire        [           8*96-1:0] arr_res_sum,
+    input  wire        [       OP_TAG_W-1:0] arr_res_tag,
+    input  wire        [      ARR_SUM_W-1:0] arr_res_sum,
     // Channel-estimate buffer
     output wire                              ceb_rd_en,
     output wire                              ceb_rd_slot,
-    output wire        [                1:0] ceb_rd_block,
-    output wire        [                3:0] ceb_rd_layer,
-    input  wire        [              511:0] ceb_rd_data,
+    output wire        [  BLOCK_INDEX_W-1:0] ceb_rd_block,
+    output wire        [    ROW_INDEX_W-1:0] ceb_rd_layer,
+    input  wire        [    `HMD_BEAT_W-1:0] ceb_rd_data,
     output wire                              ceb_release,
     // Reciprocal unit
     output wire                              chol_req_valid,
@@ -56,11 +69,11 @@ module hmd_chol #(
     output wire        [     `HMD_REC_W-1:0] bld_rec,
     output wire                              bld_we,
     output wire                              bld_slot,
-    output wire        [                3:0] bld_row,
+    output wire        [    ROW_INDEX_W-1:0] bld_row,
     output wire        [    `HMD_WBLK_W-1:0] bld_block,
-    output wire        [              511:0] bld_wdata,
+    output wire        [    `HMD_BEAT_W-1:0] bld_wdata,
     output wire                              bld_shift_we,
-    output wire        [                5:0] bld_shift_row,
+    output wire        [    ANT_INDEX_W-1:0] bld_shift_row,
     output wire        [   `HMD_SHIFT_W-1:0] bld_shift,
     output wire                              bld_ns_set,
     output wire                              bld_done,
@@ -68,25 +81,25 @@ module hmd_chol #(
     // Inverse diagonal of a Jacobi slot
     output wire                              jr_we,
     output wire                              jr_slot,
-    output wire        [                3:0] jr_layer,
+    output wire        [    ROW_INDEX_W-1:0] jr_layer,
     output wire        [      `HMD_JR_W-1:0] jr_data,
     // Parameter step
     output wire                              prm_req_valid,
     input  wire                              prm_req_ready,
     output wire                              prm_req_slot,
-    output wire        [                3:0] prm_req_layer,
-    output wire        [               31:0] prm_req_dd,
+    output wire        [    ROW_INDEX_W-1:0] prm_req_layer,
+    output wire        [           DD_W-1:0] prm_req_dd,
     output wire                              prm_req_last,
-    output wire signed [                4:0] prm_req_f,
-    output wire        [               31:0] prm_req_reg,
-    output wire        [               15:0] prm_req_llrs,
-    output wire        [                1:0] prm_req_ctx,
+    output wire signed [ `HMD_BFP_EXP_W-1:0] prm_req_f,
+    output wire        [   `HMD_D_REG_W-1:0] prm_req_reg,
+    output wire        [  `HMD_D_LLRS_W-1:0] prm_req_llrs,
+    output wire        [     `HMD_CTX_W-1:0] prm_req_ctx,
     // Sequencer and CE gate
     output wire                              bld_group_done,
-    output wire        [                1:0] bld_group_ctx,
+    output wire        [     `HMD_CTX_W-1:0] bld_group_ctx,
     output wire                              bld_group_last,
-    output wire        [                3:0] chol_busy_ctx,
-    output wire        [               15:0] build_pending_cycles
+    output wire        [   `HMD_NUM_CTX-1:0] chol_busy_ctx,
+    output wire        [       CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam SLOTS = NUM_LAYERS / 2;
@@ -97,9 +110,9 @@ module hmd_chol #(
 
   wire take;
   wire flush;
-  wire [3:0] gen;
-  wire [4:0] layers;
-  wire signed [4:0] f;
+  wire [OP_TAG_W-ROW_INDEX_W-1:0] gen;
+  wire [`HMD_D_LAYERS_W-1:0] layers;
+  wire signed [`HMD_BFP_EXP_W-1:0] f;
   wire [NUM_BLOCKS-1:0] blocks;
   wire dl;
   wire [NUM_LAYERS*`HMD_POWER_W-1:0] power;
@@ -108,7 +121,7 @@ module hmd_chol #(
   wire claimed;
 
   wire fact_read;
-  wire [3:0] fact_col;
+  wire [ROW_INDEX_W-1:0] fact_col;
   wire fact_pass;
   wire [NUM_LAYERS-1:0] ms_valid;
   wire near_singular;
@@ -116,11 +129,11 @@ module hmd_chol #(
   wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec;
 
   wire op_read;
-  wire [1:0] op_type;
-  wire [3:0] op_row;
+  wire [OP_TYPE_W-1:0] op_type;
+  wire [ROW_INDEX_W-1:0] op_row;
   wire op_pass;
   wire [CHUNK_W-1:0] op_chunk;
-  wire [7:0] op_tag;
+  wire [OP_TAG_W-1:0] op_tag;
   wire op_sub;
   wire op_bwd;
   wire op_row_last;
@@ -128,23 +141,23 @@ module hmd_chol #(
   wire op_ceb_last;
 
   wire lcol_we;
-  wire [3:0] lcol_col;
+  wire [ROW_INDEX_W-1:0] lcol_col;
   wire lcol_pass;
   wire [SLOTS-1:0] lcol_mask;
-  wire [SLOTS*36-1:0] lcol_data;
+  wire [SLOTS*A_WORD_W-1:0] lcol_data;
 
   wire work_we;
-  wire [3:0] work_row;
+  wire [ROW_INDEX_W-1:0] work_row;
   wire [CHUNK_W-1:0] work_chunk;
-  wire [SLOTS*48-1:0] work_data;
+  wire [SLOTS*WORD_W-1:0] work_data;
   wire z_we;
 
   wire ul_rd_en;
-  wire [1:0] ul_rd_block;
-  wire [3:0] ul_rd_layer;
+  wire [BLOCK_INDEX_W-1:0] ul_rd_block;
+  wire [ROW_INDEX_W-1:0] ul_rd_layer;
   wire ceb_done;
   wire dd_done;
-  wire [NUM_LAYERS*32-1:0] dd_vec;
+  wire [NUM_LAYERS*DD_W-1:0] dd_vec;
   wire w_done;
 
   wire fact_req_valid;
@@ -152,53 +165,53 @@ module hmd_chol #(
   wire [`HMD_RCP_TAG_W-1:0] fact_req_tag;
 
   wire ul_we;
-  wire [3:0] ul_row;
-  wire [1:0] ul_block;
-  wire [511:0] ul_wdata;
+  wire [ROW_INDEX_W-1:0] ul_row;
+  wire [BLOCK_INDEX_W-1:0] ul_block;
+  wire [`HMD_BEAT_W-1:0] ul_wdata;
   wire ul_shift_we;
-  wire [3:0] ul_shift_row;
+  wire [ROW_INDEX_W-1:0] ul_shift_row;
   wire [`HMD_SHIFT_W-1:0] ul_shift;
   wire ul_done;
 
   wire wf_valid;
-  wire [3:0] wf_row;
+  wire [ROW_INDEX_W-1:0] wf_row;
   wire wf_last;
-  wire [SLOTS*48-1:0] wf_data;
+  wire [SLOTS*WORD_W-1:0] wf_data;
   wire [ANT_W-1:0] col_index;
-  wire [NUM_LAYERS*48-1:0] col_data;
+  wire [NUM_LAYERS*WORD_W-1:0] col_data;
 
   wire pc_req_valid;
   wire [`HMD_RCP_IN_W-1:0] pc_req_value;
   wire [`HMD_RCP_TAG_W-1:0] pc_req_tag;
   wire pc_we;
-  wire [3:0] pc_row;
-  wire [1:0] pc_block;
-  wire [511:0] pc_wdata;
+  wire [ROW_INDEX_W-1:0] pc_row;
+  wire [BLOCK_INDEX_W-1:0] pc_block;
+  wire [`HMD_BEAT_W-1:0] pc_wdata;
   wire pc_shift_we;
-  wire [5:0] pc_shift_row;
+  wire [ANT_INDEX_W-1:0] pc_shift_row;
   wire [`HMD_SHIFT_W-1:0] pc_shift;
   wire pc_done;
 
-  wire [3:0] bc_row;
-  wire [35:0] bc_value;
+  wire [ROW_INDEX_W-1:0] bc_row;
+  wire [A_WORD_W-1:0] bc_value;
 
   wire jac_req_valid;
   wire jac_req_ready;
   wire [`HMD_RCP_IN_W-1:0] jac_req_value;
   wire [`HMD_RCP_TAG_W-1:0] jac_req_tag;
   wire jac_rd_en;
-  wire [1:0] jac_rd_block;
-  wire [3:0] jac_rd_layer;
+  wire [BLOCK_INDEX_W-1:0] jac_rd_block;
+  wire [ROW_INDEX_W-1:0] jac_rd_layer;
   wire jac_read_done;
   wire jac_we;
-  wire [3:0] jac_row;
+  wire [ROW_INDEX_W-1:0] jac_row;
   wire [`HMD_WBLK_W-1:0] jac_block;
-  wire [511:0] jac_wdata;
+  wire [`HMD_BEAT_W-1:0] jac_wdata;
   wire jac_shift_we;
-  wire [5:0] jac_shift_row;
+  wire [ANT_INDEX_W-1:0] jac_shift_row;
   wire [`HMD_SHIFT_W-1:0] jac_shift;
   wire jac_dd_ready;
-  wire [NUM_LAYERS*32-1:0] jac_dd_vec;
+  wire [NUM_LAYERS*DD_W-1:0] jac_dd_vec;
   wire jac_written;
 
   // Group control and op schedule

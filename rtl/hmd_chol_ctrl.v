@@ -7,27 +7,33 @@ module hmd_chol_ctrl #(
     parameter NUM_LAYERS = 16,
     // Derived, leave at default
     parameter SLOTS = NUM_LAYERS / 2,
-    parameter NUM_BLOCKS = NUM_ANT / 16,
+    parameter NUM_BLOCKS = NUM_ANT / `HMD_LANES,
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
-    parameter CHUNK_W = $clog2(CHUNKS)
+    parameter CHUNK_W = $clog2(CHUNKS),
+    parameter ROW_INDEX_W = 4,
+    parameter GEN_W = 4,
+    parameter OP_TYPE_W = 2,
+    parameter OP_TAG_W = 8,
+    parameter DD_W = 32,
+    parameter CYCLES_W = 16
 ) (
     input  wire                                      clk,
     input  wire                                      rst_n,
-    input  wire        [                        3:0] kill,
+    input  wire        [           `HMD_NUM_CTX-1:0] kill,
     input  wire        [            `HMD_DESC_W-1:0] bank0_desc,
     input  wire        [            `HMD_DESC_W-1:0] bank1_desc,
     // Gram hand-over
     input  wire                                      gh_valid,
     output wire                                      gh_take,
-    input  wire signed [                        4:0] gh_f,
+    input  wire signed [         `HMD_BFP_EXP_W-1:0] gh_f,
     input  wire        [             `HMD_TOK_W-1:0] gh_tok,
     input  wire                                      gh_ce_slot,
     // Group settings
     output wire                                      take,
     output wire                                      flush,
-    output wire        [                        3:0] gen,
-    output wire        [                        4:0] layers,
-    output wire signed [                        4:0] f,
+    output wire        [                  GEN_W-1:0] gen,
+    output wire        [        `HMD_D_LAYERS_W-1:0] layers,
+    output wire signed [         `HMD_BFP_EXP_W-1:0] f,
     output wire        [             NUM_BLOCKS-1:0] blocks,
     output wire                                      dl,
     output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
@@ -35,17 +41,17 @@ module hmd_chol_ctrl #(
     output wire        [                NUM_ANT-1:0] take_mask,
     // Factorization status
     input  wire                                      fact_read,
-    input  wire        [                        3:0] fact_col,
+    input  wire        [            ROW_INDEX_W-1:0] fact_col,
     input  wire                                      fact_pass,
     input  wire        [             NUM_LAYERS-1:0] ms_valid,
     input  wire                                      near_singular,
     // Ops, registered
     output wire                                      op_read,
-    output wire        [                        1:0] op_type,
-    output wire        [                        3:0] op_row,
+    output wire        [              OP_TYPE_W-1:0] op_type,
+    output wire        [            ROW_INDEX_W-1:0] op_row,
     output wire                                      op_pass,
     output wire        [                CHUNK_W-1:0] op_chunk,
-    output wire        [                        7:0] op_tag,
+    output wire        [               OP_TAG_W-1:0] op_tag,
     output wire                                      op_sub,
     output wire                                      op_bwd,
     output wire                                      op_row_last,
@@ -56,12 +62,12 @@ module hmd_chol_ctrl #(
     input  wire        [                CHUNK_W-1:0] z_chunk,
     input  wire                                      ceb_done,
     input  wire                                      dd_done,
-    input  wire        [          NUM_LAYERS*32-1:0] dd_vec,
+    input  wire        [        NUM_LAYERS*DD_W-1:0] dd_vec,
     input  wire                                      w_done,
     // Jacobi build progress
     input  wire                                      jacobi_read_done,
     input  wire                                      jacobi_dd_ready,
-    input  wire        [          NUM_LAYERS*32-1:0] jacobi_dd_vec,
+    input  wire        [        NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
     input  wire                                      jacobi_written,
     // Channel-estimate slot
     output wire                                      ceb_rd_slot,
@@ -82,72 +88,66 @@ module hmd_chol_ctrl #(
     output wire                                      prm_req_valid,
     input  wire                                      prm_req_ready,
     output wire                                      prm_req_slot,
-    output wire        [                        3:0] prm_req_layer,
-    output wire        [                       31:0] prm_req_dd,
+    output wire        [            ROW_INDEX_W-1:0] prm_req_layer,
+    output wire        [                   DD_W-1:0] prm_req_dd,
     output wire                                      prm_req_last,
-    output wire signed [                        4:0] prm_req_f,
-    output wire        [                       31:0] prm_req_reg,
-    output wire        [                       15:0] prm_req_llrs,
-    output wire        [                        1:0] prm_req_ctx,
+    output wire signed [         `HMD_BFP_EXP_W-1:0] prm_req_f,
+    output wire        [           `HMD_D_REG_W-1:0] prm_req_reg,
+    output wire        [          `HMD_D_LLRS_W-1:0] prm_req_llrs,
+    output wire        [             `HMD_CTX_W-1:0] prm_req_ctx,
     // Sequencer
     output wire                                      bld_group_done,
-    output wire        [                        1:0] bld_group_ctx,
+    output wire        [             `HMD_CTX_W-1:0] bld_group_ctx,
     output wire                                      bld_group_last,
-    output wire        [                        3:0] chol_busy_ctx,
-    output wire        [                       15:0] build_pending_cycles
+    output wire        [           `HMD_NUM_CTX-1:0] chol_busy_ctx,
+    output wire        [               CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
-  localparam BLOCK_W = (NUM_BLOCKS > 1) ? $clog2(NUM_BLOCKS) : 1;
-  localparam BLOCK_CHUNKS = 16 / SLOTS;
-  localparam BLOCK_CHUNK_W = $clog2(BLOCK_CHUNKS);
   localparam POS_W = 7;
-  localparam ID_CHUNKS = 2;
-  localparam [POS_W-1:0] ROW_MIN = 7'd8;
-  localparam [4:0] SLOTS_COUNT = SLOTS[4:0];
-
-  localparam [1:0] OP_FACT = 2'd0;
-  localparam [1:0] OP_FWD = 2'd1;
-  localparam [1:0] OP_BWD = 2'd2;
+  localparam BLOCK_COUNT_W = 3;
+  localparam ELEMENT_W = 4;
+  localparam DEMAP_WAYS_W = 2;
+  localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 4'd2;
+  localparam LANE_W = $clog2(`HMD_LANES);
 
   // Build time estimate for the CE gate: pivots, rows and a fixed tail
   // that covers the forward tail, the last W writes and the parameter step.
-  localparam [15:0] PIVOT_CYCLES = 16'd17;
-  localparam [15:0] TAIL_CYCLES = 16'd50;
-  localparam [15:0] PRECODE_CYCLES = 16'd30;
-  localparam [15:0] APPLY_UNIT = 16'd168;
+  localparam [CYCLES_W-1:0] PIVOT_CYCLES = 16'd17;
+  localparam [CYCLES_W-1:0] TAIL_CYCLES = 16'd50;
+  localparam [CYCLES_W-1:0] PRECODE_CYCLES = 16'd30;
+  localparam [CYCLES_W-1:0] APPLY_UNIT = 16'd168;
 
   // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
   // waits for the pivots before the parameter step.
-  localparam [15:0] JACOBI_TAIL_CYCLES = 16'd30;
-  localparam [15:0] LAYER_ROWS = NUM_LAYERS[15:0];
+  localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 16'd30;
+  localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
 
   genvar unit;
-  integer list_index;
 
   // Group state
   reg busy_reg;
-  reg [3:0] gen_reg;
+  reg [GEN_W-1:0] gen_reg;
   reg [`HMD_TOK_W-1:0] tok_reg;
-  reg signed [4:0] f_reg;
-  reg [4:0] layers_reg;
+  reg signed [`HMD_BFP_EXP_W-1:0] f_reg;
+  reg [`HMD_D_LAYERS_W-1:0] layers_reg;
   reg [NUM_BLOCKS-1:0] blocks_reg;
   reg ce_slot_reg;
-  reg [31:0] reg_value_reg;
-  reg [15:0] llr_scale_reg;
-  reg [31:0] mod_reg;
+  reg [`HMD_D_REG_W-1:0] reg_value_reg;
+  reg [`HMD_D_LLRS_W-1:0] llr_scale_reg;
+  reg [`HMD_D_MOD_W-1:0] mod_reg;
   reg dir_reg;
   reg mode_reg;
   reg jacobi_reg;
   reg [`HMD_D_ITER_W-1:0] iter_reg;
   reg [`HMD_D_JW_W-1:0] weight_reg;
   reg outsel_reg;
-  reg [1:0] gsize_reg;
+  reg [`HMD_D_GSIZE_W-1:0] gsize_reg;
   reg [NUM_LAYERS*`HMD_POWER_W-1:0] power_reg;
 
   wire [`HMD_DESC_W-1:0] desc;
-  wire [1:0] gh_ctx;
-  wire [1:0] ctx;
+  wire [`HMD_CTX_W-1:0] gh_ctx;
+  wire [`HMD_CTX_W-1:0] ctx;
   wire abort;
   wire complete;
 
@@ -184,10 +184,10 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
-      gen_reg  <= 4'd0;
+      gen_reg  <= {GEN_W{1'b0}};
     end else if (gh_take) begin
       busy_reg <= 1'b1;
-      gen_reg  <= gen_reg + 4'd1;
+      gen_reg  <= gen_reg + 1'b1;
     end else if (abort || complete) begin
       busy_reg <= 1'b0;
     end
@@ -198,17 +198,17 @@ module hmd_chol_ctrl #(
       tok_reg       <= gh_tok;
       f_reg         <= gh_f;
       ce_slot_reg   <= gh_ce_slot;
-      layers_reg    <= desc[`HMD_D_LAYERS_LSB+:5];
-      reg_value_reg <= desc[`HMD_D_REG_LSB+:32];
-      llr_scale_reg <= desc[`HMD_D_LLRS_LSB+:16];
-      mod_reg       <= desc[`HMD_D_MOD_LSB+:32];
+      layers_reg    <= desc[`HMD_D_LAYERS_LSB+:`HMD_D_LAYERS_W];
+      reg_value_reg <= desc[`HMD_D_REG_LSB+:`HMD_D_REG_W];
+      llr_scale_reg <= desc[`HMD_D_LLRS_LSB+:`HMD_D_LLRS_W];
+      mod_reg       <= desc[`HMD_D_MOD_LSB+:`HMD_D_MOD_W];
       dir_reg       <= desc[`HMD_D_DIR_BIT];
       mode_reg      <= desc[`HMD_D_MODE_BIT];
       jacobi_reg    <= take_jacobi;
       iter_reg      <= desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W];
       weight_reg    <= desc[`HMD_D_JW_LSB+:`HMD_D_JW_W];
       outsel_reg    <= desc[`HMD_D_OUTSEL_BIT];
-      gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:2];
+      gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W];
       power_reg     <= desc[`HMD_D_POWER_LSB+:NUM_LAYERS*`HMD_POWER_W];
     end
   end
@@ -218,247 +218,67 @@ module hmd_chol_ctrl #(
     for (unit = 0; unit < NUM_BLOCKS; unit = unit + 1) begin : g_block
       always @(posedge clk) begin
         if (gh_take) begin
-          blocks_reg[unit] <= |desc[`HMD_D_MASK_LSB+16*unit+:16];
+          blocks_reg[unit] <= |desc[`HMD_D_MASK_LSB+`HMD_LANES*unit+:`HMD_LANES];
         end
       end
     end
   endgenerate
 
-  // Active blocks in order and the chunk counts
-  reg [4*BLOCK_W-1:0] block_list;
-  reg [2:0] block_count;
 
-  always @(*) begin
-    block_list  = {4 * BLOCK_W{1'b0}};
-    block_count = 3'd0;
-    for (list_index = 0; list_index < NUM_BLOCKS; list_index = list_index + 1) begin
-      if (blocks_reg[list_index]) begin
-        block_list[block_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
-        block_count = block_count + 3'd1;
-      end
-    end
-  end
-
-  wire [POS_W-1:0] antenna_chunks;
-  wire [POS_W-1:0] id_chunks;
-  wire [POS_W-1:0] fwd_chunks;
-  wire [POS_W-1:0] row_period;
-
-  assign antenna_chunks = {{(POS_W - 3) {1'b0}}, block_count} << BLOCK_CHUNK_W;
-  assign id_chunks      = dir_reg ? 7'd0 : (layers_reg > SLOTS_COUNT) ? 7'd2 : 7'd1;
-  assign fwd_chunks     = id_chunks + antenna_chunks;
-  assign row_period     = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
-
-  // Chunk index of the k-th antenna chunk
-  localparam KPOS_W = (CHUNK_W > BLOCK_CHUNK_W + 2) ? CHUNK_W : BLOCK_CHUNK_W + 2;
-  localparam integer PART_MASK_VALUE = BLOCK_CHUNKS - 1;
-  localparam [CHUNK_W-1:0] FIRST_ANTENNA = ID_CHUNKS;
-  localparam [CHUNK_W-1:0] PART_MASK = PART_MASK_VALUE[CHUNK_W-1:0];
-
-  function [CHUNK_W-1:0] antenna_chunk;
-    input [KPOS_W-1:0] position;
-    input [4*BLOCK_W-1:0] list;
-    begin
-      antenna_chunk = FIRST_ANTENNA
-          + ({{(CHUNK_W - BLOCK_W) {1'b0}}, list[position[BLOCK_CHUNK_W+:2]*BLOCK_W+:BLOCK_W]} << BLOCK_CHUNK_W)
-          + (position[CHUNK_W-1:0] & PART_MASK);
-    end
-  endfunction
-
-  // Rows of Z finished per chunk
-  wire [CHUNKS*5-1:0] zrows;
-
-  generate
-    for (unit = 0; unit < CHUNKS; unit = unit + 1) begin : g_zrows
-      localparam [CHUNK_W-1:0] CHUNK_ID = unit;
-
-      reg [4:0] count_reg;
-
-      always @(posedge clk) begin
-        if (gh_take) begin
-          count_reg <= 5'd0;
-        end else if (z_we && (z_chunk == CHUNK_ID)) begin
-          count_reg <= count_reg + 5'd1;
-        end
-      end
-
-      assign zrows[unit*5+:5] = count_reg;
-    end
-  endgenerate
-
-  // Forward substitution
-  // Rows go in order, identity chunks first. An op waits for the pivot of
-  // its row and for the row above in its own chunk, and yields to the
-  // factorization, whose ops are fixed in time.
-  reg fwd_active_reg;
-  reg fwd_issued_reg;
-  reg [3:0] fwd_row_reg;
-  reg [POS_W-1:0] fwd_pos_reg;
+  // Op schedule
   reg fallback_reg;
+  reg claimed_reg;
 
-  wire [CHUNK_W-1:0] fwd_chunk;
   wire fallback_start;
-  wire [POS_W-1:0] fwd_antenna;
-  wire fwd_pos_last;
-  wire fwd_row_last;
-  wire fwd_go;
-
-  assign fwd_antenna = fwd_pos_reg - id_chunks;
-  assign fwd_chunk = (fwd_pos_reg < id_chunks) ? fwd_pos_reg[CHUNK_W-1:0] : antenna_chunk(
-      fwd_antenna[KPOS_W-1:0], block_list
-  );
-  assign fwd_pos_last = (fwd_pos_reg == fwd_chunks - 7'd1);
-  assign fwd_row_last = ({1'b0, fwd_row_reg} == layers_reg - 5'd1);
-  assign fwd_go       = fwd_active_reg && !fact_read && ms_valid[fwd_row_reg[ROW_W-1:0]]
-      && (zrows[fwd_chunk*5+:5] == {1'b0, fwd_row_reg});
-
-  // The backward substitution reads the last Z row of antenna chunk c at the
-  // c-th op, sixteen cycles after the forward op that writes it at the
-  // earliest. The last forward row issues its antenna chunks in the same
-  // order, one or more cycles apart, so the start waits only for the last
-  // chunk, less the chunks ahead of it.
-  localparam [POS_W-1:0] BWD_LEAD = 7'd15;
-
-  reg [POS_W-1:0] bwd_wait_reg;
-
-  wire fwd_last_op;
-
-  assign fwd_last_op = fwd_go && fwd_row_last && fwd_pos_last;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort || gh_take) begin
-      bwd_wait_reg <= 7'd0;
-    end else if (fwd_last_op) begin
-      bwd_wait_reg <= (antenna_chunks < BWD_LEAD) ? BWD_LEAD - antenna_chunks : 7'd0;
-    end else if (bwd_wait_reg != 7'd0) begin
-      bwd_wait_reg <= bwd_wait_reg - 7'd1;
-    end
-  end
+  wire [BLOCK_COUNT_W-1:0] block_count;
+  wire [POS_W-1:0] row_period;
 
   assign fallback_start = busy_reg && fallback && jacobi_written && !fallback_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      fwd_active_reg <= 1'b0;
-      fwd_issued_reg <= 1'b0;
-      fallback_reg   <= 1'b0;
-    end else if (gh_take) begin
-      fwd_active_reg <= !take_jacobi;
-      fwd_issued_reg <= 1'b0;
-      fallback_reg   <= 1'b0;
-      fwd_row_reg    <= 4'd0;
-      fwd_pos_reg    <= {POS_W{1'b0}};
-    end else if (fallback_start) begin
-      fwd_active_reg <= 1'b1;
-      fallback_reg   <= 1'b1;
-    end else if (fwd_go) begin
-      if (fwd_pos_last) begin
-        fwd_pos_reg <= {POS_W{1'b0}};
-        fwd_row_reg <= fwd_row_reg + 4'd1;
-        if (fwd_row_last) begin
-          fwd_active_reg <= 1'b0;
-          fwd_issued_reg <= 1'b1;
-        end
-      end else begin
-        fwd_pos_reg <= fwd_pos_reg + 7'd1;
-      end
-    end
-  end
-
-  // Backward substitution
-  // A fixed period of at least eight cycles a row lets each chunk take the
-  // last term of the row below straight from the scaler.
-  reg bwd_active_reg;
-  reg bwd_done_reg;
-  reg [3:0] bwd_row_reg;
-  reg [POS_W-1:0] bwd_pos_reg;
-  reg claimed_reg;
-
-  wire bwd_start;
-  wire bwd_issue;
-  wire bwd_pos_last;
-  wire [CHUNK_W-1:0] bwd_chunk;
-
-  assign bwd_start    = busy_reg && fwd_issued_reg && claimed_reg && (bwd_wait_reg == 7'd0) && !bwd_active_reg
-      && !bwd_done_reg;
-  assign bwd_issue = bwd_active_reg && (bwd_pos_reg < antenna_chunks);
-  assign bwd_pos_last = (bwd_pos_reg == row_period - 7'd1);
-  assign bwd_chunk = antenna_chunk(bwd_pos_reg[KPOS_W-1:0], block_list);
-
-  always @(posedge clk) begin
     if (!rst_n || abort || gh_take) begin
-      bwd_active_reg <= 1'b0;
-      bwd_done_reg   <= 1'b0;
-    end else if (bwd_start) begin
-      bwd_active_reg <= 1'b1;
-      bwd_row_reg    <= layers_reg[3:0] - 4'd1;
-      bwd_pos_reg    <= {POS_W{1'b0}};
-    end else if (bwd_active_reg) begin
-      if (bwd_pos_last) begin
-        bwd_pos_reg <= {POS_W{1'b0}};
-        bwd_row_reg <= bwd_row_reg - 4'd1;
-        if (bwd_row_reg == 4'd0) begin
-          bwd_active_reg <= 1'b0;
-          bwd_done_reg   <= 1'b1;
-        end
-      end else begin
-        bwd_pos_reg <= bwd_pos_reg + 7'd1;
-      end
+      fallback_reg <= 1'b0;
+    end else if (fallback_start) begin
+      fallback_reg <= 1'b1;
     end
   end
 
-  // Op registers
-  reg op_read_reg;
-  reg op_sub_reg;
-  reg [1:0] op_type_reg;
-  reg [3:0] op_row_reg;
-  reg op_pass_reg;
-  reg [CHUNK_W-1:0] op_chunk_reg;
-  reg op_row_last_reg;
-  reg op_dd_last_reg;
-  reg op_ceb_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      op_read_reg <= 1'b0;
-      op_sub_reg  <= 1'b0;
-    end else begin
-      op_read_reg <= fact_read || fwd_go || bwd_issue;
-      op_sub_reg  <= !fact_read && (fwd_go || bwd_issue);
-    end
-  end
-
-  always @(posedge clk) begin
-    op_pass_reg     <= fact_pass;
-    op_row_last_reg <= bwd_issue && (bwd_pos_reg == antenna_chunks - 7'd1);
-    op_dd_last_reg  <= fwd_go && fwd_row_last && !dir_reg && (fwd_pos_reg == id_chunks - 7'd1);
-    op_ceb_last_reg <= fwd_last_op;
-    if (fact_read) begin
-      op_type_reg  <= OP_FACT;
-      op_row_reg   <= fact_col;
-      op_chunk_reg <= {CHUNK_W{1'b0}};
-    end else if (bwd_issue) begin
-      op_type_reg  <= OP_BWD;
-      op_row_reg   <= bwd_row_reg;
-      op_chunk_reg <= bwd_chunk;
-    end else begin
-      op_type_reg  <= OP_FWD;
-      op_row_reg   <= fwd_row_reg;
-      op_chunk_reg <= fwd_chunk;
-    end
-  end
-
-  assign op_read     = op_read_reg;
-  assign op_type     = op_type_reg;
-  assign op_row      = op_row_reg;
-  assign op_pass     = op_pass_reg;
-  assign op_chunk    = op_chunk_reg;
-  assign op_tag      = {gen_reg, op_type_reg, op_row_reg[1:0]};
-  assign op_sub      = op_sub_reg;
-  assign op_bwd      = (op_type_reg == OP_BWD);
-  assign op_row_last = op_row_last_reg;
-  assign op_dd_last  = op_dd_last_reg;
-  assign op_ceb_last = op_ceb_last_reg;
+  hmd_chol_sched #(
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .gh_take       (gh_take),
+      .take_jacobi   (take_jacobi),
+      .fallback_start(fallback_start),
+      .busy          (busy_reg),
+      .claimed       (claimed_reg),
+      .gen           (gen_reg),
+      .layers        (layers_reg),
+      .dir           (dir_reg),
+      .blocks        (blocks_reg),
+      .fact_read     (fact_read),
+      .fact_col      (fact_col),
+      .fact_pass     (fact_pass),
+      .ms_valid      (ms_valid),
+      .z_we          (z_we),
+      .z_chunk       (z_chunk),
+      .op_read       (op_read),
+      .op_type       (op_type),
+      .op_row        (op_row),
+      .op_pass       (op_pass),
+      .op_chunk      (op_chunk),
+      .op_tag        (op_tag),
+      .op_sub        (op_sub),
+      .op_bwd        (op_bwd),
+      .op_row_last   (op_row_last),
+      .op_dd_last    (op_dd_last),
+      .op_ceb_last   (op_ceb_last),
+      .active_blocks (block_count),
+      .row_cycles    (row_period)
+  );
 
   // Channel-estimate slot
   // A Jacobi group keeps the estimates until it knows it needs no exact path
@@ -582,9 +402,9 @@ module hmd_chol_ctrl #(
   reg prm_valid_reg;
   reg prm_last_reg;
   reg prm_finished_reg;
-  reg [3:0] prm_layer_reg;
-  reg [31:0] prm_dd_reg;
-  reg [4:0] prm_next_reg;
+  reg [ROW_INDEX_W-1:0] prm_layer_reg;
+  reg [DD_W-1:0] prm_dd_reg;
+  reg [`HMD_D_LAYERS_W-1:0] prm_next_reg;
 
   wire prm_load;
   wire prm_accept;
@@ -598,7 +418,7 @@ module hmd_chol_ctrl #(
       dd_ready_reg     <= 1'b0;
       prm_valid_reg    <= 1'b0;
       prm_finished_reg <= 1'b0;
-      prm_next_reg     <= 5'd0;
+      prm_next_reg     <= {`HMD_D_LAYERS_W{1'b0}};
     end else begin
       if (dd_done || (jacobi_kept && jacobi_dd_ready)) begin
         dd_ready_reg <= 1'b1;
@@ -606,7 +426,7 @@ module hmd_chol_ctrl #(
 
       if (prm_load) begin
         prm_valid_reg <= 1'b1;
-        prm_next_reg  <= prm_next_reg + 5'd1;
+        prm_next_reg  <= prm_next_reg + 1'b1;
       end else if (prm_accept) begin
         prm_valid_reg <= 1'b0;
       end
@@ -619,10 +439,10 @@ module hmd_chol_ctrl #(
 
   always @(posedge clk) begin
     if (prm_load) begin
-      prm_layer_reg <= prm_next_reg[3:0];
-      prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*32+:32]
-          : dd_vec[prm_next_reg[ROW_W-1:0]*32+:32];
-      prm_last_reg <= (prm_next_reg == layers_reg - 5'd1);
+      prm_layer_reg <= prm_next_reg[ROW_INDEX_W-1:0];
+      prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W]
+          : dd_vec[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W];
+      prm_last_reg <= (prm_next_reg == layers_reg - 1'b1);
     end
   end
 
@@ -638,7 +458,7 @@ module hmd_chol_ctrl #(
 
   // Group completion
   reg group_done_reg;
-  reg [1:0] group_ctx_reg;
+  reg [`HMD_CTX_W-1:0] group_ctx_reg;
   reg group_last_reg;
 
   // A downlink group has no parameter step
@@ -660,14 +480,14 @@ module hmd_chol_ctrl #(
   assign bld_group_done = group_done_reg;
   assign bld_group_ctx  = group_ctx_reg;
   assign bld_group_last = group_last_reg;
-  assign chol_busy_ctx  = busy_reg ? (4'd1 << ctx) : 4'd0;
+  assign chol_busy_ctx  = busy_reg ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << ctx) : {`HMD_NUM_CTX{1'b0}};
 
   // Pending build and apply cycles of the group in build
-  reg [15:0] remaining_reg;
-  reg [15:0] apply_reg;
+  reg [CYCLES_W-1:0] remaining_reg;
+  reg [CYCLES_W-1:0] apply_reg;
   reg estimate_reg;
 
-  wire [15:0] pending;
+  wire [CYCLES_W-1:0] pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -678,42 +498,56 @@ module hmd_chol_ctrl #(
   end
 
   // Cycles of the apply array per resource element
-  wire [3:0] demap_cycles;
-  wire [3:0] matrix_cycles;
-  wire [3:0] element_cycles;
+  wire [ELEMENT_W-1:0] demap_cycles;
+  wire [ELEMENT_W-1:0] matrix_cycles;
+  wire [ELEMENT_W-1:0] element_cycles;
 
-  assign demap_cycles   = {1'b0, layers_reg[4:2]} + {3'd0, |layers_reg[1:0]};
-  assign matrix_cycles  = {1'b0, block_count} + (jacobi_reg ? {2'd0, iter_reg} + 4'd2 : 4'd0);
+  assign demap_cycles = {1'b0, layers_reg[`HMD_D_LAYERS_W-1:DEMAP_WAYS_W]}
+      + {{(ELEMENT_W - 1) {1'b0}}, |layers_reg[DEMAP_WAYS_W-1:0]};
+  assign matrix_cycles = {{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, block_count}
+      + (jacobi_reg ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, iter_reg} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
   assign element_cycles = (!dir_reg && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
 
-  wire [15:0] jacobi_rows;
-  wire [15:0] jacobi_pivots;
+  // Widen the counts to the cycle width
+  wire [CYCLES_W-1:0] layer_count;
+  wire [CYCLES_W-1:0] block_total;
+  wire [CYCLES_W-1:0] row_cycles;
+  wire [CYCLES_W-1:0] element_total;
 
-  assign jacobi_rows   = LAYER_ROWS * ({13'd0, block_count} + 16'd1);
-  assign jacobi_pivots = PIVOT_CYCLES * {11'd0, layers_reg};
+  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, layers_reg};
+  assign block_total   = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, block_count};
+  assign row_cycles    = {{(CYCLES_W - POS_W) {1'b0}}, row_period};
+  assign element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
+
+  wire [CYCLES_W-1:0] jacobi_rows;
+  wire [CYCLES_W-1:0] jacobi_pivots;
+
+  assign jacobi_rows   = LAYER_ROWS * (block_total + 1'b1);
+  assign jacobi_pivots = PIVOT_CYCLES * layer_count;
 
   always @(posedge clk) begin
     if (estimate_reg) begin
       if (jacobi_reg) begin
         remaining_reg <= ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
       end else begin
-        remaining_reg <= PIVOT_CYCLES * {11'd0, layers_reg} + {9'd0, row_period} * {11'd0, layers_reg}
-            + TAIL_CYCLES + (dir_reg ? PRECODE_CYCLES + ({13'd0, block_count} << 4) : 16'd0);
+        remaining_reg <= PIVOT_CYCLES * layer_count + row_cycles * layer_count + TAIL_CYCLES
+            + (dir_reg ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
       end
-      apply_reg <= (APPLY_UNIT * {12'd0, element_cycles}) << gsize_reg;
-    end else if (remaining_reg != 16'd0) begin
-      remaining_reg <= remaining_reg - 16'd1;
+      apply_reg <= (APPLY_UNIT * element_total) << gsize_reg;
+    end else if (remaining_reg != {CYCLES_W{1'b0}}) begin
+      remaining_reg <= remaining_reg - 1'b1;
     end
   end
 
   assign pending = remaining_reg + apply_reg;
   // Report the most work while the estimate is formed, so that the estimate
   // gate never sees a gap between the Gram stage and the build.
-  assign build_pending_cycles = !busy_reg ? 16'd0 : estimate_reg ? 16'hFFFF : pending;
+  assign build_pending_cycles = !busy_reg ? {CYCLES_W{1'b0}} : estimate_reg ? {CYCLES_W{1'b1}} : pending;
 
   // Unused token fields
   wire unused_ctrl;
 
-  assign unused_ctrl = &{1'b0, tok_reg[`HMD_T_BANK_BIT], tok_reg[`HMD_T_SEQ_LSB+:4], fwd_antenna, bwd_pos_reg, desc};
+  assign unused_ctrl = &{1'b0, tok_reg[`HMD_T_BANK_BIT], tok_reg[`HMD_T_SEQ_LSB+:4], desc};
 
 endmodule
+

@@ -383,7 +383,7 @@ bind hmd_chol hmd_chol_chk #(
     .op_pass       (op_pass),
     .op_chunk      (op_chunk),
     .fact_read     (fact_read),
-    .bwd_issue     (u_ctrl.bwd_issue),
+    .bwd_issue     (u_ctrl.u_sched.bwd_issue),
     .ms_valid      (ms_valid),
     .arr_op_valid  (arr_op_valid),
     .arr_op_a      (arr_op_a),

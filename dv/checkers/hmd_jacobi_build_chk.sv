@@ -197,7 +197,7 @@ bind hmd_jacobi_build hmd_jacobi_build_chk #(
     .ceb_rd_layer (ceb_rd_layer),
     .read_done    (read_done),
     .row_write    (row_write),
-    .row_index    (s6_row_reg),
+    .row_index    (row_write_index),
     .copy_write   (c2_valid_reg),
     .layer_write  (layer_we_reg),
     .bld_we       (bld_we),
