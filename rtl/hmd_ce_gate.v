@@ -2,11 +2,16 @@
 
 `include "hmd_defs.vh"
 
-module hmd_ce_gate (
+module hmd_ce_gate #(
+    // Derived, leave at default
+    parameter CYCLES_W = 16,
+    parameter BLOCK_INDEX_W = 2,
+    parameter ROW_INDEX_W = 4
+) (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire [              15:0] queued_apply_cycles,
-    input  wire [              15:0] build_pending_cycles,
+    input  wire [      CYCLES_W-1:0] queued_apply_cycles,
+    input  wire [      CYCLES_W-1:0] build_pending_cycles,
     input  wire                      gram_idle,
     output wire                      gate_open,
     input  wire                      s_valid,
@@ -19,8 +24,8 @@ module hmd_ce_gate (
     input  wire [`HMD_U_GROUP_W-1:0] s_group,
     input  wire                      s_first_group,
     input  wire                      s_last_group,
-    input  wire [               1:0] s_block,
-    input  wire [               3:0] s_layer,
+    input  wire [ BLOCK_INDEX_W-1:0] s_block,
+    input  wire [   ROW_INDEX_W-1:0] s_layer,
     input  wire                      s_last,
     input  wire                      drop_valid,
     input  wire [    `HMD_CTX_W-1:0] drop_ctx,
@@ -29,8 +34,8 @@ module hmd_ce_gate (
     input  wire                      m_ce_ready,
     output wire [   `HMD_BEAT_W-1:0] m_ce_data,
     output wire [    `HMD_TOK_W-1:0] m_ce_tok,
-    output wire [               1:0] m_ce_block,
-    output wire [               3:0] m_ce_layer,
+    output wire [ BLOCK_INDEX_W-1:0] m_ce_block,
+    output wire [   ROW_INDEX_W-1:0] m_ce_layer,
     output wire                      m_ce_last,
     output wire                      ce_group_done,
     output wire [    `HMD_CTX_W-1:0] ce_group_ctx
@@ -42,8 +47,8 @@ module hmd_ce_gate (
   localparam TOK_W = `HMD_TOK_W;
   localparam CTX_W = `HMD_CTX_W;
   localparam SEQ_W = `HMD_SEQ_W;
-  localparam ITEM_W = BEAT_W + TOK_W + 2 + 4 + 1;
-  localparam [16:0] GATE_LIMIT = `HMD_CE_GATE_CYCLES;
+  localparam ITEM_W = BEAT_W + TOK_W + BLOCK_INDEX_W + ROW_INDEX_W + 1;
+  localparam [CYCLES_W:0] GATE_LIMIT = `HMD_CE_GATE_CYCLES;
 
   reg               gate_open_reg;
   reg  [ SEQ_W-1:0] seq_reg;
@@ -77,16 +82,14 @@ module hmd_ce_gate (
     if (!rst_n) begin
       gate_open_reg <= 1'b0;
     end else begin
-      gate_open_reg <= gram_idle &&
-          (({1'b0, queued_apply_cycles} + {1'b0, build_pending_cycles}) <= GATE_LIMIT);
+      gate_open_reg <= gram_idle && (({1'b0, queued_apply_cycles} + {1'b0, build_pending_cycles}) <= GATE_LIMIT);
     end
   end
 
   // Zero disabled antennas
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign masked_data[lane*LANE_W+:LANE_W] = s_lane_en[lane] ? s_data[lane*LANE_W+:LANE_W] :
-          {LANE_W{1'b0}};
+      assign masked_data[lane*LANE_W+:LANE_W] = s_lane_en[lane] ? s_data[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}};
     end
   endgenerate
 
@@ -130,8 +133,8 @@ module hmd_ce_gate (
   assign m_ce_valid = rst_n && skid_valid && !out_killed;
   assign m_ce_data  = item_out[BEAT_W-1:0];
   assign m_ce_tok   = out_tok;
-  assign m_ce_block = item_out[BEAT_W+TOK_W+:2];
-  assign m_ce_layer = item_out[BEAT_W+TOK_W+2+:4];
+  assign m_ce_block = item_out[BEAT_W+TOK_W+:BLOCK_INDEX_W];
+  assign m_ce_layer = item_out[BEAT_W+TOK_W+BLOCK_INDEX_W+:ROW_INDEX_W];
   assign m_ce_last  = out_last;
 
   // Number groups

@@ -6,14 +6,18 @@ module hmd_chol_fact #(
     parameter NUM_LAYERS = 16,
     // Derived, leave at default
     parameter SLOTS = NUM_LAYERS / 2,
-    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2
+    parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2,
+    parameter A_WORD_W = 2 * `HMD_CHOL_W,
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
     input  wire                                  flush,
     // Group start
     input  wire                                  take,
-    input  wire [                  UPPER*36-1:0] take_a,
+    input  wire [            UPPER*A_WORD_W-1:0] take_a,
     input  wire [                           3:0] gen,
     input  wire [                           4:0] layers,
     // Pivot requests
@@ -28,13 +32,13 @@ module hmd_chol_fact #(
     output wire                                  fact_read,
     output wire [                           3:0] fact_col,
     output wire                                  fact_pass,
-    input  wire [                      8*96-1:0] arr_res_sum,
+    input  wire [                 ARR_SUM_W-1:0] arr_res_sum,
     // Column writes to the L store
     output wire                                  lcol_we,
     output wire [                           3:0] lcol_col,
     output wire                                  lcol_pass,
     output wire [                     SLOTS-1:0] lcol_mask,
-    output wire [                  SLOTS*36-1:0] lcol_data,
+    output wire [            SLOTS*A_WORD_W-1:0] lcol_data,
     // Pivot results
     output wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     output wire [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
@@ -101,7 +105,7 @@ module hmd_chol_fact #(
 
   // Row 0 of A, conjugated and scaled to ar at F=20
   function [2*X_W-1:0] first_ar;
-    input [35:0] entry;
+    input [A_WORD_W-1:0] entry;
     reg signed [X_W-1:0] first_re;
     reg signed [X_W-1:0] first_im;
     begin
@@ -220,13 +224,13 @@ module hmd_chol_fact #(
   wire result_valid;
   wire result_pass;
 
-  assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
+  assign read_col   = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
   assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT);
   assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
 
-  assign fact_read = read_pass0 || read_pass1;
-  assign fact_col = read_col[3:0];
-  assign fact_pass = read_pass1;
+  assign fact_read  = read_pass0 || read_pass1;
+  assign fact_col   = read_col[3:0];
+  assign fact_pass  = read_pass1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -314,7 +318,7 @@ module hmd_chol_fact #(
       // Column below the diagonal
       assign out_row = pass1_out ? HIGH_ROW : LOW_ROW;
       assign lcol_mask[lane] = (out_row > work_col_reg) && ({1'b0, out_row} < layers);
-      assign lcol_data[lane*36+:36] = {l_im, l_re};
+      assign lcol_data[lane*A_WORD_W+:A_WORD_W] = {l_im, l_re};
 
       // Last term, 2^11 - conj(L[j+1][j]) * L[i][j]
       hmd_chol_cmul #(
@@ -370,8 +374,8 @@ module hmd_chol_fact #(
       reg signed [X_W-1:0] ar_re_reg;
       reg signed [X_W-1:0] ar_im_reg;
 
-      assign sum_re = arr_res_sum[LANE*96+:SUM_W];
-      assign sum_im = arr_res_sum[LANE*96+SUM_W+:SUM_W];
+      assign sum_re = arr_res_sum[LANE*2*WORD_W+:SUM_W];
+      assign sum_im = arr_res_sum[LANE*2*WORD_W+SUM_W+:SUM_W];
       assign neg_re = -sum_re;
       assign neg_im = -sum_im;
 
@@ -412,7 +416,7 @@ module hmd_chol_fact #(
       end else begin : g_below
         wire [2*X_W-1:0] take_ar;
 
-        assign take_ar = first_ar(take_a[row*36+:36]);
+        assign take_ar = first_ar(take_a[row*A_WORD_W+:A_WORD_W]);
 
         always @(posedge clk) begin
           if (take) begin
@@ -444,7 +448,7 @@ module hmd_chol_fact #(
   wire signed [C_W-1:0] pivot_l_im;
   wire [2*X_W-1:0] take_pivot_ar;
 
-  assign take_pivot_ar = first_ar(take_a[36+:36]);
+  assign take_pivot_ar = first_ar(take_a[A_WORD_W+:A_WORD_W]);
 
   always @(posedge clk) begin
     if (take) begin
@@ -484,7 +488,7 @@ module hmd_chol_fact #(
 
       // Called from a continuous assignment only, because its arguments are
       // static and a clocked call would turn them into registers
-      assign value = threshold(take_a[diagonal_index(row)*36+:C_W]);
+      assign value = threshold(take_a[diagonal_index(row)*A_WORD_W+:C_W]);
 
       always @(posedge clk) begin
         if (take) begin
@@ -563,7 +567,7 @@ module hmd_chol_fact #(
     if (SLOTS < 8) begin : g_narrow
       wire unused_lanes;
 
-      assign unused_lanes = &{1'b0, arr_res_sum[8*96-1:SLOTS*96]};
+      assign unused_lanes = &{1'b0, arr_res_sum[ARR_SUM_W-1:SLOTS*2*WORD_W]};
     end
   endgenerate
 

@@ -10,45 +10,50 @@ module hmd_chol_store #(
     parameter UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2,
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
     parameter CHUNK_W = $clog2(CHUNKS),
-    parameter ANT_W = $clog2(NUM_ANT)
+    parameter ANT_W = $clog2(NUM_ANT),
+    parameter A_WORD_W = 2 * `HMD_CHOL_W,
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
+    parameter ARR_A_W = ARR_SLOTS * `HMD_LANES * A_WORD_W,
+    parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * WORD_W
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     flush,
-    input  wire [              4:0] layers,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         flush,
+    input  wire [                  4:0] layers,
     // Group start
-    input  wire                     take,
-    input  wire [     UPPER*36-1:0] take_a,
+    input  wire                         take,
+    input  wire [   UPPER*A_WORD_W-1:0] take_a,
     // L column writes
-    input  wire                     lcol_we,
-    input  wire [              3:0] lcol_col,
-    input  wire                     lcol_pass,
-    input  wire [        SLOTS-1:0] lcol_mask,
-    input  wire [     SLOTS*36-1:0] lcol_data,
+    input  wire                         lcol_we,
+    input  wire [                  3:0] lcol_col,
+    input  wire                         lcol_pass,
+    input  wire [            SLOTS-1:0] lcol_mask,
+    input  wire [   SLOTS*A_WORD_W-1:0] lcol_data,
     // Working store writes
-    input  wire                     work_we,
-    input  wire [              3:0] work_row,
-    input  wire [      CHUNK_W-1:0] work_chunk,
-    input  wire [     SLOTS*48-1:0] work_data,
+    input  wire                         work_we,
+    input  wire [                  3:0] work_row,
+    input  wire [          CHUNK_W-1:0] work_chunk,
+    input  wire [     SLOTS*WORD_W-1:0] work_data,
     // Op read
-    input  wire                     op_read,
-    input  wire [              1:0] op_type,
-    input  wire [              3:0] op_row,
-    input  wire                     op_pass,
-    input  wire [      CHUNK_W-1:0] op_chunk,
-    input  wire [              7:0] op_tag,
+    input  wire                         op_read,
+    input  wire [                  1:0] op_type,
+    input  wire [                  3:0] op_row,
+    input  wire                         op_pass,
+    input  wire [          CHUNK_W-1:0] op_chunk,
+    input  wire [                  7:0] op_tag,
     // Matrix array op
-    output wire                     arr_op_valid,
-    output wire                     arr_op_conj_a,
-    output wire [      8*16*36-1:0] arr_op_a,
-    output wire [      8*16*48-1:0] arr_op_b,
-    output wire [              7:0] arr_op_tag,
+    output wire                         arr_op_valid,
+    output wire                         arr_op_conj_a,
+    output wire [          ARR_A_W-1:0] arr_op_a,
+    output wire [          ARR_B_W-1:0] arr_op_b,
+    output wire [                  7:0] arr_op_tag,
     // Last-term coefficient L[row+1][row]
-    input  wire [              3:0] bc_row,
-    output wire [             35:0] bc_value,
+    input  wire [                  3:0] bc_row,
+    output wire [                 35:0] bc_value,
     // Antenna column of the working store, every row
-    input  wire [        ANT_W-1:0] col_index,
-    output wire [NUM_LAYERS*48-1:0] col_data
+    input  wire [            ANT_W-1:0] col_index,
+    output wire [NUM_LAYERS*WORD_W-1:0] col_data
 );
 
   localparam N = NUM_LAYERS;
@@ -63,7 +68,7 @@ module hmd_chol_store #(
   localparam [1:0] OP_BWD = 2'd2;
 
   // -2^16 carries the initial term through the array
-  localparam [35:0] MINUS_ONE = {18'd0, 18'h30000};
+  localparam [A_WORD_W-1:0] MINUS_ONE = {18'd0, 18'h30000};
 
   genvar row;
   genvar col;
@@ -79,7 +84,7 @@ module hmd_chol_store #(
   // L store
   // Entry (i, t), t <= i, holds A[t][i] (upper, not conjugated) after the
   // take and L[i][t] once column t is scaled. The diagonal keeps A[i][i].
-  wire [N*N*36-1:0] lstore;
+  wire [N*N*A_WORD_W-1:0] lstore;
 
   generate
     for (row = 0; row < N; row = row + 1) begin : g_lrow
@@ -89,27 +94,27 @@ module hmd_chol_store #(
           localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
           localparam [0:0] PASS_BIT = PASS_ID;
 
-          reg [35:0] value_reg;
+          reg [A_WORD_W-1:0] value_reg;
 
           always @(posedge clk) begin
             if (take) begin
-              value_reg <= take_a[upper_index(col, row)*36+:36];
+              value_reg <= take_a[upper_index(col, row)*A_WORD_W+:A_WORD_W];
             end else if (lcol_we && (col < row) && (lcol_col == COL_ID) && (lcol_pass == PASS_BIT)
                          && lcol_mask[row%SLOTS]) begin
-              value_reg <= lcol_data[(row%SLOTS)*36+:36];
+              value_reg <= lcol_data[(row%SLOTS)*A_WORD_W+:A_WORD_W];
             end
           end
 
-          assign lstore[(row*N+col)*36+:36] = value_reg;
+          assign lstore[(row*N+col)*A_WORD_W+:A_WORD_W] = value_reg;
         end else begin : g_zero
-          assign lstore[(row*N+col)*36+:36] = 36'd0;
+          assign lstore[(row*N+col)*A_WORD_W+:A_WORD_W] = {A_WORD_W{1'b0}};
         end
       end
     end
   endgenerate
 
   // Working store
-  wire [N*COLS*48-1:0] wstore;
+  wire [N*COLS*WORD_W-1:0] wstore;
 
   generate
     for (row = 0; row < N; row = row + 1) begin : g_wrow
@@ -117,15 +122,15 @@ module hmd_chol_store #(
         localparam [3:0] ROW_ID = row;
         localparam integer CHUNK_ID = col / SLOTS;
 
-        reg [47:0] value_reg;
+        reg [WORD_W-1:0] value_reg;
 
         always @(posedge clk) begin
           if (work_we && (work_row == ROW_ID) && (work_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
-            value_reg <= work_data[(col%SLOTS)*48+:48];
+            value_reg <= work_data[(col%SLOTS)*WORD_W+:WORD_W];
           end
         end
 
-        assign wstore[(row*COLS+col)*48+:48] = value_reg;
+        assign wstore[(row*COLS+col)*WORD_W+:WORD_W] = value_reg;
       end
     end
   endgenerate
@@ -133,15 +138,15 @@ module hmd_chol_store #(
   // Operand selects
   reg [N-1:0] row_hot;
   reg [CHUNKS-1:0] chunk_hot;
-  reg [TERMS*36-1:0] a_next;
+  reg [TERMS*A_WORD_W-1:0] a_next;
   reg [TERMS-1:0] b_term;
   reg [TERMS-1:0] b_conj;
   reg [PORT_SLOTS-1:0] slot_next;
-  reg [SLOTS*TERMS*48-1:0] b_next;
-  reg [35:0] a_word;
-  reg [47:0] b_word;
-  reg [47:0] fact_word;
-  reg [35:0] l_word;
+  reg [SLOTS*TERMS*WORD_W-1:0] b_next;
+  reg [A_WORD_W-1:0] a_word;
+  reg [WORD_W-1:0] b_word;
+  reg [WORD_W-1:0] fact_word;
+  reg [A_WORD_W-1:0] l_word;
 
   integer index;
   integer term;
@@ -167,43 +172,43 @@ module hmd_chol_store #(
   //   FWD(l)   t < l: L[l][t] against Z[t][c]
   //   BWD(m)   t > m+1: conj(L[t][m]) against W[t][c], t = m: -2^16 against Z[m][c]
   always @(*) begin
-    a_next = {TERMS * 36{1'b0}};
+    a_next = {TERMS * A_WORD_W{1'b0}};
     b_term = {TERMS{1'b0}};
     b_conj = {TERMS{1'b0}};
 
     for (term = 0; term < N; term = term + 1) begin
-      a_word = 36'd0;
+      a_word = {A_WORD_W{1'b0}};
       for (source = 0; source < N; source = source + 1) begin
         if (op_type == OP_BWD) begin
-          a_word = a_word | ({36{row_hot[source]}} & lstore[(term*N+source)*36+:36]);
+          a_word = a_word | ({A_WORD_W{row_hot[source]}} & lstore[(term*N+source)*A_WORD_W+:A_WORD_W]);
         end else begin
-          a_word = a_word | ({36{row_hot[source]}} & lstore[(source*N+term)*36+:36]);
+          a_word = a_word | ({A_WORD_W{row_hot[source]}} & lstore[(source*N+term)*A_WORD_W+:A_WORD_W]);
         end
       end
 
       case (op_type)
         OP_FACT: begin
           if (term + 1 < {28'd0, op_row}) begin
-            a_next[term*36+:36] = a_word;
+            a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
           end else if (term[3:0] == op_row) begin
-            a_next[term*36+:36] = MINUS_ONE;
+            a_next[term*A_WORD_W+:A_WORD_W] = MINUS_ONE;
             b_term[term] = 1'b1;
             b_conj[term] = 1'b1;
           end
         end
         OP_FWD: begin
           if (term < {28'd0, op_row}) begin
-            a_next[term*36+:36] = a_word;
+            a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
           end
         end
         default: begin
           if ((term > {28'd0, op_row} + 1) && (term < {27'd0, layers})) begin
-            a_next[term*36+:36] = a_word;
+            a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
           end else if (term[3:0] == op_row) begin
-            a_next[term*36+:36] = MINUS_ONE;
+            a_next[term*A_WORD_W+:A_WORD_W] = MINUS_ONE;
             b_term[term] = 1'b1;
           end
         end
@@ -213,7 +218,7 @@ module hmd_chol_store #(
 
   // Slot operands
   always @(*) begin
-    b_next = {SLOTS * TERMS * 48{1'b0}};
+    b_next = {SLOTS * TERMS * WORD_W{1'b0}};
     slot_next = {PORT_SLOTS{1'b0}};
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -227,17 +232,17 @@ module hmd_chol_store #(
       end
 
       for (slot_term = 0; slot_term < N; slot_term = slot_term + 1) begin
-        l_word = lstore[(slot_row*N+slot_term)*36+:36];
+        l_word = lstore[(slot_row*N+slot_term)*A_WORD_W+:A_WORD_W];
         fact_word = {
-          {(X_W - C_W) {l_word[35]}}, l_word[35:18], {(X_W - C_W) {l_word[17]}}, l_word[17:0]
+          {(X_W - C_W) {l_word[A_WORD_W-1]}}, l_word[A_WORD_W-1:C_W], {(X_W - C_W) {l_word[C_W-1]}}, l_word[C_W-1:0]
         };
         if (b_conj[slot_term]) begin
-          fact_word[47:24] = -fact_word[47:24];
+          fact_word[WORD_W-1:X_W] = -fact_word[WORD_W-1:X_W];
         end
 
-        b_word = 48'd0;
+        b_word = {WORD_W{1'b0}};
         for (slot_source = 0; slot_source < CHUNKS; slot_source = slot_source + 1) begin
-          b_word = b_word | ({48{chunk_hot[slot_source]}} & wstore[(slot_term*COLS+slot_source*SLOTS+slot)*48+:48]);
+          b_word = b_word | ({WORD_W{chunk_hot[slot_source]}} & wstore[(slot_term*COLS+slot_source*SLOTS+slot)*WORD_W+:WORD_W]);
         end
 
         if (op_type == OP_FACT) begin
@@ -245,7 +250,7 @@ module hmd_chol_store #(
         end
 
         if (b_term[slot_term] && slot_next[slot]) begin
-          b_next[(slot*TERMS+slot_term)*48+:48] = b_word;
+          b_next[(slot*TERMS+slot_term)*WORD_W+:WORD_W] = b_word;
         end
       end
     end
@@ -256,8 +261,8 @@ module hmd_chol_store #(
   reg conj_reg;
   reg [7:0] tag_reg;
   reg [PORT_SLOTS-1:0] slot_reg;
-  reg [TERMS*36-1:0] a_reg;
-  reg [SLOTS*TERMS*48-1:0] b_reg;
+  reg [TERMS*A_WORD_W-1:0] a_reg;
+  reg [SLOTS*TERMS*WORD_W-1:0] b_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -277,18 +282,18 @@ module hmd_chol_store #(
       b_reg    <= b_next;
     end else begin
       slot_reg <= {PORT_SLOTS{1'b0}};
-      b_reg    <= {SLOTS * TERMS * 48{1'b0}};
+      b_reg    <= {SLOTS * TERMS * WORD_W{1'b0}};
     end
   end
 
   generate
     for (row = 0; row < PORT_SLOTS; row = row + 1) begin : g_slot
-      assign arr_op_a[row*TERMS*36+:TERMS*36] = {TERMS * 36{slot_reg[row]}} & a_reg;
+      assign arr_op_a[row*TERMS*A_WORD_W+:TERMS*A_WORD_W] = {TERMS * A_WORD_W{slot_reg[row]}} & a_reg;
 
       if (row < SLOTS) begin : g_used
-        assign arr_op_b[row*TERMS*48+:TERMS*48] = b_reg[row*TERMS*48+:TERMS*48];
+        assign arr_op_b[row*TERMS*WORD_W+:TERMS*WORD_W] = b_reg[row*TERMS*WORD_W+:TERMS*WORD_W];
       end else begin : g_unused
-        assign arr_op_b[row*TERMS*48+:TERMS*48] = {TERMS * 48{1'b0}};
+        assign arr_op_b[row*TERMS*WORD_W+:TERMS*WORD_W] = {TERMS * WORD_W{1'b0}};
       end
     end
   endgenerate
@@ -298,13 +303,13 @@ module hmd_chol_store #(
   assign arr_op_tag    = tag_reg;
 
   // Last-term coefficient
-  reg [35:0] bc_word;
+  reg [A_WORD_W-1:0] bc_word;
 
   always @(*) begin
-    bc_word = 36'd0;
+    bc_word = {A_WORD_W{1'b0}};
     for (bc_index = 0; bc_index + 1 < N; bc_index = bc_index + 1) begin
       if (bc_row == bc_index[3:0]) begin
-        bc_word = lstore[((bc_index+1)*N+bc_index)*36+:36];
+        bc_word = lstore[((bc_index+1)*N+bc_index)*A_WORD_W+:A_WORD_W];
       end
     end
   end
@@ -315,20 +320,20 @@ module hmd_chol_store #(
   // Antenna k sits in column NUM_LAYERS + k, behind the identity columns.
   generate
     for (row = 0; row < N; row = row + 1) begin : g_col_row
-      reg [47:0] col_word;
+      reg [WORD_W-1:0] col_word;
 
       integer col_source;
 
       always @(*) begin
-        col_word = 48'd0;
+        col_word = {WORD_W{1'b0}};
         for (col_source = 0; col_source < NUM_ANT; col_source = col_source + 1) begin
           if (col_index == col_source[ANT_W-1:0]) begin
-            col_word = wstore[(row*COLS+N+col_source)*48+:48];
+            col_word = wstore[(row*COLS+N+col_source)*WORD_W+:WORD_W];
           end
         end
       end
 
-      assign col_data[row*48+:48] = col_word;
+      assign col_data[row*WORD_W+:WORD_W] = col_word;
     end
   endgenerate
 

@@ -9,7 +9,11 @@ module hmd_chol_subst #(
     parameter SLOTS = NUM_LAYERS / 2,
     parameter NUM_BLOCKS = NUM_ANT / 16,
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
-    parameter CHUNK_W = $clog2(CHUNKS)
+    parameter CHUNK_W = $clog2(CHUNKS),
+    parameter A_WORD_W = 2 * `HMD_CHOL_W,
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -31,10 +35,10 @@ module hmd_chol_subst #(
     output wire                                         ceb_rd_en,
     output wire        [                           1:0] ceb_rd_block,
     output wire        [                           3:0] ceb_rd_layer,
-    input  wire        [                         511:0] ceb_rd_data,
+    input  wire        [               `HMD_BEAT_W-1:0] ceb_rd_data,
     output wire                                         ceb_done,
     // Array results
-    input  wire        [                      8*96-1:0] arr_res_sum,
+    input  wire        [                 ARR_SUM_W-1:0] arr_res_sum,
     // Pivot results and last-term coefficient
     input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
@@ -44,7 +48,7 @@ module hmd_chol_subst #(
     output wire                                         work_we,
     output wire        [                           3:0] work_row,
     output wire        [                   CHUNK_W-1:0] work_chunk,
-    output wire        [                  SLOTS*48-1:0] work_data,
+    output wire        [              SLOTS*WORD_W-1:0] work_data,
     output wire                                         z_we,
     // Diagonal of the inverse
     output wire                                         dd_done,
@@ -53,7 +57,7 @@ module hmd_chol_subst #(
     output wire                                         bld_we,
     output wire        [                           3:0] bld_row,
     output wire        [                           1:0] bld_block,
-    output wire        [                         511:0] bld_wdata,
+    output wire        [               `HMD_BEAT_W-1:0] bld_wdata,
     output wire                                         bld_shift_we,
     output wire        [                           3:0] bld_shift_row,
     output wire        [              `HMD_SHIFT_W-1:0] bld_shift,
@@ -62,7 +66,7 @@ module hmd_chol_subst #(
     output wire                                         wf_valid,
     output wire        [                           3:0] wf_row,
     output wire                                         wf_last,
-    output wire        [                  SLOTS*48-1:0] wf_data
+    output wire        [              SLOTS*WORD_W-1:0] wf_data
 );
 
   localparam X_W = `HMD_WORK_W;
@@ -115,13 +119,7 @@ module hmd_chol_subst #(
   wire [META_W-1:0] op_meta;
 
   assign op_meta = {
-    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd,
-    op_chunk,
-    op_row,
-    op_ceb_last,
-    op_dd_last,
-    op_row_last,
-    op_bwd
+    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd, op_chunk, op_row, op_ceb_last, op_dd_last, op_row_last, op_bwd
   };
 
   always @(posedge clk) begin
@@ -207,7 +205,7 @@ module hmd_chol_subst #(
   wire bc_bwd;
   wire bc_bottom;
 
-  reg [35:0] bc_reg;
+  reg [A_WORD_W-1:0] bc_reg;
   reg [11:0] bias_reg;
 
   assign bc_valid  = valid_reg[ST_BC];
@@ -216,7 +214,7 @@ module hmd_chol_subst #(
   assign bc_row    = bc_stage_row;
 
   always @(posedge clk) begin
-    bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : 36'd0;
+    bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : {A_WORD_W{1'b0}};
     bias_reg <= (bc_valid && bc_bwd) ? TR_BIAS : 12'd0;
   end
 
@@ -224,8 +222,8 @@ module hmd_chol_subst #(
   // At eight ops a row the previous row's chunk leaves the scaler in the
   // same cycle and is taken directly. Longer rows queue it.
   wire last_need;
-  wire [SLOTS*48-1:0] last_operand;
-  wire [SLOTS*48-1:0] out_data;
+  wire [SLOTS*WORD_W-1:0] last_operand;
+  wire [SLOTS*WORD_W-1:0] out_data;
   wire out_push;
 
   assign last_need = last_valid && last_bwd && !bottom_row;
@@ -238,7 +236,7 @@ module hmd_chol_subst #(
 
       wire queue_ready;
       wire queue_valid;
-      wire [SLOTS*48-1:0] queue_data;
+      wire [SLOTS*WORD_W-1:0] queue_data;
       wire [LEVEL_W-1:0] queue_level;
       wire bypass;
 
@@ -247,7 +245,7 @@ module hmd_chol_subst #(
 
       hmd_fifo #(
           .DEPTH(DEPTH),
-          .WIDTH(SLOTS * 48)
+          .WIDTH(SLOTS * WORD_W)
       ) u_queue (
           .clk    (clk),
           .rst_n  (rst_n && !flush),
@@ -285,8 +283,8 @@ module hmd_chol_subst #(
           .clk (clk),
           .c_re(bc_reg[C_W-1:0]),
           .c_im(bc_reg[2*C_W-1:C_W]),
-          .x_re(last_operand[lane*48+:24]),
-          .x_im(last_operand[lane*48+24+:24]),
+          .x_re(last_operand[lane*WORD_W+:X_W]),
+          .x_im(last_operand[lane*WORD_W+X_W+:X_W]),
           .bias(bias_reg),
           .p_re(p_re),
           .p_im(p_im)
@@ -333,8 +331,7 @@ module hmd_chol_subst #(
           init_reg[(2*lane)*INIT_W+:INIT_W]   <= {INIT_W{1'b0}};
           init_reg[(2*lane+1)*INIT_W+:INIT_W] <= {INIT_W{1'b0}};
         end else if (init_identity) begin
-          init_reg[(2*lane)*INIT_W+:INIT_W] <= ((identity_row == init_row) ? UNIT_WIDE : {INIT_W{1'b0}})
-              | ROUND_BIAS;
+          init_reg[(2*lane)*INIT_W+:INIT_W]   <= ((identity_row == init_row) ? UNIT_WIDE : {INIT_W{1'b0}}) | ROUND_BIAS;
           init_reg[(2*lane+1)*INIT_W+:INIT_W] <= ROUND_BIAS;
         end else begin
           init_reg[(2*lane)*INIT_W+:INIT_W]   <= (wide_re << init_shift) | ROUND_BIAS;
@@ -372,10 +369,8 @@ module hmd_chol_subst #(
       wire [SUB_W-1:0] last;
       wire [  Y_W-1:0] y;
 
-      assign sum = arr_res_sum[(lane/2)*96+(lane%2)*SUM_W+:SUM_W];
-      assign init = {
-        {(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]
-      };
+      assign sum  = arr_res_sum[(lane/2)*2*WORD_W+(lane%2)*SUM_W+:SUM_W];
+      assign init = {{(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]};
       assign last = {{(SUB_W - CM_W) {last_term[(lane+1)*CM_W-1]}}, last_term[lane*CM_W+:CM_W]};
 
       always @(posedge clk) begin
@@ -416,7 +411,7 @@ module hmd_chol_subst #(
           .w_im(w_im)
       );
 
-      assign out_data[lane*48+:48] = {w_im, w_re};
+      assign out_data[lane*WORD_W+:WORD_W] = {w_im, w_re};
     end
   endgenerate
 
@@ -545,7 +540,7 @@ module hmd_chol_subst #(
     if (SLOTS < 8) begin : g_narrow
       wire unused_lanes;
 
-      assign unused_lanes = &{1'b0, arr_res_sum[8*96-1:SLOTS*96]};
+      assign unused_lanes = &{1'b0, arr_res_sum[ARR_SUM_W-1:SLOTS*2*WORD_W]};
     end
   endgenerate
 

@@ -9,7 +9,8 @@ module hmd_chol_wout #(
     parameter SLOTS = NUM_LAYERS / 2,
     parameter NUM_BLOCKS = NUM_ANT / 16,
     parameter ANT_CHUNKS = NUM_ANT / SLOTS,
-    parameter ANT_CHUNK_W = (ANT_CHUNKS > 1) ? $clog2(ANT_CHUNKS) : 1
+    parameter ANT_CHUNK_W = (ANT_CHUNKS > 1) ? $clog2(ANT_CHUNKS) : 1,
+    parameter WORD_W = 2 * `HMD_WORK_W
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
@@ -21,12 +22,12 @@ module hmd_chol_wout #(
     input  wire        [             3:0] row_index,
     input  wire        [ ANT_CHUNK_W-1:0] row_chunk,
     input  wire                           row_last,
-    input  wire        [    SLOTS*48-1:0] row_data,
+    input  wire        [SLOTS*WORD_W-1:0] row_data,
     // W slot writes
     output wire                           bld_we,
     output wire        [             3:0] bld_row,
     output wire        [             1:0] bld_block,
-    output wire        [           511:0] bld_wdata,
+    output wire        [ `HMD_BEAT_W-1:0] bld_wdata,
     output wire                           bld_shift_we,
     output wire        [             3:0] bld_shift_row,
     output wire        [`HMD_SHIFT_W-1:0] bld_shift,
@@ -67,7 +68,7 @@ module hmd_chol_wout #(
   reg [3:0] chunk_row_reg;
   reg [X_W-1:0] chunk_or_reg;
   reg [ANT_CHUNK_W-1:0] chunk_index_reg;
-  reg [SLOTS*48-1:0] chunk_data_reg;
+  reg [SLOTS*WORD_W-1:0] chunk_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -88,13 +89,13 @@ module hmd_chol_wout #(
   // Row buffer
   // A chunk is written one cycle after its magnitude is taken, so that the
   // block reads of a finished row stay ahead of the next row's chunks.
-  wire [NUM_ANT*48-1:0] row_buffer;
+  wire [NUM_ANT*WORD_W-1:0] row_buffer;
 
   generate
     for (lane = 0; lane < ANT_CHUNKS; lane = lane + 1) begin : g_buffer
       localparam [ANT_CHUNK_W-1:0] CHUNK_ID = lane;
 
-      reg [SLOTS*48-1:0] value_reg;
+      reg [SLOTS*WORD_W-1:0] value_reg;
 
       always @(posedge clk) begin
         if (chunk_valid_reg && (chunk_index_reg == CHUNK_ID)) begin
@@ -102,7 +103,7 @@ module hmd_chol_wout #(
         end
       end
 
-      assign row_buffer[lane*SLOTS*48+:SLOTS*48] = value_reg;
+      assign row_buffer[lane*SLOTS*WORD_W+:SLOTS*WORD_W] = value_reg;
     end
   endgenerate
 
@@ -197,7 +198,7 @@ module hmd_chol_wout #(
   reg [1:0] block_index_reg;
   reg [5:0] shift_reg;
 
-  wire [LANES*48-1:0] block_data;
+  wire [LANES*WORD_W-1:0] block_data;
   wire [LANES*2*M_W-1:0] mantissa;
   wire [1:0] read_block_wide;
 
@@ -209,7 +210,7 @@ module hmd_chol_wout #(
     end
   endgenerate
 
-  assign block_data = row_buffer[read_block_reg*LANES*48+:LANES*48];
+  assign block_data = row_buffer[read_block_reg*LANES*WORD_W+:LANES*WORD_W];
 
   generate
     for (lane = 0; lane < 2 * LANES; lane = lane + 1) begin : g_round
@@ -270,9 +271,7 @@ module hmd_chol_wout #(
   // Lane k of a block write is {Q, I} of antenna 16 * block + k
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign bld_wdata[lane*32+:32] = {
-        mantissa_reg[(2*lane+1)*M_W+:M_W], mantissa_reg[(2*lane)*M_W+:M_W]
-      };
+      assign bld_wdata[lane*32+:32] = {mantissa_reg[(2*lane+1)*M_W+:M_W], mantissa_reg[(2*lane)*M_W+:M_W]};
     end
   endgenerate
 

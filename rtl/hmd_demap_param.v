@@ -2,20 +2,24 @@
 
 `include "hmd_defs.vh"
 
-module hmd_demap_param (
+module hmd_demap_param #(
+    // Derived, leave at default
+    parameter ROW_INDEX_W = 4,
+    parameter DD_W = 32
+) (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire        [   `HMD_NUM_CTX-1:0] kill,
     input  wire                              prm_req_valid,
     output wire                              prm_req_ready,
     input  wire                              prm_req_slot,
-    input  wire        [                3:0] prm_req_layer,
-    input  wire        [               31:0] prm_req_dd,
+    input  wire        [    ROW_INDEX_W-1:0] prm_req_layer,
+    input  wire        [           DD_W-1:0] prm_req_dd,
     input  wire                              prm_req_last,
-    input  wire signed [                4:0] prm_req_f,
-    input  wire        [               31:0] prm_req_reg,
+    input  wire signed [ `HMD_BFP_EXP_W-1:0] prm_req_f,
+    input  wire        [   `HMD_D_REG_W-1:0] prm_req_reg,
     input  wire        [     `HMD_CTX_W-1:0] prm_req_ctx,
-    input  wire        [               15:0] prm_req_llrs,
+    input  wire        [  `HMD_D_LLRS_W-1:0] prm_req_llrs,
     output wire                              demap_req_valid,
     input  wire                              demap_req_ready,
     output wire        [  `HMD_RCP_IN_W-1:0] demap_req_value,
@@ -26,7 +30,7 @@ module hmd_demap_param (
     input  wire        [`HMD_RCP_MANT_W-1:0] rsp_recip,
     output wire                              prm_we,
     output wire                              prm_slot,
-    output wire        [                3:0] prm_layer,
+    output wire        [    ROW_INDEX_W-1:0] prm_layer,
     output wire        [     `HMD_PRM_W-1:0] prm_data,
     output wire                              prm_done,
     output wire        [   `HMD_NUM_CTX-1:0] prm_busy_ctx
@@ -53,28 +57,28 @@ module hmd_demap_param (
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
 
   // Track the group
-  reg                   group_live_reg;
-  reg                   group_last_reg;
-  reg                   group_drop_reg;
-  reg                   group_slot_reg;
-  reg  [`HMD_CTX_W-1:0] group_ctx_reg;
-  reg  [          15:0] group_llrs_reg;
-  reg  [   COUNT_W-1:0] layers_in_reg;
-  reg  [   COUNT_W-1:0] layers_out_reg;
-  reg  [   COUNT_W-1:0] reserved_reg;
-  reg                   done_reg;
+  reg                      group_live_reg;
+  reg                      group_last_reg;
+  reg                      group_drop_reg;
+  reg                      group_slot_reg;
+  reg  [   `HMD_CTX_W-1:0] group_ctx_reg;
+  reg  [`HMD_D_LLRS_W-1:0] group_llrs_reg;
+  reg  [      COUNT_W-1:0] layers_in_reg;
+  reg  [      COUNT_W-1:0] layers_out_reg;
+  reg  [      COUNT_W-1:0] reserved_reg;
+  reg                      done_reg;
 
-  wire                  request_killed;
-  wire                  room;
-  wire                  accept;
-  wire                  start;
-  wire                  more;
-  wire                  take;
-  wire                  group_killed;
-  wire                  drained;
-  wire                  issue_pop;
-  wire                  write_valid;
-  wire                  write_last;
+  wire                     request_killed;
+  wire                     room;
+  wire                     accept;
+  wire                     start;
+  wire                     more;
+  wire                     take;
+  wire                     group_killed;
+  wire                     drained;
+  wire                     issue_pop;
+  wire                     write_valid;
+  wire                     write_last;
 
   // Accept requests
   // The ready is formed from registers alone, so that it does not run back
@@ -148,10 +152,10 @@ module hmd_demap_param (
   // Register the request
   reg        [    FRONT_STAGES:0] front_valid_reg;
   reg        [4*FRONT_STAGES+3:0] front_layer_reg;
-  reg        [              31:0] request_dd_reg;
+  reg        [          DD_W-1:0] request_dd_reg;
   reg signed [               6:0] request_shift_reg;
-  reg        [              31:0] request_reg_reg;
-  reg        [              31:0] dd_delay_reg;
+  reg        [  `HMD_D_REG_W-1:0] request_reg_reg;
+  reg        [          DD_W-1:0] dd_delay_reg;
 
   always @(posedge clk) begin
     if (take) begin
@@ -275,15 +279,15 @@ module hmd_demap_param (
   // Queue the requests
   // reserved_reg counts every layer from its acceptance until it leaves the
   // FIFO, so the FIFO always has room when the front pipeline delivers.
-  wire                 request_push;
-  wire                 fifo_in_ready;
-  wire                 fifo_valid;
-  wire [REQUEST_W-1:0] fifo_data;
-  wire [          4:0] fifo_level;
-  wire [          3:0] issue_layer;
-  wire [    ONE_W-1:0] issue_gain;
-  wire [    NU2_W-1:0] issue_noise;
-  wire [    ONE_W-1:0] issue_c1;
+  wire                   request_push;
+  wire                   fifo_in_ready;
+  wire                   fifo_valid;
+  wire [  REQUEST_W-1:0] fifo_data;
+  wire [            4:0] fifo_level;
+  wire [ROW_INDEX_W-1:0] issue_layer;
+  wire [      ONE_W-1:0] issue_gain;
+  wire [      NU2_W-1:0] issue_noise;
+  wire [      ONE_W-1:0] issue_c1;
 
   assign request_push = front_valid_reg[FRONT_STAGES];
 
@@ -295,12 +299,7 @@ module hmd_demap_param (
       .rst_n(rst_n),
       .s_valid(request_push),
       .s_ready(fifo_in_ready),
-      .s_data({
-        front_layer_reg[4*FRONT_STAGES+:4],
-        mu_clamped_delay_reg[ONE_W+:ONE_W],
-        nu2,
-        c1_round[ONE_W:1]
-      }),
+      .s_data({front_layer_reg[4*FRONT_STAGES+:4], mu_clamped_delay_reg[ONE_W+:ONE_W], nu2, c1_round[ONE_W:1]}),
       .m_valid(fifo_valid),
       .m_ready(issue_pop),
       .m_data(fifo_data),
@@ -351,11 +350,11 @@ module hmd_demap_param (
   );
 
   // Keep c1 by layer until its results are back
-  reg [LAYERS*ONE_W-1:0] c1_table;
+  reg  [LAYERS*ONE_W-1:0] c1_table;
 
-  wire [3:0] response_layer;
+  wire [ ROW_INDEX_W-1:0] response_layer;
 
-  assign response_layer = rsp_tag[3:0];
+  assign response_layer = rsp_tag[ROW_INDEX_W-1:0];
 
   always @(posedge clk) begin
     if (issue) begin
@@ -439,7 +438,7 @@ module hmd_demap_param (
   reg  [BACK_STAGES*SIDE_W-1:0] side_reg;
   reg  [       BACK_STAGES-1:0] back_valid_reg;
 
-  wire [                   3:0] side_layer;
+  wire [       ROW_INDEX_W-1:0] side_layer;
   wire [             EXP_W-1:0] side_kn;
   wire [             EXP_W-1:0] side_kg;
   wire [            MANT_W-1:0] side_mg;
@@ -461,13 +460,7 @@ module hmd_demap_param (
   end
 
   always @(posedge clk) begin
-    side_reg <= {
-      side_reg[(BACK_STAGES-1)*SIDE_W-1:0],
-      response_layer,
-      noise_exp,
-      rsp_exp,
-      rsp_recip
-    };
+    side_reg <= {side_reg[(BACK_STAGES-1)*SIDE_W-1:0], response_layer, noise_exp, rsp_exp, rsp_recip};
   end
 
   always @(posedge clk) begin
@@ -479,7 +472,7 @@ module hmd_demap_param (
   end
 
   // Write the slot
-  wire [3:0] write_layer;
+  wire [ROW_INDEX_W-1:0] write_layer;
   wire [EXP_W-1:0] write_kg;
   wire [MANT_W-1:0] write_mg;
   wire [EXP_W-1:0] write_kn;

@@ -11,7 +11,11 @@ module hmd_gram #(
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
     parameter ARR_A_W = ARR_SLOTS * `HMD_LANES * 2 * `HMD_CHOL_W,
     parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * 2 * `HMD_WORK_W,
-    parameter ARR_SUM_W = ARR_SLOTS * 2 * 48
+    parameter SUM_W = 48,
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * SUM_W,
+    parameter BLOCK_INDEX_W = 2,
+    parameter ROW_INDEX_W = 4,
+    parameter OP_TAG_W = 8
 ) (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -23,23 +27,23 @@ module hmd_gram #(
     output wire                                     s_ce_ready,
     input  wire        [           `HMD_BEAT_W-1:0] s_ce_data,
     input  wire        [            `HMD_TOK_W-1:0] s_ce_tok,
-    input  wire        [                       1:0] s_ce_block,
-    input  wire        [                       3:0] s_ce_layer,
+    input  wire        [         BLOCK_INDEX_W-1:0] s_ce_block,
+    input  wire        [           ROW_INDEX_W-1:0] s_ce_layer,
     input  wire                                     s_ce_last,
     // Array ops
     input  wire                                     arr_op_valid,
     input  wire                                     arr_op_conj_a,
     input  wire        [               ARR_A_W-1:0] arr_op_a,
     input  wire        [               ARR_B_W-1:0] arr_op_b,
-    input  wire        [                       7:0] arr_op_tag,
+    input  wire        [              OP_TAG_W-1:0] arr_op_tag,
     output wire                                     arr_res_valid,
-    output wire        [                       7:0] arr_res_tag,
+    output wire        [              OP_TAG_W-1:0] arr_res_tag,
     output wire        [             ARR_SUM_W-1:0] arr_res_sum,
     // Channel-estimate buffer reads
     input  wire                                     ceb_rd_en,
     input  wire                                     ceb_rd_slot,
-    input  wire        [                       1:0] ceb_rd_block,
-    input  wire        [                       3:0] ceb_rd_layer,
+    input  wire        [         BLOCK_INDEX_W-1:0] ceb_rd_block,
+    input  wire        [           ROW_INDEX_W-1:0] ceb_rd_layer,
     output wire        [           `HMD_BEAT_W-1:0] ceb_rd_data,
     input  wire                                     ceb_release,
     // Hand-over
@@ -66,109 +70,109 @@ module hmd_gram #(
   localparam ACC_W = `HMD_ACC_W;
   localparam [LAYERS_W-1:0] LAYER_ONE = 1;
 
-  localparam [1:0] GROUP_IDLE = 2'd0;
-  localparam [1:0] GROUP_ARRIVE = 2'd1;
-  localparam [1:0] GROUP_BUILD = 2'd2;
-  localparam [1:0] GROUP_READY = 2'd3;
+  localparam STATE_W = 2;
 
-  localparam [1:0] SLOT_FREE = 2'd0;
-  localparam [1:0] SLOT_GRAM = 2'd1;
-  localparam [1:0] SLOT_CHOL = 2'd2;
+  localparam [STATE_W-1:0] GROUP_IDLE = 2'd0;
+  localparam [STATE_W-1:0] GROUP_ARRIVE = 2'd1;
+  localparam [STATE_W-1:0] GROUP_BUILD = 2'd2;
+  localparam [STATE_W-1:0] GROUP_READY = 2'd3;
+
+  localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
+  localparam [STATE_W-1:0] SLOT_GRAM = 2'd1;
+  localparam [STATE_W-1:0] SLOT_CHOL = 2'd2;
 
   // Group
-  reg  [             1:0] group_state_reg;
-  reg  [             1:0] group_state_next;
-  reg  [       CTX_W-1:0] group_ctx_reg;
-  reg  [  `HMD_TOK_W-1:0] group_tok_reg;
-  reg  [    LAYERS_W-1:0] group_layers_reg;
-  reg  [`HMD_D_REG_W-1:0] group_reg_value_reg;
-  reg                     group_conj_reg;
-  reg                     group_slot_reg;
-  reg                     drop_reg;
-  reg  [       CTX_W-1:0] drop_ctx_reg;
+  reg  [      STATE_W-1:0] group_state_reg;
+  reg  [      STATE_W-1:0] group_state_next;
+  reg  [        CTX_W-1:0] group_ctx_reg;
+  reg  [   `HMD_TOK_W-1:0] group_tok_reg;
+  reg  [     LAYERS_W-1:0] group_layers_reg;
+  reg  [ `HMD_D_REG_W-1:0] group_reg_value_reg;
+  reg                      group_conj_reg;
+  reg                      group_slot_reg;
+  reg                      drop_reg;
+  reg  [        CTX_W-1:0] drop_ctx_reg;
 
   // Channel-estimate slots
-  reg  [             1:0] slot_state_reg      [0:1];
-  reg                     read_slot_reg;
+  reg  [      STATE_W-1:0] slot_state_reg      [0:1];
+  reg                      read_slot_reg;
 
   // Held beat
-  reg                     hold_valid_reg;
-  reg  [      BEAT_W-1:0] hold_data_reg;
-  reg  [     LAYER_W-1:0] hold_layer_reg;
-  reg  [             1:0] hold_block_reg;
-  reg                     hold_block_done_reg;
-  reg                     hold_first_reg;
-  reg                     hold_last_reg;
+  reg                      hold_valid_reg;
+  reg  [       BEAT_W-1:0] hold_data_reg;
+  reg  [      LAYER_W-1:0] hold_layer_reg;
+  reg  [BLOCK_INDEX_W-1:0] hold_block_reg;
+  reg                      hold_block_done_reg;
+  reg                      hold_first_reg;
+  reg                      hold_last_reg;
 
   // Incoming beat
-  wire                    in_bank;
-  wire [       CTX_W-1:0] in_ctx;
-  wire                    in_killed;
-  wire [    LAYERS_W-1:0] in_layers;
-  wire [`HMD_D_REG_W-1:0] in_reg_value;
-  wire                    in_dir;
-  wire                    in_block_done;
-  wire                    room_new;
-  wire                    room_more;
-  wire                    accept;
-  wire                    take;
-  wire                    starting;
-  wire                    abandon;
-  wire                    handed_over;
-  wire                    slot_free_0;
-  wire                    slot_free_1;
-  wire                    alloc_slot;
+  wire                     in_bank;
+  wire [        CTX_W-1:0] in_ctx;
+  wire                     in_killed;
+  wire [     LAYERS_W-1:0] in_layers;
+  wire [ `HMD_D_REG_W-1:0] in_reg_value;
+  wire                     in_dir;
+  wire                     in_block_done;
+  wire                     room_new;
+  wire                     room_more;
+  wire                     accept;
+  wire                     take;
+  wire                     starting;
+  wire                     abandon;
+  wire                     handed_over;
+  wire                     slot_free_0;
+  wire                     slot_free_1;
+  wire                     alloc_slot;
 
   // Beat write
-  wire                    write_valid;
-  wire [      BEAT_W-1:0] write_data;
-  wire [     LAYER_W-1:0] write_layer;
-  wire [             1:0] write_block;
-  wire                    write_block_done;
-  wire                    write_first;
-  wire                    write_last;
-  wire                    write_slot;
-  wire [  CEB_ADDR_W-1:0] write_addr;
-  wire [  CEB_ADDR_W-1:0] read_addr;
-  wire                    fill_ready;
-  wire                    hold_load;
-  wire [      BEAT_W-1:0] ram_data_0;
-  wire [      BEAT_W-1:0] ram_data_1;
+  wire                     write_valid;
+  wire [       BEAT_W-1:0] write_data;
+  wire [      LAYER_W-1:0] write_layer;
+  wire [BLOCK_INDEX_W-1:0] write_block;
+  wire                     write_block_done;
+  wire                     write_first;
+  wire                     write_last;
+  wire                     write_slot;
+  wire [   CEB_ADDR_W-1:0] write_addr;
+  wire [   CEB_ADDR_W-1:0] read_addr;
+  wire                     fill_ready;
+  wire                     hold_load;
+  wire [       BEAT_W-1:0] ram_data_0;
+  wire [       BEAT_W-1:0] ram_data_1;
 
   // Array
-  wire                    issue_valid;
-  wire [     ARR_A_W-1:0] issue_a;
-  wire [     ARR_B_W-1:0] issue_b;
-  wire [      STEP_W-1:0] issue_step;
-  wire                    issue_first;
-  wire                    issue_last;
-  wire [             7:0] issue_tag;
-  wire                    array_valid;
-  wire [     ARR_A_W-1:0] array_a;
-  wire [     ARR_B_W-1:0] array_b;
-  wire [             7:0] array_tag;
-  wire                    res_valid;
-  wire                    res_gram;
-  wire [             7:0] res_tag;
-  wire [   ARR_SUM_W-1:0] res_sum;
-  wire                    gram_result;
+  wire                     issue_valid;
+  wire [      ARR_A_W-1:0] issue_a;
+  wire [      ARR_B_W-1:0] issue_b;
+  wire [       STEP_W-1:0] issue_step;
+  wire                     issue_first;
+  wire                     issue_last;
+  wire [     OP_TAG_W-1:0] issue_tag;
+  wire                     array_valid;
+  wire [      ARR_A_W-1:0] array_a;
+  wire [      ARR_B_W-1:0] array_b;
+  wire [     OP_TAG_W-1:0] array_tag;
+  wire                     res_valid;
+  wire                     res_gram;
+  wire [     OP_TAG_W-1:0] res_tag;
+  wire [    ARR_SUM_W-1:0] res_sum;
+  wire                     gram_result;
 
   // Accumulators and exponent
-  wire                    sum_valid;
-  wire [      STEP_W-1:0] sum_step;
-  wire [ SLOTS*ACC_W-1:0] sum_re;
-  wire [ SLOTS*ACC_W-1:0] sum_im;
-  wire                    bfp_done;
-  wire                    unused_inputs;
+  wire                     sum_valid;
+  wire [       STEP_W-1:0] sum_step;
+  wire [  SLOTS*ACC_W-1:0] sum_re;
+  wire [  SLOTS*ACC_W-1:0] sum_im;
+  wire                     bfp_done;
+  wire                     unused_inputs;
 
   // Decode the incoming beat
   assign in_bank = s_ce_tok[`HMD_T_BANK_BIT];
   assign in_ctx = s_ce_tok[`HMD_T_CTX_LSB+:CTX_W];
   assign in_killed = kill[in_ctx];
-  assign in_layers = in_bank ? bank1_desc[`HMD_D_LAYERS_LSB+:LAYERS_W] :
-      bank0_desc[`HMD_D_LAYERS_LSB+:LAYERS_W];
-  assign in_reg_value = in_bank ? bank1_desc[`HMD_D_REG_LSB+:`HMD_D_REG_W] :
-      bank0_desc[`HMD_D_REG_LSB+:`HMD_D_REG_W];
+  assign in_layers = in_bank ? bank1_desc[`HMD_D_LAYERS_LSB+:LAYERS_W] : bank0_desc[`HMD_D_LAYERS_LSB+:LAYERS_W];
+  assign in_reg_value = in_bank ? bank1_desc[`HMD_D_REG_LSB+:`HMD_D_REG_W] : bank0_desc[`HMD_D_REG_LSB+:`HMD_D_REG_W];
   assign in_dir = in_bank ? bank1_desc[`HMD_D_DIR_BIT] : bank0_desc[`HMD_D_DIR_BIT];
   assign in_block_done = ({1'b0, s_ce_layer} == in_layers - LAYER_ONE) || s_ce_last;
 
@@ -316,7 +320,7 @@ module hmd_gram #(
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_ce_slot
       localparam SLOT_INDEX = slot;
 
-      reg [1:0] state_next;
+      reg [STATE_W-1:0] state_next;
 
       always @(*) begin
         state_next = slot_state_reg[slot];
@@ -405,7 +409,7 @@ module hmd_gram #(
   // Share the array
   // Ops from hmd_chol always go first. Gram ops are conjugated in a and carry
   // their step and block flags in the tag.
-  assign issue_tag   = {issue_last, issue_first, {(6 - STEP_W) {1'b0}}, issue_step};
+  assign issue_tag   = {issue_last, issue_first, {(OP_TAG_W - 2 - STEP_W) {1'b0}}, issue_step};
   assign array_valid = arr_op_valid || issue_valid;
   assign array_a     = arr_op_valid ? arr_op_a : issue_a;
   assign array_b     = arr_op_valid ? arr_op_b : issue_b;
