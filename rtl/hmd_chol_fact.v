@@ -10,7 +10,9 @@ module hmd_chol_fact #(
     parameter A_WORD_W = 2 * `HMD_CHOL_W,
     parameter WORD_W = 2 * `HMD_WORK_W,
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
-    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
+    parameter ROW_INDEX_W = 4,
+    parameter GEN_W = 4
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -18,8 +20,8 @@ module hmd_chol_fact #(
     // Group start
     input  wire                                  take,
     input  wire [            UPPER*A_WORD_W-1:0] take_a,
-    input  wire [                           3:0] gen,
-    input  wire [                           4:0] layers,
+    input  wire [                     GEN_W-1:0] gen,
+    input  wire [           `HMD_D_LAYERS_W-1:0] layers,
     // Pivot requests
     output wire                                  chol_req_valid,
     output wire [             `HMD_RCP_IN_W-1:0] chol_req_value,
@@ -30,12 +32,12 @@ module hmd_chol_fact #(
     input  wire [           `HMD_RCP_MANT_W-1:0] rsp_isqrt,
     // Partial-sum ops on the matrix array
     output wire                                  fact_read,
-    output wire [                           3:0] fact_col,
+    output wire [               ROW_INDEX_W-1:0] fact_col,
     output wire                                  fact_pass,
     input  wire [                 ARR_SUM_W-1:0] arr_res_sum,
     // Column writes to the L store
     output wire                                  lcol_we,
-    output wire [                           3:0] lcol_col,
+    output wire [               ROW_INDEX_W-1:0] lcol_col,
     output wire                                  lcol_pass,
     output wire [                     SLOTS-1:0] lcol_mask,
     output wire [            SLOTS*A_WORD_W-1:0] lcol_data,
@@ -116,8 +118,8 @@ module hmd_chol_fact #(
   endfunction
 
   // Pivot sequence
-  reg [3:0] col_reg;
-  reg [3:0] work_col_reg;
+  reg [ROW_INDEX_W-1:0] col_reg;
+  reg [ROW_INDEX_W-1:0] work_col_reg;
   reg wait_reg;
   reg request_reg;
   reg [EV_STAGES-1:0] event_reg;
@@ -137,8 +139,8 @@ module hmd_chol_fact #(
   wire last_col;
   wire pivot_low;
   wire pivot_high;
-  wire [3:0] next_col;
-  wire [3:0] pivot_row;
+  wire [ROW_INDEX_W-1:0] next_col;
+  wire [ROW_INDEX_W-1:0] pivot_row;
 
   assign last_col = ({1'b0, col_reg} == layers - 5'd1);
   assign accept = wait_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
@@ -280,8 +282,8 @@ module hmd_chol_fact #(
   generate
     for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_lane
       localparam integer HIGH_ID = SLOTS + lane;
-      localparam [3:0] LOW_ROW = lane;
-      localparam [3:0] HIGH_ROW = HIGH_ID[3:0];
+      localparam [ROW_INDEX_W-1:0] LOW_ROW = lane;
+      localparam [ROW_INDEX_W-1:0] HIGH_ROW = HIGH_ID[3:0];
       localparam [ROW_W-1:0] LOW_INDEX = lane;
       localparam [ROW_W-1:0] HIGH_INDEX = HIGH_ID[ROW_W-1:0];
 
@@ -289,7 +291,7 @@ module hmd_chol_fact #(
       wire signed [C_W-1:0] l_im;
       wire signed [CM_W-1:0] p_re;
       wire signed [CM_W-1:0] p_im;
-      wire [3:0] out_row;
+      wire [ROW_INDEX_W-1:0] out_row;
       wire [ROW_W-1:0] sum_row;
       wire [PART_W-1:0] sum_part_re;
       wire [PART_W-1:0] sum_part_im;
@@ -360,7 +362,7 @@ module hmd_chol_fact #(
       localparam LANE = row % SLOTS;
       localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
       localparam [0:0] PASS = PASS_ID;
-      localparam [3:0] ROW_ID = row;
+      localparam [ROW_INDEX_W-1:0] ROW_ID = row;
 
       wire signed [SUM_W-1:0] sum_re;
       wire signed [SUM_W-1:0] sum_im;

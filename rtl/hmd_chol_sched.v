@@ -14,7 +14,8 @@ module hmd_chol_sched #(
     parameter GEN_W = 4,
     parameter OP_TAG_W = 8,
     parameter BLOCK_COUNT_W = 3,
-    parameter POS_W = 7
+    parameter POS_W = 7,
+    parameter OP_TYPE_W = 2
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -39,7 +40,7 @@ module hmd_chol_sched #(
     input  wire [        CHUNK_W-1:0] z_chunk,
     // Ops, registered
     output wire                       op_read,
-    output wire [                1:0] op_type,
+    output wire [      OP_TYPE_W-1:0] op_type,
     output wire [    ROW_INDEX_W-1:0] op_row,
     output wire                       op_pass,
     output wire [        CHUNK_W-1:0] op_chunk,
@@ -248,7 +249,7 @@ module hmd_chol_sched #(
   // Op registers
   reg op_read_reg;
   reg op_sub_reg;
-  reg [1:0] op_type_reg;
+  reg [OP_TYPE_W-1:0] op_type_reg;
   reg [ROW_INDEX_W-1:0] op_row_reg;
   reg op_pass_reg;
   reg [CHUNK_W-1:0] op_chunk_reg;

@@ -15,42 +15,45 @@ module hmd_chol_store #(
     parameter WORD_W = 2 * `HMD_WORK_W,
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
     parameter ARR_A_W = ARR_SLOTS * `HMD_LANES * A_WORD_W,
-    parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * WORD_W
+    parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * WORD_W,
+    parameter ROW_INDEX_W = 4,
+    parameter OP_TAG_W = 8,
+    parameter OP_TYPE_W = 2
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         flush,
-    input  wire [                  4:0] layers,
+    input  wire [  `HMD_D_LAYERS_W-1:0] layers,
     // Group start
     input  wire                         take,
     input  wire [   UPPER*A_WORD_W-1:0] take_a,
     // L column writes
     input  wire                         lcol_we,
-    input  wire [                  3:0] lcol_col,
+    input  wire [      ROW_INDEX_W-1:0] lcol_col,
     input  wire                         lcol_pass,
     input  wire [            SLOTS-1:0] lcol_mask,
     input  wire [   SLOTS*A_WORD_W-1:0] lcol_data,
     // Working store writes
     input  wire                         work_we,
-    input  wire [                  3:0] work_row,
+    input  wire [      ROW_INDEX_W-1:0] work_row,
     input  wire [          CHUNK_W-1:0] work_chunk,
     input  wire [     SLOTS*WORD_W-1:0] work_data,
     // Op read
     input  wire                         op_read,
-    input  wire [                  1:0] op_type,
-    input  wire [                  3:0] op_row,
+    input  wire [        OP_TYPE_W-1:0] op_type,
+    input  wire [      ROW_INDEX_W-1:0] op_row,
     input  wire                         op_pass,
     input  wire [          CHUNK_W-1:0] op_chunk,
-    input  wire [                  7:0] op_tag,
+    input  wire [         OP_TAG_W-1:0] op_tag,
     // Matrix array op
     output wire                         arr_op_valid,
     output wire                         arr_op_conj_a,
     output wire [          ARR_A_W-1:0] arr_op_a,
     output wire [          ARR_B_W-1:0] arr_op_b,
-    output wire [                  7:0] arr_op_tag,
+    output wire [         OP_TAG_W-1:0] arr_op_tag,
     // Last-term coefficient L[row+1][row]
-    input  wire [                  3:0] bc_row,
-    output wire [                 35:0] bc_value,
+    input  wire [      ROW_INDEX_W-1:0] bc_row,
+    output wire [         A_WORD_W-1:0] bc_value,
     // Antenna column of the working store, every row
     input  wire [            ANT_W-1:0] col_index,
     output wire [NUM_LAYERS*WORD_W-1:0] col_data
@@ -90,7 +93,7 @@ module hmd_chol_store #(
     for (row = 0; row < N; row = row + 1) begin : g_lrow
       for (col = 0; col < N; col = col + 1) begin : g_lcol
         if (col <= row) begin : g_entry
-          localparam [3:0] COL_ID = col;
+          localparam [ROW_INDEX_W-1:0] COL_ID = col;
           localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
           localparam [0:0] PASS_BIT = PASS_ID;
 
@@ -119,7 +122,7 @@ module hmd_chol_store #(
   generate
     for (row = 0; row < N; row = row + 1) begin : g_wrow
       for (col = 0; col < COLS; col = col + 1) begin : g_wcol
-        localparam [3:0] ROW_ID = row;
+        localparam [ROW_INDEX_W-1:0] ROW_ID = row;
         localparam integer CHUNK_ID = col / SLOTS;
 
         reg [WORD_W-1:0] value_reg;
@@ -259,7 +262,7 @@ module hmd_chol_store #(
   // Op registers
   reg valid_reg;
   reg conj_reg;
-  reg [7:0] tag_reg;
+  reg [OP_TAG_W-1:0] tag_reg;
   reg [PORT_SLOTS-1:0] slot_reg;
   reg [TERMS*A_WORD_W-1:0] a_reg;
   reg [SLOTS*TERMS*WORD_W-1:0] b_reg;
@@ -273,8 +276,10 @@ module hmd_chol_store #(
   end
 
   // Operands are zero whenever no op is presented
+  // The reset clears them as well, because op_read comes from a register of
+  // hmd_chol_sched that is still set in the cycle of a one-cycle reset.
   always @(posedge clk) begin
-    if (op_read && !flush) begin
+    if (rst_n && op_read && !flush) begin
       conj_reg <= (op_type != OP_FWD);
       tag_reg  <= op_tag;
       slot_reg <= slot_next;

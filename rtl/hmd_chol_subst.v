@@ -13,28 +13,30 @@ module hmd_chol_subst #(
     parameter A_WORD_W = 2 * `HMD_CHOL_W,
     parameter WORD_W = 2 * `HMD_WORK_W,
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
-    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
+    parameter ROW_INDEX_W = 4,
+    parameter BLOCK_INDEX_W = 2
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
     input  wire                                         flush,
     input  wire                                         take,
     input  wire                                         dl,
-    input  wire signed [                           4:0] f,
-    input  wire        [                           4:0] layers,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] f,
+    input  wire        [           `HMD_D_LAYERS_W-1:0] layers,
     input  wire        [                NUM_BLOCKS-1:0] blocks,
     // Ops, in the cycle their operands are read
     input  wire                                         op_valid,
     input  wire                                         op_bwd,
-    input  wire        [                           3:0] op_row,
+    input  wire        [               ROW_INDEX_W-1:0] op_row,
     input  wire        [                   CHUNK_W-1:0] op_chunk,
     input  wire                                         op_row_last,
     input  wire                                         op_dd_last,
     input  wire                                         op_ceb_last,
     // Channel-estimate reads
     output wire                                         ceb_rd_en,
-    output wire        [                           1:0] ceb_rd_block,
-    output wire        [                           3:0] ceb_rd_layer,
+    output wire        [             BLOCK_INDEX_W-1:0] ceb_rd_block,
+    output wire        [               ROW_INDEX_W-1:0] ceb_rd_layer,
     input  wire        [               `HMD_BEAT_W-1:0] ceb_rd_data,
     output wire                                         ceb_done,
     // Array results
@@ -42,11 +44,11 @@ module hmd_chol_subst #(
     // Pivot results and last-term coefficient
     input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
-    output wire        [                           3:0] bc_row,
-    input  wire        [                          35:0] bc_value,
+    output wire        [               ROW_INDEX_W-1:0] bc_row,
+    input  wire        [                  A_WORD_W-1:0] bc_value,
     // Working store writes
     output wire                                         work_we,
-    output wire        [                           3:0] work_row,
+    output wire        [               ROW_INDEX_W-1:0] work_row,
     output wire        [                   CHUNK_W-1:0] work_chunk,
     output wire        [              SLOTS*WORD_W-1:0] work_data,
     output wire                                         z_we,
@@ -55,21 +57,22 @@ module hmd_chol_subst #(
     output wire        [             NUM_LAYERS*32-1:0] dd_vec,
     // W slot writes
     output wire                                         bld_we,
-    output wire        [                           3:0] bld_row,
-    output wire        [                           1:0] bld_block,
+    output wire        [               ROW_INDEX_W-1:0] bld_row,
+    output wire        [             BLOCK_INDEX_W-1:0] bld_block,
     output wire        [               `HMD_BEAT_W-1:0] bld_wdata,
     output wire                                         bld_shift_we,
-    output wire        [                           3:0] bld_shift_row,
+    output wire        [               ROW_INDEX_W-1:0] bld_shift_row,
     output wire        [              `HMD_SHIFT_W-1:0] bld_shift,
     output wire                                         w_done,
     // Rows of Wf for the downlink precoder
     output wire                                         wf_valid,
-    output wire        [                           3:0] wf_row,
+    output wire        [               ROW_INDEX_W-1:0] wf_row,
     output wire                                         wf_last,
     output wire        [              SLOTS*WORD_W-1:0] wf_data
 );
 
   localparam X_W = `HMD_WORK_W;
+  localparam LANE_BITS = `HMD_BEAT_W / `HMD_LANES;
   localparam C_W = `HMD_CHOL_W;
   localparam CM_W = C_W + X_W + 2;
   localparam [11:0] TR_BIAS = 12'h100;
@@ -138,22 +141,22 @@ module hmd_chol_subst #(
   end
 
   // Fields at the stages that use them
-  wire [3:0] bc_stage_row;
+  wire [ROW_INDEX_W-1:0] bc_stage_row;
   wire last_valid;
   wire last_bwd;
-  wire [3:0] last_row;
+  wire [ROW_INDEX_W-1:0] last_row;
   wire [CHUNK_W-1:0] last_chunk;
   wire last_identity;
   wire init_valid;
-  wire [3:0] init_row;
+  wire [ROW_INDEX_W-1:0] init_row;
   wire [CHUNK_W-1:0] init_chunk;
   wire init_identity;
-  wire [3:0] y_row;
+  wire [ROW_INDEX_W-1:0] y_row;
   wire out_valid;
   wire out_bwd;
   wire out_identity;
   wire out_row_last;
-  wire [3:0] out_row;
+  wire [ROW_INDEX_W-1:0] out_row;
   wire [CHUNK_W-1:0] out_chunk;
   wire [CHUNK_W-1:0] dd_chunk;
   wire dd_identity;
@@ -307,15 +310,15 @@ module hmd_chol_subst #(
 
   generate
     for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_init
-      localparam [3:0] LANE_ID = lane;
+      localparam [ROW_INDEX_W-1:0] LANE_ID = lane;
 
-      wire [15:0] h_re;
-      wire [15:0] h_im;
+      wire [`HMD_IQ_W-1:0] h_re;
+      wire [`HMD_IQ_W-1:0] h_im;
       wire [INIT_W-1:0] wide_re;
       wire [INIT_W-1:0] wide_im;
-      wire [3:0] beat_index;
-      wire [3:0] identity_row;
-      wire [31:0] beat_lane;
+      wire [ROW_INDEX_W-1:0] beat_index;
+      wire [ROW_INDEX_W-1:0] identity_row;
+      wire [LANE_BITS-1:0] beat_lane;
 
       assign beat_index = ({{(4 - BLOCK_CHUNK_W) {1'b0}}, init_part} << SLOT_W) | LANE_ID;
       assign beat_lane = ceb_rd_data[beat_index*32+:32];

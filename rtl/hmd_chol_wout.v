@@ -10,28 +10,30 @@ module hmd_chol_wout #(
     parameter NUM_BLOCKS = NUM_ANT / 16,
     parameter ANT_CHUNKS = NUM_ANT / SLOTS,
     parameter ANT_CHUNK_W = (ANT_CHUNKS > 1) ? $clog2(ANT_CHUNKS) : 1,
-    parameter WORD_W = 2 * `HMD_WORK_W
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ROW_INDEX_W = 4,
+    parameter BLOCK_INDEX_W = 2
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           flush,
-    input  wire signed [             4:0] f,
-    input  wire        [  NUM_BLOCKS-1:0] blocks,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             flush,
+    input  wire signed [`HMD_BFP_EXP_W-1:0] f,
+    input  wire        [    NUM_BLOCKS-1:0] blocks,
     // Rows of Wf, one antenna chunk per cycle
-    input  wire                           row_valid,
-    input  wire        [             3:0] row_index,
-    input  wire        [ ANT_CHUNK_W-1:0] row_chunk,
-    input  wire                           row_last,
-    input  wire        [SLOTS*WORD_W-1:0] row_data,
+    input  wire                             row_valid,
+    input  wire        [   ROW_INDEX_W-1:0] row_index,
+    input  wire        [   ANT_CHUNK_W-1:0] row_chunk,
+    input  wire                             row_last,
+    input  wire        [  SLOTS*WORD_W-1:0] row_data,
     // W slot writes
-    output wire                           bld_we,
-    output wire        [             3:0] bld_row,
-    output wire        [             1:0] bld_block,
-    output wire        [ `HMD_BEAT_W-1:0] bld_wdata,
-    output wire                           bld_shift_we,
-    output wire        [             3:0] bld_shift_row,
-    output wire        [`HMD_SHIFT_W-1:0] bld_shift,
-    output wire                           done
+    output wire                             bld_we,
+    output wire        [   ROW_INDEX_W-1:0] bld_row,
+    output wire        [ BLOCK_INDEX_W-1:0] bld_block,
+    output wire        [   `HMD_BEAT_W-1:0] bld_wdata,
+    output wire                             bld_shift_we,
+    output wire        [   ROW_INDEX_W-1:0] bld_shift_row,
+    output wire        [  `HMD_SHIFT_W-1:0] bld_shift,
+    output wire                             done
 );
 
   localparam X_W = `HMD_WORK_W;
@@ -65,7 +67,7 @@ module hmd_chol_wout #(
 
   reg chunk_valid_reg;
   reg chunk_last_reg;
-  reg [3:0] chunk_row_reg;
+  reg [ROW_INDEX_W-1:0] chunk_row_reg;
   reg [X_W-1:0] chunk_or_reg;
   reg [ANT_CHUNK_W-1:0] chunk_index_reg;
   reg [SLOTS*WORD_W-1:0] chunk_data_reg;
@@ -135,7 +137,7 @@ module hmd_chol_wout #(
   // others follow one per cycle in ascending order.
   reg [NUM_BLOCKS-1:0] pending_reg;
   reg [E_W-1:0] exponent_reg;
-  reg [3:0] write_row_reg;
+  reg [ROW_INDEX_W-1:0] write_row_reg;
   reg read_valid_reg;
   reg read_first_reg;
   reg read_done_reg;
@@ -188,19 +190,19 @@ module hmd_chol_wout #(
   reg shifted_valid_reg;
   reg shifted_first_reg;
   reg shifted_done_reg;
-  reg [3:0] shifted_row_reg;
-  reg [1:0] shifted_block_reg;
-  reg [5:0] shifted_shift_reg;
+  reg [ROW_INDEX_W-1:0] shifted_row_reg;
+  reg [BLOCK_INDEX_W-1:0] shifted_block_reg;
+  reg [`HMD_SHIFT_W-1:0] shifted_shift_reg;
   reg write_valid_reg;
   reg shift_valid_reg;
   reg done_reg;
   reg [3:0] block_row_reg;
-  reg [1:0] block_index_reg;
-  reg [5:0] shift_reg;
+  reg [BLOCK_INDEX_W-1:0] block_index_reg;
+  reg [`HMD_SHIFT_W-1:0] shift_reg;
 
   wire [LANES*WORD_W-1:0] block_data;
   wire [LANES*2*M_W-1:0] mantissa;
-  wire [1:0] read_block_wide;
+  wire [BLOCK_INDEX_W-1:0] read_block_wide;
 
   generate
     if (BLOCK_W < 2) begin : g_one_block

@@ -12,7 +12,8 @@ module hmd_jacobi_build #(
     parameter ROW_INDEX_W = 4,
     parameter GEN_W = `HMD_RCP_TAG_W - ROW_INDEX_W,
     parameter ANT_INDEX_W = 6,
-    parameter DD_OUT_W = 32
+    parameter DD_OUT_W = 32,
+    parameter BLOCK_INDEX_W = 2
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -37,7 +38,7 @@ module hmd_jacobi_build #(
     input  wire        [    `HMD_RCP_MANT_W-1:0] rsp_recip,
     // Channel-estimate buffer
     output wire                                  ceb_rd_en,
-    output wire        [                    1:0] ceb_rd_block,
+    output wire        [      BLOCK_INDEX_W-1:0] ceb_rd_block,
     output wire        [        ROW_INDEX_W-1:0] ceb_rd_layer,
     input  wire        [        `HMD_BEAT_W-1:0] ceb_rd_data,
     output wire                                  read_done,
@@ -260,7 +261,7 @@ module hmd_jacobi_build #(
     end
   end
 
-  wire [1:0] block_wide;
+  wire [BLOCK_INDEX_W-1:0] block_wide;
 
   generate
     if (NUM_BLOCKS > 2) begin : g_four_blocks
@@ -279,7 +280,7 @@ module hmd_jacobi_build #(
   reg c0_valid_reg;
   reg c0_read_reg;
   reg c0_last_reg;
-  reg [1:0] c0_block_reg;
+  reg [BLOCK_INDEX_W-1:0] c0_block_reg;
   reg [ROW_INDEX_W-1:0] c0_row_reg;
 
   always @(posedge clk) begin
@@ -306,11 +307,11 @@ module hmd_jacobi_build #(
   reg c1_valid_reg;
   reg c1_read_reg;
   reg c1_last_reg;
-  reg [1:0] c1_block_reg;
+  reg [BLOCK_INDEX_W-1:0] c1_block_reg;
   reg [ROW_INDEX_W-1:0] c1_row_reg;
   reg c2_valid_reg;
   reg c2_last_reg;
-  reg [1:0] c2_block_reg;
+  reg [BLOCK_INDEX_W-1:0] c2_block_reg;
   reg [ROW_INDEX_W-1:0] c2_row_reg;
   reg [`HMD_BEAT_W-1:0] c2_data_reg;
 

@@ -12,7 +12,8 @@ module hmd_precode #(
     parameter WORD_W = 2 * `HMD_WORK_W,
     parameter ROW_INDEX_W = 4,
     parameter GEN_W = `HMD_RCP_TAG_W - ROW_INDEX_W,
-    parameter ANT_INDEX_W = 6
+    parameter ANT_INDEX_W = 6,
+    parameter BLOCK_INDEX_W = 2
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -42,7 +43,7 @@ module hmd_precode #(
     // W slot writes
     output wire                               bld_we,
     output wire [            ROW_INDEX_W-1:0] bld_row,
-    output wire [                        1:0] bld_block,
+    output wire [BLOCK_INDEX_W-1:0] bld_block,
     output wire [            `HMD_BEAT_W-1:0] bld_wdata,
     output wire                               bld_shift_we,
     output wire [            ANT_INDEX_W-1:0] bld_shift_row,
