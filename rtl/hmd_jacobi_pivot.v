@@ -48,6 +48,10 @@ module hmd_jacobi_pivot #(
 
   wire [ROW_W-1:0] rsp_layer;
 
+  // Request the reciprocal of P[l] = max(A[l][l], 2^5), one layer a cycle
+  // The requests carry the generation with its top bit inverted, so that the
+  // pivot results of the same group, which the factorization tags with the
+  // plain generation, never match them.
   reg [`HMD_D_LAYERS_W-1:0] req_next_reg;
   reg req_valid_reg;
   reg [`HMD_RCP_IN_W-1:0] req_value_reg;
