@@ -219,8 +219,16 @@ module hmd_demap_param #(
   reg [ONE_W-1:0] mu_clamped_reg;
   reg [ONE_W-1:0] eta_delay_reg;
 
+  // Give the square its own copy of mu
+  // mu_reg alone would drive every partial product of both multipliers and
+  // miss the clock by its fanout. The keep stops synthesis from merging the
+  // copy back into mu_reg.
+  (* keep *)
+  reg [ONE_W-1:0] mu_square_reg;
+
   always @(posedge clk) begin
     mu_reg         <= ONE - eta_reg;
+    mu_square_reg  <= ONE - eta_reg;
     mu_clamped_reg <= (eta_reg == ONE) ? 25'd1 : ONE - eta_reg;
     eta_delay_reg  <= eta_reg;
   end
@@ -250,8 +258,8 @@ module hmd_demap_param #(
       .CHUNKS (2)
   ) u_square (
       .clk(clk),
-      .a  ({1'b0, mu_reg}),
-      .b  ({1'b0, mu_reg}),
+      .a  ({1'b0, mu_square_reg}),
+      .b  ({1'b0, mu_square_reg}),
       .p  (square_product)
   );
 
