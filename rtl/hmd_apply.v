@@ -5,7 +5,7 @@
 module hmd_apply #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter OUT_DEPTH = 32
+    parameter OUT_DEPTH = 64
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -19,7 +19,6 @@ module hmd_apply #(
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] app_rd_coef,
     input  wire [        `HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     input  wire [        `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
-    input  wire [       `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec,
     output wire                                         app_release,
     output wire                                         app_release_slot,
     output wire [                                 15:0] app_remaining,
@@ -52,7 +51,6 @@ module hmd_apply #(
     output wire                                         m_grp_load,
     output wire                                         m_grp_entry,
     output wire [                       `HMD_REC_W-1:0] m_grp_rec,
-    output wire [       `HMD_MAX_LAYERS*`HMD_PRM_W-1:0] m_grp_prm,
     output wire [                     NUM_LAYERS*4-1:0] m_grp_len,
     output wire [                                  7:0] m_grp_bytes
 );
@@ -68,6 +66,7 @@ module hmd_apply #(
   localparam REMAINING_W = 13;
   localparam ITER_W = `HMD_R_ITER_W;
   localparam LOOP_W = 7;
+  localparam SAT_COUNT_W = $clog2(2 * LANES + 1);
 
   // Steps reach the array's sums after the beat register, the multipliers
   // and one adder level per lane doubling
@@ -108,6 +107,54 @@ module hmd_apply #(
 
   localparam [3:0] BLOCK_MASK = 4'hF >> (4 - NUM_BLOCKS);
   localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
+
+  // Take the sample beats into a skid buffer
+  // The take decision compares the head beat with the slot record, so the
+  // beat comes from a register and TREADY is registered, to keep the
+  // decision off the ports.
+  localparam SAMP_W = `HMD_BEAT_W + CTX_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 2 + 3;
+
+  wire                       samp_valid;
+  wire                       samp_ready;
+  wire [    `HMD_BEAT_W-1:0] samp_data;
+  wire [          CTX_W-1:0] samp_ctx;
+  wire [ `HMD_U_GROUP_W-1:0] samp_group;
+  wire [`HMD_U_SYMBOL_W-1:0] samp_symbol;
+  wire [                1:0] samp_block;
+  wire                       samp_re_last;
+  wire                       samp_group_last;
+  wire                       samp_job_last;
+
+  hmd_skid #(
+      .WIDTH(SAMP_W)
+  ) u_samp_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_samp_valid),
+      .s_ready(s_samp_ready),
+      .s_data ({
+        s_samp_data,
+        s_samp_ctx,
+        s_samp_group,
+        s_samp_symbol,
+        s_samp_block,
+        s_samp_re_last,
+        s_samp_group_last,
+        s_samp_job_last
+      }),
+      .m_valid(samp_valid),
+      .m_ready(samp_ready),
+      .m_data ({
+        samp_data,
+        samp_ctx,
+        samp_group,
+        samp_symbol,
+        samp_block,
+        samp_re_last,
+        samp_group_last,
+        samp_job_last
+      })
+  );
 
   // Decode the oldest ready record
   // The take decision uses these values one cycle after the record appears.
@@ -176,6 +223,7 @@ module hmd_apply #(
                   : ({1'b0, rec_passes} > rec_loop_cost) ? {1'b0, rec_passes} : rec_loop_cost;
   assign rec_need = rec_tx ? rec_blocks : (rec_bytes > 8'd64) ? 3'd2 : 3'd1;
 
+  wire                    take;
   reg                     info_valid_reg;
   reg                     info_slot_reg;
   reg  [             7:0] info_bytes_reg;
@@ -188,6 +236,10 @@ module hmd_apply #(
   reg  [             7:0] info_order_reg;
   reg  [             1:0] info_steps_reg;
   reg  [ REMAINING_W-1:0] info_cycles_reg;
+  reg  [       CTX_W-1:0] info_ctx_reg;
+  reg  [`HMD_U_GROUP_W-1:0] info_group_reg;
+  reg                     info_tx_reg;
+  reg  [             4:0] info_layers_reg;
   wire [ REMAINING_W-1:0] rec_cycles;
 
   // Count 14 x S elements at their cost
@@ -197,7 +249,7 @@ module hmd_apply #(
     if (!rst_n) begin
       info_valid_reg <= 1'b0;
     end else begin
-      info_valid_reg <= app_valid;
+      info_valid_reg <= app_valid && !kill[app_rec[`HMD_R_CTX_LSB+:CTX_W]] && !take;
     end
   end
 
@@ -213,6 +265,10 @@ module hmd_apply #(
     info_order_reg  <= rec_order;
     info_steps_reg  <= rec_blocks[1:0] - 2'd1;
     info_cycles_reg <= rec_cycles;
+    info_ctx_reg    <= app_rec[`HMD_R_CTX_LSB+:CTX_W];
+    info_group_reg  <= app_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W];
+    info_tx_reg     <= rec_tx;
+    info_layers_reg <= rec_layers;
   end
 
   // Track the group in use
@@ -262,8 +318,6 @@ module hmd_apply #(
   reg                        step_group_last_reg;
   reg                        step_job_last_reg;
 
-  wire [          CTX_W-1:0] rec_ctx;
-  wire [ `HMD_U_GROUP_W-1:0] rec_group;
   wire                       rec_match;
   wire                       cur_match;
   wire                       entry_free;
@@ -274,7 +328,6 @@ module hmd_apply #(
   wire                       last_free;
   wire                       loop_idle;
   wire                       class_free;
-  wire                       take;
   wire                       stop;
   wire                       cancel;
   wire                       accept;
@@ -303,6 +356,7 @@ module hmd_apply #(
 
   // Returns from the Jacobi update
   wire                       ret_valid;
+  wire                       ret_issue;
   wire [                LANES-1:0] ret_select;
   wire                       ret_final;
   wire [                2:0] ret_pass;
@@ -310,11 +364,9 @@ module hmd_apply #(
   wire [          TAG_W-1:0] ret_tag;
   wire [    `HMD_BEAT_W-1:0] ret_data;
 
-  assign rec_ctx = app_rec[`HMD_R_CTX_LSB+:CTX_W];
-  assign rec_group = app_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W];
-  assign rec_match = (s_samp_ctx == rec_ctx) && (s_samp_group == rec_group);
-  assign cur_match = (s_samp_ctx == cur_ctx_reg) && (s_samp_group == cur_group_reg);
-  assign entry_free = entry_count_reg[app_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
+  assign rec_match = (samp_ctx == info_ctx_reg) && (samp_group == info_group_reg);
+  assign cur_match = (samp_ctx == cur_ctx_reg) && (samp_group == cur_group_reg);
+  assign entry_free = entry_count_reg[info_slot_reg*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
   assign take_credit = credit_reg >= {{(CREDIT_W - 3) {1'b0}}, info_need_reg};
   assign cur_credit = credit_reg >= {{(CREDIT_W - 3) {1'b0}}, cur_need_reg};
 
@@ -350,10 +402,13 @@ module hmd_apply #(
   end
 
   // Take the oldest ready slot when its group's first beat is at the head
-  // Returning Jacobi passes own the array in their cycle.
-  assign take = !active_reg && app_valid && info_valid_reg && (info_slot_reg == app_slot)
-             && entry_free && s_samp_valid && rec_match && !kill[rec_ctx] && take_credit
-             && (last_free || !s_samp_re_last) && class_free && !ret_valid;
+  // Returning Jacobi passes own the array in their cycle. A slot offered,
+  // not killed and not taken in the last cycle is still offered, so the
+  // record comes from the registers above, and a return is known from its
+  // reservation. Only the kill of this cycle reaches the take from a port.
+  assign ret_issue = reserve_reg[0];
+  assign take = !active_reg && info_valid_reg && entry_free && samp_valid && rec_match && !kill[info_ctx_reg] && take_credit
+             && (last_free || !samp_re_last) && class_free && !ret_issue;
 
   // Issue beats of the group in use
   // A kill stops an uplink group at once, and an element that has started is
@@ -362,17 +417,17 @@ module hmd_apply #(
   // Jacobi elements past their last beat are in the loop and finish.
   assign stop = active_reg && kill[cur_ctx_reg] && !stepping_reg;
   assign cancel = stop && !boundary_reg;
-  assign accept = active_reg && !stop && !stepping_reg && !ret_valid && s_samp_valid && cur_match
-               && (!boundary_reg || cur_credit) && (last_free || !s_samp_re_last);
+  assign accept = active_reg && !stop && !stepping_reg && !ret_issue && samp_valid && cur_match
+               && (!boundary_reg || cur_credit) && (last_free || !samp_re_last);
 
   // Beats of a killed context are taken and dropped
-  assign drop = s_samp_valid && kill[s_samp_ctx] && !accept;
+  assign drop = samp_valid && kill[samp_ctx] && !accept;
 
   // Values of the beat's group, from the record before the take
   assign beat = take || accept;
   assign start = take || (accept && boundary_reg);
-  assign beat_slot = active_reg ? cur_slot_reg : app_slot;
-  assign beat_ctx = active_reg ? cur_ctx_reg : rec_ctx;
+  assign beat_slot = active_reg ? cur_slot_reg : info_slot_reg;
+  assign beat_ctx = active_reg ? cur_ctx_reg : info_ctx_reg;
   assign beat_need = active_reg ? cur_need_reg : info_need_reg;
   assign beat_passes = active_reg ? cur_passes_reg : info_passes_reg;
   assign beat_steps = active_reg ? cur_steps_reg : info_steps_reg;
@@ -382,28 +437,28 @@ module hmd_apply #(
   // A downlink beat is applied once per active block, the first block in
   // the cycle the beat is taken and the others in the cycles after it.
   assign sample_issue = beat || stepping_reg;
-  assign array_issue = sample_issue || ret_valid;
-  assign issue_tx = active_reg ? cur_tx_reg : rec_tx;
-  assign issue_block = !issue_tx ? s_samp_block
+  assign array_issue = sample_issue || ret_issue;
+  assign issue_tx = active_reg ? cur_tx_reg : info_tx_reg;
+  assign issue_block = !issue_tx ? samp_block
                      : stepping_reg ? cur_order_reg[step_reg*2+:2]
                      : active_reg ? cur_order_reg[1:0] : info_order_reg[1:0];
   assign issue_last_step = stepping_reg ? (step_reg == cur_steps_reg) : (beat_steps == 2'd0);
-  assign issue_done = issue_tx ? sample_issue : beat && s_samp_re_last;
-  assign elem_end = issue_tx ? sample_issue && issue_last_step : beat && s_samp_re_last;
-  assign issue_symbol = stepping_reg ? step_symbol_reg : s_samp_symbol;
-  assign issue_group_last = stepping_reg ? step_group_last_reg : s_samp_group_last;
-  assign issue_job_last = stepping_reg ? step_job_last_reg : s_samp_job_last;
+  assign issue_done = issue_tx ? sample_issue : beat && samp_re_last;
+  assign elem_end = issue_tx ? sample_issue && issue_last_step : beat && samp_re_last;
+  assign issue_symbol = stepping_reg ? step_symbol_reg : samp_symbol;
+  assign issue_group_last = stepping_reg ? step_group_last_reg : samp_group_last;
+  assign issue_job_last = stepping_reg ? step_job_last_reg : samp_job_last;
   assign group_end = elem_end && issue_group_last;
 
   // An element enters the loop with its last beat, and every pass but the
   // final one returns
-  assign loop_start = beat && s_samp_re_last && beat_jacobi;
-  assign will_return = loop_start || (ret_valid && !ret_final);
+  assign loop_start = beat && samp_re_last && beat_jacobi;
+  assign will_return = loop_start || (ret_issue && !ret_final);
 
   assign app_take = take;
-  assign s_samp_ready = beat || drop;
-  assign app_rd_slot = ret_valid ? ret_entry : active_reg ? cur_slot_reg : app_slot;
-  assign app_rd_block = ret_valid ? `HMD_WBLK_R : {1'b0, issue_block};
+  assign samp_ready = beat || drop;
+  assign app_rd_slot = ret_issue ? ret_entry : active_reg ? cur_slot_reg : info_slot_reg;
+  assign app_rd_block = ret_issue ? `HMD_WBLK_R : {1'b0, issue_block};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -426,7 +481,7 @@ module hmd_apply #(
         last_iter_reg   <= info_iter_reg;
       end
       if (beat) begin
-        boundary_reg <= s_samp_re_last;
+        boundary_reg <= samp_re_last;
       end else if (stop) begin
         boundary_reg <= 1'b1;
       end
@@ -445,7 +500,7 @@ module hmd_apply #(
         demap_wait_reg <= demap_wait_reg - 2'd1;
       end
 
-      if (ret_valid && ret_final) begin
+      if (ret_issue && ret_final) begin
         final_wait_reg <= {1'b0, slot_passes_reg[ret_entry*2+:2] - 2'd1} + UPDATE_STAGES;
       end else if (!final_free) begin
         final_wait_reg <= final_wait_reg - 3'd1;
@@ -470,23 +525,23 @@ module hmd_apply #(
 
   always @(posedge clk) begin
     if (take) begin
-      cur_slot_reg   <= app_slot;
-      cur_ctx_reg    <= rec_ctx;
-      cur_group_reg  <= rec_group;
-      cur_tx_reg     <= rec_tx;
+      cur_slot_reg   <= info_slot_reg;
+      cur_ctx_reg    <= info_ctx_reg;
+      cur_group_reg  <= info_group_reg;
+      cur_tx_reg     <= info_tx_reg;
       cur_jacobi_reg <= info_jacobi_reg;
-      cur_layers_reg <= rec_layers;
+      cur_layers_reg <= info_layers_reg;
       cur_need_reg   <= info_need_reg;
       cur_cost_reg   <= info_cost_reg;
       cur_passes_reg <= info_passes_reg;
       cur_order_reg  <= info_order_reg;
       cur_steps_reg  <= info_steps_reg;
-      slot_passes_reg[app_slot*2+:2] <= info_passes_reg[1:0];
+      slot_passes_reg[info_slot_reg*2+:2] <= info_passes_reg[1:0];
     end
     if (beat) begin
-      step_symbol_reg     <= s_samp_symbol;
-      step_group_last_reg <= s_samp_group_last;
-      step_job_last_reg   <= s_samp_job_last;
+      step_symbol_reg     <= samp_symbol;
+      step_group_last_reg <= samp_group_last;
+      step_job_last_reg   <= samp_job_last;
     end
   end
 
@@ -504,7 +559,7 @@ module hmd_apply #(
   reg                    release_pick;
 
   assign end_any = group_end || stop;
-  assign end_slot = active_reg ? cur_slot_reg : app_slot;
+  assign end_slot = active_reg ? cur_slot_reg : info_slot_reg;
 
   always @(*) begin : b_release
     integer slot;
@@ -624,14 +679,14 @@ module hmd_apply #(
   wire [           4:0] beat_layers;
   reg  [`HMD_BEAT_W-1:0] symbols;
 
-  assign beat_layers = active_reg ? cur_layers_reg : rec_layers;
+  assign beat_layers = active_reg ? cur_layers_reg : info_layers_reg;
 
   always @(*) begin : b_symbols
     integer c;
 
     for (c = 0; c < LANES; c = c + 1) begin
       if ((c % NUM_LAYERS) < beat_layers) begin
-        symbols[c*2*IQ_W+:2*IQ_W] = s_samp_data[(c%NUM_LAYERS)*2*IQ_W+:2*IQ_W];
+        symbols[c*2*IQ_W+:2*IQ_W] = samp_data[(c%NUM_LAYERS)*2*IQ_W+:2*IQ_W];
       end else begin
         symbols[c*2*IQ_W+:2*IQ_W] = {(2 * IQ_W) {1'b0}};
       end
@@ -653,18 +708,18 @@ module hmd_apply #(
   reg  [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
   reg  [     CTL_STAGES-1:0] valid_pipe_reg;
 
-  assign ctl_issue[C_FIRST] = !ret_valid && (issue_tx || start);
-  assign ctl_issue[C_DONE] = issue_done || ret_valid;
-  assign ctl_issue[C_TX] = !ret_valid && issue_tx;
-  assign ctl_issue[C_PASS] = ret_valid;
-  assign ctl_issue[C_FILTER] = !ret_valid && beat_jacobi;
+  assign ctl_issue[C_FIRST] = !ret_issue && (issue_tx || start);
+  assign ctl_issue[C_DONE] = issue_done || ret_issue;
+  assign ctl_issue[C_TX] = !ret_issue && issue_tx;
+  assign ctl_issue[C_PASS] = ret_issue;
+  assign ctl_issue[C_FILTER] = !ret_issue && beat_jacobi;
   assign ctl_issue[C_STEP+:3] = ret_pass;
   assign ctl_issue[C_BLOCK+:2] = issue_block;
-  assign ctl_issue[C_ELEM_LAST] = ret_valid ? ret_tag[TAG_W-2] : elem_end;
-  assign ctl_issue[C_ENTRY] = ret_valid ? ret_entry : beat_slot;
-  assign ctl_issue[C_SYMBOL+:`HMD_U_SYMBOL_W] = ret_valid ? ret_tag[2+:`HMD_U_SYMBOL_W] : issue_symbol;
-  assign ctl_issue[C_GROUP_LAST] = ret_valid ? ret_tag[1] : elem_end && issue_group_last;
-  assign ctl_issue[C_JOB_LAST] = ret_valid ? ret_tag[0] : elem_end && issue_job_last;
+  assign ctl_issue[C_ELEM_LAST] = ret_issue ? ret_tag[TAG_W-2] : elem_end;
+  assign ctl_issue[C_ENTRY] = ret_issue ? ret_entry : beat_slot;
+  assign ctl_issue[C_SYMBOL+:`HMD_U_SYMBOL_W] = ret_issue ? ret_tag[2+:`HMD_U_SYMBOL_W] : issue_symbol;
+  assign ctl_issue[C_GROUP_LAST] = ret_issue ? ret_tag[1] : elem_end && issue_group_last;
+  assign ctl_issue[C_JOB_LAST] = ret_issue ? ret_tag[0] : elem_end && issue_job_last;
 
   // Select the pass vector lane by lane, each by its own copy of the return
   reg [`HMD_BEAT_W-1:0] samp_data_mux;
@@ -674,7 +729,7 @@ module hmd_apply #(
 
     for (c = 0; c < LANES; c = c + 1) begin
       samp_data_mux[c*2*IQ_W+:2*IQ_W] = ret_select[c] ? ret_data[c*2*IQ_W+:2*IQ_W]
-                                      : issue_tx ? symbols[c*2*IQ_W+:2*IQ_W] : s_samp_data[c*2*IQ_W+:2*IQ_W];
+                                      : issue_tx ? symbols[c*2*IQ_W+:2*IQ_W] : samp_data[c*2*IQ_W+:2*IQ_W];
     end
   end
 
@@ -683,7 +738,7 @@ module hmd_apply #(
   always @(posedge clk) begin
     ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
     if (take) begin
-      load_entry_reg <= app_slot;
+      load_entry_reg <= info_slot_reg;
       load_rec_reg   <= app_rec;
       load_len_reg   <= info_len_reg;
       load_bytes_reg <= info_bytes_reg;
@@ -718,7 +773,6 @@ module hmd_apply #(
   assign m_grp_load  = load_reg;
   assign m_grp_entry = load_entry_reg;
   assign m_grp_rec   = load_rec_reg;
-  assign m_grp_prm   = app_prm_vec;
   assign m_grp_len   = load_len_reg;
   assign m_grp_bytes = load_bytes_reg;
 
@@ -793,14 +847,14 @@ module hmd_apply #(
 
   // Count the saturated parts of a downlink block
   // Saturation of xa is not counted, only that of z and of the LLRs.
-  reg [5:0] saturated_count;
+  reg [SAT_COUNT_W-1:0] saturated_count;
 
   always @(*) begin : b_saturated
     integer i;
 
-    saturated_count = 6'd0;
+    saturated_count = {SAT_COUNT_W{1'b0}};
     for (i = 0; i < 2 * LANES; i = i + 1) begin
-      saturated_count = saturated_count + {5'd0, saturated[i]};
+      saturated_count = saturated_count + {{(SAT_COUNT_W - 1) {1'b0}}, saturated[i]};
     end
   end
 
@@ -873,18 +927,43 @@ module hmd_apply #(
   assign xa_tag          = jacobi_valid ? jacobi_tag : res_tag;
   assign xa_done_slot    = {jacobi_valid && jacobi_entry, jacobi_valid && !jacobi_entry};
 
-  assign m_xa_valid      = xa_valid;
-  assign m_xa_data       = xa_data;
-  assign m_xa_sat        = (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : 6'd0;
-  assign m_xa_tx         = xa_tag[TAG_W-1];
-  assign m_xa_entry      = xa_entry;
-  assign m_xa_symbol     = xa_tag[2+:`HMD_U_SYMBOL_W];
-  assign m_xa_elem_last  = xa_tag[TAG_W-2];
-  assign m_xa_group_last = xa_tag[1];
-  assign m_xa_job_last   = xa_tag[0];
+  // Register the results for the demapper
+  // The Jacobi output flag selects all 512 result bits, and its buffer tree
+  // leaves too little of the cycle for the route to the demapper, so the
+  // merged results are registered here.
+  reg                   xa_valid_reg;
+  reg                   xa_entry_reg;
+  reg [      TAG_W-1:0] xa_tag_reg;
+  reg [`HMD_BEAT_W-1:0] xa_data_reg;
+  reg [  SAT_COUNT_W-1:0] xa_sat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xa_valid_reg <= 1'b0;
+    end else begin
+      xa_valid_reg <= xa_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    xa_entry_reg <= xa_entry;
+    xa_tag_reg   <= xa_tag;
+    xa_data_reg  <= xa_data;
+    xa_sat_reg   <= (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : {SAT_COUNT_W{1'b0}};
+  end
+
+  assign m_xa_valid      = xa_valid_reg;
+  assign m_xa_data       = xa_data_reg;
+  assign m_xa_sat        = xa_sat_reg;
+  assign m_xa_tx         = xa_tag_reg[TAG_W-1];
+  assign m_xa_entry      = xa_entry_reg;
+  assign m_xa_symbol     = xa_tag_reg[2+:`HMD_U_SYMBOL_W];
+  assign m_xa_elem_last  = xa_tag_reg[TAG_W-2];
+  assign m_xa_group_last = xa_tag_reg[1];
+  assign m_xa_job_last   = xa_tag_reg[0];
 
   wire unused_inputs;
   assign unused_inputs = ^{app_rec, app_shift_vec, app_jr_vec, ctl_res_reg, load_rec_reg, rec_passes_wide,
-                           beat_passes[2]};
+                           beat_passes[2], ret_valid};
 
 endmodule

@@ -3,7 +3,7 @@
 `include "hmd_defs.vh"
 
 module hmd_egress #(
-    parameter DEPTH = 32
+    parameter DEPTH = 64
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,

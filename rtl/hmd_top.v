@@ -328,7 +328,6 @@ module hmd_top #(
   wire                              grp_load;
   wire                              grp_entry;
   wire [            `HMD_REC_W-1:0] grp_rec;
-  wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] grp_prm;
   wire [          NUM_LAYERS*4-1:0] grp_len;
   wire [                       7:0] grp_bytes;
 
@@ -798,7 +797,6 @@ module hmd_top #(
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
-      .app_prm_vec      (app_prm_vec),
       .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -832,7 +830,6 @@ module hmd_top #(
       .m_grp_load       (grp_load),
       .m_grp_entry      (grp_entry),
       .m_grp_rec        (grp_rec),
-      .m_grp_prm        (grp_prm),
       .m_grp_len        (grp_len),
       .m_grp_bytes      (grp_bytes)
   );
@@ -879,7 +876,7 @@ module hmd_top #(
       .s_grp_load       (grp_load),
       .s_grp_entry      (grp_entry),
       .s_grp_rec        (grp_rec),
-      .s_grp_prm        (grp_prm),
+      .s_grp_prm        (app_prm_vec),
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),

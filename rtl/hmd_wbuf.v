@@ -261,9 +261,11 @@ module hmd_wbuf #(
 
   // Apply hand-over
   // Slots go to apply in build order. The oldest slot that apply has not
-  // taken yet is offered once it is READY, unless its context is killed.
+  // taken yet is offered once it is READY. A slot of a killed context is
+  // still offered in the cycle of the kill and freed after it, so apply
+  // checks the kill itself, which keeps the kill level off app_valid.
   assign candidate = is_pending[oldest_reg] ? oldest_reg : !oldest_reg;
-  assign app_valid = is_ready[candidate] && !killed[candidate];
+  assign app_valid = is_ready[candidate];
   assign app_slot  = candidate;
   assign app_rec   = app_rec_value;
 

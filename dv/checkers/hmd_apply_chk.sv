@@ -1,7 +1,7 @@
 // Apply checker
 
 module hmd_apply_chk #(
-    parameter int OUT_DEPTH = 32,
+    parameter int OUT_DEPTH = 64,
     parameter int COUNT_W   = 7,
     parameter int CREDIT_W  = 6,
     parameter int LOOP_DELAY = 13,
@@ -12,12 +12,14 @@ module hmd_apply_chk #(
     input logic [          3:0] kill,
     input logic                 app_valid,
     input logic                 app_take,
+    input logic                 app_slot,
+    input logic                 info_slot_reg,
     input logic                 app_release,
     input logic                 app_release_slot,
-    input logic                 s_samp_valid,
-    input logic                 s_samp_ready,
-    input logic [          1:0] s_samp_ctx,
-    input logic [          9:0] s_samp_group,
+    input logic                 samp_valid,
+    input logic                 samp_ready,
+    input logic [          1:0] samp_ctx,
+    input logic [          9:0] samp_group,
     input logic                 out_elem_done,
     input logic [          1:0] out_elem_ctx,
     input logic                 out_elem_entry,
@@ -56,6 +58,10 @@ module hmd_apply_chk #(
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_valid && !active_reg);
 
+  // The take uses the record registered in the cycle before
+  a_take_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_slot == info_slot_reg);
+
   a_release_not_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       app_release |-> !active_reg || (app_release_slot != cur_slot_reg));
@@ -63,12 +69,12 @@ module hmd_apply_chk #(
   // A processed beat belongs to the group of the slot it is applied with
   a_beat_of_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> s_samp_ctx == cur_ctx_reg && s_samp_group == cur_group_reg);
+      accept |-> samp_ctx == cur_ctx_reg && samp_group == cur_group_reg);
 
   // No element of a killed context is started
   a_no_killed_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_samp_valid && s_samp_ready && start |-> !kill[s_samp_ctx]);
+      samp_valid && samp_ready && start |-> !kill[samp_ctx]);
 
   // A downlink element that has started runs to its last block first
   a_stop_on_kill :

@@ -1,7 +1,7 @@
 // Egress checker
 
 module hmd_egress_chk #(
-    parameter int DEPTH   = 32,
+    parameter int DEPTH   = 64,
     parameter int LEVEL_W = 6
 ) (
     input logic               clk,

@@ -121,7 +121,11 @@ module hmd_wbuf_chk #(
   a_offer_ready :
   assert property (@(posedge clk) disable iff (!rst_n) app_valid |-> state_of(
       app_slot
-  ) == READY && !killed[app_slot]);
+  ) == READY);
+
+  // A killed slot can be offered in the cycle of the kill, never taken
+  a_take_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> !killed[app_slot]);
 
   a_release_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) app_release |-> state_of(

@@ -111,7 +111,7 @@ struct Element {
     std::vector<hmd::Cx> y;  // kNumAnt samples, masked antennas zero
     std::vector<hmd::Cx> s;  // 16 symbol lanes of a downlink element
     int symbol;
-    long in_cycle = -1;      // last sample beat taken
+    long in_cycle = -1;      // last sample beat issued by apply
     hmd::ReOut out;
     std::vector<Beat> beats;
 };
@@ -639,6 +639,17 @@ long latency_min = -1;
 long latency_max = -1;
 long params_max = -1;
 
+// Sample beats in apply's skid buffer, oldest first
+struct SkidBeat {
+    int job = 0;
+    int group = 0;
+    int element = 0;
+    long index = 0;      // element index in its job
+    bool last = false;   // the element's last beat
+    bool abort = false;  // the job is aborted once apply issues this beat
+};
+std::deque<SkidBeat> skid_beats;
+
 // xa check
 int xa_job = 0;
 int xa_group = 0;
@@ -781,8 +792,8 @@ std::vector<uint32_t> queued_history;
 const long kPassToResult = 16;
 
 // The apply work still queued never falls below the cycles until a Jacobi
-// group's final pass, from the cycle after its last sample beat, which the
-// W buffer's register reports one cycle later
+// group's final pass, from the cycle after apply issues its last sample
+// beat, which the W buffer's register reports one cycle later
 void check_drain(const Job& job, const Group& g, const Element& last) {
     const long final_pass = cycle - kPassToResult;
     for (long c = last.in_cycle + 2; c <= final_pass && c < long(queued_history.size()); c++) {
@@ -843,25 +854,41 @@ void sample() {
         }
     }
 
+    // Beats leave apply's sample skid buffer in the order the port took them
+    // An element counts as taken when apply issues its last beat. An abort
+    // planned for that element reaches apply one cycle later, so the
+    // element must still come out.
+    if (top->samp_issue) {
+        CHECK(!skid_beats.empty(), "apply issued a sample beat the port never took");
+        if (!skid_beats.empty()) {
+            const SkidBeat taken = skid_beats.front();
+            skid_beats.pop_front();
+            Job& job = jobs[taken.job];
+            if (taken.last) job.groups[taken.group].elements[taken.element].in_cycle = cycle;
+            if (taken.abort) {
+                std::printf("[apply_out] job %d aborted after element %ld, %s\n", job.id, taken.index,
+                            top->app_take ? "taken with its group's slot" : "inside its group");
+                CHECK(top->app_take, "job %d: element %ld did not start its group", job.id, taken.index);
+                raise_kill(job);
+            }
+        }
+    }
+
     // Samples
     if (top->samp_valid && top->samp_ready) {
         Job& job = jobs[samp_job];
         const int beats = job.tx ? 1 : int(job.active_blocks.size());
         samp_beat++;
-        if (samp_beat == beats && job.kill.enabled && job.kill.after_last) {
-            // The abort reaches apply one cycle after the element's last
-            // beat was taken, so that element must still come out
-            long index = samp_element;
-            for (int g = 0; g < samp_group; g++) index += long(job.groups[g].elements.size());
-            if (index == job.kill.element) {
-                std::printf("[apply_out] job %d aborted after element %ld, %s\n", job.id, index,
-                            top->app_take ? "taken with its group's slot" : "inside its group");
-                CHECK(top->app_take, "job %d: element %ld did not start its group", job.id, index);
-                raise_kill(job);
-            }
-        }
+        SkidBeat beat;
+        beat.job = samp_job;
+        beat.group = samp_group;
+        beat.element = samp_element;
+        beat.index = samp_element;
+        for (int g = 0; g < samp_group; g++) beat.index += long(job.groups[g].elements.size());
+        beat.last = samp_beat == beats;
+        beat.abort = beat.last && job.kill.enabled && job.kill.after_last && beat.index == job.kill.element;
+        skid_beats.push_back(beat);
         if (samp_beat == beats) {
-            job.groups[samp_group].elements[samp_element].in_cycle = cycle;
             samp_beat = 0;
             samp_draining = false;
             samp_element++;
@@ -1244,6 +1271,7 @@ void clear_bench() {
         ctx_status[c] = kStatusOk;
     }
     next_admit = 0;
+    skid_beats.clear();
     slot_use[0] = SlotUse();
     slot_use[1] = SlotUse();
     build_job = 0;

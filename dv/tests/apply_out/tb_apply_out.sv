@@ -54,6 +54,7 @@ module tb_apply_out #(
     // Samples, as hmd_ingest presents them
     input  logic                                           samp_valid,
     output logic                                           samp_ready,
+    output logic                                           samp_issue,
     input  logic        [                 `HMD_BEAT_W-1:0] samp_data,
     input  logic        [                  `HMD_CTX_W-1:0] samp_ctx,
     input  logic        [              `HMD_U_GROUP_W-1:0] samp_group,
@@ -219,7 +220,6 @@ module tb_apply_out #(
   logic                                  grp_load;
   logic                                  grp_entry;
   logic [                `HMD_REC_W-1:0] grp_rec;
-  logic [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] grp_prm;
   logic [              NUM_LAYERS*4-1:0] grp_len;
   logic [                           7:0] grp_bytes;
 
@@ -238,7 +238,6 @@ module tb_apply_out #(
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
-      .app_prm_vec      (app_prm_vec),
       .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -272,10 +271,12 @@ module tb_apply_out #(
       .m_grp_load       (grp_load),
       .m_grp_entry      (grp_entry),
       .m_grp_rec        (grp_rec),
-      .m_grp_prm        (grp_prm),
       .m_grp_len        (grp_len),
       .m_grp_bytes      (grp_bytes)
   );
+
+  // Apply takes a beat from its sample skid buffer
+  assign samp_issue = u_apply.samp_valid && u_apply.samp_ready;
 
   // Demapper
   logic [    `HMD_BEAT_W-1:0] beat_data;
@@ -331,7 +332,7 @@ module tb_apply_out #(
       .s_grp_load       (grp_load),
       .s_grp_entry      (grp_entry),
       .s_grp_rec        (grp_rec),
-      .s_grp_prm        (grp_prm),
+      .s_grp_prm        (app_prm_vec),
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),

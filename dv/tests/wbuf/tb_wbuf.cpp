@@ -144,10 +144,14 @@ class Reference {
     return -1;
   }
 
-  bool app_valid(uint8_t kill) const {
+  // A READY slot is offered even in the cycle its context is killed, and
+  // apply, which sees the kill too, never takes it then
+  bool app_valid() const {
     const int index = candidate();
-    return index >= 0 && slot[index].state == kReady && !killed(index, kill);
+    return index >= 0 && slot[index].state == kReady;
   }
+
+  bool takeable(uint8_t kill) const { return app_valid() && !killed(candidate(), kill); }
 
   Record app_rec() const {
     Record rec = slot[candidate()].rec;
@@ -187,7 +191,7 @@ class Reference {
 
   // One clock edge
   void step(const Inputs& in) {
-    const bool valid = app_valid(in.kill);
+    const bool valid = app_valid();
     const int offered = candidate();
     const int claimed = (in.claim && slot_free()) ? claim_slot() : -1;
     std::array<State, kSlots> next{};
@@ -365,7 +369,7 @@ class Clients {
     }
 
     // Apply
-    in.take = ref.app_valid(in.kill) && bench_.chance(0.2);
+    in.take = ref.takeable(in.kill) && bench_.chance(0.2);
     for (int index = 0; index < kSlots; ++index) {
       if (ref.slot[index].state == kInUse && bench_.chance(0.02)) {
         in.release = true;
@@ -473,7 +477,7 @@ int main(int argc, char** argv) {
       bench.check(top.bld_claim_slot == ref.claim_slot(), "bld_claim_slot %d, expected %d", top.bld_claim_slot,
                   ref.claim_slot());
     }
-    const bool valid = ref.app_valid(in.kill);
+    const bool valid = ref.app_valid();
     bench.check(top.app_valid == valid, "app_valid %d, expected %d", top.app_valid, valid);
     if (valid) {
       bench.check(top.app_slot == ref.candidate(), "app_slot %d, expected %d", top.app_slot, ref.candidate());
