@@ -55,6 +55,10 @@ rtl/hmd_demap_llr.v
 rtl/hmd_demap.v
 rtl/hmd_apply_array.v
 rtl/hmd_jacobi.v
+rtl/hmd_apply_record.v
+rtl/hmd_apply_reserve.v
+rtl/hmd_apply_release.v
+rtl/hmd_apply_issue.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 

@@ -26,11 +26,11 @@ module hmd_apply_array #(
   localparam ACC_W = `HMD_ACC_W;
 
   // Row r multiplies lane c of the samples by word r*16 + c of the
-  // coefficients. Every row registers its own copy of the samples, because a
-  // single register would drive all rows and miss the clock on its fanout. An uplink row sums its 16 lanes, one layer. A downlink row
+  // coefficients. An uplink row sums its 16 lanes, one layer. A downlink row
   // holds 16 / NUM_LAYERS antennas of NUM_LAYERS lanes each, summed part way
-  // up the same tree. The sums come out 2 + $clog2(16) cycles after the
-  // samples, and the results two cycles after the sums.
+  // up the same tree. The first two levels of the tree share a cycle, so the
+  // sums come out 2 + $clog2(16) cycles after the samples, and the results
+  // two cycles after the sums.
   localparam ANT_PER_ROW = LANES / NUM_LAYERS;
   localparam GROUP_LEVELS = $clog2(NUM_LAYERS);
   localparam ROW_LEVELS = $clog2(ANT_PER_ROW);
@@ -38,9 +38,28 @@ module hmd_apply_array #(
   localparam TREE_W = GROUP_W + ROW_LEVELS;
   localparam OUT_ROWS = LANES;
 
+  // The lanes are added in pairs ahead of the tree, within each antenna, or
+  // antenna by antenna where an antenna has one lane
+  localparam PAIR_LANES = (NUM_LAYERS > 1) ? 1 : 0;
+  localparam GROUP_TERMS = PAIR_LANES ? NUM_LAYERS / 2 : 1;
+  localparam ROW_TERMS = PAIR_LANES ? ANT_PER_ROW : ANT_PER_ROW / 2;
+  localparam DELAY_LEVELS = PAIR_LANES ? ROW_LEVELS : ROW_LEVELS - 1;
+
   genvar row;
   genvar lane;
   genvar antenna;
+
+  // Register the coefficients
+  // The slot buffer reads them into a register of its own, but the route
+  // and the first multiplier stage together need more than the cycle, so
+  // they are registered again here and the samples wait one cycle for them.
+  // The pairs added ahead of the tree give that cycle back, which keeps the
+  // Jacobi loop at 13 cycles, prime to every element cost.
+  reg [NUM_LAYERS*LANES*2*IQ_W-1:0] coef_reg;
+
+  always @(posedge clk) begin
+    coef_reg <= coef;
+  end
 
   // Multiply and sum each row
   wire [  NUM_LAYERS*TREE_W-1:0] sum_re;
@@ -56,11 +75,13 @@ module hmd_apply_array #(
       wire [ANT_PER_ROW*GROUP_W-1:0] part_im;
 
       reg [`HMD_BEAT_W-1:0] samples_reg;
+      reg [`HMD_BEAT_W-1:0] operands_reg;
 
       always @(posedge clk) begin
         if (!samples_hold) begin
           samples_reg <= samples_next;
         end
+        operands_reg <= samples_reg;
       end
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -73,82 +94,147 @@ module hmd_apply_array #(
             .clk   (clk),
             .en    (1'b1),
             .conj_a(1'b0),
-            .a_re  (coef[COEF_LSB+:IQ_W]),
-            .a_im  (coef[COEF_LSB+IQ_W+:IQ_W]),
-            .b_re  (samples_reg[2*lane*IQ_W+:IQ_W]),
-            .b_im  (samples_reg[(2*lane+1)*IQ_W+:IQ_W]),
+            .a_re  (coef_reg[COEF_LSB+:IQ_W]),
+            .a_im  (coef_reg[COEF_LSB+IQ_W+:IQ_W]),
+            .b_re  (operands_reg[2*lane*IQ_W+:IQ_W]),
+            .b_im  (operands_reg[(2*lane+1)*IQ_W+:IQ_W]),
             .p_re  (products_re[lane*PRODUCT_W+:PRODUCT_W]),
             .p_im  (products_im[lane*PRODUCT_W+:PRODUCT_W])
         );
       end
 
       // Sum the lanes of each antenna, then the antennas of the row
-      for (antenna = 0; antenna < ANT_PER_ROW; antenna = antenna + 1) begin : g_part
+      if (PAIR_LANES) begin : g_lane_pairs
+        wire [LANES/2*(PRODUCT_W+1)-1:0] pairs_re;
+        wire [LANES/2*(PRODUCT_W+1)-1:0] pairs_im;
+
+        for (lane = 0; lane < LANES / 2; lane = lane + 1) begin : g_pair
+          wire [PRODUCT_W-1:0] even_re;
+          wire [PRODUCT_W-1:0] even_im;
+          wire [PRODUCT_W-1:0] odd_re;
+          wire [PRODUCT_W-1:0] odd_im;
+
+          assign even_re = products_re[2*lane*PRODUCT_W+:PRODUCT_W];
+          assign even_im = products_im[2*lane*PRODUCT_W+:PRODUCT_W];
+          assign odd_re  = products_re[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
+          assign odd_im  = products_im[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
+
+          assign pairs_re[lane*(PRODUCT_W+1)+:PRODUCT_W+1] = {even_re[PRODUCT_W-1], even_re}
+                                                          + {odd_re[PRODUCT_W-1], odd_re};
+          assign pairs_im[lane*(PRODUCT_W+1)+:PRODUCT_W+1] = {even_im[PRODUCT_W-1], even_im}
+                                                          + {odd_im[PRODUCT_W-1], odd_im};
+        end
+
+        for (antenna = 0; antenna < ANT_PER_ROW; antenna = antenna + 1) begin : g_part
+          hmd_add_tree #(
+              .N    (GROUP_TERMS),
+              .WIDTH(PRODUCT_W + 1)
+          ) u_part_re (
+              .clk  (clk),
+              .en   (1'b1),
+              .terms(pairs_re[antenna*GROUP_TERMS*(PRODUCT_W+1)+:GROUP_TERMS*(PRODUCT_W+1)]),
+              .sum  (part_re[antenna*GROUP_W+:GROUP_W])
+          );
+
+          hmd_add_tree #(
+              .N    (GROUP_TERMS),
+              .WIDTH(PRODUCT_W + 1)
+          ) u_part_im (
+              .clk  (clk),
+              .en   (1'b1),
+              .terms(pairs_im[antenna*GROUP_TERMS*(PRODUCT_W+1)+:GROUP_TERMS*(PRODUCT_W+1)]),
+              .sum  (part_im[antenna*GROUP_W+:GROUP_W])
+          );
+        end
+
         hmd_add_tree #(
-            .N    (NUM_LAYERS),
-            .WIDTH(PRODUCT_W)
-        ) u_part_re (
+            .N    (ROW_TERMS),
+            .WIDTH(GROUP_W)
+        ) u_tree_re (
             .clk  (clk),
             .en   (1'b1),
-            .terms(products_re[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
-            .sum  (part_re[antenna*GROUP_W+:GROUP_W])
+            .terms(part_re),
+            .sum  (sum_re[row*TREE_W+:TREE_W])
         );
 
         hmd_add_tree #(
-            .N    (NUM_LAYERS),
-            .WIDTH(PRODUCT_W)
-        ) u_part_im (
+            .N    (ROW_TERMS),
+            .WIDTH(GROUP_W)
+        ) u_tree_im (
             .clk  (clk),
             .en   (1'b1),
-            .terms(products_im[antenna*NUM_LAYERS*PRODUCT_W+:NUM_LAYERS*PRODUCT_W]),
-            .sum  (part_im[antenna*GROUP_W+:GROUP_W])
+            .terms(part_im),
+            .sum  (sum_im[row*TREE_W+:TREE_W])
+        );
+      end else begin : g_antenna_pairs
+        wire [ROW_TERMS*(GROUP_W+1)-1:0] pairs_re;
+        wire [ROW_TERMS*(GROUP_W+1)-1:0] pairs_im;
+
+        assign part_re = products_re;
+        assign part_im = products_im;
+
+        for (antenna = 0; antenna < ROW_TERMS; antenna = antenna + 1) begin : g_pair
+          wire [GROUP_W-1:0] even_re;
+          wire [GROUP_W-1:0] even_im;
+          wire [GROUP_W-1:0] odd_re;
+          wire [GROUP_W-1:0] odd_im;
+
+          assign even_re = part_re[2*antenna*GROUP_W+:GROUP_W];
+          assign even_im = part_im[2*antenna*GROUP_W+:GROUP_W];
+          assign odd_re  = part_re[(2*antenna+1)*GROUP_W+:GROUP_W];
+          assign odd_im  = part_im[(2*antenna+1)*GROUP_W+:GROUP_W];
+
+          assign pairs_re[antenna*(GROUP_W+1)+:GROUP_W+1] = {even_re[GROUP_W-1], even_re}
+                                                         + {odd_re[GROUP_W-1], odd_re};
+          assign pairs_im[antenna*(GROUP_W+1)+:GROUP_W+1] = {even_im[GROUP_W-1], even_im}
+                                                         + {odd_im[GROUP_W-1], odd_im};
+        end
+
+        hmd_add_tree #(
+            .N    (ROW_TERMS),
+            .WIDTH(GROUP_W + 1)
+        ) u_tree_re (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(pairs_re),
+            .sum  (sum_re[row*TREE_W+:TREE_W])
+        );
+
+        hmd_add_tree #(
+            .N    (ROW_TERMS),
+            .WIDTH(GROUP_W + 1)
+        ) u_tree_im (
+            .clk  (clk),
+            .en   (1'b1),
+            .terms(pairs_im),
+            .sum  (sum_im[row*TREE_W+:TREE_W])
         );
       end
 
-      hmd_add_tree #(
-          .N    (ANT_PER_ROW),
-          .WIDTH(GROUP_W)
-      ) u_tree_re (
-          .clk  (clk),
-          .en   (1'b1),
-          .terms(part_re),
-          .sum  (sum_re[row*TREE_W+:TREE_W])
-      );
-
-      hmd_add_tree #(
-          .N    (ANT_PER_ROW),
-          .WIDTH(GROUP_W)
-      ) u_tree_im (
-          .clk  (clk),
-          .en   (1'b1),
-          .terms(part_im),
-          .sum  (sum_im[row*TREE_W+:TREE_W])
-      );
-
       // Delay the antenna sums to the row sums
-      if (ROW_LEVELS == 0) begin : g_aligned
+      if (DELAY_LEVELS == 0) begin : g_aligned
         assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_re;
         assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] = part_im;
       end else begin : g_delayed
-        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_re_reg;
-        reg [ROW_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_im_reg;
+        reg [DELAY_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_re_reg;
+        reg [DELAY_LEVELS*ANT_PER_ROW*GROUP_W-1:0] delay_im_reg;
 
-        if (ROW_LEVELS == 1) begin : g_one
+        if (DELAY_LEVELS == 1) begin : g_one
           always @(posedge clk) begin
             delay_re_reg <= part_re;
             delay_im_reg <= part_im;
           end
         end else begin : g_more
           always @(posedge clk) begin
-            delay_re_reg <= {delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_re};
-            delay_im_reg <= {delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_im};
+            delay_re_reg <= {delay_re_reg[(DELAY_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_re};
+            delay_im_reg <= {delay_im_reg[(DELAY_LEVELS-1)*ANT_PER_ROW*GROUP_W-1:0], part_im};
           end
         end
 
         assign antenna_re[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
-            delay_re_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+            delay_re_reg[(DELAY_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
         assign antenna_im[row*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W] =
-            delay_im_reg[(ROW_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
+            delay_im_reg[(DELAY_LEVELS-1)*ANT_PER_ROW*GROUP_W+:ANT_PER_ROW*GROUP_W];
       end
     end
   endgenerate

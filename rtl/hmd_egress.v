@@ -3,7 +3,10 @@
 `include "hmd_defs.vh"
 
 module hmd_egress #(
-    parameter DEPTH = 64
+    parameter DEPTH = 64,
+    // Derived, leave at default
+    parameter BYTES_W = $clog2(`HMD_KEEP_W + 1),
+    parameter SAT_W = 8
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -11,7 +14,7 @@ module hmd_egress #(
     input  wire                                    s_beat_valid,
     input  wire                                    s_beat_tx,
     input  wire [                 `HMD_BEAT_W-1:0] s_beat_data,
-    input  wire [                             6:0] s_beat_bytes,
+    input  wire [                       BYTES_W-1:0] s_beat_bytes,
     input  wire [                  `HMD_CTX_W-1:0] s_beat_ctx,
     input  wire                                    s_beat_entry,
     input  wire [                `HMD_U_TAG_W-1:0] s_beat_tag,
@@ -21,7 +24,7 @@ module hmd_egress #(
     input  wire                                    s_beat_elem_last,
     input  wire                                    s_beat_group_last,
     input  wire                                    s_beat_job_last,
-    input  wire [                             7:0] s_beat_sat,
+    input  wire [                         SAT_W-1:0] s_beat_sat,
     input  wire [                `HMD_NUM_CTX-1:0] out_busy_ctx,
     output wire                                    out_credit,
     output wire                                    out_elem_done,
@@ -51,7 +54,7 @@ module hmd_egress #(
     output wire [                  `HMD_CTX_W-1:0] eoj_ctx,
     output wire                                    sat_valid,
     output wire [                  `HMD_CTX_W-1:0] sat_ctx,
-    output wire [                             7:0] sat_count,
+    output wire [                         SAT_W-1:0] sat_count,
     output wire                                    ns_group,
     output wire [                  `HMD_CTX_W-1:0] ns_ctx,
     output wire                                    group_out,
@@ -67,7 +70,7 @@ module hmd_egress #(
   localparam STATUS_W = `HMD_U_STATUS_W;
   localparam ADDR_W = $clog2(DEPTH);
   localparam LEVEL_W = $clog2(DEPTH + 1);
-  localparam ENTRY_W = BEAT_W + 1 + 7 + CTX_W + 1 + TAG_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 4 + 8;
+  localparam ENTRY_W = BEAT_W + 1 + BYTES_W + CTX_W + 1 + TAG_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 4 + SAT_W;
   localparam PORT_W = BEAT_W + KEEP_W + USER_W + 1 + CTX_W;
   localparam PORTS = 2;
   localparam PORT_LLR = 0;
@@ -142,7 +145,7 @@ module hmd_egress #(
 
   wire                       head_tx;
   wire [         BEAT_W-1:0] head_data;
-  wire [                6:0] head_bytes;
+  wire [        BYTES_W-1:0] head_bytes;
   wire [          CTX_W-1:0] head_ctx;
   wire                       head_entry;
   wire [          TAG_W-1:0] head_tag;
@@ -152,7 +155,7 @@ module hmd_egress #(
   wire                       head_elem_last;
   wire                       head_group_last;
   wire                       head_job_last;
-  wire [                7:0] head_sat;
+  wire [          SAT_W-1:0] head_sat;
   wire                       head_group_end;
   wire                       head_job_end;
 
@@ -376,7 +379,7 @@ module hmd_egress #(
   reg [CTX_W-1:0] elem_ctx_reg;
   reg             elem_entry_reg;
   reg             sat_valid_reg;
-  reg [      7:0] sat_count_reg;
+  reg [SAT_W-1:0] sat_count_reg;
   reg             ns_group_reg;
   reg             group_out_reg;
 

@@ -5,7 +5,9 @@
 module hmd_jacobi #(
     parameter NUM_LAYERS = 16,
     parameter TAG_W = 8,
-    parameter RESULT_DELAY = 9
+    parameter RESULT_DELAY = 9,
+    // Derived, leave at default
+    parameter PASS_W = 3
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -13,23 +15,21 @@ module hmd_jacobi #(
     input  wire                              s_load_entry,
     input  wire [         `HMD_R_ITER_W-1:0] s_load_iter,
     input  wire [           `HMD_R_JW_W-1:0] s_load_weight,
-    input  wire [                       4:0] s_load_layers,
+    input  wire [       `HMD_D_LAYERS_W-1:0] s_load_layers,
     input  wire [  NUM_LAYERS*`HMD_JR_W-1:0] s_load_jr,
     input  wire                              s_res_valid,
     input  wire                              s_res_filter,
-    input  wire [                       2:0] s_res_pass,
+    input  wire [                PASS_W-1:0] s_res_pass,
     input  wire                              s_res_entry,
     input  wire [                 TAG_W-1:0] s_res_tag,
     input  wire [NUM_LAYERS*2*`HMD_IQ_W-1:0] s_res_data,
     output wire                              m_ret_valid,
-    output wire [             `HMD_LANES-1:0] m_ret_select,
     output wire                              m_ret_final,
-    output wire [                       2:0] m_ret_pass,
+    output wire [                PASS_W-1:0] m_ret_pass,
     output wire                              m_ret_entry,
     output wire [                 TAG_W-1:0] m_ret_tag,
     output wire [           `HMD_BEAT_W-1:0] m_ret_data,
     output wire                              m_xa_valid,
-    output wire [             `HMD_LANES-1:0] m_xa_select,
     output wire                              m_xa_entry,
     output wire [                 TAG_W-1:0] m_xa_tag,
     output wire [           `HMD_BEAT_W-1:0] m_xa_data
@@ -49,8 +49,10 @@ module hmd_jacobi #(
   localparam VEC_W = NUM_LAYERS * 2 * IQ_W;
   localparam GAP_W = IQ_W + 1;
   localparam GAP_VEC_W = NUM_LAYERS * 2 * GAP_W;
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
   localparam RING_DEPTH = 16;
-  localparam TIME_W = 4;
+  localparam TIME_W = $clog2(RING_DEPTH);
+  localparam [PASS_W-1:0] PASS_ONE = 1;
 
   // Read the ring one cycle ahead of the array result
   localparam integer RING_LAG_VALUE = RESULT_DELAY - 1;
@@ -81,14 +83,14 @@ module hmd_jacobi #(
   reg [2*NUM_LAYERS*JR_W-1:0] mr_table_reg;
   reg [         2*ITER_W-1:0] iter_table_reg;
   reg [           2*JW_W-1:0] weight_table_reg;
-  reg [              2*5-1:0] layers_table_reg;
+  reg [       2*LAYERS_W-1:0] layers_table_reg;
 
   always @(posedge clk) begin
     if (s_load) begin
       mr_table_reg[s_load_entry*NUM_LAYERS*JR_W+:NUM_LAYERS*JR_W] <= s_load_jr;
       iter_table_reg[s_load_entry*ITER_W+:ITER_W] <= s_load_iter;
       weight_table_reg[s_load_entry*JW_W+:JW_W] <= s_load_weight;
-      layers_table_reg[s_load_entry*5+:5] <= s_load_layers;
+      layers_table_reg[s_load_entry*LAYERS_W+:LAYERS_W] <= s_load_layers;
     end
   end
 
@@ -136,8 +138,8 @@ module hmd_jacobi #(
 
   assign res_iter       = iter_table_reg[s_res_entry*ITER_W+:ITER_W];
   assign res_weight     = weight_table_reg[s_res_entry*JW_W+:JW_W];
-  assign res_final      = !s_res_filter && (s_res_pass == {1'b0, res_iter} + 3'd1);
-  assign res_first_pass = s_res_pass == 3'd0;
+  assign res_final      = !s_res_filter && (s_res_pass == {{(PASS_W - ITER_W) {1'b0}}, res_iter} + PASS_ONE);
+  assign res_first_pass = s_res_pass == {PASS_W{1'b0}};
 
   // Control through the four update stages
   reg             valid1_reg;
@@ -147,10 +149,10 @@ module hmd_jacobi #(
   reg             filter2_reg;
   reg             filter3_reg;
   reg             filter4_reg;
-  reg [      2:0] pass1_reg;
-  reg [      2:0] pass2_reg;
-  reg [      2:0] pass3_reg;
-  reg [      2:0] pass4_reg;
+  reg [ PASS_W-1:0] pass1_reg;
+  reg [ PASS_W-1:0] pass2_reg;
+  reg [ PASS_W-1:0] pass3_reg;
+  reg [ PASS_W-1:0] pass4_reg;
   reg             final1_reg;
   reg             final2_reg;
   reg             final3_reg;
@@ -164,8 +166,6 @@ module hmd_jacobi #(
   reg [TAG_W-1:0] tag4_reg;
   reg             ret4_reg;
   reg             xa4_reg;
-  reg [LANES-1:0] select4_reg;
-  reg [LANES-1:0] return4_reg;
   reg             first1_reg;
   reg             first2_reg;
   reg             first3_reg;
@@ -184,19 +184,13 @@ module hmd_jacobi #(
 
   // Decide the result's way one stage early
   // A final result leaves for the demapper and every other one returns.
-  // The way is registered apart from the stage control and once per lane
-  // for the output selection, to keep its fanout small.
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret4_reg    <= 1'b0;
-      xa4_reg     <= 1'b0;
-      select4_reg <= {LANES{1'b0}};
-      return4_reg <= {LANES{1'b0}};
+      ret4_reg <= 1'b0;
+      xa4_reg  <= 1'b0;
     end else begin
-      ret4_reg    <= valid3_reg && (filter3_reg || !final3_reg);
-      xa4_reg     <= valid3_reg && !filter3_reg && final3_reg;
-      select4_reg <= {LANES{valid3_reg && !filter3_reg && final3_reg}};
-      return4_reg <= {LANES{valid3_reg && (filter3_reg || !final3_reg)}};
+      ret4_reg <= valid3_reg && (filter3_reg || !final3_reg);
+      xa4_reg  <= valid3_reg && !filter3_reg && final3_reg;
     end
   end
 
@@ -223,7 +217,7 @@ module hmd_jacobi #(
     first3_reg <= first2_reg;
 
     filter4_reg <= filter3_reg;
-    pass4_reg <= filter3_reg ? 3'd0 : pass3_reg + 3'd1;
+    pass4_reg <= filter3_reg ? {PASS_W{1'b0}} : pass3_reg + PASS_ONE;
     entry4_reg <= entry3_reg;
     tag4_reg <= tag3_reg;
   end
@@ -244,7 +238,7 @@ module hmd_jacobi #(
         reg  [B_W-1:0] b1_reg;
 
         assign mr = mr_table_reg[(s_res_entry*NUM_LAYERS+lane)*JR_W+:JR_W];
-        assign layer_on3 = lane < layers_table_reg[entry3_reg*5+:5];
+        assign layer_on3 = lane < layers_table_reg[entry3_reg*LAYERS_W+:LAYERS_W];
 
         always @(posedge clk) begin
           b1_reg <= s_res_filter ? mr : {{(B_W - JW_W) {1'b0}}, res_weight};
@@ -370,16 +364,14 @@ module hmd_jacobi #(
 
   assign out_iter    = iter_table_reg[entry4_reg*ITER_W+:ITER_W];
 
-  assign m_ret_valid  = ret4_reg;
-  assign m_ret_select = return4_reg;
+  assign m_ret_valid = ret4_reg;
   assign m_ret_pass  = pass4_reg;
-  assign m_ret_final = pass4_reg == {1'b0, out_iter} + 3'd1;
+  assign m_ret_final = pass4_reg == {{(PASS_W - ITER_W) {1'b0}}, out_iter} + PASS_ONE;
   assign m_ret_entry = entry4_reg;
   assign m_ret_tag   = tag4_reg;
   assign m_ret_data  = layer_out;
 
   assign m_xa_valid  = xa4_reg;
-  assign m_xa_select = select4_reg;
   assign m_xa_entry  = entry4_reg;
   assign m_xa_tag    = tag4_reg;
   assign m_xa_data   = layer_out;

@@ -78,6 +78,9 @@ module hmd_top #(
   localparam ARR_B_W = 8 * 16 * 2 * `HMD_WORK_W;
   localparam ARR_SUM_W = 8 * 2 * 48;
 
+  // Output beats that apply may reserve ahead of the ports
+  localparam OUT_DEPTH = 64;
+
   // Registers to sequencer
   wire                              ctrl_enable;
   wire                              queue_head_valid;
@@ -784,7 +787,8 @@ module hmd_top #(
   // Apply and output
   hmd_apply #(
       .NUM_ANT   (NUM_ANT),
-      .NUM_LAYERS(NUM_LAYERS)
+      .NUM_LAYERS(NUM_LAYERS),
+      .OUT_DEPTH (OUT_DEPTH)
   ) u_apply (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -895,7 +899,9 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
-  hmd_egress u_egress (
+  hmd_egress #(
+      .DEPTH(OUT_DEPTH)
+  ) u_egress (
       .clk               (clk),
       .rst_n             (rst_n),
       .kill              (kill),

@@ -4,11 +4,15 @@
 
 module hmd_wbuf #(
     parameter NUM_ANT = 64,
-    parameter NUM_LAYERS = 16
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter LAYER_W = $clog2(`HMD_MAX_LAYERS),
+    parameter ENTRY_W = $clog2(`HMD_MAX_ANT),
+    parameter CYCLES_W = 16
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
-    input  wire [                           3:0] kill,
+    input  wire [              `HMD_NUM_CTX-1:0] kill,
     input  wire                                  bld_claim,
     output wire                                  bld_slot_free,
     output wire                                  bld_claim_slot,
@@ -17,22 +21,22 @@ module hmd_wbuf #(
     input  wire [                `HMD_REC_W-1:0] bld_rec,
     input  wire                                  bld_we,
     input  wire                                  bld_slot,
-    input  wire [                           3:0] bld_row,
+    input  wire [                   LAYER_W-1:0] bld_row,
     input  wire [               `HMD_WBLK_W-1:0] bld_block,
     input  wire [               `HMD_BEAT_W-1:0] bld_wdata,
     input  wire                                  bld_shift_we,
-    input  wire [                           5:0] bld_shift_row,
+    input  wire [                   ENTRY_W-1:0] bld_shift_row,
     input  wire [              `HMD_SHIFT_W-1:0] bld_shift,
     input  wire                                  bld_ns_set,
     input  wire                                  bld_done,
     input  wire                                  bld_abandon,
     input  wire                                  jr_we,
     input  wire                                  jr_slot,
-    input  wire [                           3:0] jr_layer,
+    input  wire [                   LAYER_W-1:0] jr_layer,
     input  wire [                 `HMD_JR_W-1:0] jr_data,
     input  wire                                  prm_we,
     input  wire                                  prm_slot,
-    input  wire [                           3:0] prm_layer,
+    input  wire [                   LAYER_W-1:0] prm_layer,
     input  wire [                `HMD_PRM_W-1:0] prm_data,
     input  wire                                  prm_done,
     output wire                                  app_valid,
@@ -47,8 +51,8 @@ module hmd_wbuf #(
     output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
     input  wire                                  app_release,
     input  wire                                  app_release_slot,
-    input  wire [                          15:0] app_remaining,
-    output wire [                          15:0] queued_apply_cycles
+    input  wire [                  CYCLES_W-1:0] app_remaining,
+    output wire [                  CYCLES_W-1:0] queued_apply_cycles
 );
 
   localparam NUM_BLOCKS = NUM_ANT / `HMD_LANES;
@@ -59,7 +63,7 @@ module hmd_wbuf #(
   localparam ROWS = `HMD_MAX_LAYERS;
   localparam ENTRIES = `HMD_MAX_ANT;
   localparam GRANULES = `HMD_LANES;
-  localparam GRANULE_W = NUM_LAYERS * 32;
+  localparam GRANULE_W = NUM_LAYERS * 2 * `HMD_IQ_W;
   localparam ROW_GRANULES = GRANULES / NUM_LAYERS;
   localparam BLOCK_SLOTS = `HMD_MAX_BLOCKS + 1;
   localparam BLOCK_R = `HMD_WBLK_R;
@@ -70,7 +74,6 @@ module hmd_wbuf #(
   localparam CTX_W = `HMD_CTX_W;
   localparam BLOCKS_W = `HMD_R_MOD_LSB - `HMD_R_BLOCKS_LSB;
   localparam GSIZE_W = `HMD_R_GSIZE_W;
-  localparam CYCLES_W = 16;
   localparam GROUP_CYCLES_W = 13;
   localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};
 
@@ -261,9 +264,9 @@ module hmd_wbuf #(
 
   // Apply hand-over
   // Slots go to apply in build order. The oldest slot that apply has not
-  // taken yet is offered once it is READY. A slot of a killed context is
-  // still offered in the cycle of the kill and freed after it, so apply
-  // checks the kill itself, which keeps the kill level off app_valid.
+  // taken yet is offered once it is READY. The kill of a slot's context
+  // wins over a take in the same cycle, on this side and in apply, so that
+  // the kill level reaches neither app_valid nor app_take.
   assign candidate = is_pending[oldest_reg] ? oldest_reg : !oldest_reg;
   assign app_valid = is_ready[candidate];
   assign app_slot  = candidate;
@@ -285,14 +288,22 @@ module hmd_wbuf #(
   localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
   localparam WAYS_LOG2 = $clog2(DEMAP_WAYS);
   localparam integer WAYS_LESS_ONE = DEMAP_WAYS - 1;
-  localparam [5:0] WAYS_ROUND = WAYS_LESS_ONE[5:0];
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam PASSES_W = LAYERS_W + 1;
+  localparam COUNT_W = $clog2(`HMD_MAX_BLOCKS + 1);
+  localparam COST_W = 4;
+  localparam [PASSES_W-1:0] WAYS_ROUND = WAYS_LESS_ONE[PASSES_W-1:0];
+
+  // The initial estimate, and one more because the field holds K - 1
+  localparam [COST_W-1:0] ESTIMATE_COST = 2;
 
   wire [BLOCKS_W-1:0] rec_blocks;
-  wire [         2:0] rec_block_count;
-  wire [         5:0] rec_passes;
-  wire [         3:0] rec_loop_cost;
-  wire [         3:0] rec_cost;
-  wire [         3:0] rec_exact_cost;
+  wire [ COUNT_W-1:0] rec_block_count;
+  wire [PASSES_W-1:0] rec_passes;
+  wire [  COST_W-1:0] rec_block_cost;
+  wire [  COST_W-1:0] rec_loop_cost;
+  wire [  COST_W-1:0] rec_cost;
+  wire [  COST_W-1:0] rec_exact_cost;
   wire                rec_dl;
   wire                rec_jacobi;
 
@@ -301,17 +312,32 @@ module hmd_wbuf #(
   wire [GROUP_CYCLES_W-1:0] rec_exact_cycles;
 
   assign rec_blocks = bld_rec[`HMD_R_BLOCKS_LSB+:BLOCKS_W];
-  assign rec_block_count = {2'b00, rec_blocks[0]} + {2'b00, rec_blocks[1]}
-      + {2'b00, rec_blocks[2]} + {2'b00, rec_blocks[3]};
   assign rec_dl = bld_rec[`HMD_R_DIR_BIT];
   assign rec_jacobi = bld_rec[`HMD_R_MODE_BIT] && !rec_dl;
-  assign rec_passes = ({1'b0, bld_rec[`HMD_R_LAYERS_LSB+:5]} + WAYS_ROUND) >> WAYS_LOG2;
-  assign rec_loop_cost = rec_jacobi ? {1'b0, rec_block_count} + {2'b00, bld_rec[`HMD_R_ITER_LSB+:`HMD_R_ITER_W]} + 4'd2
-                       : {1'b0, rec_block_count};
-  assign rec_cost = rec_dl ? {1'b0, rec_block_count}
-                  : ({2'b00, rec_loop_cost} < rec_passes) ? rec_passes[3:0] : rec_loop_cost;
-  assign rec_exact_cost = (rec_dl || {3'b000, rec_block_count} >= rec_passes) ? {1'b0, rec_block_count}
-                        : rec_passes[3:0];
+  assign rec_passes = ({1'b0, bld_rec[`HMD_R_LAYERS_LSB+:LAYERS_W]} + WAYS_ROUND) >> WAYS_LOG2;
+  assign rec_block_cost = {{(COST_W - COUNT_W) {1'b0}}, rec_block_count};
+  assign rec_loop_cost = rec_jacobi
+      ? rec_block_cost + {{(COST_W - `HMD_R_ITER_W) {1'b0}}, bld_rec[`HMD_R_ITER_LSB+:`HMD_R_ITER_W]} + ESTIMATE_COST
+      : rec_block_cost;
+  assign rec_cost = rec_dl ? rec_block_cost
+                  : ({{(PASSES_W - COST_W) {1'b0}}, rec_loop_cost} < rec_passes) ? rec_passes[COST_W-1:0]
+                  : rec_loop_cost;
+  assign rec_exact_cost = (rec_dl || {{(PASSES_W - COUNT_W) {1'b0}}, rec_block_count} >= rec_passes)
+                        ? rec_block_cost : rec_passes[COST_W-1:0];
+
+  // Count the active blocks
+  reg [COUNT_W-1:0] block_count;
+
+  always @(*) begin : b_block_count
+    integer b;
+
+    block_count = {COUNT_W{1'b0}};
+    for (b = 0; b < BLOCKS_W; b = b + 1) begin
+      block_count = block_count + {{(COUNT_W - 1) {1'b0}}, rec_blocks[b]};
+    end
+  end
+
+  assign rec_block_count = block_count;
 
   always @(*) begin
     case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
@@ -361,7 +387,8 @@ module hmd_wbuf #(
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       if ((is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
           && !killed[queued_slot]) begin
-        queued_sum = queued_sum + {4'd0, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
+        queued_sum = queued_sum
+            + {{(CYCLES_W + 1 - GROUP_CYCLES_W) {1'b0}}, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
     end
   end
@@ -392,9 +419,9 @@ module hmd_wbuf #(
 
   generate
     for (row = 0; row < GRANULES; row = row + 1) begin : g_granule
-      localparam [3:0] GRANULE_ID = row;
+      localparam [LAYER_W-1:0] GRANULE_ID = row;
       localparam integer LAYER_INDEX = row / ROW_GRANULES;
-      localparam [3:0] LAYER_ROW = LAYER_INDEX[3:0];
+      localparam [LAYER_W-1:0] LAYER_ROW = LAYER_INDEX[LAYER_W-1:0];
       localparam DATA_LSB = (row % ROW_GRANULES) * GRANULE_W;
 
       wire [SLOTS*BLOCK_SLOTS*GRANULE_W-1:0] words;
@@ -448,7 +475,7 @@ module hmd_wbuf #(
       localparam R_ENTRY = (row >= R_ROW) && (row < R_ROW + NUM_LAYERS);
 
       if (row < NUM_ANT || row < NUM_LAYERS || R_ENTRY) begin : g_stored
-        localparam [5:0] ENTRY_ID = row;
+        localparam [ENTRY_W-1:0] ENTRY_ID = row;
         localparam [0:0] LAYER_ENTRY = (row < NUM_LAYERS) ? 1'b1 : 1'b0;
         localparam [0:0] ANTENNA_ENTRY = (row < NUM_ANT) ? 1'b1 : 1'b0;
         localparam [0:0] JACOBI_ENTRY = R_ENTRY ? 1'b1 : 1'b0;
@@ -484,64 +511,45 @@ module hmd_wbuf #(
     end
   endgenerate
 
-  // Parameter storage
+  // Per-layer storage
+  // The demapper parameters and the Jacobi inverse diagonal of a layer are
+  // written by their own ports but kept and read together, by slot.
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       if (row < NUM_LAYERS) begin : g_layer
         wire [SLOTS*PRM_W-1:0] params;
+        wire [ SLOTS*JR_W-1:0] values;
 
-        reg [PRM_W-1:0] rd_prm_reg;
+        reg  [       PRM_W-1:0] rd_prm_reg;
+        reg  [        JR_W-1:0] rd_jr_reg;
 
         for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
           reg [PRM_W-1:0] prm_reg;
+          reg [ JR_W-1:0] jr_reg;
 
           always @(posedge clk) begin
             if (prm_we && is_building[slot_index] && (prm_slot == slot_index) && (prm_layer == row)) begin
               prm_reg <= prm_data;
             end
-          end
-
-          assign params[slot_index*PRM_W+:PRM_W] = prm_reg;
-        end
-
-        always @(posedge clk) begin
-          rd_prm_reg <= params[app_rd_slot*PRM_W+:PRM_W];
-        end
-
-        assign app_prm_vec[row*PRM_W+:PRM_W] = rd_prm_reg;
-      end else begin : g_unused
-        assign app_prm_vec[row*PRM_W+:PRM_W] = {PRM_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  // Inverse diagonal storage
-  generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_jr
-      if (row < NUM_LAYERS) begin : g_layer
-        wire [SLOTS*JR_W-1:0] values;
-
-        reg [JR_W-1:0] rd_jr_reg;
-
-        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
-          reg [JR_W-1:0] jr_reg;
-
-          always @(posedge clk) begin
             if (jr_we && is_building[slot_index] && (jr_slot == slot_index) && (jr_layer == row)) begin
               jr_reg <= jr_data;
             end
           end
 
-          assign values[slot_index*JR_W+:JR_W] = jr_reg;
+          assign params[slot_index*PRM_W+:PRM_W] = prm_reg;
+          assign values[slot_index*JR_W+:JR_W]   = jr_reg;
         end
 
         always @(posedge clk) begin
-          rd_jr_reg <= values[app_rd_slot*JR_W+:JR_W];
+          rd_prm_reg <= params[app_rd_slot*PRM_W+:PRM_W];
+          rd_jr_reg  <= values[app_rd_slot*JR_W+:JR_W];
         end
 
-        assign app_jr_vec[row*JR_W+:JR_W] = rd_jr_reg;
+        assign app_prm_vec[row*PRM_W+:PRM_W] = rd_prm_reg;
+        assign app_jr_vec[row*JR_W+:JR_W]    = rd_jr_reg;
       end else begin : g_unused
-        assign app_jr_vec[row*JR_W+:JR_W] = {JR_W{1'b0}};
+        assign app_prm_vec[row*PRM_W+:PRM_W] = {PRM_W{1'b0}};
+        assign app_jr_vec[row*JR_W+:JR_W]    = {JR_W{1'b0}};
       end
     end
   endgenerate

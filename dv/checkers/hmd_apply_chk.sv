@@ -2,8 +2,8 @@
 
 module hmd_apply_chk #(
     parameter int OUT_DEPTH = 64,
-    parameter int COUNT_W   = 7,
-    parameter int CREDIT_W  = 6,
+    parameter int COUNT_W   = 8,
+    parameter int CREDIT_W  = 7,
     parameter int LOOP_DELAY = 13,
     parameter int LOOP_W    = 7
 ) (
@@ -13,7 +13,7 @@ module hmd_apply_chk #(
     input logic                 app_valid,
     input logic                 app_take,
     input logic                 app_slot,
-    input logic                 info_slot_reg,
+    input logic                 info_slot,
     input logic                 app_release,
     input logic                 app_release_slot,
     input logic                 samp_valid,
@@ -46,8 +46,8 @@ module hmd_apply_chk #(
     input logic                  ret_entry,
     input logic                  final_free,
     input logic                  beat_jacobi,
-    input logic [LOOP_DELAY-1:0] reserve_reg,
-    input logic [ 2*LOOP_W-1:0] loop_count_reg,
+    input logic [LOOP_DELAY-1:0] reservations,
+    input logic [ 2*LOOP_W-1:0] loop_count,
     input logic                  jacobi_valid,
     input logic                  jacobi_entry,
     input logic                  res_valid_reg,
@@ -60,7 +60,7 @@ module hmd_apply_chk #(
 
   // The take uses the record registered in the cycle before
   a_take_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_slot == info_slot_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> app_slot == info_slot);
 
   a_release_not_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,7 +115,7 @@ module hmd_apply_chk #(
   // A result comes back exactly when its issue reserved the cycle, and it
   // always issues then.
   a_return_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == reserve_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == reservations[0]);
 
   a_return_alone :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> !beat && !stepping_reg);
@@ -123,16 +123,16 @@ module hmd_apply_chk #(
   // A slot is released only when none of its elements is left in the loop
   a_release_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      app_release |-> loop_count_reg[app_release_slot*LOOP_W+:LOOP_W] == '0);
+      app_release |-> loop_count[app_release_slot*LOOP_W+:LOOP_W] == '0);
 
   for (genvar e = 0; e < 2; e++) begin : g_loop
     a_loop_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        jacobi_valid && jacobi_entry == 1'(e) |-> loop_count_reg[e*LOOP_W+:LOOP_W] != '0);
+        jacobi_valid && jacobi_entry == 1'(e) |-> loop_count[e*LOOP_W+:LOOP_W] != '0);
 
     a_pass_in_loop :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ret_valid && ret_entry == 1'(e) |-> loop_count_reg[e*LOOP_W+:LOOP_W] != '0);
+        ret_valid && ret_entry == 1'(e) |-> loop_count[e*LOOP_W+:LOOP_W] != '0);
   end
 
   // Jacobi results never meet exact or downlink results on the xa bus
@@ -146,7 +146,7 @@ module hmd_apply_chk #(
       issue_done && !beat_jacobi |-> final_free);
 
   logic unused_inputs;
-  assign unused_inputs = ^{take, boundary_reg, ret_final, reserve_reg[LOOP_DELAY-1:1]};
+  assign unused_inputs = ^{take, boundary_reg, ret_final, reservations[LOOP_DELAY-1:1]};
 
 endmodule
 

@@ -2,7 +2,7 @@
 
 module hmd_egress_chk #(
     parameter int DEPTH   = 64,
-    parameter int LEVEL_W = 6
+    parameter int LEVEL_W = 7
 ) (
     input logic               clk,
     input logic               rst_n,

@@ -123,10 +123,6 @@ module hmd_wbuf_chk #(
       app_slot
   ) == READY);
 
-  // A killed slot can be offered in the cycle of the kill, never taken
-  a_take_not_killed :
-  assert property (@(posedge clk) disable iff (!rst_n) app_take |-> !killed[app_slot]);
-
   a_release_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) app_release |-> state_of(
       app_release_slot
@@ -179,6 +175,13 @@ module hmd_wbuf_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) state_of(
         SLOT
     ) == READY |-> rec_valid_reg[slot]);
+
+    // A take in the cycle of a kill leaves the slot free
+    a_take_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        app_take && app_slot == SLOT && killed[slot] |=> state_of(
+        SLOT
+    ) == FREE);
 
     a_killed_ready_freed :
     assert property (@(posedge clk) disable iff (!rst_n) state_of(

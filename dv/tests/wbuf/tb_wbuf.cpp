@@ -144,14 +144,12 @@ class Reference {
     return -1;
   }
 
-  // A READY slot is offered even in the cycle its context is killed, and
-  // apply, which sees the kill too, never takes it then
+  // A READY slot is offered even in the cycle its context is killed, and a
+  // take in that cycle leaves it free
   bool app_valid() const {
     const int index = candidate();
     return index >= 0 && slot[index].state == kReady;
   }
-
-  bool takeable(uint8_t kill) const { return app_valid() && !killed(candidate(), kill); }
 
   Record app_rec() const {
     Record rec = slot[candidate()].rec;
@@ -369,7 +367,7 @@ class Clients {
     }
 
     // Apply
-    in.take = ref.takeable(in.kill) && bench_.chance(0.2);
+    in.take = ref.app_valid() && bench_.chance(0.2);
     for (int index = 0; index < kSlots; ++index) {
       if (ref.slot[index].state == kInUse && bench_.chance(0.02)) {
         in.release = true;
