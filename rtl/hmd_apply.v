@@ -139,11 +139,11 @@ module hmd_apply #(
   hmd_skid #(
       .WIDTH(SAMP_W)
   ) u_samp_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(s_samp_valid),
       .s_ready(s_samp_ready),
-      .s_data ({
+      .s_data({
         s_samp_data,
         s_samp_ctx,
         s_samp_group,
@@ -155,7 +155,7 @@ module hmd_apply #(
       }),
       .m_valid(samp_valid),
       .m_ready(samp_ready),
-      .m_data ({
+      .m_data({
         samp_data,
         samp_ctx,
         samp_group,
@@ -311,8 +311,8 @@ module hmd_apply #(
   // exact and downlink steps, so the last step of an exact or downlink
   // group after a Jacobi group also waits those four cycles from the final
   // pass. That keeps the results in issue order on the xa bus.
-  assign demap_free = demap_wait_reg == {DEMAP_WAIT_W{1'b0}};
-  assign last_free  = demap_free && (beat_jacobi || final_free);
+  assign demap_free  = demap_wait_reg == {DEMAP_WAIT_W{1'b0}};
+  assign last_free   = demap_free && (beat_jacobi || final_free);
 
   // Take the oldest ready slot when its group's first beat is at the head
   // Returning Jacobi passes own the array in their cycle, and a return is
@@ -324,14 +324,14 @@ module hmd_apply #(
 
   assign take_offer = !active_reg && info_valid && entry_free && samp_valid && rec_match && take_credit
                    && (last_free || !samp_re_last) && class_free && !ret_issue;
-  assign take       = take_offer && !kill[info_ctx];
+  assign take = take_offer && !kill[info_ctx];
 
   // Issue beats of the group in use
   // A kill stops an uplink group at once, and an element that has started is
   // cancelled, because its remaining beats may never be presented. A
   // downlink element holds its only beat, so it runs to its end first.
   // Jacobi elements past their last beat are in the loop and finish.
-  assign stop   = active_reg && kill[cur_ctx_reg] && !stepping_reg;
+  assign stop = active_reg && kill[cur_ctx_reg] && !stepping_reg;
   assign cancel = stop && !boundary_reg;
   assign accept = active_reg && !stop && !stepping_reg && !ret_issue && samp_valid && cur_match
                && (!boundary_reg || cur_credit) && (last_free || !samp_re_last);
@@ -340,38 +340,38 @@ module hmd_apply #(
   assign drop = samp_valid && kill[samp_ctx] && !accept;
 
   // Values of the beat's group, from the record before the take
-  assign beat        = take || accept;
-  assign start       = take || (accept && boundary_reg);
-  assign beat_slot   = active_reg ? cur_slot_reg : info_slot;
-  assign beat_ctx    = active_reg ? cur_ctx_reg : info_ctx;
-  assign beat_need   = active_reg ? cur_need_reg : info_need;
+  assign beat = take || accept;
+  assign start = take || (accept && boundary_reg);
+  assign beat_slot = active_reg ? cur_slot_reg : info_slot;
+  assign beat_ctx = active_reg ? cur_ctx_reg : info_ctx;
+  assign beat_need = active_reg ? cur_need_reg : info_need;
   assign beat_passes = active_reg ? cur_passes_reg : info_passes;
-  assign beat_steps  = active_reg ? cur_steps_reg : info_steps;
+  assign beat_steps = active_reg ? cur_steps_reg : info_steps;
   assign beat_jacobi = active_reg ? cur_jacobi_reg : info_jacobi;
   assign beat_layers = active_reg ? cur_layers_reg : info_layers;
 
   // Steps of the array
   // A downlink beat is applied once per active block, the first block in
   // the cycle the beat is taken and the others in the cycles after it.
-  assign sample_issue     = beat || stepping_reg;
-  assign array_issue      = sample_issue || ret_issue;
-  assign issue_tx         = active_reg ? cur_tx_reg : info_tx;
+  assign sample_issue = beat || stepping_reg;
+  assign array_issue = sample_issue || ret_issue;
+  assign issue_tx = active_reg ? cur_tx_reg : info_tx;
   assign issue_block      = !issue_tx ? samp_block
                           : stepping_reg ? cur_order_reg[step_reg*BLOCK_W+:BLOCK_W]
                           : active_reg ? cur_order_reg[BLOCK_W-1:0] : info_order[BLOCK_W-1:0];
   assign issue_last_step  = stepping_reg ? (step_reg == cur_steps_reg) : (beat_steps == {STEPS_W{1'b0}});
-  assign issue_done       = issue_tx ? sample_issue : beat && samp_re_last;
-  assign elem_end         = issue_tx ? sample_issue && issue_last_step : beat && samp_re_last;
-  assign issue_symbol     = stepping_reg ? step_symbol_reg : samp_symbol;
+  assign issue_done = issue_tx ? sample_issue : beat && samp_re_last;
+  assign elem_end = issue_tx ? sample_issue && issue_last_step : beat && samp_re_last;
+  assign issue_symbol = stepping_reg ? step_symbol_reg : samp_symbol;
   assign issue_group_last = stepping_reg ? step_group_last_reg : samp_group_last;
-  assign issue_job_last   = stepping_reg ? step_job_last_reg : samp_job_last;
-  assign group_end        = elem_end && issue_group_last;
-  assign group_stop       = group_end || stop;
+  assign issue_job_last = stepping_reg ? step_job_last_reg : samp_job_last;
+  assign group_end = elem_end && issue_group_last;
+  assign group_stop = group_end || stop;
 
   // An element enters the loop with its last beat
   assign loop_start = beat && samp_re_last && beat_jacobi;
 
-  assign app_take   = take_offer;
+  assign app_take = take_offer;
   assign samp_ready = beat || drop;
 
   always @(posedge clk) begin
@@ -468,13 +468,13 @@ module hmd_apply #(
   );
 
   // Release the slots once their elements have left the loop
-  wire [        SLOTS-1:0] xa_done_slot;
-  wire                     release_valid;
-  wire                     release_slot;
-  wire [        CTX_W-1:0] release_ctx;
-  wire [        SLOTS-1:0] pending;
-  wire [  SLOTS*CTX_W-1:0] pending_ctx;
-  wire [ SLOTS*LOOP_W-1:0] loop_count;
+  wire [       SLOTS-1:0] xa_done_slot;
+  wire                    release_valid;
+  wire                    release_slot;
+  wire [       CTX_W-1:0] release_ctx;
+  wire [       SLOTS-1:0] pending;
+  wire [ SLOTS*CTX_W-1:0] pending_ctx;
+  wire [SLOTS*LOOP_W-1:0] loop_count;
 
   hmd_apply_release #(
       .LOOP_W(LOOP_W),
@@ -553,29 +553,31 @@ module hmd_apply #(
     end
   end
 
-  assign out_busy_ctx     = busy;
-  assign app_release      = release_valid;
+  assign out_busy_ctx = busy;
+  assign app_release = release_valid;
   assign app_release_slot = release_slot;
-  assign app_group_done   = release_valid;
-  assign app_group_ctx    = release_ctx;
-  assign app_remaining    = {{(CYCLES_W - REMAINING_W) {1'b0}},
-                             (remaining_reg > {{(REMAINING_W - DRAIN_W) {1'b0}}, drain})
-                             ? remaining_reg : {{(REMAINING_W - DRAIN_W) {1'b0}}, drain}};
+  assign app_group_done = release_valid;
+  assign app_group_ctx = release_ctx;
+  assign app_remaining = {
+    {(CYCLES_W - REMAINING_W) {1'b0}},
+    (remaining_reg > {{(REMAINING_W - DRAIN_W) {1'b0}}, drain})
+                             ? remaining_reg : {{(REMAINING_W - DRAIN_W) {1'b0}}, drain}
+  };
 
   // Issue a beat or a returning pass
-  wire                       step_first;
-  wire                       step_done;
-  wire                       step_tx;
-  wire                       step_pass;
-  wire                       step_filter;
-  wire [         PASS_W-1:0] step_count;
-  wire [        BLOCK_W-1:0] step_block;
-  wire                       step_elem_last;
-  wire                       step_entry;
-  wire [       SYMBOL_W-1:0] step_symbol;
-  wire                       step_group_last;
-  wire                       step_job_last;
-  wire [    `HMD_BEAT_W-1:0] samp_data_next;
+  wire                   step_first;
+  wire                   step_done;
+  wire                   step_tx;
+  wire                   step_pass;
+  wire                   step_filter;
+  wire [     PASS_W-1:0] step_count;
+  wire [    BLOCK_W-1:0] step_block;
+  wire                   step_elem_last;
+  wire                   step_entry;
+  wire [   SYMBOL_W-1:0] step_symbol;
+  wire                   step_group_last;
+  wire                   step_job_last;
+  wire [`HMD_BEAT_W-1:0] samp_data_next;
 
   hmd_apply_issue #(
       .NUM_LAYERS(NUM_LAYERS),
@@ -623,14 +625,14 @@ module hmd_apply #(
   // together with the beat or pass vector that the array rows register. The
   // rows load in every cycle but those of a downlink step after the first,
   // which reuse the beat, so that no issue decision reaches their enables.
-  reg                          load_reg;
-  reg                          load_entry_reg;
-  reg  [       `HMD_REC_W-1:0] load_rec_reg;
-  reg  [ NUM_LAYERS*LEN_W-1:0] load_len_reg;
-  reg  [          BYTES_W-1:0] load_bytes_reg;
-  wire [            CTL_W-1:0] ctl_issue;
+  reg                         load_reg;
+  reg                         load_entry_reg;
+  reg  [      `HMD_REC_W-1:0] load_rec_reg;
+  reg  [NUM_LAYERS*LEN_W-1:0] load_len_reg;
+  reg  [         BYTES_W-1:0] load_bytes_reg;
+  wire [           CTL_W-1:0] ctl_issue;
   reg  [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
-  reg  [     CTL_STAGES-1:0] valid_pipe_reg;
+  reg  [      CTL_STAGES-1:0] valid_pipe_reg;
 
   assign ctl_issue[C_FIRST] = step_first;
   assign ctl_issue[C_DONE] = step_done;
@@ -708,14 +710,14 @@ module hmd_apply #(
   wire [     LANES*SHIFT_W-1:0] antenna_shifts;
   wire [           TABLE_W-1:0] sum_table;
 
-  assign sum_table      = shift_table_reg[entry_sum*TABLE_W+:TABLE_W];
+  assign sum_table = shift_table_reg[entry_sum*TABLE_W+:TABLE_W];
   assign row_shifts     = pass_sum ? sum_table[R_ROW*SHIFT_W+:NUM_LAYERS*SHIFT_W]
                                    : sum_table[NUM_LAYERS*SHIFT_W-1:0];
   assign antenna_shifts = sum_table[block_sum*LANES*SHIFT_W+:LANES*SHIFT_W];
 
   // Multiply, sum and round
-  wire [        2*LANES-1:0] saturated;
-  wire [    `HMD_BEAT_W-1:0] results;
+  wire [    2*LANES-1:0] saturated;
+  wire [`HMD_BEAT_W-1:0] results;
 
   hmd_apply_array #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -780,8 +782,13 @@ module hmd_apply #(
   wire                   res_jacobi;
 
   assign res_jacobi = ctl_res_reg[C_PASS] || ctl_res_reg[C_FILTER];
-  assign res_tag    = {ctl_res_reg[C_TX], ctl_res_reg[C_ELEM_LAST], ctl_res_reg[C_SYMBOL+:SYMBOL_W],
-                       ctl_res_reg[C_GROUP_LAST], ctl_res_reg[C_JOB_LAST]};
+  assign res_tag = {
+    ctl_res_reg[C_TX],
+    ctl_res_reg[C_ELEM_LAST],
+    ctl_res_reg[C_SYMBOL+:SYMBOL_W],
+    ctl_res_reg[C_GROUP_LAST],
+    ctl_res_reg[C_JOB_LAST]
+  };
 
   hmd_jacobi #(
       .NUM_LAYERS  (NUM_LAYERS),

@@ -16,7 +16,7 @@ module hmd_apply_array #(
     input  wire [          NUM_LAYERS*`HMD_SHIFT_W-1:0] row_shifts,
     input  wire [          `HMD_LANES*`HMD_SHIFT_W-1:0] antenna_shifts,
     output wire [                      `HMD_BEAT_W-1:0] results,
-    output wire [                   2*`HMD_LANES-1:0] saturated
+    output wire [                     2*`HMD_LANES-1:0] saturated
 );
 
   localparam LANES = `HMD_LANES;
@@ -62,10 +62,10 @@ module hmd_apply_array #(
   end
 
   // Multiply and sum each row
-  wire [  NUM_LAYERS*TREE_W-1:0] sum_re;
-  wire [  NUM_LAYERS*TREE_W-1:0] sum_im;
-  wire [OUT_ROWS*GROUP_W-1:0] antenna_re;
-  wire [OUT_ROWS*GROUP_W-1:0] antenna_im;
+  wire [NUM_LAYERS*TREE_W-1:0] sum_re;
+  wire [NUM_LAYERS*TREE_W-1:0] sum_im;
+  wire [ OUT_ROWS*GROUP_W-1:0] antenna_re;
+  wire [ OUT_ROWS*GROUP_W-1:0] antenna_im;
 
   generate
     for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
@@ -116,8 +116,8 @@ module hmd_apply_array #(
 
           assign even_re = products_re[2*lane*PRODUCT_W+:PRODUCT_W];
           assign even_im = products_im[2*lane*PRODUCT_W+:PRODUCT_W];
-          assign odd_re  = products_re[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
-          assign odd_im  = products_im[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
+          assign odd_re = products_re[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
+          assign odd_im = products_im[(2*lane+1)*PRODUCT_W+:PRODUCT_W];
 
           assign pairs_re[lane*(PRODUCT_W+1)+:PRODUCT_W+1] = {even_re[PRODUCT_W-1], even_re}
                                                           + {odd_re[PRODUCT_W-1], odd_re};
@@ -181,8 +181,8 @@ module hmd_apply_array #(
 
           assign even_re = part_re[2*antenna*GROUP_W+:GROUP_W];
           assign even_im = part_im[2*antenna*GROUP_W+:GROUP_W];
-          assign odd_re  = part_re[(2*antenna+1)*GROUP_W+:GROUP_W];
-          assign odd_im  = part_im[(2*antenna+1)*GROUP_W+:GROUP_W];
+          assign odd_re = part_re[(2*antenna+1)*GROUP_W+:GROUP_W];
+          assign odd_im = part_im[(2*antenna+1)*GROUP_W+:GROUP_W];
 
           assign pairs_re[antenna*(GROUP_W+1)+:GROUP_W+1] = {even_re[GROUP_W-1], even_re}
                                                          + {odd_re[GROUP_W-1], odd_re};
@@ -248,14 +248,14 @@ module hmd_apply_array #(
 
   generate
     for (row = 0; row < OUT_ROWS; row = row + 1) begin : g_acc
-      wire        [  GROUP_W-1:0] antenna_part_re;
-      wire        [  GROUP_W-1:0] antenna_part_im;
-      wire        [    ACC_W-1:0] antenna_term_re;
-      wire        [    ACC_W-1:0] antenna_term_im;
-      wire        [SHIFT_W-1:0] tx_shift;
-      reg         [    ACC_W-1:0] acc_re_reg;
-      reg         [    ACC_W-1:0] acc_im_reg;
-      reg         [SHIFT_W-1:0] row_shift_reg;
+      wire [GROUP_W-1:0] antenna_part_re;
+      wire [GROUP_W-1:0] antenna_part_im;
+      wire [  ACC_W-1:0] antenna_term_re;
+      wire [  ACC_W-1:0] antenna_term_im;
+      wire [SHIFT_W-1:0] tx_shift;
+      reg  [  ACC_W-1:0] acc_re_reg;
+      reg  [  ACC_W-1:0] acc_im_reg;
+      reg  [SHIFT_W-1:0] row_shift_reg;
 
       assign antenna_part_re = antenna_re[row*GROUP_W+:GROUP_W];
       assign antenna_part_im = antenna_im[row*GROUP_W+:GROUP_W];
@@ -272,8 +272,8 @@ module hmd_apply_array #(
         reg  [TREE_W-1:0] pass_im_reg;
         reg               pass_out_reg;
 
-        assign row_re  = sum_re[row*TREE_W+:TREE_W];
-        assign row_im  = sum_im[row*TREE_W+:TREE_W];
+        assign row_re = sum_re[row*TREE_W+:TREE_W];
+        assign row_im = sum_im[row*TREE_W+:TREE_W];
         assign term_re = sum_tx ? antenna_term_re : {{(ACC_W - TREE_W) {row_re[TREE_W-1]}}, row_re};
         assign term_im = sum_tx ? antenna_term_im : {{(ACC_W - TREE_W) {row_im[TREE_W-1]}}, row_im};
 

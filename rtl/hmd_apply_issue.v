@@ -20,7 +20,7 @@ module hmd_apply_issue #(
     input  wire                       beat_done,
     input  wire                       beat_jacobi,
     input  wire                       beat_slot,
-    input  wire [   `HMD_D_LAYERS_W-1:0] beat_layers,
+    input  wire [`HMD_D_LAYERS_W-1:0] beat_layers,
     input  wire [        BLOCK_W-1:0] beat_block,
     input  wire                       beat_elem_end,
     input  wire [`HMD_U_SYMBOL_W-1:0] beat_symbol,
@@ -70,8 +70,8 @@ module hmd_apply_issue #(
   assign step_job_last   = ret_issue ? ret_tag[T_JOB_LAST] : beat_elem_end && beat_job_last;
 
   // Read the R rows for a pass and the beat's block otherwise
-  assign rd_slot  = ret_issue ? ret_entry : beat_slot;
-  assign rd_block = ret_issue ? `HMD_WBLK_R : {1'b0, beat_block};
+  assign rd_slot         = ret_issue ? ret_entry : beat_slot;
+  assign rd_block        = ret_issue ? `HMD_WBLK_R : {1'b0, beat_block};
 
   // Place the symbols on the lanes
   // A downlink row repeats the layer symbols once per antenna it holds, and

@@ -16,29 +16,29 @@ module hmd_apply_record #(
     parameter ORDER_W = `HMD_MAX_BLOCKS * BLOCK_W,
     parameter CYCLES_W = 13
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire [      `HMD_NUM_CTX-1:0] kill,
-    input  wire                          take,
-    input  wire                          app_valid,
-    input  wire                          app_slot,
-    input  wire [        `HMD_REC_W-1:0] app_rec,
-    output wire                          info_valid,
-    output wire                          info_slot,
-    output wire [        `HMD_CTX_W-1:0] info_ctx,
-    output wire [    `HMD_U_GROUP_W-1:0] info_group,
-    output wire                          info_tx,
-    output wire                          info_jacobi,
-    output wire [     `HMD_R_ITER_W-1:0] info_iter,
-    output wire [   `HMD_D_LAYERS_W-1:0] info_layers,
-    output wire [      NUM_LAYERS*LEN_W-1:0] info_len,
-    output wire [           BYTES_W-1:0] info_bytes,
-    output wire [            NEED_W-1:0] info_need,
-    output wire [            COST_W-1:0] info_cost,
-    output wire [          PASSES_W-1:0] info_passes,
-    output wire [           ORDER_W-1:0] info_order,
-    output wire [           STEPS_W-1:0] info_steps,
-    output wire [          CYCLES_W-1:0] info_cycles
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [    `HMD_NUM_CTX-1:0] kill,
+    input  wire                        take,
+    input  wire                        app_valid,
+    input  wire                        app_slot,
+    input  wire [      `HMD_REC_W-1:0] app_rec,
+    output wire                        info_valid,
+    output wire                        info_slot,
+    output wire [      `HMD_CTX_W-1:0] info_ctx,
+    output wire [  `HMD_U_GROUP_W-1:0] info_group,
+    output wire                        info_tx,
+    output wire                        info_jacobi,
+    output wire [   `HMD_R_ITER_W-1:0] info_iter,
+    output wire [ `HMD_D_LAYERS_W-1:0] info_layers,
+    output wire [NUM_LAYERS*LEN_W-1:0] info_len,
+    output wire [         BYTES_W-1:0] info_bytes,
+    output wire [          NEED_W-1:0] info_need,
+    output wire [          COST_W-1:0] info_cost,
+    output wire [        PASSES_W-1:0] info_passes,
+    output wire [         ORDER_W-1:0] info_order,
+    output wire [         STEPS_W-1:0] info_steps,
+    output wire [        CYCLES_W-1:0] info_cycles
 );
 
   localparam NUM_BLOCKS = NUM_ANT / `HMD_LANES;
@@ -70,12 +70,12 @@ module hmd_apply_record #(
   // Fields of the record
   // A near-singular group of a Jacobi job was built as an exact group, and
   // it is applied as one.
-  wire [          LAYERS_W-1:0] rec_layers;
-  wire [   `HMD_MAX_BLOCKS-1:0] rec_block_bits;
-  wire [    `HMD_R_GSIZE_W-1:0] rec_gsize;
-  wire                          rec_tx;
-  wire                          rec_jacobi;
-  wire [            ITER_W-1:0] rec_iter;
+  wire [       LAYERS_W-1:0] rec_layers;
+  wire [`HMD_MAX_BLOCKS-1:0] rec_block_bits;
+  wire [ `HMD_R_GSIZE_W-1:0] rec_gsize;
+  wire                       rec_tx;
+  wire                       rec_jacobi;
+  wire [         ITER_W-1:0] rec_iter;
 
   assign rec_layers     = app_rec[`HMD_R_LAYERS_LSB+:LAYERS_W];
   assign rec_block_bits = app_rec[`HMD_R_BLOCKS_LSB+:`HMD_MAX_BLOCKS] & BLOCK_MASK;
@@ -85,10 +85,10 @@ module hmd_apply_record #(
   assign rec_iter       = app_rec[`HMD_R_ITER_LSB+:ITER_W];
 
   // Size the element and list the active blocks in ascending order
-  reg  [  NUM_LAYERS*LEN_W-1:0] rec_len;
-  reg  [           BYTES_W-1:0] rec_bytes;
-  reg  [     BLOCK_COUNT_W-1:0] rec_blocks;
-  reg  [           ORDER_W-1:0] rec_order;
+  reg [NUM_LAYERS*LEN_W-1:0] rec_len;
+  reg [         BYTES_W-1:0] rec_bytes;
+  reg [   BLOCK_COUNT_W-1:0] rec_blocks;
+  reg [         ORDER_W-1:0] rec_order;
 
   always @(*) begin : b_record
     integer l;
@@ -122,17 +122,17 @@ module hmd_apply_record #(
   // and one per block of a downlink element. An element holds the array for
   // the larger of its array issues and its demapper cycles. A Jacobi element
   // issues its blocks, the initial estimate and K iterations.
-  wire [     PASSES_WIDE_W-1:0] rec_passes_wide;
-  wire [          PASSES_W-1:0] rec_passes;
-  wire [            COST_W-1:0] rec_block_cost;
-  wire [            COST_W-1:0] rec_loop_cost;
-  wire [            COST_W-1:0] rec_cost;
-  wire [            NEED_W-1:0] rec_need;
-  wire [          CYCLES_W-1:0] rec_cycles;
+  wire [PASSES_WIDE_W-1:0] rec_passes_wide;
+  wire [     PASSES_W-1:0] rec_passes;
+  wire [       COST_W-1:0] rec_block_cost;
+  wire [       COST_W-1:0] rec_loop_cost;
+  wire [       COST_W-1:0] rec_cost;
+  wire [       NEED_W-1:0] rec_need;
+  wire [     CYCLES_W-1:0] rec_cycles;
 
   assign rec_passes_wide = ({1'b0, rec_layers} + WAYS_ROUND) >> WAYS_LOG2;
-  assign rec_passes      = rec_passes_wide[PASSES_W-1:0];
-  assign rec_block_cost  = {{(COST_W - BLOCK_COUNT_W) {1'b0}}, rec_blocks};
+  assign rec_passes = rec_passes_wide[PASSES_W-1:0];
+  assign rec_block_cost = {{(COST_W - BLOCK_COUNT_W) {1'b0}}, rec_blocks};
   assign rec_loop_cost   = rec_jacobi
       ? rec_block_cost + {{(COST_W - ITER_W) {1'b0}}, rec_iter} + ESTIMATE_COST
       : rec_block_cost;
@@ -147,22 +147,22 @@ module hmd_apply_record #(
   // The take decision uses these values one cycle after the record appears.
   // A slot offered, not killed and not taken in one cycle is still offered
   // in the next, so the registered record is the one on app_rec then.
-  reg                           valid_reg;
-  reg                           slot_reg;
-  reg  [             CTX_W-1:0] ctx_reg;
-  reg  [    `HMD_U_GROUP_W-1:0] group_reg;
-  reg                           tx_reg;
-  reg                           jacobi_reg;
-  reg  [            ITER_W-1:0] iter_reg;
-  reg  [          LAYERS_W-1:0] layers_reg;
-  reg  [  NUM_LAYERS*LEN_W-1:0] len_reg;
-  reg  [           BYTES_W-1:0] bytes_reg;
-  reg  [            NEED_W-1:0] need_reg;
-  reg  [            COST_W-1:0] cost_reg;
-  reg  [          PASSES_W-1:0] passes_reg;
-  reg  [           ORDER_W-1:0] order_reg;
-  reg  [           STEPS_W-1:0] steps_reg;
-  reg  [          CYCLES_W-1:0] cycles_reg;
+  reg                        valid_reg;
+  reg                        slot_reg;
+  reg [           CTX_W-1:0] ctx_reg;
+  reg [  `HMD_U_GROUP_W-1:0] group_reg;
+  reg                        tx_reg;
+  reg                        jacobi_reg;
+  reg [          ITER_W-1:0] iter_reg;
+  reg [        LAYERS_W-1:0] layers_reg;
+  reg [NUM_LAYERS*LEN_W-1:0] len_reg;
+  reg [         BYTES_W-1:0] bytes_reg;
+  reg [          NEED_W-1:0] need_reg;
+  reg [          COST_W-1:0] cost_reg;
+  reg [        PASSES_W-1:0] passes_reg;
+  reg [         ORDER_W-1:0] order_reg;
+  reg [         STEPS_W-1:0] steps_reg;
+  reg [        CYCLES_W-1:0] cycles_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -4,22 +4,22 @@
 
 module hmd_apply_release #(
     parameter LOOP_W = 7,
-    parameter SLOTS = 2
+    parameter SLOTS  = 2
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     group_stop,
-    input  wire                     group_slot,
-    input  wire [   `HMD_CTX_W-1:0] group_ctx,
-    input  wire                     loop_start,
-    input  wire                     loop_slot,
-    input  wire [        SLOTS-1:0] loop_done,
-    output wire                     release_valid,
-    output wire                     release_slot,
-    output wire [   `HMD_CTX_W-1:0] release_ctx,
-    output wire [        SLOTS-1:0] pending,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        group_stop,
+    input  wire                        group_slot,
+    input  wire [      `HMD_CTX_W-1:0] group_ctx,
+    input  wire                        loop_start,
+    input  wire                        loop_slot,
+    input  wire [           SLOTS-1:0] loop_done,
+    output wire                        release_valid,
+    output wire                        release_slot,
+    output wire [      `HMD_CTX_W-1:0] release_ctx,
+    output wire [           SLOTS-1:0] pending,
     output wire [SLOTS*`HMD_CTX_W-1:0] pending_ctx,
-    output wire [ SLOTS*LOOP_W-1:0] loop_count
+    output wire [    SLOTS*LOOP_W-1:0] loop_count
 );
 
   localparam CTX_W = `HMD_CTX_W;
@@ -46,15 +46,15 @@ module hmd_apply_release #(
   // left in the loop, so that its R rows, shifts and inverse diagonal stay
   // in place for the last pass. Exact and downlink slots have nothing in the
   // loop and go at once. Two slots ready together go one after the other.
-  reg  [      SLOTS-1:0] pend_reg;
-  reg  [SLOTS*CTX_W-1:0] pend_ctx_reg;
-  reg                    release_reg;
-  reg                    release_slot_reg;
-  reg  [      CTX_W-1:0] release_ctx_reg;
-  reg  [      SLOTS-1:0] pend_now;
-  reg  [SLOTS*CTX_W-1:0] pend_ctx_now;
-  reg  [      SLOTS-1:0] free_now;
-  reg                    release_pick;
+  reg [      SLOTS-1:0] pend_reg;
+  reg [SLOTS*CTX_W-1:0] pend_ctx_reg;
+  reg                   release_reg;
+  reg                   release_slot_reg;
+  reg [      CTX_W-1:0] release_ctx_reg;
+  reg [      SLOTS-1:0] pend_now;
+  reg [SLOTS*CTX_W-1:0] pend_ctx_now;
+  reg [      SLOTS-1:0] free_now;
+  reg                   release_pick;
 
   always @(*) begin : b_release
     integer slot;

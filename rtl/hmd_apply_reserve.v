@@ -56,9 +56,9 @@ module hmd_apply_reserve #(
   end
 
   // Drain the loop on a change of mode or iteration count
-  reg                   last_jacobi_reg;
-  reg  [    ITER_W-1:0] last_iter_reg;
-  wire                  loop_idle;
+  reg               last_jacobi_reg;
+  reg  [ITER_W-1:0] last_iter_reg;
+  wire              loop_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -70,17 +70,17 @@ module hmd_apply_reserve #(
     end
   end
 
-  assign loop_idle  = reserve_reg == {LOOP_DELAY{1'b0}};
+  assign loop_idle = reserve_reg == {LOOP_DELAY{1'b0}};
   assign class_free = loop_idle || (info_jacobi && last_jacobi_reg && (info_iter == last_iter_reg));
 
   // Count the cycles until the final pass of an ended Jacobi group
   // The last element issues its final pass (K + 1) loop delays after its
   // last beat. Those cycles are reported as remaining apply work, because a
   // group of another class cannot start before then.
-  reg  [   DRAIN_W-1:0] drain_reg;
-  reg  [   DRAIN_W-1:0] drain_start;
-  wire [    ITER_W-1:0] drain_iter;
-  wire [   DRAIN_W-1:0] drain_passes;
+  reg  [DRAIN_W-1:0] drain_reg;
+  reg  [DRAIN_W-1:0] drain_start;
+  wire [ ITER_W-1:0] drain_iter;
+  wire [DRAIN_W-1:0] drain_passes;
 
   assign drain_iter   = active ? last_iter_reg : info_iter;
   assign drain_passes = {{(DRAIN_W - ITER_W) {1'b0}}, drain_iter} + FIELD_TO_PASSES;

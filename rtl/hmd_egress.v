@@ -3,10 +3,10 @@
 `include "hmd_defs.vh"
 
 module hmd_egress #(
-    parameter DEPTH = 64,
+    parameter DEPTH   = 64,
     // Derived, leave at default
     parameter BYTES_W = $clog2(`HMD_KEEP_W + 1),
-    parameter SAT_W = 8
+    parameter SAT_W   = 8
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -14,7 +14,7 @@ module hmd_egress #(
     input  wire                                    s_beat_valid,
     input  wire                                    s_beat_tx,
     input  wire [                 `HMD_BEAT_W-1:0] s_beat_data,
-    input  wire [                       BYTES_W-1:0] s_beat_bytes,
+    input  wire [                     BYTES_W-1:0] s_beat_bytes,
     input  wire [                  `HMD_CTX_W-1:0] s_beat_ctx,
     input  wire                                    s_beat_entry,
     input  wire [                `HMD_U_TAG_W-1:0] s_beat_tag,
@@ -24,7 +24,7 @@ module hmd_egress #(
     input  wire                                    s_beat_elem_last,
     input  wire                                    s_beat_group_last,
     input  wire                                    s_beat_job_last,
-    input  wire [                         SAT_W-1:0] s_beat_sat,
+    input  wire [                       SAT_W-1:0] s_beat_sat,
     input  wire [                `HMD_NUM_CTX-1:0] out_busy_ctx,
     output wire                                    out_credit,
     output wire                                    out_elem_done,
@@ -54,7 +54,7 @@ module hmd_egress #(
     output wire [                  `HMD_CTX_W-1:0] eoj_ctx,
     output wire                                    sat_valid,
     output wire [                  `HMD_CTX_W-1:0] sat_ctx,
-    output wire [                         SAT_W-1:0] sat_count,
+    output wire [                       SAT_W-1:0] sat_count,
     output wire                                    ns_group,
     output wire [                  `HMD_CTX_W-1:0] ns_ctx,
     output wire                                    group_out,

@@ -136,39 +136,39 @@ module hmd_jacobi #(
   wire              res_final;
   wire              res_first_pass;
 
-  assign res_iter       = iter_table_reg[s_res_entry*ITER_W+:ITER_W];
-  assign res_weight     = weight_table_reg[s_res_entry*JW_W+:JW_W];
+  assign res_iter = iter_table_reg[s_res_entry*ITER_W+:ITER_W];
+  assign res_weight = weight_table_reg[s_res_entry*JW_W+:JW_W];
   assign res_final      = !s_res_filter && (s_res_pass == {{(PASS_W - ITER_W) {1'b0}}, res_iter} + PASS_ONE);
   assign res_first_pass = s_res_pass == {PASS_W{1'b0}};
 
   // Control through the four update stages
-  reg             valid1_reg;
-  reg             valid2_reg;
-  reg             valid3_reg;
-  reg             filter1_reg;
-  reg             filter2_reg;
-  reg             filter3_reg;
-  reg             filter4_reg;
-  reg [ PASS_W-1:0] pass1_reg;
-  reg [ PASS_W-1:0] pass2_reg;
-  reg [ PASS_W-1:0] pass3_reg;
-  reg [ PASS_W-1:0] pass4_reg;
-  reg             final1_reg;
-  reg             final2_reg;
-  reg             final3_reg;
-  reg             entry1_reg;
-  reg             entry2_reg;
-  reg             entry3_reg;
-  reg             entry4_reg;
-  reg [TAG_W-1:0] tag1_reg;
-  reg [TAG_W-1:0] tag2_reg;
-  reg [TAG_W-1:0] tag3_reg;
-  reg [TAG_W-1:0] tag4_reg;
-  reg             ret4_reg;
-  reg             xa4_reg;
-  reg             first1_reg;
-  reg             first2_reg;
-  reg             first3_reg;
+  reg              valid1_reg;
+  reg              valid2_reg;
+  reg              valid3_reg;
+  reg              filter1_reg;
+  reg              filter2_reg;
+  reg              filter3_reg;
+  reg              filter4_reg;
+  reg [PASS_W-1:0] pass1_reg;
+  reg [PASS_W-1:0] pass2_reg;
+  reg [PASS_W-1:0] pass3_reg;
+  reg [PASS_W-1:0] pass4_reg;
+  reg              final1_reg;
+  reg              final2_reg;
+  reg              final3_reg;
+  reg              entry1_reg;
+  reg              entry2_reg;
+  reg              entry3_reg;
+  reg              entry4_reg;
+  reg [ TAG_W-1:0] tag1_reg;
+  reg [ TAG_W-1:0] tag2_reg;
+  reg [ TAG_W-1:0] tag3_reg;
+  reg [ TAG_W-1:0] tag4_reg;
+  reg              ret4_reg;
+  reg              xa4_reg;
+  reg              first1_reg;
+  reg              first2_reg;
+  reg              first3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,13 +248,13 @@ module hmd_jacobi #(
           localparam LSB = (2 * lane + part) * IQ_W;
           localparam GAP_LSB = (2 * lane + part) * GAP_W;
 
-          wire signed [IQ_W-1:0] result;
-          wire signed [IQ_W-1:0] t_old;
-          wire signed [IQ_W-1:0] v_old;
-          wire signed [GAP_W-1:0] gap_old;
-          wire signed [ A_W-1:0] error;
-          wire signed [ A_W-1:0] a_next;
-          wire signed [GAP_W-1:0] gap_next;
+          wire signed [  IQ_W-1:0] result;
+          wire signed [  IQ_W-1:0] t_old;
+          wire signed [  IQ_W-1:0] v_old;
+          wire signed [ GAP_W-1:0] gap_old;
+          wire signed [   A_W-1:0] error;
+          wire signed [   A_W-1:0] a_next;
+          wire signed [ GAP_W-1:0] gap_next;
           wire signed [PART_W-1:0] low_next;
           wire signed [PART_W-1:0] high_next;
           wire signed [     P_W:0] low_wide;
@@ -279,17 +279,17 @@ module hmd_jacobi #(
           reg signed  [  IQ_W-1:0] v3_reg;
           reg         [  IQ_W-1:0] out4_reg;
           reg         [  IQ_W-1:0] t4_reg;
-          reg         [IQ_W-1:0] out_next;
-          reg         [IQ_W-1:0] t_next;
+          reg         [  IQ_W-1:0] out_next;
+          reg         [  IQ_W-1:0] t_next;
 
-          assign result = s_res_data[LSB+:IQ_W];
-          assign t_old = ring_t[LSB+:IQ_W];
+          assign result  = s_res_data[LSB+:IQ_W];
+          assign t_old   = ring_t[LSB+:IQ_W];
           assign gap_old = ring_gap[GAP_LSB+:GAP_W];
-          assign v_old = t_old - gap_old[IQ_W-1:0];
+          assign v_old   = t_old - gap_old[IQ_W-1:0];
 
           // Form the operand
-          assign error = {gap_old[GAP_W-1], gap_old} - {{2{result[IQ_W-1]}}, result};
-          assign a_next = s_res_filter ? {{2{result[IQ_W-1]}}, result} : error;
+          assign error   = {gap_old[GAP_W-1], gap_old} - {{2{result[IQ_W-1]}}, result};
+          assign a_next  = s_res_filter ? {{2{result[IQ_W-1]}}, result} : error;
 
           always @(posedge clk) begin
             a1_reg <= a_next;
@@ -344,7 +344,7 @@ module hmd_jacobi #(
           end
 
           assign layer_out[LSB+:IQ_W] = out4_reg;
-          assign layer_t[LSB+:IQ_W]   = t4_reg;
+          assign layer_t[LSB+:IQ_W] = t4_reg;
 
           // Keep T alone for the first pass, T - s after it
           assign gap_next = {layer_t[LSB+IQ_W-1], layer_t[LSB+:IQ_W]}
@@ -357,7 +357,7 @@ module hmd_jacobi #(
     end
   endgenerate
 
-  assign out_t      = layer_t;
+  assign out_t = layer_t;
 
   // Send the result back to the array or out to the demapper
   wire [ITER_W-1:0] out_iter;

@@ -297,17 +297,17 @@ module hmd_wbuf #(
   // The initial estimate, and one more because the field holds K - 1
   localparam [COST_W-1:0] ESTIMATE_COST = 2;
 
-  wire [BLOCKS_W-1:0] rec_blocks;
-  wire [ COUNT_W-1:0] rec_block_count;
-  wire [PASSES_W-1:0] rec_passes;
-  wire [  COST_W-1:0] rec_block_cost;
-  wire [  COST_W-1:0] rec_loop_cost;
-  wire [  COST_W-1:0] rec_cost;
-  wire [  COST_W-1:0] rec_exact_cost;
-  wire                rec_dl;
-  wire                rec_jacobi;
+  wire [      BLOCKS_W-1:0] rec_blocks;
+  wire [       COUNT_W-1:0] rec_block_count;
+  wire [      PASSES_W-1:0] rec_passes;
+  wire [        COST_W-1:0] rec_block_cost;
+  wire [        COST_W-1:0] rec_loop_cost;
+  wire [        COST_W-1:0] rec_cost;
+  wire [        COST_W-1:0] rec_exact_cost;
+  wire                      rec_dl;
+  wire                      rec_jacobi;
 
-  reg [GROUP_CYCLES_W-1:0] rec_block_cycles;
+  reg  [GROUP_CYCLES_W-1:0] rec_block_cycles;
   wire [GROUP_CYCLES_W-1:0] rec_group_cycles;
   wire [GROUP_CYCLES_W-1:0] rec_exact_cycles;
 
@@ -411,8 +411,8 @@ module hmd_wbuf #(
   // granules of one layer row. The Jacobi matrix is a fifth block of layer
   // rows. The read port registers the block of app_rd_slot for every
   // granule.
-  wire                                   write_dl;
-  wire [         WORD_W-1:0] rd_word;
+  wire              write_dl;
+  wire [WORD_W-1:0] rd_word;
 
   assign write_dl = slot_dl[bld_slot];
   assign rd_word  = app_rd_slot ? SLOT_STRIDE + {1'b0, app_rd_block} : {1'b0, app_rd_block};
@@ -483,7 +483,7 @@ module hmd_wbuf #(
         wire [SLOTS*SHIFT_W-1:0] shifts;
         wire                     visible;
 
-        reg [SHIFT_W-1:0] rd_shift_reg;
+        reg  [      SHIFT_W-1:0] rd_shift_reg;
 
         for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
           reg [SHIFT_W-1:0] shift_reg;
@@ -520,8 +520,8 @@ module hmd_wbuf #(
         wire [SLOTS*PRM_W-1:0] params;
         wire [ SLOTS*JR_W-1:0] values;
 
-        reg  [       PRM_W-1:0] rd_prm_reg;
-        reg  [        JR_W-1:0] rd_jr_reg;
+        reg  [      PRM_W-1:0] rd_prm_reg;
+        reg  [       JR_W-1:0] rd_jr_reg;
 
         for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
           reg [PRM_W-1:0] prm_reg;
