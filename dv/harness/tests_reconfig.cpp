@@ -1,10 +1,12 @@
-// Apply idle cycles at job boundaries
+// Apply idle cycles at job boundaries and latency at few antennas
 
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <set>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -19,8 +21,23 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kChainTimeout = 2000000;
-constexpr uint64_t kIdleLimit = 64;
+constexpr uint64_t kJobTimeout = 4000000;
+constexpr int64_t kIdleLimit = 64;
+constexpr uint64_t kLatencyLimit = 900;
 constexpr uint64_t kFullMask = ~uint64_t(0) >> (64 - kNumAnt);
+
+// The weight build at 64x16 is budgeted at 560 cycles (design review R10).
+// An outgoing group that applies for less than that leaves the array idle
+// for the difference at least, because the incoming group's weights need its
+// own estimates.
+constexpr int64_t kBuildBudget = 560;
+
+// Jacobi jobs of the sweep run one iteration, the shortest Jacobi apply
+constexpr int kSweepIterations = 1;
+
+// Record flags of the apply monitor
+constexpr int kModeBit = 3;
+constexpr int kNearSingularBit = 5;
 
 uint32_t mods_of(int code) {
   return uint32_t(0x55555555u) * uint32_t(code & 3);
@@ -58,76 +75,110 @@ uint64_t mask_of(Rng& rng, int antennas, bool spread) {
   return mask;
 }
 
+// Directions and modes
+enum class Mode { kExact, kJacobi, kDownlink };
+
+const char* mode_name(Mode mode) {
+  return mode == Mode::kExact ? "uplink exact" : mode == Mode::kJacobi ? "uplink Jacobi" : "downlink";
+}
+
+JobSpec in_mode(JobSpec spec, Mode mode, int iterations) {
+  spec.downlink = mode == Mode::kDownlink;
+  spec.jacobi = mode == Mode::kJacobi;
+  spec.iterations = iterations;
+  return spec;
+}
+
+// Array cycles of one element and one group at the element costs of the
+// interface specification
+int64_t element_cost(const JobSpec& spec) {
+  const int64_t blocks = spec.block_count();
+  const int64_t demap = (spec.layers + 3) / 4;
+  if (spec.downlink) return blocks;
+  if (spec.jacobi) return std::max(blocks + 1 + spec.iterations, demap);
+  return std::max(blocks, demap);
+}
+
+int64_t group_apply_cycles(const JobSpec& spec) {
+  return int64_t(spec.elements()) * element_cost(spec);
+}
+
+// Array issues of one group: nb sample beats per element, and on a Jacobi
+// group one pass for the initial estimate and one per iteration
+int64_t own_issues(const JobSpec& spec, bool jacobi) {
+  const int64_t per_element = jacobi ? spec.block_count() + 1 + spec.iterations : spec.block_count();
+  return int64_t(spec.elements()) * per_element;
+}
+
 // Jobs pushed back to back, every input queued at the ports before the first
-// job starts
+// job starts. Each job may carry a label that the caller uses to file its
+// boundaries.
 struct Chain {
   std::string name;
   std::vector<JobSpec> jobs;
+  std::vector<int> labels;
 };
+
+void add(Chain* chain, const JobSpec& spec, int label = -1) {
+  chain->jobs.push_back(spec);
+  chain->labels.push_back(label);
+}
 
 std::vector<Chain> make_chains(Rng& rng) {
   std::vector<Chain> chains;
   const uint32_t mixed = 0xE4E4E4E4u;
 
-  Chain mask{"mask", {}};
+  Chain mask{"mask", {}, {}};
   for (int antennas : {64, 48, 64, 32, 64, 16, 64}) {
-    mask.jobs.push_back(job(mask_of(rng, antennas, chance(rng, 0.5)), 8, mods_of(3), 0, 2));
+    add(&mask, job(mask_of(rng, antennas, chance(rng, 0.5)), 8, mods_of(3), 0, 2));
   }
   chains.push_back(mask);
 
-  Chain layers{"layers", {}};
-  for (int count : {16, 4, 16, 1, 8, 2, 16}) layers.jobs.push_back(job(kFullMask, count, mods_of(3), 0, 2));
+  Chain layers{"layers", {}, {}};
+  for (int count : {16, 4, 16, 1, 8, 2, 16}) add(&layers, job(kFullMask, count, mods_of(3), 0, 2));
   chains.push_back(layers);
 
-  Chain modulation{"modulation", {}};
+  Chain modulation{"modulation", {}, {}};
   for (uint32_t mod : {mods_of(3), mods_of(0), mixed, mods_of(1), mods_of(2), mods_of(3)}) {
-    modulation.jobs.push_back(job(kFullMask, 16, mod, 0, 2));
+    add(&modulation, job(kFullMask, 16, mod, 0, 2));
   }
   chains.push_back(modulation);
 
-  Chain output{"output select", {}};
-  for (bool symbols : {false, true, false, true}) output.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2, symbols));
+  Chain output{"output select", {}, {}};
+  for (bool symbols : {false, true, false, true}) add(&output, job(kFullMask, 16, mods_of(3), 0, 2, symbols));
   chains.push_back(output);
 
   // 64 and 8 antennas alternating, the 8-antenna jobs long enough to cover
   // the next weight build
-  Chain alternate{"64 and 8 antennas alternating", {}};
+  Chain alternate{"64 and 8 antennas alternating", {}, {}};
   for (int i = 0; i < 3; ++i) {
-    alternate.jobs.push_back(job(kFullMask, 8, mods_of(3), 0, 2));
-    alternate.jobs.push_back(job(mask_of(rng, 8, i == 1), 8, mods_of(1), i == 2 ? 2 : 0, i == 2 ? 1 : 4));
+    if (i > 0) add(&alternate, job(kFullMask, 8, mods_of(3), 0, 2));
+    add(&alternate, job(mask_of(rng, 8, i == 1), 8, mods_of(1), i == 2 ? 2 : 0, i == 2 ? 1 : 4));
   }
-  alternate.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2));
-  alternate.jobs.erase(alternate.jobs.begin());
+  add(&alternate, job(kFullMask, 16, mods_of(3), 0, 2));
   chains.push_back(alternate);
 
-  // Design review R12, from an idle block
-  Chain review{"single 8-antenna group then 64x16", {}};
-  review.jobs.push_back(job(mask_of(rng, 8, false), 4, mods_of(1), 0, 1));
-  review.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2));
-  chains.push_back(review);
-
   // Direction, and 64 and 8 antennas alternating in opposite directions
-  Chain direction{"direction", {}};
+  Chain direction{"direction", {}, {}};
   for (int i = 0; i < 3; ++i) {
-    direction.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2, false, false));
-    direction.jobs.push_back(job(kFullMask, 16, mods_of(3), 0, 2, false, true));
+    add(&direction, job(kFullMask, 16, mods_of(3), 0, 2, false, false));
+    add(&direction, job(kFullMask, 16, mods_of(3), 0, 2, false, true));
   }
   chains.push_back(direction);
 
-  Chain opposite{"64 and 8 antennas alternating in opposite directions", {}};
+  Chain opposite{"64 and 8 antennas alternating in opposite directions", {}, {}};
   for (int i = 0; i < 3; ++i) {
-    opposite.jobs.push_back(job(kFullMask, 8, mods_of(3), 0, 2, false, i % 2 == 1));
-    opposite.jobs.push_back(job(mask_of(rng, 8, i == 1), 8, mods_of(1), i == 2 ? 2 : 0, i == 2 ? 1 : 4, false,
-                                i % 2 == 0));
+    add(&opposite, job(kFullMask, 8, mods_of(3), 0, 2, false, i % 2 == 1));
+    add(&opposite, job(mask_of(rng, 8, i == 1), 8, mods_of(1), i == 2 ? 2 : 0, i == 2 ? 1 : 4, false, i % 2 == 0));
   }
   chains.push_back(opposite);
 
   // Everything at once
-  Chain all{"mask, layers and modulation together", {}};
+  Chain all{"mask, layers and modulation together", {}, {}};
   for (int i = 0; i < 7; ++i) {
     const int antennas = i % 2 == 0 ? 64 : uniform_int(rng, 16, 63);
-    all.jobs.push_back(job(mask_of(rng, antennas, chance(rng, 0.5)), uniform_int(rng, 1, 16), uint32_t(rng()), 0,
-                           uniform_int(rng, 2, 3)));
+    add(&all, job(mask_of(rng, antennas, chance(rng, 0.5)), uniform_int(rng, 1, 16), uint32_t(rng()), 0,
+                  uniform_int(rng, 2, 3)));
   }
   chains.push_back(all);
   return chains;
@@ -142,30 +193,230 @@ std::string change_of(const JobSpec& from, const JobSpec& to) {
   for (int layer = 0; layer < std::min(from.layers, to.layers); ++layer) {
     mod_changed = mod_changed || from.mod_of(layer) != to.mod_of(layer);
   }
-  if (mod_changed) parts.push_back("modulation");
-  if (from.symbols_out != to.symbols_out) parts.push_back("output select");
+  if (mod_changed && !from.downlink && !to.downlink) parts.push_back("modulation");
+  if (from.symbols_out != to.symbols_out && !from.downlink && !to.downlink) parts.push_back("output select");
   if (from.downlink != to.downlink) parts.push_back("direction");
-  if (from.jacobi != to.jacobi) parts.push_back("mode");
+  if (from.jacobi != to.jacobi || (from.jacobi && from.iterations != to.iterations)) parts.push_back("mode");
   if (parts.empty()) return "none";
   std::string text = parts[0];
   for (size_t i = 1; i < parts.size(); ++i) text += " + " + parts[i];
   return text;
 }
 
-// The case the design review lists as a known issue
-bool review_case(const JobSpec& from, const JobSpec& to) {
-  return from.groups == 1 && from.subcarriers() == 12 && from.antennas() == 8 && to.antennas() == kNumAnt &&
-         to.layers == std::min(16, kNumLayers);
-}
-
+// One job boundary on the array. The outgoing span is the cycles from the
+// first to the last issue of the outgoing group, and the take is the cycle
+// the incoming group's record was taken, counted from the outgoing group's
+// last issue.
 struct Boundary {
   std::string chain;
-  std::string from;
-  std::string to;
+  size_t from_index = 0;
+  size_t to_index = 0;
+  JobSpec from;
+  JobSpec to;
   std::string change;
   int64_t gap = 0;
-  bool review = false;
+  bool bound = false;
+  int64_t outgoing_span = 0;
+  int64_t take = 0;
 };
+
+// Runs one chain and returns its boundaries. A copy of the last job with two
+// groups closes the chain, because the monitor reports a group only when the
+// next record is taken. The first group must find an idle array, so that no
+// issue is carried into it.
+std::vector<Boundary> run_chain(Bench& bench, Host& host, const Chain& chain, int* mismatched) {
+  progress(bench, "chain: " + chain.name);
+  apply_groups().clear();
+  std::vector<Boundary> boundaries;
+
+  // Admission off until every job and its inputs are queued, so the next
+  // job's inputs always wait at the ports
+  host.enable(false);
+  std::vector<JobSpec> jobs = chain.jobs;
+  jobs.push_back(jobs.back());
+  jobs.back().groups = 2;
+  std::vector<JobRun*> runs;
+  std::map<int, size_t> index_of;
+  for (JobSpec spec : jobs) {
+    spec.tag = host.free_tag();
+    JobRun* run = host.run_job(spec, host.make_groups(spec, ChannelSettings()));
+    if (run == nullptr) break;
+    index_of[spec.tag] = runs.size();
+    runs.push_back(run);
+    std::printf("    %s\n", run->spec.describe().c_str());
+  }
+  host.enable(true);
+  host.drain(kChainTimeout);
+  for (JobRun* run : runs) expect_complete(bench, run);
+  if (bench.stopped() || runs.size() != jobs.size()) {
+    bench.error(format("chain %s did not run to its end", chain.name.c_str()));
+    return boundaries;
+  }
+
+  // Split each record's issue count between its group and the one before,
+  // because Jacobi groups of one iteration count overlap on the array
+  struct Traced {
+    ApplyGroup seen;
+    size_t index = 0;
+    int64_t carried_out = 0;
+  };
+  std::vector<Traced> traced;
+  int64_t carried = 0;
+  for (const ApplyGroup& group : apply_groups()) {
+    auto found = index_of.find(group.tag);
+    if (found == index_of.end()) {
+      if (!traced.empty()) {
+        bench.error(format("apply monitor: record of tag %d among the groups of chain %s", group.tag,
+                           chain.name.c_str()));
+        (*mismatched)++;
+      }
+      continue;
+    }
+    const JobSpec& spec = runs[found->second]->spec;
+    const bool mode = (group.flags >> kModeBit) & 1;
+    const bool near_singular = (group.flags >> kNearSingularBit) & 1;
+    const bool jacobi = spec.jacobi && !near_singular;
+    const int64_t own = own_issues(spec, jacobi);
+    Traced entry;
+    entry.seen = group;
+    entry.index = found->second;
+    entry.carried_out = own + carried - group.issues;
+    if (entry.carried_out < 0 || (!jacobi && entry.carried_out != 0) || mode != jacobi ||
+        group.layers != spec.layers || group.gsize != spec.gsize) {
+      if (++*mismatched <= 4) {
+        bench.error(format("apply monitor: tag %d group %d counted %lld issues with MODE %d, %d layers and GSIZE "
+                           "%d, expected %lld of its own and %lld carried in, MODE %d, %d and %d",
+                           group.tag, group.group, (long long)group.issues, int(mode), group.layers, group.gsize,
+                           (long long)own, (long long)carried, int(jacobi), spec.layers, spec.gsize));
+      }
+      entry.carried_out = std::max<int64_t>(0, entry.carried_out);
+    }
+    carried = entry.carried_out;
+    traced.push_back(entry);
+    if (bench.options().verbose) {
+      std::printf("    apply: tag %d group %d, %lld issues from cycle %lld to %lld, taken at %lld\n", group.tag,
+                  group.group, (long long)group.issues, (long long)group.first_issue, (long long)group.last_issue,
+                  (long long)group.taken);
+    }
+  }
+  size_t expected = 0;
+  for (const JobRun* run : runs) expected += size_t(run->spec.groups);
+  if (traced.size() + 1 != expected) {
+    bench.error(format("chain %s: the apply monitor reported %zu groups, expected %zu", chain.name.c_str(),
+                       traced.size(), expected - 1));
+    (*mismatched)++;
+    return boundaries;
+  }
+
+  // A boundary lies between the last group of one job and the first of the
+  // next. Where the incoming record was taken before the outgoing group's
+  // last pass, every idle cycle inside the incoming group's span is counted
+  // instead, an upper bound.
+  for (size_t i = 1; i < traced.size(); ++i) {
+    const Traced& before = traced[i - 1];
+    const Traced& after = traced[i];
+    if (before.index == after.index) continue;
+    Boundary entry;
+    entry.chain = chain.name;
+    entry.from_index = before.index;
+    entry.to_index = after.index;
+    entry.from = runs[before.index]->spec;
+    entry.to = runs[after.index]->spec;
+    entry.change = change_of(entry.from, entry.to);
+    entry.outgoing_span = before.seen.last_issue - before.seen.first_issue + 1;
+    entry.take = after.seen.taken - before.seen.last_issue;
+    if (before.carried_out == 0) {
+      entry.gap = after.seen.first_issue - before.seen.last_issue - 1;
+    } else {
+      entry.gap = after.seen.last_issue - after.seen.first_issue + 1 - after.seen.issues;
+      entry.bound = true;
+    }
+    boundaries.push_back(entry);
+  }
+  return boundaries;
+}
+
+void start_block(Bench& bench, Host& host) {
+  host.read(hmd::kRegId);
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  host.enable(true);
+  bench.sink(kLlr).set_ready(1.0);
+  bench.sink(kTx).set_ready(1.0);
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+}
+
+bool full_size(Bench& bench) {
+  if (kNumAnt == 64 && kNumLayers == 16) return true;
+  bench.error(format("this test needs the 64x16 build, not %dx%d", kNumAnt, kNumLayers));
+  return false;
+}
+
+// The 64x16 job of the sweep and of R12
+JobSpec wide_job(Mode mode, int groups) {
+  return in_mode(job(kFullMask, 16, mods_of(3), 0, groups), mode, kSweepIterations);
+}
+
+// Design review R12: one 12-subcarrier group at 8 antennas, then 64x16
+JobSpec r12_job(Rng& rng) {
+  return job(mask_of(rng, 8, false), 4, mods_of(1), 0, 1);
+}
+
+// A point of the sweep: a job of one group at the given antennas and group
+// size, into a 64x16 job of the same direction and mode and back
+struct Pair {
+  Mode mode = Mode::kExact;
+  int antennas = 8;
+  int gsize = 0;
+  int number = 0;
+};
+
+constexpr int kPairLayers = 4;
+
+JobSpec pair_job(Rng& rng, const Pair& pair) {
+  return in_mode(job(mask_of(rng, pair.antennas, false), kPairLayers, mods_of(1), pair.gsize, 1), pair.mode,
+                 kSweepIterations);
+}
+
+// The pair cannot meet the limit when its job's group applies for less than
+// the 64x16 weight build takes. The way back always can, because a build at
+// fewer antennas is shorter than the 64x16 apply.
+bool pair_short(const Pair& pair) {
+  JobSpec spec = in_mode(job(0, kPairLayers, mods_of(1), pair.gsize, 1), pair.mode, kSweepIterations);
+  spec.mask = (uint64_t(1) << pair.antennas) - 1;
+  if (pair.antennas >= 64) spec.mask = ~uint64_t(0);
+  return group_apply_cycles(spec) < kBuildBudget;
+}
+
+std::vector<Pair> all_pairs() {
+  std::vector<Pair> pairs;
+  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink}) {
+    for (int antennas : {8, 16, 32, 64}) {
+      for (int gsize = 0; gsize < 3; ++gsize) {
+        Pair pair;
+        pair.mode = mode;
+        pair.antennas = antennas;
+        pair.gsize = gsize;
+        pair.number = int(pairs.size());
+        pairs.push_back(pair);
+      }
+    }
+  }
+  return pairs;
+}
+
+std::vector<int> parse_list(const std::string& text) {
+  std::vector<int> list;
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (!item.empty()) list.push_back(std::atoi(item.c_str()));
+  }
+  return list;
+}
+
+std::string pair_name(const Pair& pair) {
+  return format("%-13s %2d antennas S=%-2d", mode_name(pair.mode), pair.antennas, 12 << pair.gsize);
+}
 
 }  // namespace
 
@@ -177,135 +428,282 @@ std::vector<ApplyGroup>& apply_groups() {
 // Idle cycles of the apply array at each job boundary, from the bound
 // monitor on hmd_apply
 std::string test_reconfig(Bench& bench, Host& host) {
-  host.read(hmd::kRegId);
-  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
-  host.enable(true);
-  bench.sink(kLlr).set_ready(1.0);
-  bench.sink(kTx).set_ready(1.0);
-  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
-
+  start_block(bench, host);
   std::vector<Boundary> boundaries;
-  std::set<int> earlier_tags;
   int mismatched = 0;
   for (const Chain& chain : make_chains(bench.rng())) {
-    progress(bench, "chain: " + chain.name);
-    apply_groups().clear();
-
-    // Admission off until every job and its inputs are queued, so the next
-    // job's inputs always wait at the ports
-    host.enable(false);
-    std::vector<JobRun*> runs;
-    // The closing job's first group is reported when its second is taken
-    std::vector<JobSpec> jobs = chain.jobs;
-    jobs.push_back(jobs.back());
-    jobs.back().groups = 2;
-    for (JobSpec spec : jobs) {
-      spec.tag = host.free_tag();
-      JobRun* run = host.run_job(spec, host.make_groups(spec, ChannelSettings()));
-      if (run == nullptr) break;
-      runs.push_back(run);
-      std::printf("    %s\n", run->spec.describe().c_str());
-    }
-    host.enable(true);
-    host.drain(kChainTimeout);
-    for (JobRun* run : runs) {
-      const uint64_t beats = uint64_t(run->spec.groups) * run->spec.elements() * run->spec.beats_per_element();
-      if (run->status != hmd::kStOk || run->data_beats != beats) {
-        bench.error(format("%s ended with status %d after %llu of %llu data beats", run->spec.describe().c_str(),
-                           run->status, (unsigned long long)run->data_beats, (unsigned long long)beats));
-      }
-    }
+    const std::vector<Boundary> found = run_chain(bench, host, chain, &mismatched);
+    boundaries.insert(boundaries.end(), found.begin(), found.end());
     if (bench.stopped()) break;
-    for (const JobRun* run : runs) earlier_tags.insert(run->spec.tag);
-
-    // Every group but the closing job's must have been reported, with one
-    // issue per sample beat
-    std::map<int, const JobRun*> by_tag;
-    for (const JobRun* run : runs) by_tag[run->spec.tag] = run;
-    const std::vector<ApplyGroup>& seen = apply_groups();
-    if (bench.options().verbose) {
-      for (const ApplyGroup& group : seen) {
-        std::printf("    apply: tag %d group %d, %lld issues from cycle %lld to %lld, record taken at %lld\n", group.tag,
-                    group.group, (long long)group.issues, (long long)group.first_issue, (long long)group.last_issue,
-                    (long long)group.taken);
-      }
-    }
-    size_t expected_groups = 0;
-    for (size_t i = 0; i + 1 < runs.size(); ++i) expected_groups += size_t(runs[i]->spec.groups);
-    if (seen.size() < expected_groups + 1) {
-      bench.error(format("chain %s: the apply monitor reported %zu groups, expected at least %zu", chain.name.c_str(),
-                         seen.size(), expected_groups + 1));
-      continue;
-    }
-    for (const ApplyGroup& group : seen) {
-      auto found = by_tag.find(group.tag);
-      if (found == by_tag.end()) {
-        if (earlier_tags.count(group.tag) != 0) continue;
-        bench.error(format("apply monitor: record of tag %d, which no chain pushed", group.tag));
-        mismatched++;
-        continue;
-      }
-      const JobSpec& spec = found->second->spec;
-      const int64_t expected = int64_t(spec.rx_beats());
-      if (group.issues != expected || group.layers != spec.layers || group.gsize != spec.gsize) {
-        if (++mismatched <= 4) {
-          bench.error(format("apply monitor: tag %d group %d issued %lld beats with %d layers and GSIZE %d, "
-                             "expected %lld, %d and %d",
-                             group.tag, group.group, (long long)group.issues, group.layers, group.gsize,
-                             (long long)expected, spec.layers, spec.gsize));
-        }
-      }
-    }
-
-    // A boundary lies between the last group of one job and the first of the next
-    for (size_t i = 1; i < seen.size(); ++i) {
-      const ApplyGroup& before = seen[i - 1];
-      const ApplyGroup& after = seen[i];
-      if (before.tag == after.tag || by_tag.count(before.tag) == 0 || by_tag.count(after.tag) == 0) continue;
-      const JobSpec& from = by_tag[before.tag]->spec;
-      const JobSpec& to = by_tag[after.tag]->spec;
-      Boundary entry;
-      entry.chain = chain.name;
-      entry.from = from.describe();
-      entry.to = to.describe();
-      entry.change = change_of(from, to);
-      entry.gap = after.first_issue - before.last_issue - 1;
-      entry.review = review_case(from, to);
-      boundaries.push_back(entry);
-    }
   }
 
   // Every boundary against the limit
-  std::printf("apply array idle cycles at each job boundary (make test-top_reconfig), limit %llu\n",
-              (unsigned long long)kIdleLimit);
+  std::printf("apply array idle cycles at each job boundary (make test-top_reconfig), limit %lld\n",
+              (long long)kIdleLimit);
   std::printf("  %-38s %-42s %-42s %6s\n", "change", "outgoing job", "incoming job", "idle");
   std::map<std::string, std::pair<int, int64_t>> worst;
   int over = 0;
   for (const Boundary& entry : boundaries) {
-    const char* note = entry.review ? "  design review R12, known issue" : entry.gap > int64_t(kIdleLimit) ? "  over" : "";
-    std::printf("  %-38s %-42s %-42s %6lld%s\n", entry.change.c_str(), entry.from.c_str(), entry.to.c_str(),
-                (long long)entry.gap, note);
-    const std::string kind = entry.review ? "R12: one 8-antenna group, then 64x16" : entry.change;
-    auto& slot = worst[kind];
+    const bool above = entry.gap > kIdleLimit;
+    std::printf("  %-38s %-42s %-42s %6lld%s\n", entry.change.c_str(), entry.from.describe().c_str(),
+                entry.to.describe().c_str(), (long long)entry.gap, above ? "  over" : "");
+    auto& slot = worst[entry.change];
     slot.first++;
     slot.second = std::max(slot.second, entry.gap);
-    if (!entry.review && entry.gap > int64_t(kIdleLimit)) {
+    if (above) {
       over++;
-      bench.error(format("%s -> %s: apply array idle for %lld cycles, limit %llu", entry.from.c_str(),
-                         entry.to.c_str(), (long long)entry.gap, (unsigned long long)kIdleLimit));
+      bench.error(format("%s -> %s: apply array idle for %lld cycles, limit %lld", entry.from.describe().c_str(),
+                         entry.to.describe().c_str(), (long long)entry.gap, (long long)kIdleLimit));
     }
   }
-  std::printf("worst apply idle per kind of change (make test-top_reconfig), limit %llu\n",
-              (unsigned long long)kIdleLimit);
+  std::printf("worst apply idle per kind of change (make test-top_reconfig), limit %lld\n", (long long)kIdleLimit);
   std::printf("  %-40s %10s %8s\n", "change", "boundaries", "worst");
   for (const auto& entry : worst) {
     std::printf("  %-40s %10d %8lld\n", entry.first.c_str(), entry.second.first, (long long)entry.second.second);
   }
-  std::printf("  mode changes are measured by make test-top_jacobi_b2b\n");
+  std::printf("  design review R12 is measured by make test-top_reconfig_r12, mode changes by make "
+              "test-top_jacobi_b2b and make test-top_reconfig_sweep\n");
   if (boundaries.empty()) bench.error("no job boundary was measured");
-  if (worst.count("R12: one 8-antenna group, then 64x16") == 0) bench.error("the R12 case was not measured");
-  return format("%zu boundaries measured, %d over %llu cycles outside R12, %d monitor mismatches", boundaries.size(),
-                over, (unsigned long long)kIdleLimit, mismatched);
+  return format("%zu boundaries measured, %d over %lld cycles, %d monitor mismatches", boundaries.size(), over,
+                (long long)kIdleLimit, mismatched);
+}
+
+// Design review R12 from an idle block
+std::string test_reconfig_r12(Bench& bench, Host& host) {
+  if (!full_size(bench)) return "not run";
+  start_block(bench, host);
+  Chain chain{"one 12-subcarrier group at 8 antennas, then 64x16, from an idle block", {}, {}};
+  add(&chain, r12_job(bench.rng()), 0);
+  add(&chain, wide_job(Mode::kExact, 2), 1);
+  int mismatched = 0;
+  const std::vector<Boundary> boundaries = run_chain(bench, host, chain, &mismatched);
+  const Boundary* r12 = nullptr;
+  for (const Boundary& entry : boundaries) {
+    if (entry.from_index == 0 && entry.to_index == 1) r12 = &entry;
+  }
+  if (r12 == nullptr) {
+    bench.error("the R12 boundary was not measured");
+    return "not measured";
+  }
+  const int64_t outgoing = group_apply_cycles(r12->from);
+  std::printf("design review R12 (make test-top_reconfig_r12), limit %lld\n", (long long)kIdleLimit);
+  std::printf("  outgoing job      %s\n", r12->from.describe().c_str());
+  std::printf("  incoming job      %s\n", r12->to.describe().c_str());
+  std::printf("  outgoing apply    %lld cycles at the stated element cost, %lld from first to last issue\n",
+              (long long)outgoing, (long long)r12->outgoing_span);
+  std::printf("  incoming weights  taken %lld cycles after the outgoing group's last issue\n", (long long)r12->take);
+  std::printf("  apply idle        %lld cycles%s\n", (long long)r12->gap, r12->bound ? " (upper bound)" : "");
+  if (r12->gap > kIdleLimit) {
+    bench.error(format("R12: apply array idle for %lld cycles, limit %lld", (long long)r12->gap,
+                       (long long)kIdleLimit));
+  }
+  return format("R12 idle %lld cycles (limit %lld), %d monitor mismatches", (long long)r12->gap,
+                (long long)kIdleLimit, mismatched);
+}
+
+// Every antenna count and group size into a 64x16 job and back, in each
+// direction and mode. reconfig_sweep runs the pairs whose outgoing group
+// applies for at least the 64x16 weight build, reconfig_sweep_short the
+// others. +sequences=N draws N of the chosen pairs, +sequence=3,17 names
+// pairs by number.
+std::string test_reconfig_sweep(Bench& bench, Host& host) {
+  if (!full_size(bench)) return "not run";
+  const bool short_pairs = bench.options().test == "reconfig_sweep_short";
+  start_block(bench, host);
+
+  // Choose the pairs
+  std::vector<Pair> pairs;
+  for (const Pair& pair : all_pairs()) {
+    if (pair_short(pair) == short_pairs) pairs.push_back(pair);
+  }
+  if (!bench.options().sequence.empty()) {
+    const std::vector<int> wanted = parse_list(bench.options().sequence);
+    std::vector<Pair> named;
+    for (const Pair& pair : pairs) {
+      if (std::find(wanted.begin(), wanted.end(), pair.number) != wanted.end()) named.push_back(pair);
+    }
+    if (named.size() != wanted.size()) bench.error("+sequence names a pair that this test does not run");
+    pairs = named;
+  } else if (bench.options().sequences > 0 && size_t(bench.options().sequences) < pairs.size()) {
+    std::shuffle(pairs.begin(), pairs.end(), bench.rng());
+    pairs.resize(size_t(bench.options().sequences));
+    std::sort(pairs.begin(), pairs.end(), [](const Pair& a, const Pair& b) { return a.number < b.number; });
+  }
+  progress(bench, format("%zu pairs: %s", pairs.size(),
+                         short_pairs ? "outgoing group shorter than the 64x16 weight build"
+                                     : "outgoing group at least as long as the 64x16 weight build"));
+
+  // One chain per mode: 64x16, then each pair's job followed by 64x16
+  struct Result {
+    const Pair* pair = nullptr;
+    int64_t into = -1;
+    int64_t back = -1;
+    bool bound = false;
+    int64_t outgoing = 0;
+    int64_t take = 0;
+  };
+  std::vector<Result> results(pairs.size());
+  int mismatched = 0;
+  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink}) {
+    Chain chain{std::string(mode_name(mode)) + " sweep", {}, {}};
+    add(&chain, wide_job(mode, 1));
+    for (size_t i = 0; i < pairs.size(); ++i) {
+      if (pairs[i].mode != mode) continue;
+      results[i].pair = &pairs[i];
+      add(&chain, pair_job(bench.rng(), pairs[i]), int(i));
+      add(&chain, wide_job(mode, 1));
+    }
+    if (chain.jobs.size() == 1) continue;
+    for (const Boundary& entry : run_chain(bench, host, chain, &mismatched)) {
+      const int from = entry.from_index < chain.labels.size() ? chain.labels[entry.from_index] : -1;
+      const int to = entry.to_index < chain.labels.size() ? chain.labels[entry.to_index] : -1;
+      if (from >= 0) {
+        results[size_t(from)].into = entry.gap;
+        results[size_t(from)].bound = results[size_t(from)].bound || entry.bound;
+        results[size_t(from)].outgoing = group_apply_cycles(entry.from);
+        results[size_t(from)].take = entry.take;
+      }
+      if (to >= 0) {
+        results[size_t(to)].back = entry.gap;
+        results[size_t(to)].bound = results[size_t(to)].bound || entry.bound;
+      }
+    }
+    if (bench.stopped()) break;
+  }
+
+  // Worst idle of each pair against the limit
+  const char* target = short_pairs ? "make test-top_reconfig_sweep_short" : "make test-top_reconfig_sweep";
+  std::printf("apply idle cycles into a 64x16 job and back (%s), limit %lld\n", target, (long long)kIdleLimit);
+  std::printf("  %4s %-34s %12s %10s %10s %6s %6s\n", "pair", "outgoing job", "its apply", "into 64x16",
+              "back", "worst", "");
+  int over = 0;
+  int measured = 0;
+  int64_t worst_all = 0;
+  for (const Result& result : results) {
+    if (result.pair == nullptr) continue;
+    if (result.into < 0 || result.back < 0) {
+      bench.error(format("pair %d (%s) was not measured", result.pair->number, pair_name(*result.pair).c_str()));
+      continue;
+    }
+    measured++;
+    const int64_t worst = std::max(result.into, result.back);
+    worst_all = std::max(worst_all, worst);
+    const bool above = worst > kIdleLimit;
+    std::printf("  %4d %-34s %12lld %10lld %10lld %6lld %s%s\n", result.pair->number, pair_name(*result.pair).c_str(),
+                (long long)result.outgoing, (long long)result.into, (long long)result.back, (long long)worst,
+                above ? "over" : "", result.bound ? " (upper bound)" : "");
+    if (above) {
+      over++;
+      bench.error(format("pair %d (%s): apply array idle for %lld cycles, limit %lld", result.pair->number,
+                         pair_name(*result.pair).c_str(), (long long)worst, (long long)kIdleLimit));
+    }
+  }
+  std::printf("  its apply: the outgoing group's array cycles at the stated element cost, against a 64x16 weight "
+              "build of %lld\n",
+              (long long)kBuildBudget);
+  if (measured == 0) bench.error("no pair was measured");
+  return format("%d pairs measured, worst idle %lld, %d over %lld cycles, %d monitor mismatches", measured,
+                (long long)worst_all, over, (long long)kIdleLimit, mismatched);
+}
+
+// Latency from a group's last estimate beat to its first LLR or TX beat at 8
+// and 16 antennas with as many layers as the antennas allow, on an idle block
+// and under load
+std::string test_latency_few(Bench& bench, Host& host) {
+  if (!full_size(bench)) return "not run";
+  start_block(bench, host);
+  struct LatencyMode {
+    const char* name;
+    Mode mode;
+    int iterations;
+  };
+  const LatencyMode kModes[] = {{"uplink exact", Mode::kExact, 1},  {"Jacobi K=1", Mode::kJacobi, 1},
+                                {"Jacobi K=2", Mode::kJacobi, 2},   {"Jacobi K=3", Mode::kJacobi, 3},
+                                {"Jacobi K=4", Mode::kJacobi, 4},   {"downlink", Mode::kDownlink, 1}};
+  const int kAntennas[] = {8, 16};
+  const int loaded_groups = bench.options().groups > 0 ? bench.options().groups : 4;
+
+  struct Row {
+    std::string mode;
+    std::string job;
+    uint64_t idle = 0;
+    uint64_t loaded = 0;
+  };
+  std::vector<Row> rows;
+  uint64_t worst = 0;
+  for (const LatencyMode& mode : kModes) {
+    for (int antennas : kAntennas) {
+      for (int gsize = 0; gsize < 3 && !bench.stopped(); ++gsize) {
+        JobSpec spec = in_mode(job(mask_of(bench.rng(), antennas, chance(bench.rng(), 0.5)), antennas, mods_of(3),
+                                   gsize, 1),
+                               mode.mode, mode.iterations);
+        Row row;
+        row.mode = mode.name;
+
+        // Idle block, samples offered before the estimates
+        progress(bench, format("%s %dx%d S=%d on an idle block", mode.name, antennas, antennas, 12 << gsize));
+        bench.monitors().restart();
+        bench.sink(kLlr).set_ready(1.0);
+        bench.sink(kTx).set_ready(1.0);
+        SendPlan plan;
+        plan.serial = true;
+        plan.ce_after = std::min(kSampleBufferBeats, spec.downlink ? spec.sym_beats() : spec.rx_beats());
+        spec.tag = host.free_tag();
+        JobRun* single = host.run_job(spec, host.make_groups(spec, ChannelSettings()), plan);
+        host.drain(kJobTimeout);
+        expect_complete(bench, single);
+        if (bench.monitors().latencies().size() != 1) {
+          bench.error(format("%s: %zu latencies measured on an idle block, expected 1", spec.describe().c_str(),
+                             bench.monitors().latencies().size()));
+        }
+        row.idle = bench.monitors().latency_max();
+
+        // Groups back to back, estimates offered as early as the block takes
+        // them. The LLR port is ready 95% of cycles. The TX port is always
+        // ready, because a downlink element at one block is one beat a cycle.
+        JobSpec loaded = spec;
+        loaded.groups = loaded_groups;
+        loaded.tag = host.free_tag();
+        progress(bench, format("%s %dx%d S=%d, %d groups back to back", mode.name, antennas, antennas, 12 << gsize,
+                               loaded_groups));
+        bench.monitors().restart();
+        bench.sink(kLlr).set_ready(0.95);
+        JobRun* run = host.run_job(loaded, host.make_groups(loaded, ChannelSettings()));
+        host.drain(kJobTimeout);
+        expect_complete(bench, run);
+        if (bench.monitors().latencies().size() != size_t(loaded_groups)) {
+          bench.error(format("%s: %zu latencies measured under load, expected %d", loaded.describe().c_str(),
+                             bench.monitors().latencies().size(), loaded_groups));
+        }
+        row.loaded = bench.monitors().latency_max();
+        if (bench.options().verbose) bench.monitors().print_latency("  under load", true);
+
+        row.job = format("%dx%d S=%-2d %d block%s", antennas, antennas, 12 << gsize, spec.block_count(),
+                         spec.block_count() == 1 ? "" : "s");
+        for (uint64_t value : {row.idle, row.loaded}) {
+          if (value > kLatencyLimit) {
+            bench.error(format("%s %s: %llu cycles from the last estimate beat to the first output beat, limit "
+                               "%llu",
+                               mode.name, row.job.c_str(), (unsigned long long)value,
+                               (unsigned long long)kLatencyLimit));
+          }
+        }
+        worst = std::max(worst, std::max(row.idle, row.loaded));
+        rows.push_back(row);
+      }
+    }
+  }
+
+  std::printf("latency from the last estimate beat to the first output beat (make test-top_latency_few), limit %llu\n",
+              (unsigned long long)kLatencyLimit);
+  std::printf("  %-14s %-22s %10s %12s\n", "mode", "group", "idle", "under load");
+  for (const Row& row : rows) {
+    std::printf("  %-14s %-22s %10llu %12llu%s\n", row.mode.c_str(), row.job.c_str(), (unsigned long long)row.idle,
+                (unsigned long long)row.loaded, std::max(row.idle, row.loaded) > kLatencyLimit ? "  over" : "");
+  }
+  if (rows.empty()) bench.error("no latency was measured");
+  return format("%zu cases, worst latency %llu cycles (limit %llu)", rows.size(), (unsigned long long)worst,
+                (unsigned long long)kLatencyLimit);
 }
 
 }  // namespace tb

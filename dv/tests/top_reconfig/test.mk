@@ -1,5 +1,5 @@
 # Idle cycles of the apply array at job boundaries that change the mask,
-# layers, modulation or output select
+# layers, modulation, output select or direction, each against the limit
 
 include dv/harness/harness.mk
 

@@ -1,0 +1,6 @@
+# Apply idle into a 64x16 job and back for the pairs of the sweep whose
+# outgoing group applies for less than the 64x16 weight build
+
+include dv/harness/harness.mk
+
+$(eval $(call hmd_top_test,top_reconfig_sweep_short,+test=reconfig_sweep_short +seed=94 +verilator+seed+94))
