@@ -533,65 +533,88 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
                          short_pairs ? "outgoing group shorter than the 64x16 weight build"
                                      : "outgoing group at least as long as the 64x16 weight build"));
 
-  // One chain per mode: 64x16, then each pair's job followed by 64x16
+  // Each pair from an idle block, as in R12, and in a stream of one mode:
+  // 64x16, then each pair's job followed by 64x16. The queue holds eight jobs
+  // and admission waits until a chain is queued, so a stream takes three
+  // pairs.
   struct Result {
     const Pair* pair = nullptr;
+    int64_t from_idle = -1;
     int64_t into = -1;
     int64_t back = -1;
     bool bound = false;
     int64_t outgoing = 0;
-    int64_t take = 0;
   };
   std::vector<Result> results(pairs.size());
   int mismatched = 0;
-  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink}) {
-    Chain chain{std::string(mode_name(mode)) + " sweep", {}, {}};
-    add(&chain, wide_job(mode, 1));
-    for (size_t i = 0; i < pairs.size(); ++i) {
-      if (pairs[i].mode != mode) continue;
-      results[i].pair = &pairs[i];
-      add(&chain, pair_job(bench.rng(), pairs[i]), int(i));
-      add(&chain, wide_job(mode, 1));
-    }
-    if (chain.jobs.size() == 1) continue;
+  auto file = [&](const Chain& chain, bool idle_block) {
     for (const Boundary& entry : run_chain(bench, host, chain, &mismatched)) {
       const int from = entry.from_index < chain.labels.size() ? chain.labels[entry.from_index] : -1;
       const int to = entry.to_index < chain.labels.size() ? chain.labels[entry.to_index] : -1;
       if (from >= 0) {
-        results[size_t(from)].into = entry.gap;
-        results[size_t(from)].bound = results[size_t(from)].bound || entry.bound;
-        results[size_t(from)].outgoing = group_apply_cycles(entry.from);
-        results[size_t(from)].take = entry.take;
+        Result& result = results[size_t(from)];
+        (idle_block ? result.from_idle : result.into) = entry.gap;
+        result.bound = result.bound || entry.bound;
+        result.outgoing = group_apply_cycles(entry.from);
       }
       if (to >= 0) {
         results[size_t(to)].back = entry.gap;
         results[size_t(to)].bound = results[size_t(to)].bound || entry.bound;
       }
     }
-    if (bench.stopped()) break;
+  };
+  constexpr size_t kPairsPerChain = 3;
+  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink}) {
+    std::vector<size_t> members;
+    for (size_t i = 0; i < pairs.size(); ++i) {
+      if (pairs[i].mode == mode) members.push_back(i);
+    }
+    for (size_t i : members) {
+      if (bench.stopped()) break;
+      results[i].pair = &pairs[i];
+      Chain chain{format("pair %d from an idle block: %s, then 64x16", pairs[i].number, pair_name(pairs[i]).c_str()),
+                  {},
+                  {}};
+      add(&chain, pair_job(bench.rng(), pairs[i]), int(i));
+      add(&chain, wide_job(mode, 1));
+      file(chain, true);
+    }
+    for (size_t first = 0; first < members.size() && !bench.stopped(); first += kPairsPerChain) {
+      const size_t last = std::min(first + kPairsPerChain, members.size());
+      Chain chain{format("%s stream, pairs %zu to %zu of %zu", mode_name(mode), first + 1, last, members.size()),
+                  {},
+                  {}};
+      add(&chain, wide_job(mode, 1));
+      for (size_t k = first; k < last; ++k) {
+        add(&chain, pair_job(bench.rng(), pairs[members[k]]), int(members[k]));
+        add(&chain, wide_job(mode, 1));
+      }
+      file(chain, false);
+    }
   }
 
   // Worst idle of each pair against the limit
   const char* target = short_pairs ? "make test-top_reconfig_sweep_short" : "make test-top_reconfig_sweep";
   std::printf("apply idle cycles into a 64x16 job and back (%s), limit %lld\n", target, (long long)kIdleLimit);
-  std::printf("  %4s %-34s %12s %10s %10s %6s %6s\n", "pair", "outgoing job", "its apply", "into 64x16",
-              "back", "worst", "");
+  std::printf("  %4s %-34s %9s %10s %10s %8s %6s\n", "pair", "outgoing job", "its apply", "from idle",
+              "in stream", "back", "worst");
   int over = 0;
   int measured = 0;
   int64_t worst_all = 0;
   for (const Result& result : results) {
     if (result.pair == nullptr) continue;
-    if (result.into < 0 || result.back < 0) {
+    if (result.from_idle < 0 || result.into < 0 || result.back < 0) {
       bench.error(format("pair %d (%s) was not measured", result.pair->number, pair_name(*result.pair).c_str()));
       continue;
     }
     measured++;
-    const int64_t worst = std::max(result.into, result.back);
+    const int64_t worst = std::max(result.from_idle, std::max(result.into, result.back));
     worst_all = std::max(worst_all, worst);
     const bool above = worst > kIdleLimit;
-    std::printf("  %4d %-34s %12lld %10lld %10lld %6lld %s%s\n", result.pair->number, pair_name(*result.pair).c_str(),
-                (long long)result.outgoing, (long long)result.into, (long long)result.back, (long long)worst,
-                above ? "over" : "", result.bound ? " (upper bound)" : "");
+    std::printf("  %4d %-34s %9lld %10lld %10lld %8lld %6lld%s%s\n", result.pair->number,
+                pair_name(*result.pair).c_str(), (long long)result.outgoing, (long long)result.from_idle,
+                (long long)result.into, (long long)result.back, (long long)worst, above ? "  over" : "",
+                result.bound ? "  (upper bound)" : "");
     if (above) {
       over++;
       bench.error(format("pair %d (%s): apply array idle for %lld cycles, limit %lld", result.pair->number,
@@ -599,7 +622,7 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
     }
   }
   std::printf("  its apply: the outgoing group's array cycles at the stated element cost, against a 64x16 weight "
-              "build of %lld\n",
+              "build of %lld; from idle: into 64x16 from an idle block; in stream: into 64x16 after a 64x16 job\n",
               (long long)kBuildBudget);
   if (measured == 0) bench.error("no pair was measured");
   return format("%d pairs measured, worst idle %lld, %d over %lld cycles, %d monitor mismatches", measured,
