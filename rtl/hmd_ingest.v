@@ -543,9 +543,9 @@ module hmd_ingest #(
   // Pick the writing port
   // A job leaves the sample buffer's writer when it ends on its writing port
   // or its context is freed. The choice is registered to keep the context
-  // scan off the ports' TREADY. It lags by one cycle, which is safe because
-  // a job that has ended on its port is no longer that port's head, so the
-  // old writer cannot match a head in that cycle.
+  // scan off the ports' judging logic. It lags by one cycle, which is safe
+  // because a job that has ended on its port is no longer that port's head,
+  // so the old writer cannot match a head in that cycle.
   assign writer_ended = ~ctx_valid | (ctx_dir & sym_ended) | (~ctx_dir & rx_ended);
 
   always @(posedge clk) begin

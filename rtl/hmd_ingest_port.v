@@ -1,4 +1,4 @@
-// Input port checks
+// Input port buffer and checks
 
 `include "hmd_defs.vh"
 
@@ -64,6 +64,7 @@ module hmd_ingest_port #(
     output wire [                   `HMD_CTX_W-1:0] drop_ctx
 );
 
+  localparam BEAT_W = `HMD_BEAT_W;
   localparam TAG_W = `HMD_U_TAG_W;
   localparam GROUP_W = `HMD_U_GROUP_W;
   localparam SYMBOL_W = `HMD_U_SYMBOL_W;
@@ -78,6 +79,8 @@ module hmd_ingest_port #(
   localparam LAYER_W = 4;
   localparam SUBCARRIER_W = 6;
   localparam [SYMBOL_W-1:0] LAST_SYMBOL = `HMD_SYMBOLS - 1;
+  localparam CHECK_W = `HMD_U_SYMBOL_LSB + SYMBOL_W;
+  localparam ITEM_W = BEAT_W + CHECK_W + 1;
   localparam IS_CE = (PORT == `HMD_PORT_CE);
   localparam IS_SYM = (PORT == `HMD_PORT_SYM);
   localparam [MAX_ANT-1:0] ANT_MASK = (NUM_ANT >= MAX_ANT) ? {MAX_ANT{1'b1}} :
@@ -142,9 +145,19 @@ module hmd_ingest_port #(
   reg     [     BLOCK_W-1:0] next_block;
   reg     [SUBCARRIER_W-1:0] load_subcarrier_last;
 
-  wire    [       TAG_W-1:0] in_tag;
-  wire    [     GROUP_W-1:0] in_group;
-  wire    [    SYMBOL_W-1:0] in_symbol;
+  // Input buffer
+  wire                       input_ready;
+  wire    [      ITEM_W-1:0] input_item;
+  wire                       front_valid;
+  wire                       front_ready;
+  wire    [      ITEM_W-1:0] front_item;
+  wire    [      BEAT_W-1:0] front_data;
+  wire    [     CHECK_W-1:0] front_user;
+  wire                       front_last;
+  wire    [       TAG_W-1:0] front_tag;
+  wire    [     GROUP_W-1:0] front_group;
+  wire    [    SYMBOL_W-1:0] front_symbol;
+
   wire                       window_drop;
   wire                       live_close;
   wire                       head_kill;
@@ -214,11 +227,36 @@ module hmd_ingest_port #(
   endfunction
 
   // Descriptor fields and TUSER bits that the port does not check
-  assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:`HMD_U_SYMBOL_LSB+SYMBOL_W], load_desc};
+  assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:CHECK_W], load_desc};
 
-  assign in_tag    = s_tuser[`HMD_U_TAG_LSB+:TAG_W];
-  assign in_group  = s_tuser[`HMD_U_GROUP_LSB+:GROUP_W];
-  assign in_symbol = s_tuser[`HMD_U_SYMBOL_LSB+:SYMBOL_W];
+  // Take beats into the input buffer
+  // TREADY is the buffer's own ready register, so that no rule reaches it.
+  // The reset term holds it low in the first cycle of a reset, before the
+  // register is cleared.
+  assign input_item  = {s_tlast, s_tuser[CHECK_W-1:0], s_tdata};
+
+  hmd_skid #(
+      .WIDTH(ITEM_W)
+  ) u_input (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_tvalid),
+      .s_ready(input_ready),
+      .s_data (input_item),
+      .m_valid(front_valid),
+      .m_ready(front_ready),
+      .m_data (front_item)
+  );
+
+  assign s_tready = rst_n && input_ready;
+
+  // Split the beat at the front
+  assign front_data   = front_item[BEAT_W-1:0];
+  assign front_user   = front_item[BEAT_W+:CHECK_W];
+  assign front_last   = front_item[ITEM_W-1];
+  assign front_tag    = front_user[`HMD_U_TAG_LSB+:TAG_W];
+  assign front_group  = front_user[`HMD_U_GROUP_LSB+:GROUP_W];
+  assign front_symbol = front_user[`HMD_U_SYMBOL_LSB+:SYMBOL_W];
 
   // Decode the head's bank
   assign load_desc   = job_bank ? bank1_desc : bank0_desc;
@@ -248,14 +286,14 @@ module hmd_ingest_port #(
     for (live_index = 0; live_index < QUEUE_DEPTH; live_index = live_index + 1) begin
       if (queue_valid[live_index] && uses_port(
               queue_dir[live_index]
-          ) && (queue_tag[live_index*TAG_W+:TAG_W] == in_tag)) begin
+          ) && (queue_tag[live_index*TAG_W+:TAG_W] == front_tag)) begin
         tag_live = 1'b1;
       end
     end
     for (live_index = 0; live_index < NUM_CTX; live_index = live_index + 1) begin
       if (ctx_valid[live_index] && uses_port(
               ctx_dir[live_index]
-          ) && !ended_reg[live_index] && (ctx_tag[live_index*TAG_W+:TAG_W] == in_tag)) begin
+          ) && !ended_reg[live_index] && (ctx_tag[live_index*TAG_W+:TAG_W] == front_tag)) begin
         tag_live = 1'b1;
       end
     end
@@ -288,22 +326,22 @@ module hmd_ingest_port #(
     next_block = lowest_block(above_blocks);
   end
 
-  // Judge the offered beat
+  // Judge the beat at the front
   // A beat whose head is killed in this cycle waits, so it is judged against
   // the next head with the window that the kill opens.
-  assign window_drop = win_open_reg && ((in_tag == win_tag_reg) || !tag_live);
-  assign live_close = s_tvalid && win_open_reg && !window_drop;
+  assign window_drop = win_open_reg && ((front_tag == win_tag_reg) || !tag_live);
+  assign live_close = front_valid && win_open_reg && !window_drop;
   assign head_kill = head_valid_reg && kill[head_ctx_reg];
   assign judge = !window_drop && head_valid_reg && !head_kill;
-  assign tag_error = judge && (in_tag != head_tag_reg);
+  assign tag_error = judge && (front_tag != head_tag_reg);
   assign index_error = judge && !tag_error &&
-      ((in_group != group_reg) || (!IS_CE && (in_symbol != symbol_reg)));
-  assign short_error = judge && !tag_error && !index_error && s_tlast && !group_end;
-  assign long_error = judge && !tag_error && !index_error && !s_tlast && group_end;
+      ((front_group != group_reg) || (!IS_CE && (front_symbol != symbol_reg)));
+  assign short_error = judge && !tag_error && !index_error && front_last && !group_end;
+  assign long_error = judge && !tag_error && !index_error && !front_last && group_end;
   assign accept_ok = judge && !tag_error && !index_error && !short_error && !long_error;
   assign can_take = beat_ready && (group_open_reg || gate_open);
-  assign take = rst_n && s_tvalid && accept_ok && can_take;
-  assign error_event = s_tvalid && (tag_error || index_error || short_error || long_error);
+  assign take = rst_n && front_valid && accept_ok && can_take;
+  assign error_event = front_valid && (tag_error || index_error || short_error || long_error);
 
   always @(*) begin
     if (tag_error) begin
@@ -317,8 +355,10 @@ module hmd_ingest_port #(
     end
   end
 
-  assign s_tready = rst_n &&
-      (window_drop || index_error || short_error || long_error || (accept_ok && can_take));
+  // Release the beat when it is dropped or accepted
+  // A TAG error keeps it, to be judged again against the next head.
+  assign front_ready = window_drop || index_error || short_error || long_error ||
+      (accept_ok && can_take);
 
   // Head changes
   assign finish = take && job_end;
@@ -507,9 +547,9 @@ module hmd_ingest_port #(
       err_valid_reg       <= head_valid_reg && !head_kill && error_event;
       err_ctx_reg         <= head_ctx_reg;
       err_status_reg      <= error_status;
-      stray_reg           <= s_tvalid && window_drop;
+      stray_reg           <= front_valid && window_drop;
       stray_ctx_reg       <= oldest_ctx;
-      stray_ctx_valid_reg <= s_tvalid && window_drop && waiting;
+      stray_ctx_valid_reg <= front_valid && window_drop && waiting;
       drop_valid_reg      <= open_head && group_open_reg;
       drop_ctx_reg        <= head_ctx_reg;
     end
@@ -518,7 +558,7 @@ module hmd_ingest_port #(
   // Accepted beat
   assign lane_mask        = mask_reg[block_reg*LANES+:LANES];
   assign beat_valid       = take;
-  assign beat_data        = s_tdata;
+  assign beat_data        = front_data;
   assign beat_lane_en     = IS_SYM ? layer_mask_reg : lane_mask;
   assign beat_ctx         = head_ctx_reg;
   assign beat_bank        = head_bank_reg;

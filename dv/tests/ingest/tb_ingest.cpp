@@ -12,6 +12,7 @@
 
 #include "../prim_common/prim_tb.h"
 #include "Vhmd_ingest.h"
+#include "Vhmd_ingest___024root.h"
 
 #ifndef TB_NUM_ANT
 #define TB_NUM_ANT 64
@@ -32,6 +33,7 @@ constexpr int kDownlink = 1;
 constexpr int kSymbols = 14;
 constexpr int kGateLimit = 780;
 constexpr int kBufferBeats = 1344;
+constexpr size_t kInputBeats = 2;
 
 enum Status { kOk = 0, kAbort = 1, kTag = 2, kIndex = 3, kShort = 4, kLong = 5 };
 
@@ -196,6 +198,7 @@ struct Cycle {
   bool offered[kPorts];
   bool transfer[kPorts];
   Beat beat[kPorts];
+  bool take[kPorts];
   bool kill[kNumCtx];
   int ctx_job[kNumCtx];
   bool head_valid[kPorts];
@@ -378,7 +381,11 @@ class Bench {
       bench_.tick(*top_);
     }
     top_->rst_n = 1;
-    for (int port = 0; port < kPorts; ++port) window_[port] = Window();
+    for (int port = 0; port < kPorts; ++port) {
+      window_[port] = Window();
+      held_[port].clear();
+      head_[port] = -1;
+    }
     gate_ok_before_ = false;
     first_after_reset_ = true;
     ce_seq_ = 0;
@@ -397,6 +404,11 @@ class Bench {
   bool admit_enable = true;
 
   Driver& driver(int port) { return driver_[port]; }
+
+  // Run a fixed number of cycles, drained or not
+  void run_cycles(uint64_t cycles) {
+    for (uint64_t cycle = 0; cycle < cycles; ++cycle) step();
+  }
   int oldest_running() const {
     for (int id : admit_order_) {
       const Job& job = jobs_[id];
@@ -413,6 +425,8 @@ class Bench {
   }
   uint64_t cycle() const { return bench_.cycle(); }
   uint64_t transfers(int port) const { return transfers_[port]; }
+  uint64_t accepted(int port) const { return accepted_[port]; }
+  size_t held(int port) const { return held_[port].size(); }
   uint64_t samples_out() const { return samples_out_; }
   uint64_t ce_out() const { return ce_out_; }
   bool tready(int port) const {
@@ -586,6 +600,13 @@ class Bench {
       bench_.check(!top_->ce_group_done && !top_->m_ce_valid && !top_->m_samp_valid,
                    "group report or beat in the first cycle after reset");
       first_after_reset_ = false;
+    } else {
+      // TREADY is high exactly while the input buffer has room
+      for (int port = 0; port < kPorts; ++port) {
+        bench_.check(tready(port) == (held_[port].size() < kInputBeats),
+                     "%s: TREADY %d with %zu beats in the input buffer", kPortName[port],
+                     tready(port), held_[port].size());
+      }
     }
 
     // Sample the cycle
@@ -597,6 +618,12 @@ class Bench {
       c.win_close[port] = win_close_next_[port];
       win_close_next_[port] = false;
     }
+    // When a port accepts the beat at its front is the one choice the rules
+    // leave to the block (the CE limits and the sample buffer hold it), so
+    // the bench reads it. Every other outcome comes from the rules.
+    c.take[kCe] = top_->rootp->hmd_ingest__DOT__u_ce_port__DOT__take;
+    c.take[kRx] = top_->rootp->hmd_ingest__DOT__u_rx_port__DOT__take;
+    c.take[kSym] = top_->rootp->hmd_ingest__DOT__u_sym_port__DOT__take;
     for (int ctx = 0; ctx < kNumCtx; ++ctx) {
       c.ctx_job[ctx] = ctx_job_[ctx];
       c.kill[ctx] = (top_->kill >> ctx) & 1;
@@ -650,11 +677,14 @@ class Bench {
     check_group_done();
     update_sequencer(c);
 
+    // Beats taken in this cycle are judged from the next one
     for (int port = 0; port < kPorts; ++port) {
       if (c.transfer[port]) {
+        held_[port].push_back(c.beat[port]);
         driver_[port].offering = false;
         ++transfers_[port];
       }
+      if (held_[port].size() == kInputBeats) count(std::string(kPortName[port]) + " buffer full");
     }
     if (c.samp_fire) ++samples_out_;
     if (c.transfer[kSym] && c.offered[kSym]) count("SYM beat transferred");
@@ -737,98 +767,120 @@ class Bench {
     }
   }
 
+  // Judge the beat at the front of the input buffer, by the port rules
   void model_port(int port, const Cycle& c) {
     Window& win = window_[port];
     const Reports& r = reports_;
     const uint64_t now = bench_.cycle() - 1;
-    const int head = model_head(port, now + 1);
+    const std::string name = kPortName[port];
+    const int head = head_[port];
+    const bool head_killed = head >= 0 && c.kill[jobs_[head].ctx];
     const bool close = c.win_close[port];
+    std::deque<Beat>& held = held_[port];
     bool expect_err = false;
     int err_status = 0;
     bool expect_done = false;
-
-    // A beat with a live tag closes the window, taken or not
+    bool head_ends = false;
     bool live_close = false;
-    if (c.offered[port] && win.open) {
-      const int tag = tuser_tag(c.beat[port].tuser);
-      if (tag != win.tag && live(port, tag, c)) live_close = true;
+    bool dropped = false;
+    bool leaves = false;
+    bool taken = false;
+
+    // With no head, the port loads the job the sequencer offers, from the
+    // next cycle, unless it has ended or is killed in this cycle
+    int load = -1;
+    if (head < 0 && c.head_valid[port]) {
+      const int id = c.ctx_job[c.head_ctx[port]];
+      if (id >= 0 && !jobs_[id].port[port].ended && !jobs_[id].port_done[port] &&
+          !c.kill[c.head_ctx[port]]) {
+        load = id;
+      }
     }
 
-    bool dropped = false;
-    if (c.transfer[port]) {
-      const Beat& b = c.beat[port];
+    if (!held.empty()) {
+      const Beat& b = held.front();
       const int tag = tuser_tag(b.tuser);
       if (win.open && (tag == win.tag || !live(port, tag, c))) {
+        // Rule 1, dropped by the window
         dropped = true;
-        count(std::string(kPortName[port]) + " dropped");
+        leaves = true;
+        count(name + " dropped");
         const int stray_head = model_head(port, now);
         const bool waiting = stray_head >= 0 && !jobs_[stray_head].port[port].started;
-        bench_.check(r.stray[port], "%s: dropped beat not reported as stray", kPortName[port]);
+        bench_.check(r.stray[port], "%s: dropped beat not reported as stray", name.c_str());
         bench_.check(r.stray_valid[port] == waiting, "%s: stray charged %d, expected %d",
-                     kPortName[port], r.stray_valid[port], waiting);
-        if (waiting) count(std::string(kPortName[port]) + " stray of head");
-        if (!waiting && stray_head < 0) count(std::string(kPortName[port]) + " dropped, no head");
+                     name.c_str(), r.stray_valid[port], waiting);
+        if (waiting) count(name + " stray of head");
+        if (!waiting && stray_head < 0) count(name + " dropped, no head");
         if (waiting && r.stray_valid[port]) {
           bench_.check(r.stray_ctx[port] == jobs_[stray_head].ctx, "%s: stray charged to ctx %d",
-                       kPortName[port], r.stray_ctx[port]);
+                       name.c_str(), r.stray_ctx[port]);
         }
-      } else if (head < 0) {
-        bench_.check(false, "%s: beat tag %d taken with no head", kPortName[port], tag);
       } else {
-        Job& job = jobs_[head];
-        PortProgress& p = job.port[port];
-        const Position pos = position(job.spec, port, p.beat);
-        bench_.check(!c.kill[job.ctx], "%s: beat taken for a killed head", kPortName[port]);
-        bench_.check(tag == job.spec.tag, "%s: beat tag %d taken by head tag %d",
-                     kPortName[port], tag, job.spec.tag);
-        const bool index_bad = tuser_group(b.tuser) != p.group ||
-                               (port != kCe && tuser_symbol(b.tuser) != pos.symbol);
-        if (index_bad || (b.tlast != pos.group_last)) {
-          err_status = index_bad ? kIndex : b.tlast ? kShort : kLong;
-          count(std::string(kPortName[port]) + " " + kStatusName[err_status]);
-          expect_err = true;
-          expect_done = true;
-          end_job(head, port, err_status);
+        // A live beat closes the window and is judged by the rules below
+        live_close = win.open;
+        if (head < 0 || head_killed) {
+          // Rule 2, and a beat whose head is killed in this cycle also waits
+          count(name + (head < 0 ? " beat waits for a head" : " beat waits for a killed head"));
         } else {
-          accept(head, port, b, pos, c);
-          if (p.finished) expect_done = true;
+          Job& job = jobs_[head];
+          PortProgress& p = job.port[port];
+          if (tag != job.spec.tag) {
+            // Rule 3, the beat stays to be judged again
+            count(name + " TAG" + (p.started ? " after first beat" : " before first beat"));
+            err_status = kTag;
+            expect_err = true;
+            expect_done = true;
+            head_ends = true;
+            end_job(head, port, kTag);
+          } else {
+            const Position pos = position(job.spec, port, p.beat);
+            const bool index_bad = tuser_group(b.tuser) != p.group ||
+                                   (port != kCe && tuser_symbol(b.tuser) != pos.symbol);
+            if (index_bad || (b.tlast != pos.group_last)) {
+              // Rules 4 and 5, dropped
+              err_status = index_bad ? kIndex : b.tlast ? kShort : kLong;
+              count(name + " " + kStatusName[err_status]);
+              expect_err = true;
+              expect_done = true;
+              head_ends = true;
+              leaves = true;
+              end_job(head, port, err_status);
+            } else if (c.take[port]) {
+              // Rule 6
+              taken = true;
+              leaves = true;
+              accept(head, port, b, pos, c);
+              if (p.finished) {
+                expect_done = true;
+                head_ends = true;
+              }
+            } else {
+              count(name + " accept held");
+            }
+          }
         }
       }
     }
+    bench_.check(!c.take[port] || taken, "%s: beat accepted against the rules", name.c_str());
     if (!dropped) {
-      bench_.check(!r.stray[port], "%s: stray reported without a dropped beat", kPortName[port]);
+      bench_.check(!r.stray[port], "%s: stray reported without a dropped beat", name.c_str());
     }
 
-    // A TAG error is judged without a transfer
-    if (r.err[port] && r.err_status[port] == kTag) {
-      const Beat& b = c.beat[port];
-      const int tag = tuser_tag(b.tuser);
-      bool valid = c.offered[port] && !c.transfer[port] && head >= 0 &&
-                   jobs_[head].ctx == r.err_ctx[port] && tag != jobs_[head].spec.tag &&
-                   !c.kill[jobs_[head].ctx];
-      if (valid && win.open) valid = tag != win.tag && live(port, tag, c);
-      bench_.check(valid, "%s: TAG error on ctx %d not justified (beat tag %d)", kPortName[port],
-                   r.err_ctx[port], tag);
-      if (valid) {
-        count(std::string(kPortName[port]) + " TAG" +
-              (jobs_[head].port[port].started ? " after first beat" : " before first beat"));
-        end_job(head, port, kTag);
-        expect_done = true;
-      }
-    } else if (expect_err) {
+    if (expect_err) {
       bench_.check(r.err[port] && r.err_status[port] == err_status &&
                        r.err_ctx[port] == jobs_[head].ctx,
-                   "%s: expected %s on ctx %d, got valid %d status %d ctx %d", kPortName[port],
+                   "%s: expected %s on ctx %d, got valid %d status %d ctx %d", name.c_str(),
                    kStatusName[err_status], jobs_[head].ctx, r.err[port], r.err_status[port],
                    r.err_ctx[port]);
     } else {
-      bench_.check(!r.err[port], "%s: unexpected error %d on ctx %d", kPortName[port],
+      bench_.check(!r.err[port], "%s: unexpected error %d on ctx %d", name.c_str(),
                    r.err_status[port], r.err_ctx[port]);
     }
 
     if (expect_done) {
       bench_.check(r.job_done[port] && r.job_done_ctx[port] == jobs_[head].ctx,
-                   "%s: job end of ctx %d not reported", kPortName[port], jobs_[head].ctx);
+                   "%s: job end of ctx %d not reported", name.c_str(), jobs_[head].ctx);
     }
 
     // Kills end jobs at once
@@ -836,10 +888,10 @@ class Bench {
       if (!c.kill[ctx] || c.ctx_job[ctx] < 0) continue;
       Job& job = jobs_[c.ctx_job[ctx]];
       if (job.uses(port) && !job.port[port].ended) {
-        count(std::string(kPortName[port]) +
-              (job.id == head ? " kill of head" : " kill behind head"));
+        count(name + (job.id == head ? " kill of head" : " kill behind head"));
         end_job(job.id, port, kAbort);
       }
+      if (job.id == head) head_ends = true;
     }
 
     // Job-done reports
@@ -850,12 +902,12 @@ class Bench {
       const int ctx = r.job_done_ctx[port];
       const int id = c.ctx_job[ctx];
       bench_.check(c.head_valid[port] && c.head_ctx[port] == ctx,
-                   "%s: job done for ctx %d, which is not the head", kPortName[port], ctx);
-      bench_.check(id >= 0, "%s: job done for free ctx %d", kPortName[port], ctx);
+                   "%s: job done for ctx %d, which is not the head", name.c_str(), ctx);
+      bench_.check(id >= 0, "%s: job done for free ctx %d", name.c_str(), ctx);
       if (id >= 0) {
         Job& job = jobs_[id];
         bench_.check(job.port[port].ended, "%s: job done for ctx %d before it ended",
-                     kPortName[port], ctx);
+                     name.c_str(), ctx);
         ++job.port[port].done_reports;
         job.port_done[port] = true;
         if (!job.port[port].finished) window_job = id;
@@ -864,17 +916,25 @@ class Bench {
     if (window_job >= 0) {
       win.open = true;
       win.tag = jobs_[window_job].spec.tag;
-      count(std::string(kPortName[port]) + " window opened");
+      count(name + " window opened");
     } else if (live_close && win.open) {
       win.open = false;
-      count(std::string(kPortName[port]) + " window closed by live beat");
+      count(name + " window closed by live beat");
     } else if (close && win.open) {
       win.open = false;
-      count(std::string(kPortName[port]) + " window closed by register");
+      count(name + " window closed by register");
     }
     bench_.check(r.win_open[port] == win.open && (!win.open || r.win_tag[port] == win.tag),
-                 "%s: window %d tag %d, expected %d tag %d", kPortName[port], r.win_open[port],
+                 "%s: window %d tag %d, expected %d tag %d", name.c_str(), r.win_open[port],
                  r.win_tag[port], win.open, win.tag);
+
+    // Move the head and the buffer on
+    if (head >= 0 && head_ends) {
+      head_[port] = -1;
+    } else if (load >= 0) {
+      head_[port] = load;
+    }
+    if (leaves) held.pop_front();
   }
 
   void accept(int id, int port, const Beat& b, const Position& pos, const Cycle& c) {
@@ -920,6 +980,7 @@ class Bench {
       job.samples.push_back(s);
     }
     p.started = true;
+    ++accepted_[port];
     if (pos.group_last) {
       p.beat = 0;
       ++p.group;
@@ -1036,13 +1097,13 @@ class Bench {
 
   // Beats accepted on the writing ports and not yet out of the buffer
   bool used_full() const {
-    uint64_t held = 0;
+    uint64_t stored = 0;
     for (const Job& job : jobs_) {
       if (job.admitted && !job.freed && !job.samples_skipped) {
-        held += job.samples.size() - job.samples_taken;
+        stored += job.samples.size() - job.samples_taken;
       }
     }
-    return held + 4 >= kBufferBeats;
+    return stored + 4 >= kBufferBeats;
   }
 
   int current_sample_job() const {
@@ -1160,7 +1221,9 @@ class Bench {
   bool drained() const {
     if (!push_list_.empty() || !queue_.empty()) return false;
     for (int port = 0; port < kPorts; ++port) {
-      if (driver_[port].offering || !driver_[port].script.empty()) return false;
+      if (driver_[port].offering || !driver_[port].script.empty() || !held_[port].empty()) {
+        return false;
+      }
     }
     for (const Job& job : jobs_) {
       if (job.pushed && !job.freed) return false;
@@ -1253,6 +1316,9 @@ class Bench {
   bool first_after_reset_ = false;
   int next_tag_ = 1;
   uint64_t transfers_[kPorts] = {0, 0, 0};
+  uint64_t accepted_[kPorts] = {0, 0, 0};
+  std::deque<Beat> held_[kPorts];
+  int head_[kPorts] = {-1, -1, -1};
   uint64_t samples_out_ = 0;
   uint64_t ce_out_ = 0;
   std::map<std::string, uint64_t> coverage_;
@@ -1409,7 +1475,8 @@ void phase_review_downlink_after(Bench& tb) {
   const uint64_t start = tb.transfers(kRx);
   tb.run("review downlink after", 200000, [&]() {
     // With the window open and no uplink head left, the rest of the job goes
-    // at once
+    // at once. The beat that found the error stays in the buffer for one
+    // more cycle, so TREADY may be low in the first cycle of the window.
     if (tb.window_open(kRx) && tb.driver(kRx).offering) {
       if (tb.tready(kRx)) {
         ++dropped;
@@ -1418,7 +1485,7 @@ void phase_review_downlink_after(Bench& tb) {
       }
     }
   });
-  tb.base().check(held == 0 && dropped > 0, "RX window held %llu beats, took %llu",
+  tb.base().check(held <= 1 && dropped > 0, "RX window held %llu beats, took %llu",
                   static_cast<unsigned long long>(held), static_cast<unsigned long long>(dropped));
   tb.base().check(tb.transfers(kRx) - start == rx.size(), "RX took %llu of %zu beats",
                   static_cast<unsigned long long>(tb.transfers(kRx) - start), rx.size());
@@ -1513,8 +1580,9 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
   tb.hold_context_job = uplink;
   const uint64_t ce_uplink = static_cast<uint64_t>(beats_per_group(tb.job(uplink).spec, kCe)) *
                              tb.job(uplink).spec.groups;
-  const uint64_t ce_start = tb.transfers(kCe);
-  const uint64_t sym_start = tb.transfers(kSym);
+  const uint64_t ce_start = tb.accepted(kCe);
+  const uint64_t sym_start = tb.accepted(kSym);
+  const uint64_t sym_taken_start = tb.transfers(kSym);
   const uint64_t rx_start = tb.transfers(kRx);
   const char* name = error_carries_downlink_tag ? "review SYM waits, downlink tag on RX"
                                                 : "review SYM waits, junk tag on RX";
@@ -1522,17 +1590,17 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
     const bool rx_idle = tb.driver(kRx).script.empty() && !tb.driver(kRx).offering;
     if (stage == 0) {
       // The CE port has moved to the downlink job and its symbols wait
-      if (tb.transfers(kCe) - ce_start > ce_uplink) ce_after_uplink = 1;
+      if (tb.accepted(kCe) - ce_start > ce_uplink) ce_after_uplink = 1;
       if (tb.driver(kSym).offering && !tb.tready(kSym)) ++sym_held;
       if (rx_idle && ce_after_uplink && sym_held > 300) {
-        sym_before = tb.transfers(kSym) - sym_start;
+        sym_before = tb.accepted(kSym) - sym_start;
         tb.send(kRx, rest);
         stage = 1;
       }
     } else {
       if (!ended_at && tb.job(uplink).port[kRx].ended) ended_at = tb.cycle();
-      if (!first_sym_at && tb.transfers(kSym) > sym_start) first_sym_at = tb.cycle();
-      if (tb.transfers(kSym) - sym_start == sym_total) tb.hold_context_job = -1;
+      if (!first_sym_at && tb.accepted(kSym) > sym_start) first_sym_at = tb.cycle();
+      if (tb.accepted(kSym) - sym_start == sym_total) tb.hold_context_job = -1;
     }
   });
   tb.hold_context_job = -1;
@@ -1541,11 +1609,13 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
                   "%s: uplink ended on RX at cycle %llu, first SYM beat at %llu", name,
                   static_cast<unsigned long long>(ended_at),
                   static_cast<unsigned long long>(first_sym_at));
-  tb.base().check(sym_before == 0, "%s: %llu SYM beats taken before the uplink job ended", name,
-                  static_cast<unsigned long long>(sym_before));
-  tb.base().check(tb.transfers(kSym) - sym_start == sym_total,
-                  "%s: SYM took %llu beats", name,
-                  static_cast<unsigned long long>(tb.transfers(kSym) - sym_start));
+  tb.base().check(sym_before == 0, "%s: %llu SYM beats accepted before the uplink job ended",
+                  name, static_cast<unsigned long long>(sym_before));
+  tb.base().check(tb.accepted(kSym) - sym_start == sym_total &&
+                      tb.transfers(kSym) - sym_taken_start == sym_total,
+                  "%s: SYM took %llu beats and accepted %llu", name,
+                  static_cast<unsigned long long>(tb.transfers(kSym) - sym_taken_start),
+                  static_cast<unsigned long long>(tb.accepted(kSym) - sym_start));
   tb.base().check(tb.transfers(kRx) - rx_start == rx.size(), "%s: RX took %llu of %zu beats",
                   name, static_cast<unsigned long long>(tb.transfers(kRx) - rx_start), rx.size());
   tb.close_window(kRx);
@@ -1557,7 +1627,7 @@ void phase_gate(Bench& tb) {
   set_rates(tb, 1.0, 1.0);
   const int id = normal_job(tb, shaped(tb, kUplink, 4, 2, 0, 3));
   const uint64_t per_group = static_cast<uint64_t>(beats_per_group(tb.job(id).spec, kCe));
-  const uint64_t start = tb.transfers(kCe);
+  const uint64_t start = tb.accepted(kCe);
   uint64_t blocked = 0;
   uint64_t mid_group_taken = 0;
   uint64_t base = 0;
@@ -1565,13 +1635,16 @@ void phase_gate(Bench& tb) {
   tb.queued_cycles = 700;
   tb.pending_cycles = 81;
   tb.run("CE gate", 200000, [&]() {
-    const uint64_t taken = tb.transfers(kCe) - start;
+    // The first beats wait at the front of the input buffer, which fills
+    const uint64_t taken = tb.accepted(kCe) - start;
     switch (stage) {
       case 0:
         // 781 cycles ahead: the first beat must wait
         if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
         if (blocked > 200) {
-          tb.base().check(taken == 0, "CE beat taken with the gate shut");
+          tb.base().check(taken == 0 && tb.held(kCe) == kInputBeats,
+                          "CE beat accepted with the gate shut (%llu, %zu held)",
+                          static_cast<unsigned long long>(taken), tb.held(kCe));
           tb.pending_cycles = 80;
           stage = 1;
         }
@@ -1788,6 +1861,35 @@ void phase_random(Bench& tb, int jobs) {
               recoveries);
 }
 
+// Beats held in the input buffers when reset comes are discarded
+void phase_reset_held(Bench& tb) {
+  set_rates(tb, 1.0, 1.0);
+  for (int port = 0; port < kPorts; ++port) tb.close_window(port);
+  tb.run_cycles(4);
+
+  // With no job, junk beats fill every buffer and wait for a head
+  for (int port = 0; port < kPorts; ++port) {
+    std::vector<Beat> junk(kInputBeats + 1);
+    for (Beat& b : junk) {
+      b.data = tb.random_data();
+      b.tuser = make_tuser(kJunkTag, 0, 0);
+    }
+    tb.send(port, junk);
+  }
+  tb.run_cycles(20);
+  for (int port = 0; port < kPorts; ++port) {
+    tb.base().check(tb.held(port) == kInputBeats && !tb.tready(port),
+                    "%s: %zu beats held before reset, TREADY %d", kPortName[port], tb.held(port),
+                    tb.tready(port));
+  }
+
+  // After reset, jobs see none of them
+  tb.reset(3);
+  normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+  normal_job(tb, shaped(tb, kDownlink, 1, 1, 0, 1));
+  tb.run("reset with held beats", 100000);
+}
+
 // Full rate on both sides of the buffer and on the CE port
 void phase_throughput(Bench& tb) {
   set_rates(tb, 1.0, 1.0);
@@ -1857,6 +1959,7 @@ int main(int argc, char** argv) {
   phase_aborts(tb, kDownlink);
   phase_wrap(tb);
   phase_mixed(tb);
+  phase_reset_held(tb);
   tb.reset(4);
   phase_random(tb, 60);
 
@@ -1881,6 +1984,13 @@ int main(int argc, char** argv) {
   tb.require("CE beat dropped after kill", 1);
   tb.require("CE group cut short", 1);
   tb.require("RX held by a full buffer", 100);
+  for (const char* port : {"CE", "RX", "SYM"}) {
+    const std::string name(port);
+    for (const char* event : {" beat waits for a head", " beat waits for a killed head",
+                              " accept held", " buffer full"}) {
+      tb.require(name + event, 1);
+    }
+  }
   tb.base().check(tb.samples_out() > 10 * kBufferBeats, "only %llu sample beats out",
                   static_cast<unsigned long long>(tb.samples_out()));
   return tb.finish();

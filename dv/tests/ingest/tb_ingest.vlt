@@ -1,0 +1,5 @@
+`verilator_config
+
+// The bench reads when each port accepts the beat at the front of its input
+// buffer, which the block's ports do not show.
+public_flat_rd -module "hmd_ingest_port" -var "take"
