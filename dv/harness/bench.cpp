@@ -207,6 +207,7 @@ void Bench::step() {
   if (in_reset_) {
     check_reset_outputs();
   } else {
+    check_tready();
     std::vector<OpPtr> writes;
     std::vector<OpPtr> responses;
     std::vector<OpPtr> reads;
@@ -220,9 +221,18 @@ void Bench::step() {
       scoreboard_.add(event);
     }
     for (int port = 0; port < hmd::kInPorts; ++port) {
+      if (!in_pins_[port].tready) continue;
+      Event event;
+      event.cycle = cycle_;
+      event.kind = EventKind::kReady;
+      event.port = port;
+      scoreboard_.add(event);
+    }
+    for (int port = 0; port < hmd::kInPorts; ++port) {
       hmd::Beat beat;
       if (!sources_[port]->sample(in_pins_[port], &beat)) continue;
       serial_.taken(port);
+      taken_since_reset_[port]++;
       if (observer_ != nullptr) observer_->on_input(port, beat, cycle_);
       Event event;
       event.cycle = cycle_;
@@ -259,10 +269,17 @@ void Bench::step() {
       irq_reported_ = irq_;
     }
     for (const std::string& text : violations) error(text);
-    scoreboard_.end_cycle();
+    scoreboard_.end_cycle(cycle_);
+
+    // Two beats that no head can take fill the input buffer
+    const bool current = scoreboard_.queued() == 0;
+    for (int port = 0; port < hmd::kInPorts; ++port) {
+      buffer_full_[port] = current && model().waiting(port) >= 2;
+    }
+    since_reset_++;
     for (const OpPtr& op : responses) scoreboard_.response_arrived(op, cycle_);
   }
-  if (in_reset_) scoreboard_.end_cycle();
+  if (in_reset_) scoreboard_.end_cycle(cycle_);
 
   // Clock edge
   top_->clk = 1;
@@ -270,6 +287,22 @@ void Bench::step() {
   context_->timeInc(1);
   cycle_++;
   check_watchdog();
+}
+
+// TREADY is a register, low in the first cycle after reset and high while the
+// input buffer has room
+void Bench::check_tready() {
+  static const char* const kNames[] = {"CE", "RX", "SYM"};
+  for (int port = 0; port < hmd::kInPorts; ++port) {
+    const bool ready = in_pins_[port].tready;
+    if (since_reset_ == 0 && ready) {
+      error(std::string(kNames[port]) + " TREADY high in the first cycle after reset");
+    } else if (since_reset_ > 0 && taken_since_reset_[port] == 0 && !ready) {
+      error(std::string(kNames[port]) + " TREADY low with an empty input buffer");
+    } else if (buffer_full_[port] && ready) {
+      error(std::string(kNames[port]) + " TREADY high while two beats wait in the input buffer with no head");
+    }
+  }
 }
 
 void Bench::run(uint64_t cycles) {
@@ -306,6 +339,11 @@ void Bench::reset(int cycles) {
   for (int i = 0; i < cycles; ++i) step();
   in_reset_ = false;
   irq_reported_ = false;
+  since_reset_ = 0;
+  for (int port = 0; port < hmd::kInPorts; ++port) {
+    taken_since_reset_[port] = 0;
+    buffer_full_[port] = false;
+  }
   last_output_ = cycle_;
 }
 
@@ -339,9 +377,9 @@ void Bench::error(const std::string& text) {
 int Bench::finish(const std::string& summary) {
   if (scoreboard_.blocked()) error("a push was never read back");
   std::printf("[%s] %s\n", options_.test.c_str(), summary.c_str());
-  std::printf("[%s] %llu cycles, %llu input beats judged, %llu output beats checked, %llu register reads checked\n",
+  std::printf("[%s] %llu cycles, %llu input beats taken, %llu output beats checked, %llu register reads checked\n",
               options_.test.c_str(), (unsigned long long)cycle_,
-              (unsigned long long)(scoreboard_.inputs_accepted() + scoreboard_.inputs_dropped()),
+              (unsigned long long)scoreboard_.inputs_taken(),
               (unsigned long long)scoreboard_.outputs_checked(), (unsigned long long)scoreboard_.reads_checked());
   const int count = errors();
   if (count == 0 && !hung_) {

@@ -110,6 +110,7 @@ class Bench {
   void read_outputs();
   void check_reset_outputs();
   void check_watchdog();
+  void check_tready();
 
   Options options_;
   Rng rng_;
@@ -122,6 +123,9 @@ class Bench {
   bool irq_reported_ = false;
   bool hung_ = false;
   uint64_t last_output_ = 0;
+  uint64_t since_reset_ = 0;                  // cycles since rst_n returned high
+  uint64_t taken_since_reset_[hmd::kInPorts] = {0, 0, 0};
+  bool buffer_full_[hmd::kInPorts] = {false, false, false};
 
   AxilSignals axil_pins_;
   StreamSignals in_pins_[hmd::kInPorts];

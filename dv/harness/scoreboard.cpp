@@ -9,14 +9,15 @@ namespace tb {
 
 Scoreboard::Scoreboard(const hmd::ModelConfig& config) : model_(config) {}
 
-void Scoreboard::end_cycle() {
+void Scoreboard::end_cycle(uint64_t cycle) {
   std::stable_sort(cycle_events_.begin(), cycle_events_.end(), [](const Event& a, const Event& b) {
     if (a.kind != b.kind) return int(a.kind) < int(b.kind);
-    return a.kind == EventKind::kInput && a.port < b.port;
+    return (a.kind == EventKind::kInput || a.kind == EventKind::kReady) && a.port < b.port;
   });
   queue_.insert(queue_.end(), cycle_events_.begin(), cycle_events_.end());
   cycle_events_.clear();
   flush();
+  if (queue_.empty()) model_.refresh(cycle);
 }
 
 bool Scoreboard::blocked() const {
@@ -61,13 +62,12 @@ void Scoreboard::process(const Event& event) {
       check_bresp(event.op, event.cycle);
       break;
     }
+    case EventKind::kReady:
+      model_.ready(event.cycle, event.port);
+      break;
     case EventKind::kInput: {
-      hmd::InResult result = model_.input(event.cycle, event.port, event.beat);
-      if (result.fate == hmd::InFate::kAccepted) {
-        inputs_accepted_++;
-      } else {
-        inputs_dropped_++;
-      }
+      model_.input(event.cycle, event.port, event.beat);
+      inputs_taken_++;
       break;
     }
     case EventKind::kOutput:

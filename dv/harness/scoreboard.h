@@ -17,11 +17,12 @@ namespace tb {
 enum class EventKind {
   kReset = 0,
   kWrite = 1,
-  kInput = 2,
-  kOutput = 3,
-  kRead = 4,
-  kIrq = 5,
-  kSettle = 6,
+  kReady = 2,
+  kInput = 3,
+  kOutput = 4,
+  kRead = 5,
+  kIrq = 6,
+  kSettle = 7,
 };
 
 struct Event {
@@ -41,7 +42,7 @@ class Scoreboard {
   explicit Scoreboard(const hmd::ModelConfig& config);
 
   void add(const Event& event) { cycle_events_.push_back(event); }
-  void end_cycle();
+  void end_cycle(uint64_t cycle);
   void resolve_push(const OpPtr& op, int reason);
   void drop_unresolved();
   void response_arrived(const OpPtr& op, uint64_t cycle) { check_bresp(op, cycle); }
@@ -56,8 +57,7 @@ class Scoreboard {
   void harness_error(uint64_t cycle, const std::string& text);
   int errors() const { return model_errors() + harness_errors_; }
 
-  uint64_t inputs_accepted() const { return inputs_accepted_; }
-  uint64_t inputs_dropped() const { return inputs_dropped_; }
+  uint64_t inputs_taken() const { return inputs_taken_; }
   uint64_t outputs_checked() const { return outputs_checked_; }
   uint64_t reads_checked() const { return reads_checked_; }
 
@@ -72,8 +72,7 @@ class Scoreboard {
   std::deque<Event> queue_;
   int reported_ = 0;
   int harness_errors_ = 0;
-  uint64_t inputs_accepted_ = 0;
-  uint64_t inputs_dropped_ = 0;
+  uint64_t inputs_taken_ = 0;
   uint64_t outputs_checked_ = 0;
   uint64_t reads_checked_ = 0;
 };

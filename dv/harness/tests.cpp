@@ -992,11 +992,13 @@ bool first_cycle_access(Bench& bench, Host& host, const char* when) {
     bench.error(format("%s: AWREADY %d, WREADY %d, ARREADY %d in the first cycle after reset", when,
                        int(pins.awready), int(pins.wready), int(pins.arready)));
   }
-  if (bench.in_pins(kRx).tready) bench.error(std::string(when) + ": RX TREADY high with no job admitted");
+  bench.step();
+  if (!bench.in_pins(kRx).tready) bench.error(std::string(when) + ": RX TREADY low in the second cycle after reset");
   bench.wait_until([&] { return write->done && read->done; }, 1000, "the first register accesses");
   if (read->rdata != hmd::kIdValue) bench.error(format("%s: ID read 0x%08x", when, read->rdata));
 
-  // The waiting beat becomes the first sample of the job pushed now
+  // The beat waits in the input buffer and becomes the first sample of the
+  // job pushed now
   JobRun* job = host.submit(spec);
   if (job == nullptr) {
     bench.error(std::string(when) + ": push after reset refused");

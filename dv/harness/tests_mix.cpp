@@ -725,8 +725,9 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
 bool Sequence::finish() {
   if (!wait_for([&] { return host_.all_done(); }, kSequenceTimeout, "every end-of-job beat")) return false;
 
-  // Beats of an ended job whose window was closed wait with TREADY low until
-  // another job takes the port, which then ends on them
+  // Beats of an ended job whose window was closed wait in the input buffer,
+  // and the rest with TREADY low, until another job takes the port, which
+  // then ends on them
   for (int sweep = 0; sweep < 4 && closed_windows_ && !bench_.sources_empty(); ++sweep) {
     for (int i = 0; i < 3000 && !bench_.sources_empty() && !bench_.stopped(); ++i) step();
     if (bench_.sources_empty() || bench_.stopped()) break;

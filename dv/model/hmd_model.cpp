@@ -144,6 +144,7 @@ struct Job {
     uint64_t end_cycle = 0;
     uint64_t abort_cycle = kNever;
     int end_port = -1;        // port of the error that ended the job
+    uint64_t end_shown = kNever;         // the port error's beat has surely been judged by then
     uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
     int maybe_tag_port = -1;
 
@@ -189,6 +190,18 @@ struct Window {
     bool doubtful = false;           // opened while a WIN_CLOSE was in flight
 };
 
+// A beat in a port's input buffer as far as the model knows it
+struct Taken {
+    Beat beat;
+    uint64_t taken = 0;
+    uint64_t earliest = 0;   // first cycle the port may judge it
+    bool judged = false;
+    bool left = false;       // the ports have shown that it left the buffer
+    int job = -1;            // index of the head it was judged against
+    int ended_job = -1;      // index of the job its port error ended
+    InResult result;
+};
+
 struct IrqBit {
     bool value = false;
     uint64_t changed = kNever;
@@ -226,6 +239,8 @@ struct Model::State {
     std::array<uint32_t, 8> staging_power{};
 
     Window window[kInPorts];
+    std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
+    uint64_t judged_at[kInPorts] = {0, 0, 0};
     std::deque<Completion> cmp;
     std::vector<Completion> lost;
 
@@ -254,6 +269,16 @@ struct Model::State {
 
     bool recent(uint64_t cycle) const {
         return recent_at(now, cycle);
+    }
+
+    // The job's end may not have reached its other ports. A port error is
+    // judged when its beat reaches the front of the buffer, which a held
+    // beat ahead of it can delay until the ports show that it has left.
+    bool end_racing(const Job& job) const {
+        if (recent(job.end_cycle)) {
+            return true;
+        }
+        return job.end_port >= 0 && (job.end_shown == kNever || recent(job.end_shown));
     }
 
     // Job lookup
@@ -504,7 +529,7 @@ struct Model::State {
             if (!job.uses[p] || pp.finished) {
                 continue;
             }
-            const bool racing = job.ended && job.end_port != p && recent(job.end_cycle);
+            const bool racing = job.ended && job.end_port != p && end_racing(job);
             if (pp.closed) {
                 // An ended job may hold the port until its end arrives there
                 if (racing && !pp.first && pp.closed_at == job.end_cycle) {
@@ -559,7 +584,34 @@ struct Model::State {
             job.port_errors_min++;
             job.port_errors_max++;
         }
+        loosen_buffered(job, error_port);
         reach_all(cycle);
+    }
+
+    // The end reaches the job's other ports later, so a beat that the model
+    // judged as the job's data may still have waited in the buffer and been
+    // dropped there as a stray beat of the next job on the port
+    void loosen_buffered(const Job& job, int error_port) {
+        for (int p = 0; p < kInPorts; p++) {
+            if (p == error_port || !job.uses[p]) {
+                continue;
+            }
+            uint32_t count = 0;
+            for (const Taken& entry : taken[p]) {
+                count += (entry.judged && !entry.left && entry.job == job.index &&
+                          entry.result.fate == InFate::kAccepted) ? 1 : 0;
+            }
+            if (count == 0) {
+                continue;
+            }
+            for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
+                Job& next = *jobs[i];
+                if (next.uses[p]) {
+                    next.stray_max += count;
+                    break;
+                }
+            }
+        }
     }
 
     // Data path
@@ -824,7 +876,7 @@ struct Model::State {
             if (!pp.closed) {
                 return false;
             }
-            if (!job.admitted || pp.shadow_done || !recent(job.end_cycle) || job.end_port == p) {
+            if (!job.admitted || pp.shadow_done || !end_racing(job) || job.end_port == p) {
                 continue;
             }
             int status = tag == job.d.tag ? judge(job, p, beat) : kStTag;
@@ -1092,7 +1144,7 @@ struct Model::State {
         job->abort_cycle = std::min(job->abort_cycle, cycle);
         if (job->ended) {
             // A port error in the race window may have come second
-            if (recent(job->end_cycle)) {
+            if (end_racing(*job) || !surely_admitted(*job)) {
                 job->allowed |= 1u << kStAbort;
                 job->port_errors_min = 0;
             }
@@ -1106,6 +1158,235 @@ struct Model::State {
             return;
         }
         end_job(*job, kStAbort, cycle, -1);
+    }
+
+    // Input buffer
+    //
+    // A taken beat is judged no earlier than the cycle after it is taken, in
+    // the order taken, and waits at the front of the buffer while the port
+    // has no head for it. The model judges it as soon as the port may, so
+    // that its effects are in place for every later transfer, and treats the
+    // cycle it judges it in as the earliest the port may have.
+    bool must_wait(int p, int tag) const {
+        const Window& win = window[p];
+        if (win.open && (tag == win.tag || !is_live(p, tag))) {
+            return false;
+        }
+        if (!win.open && win.closed_tag >= 0 && recent(win.closed_at) &&
+            (tag == win.closed_tag || !is_live(p, tag))) {
+            return false;
+        }
+        const size_t limit = admit_limit();
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished || pp.closed) {
+                continue;
+            }
+            if (job.admitted) {
+                return false;
+            }
+            if (job.dead) {
+                // A dead job's window drops its own beats and those of no live tag
+                if (tag == job.d.tag || i >= limit || !is_live(p, tag)) {
+                    return i >= limit && tag != job.d.tag;
+                }
+                continue;
+            }
+            return i >= limit;
+        }
+        return true;
+    }
+
+    // Judges one beat at the front of the buffer. Returns false while it
+    // must wait. With force set the ports have shown that it left the
+    // buffer, so it cannot still be waiting.
+    bool judge_entry(int p, Taken& entry, uint64_t cycle, bool force) {
+        const uint64_t saved = now;
+        now = std::max(entry.earliest, cycle);
+        const int tag = int(entry.beat.user & 0xFF);
+        bool done = true;
+        if (must_wait(p, tag)) {
+            // A beat with a live tag closes the window and then waits for a head
+            if (window[p].open) {
+                close_window(p, now, false);
+            }
+            if (force) {
+                fail(std::string(port_name(p)) + " beat tag " + std::to_string(tag) +
+                     " left the input buffer, but no job for the port could be admitted");
+                entry.result.fate = InFate::kIllegal;
+            } else {
+                done = false;
+            }
+        } else {
+            judge_front(p, entry, now);
+        }
+        if (done) {
+            entry.judged = true;
+            judged_at[p] = now;
+        } else {
+            entry.earliest = now;
+        }
+        now = saved;
+        return done;
+    }
+
+    // Judges the waiting beats of every port that the port may have judged
+    // by this cycle, in order
+    void judge_waiting(uint64_t cycle) {
+        for (int p = 0; p < kInPorts; p++) {
+            judge_port(p, cycle);
+        }
+    }
+
+    void judge_port(int p, uint64_t cycle) {
+        for (Taken& entry : taken[p]) {
+            if (entry.judged) {
+                continue;
+            }
+            entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
+            if (entry.earliest > cycle || !judge_entry(p, entry, cycle, false)) {
+                return;
+            }
+        }
+    }
+
+    // Every beat taken on the port except the newest keep beats has left the
+    // buffer by this cycle, as TREADY or a later take shows. An accepted beat
+    // shows its job admitted, and a port error's beat fixes the error's cycle.
+    void show_left(int p, size_t keep, uint64_t cycle) {
+        std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i + keep < buffer.size(); i++) {
+            Taken& entry = buffer[i];
+            if (entry.left) {
+                continue;
+            }
+            if (!entry.judged) {
+                entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
+                judge_entry(p, entry, cycle, true);
+            }
+            entry.left = true;
+            if (entry.result.fate == InFate::kAccepted && entry.job >= 0) {
+                commit_admission(size_t(entry.job), cycle);
+            }
+            if (entry.ended_job >= 0 && size_t(entry.ended_job) >= first_live) {
+                Job& job = *jobs[size_t(entry.ended_job)];
+                job.end_shown = std::min(job.end_shown, cycle);
+            }
+        }
+        while (!buffer.empty() && buffer.front().left) {
+            buffer.pop_front();
+        }
+    }
+
+    static const char* port_name(int p) {
+        return p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM";
+    }
+
+    // The input port rules, from a discard window to acceptance
+    bool judge_front(int p, Taken& entry, uint64_t cycle) {
+        const Beat& beat = entry.beat;
+        InResult& res = entry.result;
+        res = InResult();
+        const int tag = int(beat.user & 0xFF);
+        const std::string where = std::string(port_name(p)) + " beat tag " + std::to_string(tag);
+
+        const bool shadowed = shadow(p, beat);
+        const bool window_ready = window[p].open;
+
+        // Each pass either settles the beat or ends one job, so the loop is bounded
+        for (size_t pass = 0; pass <= jobs.size() + 1; pass++) {
+            Window& win = window[p];
+
+            // Discard window
+            if (win.open) {
+                if (tag == win.tag || !is_live(p, tag)) {
+                    Job* next = port_head(p);
+                    if (next != nullptr && !next->ended && !next->port[p].first) {
+                        res.tag = next->d.tag;
+                    }
+                    if (win.doubtful) {
+                        maybe_tag_end(p, tag, cycle);
+                    }
+                    count_stray(p, !win.doubtful && !shadowed);
+                    res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
+                    return true;
+                }
+                close_window(p, cycle, false);
+            } else if (win.closed_tag >= 0 && entry.taken <= win.closed_at && recent(win.closed_at) &&
+                       pass == 0 && (tag == win.closed_tag || !is_live(p, tag))) {
+                // Taken by the cycle of the WIN_CLOSE write, so judged with the window open
+                Job* next = port_head(p);
+                if (next != nullptr && !next->ended && !next->port[p].first) {
+                    res.tag = next->d.tag;
+                }
+                count_stray(p, !shadowed);
+                res.fate = InFate::kDropped;
+                return true;
+            } else if (win.closed_tag >= 0 && recent(win.closed_at) &&
+                       (tag == win.closed_tag || !is_live(p, tag))) {
+                // WIN_CLOSE may not have reached the port yet. If it has, the
+                // beat ends the head with TAG and is then dropped as a stray beat
+                // of the next job.
+                maybe_tag_end(p, tag, cycle);
+                count_stray(p, false);
+                res.fate = InFate::kDropped;
+                return true;
+            }
+
+            // Head of the port
+            Job* head = port_head(p);
+            if (head == nullptr) {
+                fail(where + " judged with no job for the port");
+                res.fate = InFate::kIllegal;
+                return true;
+            }
+            // A beat of a queued dead job that a window let in waits for the job
+            // to leave the queue, and its window then drops the beat. A later
+            // job's beat closes that window instead and is judged. Dead jobs open
+            // windows at moments the ports do not show, so neither beat proves
+            // anything about admission.
+            const bool dead_waiting = head->dead && !head->admitted;
+            if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= admit_limit())) {
+                count_stray(p, false, true);
+                res.fate = InFate::kDropped;
+                return true;
+            }
+            commit_admission(size_t(head->index), cycle, false);
+            entry.job = head->index;
+            if (head->ended) {
+                reach(p, cycle);
+                continue;
+            }
+
+            // Tag, index and length
+            if (tag != head->d.tag) {
+                entry.ended_job = head->index;
+                end_job(*head, kStTag, cycle, p);
+                res.ended_tag = head->d.tag;
+                res.ended_status = kStTag;
+                continue;
+            }
+            int status = judge(*head, p, beat);
+            if (status != kStOk) {
+                entry.ended_job = head->index;
+                end_job(*head, status, cycle, p);
+                res.fate = InFate::kEnded;
+                res.ended_tag = head->d.tag;
+                res.ended_status = status;
+                return true;
+            }
+
+            int g = head->port[p].group;
+            int index = head->port[p].beat;
+            advance_port(*head, p);
+            take_data(*head, p, g, index, beat);
+            res.fate = InFate::kAccepted;
+            res.tag = head->d.tag;
+            return true;
+        }
+        fail(where + " could not be judged");
+        return true;
     }
 };
 
@@ -1133,6 +1414,7 @@ void Model::reset(uint64_t cycle) {
 int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, int push_reason) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle - 1);
     addr &= 0xFFC;
     if (!s.listed(addr)) {
         return kRespSlverr;
@@ -1237,6 +1519,7 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
 bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     addr &= 0xFFC;
     const size_t errors_before = s.errors.size();
     auto expect = [&](const char* what, uint64_t got, uint64_t lo, uint64_t hi) {
@@ -1457,106 +1740,54 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     State& s = *state_;
     s.now = cycle;
     InResult res;
-    const int tag = int(beat.user & 0xFF);
     if (p < 0 || p >= kInPorts) {
         s.fail("input on unknown port " + std::to_string(p));
         return res;
     }
-    const std::string where = std::string(p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM") +
-                              " beat tag " + std::to_string(tag);
+    s.judge_waiting(cycle);
 
-    const bool shadowed = s.shadow(p, beat);
-    const bool window_ready = s.window[p].open;
+    // TREADY was high, so the buffer held at most one beat
+    s.show_left(p, 1, cycle - 1);
 
-    // Each pass either settles the beat or ends one job, so the loop is bounded
-    for (size_t pass = 0; pass <= s.jobs.size() + 1; pass++) {
-        Window& win = s.window[p];
-
-        // Discard window
-        if (win.open) {
-            if (tag == win.tag || !s.is_live(p, tag)) {
-                Job* next = s.port_head(p);
-                if (next != nullptr && !next->ended && !next->port[p].first) {
-                    res.tag = next->d.tag;
-                }
-                if (win.doubtful) {
-                    s.maybe_tag_end(p, tag, cycle);
-                }
-                s.count_stray(p, !win.doubtful && !shadowed);
-                res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
-                return res;
-            }
-            s.close_window(p, cycle, false);
-        } else if (win.closed_tag >= 0 && s.recent(win.closed_at) &&
-                   (tag == win.closed_tag || !s.is_live(p, tag))) {
-            // WIN_CLOSE may not have reached the port yet. If it has, the
-            // beat ends the head with TAG and is then dropped as a stray beat
-            // of the next job.
-            s.maybe_tag_end(p, tag, cycle);
-            s.count_stray(p, false);
-            res.fate = InFate::kDropped;
-            return res;
-        }
-
-        // Head of the port
-        Job* head = s.port_head(p);
-        if (head == nullptr) {
-            if (s.recent(win.changed)) {
-                res.fate = InFate::kDropped;
-                return res;
-            }
-            s.fail(where + " accepted with no job for the port and no discard window");
-            res.fate = InFate::kIllegal;
-            return res;
-        }
-        // A beat of a queued dead job that a window let in waits for the job
-        // to leave the queue, and its window then drops the beat. A later
-        // job's beat closes that window instead and is judged. Dead jobs open
-        // windows at moments the ports do not show, so neither beat proves
-        // anything about admission.
-        const bool dead_waiting = head->dead && !head->admitted;
-        if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= s.admit_limit())) {
-            s.count_stray(p, false, true);
-            res.fate = InFate::kDropped;
-            return res;
-        }
-        s.commit_admission(size_t(head->index), cycle, !window_ready && !dead_waiting);
-        if (head->ended) {
-            s.reach(p, cycle);
-            continue;
-        }
-
-        // Tag, index and length
-        if (tag != head->d.tag) {
-            s.end_job(*head, kStTag, cycle, p);
-            res.ended_tag = head->d.tag;
-            res.ended_status = kStTag;
-            continue;
-        }
-        int status = s.judge(*head, p, beat);
-        if (status != kStOk) {
-            s.end_job(*head, status, cycle, p);
-            res.fate = InFate::kEnded;
-            res.ended_tag = head->d.tag;
-            res.ended_status = status;
-            return res;
-        }
-
-        int g = head->port[p].group;
-        int index = head->port[p].beat;
-        s.advance_port(*head, p);
-        s.take_data(*head, p, g, index, beat);
-        res.fate = InFate::kAccepted;
-        res.tag = head->d.tag;
-        return res;
+    std::deque<Taken>& buffer = s.taken[p];
+    Taken entry;
+    entry.beat = beat;
+    entry.taken = cycle;
+    entry.earliest = std::max(cycle + 1, s.judged_at[p] + 1);
+    buffer.push_back(entry);
+    s.judge_port(p, cycle + 1);
+    res = buffer.back().judged ? buffer.back().result : InResult();
+    if (!buffer.back().judged) {
+        res.fate = InFate::kWaiting;
     }
-    s.fail(where + " could not be judged");
     return res;
+}
+
+void Model::ready(uint64_t cycle, int port) {
+    State& s = *state_;
+    s.now = cycle;
+    s.judge_waiting(cycle);
+    s.show_left(port, 1, cycle - 1);
+}
+
+void Model::refresh(uint64_t cycle) {
+    State& s = *state_;
+    s.now = cycle;
+    s.judge_waiting(cycle);
+}
+
+int Model::waiting(int port) const {
+    int count = 0;
+    for (const Taken& entry : state_->taken[port]) {
+        count += entry.judged ? 0 : 1;
+    }
+    return count;
 }
 
 bool Model::output(uint64_t cycle, int port, const Beat& beat) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     s.checked++;
     const size_t errors_before = s.errors.size();
     const char* name = port == kOutLlr ? "LLR" : "TX";
@@ -1677,6 +1908,7 @@ bool Model::irq_allowed(uint64_t cycle, bool level) const {
 void Model::settle(uint64_t cycle) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
         Job& job = *s.jobs[i];
         if (job.eoj_seen) {
@@ -1693,6 +1925,7 @@ void Model::settle(uint64_t cycle) {
     }
     s.settled_any = true;
     s.settled_cycle = cycle;
+    s.judge_waiting(cycle);
 }
 
 std::vector<std::string> Model::outstanding() const {
@@ -1743,6 +1976,7 @@ std::vector<ExpectedBeat> Model::expected(int port) const {
 void Model::note_admitted(uint64_t cycle, int tag) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     for (size_t i = s.first_live; i < s.jobs.size(); i++) {
         if (s.jobs[i]->d.tag == tag && !s.jobs[i]->eoj_seen) {
             s.commit_admission(i, cycle);

@@ -20,14 +20,17 @@ namespace hmd {
 // can be told apart from ordering errors.
 //
 // Report the transfers of one cycle in this order: register writes, input
-// beats (CE, then RX, then SYM), output beats, register reads. A PUSH write is
+// beats (CE, then RX, then SYM), output beats, register reads. Report an input
+// beat in the cycle the port takes it into its input buffer. The model judges
+// it from the next cycle on, once the port, as far as the model can tell, may
+// judge it, and holds it while the port can have no head for it. A PUSH write is
 // the exception. Report it once its reason has been read back from PUSH[3:0],
 // with the cycle of the write, and hold back the beats of the pushed job
 // until then.
 //
 // The model cannot see admission, bank release or context release inside the
-// block. It keeps what the ports prove (a job whose beat was accepted has been
-// admitted, a pushed job fitted in the queue) and bounds the rest from the
+// block. It keeps what the ports prove (a job whose beat left the input buffer
+// accepted has been admitted, a pushed job fitted in the queue) and bounds the rest from the
 // admission rules. Where the specification leaves an outcome free, the
 // observed outcome is checked against the allowed set:
 //
@@ -158,6 +161,7 @@ enum class InFate {
     kDropped,    // dropped by a discard window
     kEnded,      // ended the head job with a port error and was dropped
     kIllegal,    // the port could not have accepted it; see last_error()
+    kWaiting,    // held in the input buffer until a job for the port may be admitted
 };
 
 struct InResult {
@@ -224,8 +228,22 @@ public:
     // Register read. Returns true if data and resp are allowed.
     bool read(uint64_t cycle, uint32_t addr, uint32_t data, int resp);
 
-    // Input beat accepted on port (kPortCe, kPortRx or kPortSym)
+    // Input beat taken on port (kPortCe, kPortRx or kPortSym). A beat that
+    // must wait is judged by a later call; its fate is then kWaiting.
     InResult input(uint64_t cycle, int port, const Beat& beat);
+
+    // TREADY of an input port was high in this cycle, so the port's buffer
+    // held at most one beat at the end of the cycle before. Report it before
+    // the beat the port takes in the same cycle.
+    void ready(uint64_t cycle, int port);
+
+    // Beats taken on a port that the model has not judged yet. Each of them
+    // is surely still in the port's input buffer.
+    int waiting(int port) const;
+
+    // Judges the beats that the ports may have judged by this cycle. Call it
+    // once a cycle when no transfer is pending, so that waiting() is current.
+    void refresh(uint64_t cycle);
 
     // Output beat accepted on port (kOutLlr or kOutTx). Returns true if the
     // beat is the next one allowed.

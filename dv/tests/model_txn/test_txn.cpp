@@ -806,12 +806,34 @@ void test_port_errors(std::mt19937_64& rng) {
     host.eoj(24, hmd::kStAbort);
     check(host.flagged(), "ABORT status for an INDEX job flagged");
 
-    // No job for the port
+    // No job for the port: two beats wait in the input buffer, a third cannot be taken
     Host idle;
     Job f = base_job(30);
     JobData df = make_data(f, rng);
     r = idle.send(hmd::kPortRx, df.rx[0][0]);
-    check(r.fate == InFate::kIllegal && idle.flagged(), "beat accepted with no job flagged");
+    hmd::InResult second = idle.send(hmd::kPortRx, df.rx[0][1]);
+    check(r.fate == InFate::kWaiting && second.fate == InFate::kWaiting && idle.model.waiting(hmd::kPortRx) == 2 &&
+              idle.clean(),
+          "two beats with no job for the port wait in the input buffer");
+    idle.send(hmd::kPortRx, df.rx[0][2]);
+    check(idle.flagged(), "third beat taken while the first still waits flagged");
+
+    // A waiting beat is judged once its job is pushed
+    Host early;
+    early.write(hmd::kRegCtrl, 1);
+    Job g = base_job(31);
+    JobData dg = make_data(g, rng);
+    r = early.send(hmd::kPortCe, dg.ce[0][0]);
+    early.push(g, hmd::kRsnNone);
+    early.read(hmd::kRegCtrl, 1);
+    check(r.fate == InFate::kWaiting && early.model.waiting(hmd::kPortCe) == 0 && early.clean(),
+          "beat taken before its job's push waits and is judged after it");
+    early.send_all(hmd::kPortCe, std::vector<Beat>(dg.ce[0].begin() + 1, dg.ce[0].end()));
+    early.send_all(hmd::kPortRx, dg.rx[0]);
+    early.drain();
+    check(early.model.outstanding().empty() && early.model.completions().size() == 1 &&
+              early.model.completions()[0].status == hmd::kStOk && early.clean(),
+          "job whose first beat waited completes");
 }
 
 void test_aborts(std::mt19937_64& rng) {
@@ -993,6 +1015,43 @@ void test_window_order(std::mt19937_64& rng) {
           "job ahead completes, dead job ends with ABORT");
 }
 
+// Beats waiting in the input buffer
+void test_input_buffer(std::mt19937_64& rng) {
+    std::printf("input buffer\n");
+    Host host;
+    host.write(hmd::kRegCtrl, 1);
+
+    // End a job with a foreign tag so that its windows open
+    Job a = base_job(90);
+    JobData da = make_data(a, rng);
+    host.push(a, hmd::kRsnNone);
+    Beat foreign = da.ce[0][0];
+    foreign.user = (foreign.user & ~0xFFu) | 99;
+    host.send(hmd::kPortCe, foreign);
+    check(host.eoj(90, hmd::kStTag) && host.clean(), "foreign beat ends the job with TAG");
+
+    // Keep the next job queued; its first beat closes the CE window and waits
+    host.write(hmd::kRegCtrl, 0);
+    Job b = base_job(91);
+    JobData db = make_data(b, rng);
+    host.push(b, hmd::kRsnNone);
+    hmd::InResult r = host.send(hmd::kPortCe, db.ce[0][0]);
+    host.quiet();
+    check(r.fate == InFate::kWaiting && host.read(hmd::kRegWinStatus, (90u << 8) | (1u << 25)) && host.clean(),
+          "beat with a live tag closes the CE window while it waits with no head");
+    host.read(hmd::kRegWinStatus, 90u | (90u << 8) | (3u << 24));
+    check(host.flagged(), "CE window still open after the waiting beat flagged");
+
+    // The waiting beat becomes the job's first once ENABLE admits it
+    host.write(hmd::kRegCtrl, 1);
+    host.send_all(hmd::kPortCe, std::vector<Beat>(db.ce[0].begin() + 1, db.ce[0].end()));
+    host.send_all(hmd::kPortRx, db.rx[0]);
+    host.drain();
+    check(host.model.outstanding().empty() && host.model.completions().size() == 2 &&
+              host.model.completions()[1].status == hmd::kStOk && host.clean(),
+          "job whose first beat closed the window completes");
+}
+
 // Beats of a job that no free context or bank lets in
 void test_admission_limits(std::mt19937_64& rng) {
     std::printf("admission limits\n");
@@ -1003,7 +1062,9 @@ void test_admission_limits(std::mt19937_64& rng) {
         host.write(hmd::kRegCtrl, 1);
         std::vector<JobData> data;
         for (int i = 0; i < 5; i++) {
-            data.push_back(make_data(base_job(60 + i), rng));
+            Job job = base_job(60 + i);
+            job.layers = i == 4 ? 4 : job.layers;
+            data.push_back(make_data(job, rng));
             host.push(data.back().job, hmd::kRsnNone);
         }
         for (int i = 0; i < 4; i++) {
@@ -1016,8 +1077,11 @@ void test_admission_limits(std::mt19937_64& rng) {
             host.send_job(data[4]);
             check(host.clean(), "fifth job's beats accepted once end-of-job beats have left");
         } else {
-            host.send(hmd::kPortCe, data[4].ce[0][0]);
-            check(host.flagged(), "fifth job's beat with every context held flagged");
+            host.send_all(hmd::kPortCe, data[4].ce[0], 2);
+            check(host.model.waiting(hmd::kPortCe) == 2 && host.clean(),
+                  "fifth job's beats wait in the input buffer while every context is held");
+            host.send(hmd::kPortCe, data[4].ce[0][2]);
+            check(host.flagged(), "port taking a third beat of the fifth job with every context held flagged");
         }
     }
 
@@ -1027,7 +1091,9 @@ void test_admission_limits(std::mt19937_64& rng) {
         host.write(hmd::kRegCtrl, 1);
         std::vector<JobData> data;
         for (int i = 0; i < 3; i++) {
-            data.push_back(make_data(base_job(70 + i), rng));
+            Job job = base_job(70 + i);
+            job.layers = i == 2 ? 4 : job.layers;
+            data.push_back(make_data(job, rng));
             host.push(data.back().job, hmd::kRsnNone);
         }
         host.send_all(hmd::kPortCe, data[0].ce[0]);
@@ -1038,8 +1104,11 @@ void test_admission_limits(std::mt19937_64& rng) {
             host.send_all(hmd::kPortCe, data[2].ce[0]);
             check(host.clean(), "third job's estimates accepted once the first job's samples are in");
         } else {
-            host.send(hmd::kPortCe, data[2].ce[0][0]);
-            check(host.flagged(), "third job's estimate with both banks held flagged");
+            host.send_all(hmd::kPortCe, data[2].ce[0], 2);
+            check(host.model.waiting(hmd::kPortCe) == 2 && host.clean(),
+                  "third job's estimates wait in the input buffer while both banks are held");
+            host.send(hmd::kPortCe, data[2].ce[0][2]);
+            check(host.flagged(), "port taking a third estimate of the third job with both banks held flagged");
         }
     }
 }
@@ -1159,19 +1228,22 @@ void test_statistics(std::mt19937_64& rng) {
     Host host;
     host.write(hmd::kRegCtrl, 1);
 
-    // Admission lies after the push and by the first beat taken outside a window
+    // Admission lies after the push and before the port takes the second beat
+    // after the job's first beat
     Job a = base_job(80);
+    a.layers = 4;
     JobData da = make_data(a, rng);
     host.push(a, hmd::kRsnNone);
     const uint64_t pushed = host.cycle;
     host.tick(5);
-    const uint64_t first = host.cycle + 1;
+    // The CE port takes the job's third beat two cycles after its first
+    const uint64_t first = host.cycle + 2;
     host.send_job(da);
     host.drain();
     const uint64_t ended = host.model.completions().front().written;
     check(host.read(hmd::kRegCmpCycles, uint32_t(ended - first)) &&
               host.read(hmd::kRegCmpCycles, uint32_t(ended - pushed - 1)) && host.clean(),
-          "cycles from the first beat and from the cycle after the push allowed");
+          "cycles from the first beat's judgment and from the cycle after the push allowed");
     host.read(hmd::kRegCmpCycles, uint32_t(ended - first - 1));
     check(host.flagged(), "admission after the first beat flagged");
     host.read(hmd::kRegCmpCycles, uint32_t(ended - pushed));
@@ -1182,6 +1254,7 @@ void test_statistics(std::mt19937_64& rng) {
     Job x = base_job(81);
     Job y = base_job(82);
     Job z = base_job(83);
+    z.layers = 4;
     JobData dx = make_data(x, rng);
     JobData dy = make_data(y, rng);
     JobData dz = make_data(z, rng);
@@ -1622,14 +1695,20 @@ void test_downlink_ports(std::mt19937_64& rng) {
     idle.push(d, hmd::kRsnNone);
     Beat on_rx = dd.sym[0][0];
     r = idle.send(hmd::kPortRx, on_rx);
-    check(r.fate == InFate::kIllegal && idle.flagged(), "RX beat accepted with only a downlink job flagged");
+    idle.send(hmd::kPortRx, dd.sym[0][1]);
+    check(r.fate == InFate::kWaiting && idle.clean(), "RX beats with only a downlink job wait");
+    idle.send(hmd::kPortRx, dd.sym[0][2]);
+    check(idle.flagged(), "RX port taking a third beat with only a downlink job flagged");
     Job e = base_job(224);
     JobData de = make_data(e, rng);
     Host idle_up;
     idle_up.write(hmd::kRegCtrl, 1);
     idle_up.push(e, hmd::kRsnNone);
     r = idle_up.send(hmd::kPortSym, de.rx[0][0]);
-    check(r.fate == InFate::kIllegal && idle_up.flagged(), "SYM beat accepted with only an uplink job flagged");
+    idle_up.send(hmd::kPortSym, de.rx[0][1]);
+    check(r.fate == InFate::kWaiting && idle_up.clean(), "SYM beats with only an uplink job wait");
+    idle_up.send(hmd::kPortSym, de.rx[0][2]);
+    check(idle_up.flagged(), "SYM port taking a third beat with only an uplink job flagged");
 
     // Uplink and downlink jobs interleaved in one queue
     Job up1 = base_job(230);
@@ -1922,6 +2001,7 @@ int main(int argc, char** argv) {
     test_window_order(rng);
     test_dead_job_and_reset(rng);
     test_admission_limits(rng);
+    test_input_buffer(rng);
     test_completion_fifo(rng);
     test_statistics(rng);
     test_random_mix(rng);
