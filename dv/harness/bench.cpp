@@ -20,6 +20,7 @@ hmd::ModelConfig model_config(const Options& options) {
   config.num_ant = kNumAnt;
   config.num_layers = kNumLayers;
   config.race_cycles = options.race_cycles;
+  config.trace = options.verbose;
   return config;
 }
 

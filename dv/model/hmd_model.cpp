@@ -133,6 +133,7 @@ struct Job {
     int out_port = kOutLlr;
 
     bool admitted = false;
+    bool provisional = false;   // taken as admitted to judge a beat that may still wait for it
     uint64_t admit_latest = kNever;
     bool dead = false;
     bool bank_released = false;
@@ -239,6 +240,7 @@ struct Model::State {
     std::array<uint32_t, 8> staging_power{};
 
     Window window[kInPorts];
+    int maybe_window[kInPorts] = {-1, -1, -1};   // tag of a window that may be open unseen
     std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
     uint64_t judged_at[kInPorts] = {0, 0, 0};
     std::deque<Completion> cmp;
@@ -333,7 +335,17 @@ struct Model::State {
         return i;
     }
 
+    // Jobs before it are admitted as far as the ports or the bounds show
     size_t committed_limit() const {
+        size_t i = first_live;
+        while (i < jobs.size() && jobs[i]->admitted && !jobs[i]->provisional) {
+            i++;
+        }
+        return i;
+    }
+
+    // Jobs before it are admitted in the model, provisionally or not
+    size_t admitted_limit() const {
         size_t i = first_live;
         while (i < jobs.size() && jobs[i]->admitted) {
             i++;
@@ -342,8 +354,8 @@ struct Model::State {
     }
 
     // Record that the block has admitted every job up to index. With check
-    // clear the admission may still be pending, as for a beat that a discard
-    // window let in ahead of its job.
+    // clear the admission may still be pending, as for a beat that the model
+    // judges while it may still wait in the input buffer for its job.
     void commit_admission(size_t index, uint64_t cycle, bool check = true) {
         if (index >= jobs.size()) {
             return;
@@ -365,6 +377,7 @@ struct Model::State {
                 continue;
             }
             job.admitted = true;
+            job.provisional = !check;
             job.admit_latest = check ? cycle : kNever;
         }
         reach_all(cycle);
@@ -377,6 +390,7 @@ struct Model::State {
             Job& job = *jobs[i];
             if (job.admitted) {
                 job.admit_latest = std::min(job.admit_latest, cycle);
+                job.provisional = false;
             }
         }
     }
@@ -394,7 +408,7 @@ struct Model::State {
             if (job.admitted) {
                 continue;
             }
-            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || committed_limit() != i) {
+            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || admitted_limit() != i) {
                 return;
             }
             job.admitted = true;
@@ -430,6 +444,7 @@ struct Model::State {
             pp.closed_at = cycle;
             Window& win = window[p];
             win.open = true;
+            maybe_window[p] = -1;
             win.tag = job.d.tag;
             win.changed = cycle;
             win.doubtful = recent_at(cycle, win.close_write);
@@ -474,6 +489,9 @@ struct Model::State {
 
     void close_window(int p, uint64_t cycle, bool by_write) {
         Window& win = window[p];
+        if (by_write) {
+            maybe_window[p] = -1;
+        }
         if (win.open && by_write) {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
@@ -591,6 +609,8 @@ struct Model::State {
     // The end reaches the job's other ports later, so a beat that the model
     // judged as the job's data may still have waited in the buffer and been
     // dropped there as a stray beat of the next job on the port
+    // A held beat can also be the job's last on the port, so that the job
+    // may not have finished there and its window may be open.
     void loosen_buffered(const Job& job, int error_port) {
         for (int p = 0; p < kInPorts; p++) {
             if (p == error_port || !job.uses[p]) {
@@ -603,6 +623,9 @@ struct Model::State {
             }
             if (count == 0) {
                 continue;
+            }
+            if (job.port[p].finished) {
+                maybe_window[p] = job.d.tag;
             }
             for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
                 Job& next = *jobs[i];
@@ -1070,7 +1093,7 @@ struct Model::State {
                           (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
-            window_maybe = window_maybe || nominal || racing || waiting;
+            window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
         consider(true, true, kRsnNone);
@@ -1224,6 +1247,12 @@ struct Model::State {
         if (done) {
             entry.judged = true;
             judged_at[p] = now;
+            if (config.trace) {
+                static const char* const kFates[] = {"accepted", "dropped", "ended", "illegal", "waiting"};
+                std::printf("  model: cycle %llu %s beat tag %d taken %llu: %s, job tag %d, ended tag %d\n",
+                            (unsigned long long)now, port_name(p), tag, (unsigned long long)entry.taken,
+                            kFates[int(entry.result.fate)], entry.result.tag, entry.result.ended_tag);
+            }
         } else {
             entry.earliest = now;
         }
@@ -1432,7 +1461,7 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
             s.enable_last = cycle;
             s.enable_ever = true;
         }
-        s.admit_dead_run(s.committed_limit(), cycle);
+        s.admit_dead_run(s.admitted_limit(), cycle);
         break;
     }
     case kRegIrqStatus:
@@ -1567,13 +1596,13 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
             const Job& job = *s.jobs[i];
             bool holds_bank = !job.dead && !job.bank_released;
-            if (job.admitted && !job.eoj_seen) {
+            if (job.admitted && !job.provisional && !job.eoj_seen) {
                 contexts_lo++;
             }
             if (i < limit && !job.context_freed) {
                 contexts_hi++;
             }
-            if (job.admitted && holds_bank && !job.input_complete() && !job.ended) {
+            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended) {
                 banks_lo++;
             }
             if (i < limit && holds_bank) {
@@ -1650,11 +1679,13 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0) {
                 continue;
             }
             if (open != win.open) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open));
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open) +
+                       " with tag " + std::to_string(field) + ", expected " +
+                       (win.open ? "open with tag " + std::to_string(win.tag) : std::string("closed")));
             } else if (open && field != win.tag) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " + std::to_string(field) +
                        ", expected " + std::to_string(win.tag));

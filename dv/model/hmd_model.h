@@ -205,6 +205,8 @@ struct ModelConfig {
     // must cover the block's latency from a register write or an input beat
     // to its effect (an abort reaching ingest, a window closing).
     int race_cycles = 8;
+    // Print every judged input beat
+    bool trace = false;
 };
 
 class Model {
