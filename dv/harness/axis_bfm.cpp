@@ -19,6 +19,13 @@ bool StreamSource::sample(const StreamSignals& pins, hmd::Beat* taken) {
   return true;
 }
 
+bool StreamSource::holds(int tag) const {
+  for (const hmd::Beat& beat : queue_) {
+    if (int(beat.user & 0xFF) == tag) return true;
+  }
+  return false;
+}
+
 void StreamSource::clear() {
   queue_.clear();
   valid_ = false;

@@ -37,6 +37,7 @@ class StreamSource {
 
   void clear();
   size_t pending() const { return queue_.size(); }
+  bool holds(int tag) const;
   bool offering() const { return valid_; }
   const char* name() const { return name_; }
   uint64_t taken() const { return taken_; }

@@ -1,6 +1,7 @@
 // Random job sequences with errors
 
 #include <algorithm>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <functional>
@@ -20,7 +21,8 @@ constexpr int kDefaultSequences = 12;
 constexpr int kFirstForeignTag = 200;
 constexpr int kQueueDepth = 8;
 
-// What goes wrong with one job
+// What goes wrong with one job. The data port is RX for an uplink job and
+// SYM for a downlink job.
 enum class Fault {
   kNone,
   kAbortQueued,
@@ -29,24 +31,44 @@ enum class Fault {
   kAbortLate,
   kTagFirstCe,
   kTagMidCe,
-  kTagFirstRx,
-  kTagMidRx,
+  kTagFirstData,
+  kTagMidData,
   kGroupCe,
-  kGroupRx,
-  kSymbolRx,
+  kGroupData,
+  kSymbolData,
   kShortCe,
-  kShortRx,
+  kShortData,
   kLongCe,
-  kLongRx,
+  kLongData,
   kCount,
 };
 
-const char* fault_name(Fault fault) {
+const char* fault_name(Fault fault, bool downlink = false) {
   static const char* const kNames[] = {
       "clean",         "abort queued",  "abort in build",   "abort in apply",   "abort after input",
       "CE tag first",  "CE tag mid",    "RX tag first",     "RX tag mid",       "CE group index",
       "RX group index", "RX symbol index", "CE short",      "RX short",         "CE long",
       "RX long",       "sweeping job"};
+  static const char* const kSymNames[] = {"SYM tag first", "SYM tag mid", "SYM group index", "SYM symbol index",
+                                          "SYM short", "SYM long"};
+  if (downlink) {
+    switch (fault) {
+      case Fault::kTagFirstData:
+        return kSymNames[0];
+      case Fault::kTagMidData:
+        return kSymNames[1];
+      case Fault::kGroupData:
+        return kSymNames[2];
+      case Fault::kSymbolData:
+        return kSymNames[3];
+      case Fault::kShortData:
+        return kSymNames[4];
+      case Fault::kLongData:
+        return kSymNames[5];
+      default:
+        break;
+    }
+  }
   return kNames[int(fault)];
 }
 
@@ -61,15 +83,15 @@ int fault_status(Fault fault) {
       return hmd::kStAbort;
     case Fault::kTagFirstCe:
     case Fault::kTagMidCe:
-    case Fault::kTagFirstRx:
-    case Fault::kTagMidRx:
+    case Fault::kTagFirstData:
+    case Fault::kTagMidData:
       return hmd::kStTag;
     case Fault::kGroupCe:
-    case Fault::kGroupRx:
-    case Fault::kSymbolRx:
+    case Fault::kGroupData:
+    case Fault::kSymbolData:
       return hmd::kStIndex;
     case Fault::kShortCe:
-    case Fault::kShortRx:
+    case Fault::kShortData:
       return hmd::kStShort;
     default:
       return hmd::kStLong;
@@ -117,10 +139,8 @@ struct Item {
 struct MixJob {
   Item item;
   JobRun* run = nullptr;
-  uint64_t ce_taken = 0;
-  uint64_t rx_taken = 0;
   uint64_t ce_total = 0;
-  uint64_t rx_total = 0;
+  uint64_t data_total = 0;
   bool abort_armed = false;
   bool abort_sent = false;
   uint64_t abort_at = 0;
@@ -201,6 +221,25 @@ uint64_t sequence_seed(uint64_t seed, int sequence) {
   return value;
 }
 
+// Layer powers with a random spread of up to 24 dB, one layer at each end.
+// Powers of layers at or above L are ignored and may be zero.
+void draw_powers(Rng& rng, JobSpec* spec) {
+  const double spread = std::min(251.0, std::pow(10.0, uniform(rng, 0.0, 24.0) / 10.0));
+  const double top = uniform(rng, 2048.0, 65535.0);
+  const double bottom = std::max(1.0, std::ceil(top / spread));
+  for (int layer = 0; layer < 16; ++layer) {
+    uint32_t value = uint32_t(std::lround(uniform(rng, bottom, top)));
+    if (layer >= spec->layers && chance(rng, 0.3)) value = 0;
+    spec->set_power(layer, value);
+  }
+  const int high = uniform_int(rng, 0, spec->layers - 1);
+  const int low = uniform_int(rng, 0, spec->layers - 1);
+  spec->set_power(high, uint32_t(top));
+  spec->set_power(low, uint32_t(bottom));
+}
+
+// Jobs of every kind: uplink exact, uplink Jacobi and downlink. A Jacobi
+// sequence draws more of its uplink jobs in Jacobi mode.
 JobSpec draw_spec(Rng& rng, bool small, bool jacobi = false) {
   JobSpec spec;
   const int antennas = small ? uniform_int(rng, 8, 16) : uniform_int(rng, 8, kNumAnt);
@@ -213,8 +252,12 @@ JobSpec draw_spec(Rng& rng, bool small, bool jacobi = false) {
   spec.llr_scale = uint32_t(uniform_int(rng, 64, 4096));
   spec.reg = chance(rng, 0.1) ? 0 : reg_for(uniform(rng, 5.0, 35.0));
 
-  // Draw the Jacobi settings last, so that sequences without them keep their seeds
-  if (jacobi && chance(rng, 0.5)) {
+  spec.downlink = chance(rng, 0.35);
+  if (spec.downlink) {
+    draw_powers(rng, &spec);
+    return spec;
+  }
+  if (chance(rng, jacobi ? 0.7 : 0.3)) {
     static const uint32_t kWeights[] = {32768, 16384, 1};
     spec.jacobi = true;
     spec.iterations = uniform_int(rng, 1, 4);
@@ -230,6 +273,7 @@ void draw_fault(Rng& rng, Item* item) {
   item->fault = chance(rng, 0.45) ? Fault::kNone : Fault(uniform_int(rng, 1, int(Fault::kCount) - 1));
   if (item->fault == Fault::kAbortBuild && spec.groups < 2) item->fault = Fault::kAbortApply;
   if (item->fault == Fault::kShortCe && spec.ce_beats() < 2) item->fault = Fault::kLongCe;
+  const int data_beats = spec.downlink ? spec.sym_beats() : spec.rx_beats();
   item->fault_group = uniform_int(rng, 0, spec.groups - 1);
   switch (item->fault) {
     case Fault::kAbortBuild:
@@ -249,13 +293,13 @@ void draw_fault(Rng& rng, Item* item) {
     case Fault::kShortCe:
       item->fault_beat = uniform_int(rng, 0, spec.ce_beats() - 2);
       break;
-    case Fault::kTagMidRx:
-    case Fault::kGroupRx:
-    case Fault::kSymbolRx:
-      item->fault_beat = uniform_int(rng, 0, spec.rx_beats() - 1);
+    case Fault::kTagMidData:
+    case Fault::kGroupData:
+    case Fault::kSymbolData:
+      item->fault_beat = uniform_int(rng, 0, data_beats - 1);
       break;
-    case Fault::kShortRx:
-      item->fault_beat = uniform_int(rng, 0, spec.rx_beats() - 2);
+    case Fault::kShortData:
+      item->fault_beat = uniform_int(rng, 0, data_beats - 2);
       break;
     default:
       break;
@@ -274,7 +318,7 @@ std::string describe(const Item& item) {
     default:
       break;
   }
-  std::string text = item.spec.describe() + " [" + fault_name(item.fault);
+  std::string text = item.spec.describe() + " [" + fault_name(item.fault, item.spec.downlink);
   switch (item.fault) {
     case Fault::kNone:
       break;
@@ -291,9 +335,9 @@ std::string describe(const Item& item) {
       text += format(" %d cycles after the last input beat", item.delay);
       break;
     case Fault::kTagFirstCe:
-    case Fault::kTagFirstRx:
+    case Fault::kTagFirstData:
     case Fault::kLongCe:
-    case Fault::kLongRx:
+    case Fault::kLongData:
       text += format(", group %d", item.fault_group);
       break;
     default:
@@ -358,6 +402,7 @@ int make_refused(Rng& rng, Refusal refusal, uint32_t config, JobSpec* spec) {
   switch (refusal) {
     case Refusal::kDownlink:
       spec->downlink = true;
+      spec->jacobi = false;
       if (!downlink_built) return hmd::kRsnNotBuilt;
       spec->layers = 2;
       spec->power[0] = 0x0001FFFF;
@@ -403,35 +448,33 @@ uint32_t with_tag(uint32_t user, int tag) {
 
 // Applies the job's fault to its beats
 void corrupt(Rng& rng, const Item& item, int foreign, JobBeats* beats) {
-  const int group = item.fault_group;
+  const size_t group = size_t(item.fault_group);
+  const size_t beat_index = size_t(item.fault_beat);
+  std::vector<hmd::Beat>& ce = beats->ce[group];
+  std::vector<hmd::Beat>& data = item.spec.downlink ? beats->sym[group] : beats->rx[group];
   switch (item.fault) {
     case Fault::kTagFirstCe:
-      beats->ce[size_t(group)][0].user = with_tag(beats->ce[size_t(group)][0].user, foreign);
+      ce[0].user = with_tag(ce[0].user, foreign);
       break;
-    case Fault::kTagMidCe: {
-      hmd::Beat& beat = beats->ce[size_t(group)][size_t(item.fault_beat)];
-      beat.user = with_tag(beat.user, foreign);
+    case Fault::kTagMidCe:
+      ce[beat_index].user = with_tag(ce[beat_index].user, foreign);
       break;
-    }
-    case Fault::kTagFirstRx:
-      beats->rx[size_t(group)][0].user = with_tag(beats->rx[size_t(group)][0].user, foreign);
+    case Fault::kTagFirstData:
+      data[0].user = with_tag(data[0].user, foreign);
       break;
-    case Fault::kTagMidRx: {
-      hmd::Beat& beat = beats->rx[size_t(group)][size_t(item.fault_beat)];
-      beat.user = with_tag(beat.user, foreign);
+    case Fault::kTagMidData:
+      data[beat_index].user = with_tag(data[beat_index].user, foreign);
       break;
-    }
     case Fault::kGroupCe:
-    case Fault::kGroupRx: {
-      hmd::Beat& beat = item.fault == Fault::kGroupCe ? beats->ce[size_t(group)][size_t(item.fault_beat)]
-                                                      : beats->rx[size_t(group)][size_t(item.fault_beat)];
+    case Fault::kGroupData: {
+      hmd::Beat& beat = item.fault == Fault::kGroupCe ? ce[beat_index] : data[beat_index];
       int wrong = uniform_int(rng, 0, 1022);
-      if (wrong >= group) wrong++;
+      if (wrong >= int(group)) wrong++;
       beat.user = (beat.user & ~(0x3FFu << hmd::kUserGroupLsb)) | (uint32_t(wrong) << hmd::kUserGroupLsb);
       break;
     }
-    case Fault::kSymbolRx: {
-      hmd::Beat& beat = beats->rx[size_t(group)][size_t(item.fault_beat)];
+    case Fault::kSymbolData: {
+      hmd::Beat& beat = data[beat_index];
       const int symbol = int((beat.user >> hmd::kUserSymbolLsb) & 0xF);
       int wrong = uniform_int(rng, 0, 14);
       if (wrong >= symbol) wrong++;
@@ -439,16 +482,16 @@ void corrupt(Rng& rng, const Item& item, int foreign, JobBeats* beats) {
       break;
     }
     case Fault::kShortCe:
-      beats->ce[size_t(group)][size_t(item.fault_beat)].last = true;
+      ce[beat_index].last = true;
       break;
-    case Fault::kShortRx:
-      beats->rx[size_t(group)][size_t(item.fault_beat)].last = true;
+    case Fault::kShortData:
+      data[beat_index].last = true;
       break;
     case Fault::kLongCe:
-      beats->ce[size_t(group)].back().last = false;
+      ce.back().last = false;
       break;
-    case Fault::kLongRx:
-      beats->rx[size_t(group)].back().last = false;
+    case Fault::kLongData:
+      data.back().last = false;
       break;
     default:
       break;
@@ -475,6 +518,7 @@ class Sequence {
   void refused(const Item& item);
   void expect_refusal(const JobSpec& spec, int expected, const std::string& what);
   void burst(Rng& rng);
+  void close_windows(uint32_t ports);
   void check_triggers();
   bool finish();
   void progress(const std::string& text);
@@ -557,7 +601,8 @@ void Sequence::check_triggers() {
       if (fault == Fault::kAbortBuild) due = job.run->ce_groups > job.item.fault_group;
       if (fault == Fault::kAbortApply) due = job.run->data_beats >= uint64_t(job.item.fault_beat) || job.run->eoj;
       if (fault == Fault::kAbortLate) {
-        due = tally_.taken(kCe, tag) >= job.ce_total && tally_.taken(kRx, tag) >= job.rx_total;
+        const int port = job.item.spec.downlink ? kSym : kRx;
+        due = tally_.taken(kCe, tag) >= job.ce_total && tally_.taken(port, tag) >= job.data_total;
       }
       if (!due) continue;
       job.abort_armed = true;
@@ -575,12 +620,14 @@ void Sequence::send(MixJob* job) {
   ChannelSettings channel;
   channel.snr_db = job->item.snr;
   for (int group = 0; group < job->item.spec.groups; ++group) {
-    data.push_back(make_group(job->item.spec, channel, bench_.rng()));
+    data.push_back(job->item.spec.downlink ? make_dl_group(job->item.spec, channel, bench_.rng())
+                                           : make_group(job->item.spec, channel, bench_.rng()));
   }
   JobBeats beats = host_.make_beats(*job->run, data);
   corrupt(bench_.rng(), job->item, foreign_tag(), &beats);
   for (const auto& group : beats.ce) job->ce_total += group.size();
-  for (const auto& group : beats.rx) job->rx_total += group.size();
+  for (const auto& group : beats.rx) job->data_total += group.size();
+  for (const auto& group : beats.sym) job->data_total += group.size();
   host_.send(beats);
 }
 
@@ -635,6 +682,26 @@ void Sequence::refused(const Item& item) {
   host_.write(hmd::kRegIrqStatus, hmd::kIrqRefused);
 }
 
+// Closes windows once their ports have taken every beat with the window's
+// tag, because no such beat may follow the WIN_CLOSE write
+void Sequence::close_windows(uint32_t ports) {
+  uint32_t windows = host_.read(hmd::kRegWinStatus);
+  for (int pass = 0; pass < 4; ++pass) {
+    for (int port = 0; port < hmd::kInPorts; ++port) {
+      if (!((ports >> port) & 1) || !((windows >> (24 + port)) & 1)) continue;
+      const int tag = int((windows >> (8 * port)) & 0xFF);
+      if (!wait_for([&] { return !bench_.source(port).holds(tag); }, kSequenceTimeout, "leftover beats to drain")) {
+        return;
+      }
+    }
+    const uint32_t again = host_.read(hmd::kRegWinStatus);
+    if (again == windows) break;
+    windows = again;
+  }
+  if (bench_.options().verbose) progress(format("WIN_CLOSE 0x%x", ports));
+  host_.close_windows(ports);
+}
+
 // Fills the queue while admission is off, pushes once more, and aborts some
 // of the queued jobs before admission resumes
 void Sequence::burst(Rng& rng) {
@@ -674,8 +741,10 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
   config_ = host_.read(hmd::kRegConfig);
   for (const Item& item : items) {
     if (bench_.stopped()) return false;
-    if (item.kind == Item::kJob) (*coverage)[std::string("job: ") + fault_name(item.fault)]++;
-    if (item.kind == Item::kJob && item.spec.jacobi) (*coverage)["Jacobi jobs"]++;
+    if (item.kind == Item::kJob) {
+      (*coverage)[std::string("job: ") + fault_name(item.fault, item.spec.downlink)]++;
+      (*coverage)[item.spec.downlink ? "jobs: downlink" : item.spec.jacobi ? "jobs: uplink Jacobi" : "jobs: uplink exact"]++;
+    }
     switch (item.kind) {
       case Item::kRefused:
         (*coverage)[std::string("refused: ") + refusal_name(item.refusal)]++;
@@ -684,8 +753,7 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
       case Item::kWindowClose:
         (*coverage)["WIN_CLOSE"]++;
         wait(uint64_t(item.delay));
-        if (bench_.options().verbose) progress(format("WIN_CLOSE 0x%x", item.ports));
-        host_.close_windows(item.ports);
+        close_windows(item.ports);
         closed_windows_ = true;
         continue;
       case Item::kBurst:
@@ -700,8 +768,12 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
     wait_for([&] { return host_.live_count() < 6; }, kSequenceTimeout, "room for another job");
     // Leftover beats of an ended job wait for the next job, so with no job
     // live the backlog cannot shrink
-    wait_for([&] { return bench_.source(kRx).pending() < 4000 || host_.live_count() == 0; }, kSequenceTimeout,
-             "the sample backlog to shrink");
+    wait_for(
+        [&] {
+          return (bench_.source(kRx).pending() < 4000 && bench_.source(kSym).pending() < 2000) ||
+                 host_.live_count() == 0;
+        },
+        kSequenceTimeout, "the sample backlog to shrink");
     if (item.fault == Fault::kAbortQueued) {
       host_.enable(false);
       MixJob* job = push_job(item, false);
@@ -733,6 +805,11 @@ bool Sequence::finish() {
     if (bench_.sources_empty() || bench_.stopped()) break;
     Item sweeper;
     sweeper.spec = draw_spec(bench_.rng(), true, jacobi_);
+    if (sweeper.spec.downlink != (bench_.source(kSym).pending() > 0 && bench_.source(kRx).pending() == 0)) {
+      sweeper.spec.downlink = !sweeper.spec.downlink;
+      sweeper.spec.jacobi = false;
+      draw_powers(bench_.rng(), &sweeper.spec);
+    }
     sweeper.spec.tag = -1;
     sweeper.fault = Fault::kCount;
     push_job(sweeper, true);
@@ -748,7 +825,7 @@ bool Sequence::finish() {
   host_.wait_done(kSequenceTimeout);
   wait(64);
   const uint32_t windows = host_.read(hmd::kRegWinStatus);
-  for (int port = 0; port < 2; ++port) {
+  for (int port = 0; port < hmd::kInPorts; ++port) {
     if (!((windows >> (24 + port)) & 1)) continue;
     JobSpec spec = draw_spec(bench_.rng(), true, jacobi_);
     spec.tag = int((windows >> (8 * port)) & 0xFF);
@@ -819,9 +896,11 @@ std::string run_mix(Bench& bench, Host& host, bool jacobi) {
     rng.seed(sequence_seed(options.seed, index));
     const std::vector<Item> items = draw_sequence(rng, jacobi);
     bench.sink(kLlr).set_ready(uniform(rng, 0.4, 1.0));
+    bench.sink(kTx).set_ready(uniform(rng, 0.4, 1.0));
     for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(uniform(rng, 0.0, 0.3));
-    std::printf("[%s] sequence %d (+seed=%llu +sequence=%d), LLR ready %.0f%%:\n", options.test.c_str(), index,
-                (unsigned long long)options.seed, index, bench.sink(kLlr).ready() * 100.0);
+    std::printf("[%s] sequence %d (+seed=%llu +sequence=%d), LLR ready %.0f%%, TX ready %.0f%%:\n",
+                options.test.c_str(), index, (unsigned long long)options.seed, index,
+                bench.sink(kLlr).ready() * 100.0, bench.sink(kTx).ready() * 100.0);
     for (const Item& item : items) std::printf("    %s\n", describe(item).c_str());
     std::fflush(stdout);
 
@@ -855,7 +934,9 @@ std::string run_mix(Bench& bench, Host& host, bool jacobi) {
   if (run == 0) bench.error("no sequence ran");
   if (run < int(chosen.size())) std::printf("[%s] %zu sequences not run after the stop\n", options.test.c_str(),
                                             chosen.size() - size_t(run));
-  if (jacobi && coverage.count("Jacobi jobs") == 0) bench.error("no Jacobi job was drawn");
+  for (const char* kind : {"jobs: uplink exact", "jobs: uplink Jacobi", "jobs: downlink"}) {
+    if (run >= 4 && coverage.count(kind) == 0) bench.error(format("no job of the kind '%s' was drawn", kind));
+  }
   return format("%d of %d sequences passed%s%s", passed, run, failed.empty() ? "" : ", failed:", failed.c_str());
 }
 
