@@ -17,9 +17,9 @@ Word 10 and 11 are -1 when no layer is zero or copied. The copy kind is 0 for
 an exact copy, 1 scaled by the factor, 2 rotated by the factor times 2 pi (a
 fraction of a turn) and 3 scaled by the factor and rotated by a quarter turn.
 
-A downlink file (preset downlink, and the downlink half of rank) starts with
-"HMDDLG1\0" and an int32 group count. Each group has 24 uint32 header words,
-then h, s and bits:
+A downlink file (presets downlink and downlink_64x2, and the downlink half of
+rank) starts with "HMDDLG1\0" and an int32 group count. Each group has 24
+uint32 header words, then h, s and bits:
 
   0 to 15   as above, with word 5 holding D_REG (alpha) and word 6 zero
   16 to 23  D_POWER0 .. D_POWER7, layer 2i in [15:0] and 2i+1 in [31:16], F=14
@@ -193,6 +193,14 @@ def spread_powers(rng, layers):
     return [max(int(value), floor) for value in powers]
 
 
+def widest_powers(rng, layers, strong):
+    """Layer powers at F=14 with the strong layer at the largest power that
+    the 24 dB spread allows above the others."""
+    top = min(65535, int(round(rng.uniform(0.5, 4.0) * POWER_UNIT)))
+    bottom = -(-top // POWER_SPREAD)
+    return [top if layer == strong else bottom for layer in range(layers)]
+
+
 def make_downlink_group(rng, setting):
     """One downlink group: channel, layer powers and unit-power QAM symbols."""
     layers = setting["layers"]
@@ -215,7 +223,10 @@ def make_downlink_group(rng, setting):
             code_q |= bits[:, layer, 2 * i + 1].astype(np.int64) << i
         s[:, layer] = SPACING[mod] * (table[code_i] + 1j * table[code_q])
 
-    powers = setting.get("powers") or spread_powers(rng, layers)
+    if setting.get("strong") is not None:
+        powers = widest_powers(rng, layers, setting["strong"])
+    else:
+        powers = setting.get("powers") or spread_powers(rng, layers)
     noise_var = CHANNEL_RMS**2 / 10.0 ** (setting["snr"] / 10.0)
     alpha = 0 if setting["reg"] == "zero" else int(round(noise_var))
     mod_word = mod_word_of(mods)
@@ -301,6 +312,14 @@ def preset_settings(name, count):
             settings.append(
                 {"antennas": 64, "layers": 16, "mods": mixed_mods(16), "gsize": 0,
                  "snr": snrs[index % len(snrs)], "reg": "mmse"})
+    elif name == "downlink_64x2":
+        # Two layers 24 dB apart, so that both share the output sums at the
+        # widest spread, on every group size
+        snrs = (10.0, 15.0, 20.0, 25.0, 30.0)
+        for index in range(count):
+            settings.append(
+                {"antennas": 64, "layers": 2, "mods": [index % 4, (index // 4) % 4], "gsize": index % 3,
+                 "snr": snrs[index % len(snrs)], "reg": "mmse", "strong": (index // 3) % 2})
     else:
         sys.exit(f"gen_groups: unknown preset {name}")
     return settings
@@ -365,7 +384,7 @@ def downlink_of(rng, group):
 def main():
     parser = argparse.ArgumentParser(description="Write Rayleigh test groups for the testbenches.")
     parser.add_argument("--preset", required=True,
-                        choices=("accuracy", "review", "rank", "rank_downlink", "downlink"))
+                        choices=("accuracy", "review", "rank", "rank_downlink", "downlink", "downlink_64x2"))
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
@@ -378,7 +397,7 @@ def main():
     # draw their symbols and powers from a second stream
     symbols_rng = np.random.default_rng([args.seed, 1])
     for index, setting in enumerate(settings):
-        if args.preset == "downlink":
+        if args.preset in ("downlink", "downlink_64x2"):
             groups.append(make_downlink_group(rng, setting))
         elif args.preset == "rank_downlink":
             groups.append(downlink_of(symbols_rng, make_group(rng, setting)))
@@ -386,7 +405,7 @@ def main():
             groups.append(make_group(rng, setting))
         if (index + 1) % max(1, args.count // 10) == 0 or index + 1 == args.count:
             print(f"gen_groups: {index + 1} of {args.count} {args.preset} groups", flush=True)
-    if args.preset in ("downlink", "rank_downlink"):
+    if args.preset in ("downlink", "downlink_64x2", "rank_downlink"):
         write_downlink_groups(args.out, groups)
     else:
         write_groups(args.out, groups)
