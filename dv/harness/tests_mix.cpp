@@ -434,6 +434,11 @@ int make_refused(Rng& rng, Refusal refusal, uint32_t config, JobSpec* spec) {
       spec->layers = 1;
       return hmd::kRsnFewAnt;
     case Refusal::kLayers:
+      // A build of fewer than nine layers refuses nine layers on range
+      if (kNumLayers < 9) {
+        spec->layers = kNumLayers + 1;
+        return hmd::kRsnRange;
+      }
       spec->mask = random_mask(rng, 8);
       spec->layers = 9;
       return hmd::kRsnLayers;
