@@ -627,9 +627,10 @@ struct Model::State {
             if (job.port[p].finished) {
                 maybe_window[p] = job.d.tag;
             }
+            // A dead job never becomes the head
             for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
                 Job& next = *jobs[i];
-                if (next.uses[p]) {
+                if (next.uses[p] && !next.dead) {
                     next.stray_max += count;
                     break;
                 }
