@@ -7,7 +7,7 @@
 # start from their own reset state, and registers without one start at zero.
 
 [gold]
-read_slang --std 1364-2005 -I rtl --top hmd_jacobi_build_eqy rtl/hmd_chol_sat.v rtl/hmd_jacobi_build.v dv/eqy/hmd_jacobi_build_eqy.v
+read_slang --std 1364-2005 -I rtl --top hmd_jacobi_build_eqy -GNUM_ANT=32 -GNUM_LAYERS=2 rtl/hmd_chol_sat.v rtl/hmd_jacobi_build.v dv/eqy/hmd_jacobi_build_eqy.v
 prep -top hmd_jacobi_build_eqy
 flatten
 memory_map
@@ -16,7 +16,7 @@ setundef -zero -init
 opt_clean
 
 [gate]
-read_slang --std 1364-2005 -I @GATE@/rtl --top hmd_jacobi_build_eqy @GATE@/rtl/hmd_chol_sat.v @GATE@/rtl/hmd_jacobi_build.v dv/eqy/hmd_jacobi_build_eqy.v
+read_slang --std 1364-2005 -I @GATE@/rtl --top hmd_jacobi_build_eqy -GNUM_ANT=32 -GNUM_LAYERS=2 @GATE@/rtl/hmd_chol_sat.v @GATE@/rtl/hmd_jacobi_build.v dv/eqy/hmd_jacobi_build_eqy.v
 prep -top hmd_jacobi_build_eqy
 flatten
 memory_map
@@ -26,6 +26,10 @@ opt_clean
 
 [match hmd_jacobi_build_eqy]
 gold-nomatch u_build.first_block
+
+[strategy sat]
+use sat
+depth 2
 
 [strategy pdr]
 use sby
