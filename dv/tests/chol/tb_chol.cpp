@@ -177,6 +177,7 @@ public:
     explicit Bench(uint32_t seed) : rng_(seed), top_(std::make_unique<Vtb_chol_top>()) {}
 
     int run();
+    int run_short_resets();
 
 private:
     std::mt19937_64 rng_;
@@ -240,7 +241,10 @@ private:
     void observe_writes();
     void observe();
     void tick();
+    void step();
     void reset();
+    void pulse_reset();
+    void forget_all_but(int job);
     bool finished() const;
     void report();
 };
@@ -659,6 +663,68 @@ void Bench::reset() {
     }
     top_->rst_n = 1;
     tick();
+}
+
+// Hold rst_n low for exactly one cycle, with the inputs idle
+void Bench::pulse_reset() {
+    top_->rst_n = 0;
+    top_->s_ce_valid = 0;
+    top_->prm_req_ready = 0;
+    top_->prm_we = 0;
+    top_->prm_done = 0;
+    top_->app_take = 0;
+    top_->app_release = 0;
+    top_->kill = 0;
+    tick();
+    top_->rst_n = 1;
+}
+
+// After a reset, drop every job but one and start the models from idle
+void Bench::forget_all_but(int keep) {
+    for (Job& job : jobs_) {
+        if (job.id == keep) {
+            // Its beats may have started before the reset
+            job.ctx = -1;
+            for (int id : job.groups) {
+                Group& g = groups_[id];
+                g.beats_sent = 0;
+                g.taken = false;
+                g.left = false;
+                g.applied = false;
+                g.prm_next = 0;
+                g.writes = 0;
+                g.last_beat_cycle = 0;
+                g.take_cycle = 0;
+                g.done_cycle = 0;
+                g.prm_cycle = 0;
+                g.ready_cycle = 0;
+                g.claim_cycle = 0;
+            }
+            continue;
+        }
+        job.killed = true;
+        for (int id : job.groups) {
+            groups_[id].skipped = true;
+            groups_[id].left = true;
+        }
+    }
+    next_group_ = size_t(jobs_[keep].groups.front());
+    in_gram_.clear();
+    in_chol_ = -1;
+    bank_job_[0] = -1;
+    bank_job_[1] = -1;
+    kill_ = 0;
+    seq_ = 0;
+    prm_pending_.clear();
+    prm_layer_ = -1;
+    prm_active_ = PendingPrm{};
+    image_[0] = SlotImage();
+    image_[1] = SlotImage();
+    app_state_ = 0;
+    app_slot_ = 0;
+    app_group_ = -1;
+    app_block_ = 0;
+    app_blocks_.clear();
 }
 
 void Bench::tick() {
@@ -1295,6 +1361,78 @@ bool Bench::finished() const {
     return kill_ == 0 && app_state_ == 0;
 }
 
+// One cycle of the drivers and the checks
+void Bench::step() {
+    drive_kill();
+    drive_ce();
+    drive_prm();
+    drive_apply();
+    top_->clk = 0;
+    top_->eval();
+    observe();
+    tick();
+}
+
+// One-cycle resets at a drawn point after a group of each kind is taken,
+// each followed by a group of the same kind that must come out exact
+int Bench::run_short_resets() {
+    const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
+    struct Kind {
+        const char* name;
+        bool downlink;
+        bool jacobi;
+    };
+    const Kind kinds[] = {{"uplink", false, false}, {"downlink", true, false}, {"jacobi", false, true}};
+    constexpr int kRounds = 4;
+    std::printf("chol: %d antennas, %d layers, one-cycle resets in the weight build\n", kNumAnt, kNumLayers);
+    reset();
+
+    int checked = 0;
+    for (const Kind& kind : kinds) {
+        for (int round = 0; round < kRounds; round++) {
+            // Two groups to cut, one in the build and one behind it, then
+            // the group that checks the block after the reset
+            const int cut = add_job(std::string(kind.name) + "-cut", kNumLayers, all, 20000, 2,
+                                    {gaussian(kNumLayers, 2048.0), gaussian(kNumLayers, 2048.0)}, kind.downlink,
+                                    kind.jacobi);
+            const int next = add_job(std::string(kind.name) + "-after-reset", kNumLayers, all, 20000, 1,
+                                     {gaussian(kNumLayers, 2048.0)}, kind.downlink, kind.jacobi);
+            const int victim = jobs_[cut].groups.front();
+            const uint64_t hold = rng_() % 320;
+
+            last_progress_ = cycle_;
+            while (!(groups_[victim].taken && cycle_ >= groups_[victim].take_cycle + hold)) {
+                step();
+                if (cycle_ - last_progress_ > kWatchdog) {
+                    fail("no progress before the reset, watchdog expired", victim);
+                    return errors_;
+                }
+            }
+            pulse_reset();
+            forget_all_but(next);
+
+            last_progress_ = cycle_;
+            while (!finished()) {
+                step();
+                if (cycle_ - last_progress_ > kWatchdog) {
+                    fail("no progress after the reset, watchdog expired", jobs_[next].groups.front());
+                    return errors_;
+                }
+            }
+            const bool applied = groups_[jobs_[next].groups.front()].applied;
+            if (!applied) {
+                fail("the group after the reset was not applied", jobs_[next].groups.front());
+            }
+            checked += applied;
+            std::printf("  %s: reset %llu cycles after the take, the next group %s\n", kind.name,
+                        (unsigned long long)hold, applied ? "checked" : "missing");
+        }
+    }
+    std::printf("chol: %d groups checked after one-cycle resets, %llu cycles, %d errors\n", checked,
+                (unsigned long long)cycle_, errors_);
+    return errors_;
+}
+
 int Bench::run() {
     build_cases();
     std::printf("chol: %d antennas, %d layers, %zu jobs, %zu groups\n", kNumAnt, kNumLayers, jobs_.size(),
@@ -1303,14 +1441,7 @@ int Bench::run() {
 
     last_progress_ = cycle_;
     while (!finished()) {
-        drive_kill();
-        drive_ce();
-        drive_prm();
-        drive_apply();
-        top_->clk = 0;
-        top_->eval();
-        observe();
-        tick();
+        step();
         if (cycle_ - last_progress_ > kWatchdog) {
             fail("no progress, watchdog expired", -1);
             std::printf("  state: next group %zu, in chol %d, apply state %d, kill %x\n", next_group_, in_chol_,
@@ -1422,14 +1553,18 @@ void Bench::report() {
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     uint32_t seed = 1;
+    bool short_resets = false;
     for (int i = 1; i < argc; i++) {
         std::string arg = argv[i];
         if (arg.rfind("+seed=", 0) == 0) {
             seed = uint32_t(std::strtoul(arg.c_str() + 6, nullptr, 10));
         }
+        if (arg == "+short_resets") {
+            short_resets = true;
+        }
     }
     Bench bench(seed);
-    int errors = bench.run();
+    int errors = short_resets ? bench.run_short_resets() : bench.run();
     std::printf("%s\n", errors ? "chol: FAIL" : "chol: all checks passed");
     return errors ? 1 : 0;
 }

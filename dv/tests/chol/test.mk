@@ -19,3 +19,6 @@ $(eval $(call hmd_verilator_test,chol,tb_chol_top,$(chol_files),$(chol_bench),$(
 $(eval $(call hmd_verilator_test,chol_16x4,tb_chol_top,$(chol_files),$(chol_bench),$(call chol_flags,16,4),+verilator+seed+52 +seed=52))
 $(eval $(call hmd_verilator_test,chol_64x8,tb_chol_top,$(chol_files),$(chol_bench),$(call chol_flags,64,8),+verilator+seed+53 +seed=53))
 $(eval $(call hmd_verilator_test,chol_32x2,tb_chol_top,$(chol_files),$(chol_bench),$(call chol_flags,32,2),+verilator+seed+54 +seed=54))
+
+# One-cycle resets with a group of each kind in the weight build
+$(eval $(call hmd_verilator_test,chol_short_reset,tb_chol_top,$(chol_files),$(chol_bench),$(call chol_flags,16,4),+verilator+seed+55 +seed=55 +short_resets))
