@@ -2,10 +2,12 @@
 
 `include "hmd_defs.vh"
 
-module hmd_chol_wscale (
+module hmd_chol_wscale #(
+    parameter IN_W = 32
+) (
     input  wire                              clk,
-    input  wire signed [               31:0] y_re,
-    input  wire signed [               31:0] y_im,
+    input  wire signed [           IN_W-1:0] y_re,
+    input  wire signed [           IN_W-1:0] y_im,
     input  wire        [`HMD_RCP_MANT_W-1:0] ms,
     input  wire        [ `HMD_RCP_EXP_W-1:0] k,
     output wire signed [    `HMD_WORK_W-1:0] w_re,
@@ -13,7 +15,6 @@ module hmd_chol_wscale (
 );
 
   // W = sat24(rnd(y * ms, 13 + k)), four cycles from y to w
-  localparam IN_W = 32;
   localparam OUT_W = `HMD_WORK_W;
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
@@ -81,8 +82,7 @@ module hmd_chol_wscale (
       end
 
       // Pair the products, with the bias in the low pair
-      assign low = {1'b0, middle_reg, {PIECE_W{1'b0}}} + {{(LOW_W - PIECE_PRODUCT_W) {1'b0}}, bottom_reg}
-          + bias;
+      assign low = {1'b0, middle_reg, {PIECE_W{1'b0}}} + {{(LOW_W - PIECE_PRODUCT_W) {1'b0}}, bottom_reg} + bias;
       assign high = {top_reg[TOP_PRODUCT_W-1], top_reg, {PIECE_W{1'b0}}}
           + {{(HIGH_W - PIECE_PRODUCT_W) {1'b0}}, upper_reg};
 
