@@ -198,6 +198,8 @@ struct Taken {
     uint64_t earliest = 0;   // first cycle the port may judge it
     bool judged = false;
     bool left = false;       // the ports have shown that it left the buffer
+    bool no_head = false;    // waiting at the front for a job to be admitted
+    bool holdable = false;   // accepted, and the CE limits or the sample buffer may have held it
     int job = -1;            // index of the head it was judged against
     int ended_job = -1;      // index of the job its port error ended
     InResult result;
@@ -1092,6 +1094,10 @@ struct Model::State {
             bool nominal = win.open && win.tag == tag;
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
                           (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
+            // A beat held up on the port may still open or close its window
+            const Job* head = next_on(p);
+            const bool held = held_up(p);
+            racing = racing || (held && (nominal || (head != nullptr && head->d.tag == tag)));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
             window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
@@ -1186,11 +1192,14 @@ struct Model::State {
 
     // Input buffer
     //
-    // A taken beat is judged no earlier than the cycle after it is taken, in
-    // the order taken, and waits at the front of the buffer while the port
-    // has no head for it. The model judges it as soon as the port may, so
-    // that its effects are in place for every later transfer, and treats the
-    // cycle it judges it in as the earliest the port may have.
+    // A taken beat reaches the front of the buffer in the cycle after it is
+    // taken or after the beat ahead of it leaves, and is judged there. It
+    // waits at the front while the port has no head for it, and a beat that
+    // step 6 would accept can also be held by the CE limits or a full sample
+    // buffer, which the ports do not show. The model therefore judges a beat
+    // behind an accepted beat that may be held only once the ports show that
+    // one has left (TREADY high, a later take or an output that needs it),
+    // and judges it as of the earliest cycle it may have been judged in.
     bool must_wait(int p, int tag) const {
         const Window& win = window[p];
         if (win.open && (tag == win.tag || !is_live(p, tag))) {
@@ -1245,6 +1254,7 @@ struct Model::State {
         } else {
             judge_front(p, entry, now);
         }
+        entry.no_head = !done;
         if (done) {
             entry.judged = true;
             judged_at[p] = now;
@@ -1270,16 +1280,66 @@ struct Model::State {
     }
 
     void judge_port(int p, uint64_t cycle) {
-        for (Taken& entry : taken[p]) {
+        std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            Taken& entry = buffer[i];
             if (entry.judged) {
                 continue;
             }
             entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
-            if (entry.earliest > cycle || !judge_entry(p, entry, cycle, false)) {
+            if (entry.earliest > cycle || held_ahead(p, i)) {
+                return;
+            }
+            if (!judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, false)) {
+                entry.earliest = cycle;
                 return;
             }
         }
     }
+
+    // The beat ahead of this one was accepted and may still be held
+    bool held_ahead(int p, size_t i) const {
+        if (i == 0) {
+            return false;
+        }
+        const Taken& ahead = taken[p][i - 1];
+        return ahead.judged && ahead.holdable && !ahead.left;
+    }
+
+    // Index of the first beat that waits behind a beat that may be held
+    size_t first_held_up(int p) const {
+        const std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            if (!buffer[i].judged) {
+                return held_ahead(p, i) ? i : buffer.size();
+            }
+        }
+        return buffer.size();
+    }
+
+    bool held_up(int p) const {
+        return first_held_up(p) < taken[p].size();
+    }
+
+    // Lets the oldest beat held up behind a held beat on any port be judged,
+    // as an output that needs it shows. Returns false if none is left.
+    bool release_held(uint64_t cycle) {
+        int best = -1;
+        uint64_t oldest = kNever;
+        for (int p = 0; p < kInPorts; p++) {
+            const size_t i = first_held_up(p);
+            if (i < taken[p].size() && taken[p][i].earliest < oldest) {
+                oldest = taken[p][i].earliest;
+                best = p;
+            }
+        }
+        if (best < 0) {
+            return false;
+        }
+        show_left(best, taken[best].size() - first_held_up(best), cycle);
+        return true;
+    }
+
 
     // Every beat taken on the port except the newest keep beats has left the
     // buffer by this cycle, as TREADY or a later take shows. An accepted beat
@@ -1293,7 +1353,7 @@ struct Model::State {
             }
             if (!entry.judged) {
                 entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
-                judge_entry(p, entry, cycle, true);
+                judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, true);
             }
             entry.left = true;
             if (entry.result.fate == InFate::kAccepted && entry.job >= 0) {
@@ -1307,6 +1367,7 @@ struct Model::State {
         while (!buffer.empty() && buffer.front().left) {
             buffer.pop_front();
         }
+        judge_port(p, cycle + 1);
     }
 
     static const char* port_name(int p) {
@@ -1407,8 +1468,10 @@ struct Model::State {
                 return true;
             }
 
+            // The CE limits hold only the first beat of a group
             int g = head->port[p].group;
             int index = head->port[p].beat;
+            entry.holdable = p != kPortCe || index == 0;
             advance_port(*head, p);
             take_data(*head, p, g, index, beat);
             res.fate = InFate::kAccepted;
@@ -1680,7 +1743,8 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0 ||
+                s.held_up(p)) {
                 continue;
             }
             if (open != win.open) {
@@ -1795,6 +1859,16 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     return res;
 }
 
+InResult Model::result(int port) const {
+    const std::deque<Taken>& buffer = state_->taken[port];
+    InResult res;
+    res.fate = InFate::kWaiting;
+    if (!buffer.empty() && buffer.back().judged) {
+        res = buffer.back().result;
+    }
+    return res;
+}
+
 void Model::ready(uint64_t cycle, int port) {
     State& s = *state_;
     s.now = cycle;
@@ -1809,9 +1883,10 @@ void Model::refresh(uint64_t cycle) {
 }
 
 int Model::waiting(int port) const {
+    // Beats behind a waiting beat wait too
     int count = 0;
     for (const Taken& entry : state_->taken[port]) {
-        count += entry.judged ? 0 : 1;
+        count += !entry.judged && (count > 0 || entry.no_head) ? 1 : 0;
     }
     return count;
 }
@@ -1829,6 +1904,14 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         if (s.jobs[i]->out_port == port && !s.jobs[i]->eoj_seen) {
             job = s.jobs[i].get();
             break;
+        }
+    }
+
+    // The beat shows that the inputs it needs have been judged
+    if (job != nullptr) {
+        const bool eoj = (beat.user >> kUserEojBit) & 1;
+        while ((eoj ? !job->ended && !job->output_complete() : job->consumed >= job->out.size()) &&
+               s.release_held(cycle)) {
         }
     }
     if (job == nullptr) {
@@ -1941,6 +2024,8 @@ void Model::settle(uint64_t cycle) {
     State& s = *state_;
     s.now = cycle;
     s.judge_waiting(cycle);
+    while (s.release_held(cycle)) {
+    }
     for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
         Job& job = *s.jobs[i];
         if (job.eoj_seen) {

@@ -234,13 +234,16 @@ public:
     // must wait is judged by a later call; its fate is then kWaiting.
     InResult input(uint64_t cycle, int port, const Beat& beat);
 
+    // Fate of the newest beat taken on the port, kWaiting until it is judged
+    InResult result(int port) const;
+
     // TREADY of an input port was high in this cycle, so the port's buffer
     // held at most one beat at the end of the cycle before. Report it before
     // the beat the port takes in the same cycle.
     void ready(uint64_t cycle, int port);
 
-    // Beats taken on a port that the model has not judged yet. Each of them
-    // is surely still in the port's input buffer.
+    // Beats that wait at the front of a port's buffer for a job to be
+    // admitted. Each of them is surely still in the buffer.
     int waiting(int port) const;
 
     // Judges the beats that the ports may have judged by this cycle. Call it

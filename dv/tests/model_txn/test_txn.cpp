@@ -274,7 +274,15 @@ struct Host {
 
     explicit Host(hmd::ModelConfig config = hmd::ModelConfig()) : model(config) {}
 
-    void tick(int n = 1) { cycle += uint64_t(n); }
+    // The ports show TREADY high unless two beats wait for a head
+    void tick(int n = 1) {
+        cycle += uint64_t(n);
+        for (int port = 0; port < hmd::kInPorts; port++) {
+            if (model.waiting(port) < 2) {
+                model.ready(cycle, port);
+            }
+        }
+    }
 
     int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
         tick();
@@ -311,9 +319,14 @@ struct Host {
         model.write(cycle, hmd::kRegPush, 1, 0xF, reason);
     }
 
+    // TREADY in the next cycle lets a beat behind an accepted one be judged
     hmd::InResult send(int port, const Beat& beat) {
         tick();
-        return model.input(cycle, port, beat);
+        model.input(cycle, port, beat);
+        if (model.waiting(port) < 2) {
+            model.ready(cycle + 1, port);
+        }
+        return model.result(port);
     }
 
     int send_all(int port, const std::vector<Beat>& beats, size_t count = ~size_t(0)) {
@@ -1050,6 +1063,36 @@ void test_input_buffer(std::mt19937_64& rng) {
     check(host.model.outstanding().empty() && host.model.completions().size() == 2 &&
               host.model.completions()[1].status == hmd::kStOk && host.clean(),
           "job whose first beat closed the window completes");
+    host.pop();
+    host.pop();
+
+    // A wrong group index behind a group's first estimate, which the CE
+    // limits may hold with TREADY low, is judged once the ports show it
+    Job c = base_job(92);
+    c.groups = 2;
+    JobData dc = make_data(c, rng);
+    host.push(c, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, dc.ce[0]);
+    host.send_all(hmd::kPortRx, dc.rx[0]);
+    host.quiet();
+    Beat regroup = dc.ce[1][1];
+    regroup.user &= ~(0x3FFu << hmd::kUserGroupLsb);
+    host.cycle++;
+    host.model.input(host.cycle, hmd::kPortCe, dc.ce[1][0]);
+    host.cycle++;
+    host.model.input(host.cycle, hmd::kPortCe, regroup);
+    host.cycle += 40;
+    check(host.model.result(hmd::kPortCe).fate == InFate::kWaiting &&
+              host.model.read(host.cycle, hmd::kRegWinStatus, 0, hmd::kRespOkay) &&
+              host.model.read(host.cycle + 1, hmd::kRegWinStatus, 92u | (1u << 24), hmd::kRespOkay) && host.clean(),
+          "beat behind a held first estimate waits, with the CE window either way");
+    host.tick();
+    check(host.model.result(hmd::kPortCe).fate == InFate::kEnded &&
+              host.model.result(hmd::kPortCe).ended_status == hmd::kStIndex && host.clean(),
+          "TREADY high shows the held estimate gone, and the wrong group then ends the job");
+    host.quiet();
+    host.read(hmd::kRegWinStatus, 0);
+    check(host.flagged(), "CE window closed after the INDEX error flagged");
 }
 
 // Beats of a job that no free context or bank lets in
