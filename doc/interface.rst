@@ -286,7 +286,8 @@ A job aborted while still queued is dead. It never becomes a port's head,
 and its beats are dropped by its windows. It leaves the queue in its turn,
 takes a context but no bank, ends at once with status ABORT on every port it
 uses, opening its discard windows, and its end-of-job beat follows the
-previous job's on its output port. Until then its tag stays live.
+previous job's on its output port. Until then its tag stays in use for the push checks, but it is not a live
+tag, so its beats never close another job's window.
 
 A resource element takes the apply array for nb cycles on the downlink,
 for the larger of nb and ceil(L/4) cycles on the uplink in exact mode (the
@@ -332,7 +333,7 @@ A beat is judged in this order:
 
 1. If a discard window is open on the port and the beat's tag is the
    window's tag, or is not a live tag, the beat is dropped. A live tag is the
-   tag of a queued job, or of an admitted job that uses the port and has
+   tag of a queued job that is not dead, or of an admitted job that uses the port and has
    neither finished on it nor ended. A beat with a live tag closes the window,
    and the rules below judge it in the same cycle.
 2. If the port has no head, the beat waits at the front of the buffer until a
