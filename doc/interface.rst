@@ -282,12 +282,12 @@ it, and no stage holds any more of the job's work. Its tag stays in use until
 then, so a tag cannot be pushed again while one of its windows is still
 waiting to open.
 
-A job aborted while still queued is dead. It never becomes a port's head,
-and its beats are dropped by its windows. It leaves the queue in its turn,
-takes a context but no bank, ends at once with status ABORT on every port it
-uses, opening its discard windows, and its end-of-job beat follows the
-previous job's on its output port. Until then its tag stays in use for the push checks, but it is not a live
-tag, so its beats never close another job's window.
+A job aborted while still queued is dead. It never becomes a port's head, and
+its beats are dropped by its windows. It leaves the queue in its turn, takes a
+context but no bank, ends at once with status ABORT on every port it uses,
+opening its discard windows, and its end-of-job beat follows the previous
+job's on its output port. Until then its tag stays in use for the push checks,
+but it is not a live tag, so its beats never close another job's window.
 
 A resource element takes the apply array for nb cycles on the downlink,
 for the larger of nb and ceil(L/4) cycles on the uplink in exact mode (the
