@@ -2,9 +2,11 @@
 """Synthesize the top level module by module and time it with OpenSTA."""
 
 import argparse
+import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -248,8 +250,10 @@ def main():
     parser.add_argument("--model-search", type=float, default=1e8,
                         help="input bits times cells of the largest unit modelled in one run")
     parser.add_argument("--booth", default="auto", choices=["auto", "on", "off"])
-    parser.add_argument("--reuse", action="store_true",
-                        help="keep the module netlists of an earlier run in --out")
+    parser.add_argument("--cache", default="",
+                        help="keep each module's netlist here, under a hash of its RTLIL "
+                             "and of the synthesis scripts, and take it from here when "
+                             "neither has changed")
     parser.add_argument("--only", default="",
                         help="synthesize and time alone only these merged modules")
     args = parser.parse_args()
@@ -298,6 +302,7 @@ def main():
     # Estimate each module's run from the size of its RTLIL
     # A multiplier takes ABC about as long as 300 other cells.
     size = {name: 0 for name in tree}
+    text = {name: hashlib.sha256() for name in tree}
     current = None
     with open(f"{out}/merged.il") as handle:
         for line in handle:
@@ -305,6 +310,23 @@ def main():
                 current = line.split()[1].lstrip("\\")
             elif current and line.lstrip().startswith("cell "):
                 size[current] += 300 if line.split()[1] == "$mul" else 1
+            if current:
+                text[current].update(line.encode())
+            if line.startswith("end"):
+                current = None
+
+    # Key each module's netlist by its RTLIL and everything that maps it
+    setup = hashlib.sha256()
+    for script in ("synth.tcl", "ram_macros.tcl", "ram_macros.py"):
+        with open(os.path.join(HERE, script), "rb") as handle:
+            setup.update(handle.read())
+    libraries = " ".join(os.path.basename(lib) for lib in f"{args.libs} {args.ram_libs}".split())
+    setup.update(f"{libraries} {args.ram_max_bits} {args.booth}".encode())
+    key = {}
+    for name in tree:
+        text[name].update(setup.digest())
+        text[name].update(" ".join(sorted(tree[name])).encode())
+        key[name] = text[name].hexdigest()[:24]
 
     # Synthesize every module in its own run
     log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
@@ -324,20 +346,26 @@ def main():
                                 log_file=f"{module_dir}/yosys.out",
                                 estimate=(0.4 + size[module] / 40000) * GB,
                                 priority=size[module]))
-    if args.reuse:
-        kept = [step for step in synth_steps
-                if os.path.exists(f"{step.out_dir}/stat.json")
-                and os.path.exists(f"{step.out_dir}/netlist.v")]
-        for step in kept:
-            step.status = "ok (earlier run)"
-        synth_steps = [step for step in synth_steps if step not in kept]
-        log(f"{len(kept)} module netlists kept from an earlier run")
+    if args.cache:
+        cached = [module for module in modules
+                  if os.path.exists(f"{args.cache}/{key[module]}/stat.json")]
+        for module in cached:
+            shutil.copytree(f"{args.cache}/{key[module]}", f"{out}/modules/{module}",
+                            dirs_exist_ok=True)
+        synth_steps = [step for step in synth_steps
+                       if step.env["SYN_MODULE"] not in cached]
+        log(f"{len(cached)} module netlists taken from {args.cache}, "
+            f"{len(synth_steps)} to synthesize")
     steps += synth_steps
     if not pool.run(synth_steps):
         for step in synth_steps:
             if step.status != "ok":
                 log(f"FAIL {step.summary()}, see {step.out_dir}/yosys.log")
         sys.exit(1)
+    if args.cache:
+        for step in synth_steps:
+            module = step.env["SYN_MODULE"]
+            shutil.copytree(step.out_dir, f"{args.cache}/{key[module]}", dirs_exist_ok=True)
     log(f"synthesis done after {format_time(time.monotonic() - wall_start)}")
 
     # Count cells and area per module, then through the hierarchy

@@ -70,8 +70,10 @@ SYNTH_MEM_GB      ?= 9
 SYNTH_TIMEOUT     ?= 7200
 SYNTH_BOOTH       ?= auto
 
-# Set SYNTH_REUSE=1 to keep the module netlists of the last run and time again
-SYNTH_REUSE       ?=
+# Module netlists are kept here under a hash of their RTLIL and of the
+# synthesis scripts, so that a module that has not changed is not mapped again.
+# Set SYNTH_CACHE= to map every module.
+SYNTH_CACHE       ?= $(BUILD_DIR)/synth-cache
 
 # A unit of the top at or above this size is timed alone and replaced by its
 # timing model when the top is too large for OpenSTA in SYNTH_MEM_GB.
@@ -95,17 +97,19 @@ SYNTH_ARGS = --top $(SYNTH_TOP) --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)
 
 synth: $(SYN_LIBS) syn-ram-libs
 	@test -f $(SYN_SDC) || { echo "synth: $(SYN_SDC) not found"; exit 1; }
-	@$(if $(SYNTH_REUSE),,rm -rf $(SYNTH_DIR) && )mkdir -p $(SYNTH_DIR)
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR) --booth $(SYNTH_BOOTH) \
-	    --model-cells $(SYNTH_MODEL_CELLS) --model-search $(SYNTH_MODEL_SEARCH) $(if $(SYNTH_REUSE),--reuse)
+	    --model-cells $(SYNTH_MODEL_CELLS) --model-search $(SYNTH_MODEL_SEARCH) \
+	    $(if $(SYNTH_CACHE),--cache $(SYNTH_CACHE))
 
 # Booth multipliers against the default mapping, on one leaf of each unit
 # with multipliers, each timed alone with the port budgets
 synth-booth: $(SYN_LIBS) syn-ram-libs
-	@$(if $(SYNTH_REUSE),,rm -rf $(SYNTH_DIR)-booth && )mkdir -p $(SYNTH_DIR)-booth
+	@rm -rf $(SYNTH_DIR)-booth && mkdir -p $(SYNTH_DIR)-booth
 	@for booth in on off; do \
 	    $(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR)-booth/$$booth \
-	        --booth $$booth --only "$(SYNTH_BOOTH_MODULES)" $(if $(SYNTH_REUSE),--reuse) || exit 1; \
+	        --booth $$booth --only "$(SYNTH_BOOTH_MODULES)" \
+	        $(if $(SYNTH_CACHE),--cache $(SYNTH_CACHE)) || exit 1; \
 	done
 
 # Slow-corner Liberty files, unpacked for ABC
