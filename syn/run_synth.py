@@ -217,6 +217,37 @@ def count_inputs(path):
     return bits
 
 
+def read_modules(path, tree, args):
+    # Size of each module's RTLIL, for the order and memory of the runs, and a
+    # key for its netlist from its RTLIL and everything that maps it. A
+    # multiplier takes ABC about as long as 300 other cells.
+    size = {name: 0 for name in tree}
+    text = {name: hashlib.sha256() for name in tree}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                current = line.split()[1].lstrip("\\")
+            elif current and line.lstrip().startswith("cell "):
+                size[current] += 300 if line.split()[1] == "$mul" else 1
+            if current:
+                text[current].update(line.encode())
+            if line.startswith("end"):
+                current = None
+    setup = hashlib.sha256()
+    for script in ("synth.tcl", "ram_macros.tcl", "ram_macros.py"):
+        with open(os.path.join(HERE, script), "rb") as handle:
+            setup.update(handle.read())
+    libraries = " ".join(os.path.basename(lib) for lib in f"{args.libs} {args.ram_libs}".split())
+    setup.update(f"{libraries} {args.ram_max_bits} {args.booth}".encode())
+    key = {}
+    for name in tree:
+        text[name].update(setup.digest())
+        text[name].update(" ".join(sorted(tree[name])).encode())
+        key[name] = text[name].hexdigest()[:24]
+    return size, key
+
+
 def write_netlist(path, out, modules):
     with open(path, "w") as netlist:
         for module in modules:
@@ -299,34 +330,7 @@ def main():
         for name in args.only.split():
             modules += [module for module in subtree(tree, name) if module not in modules]
 
-    # Estimate each module's run from the size of its RTLIL
-    # A multiplier takes ABC about as long as 300 other cells.
-    size = {name: 0 for name in tree}
-    text = {name: hashlib.sha256() for name in tree}
-    current = None
-    with open(f"{out}/merged.il") as handle:
-        for line in handle:
-            if line.startswith("module "):
-                current = line.split()[1].lstrip("\\")
-            elif current and line.lstrip().startswith("cell "):
-                size[current] += 300 if line.split()[1] == "$mul" else 1
-            if current:
-                text[current].update(line.encode())
-            if line.startswith("end"):
-                current = None
-
-    # Key each module's netlist by its RTLIL and everything that maps it
-    setup = hashlib.sha256()
-    for script in ("synth.tcl", "ram_macros.tcl", "ram_macros.py"):
-        with open(os.path.join(HERE, script), "rb") as handle:
-            setup.update(handle.read())
-    libraries = " ".join(os.path.basename(lib) for lib in f"{args.libs} {args.ram_libs}".split())
-    setup.update(f"{libraries} {args.ram_max_bits} {args.booth}".encode())
-    key = {}
-    for name in tree:
-        text[name].update(setup.digest())
-        text[name].update(" ".join(sorted(tree[name])).encode())
-        key[name] = text[name].hexdigest()[:24]
+    size, key = read_modules(f"{out}/merged.il", tree, args)
 
     # Synthesize every module in its own run
     log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
