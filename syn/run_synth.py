@@ -11,8 +11,22 @@ import subprocess
 import sys
 import threading
 import time
+from fnmatch import fnmatch
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+PERIOD = 1739
+
+# Modules built without Booth multipliers
+# Booth recoding left the chunked demapper multipliers 168 ps slower than the
+# default mapping (make synth-booth), so it is left off there. It gave the
+# array and Cholesky multipliers fewer cells and more slack.
+NO_BOOTH = ("hmd_demap_mul*",)
+
+# Modules mapped against a shorter delay target, as a fraction of the period
+# An input port forms TREADY in the cycle from the beat's TUSER, which leaves
+# it 20% of the period between the SDC's chip-level budgets, and ABC sees no
+# port budgets.
+SHORT_TARGETS = {"hmd_ingest_port*": 0.2}
 STA_BYTES_PER_CELL = 3300
 GB = 2**30
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
@@ -239,13 +253,22 @@ def read_modules(path, tree, args):
         with open(os.path.join(HERE, script), "rb") as handle:
             setup.update(handle.read())
     libraries = " ".join(os.path.basename(lib) for lib in f"{args.libs} {args.ram_libs}".split())
-    setup.update(f"{libraries} {args.ram_max_bits} {args.booth}".encode())
+    setup.update(f"{libraries} {args.ram_max_bits}".encode())
     key = {}
     for name in tree:
         text[name].update(setup.digest())
         text[name].update(" ".join(sorted(tree[name])).encode())
         key[name] = text[name].hexdigest()[:24]
     return size, key
+
+
+def module_options(module, booth):
+    # Booth setting and delay target of one module
+    if booth == "auto":
+        booth = "off" if any(fnmatch(module, name) for name in NO_BOOTH) else "on"
+    target = "".join(f"{fraction * PERIOD:g}" for name, fraction in SHORT_TARGETS.items()
+                     if fnmatch(module, name))
+    return booth, target
 
 
 def write_netlist(path, out, modules):
@@ -338,11 +361,14 @@ def main():
     synth_steps = []
     for module in modules:
         module_dir = f"{out}/modules/{module}"
+        booth, target = module_options(module, args.booth)
+        key[module] = hashlib.sha256(f"{key[module]} {booth} {target}".encode()).hexdigest()[:24]
         environment = {"SYN_MODULE": module, "SYN_CHILDREN": " ".join(tree[module]),
+                       "SYN_ABC_TARGET": target,
                        "SYN_DESIGN": f"{out}/merged.il", "SYN_OUT": module_dir,
                        "SYN_LIBS": args.libs, "SYN_RAM_LIBS": args.ram_libs,
                        "SYN_RAM_MAX_BITS": str(args.ram_max_bits),
-                       "SYN_PYTHON": sys.executable, "SYN_BOOTH": args.booth}
+                       "SYN_PYTHON": sys.executable, "SYN_BOOTH": booth}
         synth_steps.append(Step(f"synth_{module}",
                                 [args.yosys, "-q", "-l", f"{module_dir}/yosys.log", "-c",
                                  os.path.join(HERE, "synth.tcl")],

@@ -16,12 +16,6 @@ set register_overhead 130
 # Cells the ASAP7 flow keeps out of the netlist
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Modules built without Booth multipliers
-# Booth recoding left the chunked demapper multipliers 168 ps slower than
-# the default mapping (make synth-booth), so it is left off there. It gave
-# the array and Cholesky multipliers fewer cells and more slack.
-set no_booth {hmd_demap_mul*}
-
 set lib_args {}
 set dont_use_args {}
 foreach lib $libs {
@@ -61,16 +55,8 @@ if {[string match hmd_ram_* $module]} {
 # Generic synthesis
 # The internal ABC run of synth is skipped because the Liberty mapping below
 # does the same logic optimization with real delays.
-set booth -booth
-foreach pattern $no_booth {
-    if {[string match $pattern $module]} {
-        set booth {}
-    }
-}
-if {[info exists ::env(SYN_BOOTH)] && $::env(SYN_BOOTH) ne "auto"} {
-    set booth [expr {$::env(SYN_BOOTH) eq "on" ? "-booth" : ""}]
-}
-puts "\[synth $module\] generic synthesis, Booth multipliers [expr {$booth eq "" ? "off" : "on"}]"
+set booth [expr {$::env(SYN_BOOTH) eq "on" ? "-booth" : ""}]
+puts "\[synth $module\] generic synthesis, Booth multipliers $::env(SYN_BOOTH)"
 synth -noabc {*}$booth -extra-map +/choices/kogge-stone.v -top $module
 
 # Map to cells
@@ -90,14 +76,12 @@ opt -purge
 # sizing of the default script. A decoder and a multiplexer tree gain nothing
 # from them, and they once took more than 20 minutes on the sample buffer.
 set abc_target [expr {$period - $register_overhead}]
+if {$::env(SYN_ABC_TARGET) ne ""} {
+    set abc_target $::env(SYN_ABC_TARGET)
+}
 if {[string match hmd_ram_* $module]} {
     set ram_script "+strash;&get,-n;&nf,-D,$abc_target;&put;buffer,-p;stime,-p"
     abc -script $ram_script -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
-} elseif {[string match hmd_ingest_port* $module]} {
-    # Map an input port against 20% of the period. It forms TREADY in the
-    # cycle from the beat's TUSER, which leaves that much between the SDC's
-    # chip-level budgets, and ABC sees no port budgets.
-    abc -D [expr {0.2 * $period}] -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 } else {
     abc -D $abc_target -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
 }
