@@ -21,36 +21,41 @@ set_input_delay -max [expr {0.5 * $period}] -clock clk $data_inputs
 set_output_delay -max [expr {0.5 * $period}] -clock clk [all_outputs]
 
 # Ports between units, hold
-# The driving unit can launch from a register right at its port, so an input
-# is taken to change at the clock edge. Its clock-to-output is left as margin
-# for the skew between units laid out apart. The receiving unit checks its own
-# hold against that, so an output only has to keep its value up to the edge.
-set_input_delay -min 0 -clock clk $data_inputs
+# The driving register sits on the same balanced clock tree as the receiving
+# one, so an input changes no earlier than the tree's insertion delay (about
+# 140 ps in the unit layouts) plus the clock-to-output of the smallest ASAP7
+# flip-flop at the fast corner (about 35 ps), less 25 ps of skew between
+# units. An input at the ideal edge would ask the layout flow to delay every
+# port-fed register by the whole insertion delay. The driving register is
+# late by the same insertion delay, so an output only has to keep its value
+# up to the ideal edge.
+set hold_input_delay 150
+set_input_delay -min $hold_input_delay -clock clk $data_inputs
 set_output_delay -min 0 -clock clk [all_outputs]
 
 # Chip-level data and valid inputs
 # The AXI4-Stream and AXI4-Lite sources are taken to launch from registers.
 # 30% of the period covers their clock-to-output and the route to the block.
-# The earliest change is the clock-to-output of the smallest ASAP7 flip-flop
-# at the fast corner (about 35 ps) less 10 ps of skew between the source's
-# clock and ours.
+# Their registers are on this clock tree, so the earliest change is that of a
+# port between units.
 set chip_data_inputs [get_ports -quiet {
     s_axis_*_tvalid s_axis_*_tdata s_axis_*_tuser s_axis_*_tlast
     s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
     s_axil_wvalid s_axil_araddr s_axil_arprot s_axil_arvalid
 }]
 set_input_delay -max [expr {0.3 * $period}] -clock clk $chip_data_inputs
-set_input_delay -min 25 -clock clk $chip_data_inputs
+set_input_delay -min $hold_input_delay -clock clk $chip_data_inputs
 
 # Chip-level ready inputs
 # A consumer can derive TREADY from its own state without a register, so the
 # ready inputs keep the even split for setup. That logic still starts at a
-# register, so the earliest change is the same as for the data inputs.
+# register on this clock tree, so the earliest change is the same as for the
+# data inputs.
 set chip_ready_inputs [get_ports -quiet {
     m_axis_*_tready s_axil_bready s_axil_rready
 }]
 set_input_delay -max [expr {0.5 * $period}] -clock clk $chip_ready_inputs
-set_input_delay -min 25 -clock clk $chip_ready_inputs
+set_input_delay -min $hold_input_delay -clock clk $chip_ready_inputs
 
 # Chip-level data and valid outputs
 # The receivers are taken to register these after a short route, so 30% of
@@ -77,7 +82,7 @@ set_output_delay -min -20 -clock clk $chip_ready_outputs
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.
 set_input_delay -max [expr {0.3 * $period}] -clock clk [get_ports rst_n]
-set_input_delay -min 25 -clock clk [get_ports rst_n]
+set_input_delay -min $hold_input_delay -clock clk [get_ports rst_n]
 
 # Leave out the setup check of the reset until it is buffered. Synthesis
 # leaves its fanout of many thousand flip-flops on one net, and the layout
