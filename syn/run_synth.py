@@ -23,10 +23,7 @@ PERIOD = 1739
 NO_BOOTH = ("hmd_demap_mul*",)
 
 # Modules mapped against a shorter delay target, as a fraction of the period
-# An input port forms TREADY in the cycle from the beat's TUSER, which leaves
-# it 20% of the period between the SDC's chip-level budgets, and ABC sees no
-# port budgets.
-SHORT_TARGETS = {"hmd_ingest_port*": 0.2}
+SHORT_TARGETS = {}
 STA_BYTES_PER_CELL = 3300
 GB = 2**30
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
