@@ -61,7 +61,7 @@ class Step:
     """One tool run, with its wall time, peak memory and outcome."""
 
     def __init__(self, name, command, out_dir, env=None, timeout=None, log_file=None,
-                 estimate=0.5 * GB, priority=0):
+                 estimate=0.5 * GB, priority=0, done=None):
         self.name = name
         self.command = command
         self.out_dir = out_dir
@@ -70,6 +70,7 @@ class Step:
         self.log_file = log_file
         self.estimate = estimate
         self.priority = priority
+        self.done = done
         self.seconds = 0.0
         self.peak_kb = 0
         self.status = "not run"
@@ -149,6 +150,8 @@ class Pool:
                 if step.poll():
                     running.remove(step)
                     log(step.summary())
+                    if step.status == "ok" and step.done:
+                        step.done(step)
             time.sleep(2)
         return all(step.status == "ok" for step in steps)
 
@@ -355,6 +358,12 @@ def main():
     # Synthesize every module in its own run
     log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
         f"{args.memory:g} GB")
+    def keep(step):
+        # Copy a new netlist to the cache as soon as it is written
+        if args.cache:
+            shutil.copytree(step.out_dir, f"{args.cache}/{key[step.env['SYN_MODULE']]}",
+                            dirs_exist_ok=True)
+
     synth_steps = []
     for module in modules:
         module_dir = f"{out}/modules/{module}"
@@ -372,7 +381,7 @@ def main():
                                 module_dir, env=environment, timeout=args.timeout,
                                 log_file=f"{module_dir}/yosys.out",
                                 estimate=(0.4 + size[module] / 40000) * GB,
-                                priority=size[module]))
+                                priority=size[module], done=keep))
     if args.cache:
         cached = [module for module in modules
                   if os.path.exists(f"{args.cache}/{key[module]}/stat.json")]
@@ -389,10 +398,6 @@ def main():
             if step.status != "ok":
                 log(f"FAIL {step.summary()}, see {step.out_dir}/yosys.log")
         sys.exit(1)
-    if args.cache:
-        for step in synth_steps:
-            module = step.env["SYN_MODULE"]
-            shutil.copytree(step.out_dir, f"{args.cache}/{key[module]}", dirs_exist_ok=True)
     log(f"synthesis done after {format_time(time.monotonic() - wall_start)}")
 
     # Count cells and area per module, then through the hierarchy
