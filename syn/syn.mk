@@ -85,7 +85,8 @@ SYNTH_MODEL_CELLS ?= 100000
 # few minutes.
 SYNTH_MODEL_SEARCH ?= 1e8
 
-# Leaves with the multipliers of the two arrays, hmd_chol and hmd_demap
+# Leaves with the multipliers of the apply and Gram arrays, hmd_chol and
+# hmd_demap, by their merged names at full size
 SYNTH_BOOTH_MODULES ?= hmd_cmul_v1 hmd_cmul_v2 hmd_chol_cmul hmd_demap_mul_v2
 
 SYNTH_ARGS = --top $(SYNTH_TOP) --incdir $(RTL_INCDIR) --params "$(SYNTH_PARAMS)" \
