@@ -2,15 +2,28 @@
 """Synthesize the top level module by module and time it with OpenSTA."""
 
 import argparse
+import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
 import time
+from fnmatch import fnmatch
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+PERIOD = 1739
+
+# Modules built without Booth multipliers
+# Booth recoding left the chunked demapper multipliers 168 ps slower than the
+# default mapping (make synth-booth), so it is left off there. It gave the
+# array and Cholesky multipliers fewer cells and more slack.
+NO_BOOTH = ("hmd_demap_mul*",)
+
+# Modules mapped against a shorter delay target, as a fraction of the period
+SHORT_TARGETS = {}
 STA_BYTES_PER_CELL = 3300
 GB = 2**30
 RSS_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
@@ -48,7 +61,7 @@ class Step:
     """One tool run, with its wall time, peak memory and outcome."""
 
     def __init__(self, name, command, out_dir, env=None, timeout=None, log_file=None,
-                 estimate=0.5 * GB, priority=0):
+                 estimate=0.5 * GB, priority=0, done=None):
         self.name = name
         self.command = command
         self.out_dir = out_dir
@@ -57,6 +70,7 @@ class Step:
         self.log_file = log_file
         self.estimate = estimate
         self.priority = priority
+        self.done = done
         self.seconds = 0.0
         self.peak_kb = 0
         self.status = "not run"
@@ -136,6 +150,8 @@ class Pool:
                 if step.poll():
                     running.remove(step)
                     log(step.summary())
+                    if step.status == "ok" and step.done:
+                        step.done(step)
             time.sleep(2)
         return all(step.status == "ok" for step in steps)
 
@@ -215,6 +231,46 @@ def count_inputs(path):
     return bits
 
 
+def read_modules(path, tree, args):
+    # Size of each module's RTLIL, for the order and memory of the runs, and a
+    # key for its netlist from its RTLIL and everything that maps it. A
+    # multiplier takes ABC about as long as 300 other cells.
+    size = {name: 0 for name in tree}
+    text = {name: hashlib.sha256() for name in tree}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                current = line.split()[1].lstrip("\\")
+            elif current and line.lstrip().startswith("cell "):
+                size[current] += 300 if line.split()[1] == "$mul" else 1
+            if current:
+                text[current].update(line.encode())
+            if line.startswith("end"):
+                current = None
+    setup = hashlib.sha256()
+    for script in ("synth.tcl", "ram_macros.tcl", "ram_macros.py"):
+        with open(os.path.join(HERE, script), "rb") as handle:
+            setup.update(handle.read())
+    libraries = " ".join(os.path.basename(lib) for lib in f"{args.libs} {args.ram_libs}".split())
+    setup.update(f"{libraries} {args.ram_max_bits}".encode())
+    key = {}
+    for name in tree:
+        text[name].update(setup.digest())
+        text[name].update(" ".join(sorted(tree[name])).encode())
+        key[name] = text[name].hexdigest()[:24]
+    return size, key
+
+
+def module_options(module, booth):
+    # Booth setting and delay target of one module
+    if booth == "auto":
+        booth = "off" if any(fnmatch(module, name) for name in NO_BOOTH) else "on"
+    target = "".join(f"{fraction * PERIOD:g}" for name, fraction in SHORT_TARGETS.items()
+                     if fnmatch(module, name))
+    return booth, target
+
+
 def write_netlist(path, out, modules):
     with open(path, "w") as netlist:
         for module in modules:
@@ -248,8 +304,10 @@ def main():
     parser.add_argument("--model-search", type=float, default=1e8,
                         help="input bits times cells of the largest unit modelled in one run")
     parser.add_argument("--booth", default="auto", choices=["auto", "on", "off"])
-    parser.add_argument("--reuse", action="store_true",
-                        help="keep the module netlists of an earlier run in --out")
+    parser.add_argument("--cache", default="",
+                        help="keep each module's netlist here, under a hash of its RTLIL "
+                             "and of the synthesis scripts, and take it from here when "
+                             "neither has changed")
     parser.add_argument("--only", default="",
                         help="synthesize and time alone only these merged modules")
     args = parser.parse_args()
@@ -295,43 +353,45 @@ def main():
         for name in args.only.split():
             modules += [module for module in subtree(tree, name) if module not in modules]
 
-    # Estimate each module's run from the size of its RTLIL
-    # A multiplier takes ABC about as long as 300 other cells.
-    size = {name: 0 for name in tree}
-    current = None
-    with open(f"{out}/merged.il") as handle:
-        for line in handle:
-            if line.startswith("module "):
-                current = line.split()[1].lstrip("\\")
-            elif current and line.lstrip().startswith("cell "):
-                size[current] += 300 if line.split()[1] == "$mul" else 1
+    size, key = read_modules(f"{out}/merged.il", tree, args)
 
     # Synthesize every module in its own run
     log(f"synthesizing {len(modules)} modules, {args.jobs} at a time within "
         f"{args.memory:g} GB")
+    def keep(step):
+        # Copy a new netlist to the cache as soon as it is written
+        if args.cache:
+            shutil.copytree(step.out_dir, f"{args.cache}/{key[step.env['SYN_MODULE']]}",
+                            dirs_exist_ok=True)
+
     synth_steps = []
     for module in modules:
         module_dir = f"{out}/modules/{module}"
+        booth, target = module_options(module, args.booth)
+        key[module] = hashlib.sha256(f"{key[module]} {booth} {target}".encode()).hexdigest()[:24]
         environment = {"SYN_MODULE": module, "SYN_CHILDREN": " ".join(tree[module]),
+                       "SYN_ABC_TARGET": target,
                        "SYN_DESIGN": f"{out}/merged.il", "SYN_OUT": module_dir,
                        "SYN_LIBS": args.libs, "SYN_RAM_LIBS": args.ram_libs,
                        "SYN_RAM_MAX_BITS": str(args.ram_max_bits),
-                       "SYN_PYTHON": sys.executable, "SYN_BOOTH": args.booth}
+                       "SYN_PYTHON": sys.executable, "SYN_BOOTH": booth}
         synth_steps.append(Step(f"synth_{module}",
                                 [args.yosys, "-q", "-l", f"{module_dir}/yosys.log", "-c",
                                  os.path.join(HERE, "synth.tcl")],
                                 module_dir, env=environment, timeout=args.timeout,
                                 log_file=f"{module_dir}/yosys.out",
                                 estimate=(0.4 + size[module] / 40000) * GB,
-                                priority=size[module]))
-    if args.reuse:
-        kept = [step for step in synth_steps
-                if os.path.exists(f"{step.out_dir}/stat.json")
-                and os.path.exists(f"{step.out_dir}/netlist.v")]
-        for step in kept:
-            step.status = "ok (earlier run)"
-        synth_steps = [step for step in synth_steps if step not in kept]
-        log(f"{len(kept)} module netlists kept from an earlier run")
+                                priority=size[module], done=keep))
+    if args.cache:
+        cached = [module for module in modules
+                  if os.path.exists(f"{args.cache}/{key[module]}/stat.json")]
+        for module in cached:
+            shutil.copytree(f"{args.cache}/{key[module]}", f"{out}/modules/{module}",
+                            dirs_exist_ok=True)
+        synth_steps = [step for step in synth_steps
+                       if step.env["SYN_MODULE"] not in cached]
+        log(f"{len(cached)} module netlists taken from {args.cache}, "
+            f"{len(synth_steps)} to synthesize")
     steps += synth_steps
     if not pool.run(synth_steps):
         for step in synth_steps:
