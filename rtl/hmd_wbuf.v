@@ -84,10 +84,10 @@ module hmd_wbuf #(
   localparam [STATE_W-1:0] SLOT_READY = 2'd2;
   localparam [STATE_W-1:0] SLOT_IN_USE = 2'd3;
 
-  // Apply cycles per element cycle of one group, 14 symbols by S subcarriers
+  // Apply cycles per element cycle of a group of 14 symbols by 12
+  // subcarriers, doubled for each step of the group size
   localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_12 = `HMD_SYMBOLS * 12;
-  localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_24 = `HMD_SYMBOLS * 24;
-  localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_48 = `HMD_SYMBOLS * 48;
+  localparam SIZE_SHIFT_W = 2;
 
   genvar slot_index;
   genvar row;
@@ -307,7 +307,7 @@ module hmd_wbuf #(
   wire                      rec_dl;
   wire                      rec_jacobi;
 
-  reg  [GROUP_CYCLES_W-1:0] rec_block_cycles;
+  reg  [  SIZE_SHIFT_W-1:0] rec_size_shift;
   wire [GROUP_CYCLES_W-1:0] rec_group_cycles;
   wire [GROUP_CYCLES_W-1:0] rec_exact_cycles;
 
@@ -339,16 +339,19 @@ module hmd_wbuf #(
 
   assign rec_block_count = block_count;
 
+  // Scale the cost by the group size
+  // The cost is multiplied by a constant and shifted, so that no multiplier
+  // of two record fields sits behind the record port.
   always @(*) begin
     case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
-      `HMD_GS_12: rec_block_cycles = BLOCK_CYCLES_12;
-      `HMD_GS_24: rec_block_cycles = BLOCK_CYCLES_24;
-      default: rec_block_cycles = BLOCK_CYCLES_48;
+      `HMD_GS_12: rec_size_shift = 2'd0;
+      `HMD_GS_24: rec_size_shift = 2'd1;
+      default: rec_size_shift = 2'd2;
     endcase
   end
 
-  assign rec_group_cycles = rec_block_cycles * {{(GROUP_CYCLES_W - 4) {1'b0}}, rec_cost};
-  assign rec_exact_cycles = rec_block_cycles * {{(GROUP_CYCLES_W - 4) {1'b0}}, rec_exact_cost};
+  assign rec_group_cycles = ({{(GROUP_CYCLES_W - COST_W) {1'b0}}, rec_cost} * BLOCK_CYCLES_12) << rec_size_shift;
+  assign rec_exact_cycles = ({{(GROUP_CYCLES_W - COST_W) {1'b0}}, rec_exact_cost} * BLOCK_CYCLES_12) << rec_size_shift;
 
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_record
