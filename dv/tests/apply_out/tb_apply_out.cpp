@@ -1294,7 +1294,7 @@ void clear_bench() {
 }
 
 // Synchronous reset. Nothing may leave the block after the first edge.
-void reset() {
+void reset(int length = 8) {
     top->rst_n = 0;
     top->llr_tready = 0;
     top->samp_valid = 0;
@@ -1311,7 +1311,7 @@ void reset() {
     top->llr_head_valid = 0;
     top->tx_head_valid = 0;
     top->kill = 0;
-    for (int i = 0; i < 8; i++) {
+    for (int i = 0; i < length; i++) {
         top->llr_tready = rand_unit() < 0.5;
         top->clk = 0;
         top->eval();
@@ -1679,6 +1679,44 @@ int main(int argc, char** argv) {
     reset();
     run("after reset");
     report_jobs(0);
+
+    // Short resets with elements in the array and in the Jacobi loop
+    // One cycle of reset is enough. Nothing may come out of the block until
+    // new input arrives, and the next jobs are bit-exact.
+    for (int length = 1; length <= 3; length++) {
+        std::printf("[apply_out] reset of %d cycle%s under Jacobi traffic\n", length, length > 1 ? "s" : "");
+        jobs.clear();
+        clear_bench();
+        for (int i = 0; i < 2; i++) {
+            JobSpec spec{"Jacobi before reset", kNumLayers, -1, false, kNumBlocks, 0, 3, true};
+            spec.jacobi = true;
+            spec.iterations = 4;
+            jobs.push_back(make_job(i, spec));
+        }
+        jobs.push_back(make_job(2, random_spec()));
+        bool loop_busy = false;
+        const long give_up = cycle + 20000;
+        while (!loop_busy && cycle < give_up) {
+            tick();
+            loop_busy = samp_job == 0 && (samp_group > 0 || samp_element >= 24);
+        }
+        CHECK(loop_busy, "reset of %d cycles: no Jacobi traffic to reset", length);
+        const int settle = rand_int(0, 12);
+        for (int i = 0; i < settle; i++) tick();
+        std::printf("[apply_out] reset at sample job %d, group %d, element %d\n", samp_job, samp_group, samp_element);
+        jobs.clear();
+        clear_bench();
+        reset(length);
+        long quiet_beats = 0;
+        for (int i = 0; i < 400; i++) {
+            tick();
+            quiet_beats += top->llr_tvalid || top->tx_tvalid || top->eoj_sent;
+        }
+        CHECK(quiet_beats == 0, "reset of %d cycles: %ld output cycles before new input", length, quiet_beats);
+        for (int i = 0; i < 3; i++) jobs.push_back(make_job(i, random_spec()));
+        run("after a short reset");
+        report_jobs(0);
+    }
 
     top->final();
     delete top;
