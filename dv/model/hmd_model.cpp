@@ -323,7 +323,8 @@ struct Model::State {
         for (; i < jobs.size() && jobs[i]->admitted; i++) {
             const Job& job = *jobs[i];
             contexts += job.eoj_seen ? 0 : 1;
-            banks += (!job.dead && !job.bank_released && !job.input_complete() && !job.ended) ? 1 : 0;
+            banks += (!job.dead && !job.bank_released && !job.input_complete() && !job.ended &&
+                      !input_held_up(job)) ? 1 : 0;
         }
         for (; i < jobs.size(); i++) {
             const Job& job = *jobs[i];
@@ -1220,9 +1221,14 @@ struct Model::State {
                 return false;
             }
             if (job.dead) {
-                // A dead job's window drops its own beats and those of no live tag
-                if (tag == job.d.tag || i >= limit || !is_live(p, tag)) {
-                    return i >= limit && tag != job.d.tag;
+                // A dead job is never the head, and its tag stays live until it
+                // leaves the queue, where its window drops its own beats and
+                // those of no live tag
+                if (i >= limit) {
+                    return true;
+                }
+                if (tag == job.d.tag || !is_live(p, tag)) {
+                    return false;
                 }
                 continue;
             }
@@ -1321,6 +1327,16 @@ struct Model::State {
         return first_held_up(p) < taken[p].size();
     }
 
+    // Beats held up on a port that the job has not finished may complete its input
+    bool input_held_up(const Job& job) const {
+        for (int p = 0; p < kInPorts; p++) {
+            if (job.uses[p] && !job.port[p].finished && held_up(p)) {
+                return true;
+            }
+        }
+        return false;
+    }
+
     // Lets the oldest beat held up behind a held beat on any port be judged,
     // as an output that needs it shows. Returns false if none is left.
     bool release_held(uint64_t cycle) {
@@ -1383,7 +1399,6 @@ struct Model::State {
         const std::string where = std::string(port_name(p)) + " beat tag " + std::to_string(tag);
 
         const bool shadowed = shadow(p, beat);
-        const bool window_ready = window[p].open;
 
         // Each pass either settles the beat or ends one job, so the loop is bounded
         for (size_t pass = 0; pass <= jobs.size() + 1; pass++) {
@@ -1432,17 +1447,8 @@ struct Model::State {
                 res.fate = InFate::kIllegal;
                 return true;
             }
-            // A beat of a queued dead job that a window let in waits for the job
-            // to leave the queue, and its window then drops the beat. A later
-            // job's beat closes that window instead and is judged. Dead jobs open
-            // windows at moments the ports do not show, so neither beat proves
-            // anything about admission.
-            const bool dead_waiting = head->dead && !head->admitted;
-            if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= admit_limit())) {
-                count_stray(p, false, true);
-                res.fate = InFate::kDropped;
-                return true;
-            }
+            // A queued dead job that may leave the queue opens its windows as it
+            // leaves, at a moment the ports do not show
             commit_admission(size_t(head->index), cycle, false);
             entry.job = head->index;
             if (head->ended) {
@@ -1666,7 +1672,8 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             if (i < limit && !job.context_freed) {
                 contexts_hi++;
             }
-            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended) {
+            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended &&
+                !s.input_held_up(job)) {
                 banks_lo++;
             }
             if (i < limit && holds_bank) {
