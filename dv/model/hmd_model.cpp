@@ -1327,14 +1327,29 @@ struct Model::State {
         return first_held_up(p) < taken[p].size();
     }
 
-    // Beats held up on a port that the job has not finished may complete its input
+    // Beats not yet judged may complete the job's input on every port it
+    // has not finished
     bool input_held_up(const Job& job) const {
+        const int nb = int(job.blocks.size());
+        bool any = false;
         for (int p = 0; p < kInPorts; p++) {
-            if (job.uses[p] && !job.port[p].finished && held_up(p)) {
-                return true;
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished) {
+                continue;
             }
+            const int count = p == kPortCe ? nb * job.d.layers
+                                           : kSymbols * job.d.subcarriers() * (p == kPortRx ? nb : 1);
+            const long remaining = long(job.d.groups - pp.group) * count - pp.beat;
+            long unjudged = 0;
+            for (const Taken& entry : taken[p]) {
+                unjudged += entry.judged ? 0 : 1;
+            }
+            if (remaining > unjudged) {
+                return false;
+            }
+            any = true;
         }
-        return false;
+        return any;
     }
 
     // Lets the oldest beat held up behind a held beat on any port be judged,
@@ -1803,8 +1818,9 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         } else if (addr == kRegCmpGroups) {
             exact("CMP_GROUPS", rec.ns_groups | (rec.groups_out << 16));
         } else {
-            expect("CMP_ERRORS port errors", data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
-            expect("CMP_ERRORS stray beats", data >> 16, rec.stray_min, rec.stray_max);
+            const std::string who = "CMP_ERRORS of tag " + std::to_string(rec.tag);
+            expect((who + " port errors").c_str(), data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
+            expect((who + " stray beats").c_str(), data >> 16, rec.stray_min, rec.stray_max);
         }
         break;
     }

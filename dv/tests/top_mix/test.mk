@@ -1,14 +1,10 @@
-# Random job sequences with aborts, port errors, window closes and refused
-# pushes, every output beat and completion record against the model
+# Random sequences of uplink exact, uplink Jacobi and downlink jobs with
+# aborts, port errors on every input port, window closes and refused pushes,
+# every output beat and completion record against the model
 
 include dv/harness/harness.mk
 
-# Sequences of seed 81 that fail are left out of top_mix and run together in
-# top_mix_known, which dv/tests/known_failing.txt lists with the reasons
-top_mix_known := 21
-
-$(eval $(call hmd_top_test,top_mix,+test=mix +seed=81 +verilator+seed+81 +sequences=24 +skip=$(top_mix_known)))
-$(eval $(call hmd_top_test,top_mix_known,+test=mix +seed=81 +verilator+seed+81 +sequence=$(top_mix_known)))
+$(eval $(call hmd_top_test,top_mix,+test=mix +seed=81 +verilator+seed+81 +sequences=24))
 
 # Every sequence in a process of its own, so that one failure does not stop
 # the rest

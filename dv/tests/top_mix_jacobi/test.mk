@@ -1,5 +1,5 @@
-# Random job sequences with errors, half of their jobs in Jacobi mode, every
-# output beat and completion record against the model
+# Random job sequences with errors, most of their uplink jobs in Jacobi mode,
+# every output beat and completion record against the model
 
 include dv/harness/harness.mk
 
