@@ -552,8 +552,10 @@ struct Model::State {
             }
             const bool racing = job.ended && job.end_port != p && end_racing(job);
             if (pp.closed) {
-                // An ended job may hold the port until its end arrives there
-                if (racing && !pp.first && pp.closed_at == job.end_cycle) {
+                // An ended job may hold the port until its end arrives there,
+                // and a port error judged ahead of a late admission may come
+                // after the port reached the job
+                if (racing && !pp.first) {
                     job.stray_max++;
                 }
                 ahead_racing = ahead_racing || racing;
