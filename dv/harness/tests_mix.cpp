@@ -17,6 +17,7 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kSequenceTimeout = 400000;
+constexpr uint64_t kQuietCycles = 10000;
 constexpr int kDefaultSequences = 12;
 constexpr int kFirstForeignTag = 200;
 constexpr int kQueueDepth = 8;
@@ -800,6 +801,23 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
 
 // Waits for every job to end, sweeps leftover beats and checks the outcome
 bool Sequence::finish() {
+  // A wrong tag on a job's first beat that an open window drops leaves the
+  // job a beat short, so abort whatever still waits once every beat has been
+  // taken and the outputs have gone quiet
+  const uint64_t start = bench_.cycle();
+  while (!host_.all_done() && !bench_.stopped() && bench_.cycle() - start < kSequenceTimeout) {
+    if (bench_.sources_empty() && bench_.cycle() - bench_.last_output() > kQuietCycles) {
+      for (const auto& owned : jobs_) {
+        MixJob& job = *owned;
+        if (job.run == nullptr || job.run->eoj || job.abort_sent) continue;
+        progress(format("ABORT %d, which waits for a beat that a window dropped", job.item.spec.tag));
+        host_.abort(job.item.spec.tag);
+        job.abort_sent = true;
+      }
+      break;
+    }
+    step();
+  }
   if (!wait_for([&] { return host_.all_done(); }, kSequenceTimeout, "every end-of-job beat")) return false;
 
   // Beats of an ended job whose window was closed wait in the input buffer,
