@@ -121,7 +121,7 @@ module hmd_wbuf_chk #(
   a_offer_ready :
   assert property (@(posedge clk) disable iff (!rst_n) app_valid |-> state_of(
       app_slot
-  ) == READY && !killed[app_slot]);
+  ) == READY);
 
   a_release_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) app_release |-> state_of(
@@ -175,6 +175,13 @@ module hmd_wbuf_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) state_of(
         SLOT
     ) == READY |-> rec_valid_reg[slot]);
+
+    // A take in the cycle of a kill leaves the slot free
+    a_take_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        app_take && app_slot == SLOT && killed[slot] |=> state_of(
+        SLOT
+    ) == FREE);
 
     a_killed_ready_freed :
     assert property (@(posedge clk) disable iff (!rst_n) state_of(
