@@ -520,14 +520,13 @@ struct Model::State {
         }
     }
 
-    // A dead job's tag stays live until it leaves the queue. Once admitted,
-    // an ended job is live on no port, even where its window still waits.
+    // A dead job's tag is never live, and once admitted an ended job is live
+    // on no port, even where its window still waits.
     bool is_live(int p, int tag) const {
         for (size_t i = first_live; i < jobs.size(); i++) {
             const Job& job = *jobs[i];
             const PortProgress& pp = job.port[p];
-            if (job.d.tag == tag && job.uses[p] && !pp.finished && !pp.closed &&
-                !(job.ended && job.admitted)) {
+            if (job.d.tag == tag && job.uses[p] && !pp.finished && !pp.closed && !job.ended) {
                 return true;
             }
         }
@@ -918,6 +917,11 @@ struct Model::State {
                 int index = pp.beat;
                 advance_port(job, p);
                 take_data(job, p, g, index, beat);
+
+                // The port may have finished the job before the end reached it
+                if (pp.finished) {
+                    maybe_window[p] = job.d.tag;
+                }
             }
             return true;
         }
@@ -1223,9 +1227,8 @@ struct Model::State {
                 return false;
             }
             if (job.dead) {
-                // A dead job is never the head, and its tag stays live until it
-                // leaves the queue, where its window drops its own beats and
-                // those of no live tag
+                // A dead job is never the head, and its window drops its own
+                // beats and those of no live tag once it leaves the queue
                 if (i >= limit) {
                     return true;
                 }

@@ -1183,10 +1183,10 @@ void test_dead_job_and_reset(std::mt19937_64& rng) {
     check(host.clean(), "queued dead job's tag refused with TAG_USED");
     hmd::InResult r = host.send(hmd::kPortCe, dk.ce[0][0]);
     host.quiet();
-    check(r.fate == InFate::kWaiting && host.read(hmd::kRegWinStatus, (90 << 8) | (1u << 25)) && host.clean(),
-          "queued dead job's tag is live, closes the CE window and waits");
-    host.read(hmd::kRegWinStatus, 90 | (90 << 8) | (3u << 24));
-    check(host.flagged(), "CE window kept open against a live tag flagged");
+    check(r.fate == InFate::kDropped && host.read(hmd::kRegWinStatus, 90 | (90 << 8) | (3u << 24)) && host.clean(),
+          "queued dead job's tag is not live, so the CE window drops its beat");
+    host.read(hmd::kRegWinStatus, (90 << 8) | (1u << 25));
+    check(host.flagged(), "CE window closed by a dead job's beat flagged");
 
     // Leaving the queue opens its windows
     host.write(hmd::kRegCtrl, 1);
@@ -1194,8 +1194,6 @@ void test_dead_job_and_reset(std::mt19937_64& rng) {
     check(host.read(hmd::kRegQueueLevel, 0) && host.read(hmd::kRegWinStatus, 91 | (91 << 8) | (3u << 24)) &&
               host.clean(),
           "dead job opens both windows as it leaves the queue");
-    check(host.model.result(hmd::kPortCe).fate == InFate::kDropped && host.clean(),
-          "waiting beat dropped by the dead job's own window");
     r = host.send(hmd::kPortCe, dk.ce[0][1]);
     check(r.fate == InFate::kDropped && host.clean(), "dead job's next beat dropped by its own window");
     check(host.eoj(90, hmd::kStTag) && host.eoj(91, hmd::kStAbort) && host.clean(),
