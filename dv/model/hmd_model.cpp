@@ -323,7 +323,8 @@ struct Model::State {
         for (; i < jobs.size() && jobs[i]->admitted; i++) {
             const Job& job = *jobs[i];
             contexts += job.eoj_seen ? 0 : 1;
-            banks += (!job.dead && !job.bank_released && !job.input_complete() && !job.ended) ? 1 : 0;
+            banks += (!job.dead && !job.bank_released && !job.input_complete() && !job.ended &&
+                      !input_held_up(job)) ? 1 : 0;
         }
         for (; i < jobs.size(); i++) {
             const Job& job = *jobs[i];
@@ -519,14 +520,13 @@ struct Model::State {
         }
     }
 
-    // A dead job's tag stays live until it leaves the queue. Once admitted,
-    // an ended job is live on no port, even where its window still waits.
+    // A dead job's tag is never live, and once admitted an ended job is live
+    // on no port, even where its window still waits.
     bool is_live(int p, int tag) const {
         for (size_t i = first_live; i < jobs.size(); i++) {
             const Job& job = *jobs[i];
             const PortProgress& pp = job.port[p];
-            if (job.d.tag == tag && job.uses[p] && !pp.finished && !pp.closed &&
-                !(job.ended && job.admitted)) {
+            if (job.d.tag == tag && job.uses[p] && !pp.finished && !pp.closed && !job.ended) {
                 return true;
             }
         }
@@ -551,8 +551,10 @@ struct Model::State {
             }
             const bool racing = job.ended && job.end_port != p && end_racing(job);
             if (pp.closed) {
-                // An ended job may hold the port until its end arrives there
-                if (racing && !pp.first && pp.closed_at == job.end_cycle) {
+                // An ended job may hold the port until its end arrives there,
+                // and a port error judged ahead of a late admission may come
+                // after the port reached the job
+                if (racing && !pp.first) {
                     job.stray_max++;
                 }
                 ahead_racing = ahead_racing || racing;
@@ -915,6 +917,11 @@ struct Model::State {
                 int index = pp.beat;
                 advance_port(job, p);
                 take_data(job, p, g, index, beat);
+
+                // The port may have finished the job before the end reached it
+                if (pp.finished) {
+                    maybe_window[p] = job.d.tag;
+                }
             }
             return true;
         }
@@ -1220,9 +1227,13 @@ struct Model::State {
                 return false;
             }
             if (job.dead) {
-                // A dead job's window drops its own beats and those of no live tag
-                if (tag == job.d.tag || i >= limit || !is_live(p, tag)) {
-                    return i >= limit && tag != job.d.tag;
+                // A dead job is never the head, and its window drops its own
+                // beats and those of no live tag once it leaves the queue
+                if (i >= limit) {
+                    return true;
+                }
+                if (tag == job.d.tag || !is_live(p, tag)) {
+                    return false;
                 }
                 continue;
             }
@@ -1321,6 +1332,31 @@ struct Model::State {
         return first_held_up(p) < taken[p].size();
     }
 
+    // Beats not yet judged may complete the job's input on every port it
+    // has not finished
+    bool input_held_up(const Job& job) const {
+        const int nb = int(job.blocks.size());
+        bool any = false;
+        for (int p = 0; p < kInPorts; p++) {
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished) {
+                continue;
+            }
+            const int count = p == kPortCe ? nb * job.d.layers
+                                           : kSymbols * job.d.subcarriers() * (p == kPortRx ? nb : 1);
+            const long remaining = long(job.d.groups - pp.group) * count - pp.beat;
+            long unjudged = 0;
+            for (const Taken& entry : taken[p]) {
+                unjudged += entry.judged ? 0 : 1;
+            }
+            if (remaining > unjudged) {
+                return false;
+            }
+            any = true;
+        }
+        return any;
+    }
+
     // Lets the oldest beat held up behind a held beat on any port be judged,
     // as an output that needs it shows. Returns false if none is left.
     bool release_held(uint64_t cycle) {
@@ -1383,7 +1419,6 @@ struct Model::State {
         const std::string where = std::string(port_name(p)) + " beat tag " + std::to_string(tag);
 
         const bool shadowed = shadow(p, beat);
-        const bool window_ready = window[p].open;
 
         // Each pass either settles the beat or ends one job, so the loop is bounded
         for (size_t pass = 0; pass <= jobs.size() + 1; pass++) {
@@ -1432,17 +1467,8 @@ struct Model::State {
                 res.fate = InFate::kIllegal;
                 return true;
             }
-            // A beat of a queued dead job that a window let in waits for the job
-            // to leave the queue, and its window then drops the beat. A later
-            // job's beat closes that window instead and is judged. Dead jobs open
-            // windows at moments the ports do not show, so neither beat proves
-            // anything about admission.
-            const bool dead_waiting = head->dead && !head->admitted;
-            if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= admit_limit())) {
-                count_stray(p, false, true);
-                res.fate = InFate::kDropped;
-                return true;
-            }
+            // A queued dead job that may leave the queue opens its windows as it
+            // leaves, at a moment the ports do not show
             commit_admission(size_t(head->index), cycle, false);
             entry.job = head->index;
             if (head->ended) {
@@ -1666,7 +1692,8 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             if (i < limit && !job.context_freed) {
                 contexts_hi++;
             }
-            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended) {
+            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended &&
+                !s.input_held_up(job)) {
                 banks_lo++;
             }
             if (i < limit && holds_bank) {
@@ -1796,8 +1823,9 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         } else if (addr == kRegCmpGroups) {
             exact("CMP_GROUPS", rec.ns_groups | (rec.groups_out << 16));
         } else {
-            expect("CMP_ERRORS port errors", data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
-            expect("CMP_ERRORS stray beats", data >> 16, rec.stray_min, rec.stray_max);
+            const std::string who = "CMP_ERRORS of tag " + std::to_string(rec.tag);
+            expect((who + " port errors").c_str(), data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
+            expect((who + " stray beats").c_str(), data >> 16, rec.stray_min, rec.stray_max);
         }
         break;
     }
