@@ -126,6 +126,7 @@ elab-%:
 	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang --std 1364-2005 -I $(RTL_INCDIR) --top $(call build_top,$*) $(call build_params,$*) $(RTL_FILES); script syn/elab.ys"
 
 include syn/syn.mk
+include syn/pnr.mk
 include dv/eqy/eqy.mk
 
 # Tests
@@ -133,6 +134,7 @@ TESTS :=
 
 include mk/verilator_test.mk
 include $(sort $(wildcard dv/tests/*/test.mk))
+include dv/gate/gate.mk
 
 # Suite
 # The runner starts the steps in the order listed as cores and memory allow,

@@ -1,0 +1,79 @@
+# Gate-level checks
+#
+#   make gate-smoke   the smoke test on the synthesized hmd_top of the reduced
+#                     build, in Verilator
+#   make gate-reset   the same netlist in Icarus Verilog from unknown values:
+#                     every control output is known from reset on
+#
+# The netlist is the layout flow's synthesis of hmd_top at the parameters of
+# rtl/hmd_reduced.f (`make gate-netlist`), in $(BUILD_DIR)/gate/. Neither
+# target is part of `make test`.
+
+include dv/harness/harness.mk
+
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
+GATE_DIR      = $(BUILD_DIR)/gate
+GATE_PARAMS   = $(patsubst -G%,%,$(TOP_PARAMS_reduced))
+GATE_TAG      = $(TOP_MODULE)$(subst $(space),,$(subst =,,$(addprefix _,$(GATE_PARAMS))))
+GATE_NETLIST  = $(GATE_DIR)/$(GATE_TAG)/results/asap7/$(TOP_MODULE)/base/1_2_yosys.v
+GATE_FLAT     = $(GATE_DIR)/hmd_top_flat.v
+GATE_MACROS   = dv/gate/hmd_gate_macros.v
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM_OBJ  = $(GATE_DIR)/smoke/obj
+GATE_SIM_BIN  = $(GATE_SIM_OBJ)/hmd_top_gate_tb
+
+.PHONY: gate-netlist gate-smoke gate-reset
+
+# Synthesize with the layout flow
+$(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh syn/pnr/config.mk syn/hmd.sdc rtl/hmd_reduced.f
+	@$(MAKE) --no-print-directory pnr-synth PNR_DIR=$(GATE_DIR) PNR_UNIT=$(TOP_MODULE) \
+	    PNR_PARAMS="$(GATE_PARAMS)"
+	@test -s $@ || { echo "FAIL gate-netlist: $@ not written"; exit 1; }
+
+gate-netlist: $(GATE_NETLIST)
+	@echo "PASS gate-netlist: $(GATE_NETLIST)"
+
+# Turn every cell into its Liberty function and flatten, for Verilator
+$(GATE_FLAT): $(GATE_NETLIST) $(SYN_LIBS) syn-ram-libs
+	@echo "[gate] flattening the netlist onto the Liberty functions of the cells"
+	@TMPDIR=/tmp TERM=xterm $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p \
+	    "read_liberty -ignore_miss_func $(SYN_LIBS); read_liberty -lib $(SYN_RAM_LIBS); \
+	    read_verilog $(GATE_NETLIST); hierarchy -check -top $(TOP_MODULE); flatten; \
+	    write_verilog -noattr $@" \
+	    || { tail -n 20 $(GATE_DIR)/flatten.log; echo "FAIL gate-smoke (flatten)"; exit 1; }
+
+# The harness at the reduced size, without the bound checkers, which look
+# inside the RTL units
+$(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_MACROS) $(HARNESS_SRCS) $(HARNESS_HDRS)
+	@echo "[gate] building the harness on the netlist"
+	@mkdir -p $(GATE_SIM_OBJ)
+	@$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	    --x-assign unique --x-initial unique -Mdir $(GATE_SIM_OBJ) -o hmd_top_gate_tb \
+	    --top-module $(TOP_MODULE) $(HARNESS_MAKEFLAGS) \
+	    -CFLAGS "-std=c++17 -I$(abspath $(HMD_MODEL_DIR)) \
+	    -DTB_NUM_ANT=$(call harness_param,NUM_ANT,reduced) \
+	    -DTB_NUM_LAYERS=$(call harness_param,NUM_LAYERS,reduced)" \
+	    $(GATE_FLAT) $(GATE_MACROS) $(abspath $(HARNESS_SRCS)) > $(GATE_DIR)/smoke/build.log 2>&1 \
+	    || { tail -n 40 $(GATE_DIR)/smoke/build.log; echo "FAIL gate-smoke (build)"; exit 1; }
+
+gate-smoke: $(GATE_SIM_BIN)
+	@echo "[gate_smoke] running"
+	@cd $(GATE_DIR)/smoke && $(abspath $(GATE_SIM_BIN)) +verilator+rand+reset+2 \
+	    +test=smoke +seed=1 +verilator+seed+1 && echo "PASS gate_smoke" \
+	    || { echo "FAIL gate_smoke"; exit 1; }
+
+# Simulate from unknown values with the ASAP7 cell models
+gate-reset: $(GATE_NETLIST) $(GATE_MACROS) dv/gate/hmd_gate_reset_tb.v
+	@test -n "$(GATE_CELLS)" || { echo "FAIL gate-reset: no ASAP7 cell models"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "[gate_reset] compiling the netlist with the ASAP7 cell models"
+	@$(IVERILOG) -g2012 -o $(GATE_DIR)/reset/sim.vvp -I $(RTL_INCDIR) -s hmd_gate_reset_tb \
+	    dv/gate/hmd_gate_reset_tb.v $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
+	    > $(GATE_DIR)/reset/build.log 2>&1 \
+	    || { tail -n 20 $(GATE_DIR)/reset/build.log; echo "FAIL gate_reset (build)"; exit 1; }
+	@echo "[gate_reset] running"
+	@$(VVP) -n $(GATE_DIR)/reset/sim.vvp | tee $(GATE_DIR)/reset/run.log
+	@grep -q "^PASS gate_reset" $(GATE_DIR)/reset/run.log || { echo "FAIL gate_reset"; exit 1; }

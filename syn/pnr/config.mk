@@ -1,0 +1,49 @@
+# Hamadan-MIMO layout of one unit on ASAP7
+
+# PNR_ROOT, PNR_UNIT and PNR_PARAMS come from the make fragment of the
+# repository, PNR_PARAMS as NAME=VALUE words.
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Sources
+# Every file of the RTL list is read, so that the unit finds its submodules.
+export VERILOG_FILES        = $(addprefix $(PNR_ROOT)/,$(filter %.v,$(shell sed -e 's://.*$$::' $(PNR_ROOT)/rtl/hmd.f)))
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
+export VERILOG_TOP_PARAMS   = $(subst =, ,$(PNR_PARAMS))
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+
+# Constraints
+# The layout reads the synthesis SDC unchanged. Its clock period is named
+# by a variable, which the flow's own period search does not follow.
+export SDC_FILE               = $(PNR_ROOT)/syn/hmd.sdc
+export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n -e 's/^set period \([0-9.]*\).*/\1/p' $(SDC_FILE))
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros
+# A RAM wrapper above 4,096 bits is built from these macros while the design
+# is read, in the same way as in synthesis.
+PNR_MACRO_NAMES        = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef)))
+export ADDITIONAL_LEFS = $(foreach name,$(PNR_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(PNR_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export SYNTH_MEMORY_MAX_BITS  = 4096
+export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/ram_macros.tcl
+export PNR_RAM_SCRIPT         = $(PNR_ROOT)/syn/ram_macros.py
+export MACRO_PLACE_HALO       = 2 2
+export GDS_ALLOW_EMPTY        = fake.*
+
+# Full adders are left to ABC.
+export ADDER_MAP_FILE =
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# Worst slack of each corner, after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl

@@ -1,0 +1,13 @@
+# Worst slack of each corner
+
+# Write the worst setup and hold slack of every corner and whether every net
+# has its routing, one line each, for the report check.
+set corner_file [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup -max hold -min} {
+        set slack [sta::worst_slack $min_max -corner $corner]
+        puts $corner_file [format "corner %s %s %.1f" $corner $check $slack]
+    }
+}
+puts $corner_file "routed [expr {[design_is_routed] ? {yes} : {no}}]"
+close $corner_file
