@@ -25,8 +25,21 @@ PNR_PARAMS_hmd_chol        = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_apply_array = NUM_LAYERS=1
 PNR_PARAMS_hmd_gram_array  = SLOTS=1
 
+# Square dies for units with many port bits, in microns
+PNR_DIE_hmd_seq         = 84
+PNR_DIE_hmd_ce_gate     = 68
+PNR_DIE_hmd_egress      = 104
+PNR_DIE_hmd_ingest      = 202
+PNR_DIE_hmd_demap       = 122
+PNR_DIE_hmd_jacobi      = 72
+PNR_DIE_hmd_wbuf        = 183
+PNR_DIE_hmd_chol        = 710
+PNR_DIE_hmd_apply_array = 94
+PNR_DIE_hmd_gram_array  = 587
+
 PNR_UNIT   ?=
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
+PNR_DIE    ?= $(PNR_DIE_$(PNR_UNIT))
 pnr_tag     = $(PNR_UNIT)$(subst $(space),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 .PHONY: pnr pnr-unit pnr-synth
@@ -52,7 +65,7 @@ define pnr_flow
 	cd $(PNR_DIR)/$(pnr_tag) && env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(pnr_tag)) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" $(1) > flow.log 2>&1; \
+	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) $(1) > flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > runtime.txt; \
 	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; fi
 endef

@@ -42,8 +42,16 @@ export GDS_ALLOW_EMPTY        = fake.*
 export ADDER_MAP_FILE =
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+# A unit with many port bits is given a square die of PNR_DIE microns,
+# about 0.2 um of edge for each port bit, because its pins would crowd a die
+# sized by its cells.
+ifneq ($(strip $(PNR_DIE)),)
+export DIE_AREA  = 0 0 $(PNR_DIE) $(PNR_DIE)
+export CORE_AREA = 2 2 $(shell expr $(PNR_DIE) - 2) $(shell expr $(PNR_DIE) - 2)
+else
+export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
 
 # Worst slack of each corner, after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
