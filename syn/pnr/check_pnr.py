@@ -16,8 +16,8 @@ COUNT_RE = re.compile(r"^(setup|hold) violation count (\d+)$")
 DRT_VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.?$")
 DRC_ENTRY_RE = re.compile(r"^\s*violation type:")
 DESIGN_AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 (\d+)% utilization\.$")
-INSTANCES_RE = re.compile(r"^\s*Cell instance report:?")
-TOTAL_RE = re.compile(r"^\s*Total\s+(\d+)\s+([\d.]+)\s*$")
+USAGE_RE = re.compile(r"^Cell type report:")
+STANDARD_RE = re.compile(r"^\s*Standard cell\s+(\d+)\s+([\d.]+)\s*$")
 
 
 class Check:
@@ -79,9 +79,10 @@ def final_report(check, lines):
                 check.miss(f"final report: cannot parse '{text}'")
                 continue
             worst[match.group(1)] = parse_number(check, match.group(2), text)
-        for kind in ("max", "min"):
-            if kind not in worst:
-                check.miss(f"final report has no worst {kind} slack")
+        if "max" not in worst:
+            check.miss("final report has no worst setup slack")
+        elif worst["max"] is not None and worst["max"] < 0:
+            check.miss(f"worst setup slack {worst['max']:.1f} ps in the final report")
     counts = {}
     for kind in ("setup", "hold"):
         body = section(lines, f"{kind}_violation_count")
@@ -165,23 +166,23 @@ def drc_report(check, lines):
 
 
 def final_log(check, lines):
-    # Placed area and instance count from the final report's log
+    # Placed area and standard cell count from the final report's log
     area = None
     instances = None
     for index, line in enumerate(lines):
         match = DESIGN_AREA_RE.match(line.strip())
         if match:
             area = (float(match.group(1)), int(match.group(2)))
-        if INSTANCES_RE.match(line):
+        if USAGE_RE.match(line):
             for text in lines[index + 1:]:
-                total = TOTAL_RE.match(text)
-                if total:
-                    instances = int(total.group(1))
+                standard = STANDARD_RE.match(text)
+                if standard:
+                    instances = int(standard.group(1))
                     break
     if area is None:
         check.miss("final log gives no design area")
     if instances is None:
-        check.miss("final log gives no instance count")
+        check.miss("final log gives no standard cell count")
     return area, instances
 
 
@@ -228,11 +229,11 @@ def main():
         return "?" if value is None else f"{value:+.1f}"
 
     summary = (f"{args.name}: {cells if cells is not None else '?'} cells after synthesis, "
-               f"{instances if instances is not None else '?'} instances placed, "
+               f"{instances if instances is not None else '?'} standard cells placed, "
                f"area {area[0] if area else '?'} um2 at {area[1] if area else '?'}% utilization, "
                f"WC setup {slack('WC', 'setup')} hold {slack('WC', 'hold')} ps, "
                f"BC setup {slack('BC', 'setup')} hold {slack('BC', 'hold')} ps, "
-               f"routed {'yes' if routed else 'no'}, "
+               f"routed {'?' if routed is None else ('yes' if routed else 'no')}, "
                f"DRC {drc_count if drc_count is not None else '?'} "
                f"(router {route_count if route_count is not None else '?'}), "
                f"{runtime if runtime else '?'} s")
