@@ -5,9 +5,10 @@
 #   make gate-reset   the same netlist in Icarus Verilog from unknown values:
 #                     every control output is known from reset on
 #
-# The netlist is the layout flow's synthesis of hmd_top at the parameters of
-# rtl/hmd_reduced.f (`make gate-netlist`), in $(BUILD_DIR)/gate/. Neither
-# target is part of `make test`.
+# The netlist is `make synth` of hmd_top at the parameters of
+# rtl/hmd_reduced.f (`make gate-netlist`), in $(BUILD_DIR)/gate/. Its module
+# by module synthesis fits a reduced top in a few GB, where a flat run does
+# not. Neither target is part of `make test`.
 
 include dv/harness/harness.mk
 
@@ -15,9 +16,9 @@ IVERILOG ?= iverilog
 VVP      ?= vvp
 
 GATE_DIR      = $(BUILD_DIR)/gate
-GATE_PARAMS   = $(patsubst -G%,%,$(TOP_PARAMS_reduced))
-GATE_TAG      = $(TOP_MODULE)$(subst $(space),,$(subst =,,$(addprefix _,$(GATE_PARAMS))))
-GATE_NETLIST  = $(GATE_DIR)/$(GATE_TAG)/results/asap7/$(TOP_MODULE)/base/1_2_yosys.v
+GATE_NETLIST  = $(GATE_DIR)/hmd_top.v
+GATE_SYN_JOBS ?= 1
+GATE_SYN_GB   ?= 3
 GATE_FLAT     = $(GATE_DIR)/hmd_top_flat.v
 GATE_MACROS   = dv/gate/hmd_gate_macros.v
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
@@ -27,11 +28,18 @@ GATE_SIM_BIN  = $(GATE_SIM_OBJ)/hmd_top_gate_tb
 
 .PHONY: gate-netlist gate-smoke gate-reset
 
-# Synthesize with the layout flow
-$(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh syn/pnr/config.mk syn/hmd.sdc rtl/hmd_reduced.f
-	@$(MAKE) --no-print-directory pnr-synth PNR_DIR=$(GATE_DIR) PNR_UNIT=$(TOP_MODULE) \
-	    PNR_PARAMS="$(GATE_PARAMS)"
-	@test -s $@ || { echo "FAIL gate-netlist: $@ not written"; exit 1; }
+# Synthesize module by module
+# The timing of the reduced top is left to `make synth` itself, so only the
+# synthesis steps decide here.
+$(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh rtl/hmd_reduced.f syn/hmd.sdc
+	@mkdir -p $(GATE_DIR)
+	@echo "[gate] synthesizing $(TOP_MODULE) at the reduced size, log in $(GATE_DIR)/synth.log"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP_MODULE) SYNTH_PARAMS="$(TOP_PARAMS_reduced)" \
+	    SYNTH_DIR=$(GATE_DIR)/synth SYNTH_JOBS=$(GATE_SYN_JOBS) SYNTH_MEM_GB=$(GATE_SYN_GB) \
+	    > $(GATE_DIR)/synth.log 2>&1 || true
+	@grep -q "synthesis done" $(GATE_DIR)/synth.log && test -s $(GATE_DIR)/synth/netlist.v \
+	    || { tail -n 20 $(GATE_DIR)/synth.log; echo "FAIL gate-netlist (synthesis)"; exit 1; }
+	@cp $(GATE_DIR)/synth/netlist.v $@
 
 gate-netlist: $(GATE_NETLIST)
 	@echo "PASS gate-netlist: $(GATE_NETLIST)"
@@ -46,13 +54,14 @@ $(GATE_FLAT): $(GATE_NETLIST) $(SYN_LIBS) syn-ram-libs
 	    || { tail -n 20 $(GATE_DIR)/flatten.log; echo "FAIL gate-smoke (flatten)"; exit 1; }
 
 # The harness at the reduced size, without the bound checkers, which look
-# inside the RTL units
+# inside the RTL units. The netlist is compiled at -O0, because its compile
+# takes far longer than the short run.
 $(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_MACROS) $(HARNESS_SRCS) $(HARNESS_HDRS)
 	@echo "[gate] building the harness on the netlist"
 	@mkdir -p $(GATE_SIM_OBJ)
 	@$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique -Mdir $(GATE_SIM_OBJ) -o hmd_top_gate_tb \
-	    --top-module $(TOP_MODULE) $(HARNESS_MAKEFLAGS) \
+	    --top-module $(TOP_MODULE) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
 	    -CFLAGS "-std=c++17 -I$(abspath $(HMD_MODEL_DIR)) \
 	    -DTB_NUM_ANT=$(call harness_param,NUM_ANT,reduced) \
 	    -DTB_NUM_LAYERS=$(call harness_param,NUM_LAYERS,reduced)" \
