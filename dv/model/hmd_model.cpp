@@ -133,6 +133,7 @@ struct Job {
     int out_port = kOutLlr;
 
     bool admitted = false;
+    bool provisional = false;   // taken as admitted to judge a beat that may still wait for it
     uint64_t admit_latest = kNever;
     bool dead = false;
     bool bank_released = false;
@@ -144,6 +145,7 @@ struct Job {
     uint64_t end_cycle = 0;
     uint64_t abort_cycle = kNever;
     int end_port = -1;        // port of the error that ended the job
+    uint64_t end_shown = kNever;         // the port error's beat has surely been judged by then
     uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
     int maybe_tag_port = -1;
 
@@ -189,6 +191,20 @@ struct Window {
     bool doubtful = false;           // opened while a WIN_CLOSE was in flight
 };
 
+// A beat in a port's input buffer as far as the model knows it
+struct Taken {
+    Beat beat;
+    uint64_t taken = 0;
+    uint64_t earliest = 0;   // first cycle the port may judge it
+    bool judged = false;
+    bool left = false;       // the ports have shown that it left the buffer
+    bool no_head = false;    // waiting at the front for a job to be admitted
+    bool holdable = false;   // accepted, and the CE limits or the sample buffer may have held it
+    int job = -1;            // index of the head it was judged against
+    int ended_job = -1;      // index of the job its port error ended
+    InResult result;
+};
+
 struct IrqBit {
     bool value = false;
     uint64_t changed = kNever;
@@ -226,6 +242,9 @@ struct Model::State {
     std::array<uint32_t, 8> staging_power{};
 
     Window window[kInPorts];
+    int maybe_window[kInPorts] = {-1, -1, -1};   // tag of a window that may be open unseen
+    std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
+    uint64_t judged_at[kInPorts] = {0, 0, 0};
     std::deque<Completion> cmp;
     std::vector<Completion> lost;
 
@@ -254,6 +273,16 @@ struct Model::State {
 
     bool recent(uint64_t cycle) const {
         return recent_at(now, cycle);
+    }
+
+    // The job's end may not have reached its other ports. A port error is
+    // judged when its beat reaches the front of the buffer, which a held
+    // beat ahead of it can delay until the ports show that it has left.
+    bool end_racing(const Job& job) const {
+        if (recent(job.end_cycle)) {
+            return true;
+        }
+        return job.end_port >= 0 && (job.end_shown == kNever || recent(job.end_shown));
     }
 
     // Job lookup
@@ -308,7 +337,17 @@ struct Model::State {
         return i;
     }
 
+    // Jobs before it are admitted as far as the ports or the bounds show
     size_t committed_limit() const {
+        size_t i = first_live;
+        while (i < jobs.size() && jobs[i]->admitted && !jobs[i]->provisional) {
+            i++;
+        }
+        return i;
+    }
+
+    // Jobs before it are admitted in the model, provisionally or not
+    size_t admitted_limit() const {
         size_t i = first_live;
         while (i < jobs.size() && jobs[i]->admitted) {
             i++;
@@ -317,8 +356,8 @@ struct Model::State {
     }
 
     // Record that the block has admitted every job up to index. With check
-    // clear the admission may still be pending, as for a beat that a discard
-    // window let in ahead of its job.
+    // clear the admission may still be pending, as for a beat that the model
+    // judges while it may still wait in the input buffer for its job.
     void commit_admission(size_t index, uint64_t cycle, bool check = true) {
         if (index >= jobs.size()) {
             return;
@@ -340,6 +379,7 @@ struct Model::State {
                 continue;
             }
             job.admitted = true;
+            job.provisional = !check;
             job.admit_latest = check ? cycle : kNever;
         }
         reach_all(cycle);
@@ -352,6 +392,7 @@ struct Model::State {
             Job& job = *jobs[i];
             if (job.admitted) {
                 job.admit_latest = std::min(job.admit_latest, cycle);
+                job.provisional = false;
             }
         }
     }
@@ -369,7 +410,7 @@ struct Model::State {
             if (job.admitted) {
                 continue;
             }
-            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || committed_limit() != i) {
+            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || admitted_limit() != i) {
                 return;
             }
             job.admitted = true;
@@ -405,6 +446,7 @@ struct Model::State {
             pp.closed_at = cycle;
             Window& win = window[p];
             win.open = true;
+            maybe_window[p] = -1;
             win.tag = job.d.tag;
             win.changed = cycle;
             win.doubtful = recent_at(cycle, win.close_write);
@@ -449,6 +491,9 @@ struct Model::State {
 
     void close_window(int p, uint64_t cycle, bool by_write) {
         Window& win = window[p];
+        if (by_write) {
+            maybe_window[p] = -1;
+        }
         if (win.open && by_write) {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
@@ -504,7 +549,7 @@ struct Model::State {
             if (!job.uses[p] || pp.finished) {
                 continue;
             }
-            const bool racing = job.ended && job.end_port != p && recent(job.end_cycle);
+            const bool racing = job.ended && job.end_port != p && end_racing(job);
             if (pp.closed) {
                 // An ended job may hold the port until its end arrives there
                 if (racing && !pp.first && pp.closed_at == job.end_cycle) {
@@ -559,7 +604,40 @@ struct Model::State {
             job.port_errors_min++;
             job.port_errors_max++;
         }
+        loosen_buffered(job, error_port);
         reach_all(cycle);
+    }
+
+    // The end reaches the job's other ports later, so a beat that the model
+    // judged as the job's data may still have waited in the buffer and been
+    // dropped there as a stray beat of the next job on the port
+    // A held beat can also be the job's last on the port, so that the job
+    // may not have finished there and its window may be open.
+    void loosen_buffered(const Job& job, int error_port) {
+        for (int p = 0; p < kInPorts; p++) {
+            if (p == error_port || !job.uses[p]) {
+                continue;
+            }
+            uint32_t count = 0;
+            for (const Taken& entry : taken[p]) {
+                count += (entry.judged && !entry.left && entry.job == job.index &&
+                          entry.result.fate == InFate::kAccepted) ? 1 : 0;
+            }
+            if (count == 0) {
+                continue;
+            }
+            if (job.port[p].finished) {
+                maybe_window[p] = job.d.tag;
+            }
+            // A dead job never becomes the head
+            for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
+                Job& next = *jobs[i];
+                if (next.uses[p] && !next.dead) {
+                    next.stray_max += count;
+                    break;
+                }
+            }
+        }
     }
 
     // Data path
@@ -824,7 +902,7 @@ struct Model::State {
             if (!pp.closed) {
                 return false;
             }
-            if (!job.admitted || pp.shadow_done || !recent(job.end_cycle) || job.end_port == p) {
+            if (!job.admitted || pp.shadow_done || !end_racing(job) || job.end_port == p) {
                 continue;
             }
             int status = tag == job.d.tag ? judge(job, p, beat) : kStTag;
@@ -1016,9 +1094,13 @@ struct Model::State {
             bool nominal = win.open && win.tag == tag;
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
                           (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
+            // A beat held up on the port may still open or close its window
+            const Job* head = next_on(p);
+            const bool held = held_up(p);
+            racing = racing || (held && (nominal || (head != nullptr && head->d.tag == tag)));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
-            window_maybe = window_maybe || nominal || racing || waiting;
+            window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
         consider(true, true, kRsnNone);
@@ -1092,7 +1174,7 @@ struct Model::State {
         job->abort_cycle = std::min(job->abort_cycle, cycle);
         if (job->ended) {
             // A port error in the race window may have come second
-            if (recent(job->end_cycle)) {
+            if (end_racing(*job) || !surely_admitted(*job)) {
                 job->allowed |= 1u << kStAbort;
                 job->port_errors_min = 0;
             }
@@ -1106,6 +1188,298 @@ struct Model::State {
             return;
         }
         end_job(*job, kStAbort, cycle, -1);
+    }
+
+    // Input buffer
+    //
+    // A taken beat reaches the front of the buffer in the cycle after it is
+    // taken or after the beat ahead of it leaves, and is judged there. It
+    // waits at the front while the port has no head for it, and a beat that
+    // step 6 would accept can also be held by the CE limits or a full sample
+    // buffer, which the ports do not show. The model therefore judges a beat
+    // behind an accepted beat that may be held only once the ports show that
+    // one has left (TREADY high, a later take or an output that needs it),
+    // and judges it as of the earliest cycle it may have been judged in.
+    bool must_wait(int p, int tag) const {
+        const Window& win = window[p];
+        if (win.open && (tag == win.tag || !is_live(p, tag))) {
+            return false;
+        }
+        if (!win.open && win.closed_tag >= 0 && recent(win.closed_at) &&
+            (tag == win.closed_tag || !is_live(p, tag))) {
+            return false;
+        }
+        const size_t limit = admit_limit();
+        for (size_t i = first_live; i < jobs.size(); i++) {
+            const Job& job = *jobs[i];
+            const PortProgress& pp = job.port[p];
+            if (!job.uses[p] || pp.finished || pp.closed) {
+                continue;
+            }
+            if (job.admitted) {
+                return false;
+            }
+            if (job.dead) {
+                // A dead job's window drops its own beats and those of no live tag
+                if (tag == job.d.tag || i >= limit || !is_live(p, tag)) {
+                    return i >= limit && tag != job.d.tag;
+                }
+                continue;
+            }
+            return i >= limit;
+        }
+        return true;
+    }
+
+    // Judges one beat at the front of the buffer. Returns false while it
+    // must wait. With force set the ports have shown that it left the
+    // buffer, so it cannot still be waiting.
+    bool judge_entry(int p, Taken& entry, uint64_t cycle, bool force) {
+        const uint64_t saved = now;
+        now = std::max(entry.earliest, cycle);
+        const int tag = int(entry.beat.user & 0xFF);
+        bool done = true;
+        if (must_wait(p, tag)) {
+            // A beat with a live tag closes the window and then waits for a head
+            if (window[p].open) {
+                close_window(p, now, false);
+            }
+            if (force) {
+                fail(std::string(port_name(p)) + " beat tag " + std::to_string(tag) +
+                     " left the input buffer, but no job for the port could be admitted");
+                entry.result.fate = InFate::kIllegal;
+            } else {
+                done = false;
+            }
+        } else {
+            judge_front(p, entry, now);
+        }
+        entry.no_head = !done;
+        if (done) {
+            entry.judged = true;
+            judged_at[p] = now;
+            if (config.trace) {
+                static const char* const kFates[] = {"accepted", "dropped", "ended", "illegal", "waiting"};
+                std::printf("  model: cycle %llu %s beat tag %d taken %llu: %s, job tag %d, ended tag %d\n",
+                            (unsigned long long)now, port_name(p), tag, (unsigned long long)entry.taken,
+                            kFates[int(entry.result.fate)], entry.result.tag, entry.result.ended_tag);
+            }
+        } else {
+            entry.earliest = now;
+        }
+        now = saved;
+        return done;
+    }
+
+    // Judges the waiting beats of every port that the port may have judged
+    // by this cycle, in order
+    void judge_waiting(uint64_t cycle) {
+        for (int p = 0; p < kInPorts; p++) {
+            judge_port(p, cycle);
+        }
+    }
+
+    void judge_port(int p, uint64_t cycle) {
+        std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            Taken& entry = buffer[i];
+            if (entry.judged) {
+                continue;
+            }
+            entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
+            if (entry.earliest > cycle || held_ahead(p, i)) {
+                return;
+            }
+            if (!judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, false)) {
+                entry.earliest = cycle;
+                return;
+            }
+        }
+    }
+
+    // The beat ahead of this one was accepted and may still be held
+    bool held_ahead(int p, size_t i) const {
+        if (i == 0) {
+            return false;
+        }
+        const Taken& ahead = taken[p][i - 1];
+        return ahead.judged && ahead.holdable && !ahead.left;
+    }
+
+    // Index of the first beat that waits behind a beat that may be held
+    size_t first_held_up(int p) const {
+        const std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            if (!buffer[i].judged) {
+                return held_ahead(p, i) ? i : buffer.size();
+            }
+        }
+        return buffer.size();
+    }
+
+    bool held_up(int p) const {
+        return first_held_up(p) < taken[p].size();
+    }
+
+    // Lets the oldest beat held up behind a held beat on any port be judged,
+    // as an output that needs it shows. Returns false if none is left.
+    bool release_held(uint64_t cycle) {
+        int best = -1;
+        uint64_t oldest = kNever;
+        for (int p = 0; p < kInPorts; p++) {
+            const size_t i = first_held_up(p);
+            if (i < taken[p].size() && taken[p][i].earliest < oldest) {
+                oldest = taken[p][i].earliest;
+                best = p;
+            }
+        }
+        if (best < 0) {
+            return false;
+        }
+        show_left(best, taken[best].size() - first_held_up(best), cycle);
+        return true;
+    }
+
+
+    // Every beat taken on the port except the newest keep beats has left the
+    // buffer by this cycle, as TREADY or a later take shows. An accepted beat
+    // shows its job admitted, and a port error's beat fixes the error's cycle.
+    void show_left(int p, size_t keep, uint64_t cycle) {
+        std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i + keep < buffer.size(); i++) {
+            Taken& entry = buffer[i];
+            if (entry.left) {
+                continue;
+            }
+            if (!entry.judged) {
+                entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
+                judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, true);
+            }
+            entry.left = true;
+            if (entry.result.fate == InFate::kAccepted && entry.job >= 0) {
+                commit_admission(size_t(entry.job), cycle);
+            }
+            if (entry.ended_job >= 0 && size_t(entry.ended_job) >= first_live) {
+                Job& job = *jobs[size_t(entry.ended_job)];
+                job.end_shown = std::min(job.end_shown, cycle);
+            }
+        }
+        while (!buffer.empty() && buffer.front().left) {
+            buffer.pop_front();
+        }
+        judge_port(p, cycle + 1);
+    }
+
+    static const char* port_name(int p) {
+        return p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM";
+    }
+
+    // The input port rules, from a discard window to acceptance
+    bool judge_front(int p, Taken& entry, uint64_t cycle) {
+        const Beat& beat = entry.beat;
+        InResult& res = entry.result;
+        res = InResult();
+        const int tag = int(beat.user & 0xFF);
+        const std::string where = std::string(port_name(p)) + " beat tag " + std::to_string(tag);
+
+        const bool shadowed = shadow(p, beat);
+        const bool window_ready = window[p].open;
+
+        // Each pass either settles the beat or ends one job, so the loop is bounded
+        for (size_t pass = 0; pass <= jobs.size() + 1; pass++) {
+            Window& win = window[p];
+
+            // Discard window
+            if (win.open) {
+                if (tag == win.tag || !is_live(p, tag)) {
+                    Job* next = port_head(p);
+                    if (next != nullptr && !next->ended && !next->port[p].first) {
+                        res.tag = next->d.tag;
+                    }
+                    if (win.doubtful) {
+                        maybe_tag_end(p, tag, cycle);
+                    }
+                    count_stray(p, !win.doubtful && !shadowed);
+                    res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
+                    return true;
+                }
+                close_window(p, cycle, false);
+            } else if (win.closed_tag >= 0 && entry.taken <= win.closed_at && recent(win.closed_at) &&
+                       pass == 0 && (tag == win.closed_tag || !is_live(p, tag))) {
+                // Taken by the cycle of the WIN_CLOSE write, so judged with the window open
+                Job* next = port_head(p);
+                if (next != nullptr && !next->ended && !next->port[p].first) {
+                    res.tag = next->d.tag;
+                }
+                count_stray(p, !shadowed);
+                res.fate = InFate::kDropped;
+                return true;
+            } else if (win.closed_tag >= 0 && recent(win.closed_at) &&
+                       (tag == win.closed_tag || !is_live(p, tag))) {
+                // WIN_CLOSE may not have reached the port yet. If it has, the
+                // beat ends the head with TAG and is then dropped as a stray beat
+                // of the next job.
+                maybe_tag_end(p, tag, cycle);
+                count_stray(p, false);
+                res.fate = InFate::kDropped;
+                return true;
+            }
+
+            // Head of the port
+            Job* head = port_head(p);
+            if (head == nullptr) {
+                fail(where + " judged with no job for the port");
+                res.fate = InFate::kIllegal;
+                return true;
+            }
+            // A beat of a queued dead job that a window let in waits for the job
+            // to leave the queue, and its window then drops the beat. A later
+            // job's beat closes that window instead and is judged. Dead jobs open
+            // windows at moments the ports do not show, so neither beat proves
+            // anything about admission.
+            const bool dead_waiting = head->dead && !head->admitted;
+            if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= admit_limit())) {
+                count_stray(p, false, true);
+                res.fate = InFate::kDropped;
+                return true;
+            }
+            commit_admission(size_t(head->index), cycle, false);
+            entry.job = head->index;
+            if (head->ended) {
+                reach(p, cycle);
+                continue;
+            }
+
+            // Tag, index and length
+            if (tag != head->d.tag) {
+                entry.ended_job = head->index;
+                end_job(*head, kStTag, cycle, p);
+                res.ended_tag = head->d.tag;
+                res.ended_status = kStTag;
+                continue;
+            }
+            int status = judge(*head, p, beat);
+            if (status != kStOk) {
+                entry.ended_job = head->index;
+                end_job(*head, status, cycle, p);
+                res.fate = InFate::kEnded;
+                res.ended_tag = head->d.tag;
+                res.ended_status = status;
+                return true;
+            }
+
+            // The CE limits hold only the first beat of a group
+            int g = head->port[p].group;
+            int index = head->port[p].beat;
+            entry.holdable = p != kPortCe || index == 0;
+            advance_port(*head, p);
+            take_data(*head, p, g, index, beat);
+            res.fate = InFate::kAccepted;
+            res.tag = head->d.tag;
+            return true;
+        }
+        fail(where + " could not be judged");
+        return true;
     }
 };
 
@@ -1133,6 +1507,7 @@ void Model::reset(uint64_t cycle) {
 int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, int push_reason) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle - 1);
     addr &= 0xFFC;
     if (!s.listed(addr)) {
         return kRespSlverr;
@@ -1150,7 +1525,7 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
             s.enable_last = cycle;
             s.enable_ever = true;
         }
-        s.admit_dead_run(s.committed_limit(), cycle);
+        s.admit_dead_run(s.admitted_limit(), cycle);
         break;
     }
     case kRegIrqStatus:
@@ -1237,6 +1612,7 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
 bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     addr &= 0xFFC;
     const size_t errors_before = s.errors.size();
     auto expect = [&](const char* what, uint64_t got, uint64_t lo, uint64_t hi) {
@@ -1284,13 +1660,13 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
             const Job& job = *s.jobs[i];
             bool holds_bank = !job.dead && !job.bank_released;
-            if (job.admitted && !job.eoj_seen) {
+            if (job.admitted && !job.provisional && !job.eoj_seen) {
                 contexts_lo++;
             }
             if (i < limit && !job.context_freed) {
                 contexts_hi++;
             }
-            if (job.admitted && holds_bank && !job.input_complete() && !job.ended) {
+            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended) {
                 banks_lo++;
             }
             if (i < limit && holds_bank) {
@@ -1367,11 +1743,14 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0 ||
+                s.held_up(p)) {
                 continue;
             }
             if (open != win.open) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open));
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open) +
+                       " with tag " + std::to_string(field) + ", expected " +
+                       (win.open ? "open with tag " + std::to_string(win.tag) : std::string("closed")));
             } else if (open && field != win.tag) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " + std::to_string(field) +
                        ", expected " + std::to_string(win.tag));
@@ -1457,106 +1836,65 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     State& s = *state_;
     s.now = cycle;
     InResult res;
-    const int tag = int(beat.user & 0xFF);
     if (p < 0 || p >= kInPorts) {
         s.fail("input on unknown port " + std::to_string(p));
         return res;
     }
-    const std::string where = std::string(p == kPortCe ? "CE" : p == kPortRx ? "RX" : "SYM") +
-                              " beat tag " + std::to_string(tag);
+    s.judge_waiting(cycle);
 
-    const bool shadowed = s.shadow(p, beat);
-    const bool window_ready = s.window[p].open;
+    // TREADY was high, so the buffer held at most one beat
+    s.show_left(p, 1, cycle - 1);
 
-    // Each pass either settles the beat or ends one job, so the loop is bounded
-    for (size_t pass = 0; pass <= s.jobs.size() + 1; pass++) {
-        Window& win = s.window[p];
-
-        // Discard window
-        if (win.open) {
-            if (tag == win.tag || !s.is_live(p, tag)) {
-                Job* next = s.port_head(p);
-                if (next != nullptr && !next->ended && !next->port[p].first) {
-                    res.tag = next->d.tag;
-                }
-                if (win.doubtful) {
-                    s.maybe_tag_end(p, tag, cycle);
-                }
-                s.count_stray(p, !win.doubtful && !shadowed);
-                res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
-                return res;
-            }
-            s.close_window(p, cycle, false);
-        } else if (win.closed_tag >= 0 && s.recent(win.closed_at) &&
-                   (tag == win.closed_tag || !s.is_live(p, tag))) {
-            // WIN_CLOSE may not have reached the port yet. If it has, the
-            // beat ends the head with TAG and is then dropped as a stray beat
-            // of the next job.
-            s.maybe_tag_end(p, tag, cycle);
-            s.count_stray(p, false);
-            res.fate = InFate::kDropped;
-            return res;
-        }
-
-        // Head of the port
-        Job* head = s.port_head(p);
-        if (head == nullptr) {
-            if (s.recent(win.changed)) {
-                res.fate = InFate::kDropped;
-                return res;
-            }
-            s.fail(where + " accepted with no job for the port and no discard window");
-            res.fate = InFate::kIllegal;
-            return res;
-        }
-        // A beat of a queued dead job that a window let in waits for the job
-        // to leave the queue, and its window then drops the beat. A later
-        // job's beat closes that window instead and is judged. Dead jobs open
-        // windows at moments the ports do not show, so neither beat proves
-        // anything about admission.
-        const bool dead_waiting = head->dead && !head->admitted;
-        if (dead_waiting && tag == head->d.tag && (window_ready || size_t(head->index) >= s.admit_limit())) {
-            s.count_stray(p, false, true);
-            res.fate = InFate::kDropped;
-            return res;
-        }
-        s.commit_admission(size_t(head->index), cycle, !window_ready && !dead_waiting);
-        if (head->ended) {
-            s.reach(p, cycle);
-            continue;
-        }
-
-        // Tag, index and length
-        if (tag != head->d.tag) {
-            s.end_job(*head, kStTag, cycle, p);
-            res.ended_tag = head->d.tag;
-            res.ended_status = kStTag;
-            continue;
-        }
-        int status = s.judge(*head, p, beat);
-        if (status != kStOk) {
-            s.end_job(*head, status, cycle, p);
-            res.fate = InFate::kEnded;
-            res.ended_tag = head->d.tag;
-            res.ended_status = status;
-            return res;
-        }
-
-        int g = head->port[p].group;
-        int index = head->port[p].beat;
-        s.advance_port(*head, p);
-        s.take_data(*head, p, g, index, beat);
-        res.fate = InFate::kAccepted;
-        res.tag = head->d.tag;
-        return res;
+    std::deque<Taken>& buffer = s.taken[p];
+    Taken entry;
+    entry.beat = beat;
+    entry.taken = cycle;
+    entry.earliest = std::max(cycle + 1, s.judged_at[p] + 1);
+    buffer.push_back(entry);
+    s.judge_port(p, cycle + 1);
+    res = buffer.back().judged ? buffer.back().result : InResult();
+    if (!buffer.back().judged) {
+        res.fate = InFate::kWaiting;
     }
-    s.fail(where + " could not be judged");
     return res;
+}
+
+InResult Model::result(int port) const {
+    const std::deque<Taken>& buffer = state_->taken[port];
+    InResult res;
+    res.fate = InFate::kWaiting;
+    if (!buffer.empty() && buffer.back().judged) {
+        res = buffer.back().result;
+    }
+    return res;
+}
+
+void Model::ready(uint64_t cycle, int port) {
+    State& s = *state_;
+    s.now = cycle;
+    s.judge_waiting(cycle);
+    s.show_left(port, 1, cycle - 1);
+}
+
+void Model::refresh(uint64_t cycle) {
+    State& s = *state_;
+    s.now = cycle;
+    s.judge_waiting(cycle);
+}
+
+int Model::waiting(int port) const {
+    // Beats behind a waiting beat wait too
+    int count = 0;
+    for (const Taken& entry : state_->taken[port]) {
+        count += !entry.judged && (count > 0 || entry.no_head) ? 1 : 0;
+    }
+    return count;
 }
 
 bool Model::output(uint64_t cycle, int port, const Beat& beat) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     s.checked++;
     const size_t errors_before = s.errors.size();
     const char* name = port == kOutLlr ? "LLR" : "TX";
@@ -1566,6 +1904,14 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         if (s.jobs[i]->out_port == port && !s.jobs[i]->eoj_seen) {
             job = s.jobs[i].get();
             break;
+        }
+    }
+
+    // The beat shows that the inputs it needs have been judged
+    if (job != nullptr) {
+        const bool eoj = (beat.user >> kUserEojBit) & 1;
+        while ((eoj ? !job->ended && !job->output_complete() : job->consumed >= job->out.size()) &&
+               s.release_held(cycle)) {
         }
     }
     if (job == nullptr) {
@@ -1677,6 +2023,9 @@ bool Model::irq_allowed(uint64_t cycle, bool level) const {
 void Model::settle(uint64_t cycle) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
+    while (s.release_held(cycle)) {
+    }
     for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
         Job& job = *s.jobs[i];
         if (job.eoj_seen) {
@@ -1693,6 +2042,7 @@ void Model::settle(uint64_t cycle) {
     }
     s.settled_any = true;
     s.settled_cycle = cycle;
+    s.judge_waiting(cycle);
 }
 
 std::vector<std::string> Model::outstanding() const {
@@ -1743,6 +2093,7 @@ std::vector<ExpectedBeat> Model::expected(int port) const {
 void Model::note_admitted(uint64_t cycle, int tag) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle);
     for (size_t i = s.first_live; i < s.jobs.size(); i++) {
         if (s.jobs[i]->d.tag == tag && !s.jobs[i]->eoj_seen) {
             s.commit_admission(i, cycle);
