@@ -17,7 +17,8 @@ DRT_VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.?$")
 DRC_ENTRY_RE = re.compile(r"^\s*violation type:")
 DESIGN_AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 (\d+)% utilization\.$")
 USAGE_RE = re.compile(r"^Cell type report:")
-STANDARD_RE = re.compile(r"^\s*Standard cell\s+(\d+)\s+([\d.]+)\s*$")
+USAGE_ROW_RE = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+([\d.]+)\s*$")
+PHYSICAL_ROWS = ("Fill cell", "Tap cell")
 
 
 class Check:
@@ -166,7 +167,8 @@ def drc_report(check, lines):
 
 
 def final_log(check, lines):
-    # Placed area and standard cell count from the final report's log
+    # Placed area and cell count, without fill and tap cells, from the
+    # final report's log
     area = None
     instances = None
     for index, line in enumerate(lines):
@@ -174,15 +176,21 @@ def final_log(check, lines):
         if match:
             area = (float(match.group(1)), int(match.group(2)))
         if USAGE_RE.match(line):
+            # Count every row but the physical-only cells, up to the total
+            counted = 0
             for text in lines[index + 1:]:
-                standard = STANDARD_RE.match(text)
-                if standard:
-                    instances = int(standard.group(1))
+                row = USAGE_ROW_RE.match(text)
+                if not row:
                     break
+                if row.group(1) == "Total":
+                    instances = counted
+                    break
+                if row.group(1) not in PHYSICAL_ROWS:
+                    counted += int(row.group(2))
     if area is None:
         check.miss("final log gives no design area")
     if instances is None:
-        check.miss("final log gives no standard cell count")
+        check.miss("final log gives no cell count")
     return area, instances
 
 
@@ -229,7 +237,7 @@ def main():
         return "?" if value is None else f"{value:+.1f}"
 
     summary = (f"{args.name}: {cells if cells is not None else '?'} cells after synthesis, "
-               f"{instances if instances is not None else '?'} standard cells placed, "
+               f"{instances if instances is not None else '?'} cells placed, "
                f"area {area[0] if area else '?'} um2 at {area[1] if area else '?'}% utilization, "
                f"WC setup {slack('WC', 'setup')} hold {slack('WC', 'hold')} ps, "
                f"BC setup {slack('BC', 'setup')} hold {slack('BC', 'hold')} ps, "
