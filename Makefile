@@ -4,10 +4,15 @@
 #   make test    every test in TESTS, one line each, closing with "N passed, N failed"
 #                (VERBOSE=1 shows the output of each test as it runs)
 #   make elab    Yosys elaboration, failing on latches, loops and bad drivers
+#   make coverage  every test on builds with coverage counters, then line, branch
+#                and cover-point coverage of rtl/ (see mk/coverage.mk)
+#   make formal  the SymbiYosys proofs
+#   make mutants every row of the mutant table
 #   make clean
 #
-# `make lint test elab` hands lint and elab to the test runner as two more
-# entries, so that the closing count covers all three.
+# `make lint test elab coverage formal mutants` runs every goal as steps of one
+# test runner, so that the closing count covers them all. With coverage among
+# the goals, the tests run once, on the instrumented builds.
 #
 # A test listed in dv/tests/known_failing.txt, one name a line with its reason
 # after a '#', is still built and run. Its failure is reported as a known issue
@@ -17,6 +22,18 @@
 # in its own folder under dv/tests/ (see mk/verilator_test.mk).
 
 BUILD_DIR ?= build
+
+# Coverage builds
+# Every build and test of a coverage run goes to a folder of its own, so that
+# the instrumented builds never replace the plain ones. The runner's steps see
+# COVERAGE in their environment.
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+export COVERAGE := 1
+endif
+ifeq ($(COVERAGE),1)
+override BUILD_DIR := $(BUILD_DIR)/coverage
+endif
+
 PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -30,7 +47,9 @@ RTL_MODULES     := $(basename $(notdir $(RTL_FILES)))
 RTL_INCDIR      := rtl
 LINT_WAIVERS    := rtl/lint_waivers.vlt
 CHECKER_FILES   := $(sort $(wildcard dv/checkers/*.sv))
-CHECKER_MODULES := $(basename $(notdir $(CHECKER_FILES)))
+COVER_FILES     := $(sort $(wildcard dv/checkers/cover/*.sv))
+LINT_CHECKERS   := $(CHECKER_FILES) $(COVER_FILES)
+CHECKER_MODULES := $(basename $(notdir $(LINT_CHECKERS)))
 
 # Builds
 # Each module is linted and elaborated as a top of its own at its default
@@ -54,13 +73,17 @@ VERILATOR_LANG := --default-language 1364-2005 +systemverilogext+sv -I$(RTL_INCD
 VERILATOR_LINT := --lint-only --quiet -Wall $(VERILATOR_LANG) $(LINT_WAIVERS)
 SLANG_LINT     := -q --std 1364-2005 -Wextra --error-limit 0 -I $(RTL_INCDIR)
 
-.PHONY: all lint test elab mutants clean lint-rtl lint-checkers
+.PHONY: all lint test elab coverage formal mutants clean lint-rtl lint-checkers suite
 
 all: lint test elab
 
-# Run lint and elab inside the test runner when test is also a goal
-ifneq ($(filter test,$(MAKECMDGOALS)),)
+# Run lint, elab and mutants inside the test runner when test, coverage or
+# formal is also a goal
+SUITE_GOALS := $(filter test coverage formal,$(MAKECMDGOALS))
+ifneq ($(SUITE_GOALS),)
 SUITE_EXTRA := $(filter lint elab mutants,$(MAKECMDGOALS))
+else
+SUITE_GOALS := test
 endif
 
 # Lint and elaborate the builds on BUILD_JOBS cores
@@ -117,7 +140,7 @@ lint-rtl-%:
 
 lint-chk-%:
 	@echo "lint checkers $*"
-	@$(VERILATOR) $(VERILATOR_LINT) --assert --top-module $(call build_top,$*) $(call build_params,$*) $(RTL_FILES) $(CHECKER_FILES)
+	@$(VERILATOR) $(VERILATOR_LINT) --assert --top-module $(call build_top,$*) $(call build_params,$*) $(RTL_FILES) $(LINT_CHECKERS)
 
 # Elaboration
 elab-%:
@@ -132,27 +155,31 @@ include dv/eqy/eqy.mk
 TESTS :=
 
 include mk/verilator_test.mk
+include mk/coverage.mk
 include $(sort $(wildcard dv/tests/*/test.mk))
+include mk/formal.mk
 
 # Suite
 # The runner starts the steps in the order listed as cores and memory allow,
 # so the long ones come first. A step carries the cores and memory that its
 # own rules booked (STEP_<name>) and gets fewer cores when fewer are free. A
 # top-level test waits for the build of its size. Each mutant is a step of its
-# own, and the mutant summary waits for all of them.
+# own, and the mutant summary waits for all of them. The coverage report waits
+# for every test that writes a coverage file, whatever its result.
 SUITE_JOBS   ?= 0
 SUITE_MEM_GB ?= 20
 
 TOP_BUILD_CORES := 6
+TOP_BUILD_MEM   := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_TOP_MEM),6)
 TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(TOP_TESTS_$(size)),top-build-$(size)))
-$(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=6))
+$(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=$(TOP_BUILD_MEM)))
 STEP_runtime    := :cores=2:mem=1
 STEP_lint       := :cores=3:mem=2
 STEP_elab-units := :cores=2:mem=2
 $(foreach build,$(ELAB_TOP_BUILDS),$(eval STEP_elab-$(build) := :cores=1:mem=2))
 
 # Long tests, started first
-SUITE_LEAD_TESTS ?= formal_seq control apply_out chol gram chol_64x8 apply_out_16x4 control_built \
+SUITE_LEAD_TESTS ?= control apply_out chol gram chol_64x8 apply_out_16x4 control_built \
     top_accuracy wbuf chol_16x4 chol_32x2 gram_32x8 ingest ingest_32
 
 # A mutant books what its test books
@@ -165,23 +192,36 @@ $(foreach row,$(MUTANT_ROWS),$(eval STEP_mutant-$(firstword $(subst =, ,$(row)))
 $(foreach name,$(filter top_%,$(TESTS)),$(if $(STEP_$(name)),,$(eval STEP_$(name) := \
     $(if $(filter top-build-full,$(TOP_BUILD_STEPS)),:after=top-build-full))))
 
+# The proofs are steps of make formal, not of make test
+SUITE_FORMAL := $(filter $(FORMAL_TESTS),$(TESTS))
 SUITE_LEAD   := $(foreach name,$(SUITE_LEAD_TESTS),$(filter $(name),$(TESTS)))
-SUITE_TESTS  := $(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS))
+SUITE_TESTS  := $(filter-out $(SUITE_FORMAL),$(SUITE_LEAD) $(filter-out $(SUITE_LEAD),$(TESTS)))
 SUITE_ELAB   := $(if $(filter elab,$(SUITE_EXTRA)),$(addprefix elab-,$(ELAB_TOP_BUILDS)) elab-units)
-SUITE_STEPS   = $(foreach step,$(TOP_BUILD_STEPS) runtime,$(step)$(STEP_$(step))) \
-    $(foreach name,$(filter formal_seq,$(TESTS)),test-$(name)$(STEP_$(name))) \
-    $(foreach step,$(filter elab-$(TOP_MODULE).%,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
-    $(foreach name,$(filter-out formal_seq,$(SUITE_TESTS)),test-$(name)$(STEP_$(name))) \
-    $(foreach name,$(filter lint,$(SUITE_EXTRA)),$(name)$(STEP_$(name))) \
-    $(foreach step,$(filter elab-units,$(SUITE_ELAB)),$(step)$(STEP_$(step))) \
-    $(if $(filter mutants,$(SUITE_EXTRA)),$(foreach id,$(MUTANT_IDS),mutant-$(id)$(STEP_mutant-$(id))) \
-        mutant-summary:after=$(subst $(space),$(comma),$(addprefix mutant-,$(MUTANT_IDS))))
+SUITE_TEST_GOAL := $(firstword $(filter test coverage,$(SUITE_GOALS)))
+
+steps_of = $(foreach step,$(1),$(step)$(STEP_$(step)):goal=$(2))
+tests_of = $(foreach name,$(1),test-$(name)$(STEP_$(name)):goal=$(2))
+
+SUITE_STEPS   = \
+    $(if $(SUITE_TEST_GOAL),$(call steps_of,$(TOP_BUILD_STEPS) runtime,$(SUITE_TEST_GOAL))) \
+    $(if $(filter formal,$(SUITE_GOALS)),$(call tests_of,$(SUITE_FORMAL),formal) $(FORMAL_EXTRA_STEPS)) \
+    $(call steps_of,$(filter elab-$(TOP_MODULE).%,$(SUITE_ELAB)),elab) \
+    $(if $(SUITE_TEST_GOAL),$(call tests_of,$(SUITE_TESTS),$(SUITE_TEST_GOAL))) \
+    $(foreach name,$(filter lint,$(SUITE_EXTRA)),$(name)$(STEP_$(name)):goal=lint) \
+    $(call steps_of,$(filter elab-units,$(SUITE_ELAB)),elab) \
+    $(if $(filter mutants,$(SUITE_EXTRA)),$(foreach id,$(MUTANT_IDS),mutant-$(id)$(STEP_mutant-$(id)):goal=mutants) \
+        mutant-summary:after=$(subst $(space),$(comma),$(addprefix mutant-,$(MUTANT_IDS))):goal=mutants) \
+    $(if $(filter coverage,$(SUITE_GOALS)),coverage-report$(STEP_coverage-report):goal=coverage)
 
 empty :=
 space := $(empty) $(empty)
 comma := ,
 
-test:
+# make test, make coverage and make formal all run the one suite
+test coverage formal: suite
+
+suite:
+	$(if $(filter 1,$(COVERAGE)),@$(COVERAGE_CLEAN))
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \
 	    --known dv/tests/known_failing.txt $(if $(VERBOSE),--verbose) \
 	    --jobs $(SUITE_JOBS) --mem-gb $(SUITE_MEM_GB) $(SUITE_STEPS)
@@ -190,12 +230,14 @@ test:
 # make mutants runs the whole table on every core, make mutant-M07 one row.
 .PHONY: run-mutants mutant-summary
 run-mutants: $(RUNTIME_STAMP)
-	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	@COVERAGE= $(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
 	    --runtime $(RUNTIME_DIR) --jobs $(if $(filter-out 0,$(SUITE_JOBS)),$(SUITE_JOBS),$(shell nproc)) \
 	    --build-jobs 1
 
+# A mutant is never built with coverage counters, so its copy's build runs
+# without COVERAGE.
 mutant-%: $(RUNTIME_STAMP)
-	@$(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	@COVERAGE= $(PYTHON) dv/scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
 	    --runtime $(RUNTIME_DIR) --only $* --build-jobs $(BUILD_JOBS)
 
 mutant-summary:

@@ -15,6 +15,10 @@
 # register starts from a random value. Give testbench macros a prefix such as
 # TB_, because the Verilator headers use short template names (N, T).
 #
+# In a coverage build (COVERAGE=1, see mk/coverage.mk) the test is built with
+# coverage counters, the cover checkers of its RTL and the coverage writer
+# bound to its top, and it writes coverage.dat into its run folder.
+#
 # A build compiles on BUILD_JOBS cores. The test runner books two cores and
 # 2 GB for a build at 64 antennas and one core and 1 GB for any other, which
 # covers the measured peak of about 0.8 GB for each compiler process.
@@ -30,16 +34,17 @@ VERILATOR_TEST = --cc --exe --build -j $(BUILD_JOBS) -Wall --assert --x-assign u
 # each of its own builds. A mutant's copy links those of the repository.
 RUNTIME_DIR   ?= $(abspath $(BUILD_DIR)/runtime)
 RUNTIME_STAMP := $(RUNTIME_DIR)/built
-RUNTIME_OBJS  := $(RUNTIME_DIR)/verilated.o $(RUNTIME_DIR)/verilated_threads.o
+RUNTIME_NAMES := verilated verilated_threads $(if $(filter 1,$(COVERAGE)),verilated_cov verilated_covergroup)
+RUNTIME_OBJS  := $(addprefix $(RUNTIME_DIR)/,$(addsuffix .o,$(RUNTIME_NAMES)))
 RUNTIME_LINK  := -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= -LDFLAGS "$(RUNTIME_OBJS)"
 
 $(RUNTIME_STAMP):
 	@echo "[runtime] compiling the Verilator run-time library"
 	@rm -rf $(RUNTIME_DIR) && mkdir -p $(RUNTIME_DIR)
 	@$(VERILATOR) --cc -Mdir $(RUNTIME_DIR) --prefix Vruntime --top-module hmd_skid \
-	    $(VERILATOR_LANG) rtl/hmd_skid.v > $(RUNTIME_DIR)/build.log 2>&1 \
+	    $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS)) $(VERILATOR_LANG) rtl/hmd_skid.v > $(RUNTIME_DIR)/build.log 2>&1 \
 	    && $(MAKE) --no-print-directory -C $(RUNTIME_DIR) -f Vruntime.mk -j $(BUILD_JOBS) OPT_GLOBAL=-O2 \
-	    verilated.o verilated_threads.o >> $(RUNTIME_DIR)/build.log 2>&1 \
+	    $(addsuffix .o,$(RUNTIME_NAMES)) >> $(RUNTIME_DIR)/build.log 2>&1 \
 	    || { tail -n 40 $(RUNTIME_DIR)/build.log; echo "FAIL runtime (build)"; exit 1; }
 	@touch $@
 
@@ -56,17 +61,20 @@ test_size_full = $(findstring -GNUM_ANT=64,$(1))
 
 define hmd_verilator_test
 TESTS += $(1)
+SIM_TESTS += $(1)
 RESOURCES_$(1) := $(if $(call test_size_full,$(5)),:cores=2:mem=2,:cores=1:mem=1)
 STEP_$(1) := :after=runtime$$(RESOURCES_$(1))
 
 .PHONY: test-$(1)
-test-$(1): $(RUNTIME_STAMP)
+test-$(1): $(RUNTIME_STAMP) $(call coverage_prereqs,$(2))
 	@echo "[$(1)] building"
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@$(VERILATOR) $(VERILATOR_TEST) -Mdir $(BUILD_DIR)/$(1)/obj -o $(1) --top-module $(2) \
-	    $(call test_opt,$(5)) $(RUNTIME_LINK) $(5) $(3) $(abspath $(4)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	    $(call test_opt,$(5)) $(RUNTIME_LINK) $(5) $(3) $(call coverage_sources,$(2),$(3)) $(abspath $(4)) \
+	    > $(BUILD_DIR)/$(1)/build.log 2>&1 \
 	    || { tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "FAIL $(1) (build)"; exit 1; }
 	@echo "[$(1)] running"
+	@rm -f $(BUILD_DIR)/$(1)/coverage.dat*
 	@cd $(BUILD_DIR)/$(1) && ./obj/$(1) +verilator+rand+reset+2 $(6) \
 	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
 endef

@@ -12,9 +12,11 @@ import time
 
 # A step names a make target and may carry options after colons:
 #   after=STEP[,STEP]  run only once these steps have passed
+#   wait=STEP[,STEP]   run once these steps have ended, whatever their result
 #   cores=N            cores the step keeps busy, passed to make as BUILD_JOBS=N
 #   mem=G              peak memory of the step in GB
-STEP_OPTION = re.compile(r"^(after|cores|mem)=(.+)$")
+#   goal=NAME          make goal that the step belongs to, for the time of each goal
+STEP_OPTION = re.compile(r"^(after|wait|cores|mem|goal)=(.+)$")
 
 
 class Step:
@@ -23,15 +25,21 @@ class Step:
         self.target = fields[0]
         self.name = step_name(self.target)
         self.after = []
+        self.wait = []
         self.cores = 1
         self.mem = 1.0
+        self.goal = None
+        self.start = None
+        self.end = None
         for field in fields[1:]:
             match = STEP_OPTION.match(field)
             if not match:
                 raise SystemExit("run_tests.py: bad option '%s' in step '%s'" % (field, spec))
             key, value = match.groups()
-            if key == "after":
-                self.after = [step_name(name) for name in value.split(",") if name]
+            if key in ("after", "wait"):
+                setattr(self, key, [step_name(name) for name in value.split(",") if name])
+            elif key == "goal":
+                self.goal = value
             elif key == "cores":
                 self.cores = max(1, int(value))
             else:
@@ -131,7 +139,7 @@ def main():
         step.cores = min(step.cores, jobs)
     by_name = {step.name: step for step in steps}
     for step in steps:
-        for name in step.after:
+        for name in step.after + step.wait:
             if name not in by_name:
                 raise SystemExit("run_tests.py: step '%s' waits for unknown step '%s'"
                                  % (step.name, name))
@@ -165,6 +173,7 @@ def main():
     def worker(step):
         outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock)
         with wake:
+            step.end = time.monotonic()
             report(step, outcome)
             running.remove(step)
             wake.notify()
@@ -189,11 +198,14 @@ def main():
                     continue
                 if any(other.status is None for other in waits):
                     continue
+                if any(by_name[name].status is None for name in step.wait):
+                    continue
                 free = jobs - sum(other.cores for other in running)
                 mem = sum(other.mem for other in running)
                 if free < 1 or (mem + step.mem > args.mem_gb and running):
                     break
                 step.cores = min(step.cores, free)
+                step.start = time.monotonic()
                 pending.remove(step)
                 running.append(step)
                 threading.Thread(target=worker, args=(step,), daemon=True).start()
@@ -205,6 +217,18 @@ def main():
         print("failed: " + " ".join(results["FAIL"]))
     if results["KNOWN"]:
         print("known issues: " + " ".join(results["KNOWN"]))
+    # Time of each goal, from the start of its first step to the end of its last
+    goals = []
+    for step in steps:
+        if step.goal and step.goal not in goals:
+            goals.append(step.goal)
+    for goal in goals:
+        ran = [step for step in steps if step.goal == goal and step.start is not None]
+        if ran:
+            span = max(step.end for step in ran) - min(step.start for step in ran)
+            print("time of %-8s %s for %d steps" % (goal, clock(span), len(ran)))
+        else:
+            print("time of %-8s not run" % goal)
     print("wall time %s for %d steps" % (clock(time.monotonic() - begin), len(steps)))
     print("%d passed, %d failed" % (len(results["PASS"]), len(results["FAIL"])), flush=True)
     return 1 if results["FAIL"] else 0

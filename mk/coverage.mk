@@ -1,0 +1,68 @@
+# Coverage
+#
+#   make coverage        every test on builds with coverage counters, then the
+#                        report of rtl/ line and branch coverage and of the cover
+#                        points, written to $(BUILD_DIR)/coverage/report
+#   make coverage-report the report alone, from the coverage files in place
+#
+# Every build of a coverage run has Verilator's line, branch and user
+# coverage. A unit test gets the cover checkers of dv/checkers/cover/ whose
+# module (hmd_<unit>_cov binds to hmd_<unit>) is among its sources, and the
+# top-level build gets them all. The coverage writer in
+# dv/coverage/hmd_cov_dump.sv is bound to the top of every build, and it
+# writes coverage.dat into the test's run folder when the model is deleted or
+# the process exits, so a failing test writes one too.
+#
+# The report needs one coverage file from every test that simulates RTL, and
+# fails on a missing or unreadable file, a total under COVERAGE_MIN percent of
+# lines or of branches, a cover point that no test hit, an exclusion that
+# matches nothing, or a cover point missing from the table in doc/coverage.rst.
+
+VERILATOR_COV    ?= verilator_coverage
+COVERAGE_MIN     ?= 90
+COVERAGE_FLAGS   := --coverage-line --coverage-user
+COVERAGE_DUMP    := dv/coverage/hmd_cov_dump.sv
+COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
+COVERAGE_DOC     := doc/coverage.rst
+COVERAGE_OUT     := $(BUILD_DIR)/coverage_report
+COVERAGE_BIND    := $(BUILD_DIR)/coverage_bind
+
+# The instrumented full-size build needs more memory than the plain one
+COVERAGE_TOP_MEM := 8
+
+# Tests that simulate no RTL, and so write no coverage file
+COVERAGE_NO_RTL := model_arith model_txn model_residue model_precode top_dl_loopback formal_seq
+
+# Run folders of the tests that run hmd_top under another name
+COVERAGE_DIR_top_dl_accuracy := top_dl_accuracy_sim
+
+# Cover checkers of the units among a test's sources
+cover_files_for = $(foreach file,$(COVER_FILES),$(if $(filter rtl/$(patsubst %_cov.sv,%,$(notdir $(file))).v,$(1)),$(file)))
+
+ifeq ($(COVERAGE),1)
+VERILATOR_TEST += $(COVERAGE_FLAGS)
+CHECKER_FILES  += $(COVER_FILES) $(COVERAGE_DUMP) $(COVERAGE_BIND)/$(TOP_MODULE).sv
+coverage_prereqs = $(COVERAGE_BIND)/$(1).sv
+coverage_sources = $(call cover_files_for,$(2)) $(COVERAGE_DUMP) $(COVERAGE_BIND)/$(1).sv
+COVERAGE_CLEAN   = find $(BUILD_DIR) -maxdepth 2 -name 'coverage.dat*' -delete 2> /dev/null || true
+else
+coverage_prereqs =
+coverage_sources =
+endif
+
+# Bind the coverage writer to a build's top
+$(COVERAGE_BIND)/%.sv:
+	@mkdir -p $(@D)
+	@echo "bind $* hmd_cov_dump u_cov_dump ();" > $@
+
+# Report
+STEP_coverage-report = :cores=1:mem=2:wait=$(subst $(space),$(comma),$(addprefix test-,$(COVERAGE_TESTS)))
+COVERAGE_TESTS ?= $(filter-out $(COVERAGE_NO_RTL),$(SUITE_TESTS))
+
+.PHONY: coverage-report
+coverage-report:
+	@$(PYTHON) dv/scripts/coverage_report.py --coverage-tool $(VERILATOR_COV) --build-dir $(BUILD_DIR) \
+	    --out $(COVERAGE_OUT) --min $(COVERAGE_MIN) --exclusions $(COVERAGE_EXCLUDE) --doc $(COVERAGE_DOC) \
+	    --rtl $(RTL_FILES) --cover $(COVER_FILES) \
+	    --tests $(foreach name,$(COVERAGE_TESTS),$(name)=$(or $(COVERAGE_DIR_$(name)),$(name))) \
+	    && echo "PASS coverage" || { echo "FAIL coverage"; exit 1; }
