@@ -171,7 +171,8 @@ SUITE_MEM_GB ?= 20
 
 TOP_BUILD_CORES := 6
 TOP_BUILD_MEM   := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_TOP_MEM),6)
-TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(TOP_TESTS_$(size)),top-build-$(size)))
+TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(filter $(TOP_TESTS_$(size)),$(TESTS)),top-build-$(size)))
+TOP_BUILD_STEPS += $(if $(filter top-build-full,$(TOP_BUILD_STEPS)),,$(if $(filter top_%,$(TESTS)),top-build-full))
 $(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=$(TOP_BUILD_MEM)))
 STEP_runtime    := :cores=2:mem=1
 STEP_lint       := :cores=3:mem=2

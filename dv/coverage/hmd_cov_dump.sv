@@ -4,7 +4,8 @@
 // or at process exit for a testbench that exits without deleting its model.
 // It writes the file named by +verilator+coverage+file+ (coverage.dat in the
 // run folder by default) and then drops the counters from the context, so
-// that no later write reads a deleted model.
+// that no later write reads a deleted model. The functions are inline in the
+// header because Verilator splits the module into several C++ files.
 module hmd_cov_dump;
   // verilator public_module
   /* verilator lint_off UNUSEDSIGNAL */
@@ -17,26 +18,35 @@ module hmd_cov_dump;
 #include <cstdlib>
 #include <string>
 #include "verilated_cov.h"
-`systemc_implementation
-namespace {
-VerilatedContext* hmd_cov_context = nullptr;
-int hmd_cov_writes = 0;
 
-void hmd_cov_write() {
-  if (!hmd_cov_context) return;
-  std::string name = hmd_cov_context->coverageFilename();
-  if (hmd_cov_writes++ > 0) name += "." + std::to_string(hmd_cov_writes);
-  hmd_cov_context->coveragep()->write(name);
-  hmd_cov_context->coveragep()->clear();
-  hmd_cov_context = nullptr;
+namespace hmd_coverage {
+
+inline VerilatedContext*& context() {
+  static VerilatedContext* value = nullptr;
+  return value;
 }
-}  // namespace
+
+inline void write() {
+  static int writes = 0;
+  if (!context()) return;
+  std::string name = context()->coverageFilename();
+  if (writes++ > 0) name += "." + std::to_string(writes);
+  context()->coveragep()->write(name);
+  context()->coveragep()->clear();
+  context() = nullptr;
+}
+
+inline void attach(VerilatedContext* contextp) {
+  static bool registered = false;
+  if (!registered) std::atexit(write);
+  registered = true;
+  context() = contextp;
+}
+
+}  // namespace hmd_coverage
 `systemc_ctor
-  static bool hmd_cov_registered = false;
-  if (!hmd_cov_registered) std::atexit(hmd_cov_write);
-  hmd_cov_registered = true;
-  hmd_cov_context = vlSymsp->_vm_contextp__;
+  hmd_coverage::attach(vlSymsp->_vm_contextp__);
 `systemc_dtor
-  hmd_cov_write();
+  hmd_coverage::write();
 `verilog
 endmodule

@@ -240,23 +240,25 @@ def main():
     doc_labels = set(re.findall(r"``(c_\w+)``", doc_text))
     report.append("")
     report.append("%-40s %10s  %s" % ("cover point", "hits", "tests"))
-    never = 0
+    hit_points = 0
     for key in declared:
         name, label = key
         if key not in user_points:
             problems.append("cover point %s of %s is not in any coverage file" % (label, name))
+            report.append("%-40s %10s" % (label, "not built"))
             continue
         count = user_points[key]
         tests = hits_by_test.get(key, [])
         report.append("%-40s %10d  %s" % (label, count, " ".join(tests[:6]) + (" ..." if len(tests) > 6 else "")))
-        if not count:
-            never += 1
+        if count:
+            hit_points += 1
+        else:
             problems.append("cover point %s was never hit" % label)
         if label not in doc_labels:
             problems.append("cover point %s is missing from the table in %s" % (label, args.doc))
     for label in sorted(doc_labels - {label for _, label in declared}):
         problems.append("%s lists cover point %s, which no cover checker declares" % (args.doc, label))
-    report.append("%d cover points, %d hit" % (len(declared), len(declared) - never))
+    report.append("%d cover points, %d hit" % (len(declared), hit_points))
 
     # Lines and branches that no test reached
     with open(os.path.join(args.out, "missed.txt"), "w") as listing:
