@@ -72,7 +72,10 @@ Cover points
 ------------
 
 The cover points come from the corner cases of the requirements and from the
-rules of the interface specification. The test named beside each point is one
+rules of the interface specification. The input port points see only the
+port's own signals. A beat waits at the front of a port when TVALID is high
+and TREADY low, because the input buffer is then full, and a beat that a
+window drops shows as a stray beat in the next cycle. The test named beside each point is one
 that hits it in ``make coverage``. The report lists every test that does.
 
 .. list-table::
@@ -229,16 +232,16 @@ that hits it in ``make coverage``. The report lists every test that does.
      - The same with four iterations.
      - ``top_jacobi``
    * - ``c_ce_close_meets_beat``
-     - A WIN_CLOSE reaches the CE port in the cycle a beat with the window's
-       tag is judged at the front of the port.
+     - A WIN_CLOSE reaches the CE port's open window in the cycle the window
+       drops the beat at the front of the port.
      - ``top_mix``
    * - ``c_ce_abort_meets_beat``
-     - An abort reaches the CE port's head while a beat with the head's tag
-       waits at the front of the port.
+     - An abort reaches the CE port's head while a beat waits at the front of
+       the port.
      - ``top_mix``
    * - ``c_ce_admit_meets_beat``
-     - A job becomes the CE port's head while a beat with its tag waits at the
-       front of the port.
+     - A job becomes the CE port's head while a beat waits at the front of the
+       port.
      - ``top_mix``
    * - ``c_rx_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the RX port.

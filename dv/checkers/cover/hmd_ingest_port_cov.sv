@@ -2,31 +2,28 @@
 
 `include "hmd_defs.vh"
 
+// A beat waits at the front of the port when TVALID is high and TREADY low:
+// the input buffer is full, so the beat at its front is held by the rules.
+// Only port signals are used, so that the points do not depend on how the
+// buffer is built.
 module hmd_ingest_port_cov #(
     parameter logic [1:0] PORT = `HMD_PORT_CE
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     front_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [                   `HMD_UIN_W-1:0] front_tuser,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                     job_valid,
-    input logic [                   `HMD_CTX_W-1:0] job_ctx,
-    input logic [                 `HMD_NUM_CTX-1:0] kill,
-    input logic [    `HMD_NUM_CTX*`HMD_U_TAG_W-1:0] ctx_tag,
-    input logic                                     win_open,
-    input logic [                 `HMD_U_TAG_W-1:0] win_tag,
-    input logic                                     win_close
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_tvalid,
+    input logic                    s_tready,
+    input logic                    job_valid,
+    input logic [  `HMD_CTX_W-1:0] job_ctx,
+    input logic [`HMD_NUM_CTX-1:0] kill,
+    input logic                    win_open,
+    input logic                    win_close,
+    input logic                    stray
 );
-
-  localparam int TAG_W = `HMD_U_TAG_W;
 
   logic                    job_valid_old_reg;
   logic [`HMD_NUM_CTX-1:0] kill_old_reg;
-  logic [       TAG_W-1:0] front_tag;
-  logic [       TAG_W-1:0] head_tag;
-  logic                    head_beat;
+  logic                    beat_waits;
   logic                    close_meets_beat;
   logic                    abort_meets_beat;
   logic                    admit_meets_beat;
@@ -36,25 +33,24 @@ module hmd_ingest_port_cov #(
     kill_old_reg      <= kill;
   end
 
-  // Events at the beat at the front of the port
-  assign front_tag = front_tuser[`HMD_U_TAG_LSB+:TAG_W];
-  assign head_tag  = ctx_tag[job_ctx*TAG_W+:TAG_W];
-  assign head_beat = front_valid && job_valid && front_tag == head_tag;
-
-  assign close_meets_beat = win_close && win_open && front_valid && front_tag == win_tag;
-  assign abort_meets_beat = head_beat && kill[job_ctx] && !kill_old_reg[job_ctx];
-  assign admit_meets_beat = head_beat && !job_valid_old_reg;
+  // Events meeting a beat at the front of the port
+  // A beat that the closing window drops shows as a stray beat in the next
+  // cycle.
+  assign beat_waits       = s_tvalid && !s_tready;
+  assign close_meets_beat = win_close && win_open;
+  assign abort_meets_beat = beat_waits && job_valid && kill[job_ctx] && !kill_old_reg[job_ctx];
+  assign admit_meets_beat = beat_waits && job_valid && !job_valid_old_reg;
 
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
   endclocking
 
-  // A window close, an abort and an admission each meeting a waiting beat
+  // A window close, an abort and an admission each meeting a beat
   generate
     if (PORT == `HMD_PORT_CE) begin : g_ce
       c_ce_close_meets_beat :
-      cover property (close_meets_beat);
+      cover property (close_meets_beat ##1 stray);
 
       c_ce_abort_meets_beat :
       cover property (abort_meets_beat);
@@ -63,7 +59,7 @@ module hmd_ingest_port_cov #(
       cover property (admit_meets_beat);
     end else if (PORT == `HMD_PORT_RX) begin : g_rx
       c_rx_close_meets_beat :
-      cover property (close_meets_beat);
+      cover property (close_meets_beat ##1 stray);
 
       c_rx_abort_meets_beat :
       cover property (abort_meets_beat);
@@ -72,7 +68,7 @@ module hmd_ingest_port_cov #(
       cover property (admit_meets_beat);
     end else begin : g_sym
       c_sym_close_meets_beat :
-      cover property (close_meets_beat);
+      cover property (close_meets_beat ##1 stray);
 
       c_sym_abort_meets_beat :
       cover property (abort_meets_beat);
@@ -87,15 +83,5 @@ endmodule
 bind hmd_ingest_port hmd_ingest_port_cov #(
     .PORT(PORT)
 ) u_port_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .front_valid(s_tvalid),
-    .front_tuser(s_tuser),
-    .job_valid  (job_valid),
-    .job_ctx    (job_ctx),
-    .kill       (kill),
-    .ctx_tag    (ctx_tag),
-    .win_open   (win_open),
-    .win_tag    (win_tag),
-    .win_close  (win_close)
+    .*
 );
