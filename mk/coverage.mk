@@ -20,7 +20,11 @@
 
 VERILATOR_COV    ?= verilator_coverage
 COVERAGE_MIN     ?= 90
-COVERAGE_FLAGS   := --coverage-line --coverage-user
+
+# Split the generated functions, because the one that registers the coverage
+# points of the top level has tens of thousands of calls, and gcc takes most
+# of an hour over it in one piece.
+COVERAGE_FLAGS   := --coverage-line --coverage-user --output-split-cfuncs 1000
 COVERAGE_DUMP    := dv/coverage/hmd_cov_dump.sv
 COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
 COVERAGE_DOC     := doc/coverage.rst
