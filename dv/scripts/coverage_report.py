@@ -133,6 +133,8 @@ def main():
             except ReportError as error:
                 problems.append(str(error))
     if not files:
+        for problem in problems:
+            print("coverage: FAIL %s" % problem)
         raise ReportError("no coverage file to merge")
 
     # Merge and annotate with verilator_coverage
