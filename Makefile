@@ -169,6 +169,10 @@ include mk/formal.mk
 SUITE_JOBS   ?= 0
 SUITE_MEM_GB ?= 20
 
+# On a shared machine, SUITE_LOCK names a file that every step above 4 GB
+# locks while it runs
+SUITE_LOCK   ?=
+
 TOP_BUILD_CORES := 6
 TOP_BUILD_MEM   := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_TOP_MEM),6)
 TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(filter $(TOP_TESTS_$(size)),$(TESTS)),top-build-$(size)))
@@ -225,7 +229,7 @@ suite:
 	$(if $(filter 1,$(COVERAGE)),@$(COVERAGE_CLEAN))
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \
 	    --known dv/tests/known_failing.txt $(if $(VERBOSE),--verbose) \
-	    --jobs $(SUITE_JOBS) --mem-gb $(SUITE_MEM_GB) $(SUITE_STEPS)
+	    --jobs $(SUITE_JOBS) --mem-gb $(SUITE_MEM_GB) $(if $(SUITE_LOCK),--lock $(SUITE_LOCK)) $(SUITE_STEPS)
 
 # Mutants
 # make mutants runs the whole table on every core, make mutant-M07 one row.

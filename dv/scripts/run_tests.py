@@ -2,6 +2,7 @@
 """Test runner."""
 
 import argparse
+import fcntl
 import os
 import re
 import signal
@@ -65,10 +66,16 @@ def step_name(target):
     return target[len("test-"):] if target.startswith("test-") else target
 
 
-def run_step(make, step, log_dir, timeout, echo, lock):
+def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
     log_path = os.path.join(log_dir, step.name + ".log")
     start = time.monotonic()
     with open(log_path, "w") as log:
+        # Take the machine's lock for large steps, when one is given, and
+        # count the wait in the step's time
+        if big_lock:
+            log.write("waiting for %s\n" % big_lock.name)
+            log.flush()
+            fcntl.flock(big_lock, fcntl.LOCK_EX)
         # Start each step in its own process group so that a timeout can
         # end the simulator along with make.
         process = subprocess.Popen(
@@ -101,6 +108,9 @@ def run_step(make, step, log_dir, timeout, echo, lock):
             process.wait()
             code = -1
             note = "timed out after %d s" % timeout
+        finally:
+            if big_lock:
+                fcntl.flock(big_lock, fcntl.LOCK_UN)
         reader.join()
     return code, note, time.monotonic() - start, log_path
 
@@ -128,6 +138,8 @@ def main():
     parser.add_argument("--mem-gb", type=float, default=20.0,
                         help="memory that the running steps may take together")
     parser.add_argument("--verbose", action="store_true", help="show the output of each target")
+    parser.add_argument("--lock", help="file to lock while a step above --lock-gb runs, on a shared machine")
+    parser.add_argument("--lock-gb", type=float, default=4.0)
     args = parser.parse_args()
 
     os.makedirs(args.log_dir, exist_ok=True)
@@ -171,7 +183,14 @@ def main():
                 print("      | " + text.rstrip(), flush=True)
 
     def worker(step):
-        outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock)
+        big_lock = None
+        if args.lock and step.mem > args.lock_gb:
+            big_lock = open(args.lock, "a")
+        try:
+            outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock, big_lock)
+        finally:
+            if big_lock:
+                big_lock.close()
         with wake:
             step.end = time.monotonic()
             report(step, outcome)
