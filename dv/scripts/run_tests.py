@@ -66,6 +66,19 @@ def step_name(target):
     return target[len("test-"):] if target.startswith("test-") else target
 
 
+# Process groups of the running steps, ended with the runner
+RUNNING_GROUPS = set()
+
+
+def end_steps(signum, frame):
+    for group in list(RUNNING_GROUPS):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+    sys.exit(128 + signum)
+
+
 def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
     log_path = os.path.join(log_dir, step.name + ".log")
     start = time.monotonic()
@@ -87,6 +100,7 @@ def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
             text=True,
             errors="replace",
         )
+        RUNNING_GROUPS.add(process.pid)
         notes = []
 
         def copy_output():
@@ -109,6 +123,7 @@ def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
             code = -1
             note = "timed out after %d s" % timeout
         finally:
+            RUNNING_GROUPS.discard(process.pid)
             if big_lock:
                 fcntl.flock(big_lock, fcntl.LOCK_UN)
         reader.join()
@@ -143,6 +158,8 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.log_dir, exist_ok=True)
+    signal.signal(signal.SIGTERM, end_steps)
+    signal.signal(signal.SIGINT, end_steps)
     known = read_known(args.known)
     make = args.make.split()
     jobs = args.jobs or len(os.sched_getaffinity(0))
