@@ -23,8 +23,11 @@ COVERAGE_MIN     ?= 90
 
 # Split the generated functions, because the one that registers the coverage
 # points of the top level has tens of thousands of calls, and gcc takes most
-# of an hour over it in one piece.
-COVERAGE_FLAGS   := --coverage-line --coverage-user --output-split-cfuncs 1000
+# of an hour over it in one piece. Waive VARHIDDEN, because with the writer
+# bound into a unit's top Verilator reports the argument names of the unit's
+# bound checker as hiding the unit's own names, which it does not in the
+# plain build, where lint checks them.
+COVERAGE_FLAGS   := --coverage-line --coverage-user --output-split-cfuncs 1000 -Wno-VARHIDDEN
 COVERAGE_DUMP    := dv/coverage/hmd_cov_dump.sv
 COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
 COVERAGE_DOC     := doc/coverage.rst
