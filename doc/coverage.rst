@@ -31,6 +31,28 @@ files in place with ``make coverage-report COVERAGE=1``. A report on part of
 the suite normally fails, because the cover points of the missing tests are
 not in any file.
 
+Results
+-------
+
+========================  ==========================  ======================
+Result                    Measured                    Make target
+========================  ==========================  ======================
+Line points of ``rtl/``   99.9% (710 of 711), target  ``make coverage``
+                          90%
+Branch points of          99.8% (1,313 of 1,316),     ``make coverage``
+``rtl/``                  target 90%
+Units below 90%           ``hmd_ce_gate`` (87.5% of   ``make coverage``
+                          lines, 83.3% of branches)
+Cover points hit          52 of 57                    ``make coverage``
+Excluded points           16 line and 4 branch        ``make coverage``
+                          points
+========================  ==========================  ======================
+
+The five cover points not yet hit are the INDEX, SHORT and LONG end-of-job
+statuses on the TX port, which need port errors injected into downlink jobs,
+and a window close meeting a dropped beat on the CE and SYM ports. Until a
+test reaches them, ``make coverage`` fails.
+
 Report
 ------
 
@@ -45,7 +67,9 @@ A Verilator line point is a block of statements, and a branch point is one
 arm of an ``if`` or a ``case``. Counts are summed over the instances of a
 module and over builds of different sizes, so a point counts as hit when any
 instance in any test reached it. Logic that a build's parameters leave out
-has no points in that build.
+has no points in that build. Continuous assignments carry no points, so the
+datapath written as ``assign`` statements is measured only through the blocks
+around it.
 
 ``make coverage`` fails when any of the following holds:
 
@@ -170,13 +194,13 @@ that hits it in ``make coverage``. The report lists every test that does.
      - ``top_downlink``
    * - ``c_tx_eoj_index``
      - The same with INDEX.
-     - ``top_downlink``
+     - not hit yet (known issue)
    * - ``c_tx_eoj_short``
      - The same with SHORT.
-     - ``top_downlink``
+     - not hit yet (known issue)
    * - ``c_tx_eoj_long``
      - The same with LONG.
-     - ``top_downlink``
+     - not hit yet (known issue)
    * - ``c_irq_done``
      - IRQ_STATUS.DONE is raised and ``irq`` is high in the next cycle.
      - ``control``
@@ -234,30 +258,30 @@ that hits it in ``make coverage``. The report lists every test that does.
    * - ``c_ce_close_meets_beat``
      - A WIN_CLOSE reaches the CE port's open window in the cycle the window
        drops the beat at the front of the port.
-     - ``top_mix``
+     - not hit yet (known issue)
    * - ``c_ce_abort_meets_beat``
      - An abort reaches the CE port's head while a beat waits at the front of
        the port.
-     - ``top_mix``
+     - ``top_errors``
    * - ``c_ce_admit_meets_beat``
      - A job becomes the CE port's head while a beat waits at the front of the
        port.
-     - ``top_mix``
+     - ``top_bitexact``
    * - ``c_rx_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the RX port.
      - ``top_mix``
    * - ``c_rx_abort_meets_beat``
      - The same as ``c_ce_abort_meets_beat`` on the RX port.
-     - ``top_mix``
+     - ``top_errors``
    * - ``c_rx_admit_meets_beat``
      - The same as ``c_ce_admit_meets_beat`` on the RX port.
-     - ``top_mix``
+     - ``top_errors``
    * - ``c_sym_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the SYM port.
-     - ``top_downlink``
+     - not hit yet (known issue)
    * - ``c_sym_abort_meets_beat``
      - The same as ``c_ce_abort_meets_beat`` on the SYM port.
-     - ``top_downlink``
+     - ``ingest``
    * - ``c_sym_admit_meets_beat``
      - The same as ``c_ce_admit_meets_beat`` on the SYM port.
      - ``top_downlink``
