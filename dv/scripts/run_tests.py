@@ -30,6 +30,7 @@ class Step:
         self.cores = 1
         self.mem = 1.0
         self.goal = None
+        self.big_lock = None
         self.start = None
         self.end = None
         for field in fields[1:]:
@@ -83,12 +84,6 @@ def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
     log_path = os.path.join(log_dir, step.name + ".log")
     start = time.monotonic()
     with open(log_path, "w") as log:
-        # Take the machine's lock for large steps, when one is given, and
-        # count the wait in the step's time
-        if big_lock:
-            log.write("waiting for %s\n" % big_lock.name)
-            log.flush()
-            fcntl.flock(big_lock, fcntl.LOCK_EX)
         # Start each step in its own process group so that a timeout can
         # end the simulator along with make.
         process = subprocess.Popen(
@@ -200,14 +195,11 @@ def main():
                 print("      | " + text.rstrip(), flush=True)
 
     def worker(step):
-        big_lock = None
-        if args.lock and step.mem > args.lock_gb:
-            big_lock = open(args.lock, "a")
         try:
-            outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock, big_lock)
+            outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock, step.big_lock)
         finally:
-            if big_lock:
-                big_lock.close()
+            if step.big_lock:
+                step.big_lock.close()
         with wake:
             step.end = time.monotonic()
             report(step, outcome)
@@ -225,6 +217,7 @@ def main():
     running = []
     with wake:
         while pending or running:
+            lock_waits = False
             for step in list(pending):
                 waits = [by_name[name] for name in step.after]
                 failed = [other.name for other in waits if other.status in ("FAIL", "KNOWN")]
@@ -240,13 +233,24 @@ def main():
                 mem = sum(other.mem for other in running)
                 if free < 1 or (mem + step.mem > args.mem_gb and running):
                     break
+                # A large step on a shared machine starts only once it holds
+                # the lock, and the steps behind it go ahead meanwhile
+                if args.lock and step.mem > args.lock_gb:
+                    handle = open(args.lock, "a")
+                    try:
+                        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    except OSError:
+                        handle.close()
+                        lock_waits = True
+                        continue
+                    step.big_lock = handle
                 step.cores = min(step.cores, free)
                 step.start = time.monotonic()
                 pending.remove(step)
                 running.append(step)
                 threading.Thread(target=worker, args=(step,), daemon=True).start()
             if pending or running:
-                wake.wait()
+                wake.wait(timeout=10 if lock_waits else None)
 
     # Summary
     if results["FAIL"]:
