@@ -1,10 +1,15 @@
-# M35, the default of the Jacobi build's first active block
+# M35, the default of the Jacobi build's first active block, at 32 antennas
+# and 2 layers, the smallest build in which the block loop has a choice
 #
 # The wrapper applies the push rule as an assumption: a taken mask always
 # enables an antenna, because a push with fewer than eight enabled antennas is
-# refused. Under it the default never reaches a register, so only the net
-# that holds it is left unmatched and every other net is matched. Both sides
-# start from their own reset state, and registers without one start at zero.
+# refused. Under it the default never reaches a register. The net that holds
+# it and the masks between the rule and the unit are left unmatched, so that
+# the rule stays in every partition that reads the mask, and every other net
+# is matched. Both sides start from their own reset state, and registers
+# without one start at zero.
+# Each partition is tried with SAT induction first and with PDR where that
+# leaves it open.
 
 [gold]
 read_slang --std 1364-2005 -I rtl --top hmd_jacobi_build_eqy -GNUM_ANT=32 -GNUM_LAYERS=2 rtl/hmd_chol_sat.v rtl/hmd_jacobi_build.v dv/eqy/hmd_jacobi_build_eqy.v
@@ -26,6 +31,8 @@ opt_clean
 
 [match hmd_jacobi_build_eqy]
 gold-nomatch u_build.first_block
+gold-nomatch u_build.take_mask
+gold-nomatch rule_mask
 
 [strategy sat]
 use sat

@@ -242,10 +242,16 @@ Outcome live_beat(Bench& bench, Host& host, int port) {
   if (ended.run == nullptr || next.run == nullptr) return outcome;
   const int tag = ended.run->spec.tag;
 
-  // End the job on its first beat on the port, with no leftover behind it
+  // End the job on its first beat on the port, with no leftover behind it.
+  // On a data port the job has finished on the CE port first, so that only
+  // the data port opens a window.
   std::vector<hmd::Beat> stream = beats_of(ended.beats, port);
   retag(&stream[0], unused_tag(host, {tag, next.run->spec.tag}));
-  if (port != kCe) bench.source(kCe).push(beats_of(ended.beats, kCe));
+  if (port != kCe) {
+    bench.source(kCe).push(beats_of(ended.beats, kCe));
+    if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+    bench.run(8);
+  }
   bench.source(port).push(stream[0]);
   if (!wait_ended(bench, ended.run) || !wait_sources_empty(bench, kJobTimeout)) return outcome;
   bench.run(16);
@@ -660,7 +666,7 @@ std::string test_inbuf(Bench& bench, Host& host) {
 
   // One-cycle resets in traffic run only when named
   const bool single = chosen.find("traffic1") != std::string::npos;
-  for (int round = 0; round < 6 && single && !bench.stopped(); ++round) {
+  for (int round = 0; round < 12 && single && !bench.stopped(); ++round) {
     record(reset_in_traffic(bench, host, 1, round));
   }
 
