@@ -9,63 +9,70 @@ module hmd_chol_subst #(
     parameter SLOTS = NUM_LAYERS / 2,
     parameter NUM_BLOCKS = NUM_ANT / 16,
     parameter CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
-    parameter CHUNK_W = $clog2(CHUNKS)
+    parameter CHUNK_W = $clog2(CHUNKS),
+    parameter A_WORD_W = 2 * `HMD_CHOL_W,
+    parameter WORD_W = 2 * `HMD_WORK_W,
+    parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
+    parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
+    parameter ROW_INDEX_W = 4,
+    parameter BLOCK_INDEX_W = 2
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
     input  wire                                         flush,
     input  wire                                         take,
     input  wire                                         dl,
-    input  wire signed [                           4:0] f,
-    input  wire        [                           4:0] layers,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] f,
+    input  wire        [           `HMD_D_LAYERS_W-1:0] layers,
     input  wire        [                NUM_BLOCKS-1:0] blocks,
     // Ops, in the cycle their operands are read
     input  wire                                         op_valid,
     input  wire                                         op_bwd,
-    input  wire        [                           3:0] op_row,
+    input  wire        [               ROW_INDEX_W-1:0] op_row,
     input  wire        [                   CHUNK_W-1:0] op_chunk,
     input  wire                                         op_row_last,
     input  wire                                         op_dd_last,
     input  wire                                         op_ceb_last,
     // Channel-estimate reads
     output wire                                         ceb_rd_en,
-    output wire        [                           1:0] ceb_rd_block,
-    output wire        [                           3:0] ceb_rd_layer,
-    input  wire        [                         511:0] ceb_rd_data,
+    output wire        [             BLOCK_INDEX_W-1:0] ceb_rd_block,
+    output wire        [               ROW_INDEX_W-1:0] ceb_rd_layer,
+    input  wire        [               `HMD_BEAT_W-1:0] ceb_rd_data,
     output wire                                         ceb_done,
     // Array results
-    input  wire        [                      8*96-1:0] arr_res_sum,
+    input  wire        [                 ARR_SUM_W-1:0] arr_res_sum,
     // Pivot results and last-term coefficient
     input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
-    output wire        [                           3:0] bc_row,
-    input  wire        [                          35:0] bc_value,
+    output wire        [               ROW_INDEX_W-1:0] bc_row,
+    input  wire        [                  A_WORD_W-1:0] bc_value,
     // Working store writes
     output wire                                         work_we,
-    output wire        [                           3:0] work_row,
+    output wire        [               ROW_INDEX_W-1:0] work_row,
     output wire        [                   CHUNK_W-1:0] work_chunk,
-    output wire        [                  SLOTS*48-1:0] work_data,
+    output wire        [              SLOTS*WORD_W-1:0] work_data,
     output wire                                         z_we,
     // Diagonal of the inverse
     output wire                                         dd_done,
     output wire        [             NUM_LAYERS*32-1:0] dd_vec,
     // W slot writes
     output wire                                         bld_we,
-    output wire        [                           3:0] bld_row,
-    output wire        [                           1:0] bld_block,
-    output wire        [                         511:0] bld_wdata,
+    output wire        [               ROW_INDEX_W-1:0] bld_row,
+    output wire        [             BLOCK_INDEX_W-1:0] bld_block,
+    output wire        [               `HMD_BEAT_W-1:0] bld_wdata,
     output wire                                         bld_shift_we,
-    output wire        [                           3:0] bld_shift_row,
+    output wire        [               ROW_INDEX_W-1:0] bld_shift_row,
     output wire        [              `HMD_SHIFT_W-1:0] bld_shift,
     output wire                                         w_done,
     // Rows of Wf for the downlink precoder
     output wire                                         wf_valid,
-    output wire        [                           3:0] wf_row,
+    output wire        [               ROW_INDEX_W-1:0] wf_row,
     output wire                                         wf_last,
-    output wire        [                  SLOTS*48-1:0] wf_data
+    output wire        [              SLOTS*WORD_W-1:0] wf_data
 );
 
   localparam X_W = `HMD_WORK_W;
+  localparam LANE_BITS = `HMD_BEAT_W / `HMD_LANES;
   localparam C_W = `HMD_CHOL_W;
   localparam CM_W = C_W + X_W + 2;
   localparam [11:0] TR_BIAS = 12'h100;
@@ -115,13 +122,7 @@ module hmd_chol_subst #(
   wire [META_W-1:0] op_meta;
 
   assign op_meta = {
-    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd,
-    op_chunk,
-    op_row,
-    op_ceb_last,
-    op_dd_last,
-    op_row_last,
-    op_bwd
+    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd, op_chunk, op_row, op_ceb_last, op_dd_last, op_row_last, op_bwd
   };
 
   always @(posedge clk) begin
@@ -140,22 +141,22 @@ module hmd_chol_subst #(
   end
 
   // Fields at the stages that use them
-  wire [3:0] bc_stage_row;
+  wire [ROW_INDEX_W-1:0] bc_stage_row;
   wire last_valid;
   wire last_bwd;
-  wire [3:0] last_row;
+  wire [ROW_INDEX_W-1:0] last_row;
   wire [CHUNK_W-1:0] last_chunk;
   wire last_identity;
   wire init_valid;
-  wire [3:0] init_row;
+  wire [ROW_INDEX_W-1:0] init_row;
   wire [CHUNK_W-1:0] init_chunk;
   wire init_identity;
-  wire [3:0] y_row;
+  wire [ROW_INDEX_W-1:0] y_row;
   wire out_valid;
   wire out_bwd;
   wire out_identity;
   wire out_row_last;
-  wire [3:0] out_row;
+  wire [ROW_INDEX_W-1:0] out_row;
   wire [CHUNK_W-1:0] out_chunk;
   wire [CHUNK_W-1:0] dd_chunk;
   wire dd_identity;
@@ -207,7 +208,7 @@ module hmd_chol_subst #(
   wire bc_bwd;
   wire bc_bottom;
 
-  reg [35:0] bc_reg;
+  reg [A_WORD_W-1:0] bc_reg;
   reg [11:0] bias_reg;
 
   assign bc_valid  = valid_reg[ST_BC];
@@ -216,7 +217,7 @@ module hmd_chol_subst #(
   assign bc_row    = bc_stage_row;
 
   always @(posedge clk) begin
-    bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : 36'd0;
+    bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : {A_WORD_W{1'b0}};
     bias_reg <= (bc_valid && bc_bwd) ? TR_BIAS : 12'd0;
   end
 
@@ -224,8 +225,8 @@ module hmd_chol_subst #(
   // At eight ops a row the previous row's chunk leaves the scaler in the
   // same cycle and is taken directly. Longer rows queue it.
   wire last_need;
-  wire [SLOTS*48-1:0] last_operand;
-  wire [SLOTS*48-1:0] out_data;
+  wire [SLOTS*WORD_W-1:0] last_operand;
+  wire [SLOTS*WORD_W-1:0] out_data;
   wire out_push;
 
   assign last_need = last_valid && last_bwd && !bottom_row;
@@ -238,7 +239,7 @@ module hmd_chol_subst #(
 
       wire queue_ready;
       wire queue_valid;
-      wire [SLOTS*48-1:0] queue_data;
+      wire [SLOTS*WORD_W-1:0] queue_data;
       wire [LEVEL_W-1:0] queue_level;
       wire bypass;
 
@@ -247,7 +248,7 @@ module hmd_chol_subst #(
 
       hmd_fifo #(
           .DEPTH(DEPTH),
-          .WIDTH(SLOTS * 48)
+          .WIDTH(SLOTS * WORD_W)
       ) u_queue (
           .clk    (clk),
           .rst_n  (rst_n && !flush),
@@ -285,8 +286,8 @@ module hmd_chol_subst #(
           .clk (clk),
           .c_re(bc_reg[C_W-1:0]),
           .c_im(bc_reg[2*C_W-1:C_W]),
-          .x_re(last_operand[lane*48+:24]),
-          .x_im(last_operand[lane*48+24+:24]),
+          .x_re(last_operand[lane*WORD_W+:X_W]),
+          .x_im(last_operand[lane*WORD_W+X_W+:X_W]),
           .bias(bias_reg),
           .p_re(p_re),
           .p_im(p_im)
@@ -309,15 +310,15 @@ module hmd_chol_subst #(
 
   generate
     for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_init
-      localparam [3:0] LANE_ID = lane;
+      localparam [ROW_INDEX_W-1:0] LANE_ID = lane;
 
-      wire [15:0] h_re;
-      wire [15:0] h_im;
+      wire [`HMD_IQ_W-1:0] h_re;
+      wire [`HMD_IQ_W-1:0] h_im;
       wire [INIT_W-1:0] wide_re;
       wire [INIT_W-1:0] wide_im;
-      wire [3:0] beat_index;
-      wire [3:0] identity_row;
-      wire [31:0] beat_lane;
+      wire [ROW_INDEX_W-1:0] beat_index;
+      wire [ROW_INDEX_W-1:0] identity_row;
+      wire [LANE_BITS-1:0] beat_lane;
 
       assign beat_index = ({{(4 - BLOCK_CHUNK_W) {1'b0}}, init_part} << SLOT_W) | LANE_ID;
       assign beat_lane = ceb_rd_data[beat_index*32+:32];
@@ -333,8 +334,7 @@ module hmd_chol_subst #(
           init_reg[(2*lane)*INIT_W+:INIT_W]   <= {INIT_W{1'b0}};
           init_reg[(2*lane+1)*INIT_W+:INIT_W] <= {INIT_W{1'b0}};
         end else if (init_identity) begin
-          init_reg[(2*lane)*INIT_W+:INIT_W] <= ((identity_row == init_row) ? UNIT_WIDE : {INIT_W{1'b0}})
-              | ROUND_BIAS;
+          init_reg[(2*lane)*INIT_W+:INIT_W]   <= ((identity_row == init_row) ? UNIT_WIDE : {INIT_W{1'b0}}) | ROUND_BIAS;
           init_reg[(2*lane+1)*INIT_W+:INIT_W] <= ROUND_BIAS;
         end else begin
           init_reg[(2*lane)*INIT_W+:INIT_W]   <= (wide_re << init_shift) | ROUND_BIAS;
@@ -372,10 +372,8 @@ module hmd_chol_subst #(
       wire [SUB_W-1:0] last;
       wire [  Y_W-1:0] y;
 
-      assign sum = arr_res_sum[(lane/2)*96+(lane%2)*SUM_W+:SUM_W];
-      assign init = {
-        {(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]
-      };
+      assign sum  = arr_res_sum[(lane/2)*2*WORD_W+(lane%2)*SUM_W+:SUM_W];
+      assign init = {{(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]};
       assign last = {{(SUB_W - CM_W) {last_term[(lane+1)*CM_W-1]}}, last_term[lane*CM_W+:CM_W]};
 
       always @(posedge clk) begin
@@ -416,7 +414,7 @@ module hmd_chol_subst #(
           .w_im(w_im)
       );
 
-      assign out_data[lane*48+:48] = {w_im, w_re};
+      assign out_data[lane*WORD_W+:WORD_W] = {w_im, w_re};
     end
   endgenerate
 
@@ -545,7 +543,7 @@ module hmd_chol_subst #(
     if (SLOTS < 8) begin : g_narrow
       wire unused_lanes;
 
-      assign unused_lanes = &{1'b0, arr_res_sum[8*96-1:SLOTS*96]};
+      assign unused_lanes = &{1'b0, arr_res_sum[ARR_SUM_W-1:SLOTS*2*WORD_W]};
     end
   endgenerate
 

@@ -992,11 +992,13 @@ bool first_cycle_access(Bench& bench, Host& host, const char* when) {
     bench.error(format("%s: AWREADY %d, WREADY %d, ARREADY %d in the first cycle after reset", when,
                        int(pins.awready), int(pins.wready), int(pins.arready)));
   }
-  if (bench.in_pins(kRx).tready) bench.error(std::string(when) + ": RX TREADY high with no job admitted");
+  bench.step();
+  if (!bench.in_pins(kRx).tready) bench.error(std::string(when) + ": RX TREADY low in the second cycle after reset");
   bench.wait_until([&] { return write->done && read->done; }, 1000, "the first register accesses");
   if (read->rdata != hmd::kIdValue) bench.error(format("%s: ID read 0x%08x", when, read->rdata));
 
-  // The waiting beat becomes the first sample of the job pushed now
+  // The beat waits in the input buffer and becomes the first sample of the
+  // job pushed now
   JobRun* job = host.submit(spec);
   if (job == nullptr) {
     bench.error(std::string(when) + ": push after reset refused");
@@ -1117,6 +1119,11 @@ const TestEntry kTests[] = {
     {"jacobi_throughput", test_jacobi_throughput, "64x16 Jacobi mode, K = 1 to 4, LLR port ready 95%"},
     {"mix", test_mix, "random job sequences with errors, +sequence=N +sequences=N"},
     {"reconfig", test_reconfig, "apply idle cycles at job boundaries"},
+    {"reconfig_r12", test_reconfig_r12, "apply idle after one 8-antenna group, then 64x16"},
+    {"reconfig_sweep", test_reconfig_sweep, "apply idle into 64x16 and back, +sequences=N"},
+    {"reconfig_sweep_short", test_reconfig_sweep, "the sweep's pairs with an apply shorter than the build"},
+    {"latency_few", test_latency_few, "latency at 8 and 16 antennas in every mode"},
+    {"inbuf", test_inbuf, "input buffer review cases on every input port"},
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},
