@@ -41,7 +41,8 @@ COVERAGE_TOP_MEM := 8
 COVERAGE_NO_RTL := model_arith model_txn model_residue model_precode top_dl_loopback formal_seq
 
 # Run folders of the tests that run hmd_top under another name
-COVERAGE_DIR_top_dl_accuracy := top_dl_accuracy_sim
+COVERAGE_DIR_top_dl_accuracy      := top_dl_accuracy_sim
+COVERAGE_DIR_top_dl_accuracy_64x2 := top_dl_accuracy_64x2_sim
 
 # Cover checkers of the units among a test's sources
 cover_files_for = $(foreach file,$(COVER_FILES),$(if $(filter rtl/$(patsubst %_cov.sv,%,$(notdir $(file))).v,$(1)),$(file)))
