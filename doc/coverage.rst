@@ -43,15 +43,17 @@ Branch points of          99.8% (1,313 of 1,316),     ``make coverage``
 ``rtl/``                  target 90%
 Units below 90%           ``hmd_ce_gate`` (87.5% of   ``make coverage``
                           lines, 83.3% of branches)
-Cover points hit          52 of 57                    ``make coverage``
+Cover points hit          54 of 57                    ``make coverage``
 Excluded points           16 line and 4 branch        ``make coverage``
                           points
 ========================  ==========================  ======================
 
-The five cover points not yet hit are the INDEX, SHORT and LONG end-of-job
-statuses on the TX port, which need port errors injected into downlink jobs,
-and a window close meeting a dropped beat on the CE and SYM ports. Until a
-test reaches them, ``make coverage`` fails.
+The three cover points not yet hit are a window close meeting a dropped beat
+on each input port. Because a WIN_CLOSE now acts only after the beats taken up
+to the write have been judged, a test must keep offering beats with a tag that
+is not live across the write to reach them. Until a test does, ``make
+coverage`` fails. The line and branch figures were taken before the input
+buffer was added to the ports, and the cover point counts after it.
 
 Report
 ------
@@ -194,13 +196,13 @@ that hits it in ``make coverage``. The report lists every test that does.
      - ``top_downlink``
    * - ``c_tx_eoj_index``
      - The same with INDEX.
-     - not hit yet (known issue)
+     - ``top_mix``
    * - ``c_tx_eoj_short``
      - The same with SHORT.
-     - not hit yet (known issue)
+     - ``top_mix``
    * - ``c_tx_eoj_long``
      - The same with LONG.
-     - not hit yet (known issue)
+     - ``top_mix``
    * - ``c_irq_done``
      - IRQ_STATUS.DONE is raised and ``irq`` is high in the next cycle.
      - ``control``
@@ -269,7 +271,7 @@ that hits it in ``make coverage``. The report lists every test that does.
      - ``top_bitexact``
    * - ``c_rx_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the RX port.
-     - ``top_mix``
+     - not hit yet (known issue)
    * - ``c_rx_abort_meets_beat``
      - The same as ``c_ce_abort_meets_beat`` on the RX port.
      - ``top_errors``
