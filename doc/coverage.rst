@@ -52,8 +52,10 @@ The three cover points not yet hit are a window close meeting a dropped beat
 on each input port. Because a WIN_CLOSE now acts only after the beats taken up
 to the write have been judged, a test must keep offering beats with a tag that
 is not live across the write to reach them. Until a test does, ``make
-coverage`` fails. The line and branch figures were taken before the input
-buffer was added to the ports, and the cover point counts after it.
+coverage`` fails. The line and branch figures come from the whole suite
+before the input buffer was added to the ports. The cover point count takes
+the earlier run together with ``top_mix``, ``top_inbuf`` and ``top_downlink``
+rerun after it, and the other tests have not been rerun on the new ports.
 
 Report
 ------
