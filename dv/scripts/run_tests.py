@@ -2,6 +2,7 @@
 """Test runner."""
 
 import argparse
+import fcntl
 import os
 import re
 import signal
@@ -12,9 +13,11 @@ import time
 
 # A step names a make target and may carry options after colons:
 #   after=STEP[,STEP]  run only once these steps have passed
+#   wait=STEP[,STEP]   run once these steps have ended, whatever their result
 #   cores=N            cores the step keeps busy, passed to make as BUILD_JOBS=N
 #   mem=G              peak memory of the step in GB
-STEP_OPTION = re.compile(r"^(after|cores|mem)=(.+)$")
+#   goal=NAME          make goal that the step belongs to, for the time of each goal
+STEP_OPTION = re.compile(r"^(after|wait|cores|mem|goal)=(.+)$")
 
 
 class Step:
@@ -23,15 +26,22 @@ class Step:
         self.target = fields[0]
         self.name = step_name(self.target)
         self.after = []
+        self.wait = []
         self.cores = 1
         self.mem = 1.0
+        self.goal = None
+        self.big_lock = None
+        self.start = None
+        self.end = None
         for field in fields[1:]:
             match = STEP_OPTION.match(field)
             if not match:
                 raise SystemExit("run_tests.py: bad option '%s' in step '%s'" % (field, spec))
             key, value = match.groups()
-            if key == "after":
-                self.after = [step_name(name) for name in value.split(",") if name]
+            if key in ("after", "wait"):
+                setattr(self, key, [step_name(name) for name in value.split(",") if name])
+            elif key == "goal":
+                self.goal = value
             elif key == "cores":
                 self.cores = max(1, int(value))
             else:
@@ -57,7 +67,20 @@ def step_name(target):
     return target[len("test-"):] if target.startswith("test-") else target
 
 
-def run_step(make, step, log_dir, timeout, echo, lock):
+# Process groups of the running steps, ended with the runner
+RUNNING_GROUPS = set()
+
+
+def end_steps(signum, frame):
+    for group in list(RUNNING_GROUPS):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+    sys.exit(128 + signum)
+
+
+def run_step(make, step, log_dir, timeout, echo, lock, big_lock):
     log_path = os.path.join(log_dir, step.name + ".log")
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -72,6 +95,7 @@ def run_step(make, step, log_dir, timeout, echo, lock):
             text=True,
             errors="replace",
         )
+        RUNNING_GROUPS.add(process.pid)
         notes = []
 
         def copy_output():
@@ -93,6 +117,10 @@ def run_step(make, step, log_dir, timeout, echo, lock):
             process.wait()
             code = -1
             note = "timed out after %d s" % timeout
+        finally:
+            RUNNING_GROUPS.discard(process.pid)
+            if big_lock:
+                fcntl.flock(big_lock, fcntl.LOCK_UN)
         reader.join()
     return code, note, time.monotonic() - start, log_path
 
@@ -120,9 +148,13 @@ def main():
     parser.add_argument("--mem-gb", type=float, default=20.0,
                         help="memory that the running steps may take together")
     parser.add_argument("--verbose", action="store_true", help="show the output of each target")
+    parser.add_argument("--lock", help="file to lock while a step above --lock-gb runs, on a shared machine")
+    parser.add_argument("--lock-gb", type=float, default=4.0)
     args = parser.parse_args()
 
     os.makedirs(args.log_dir, exist_ok=True)
+    signal.signal(signal.SIGTERM, end_steps)
+    signal.signal(signal.SIGINT, end_steps)
     known = read_known(args.known)
     make = args.make.split()
     jobs = args.jobs or len(os.sched_getaffinity(0))
@@ -131,7 +163,7 @@ def main():
         step.cores = min(step.cores, jobs)
     by_name = {step.name: step for step in steps}
     for step in steps:
-        for name in step.after:
+        for name in step.after + step.wait:
             if name not in by_name:
                 raise SystemExit("run_tests.py: step '%s' waits for unknown step '%s'"
                                  % (step.name, name))
@@ -163,8 +195,13 @@ def main():
                 print("      | " + text.rstrip(), flush=True)
 
     def worker(step):
-        outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock)
+        try:
+            outcome = run_step(make, step, args.log_dir, args.timeout, args.verbose, lock, step.big_lock)
+        finally:
+            if step.big_lock:
+                step.big_lock.close()
         with wake:
+            step.end = time.monotonic()
             report(step, outcome)
             running.remove(step)
             wake.notify()
@@ -180,6 +217,7 @@ def main():
     running = []
     with wake:
         while pending or running:
+            lock_waits = False
             for step in list(pending):
                 waits = [by_name[name] for name in step.after]
                 failed = [other.name for other in waits if other.status in ("FAIL", "KNOWN")]
@@ -189,22 +227,48 @@ def main():
                     continue
                 if any(other.status is None for other in waits):
                     continue
+                if any(by_name[name].status is None for name in step.wait):
+                    continue
                 free = jobs - sum(other.cores for other in running)
                 mem = sum(other.mem for other in running)
                 if free < 1 or (mem + step.mem > args.mem_gb and running):
                     break
+                # A large step on a shared machine starts only once it holds
+                # the lock, and the steps behind it go ahead meanwhile
+                if args.lock and step.mem > args.lock_gb:
+                    handle = open(args.lock, "a")
+                    try:
+                        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    except OSError:
+                        handle.close()
+                        lock_waits = True
+                        continue
+                    step.big_lock = handle
                 step.cores = min(step.cores, free)
+                step.start = time.monotonic()
                 pending.remove(step)
                 running.append(step)
                 threading.Thread(target=worker, args=(step,), daemon=True).start()
             if pending or running:
-                wake.wait()
+                wake.wait(timeout=10 if lock_waits else None)
 
     # Summary
     if results["FAIL"]:
         print("failed: " + " ".join(results["FAIL"]))
     if results["KNOWN"]:
         print("known issues: " + " ".join(results["KNOWN"]))
+    # Time of each goal, from the start of its first step to the end of its last
+    goals = []
+    for step in steps:
+        if step.goal and step.goal not in goals:
+            goals.append(step.goal)
+    for goal in goals:
+        ran = [step for step in steps if step.goal == goal and step.start is not None]
+        if ran:
+            span = max(step.end for step in ran) - min(step.start for step in ran)
+            print("time of %-8s %s for %d steps" % (goal, clock(span), len(ran)))
+        else:
+            print("time of %-8s not run" % goal)
     print("wall time %s for %d steps" % (clock(time.monotonic() - begin), len(steps)))
     print("%d passed, %d failed" % (len(results["PASS"]), len(results["FAIL"])), flush=True)
     return 1 if results["FAIL"] else 0
