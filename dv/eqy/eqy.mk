@@ -8,12 +8,13 @@
 # only when eqy proves every partition. A failed, unknown or unfinished proof
 # fails the target.
 #
-# M04 takes about 12 minutes. M35 is proven at 32 antennas and 2 layers under
-# the push rule, which its wrapper applies to the taken mask.
+# M04 takes about 12 minutes, M29 about 23 and M35 about 40 on a loaded
+# machine. M35 is proven at 32 antennas and 2 layers under the push rule,
+# which its wrapper applies to the taken mask.
 
 EQY          ?= eqy
 EQY_CONFIGS  := $(basename $(notdir $(wildcard dv/eqy/M*.eqy)))
-EQY_MUTANTS  ?= M11 M04 M35
+EQY_MUTANTS  ?= M11 M04 M35 M29
 EQY_TIMEOUT  ?= 3600
 
 .PHONY: eqy $(addprefix eqy-,$(EQY_CONFIGS))
