@@ -133,8 +133,9 @@ Cholesky had let go of it, so it now holds the context too.
      - None in the architecture. The next job's first weights need its own
        estimates, and its Cholesky alone outlasts the outgoing apply. The idle
        per boundary is reported and this case is listed as a known issue.
-     - ``top_reconfig`` measures it, and the figure is listed as a known
-       issue.
+     - ``top_reconfig_r12`` and ``top_reconfig_sweep_short``, which fail
+       while the idle is above 64 and are listed as known issues, and
+       ``top_reconfig_sweep`` for the boundaries that meet the limit.
    * - C1
      - Uplink jobs 5 and 6 are admitted and every RX beat of job 5 carries tag
        9. The RX port waits for job 5's first beat and drops everything else
