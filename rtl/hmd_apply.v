@@ -537,6 +537,9 @@ module hmd_apply #(
   end
 
   // Report the contexts with work in apply
+  // A beat waiting at the sample input, or in its skid buffer, keeps its
+  // context busy, so that a killed job's last beats are dropped before the
+  // context can be freed and handed to the next job.
   reg [NUM_CTX-1:0] busy;
 
   always @(*) begin : b_busy
@@ -546,7 +549,9 @@ module hmd_apply #(
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       busy[c] = (ctx_count_reg[c*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}})
              || (active_reg && (cur_ctx_reg == c[CTX_W-1:0]))
-             || (release_valid && (release_ctx == c[CTX_W-1:0]));
+             || (release_valid && (release_ctx == c[CTX_W-1:0]))
+             || (samp_valid && (samp_ctx == c[CTX_W-1:0]))
+             || (s_samp_valid && (s_samp_ctx == c[CTX_W-1:0]));
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         busy[c] = busy[c] || (pending[slot] && (pending_ctx[slot*CTX_W+:CTX_W] == c[CTX_W-1:0]));
       end
