@@ -373,14 +373,17 @@ Completion records and statistics).
 Two limits hold back the input ports. The CE port holds a beat that step 6
 would accept as the first beat of the head's next group while an earlier group
 is still accumulating its Gram matrix, or while the predicted time until the
-apply stage is free for that group, counting the apply work queued in the W
-slots and the weight build in progress with its own apply work at the element
-costs above, is above 780 cycles. This keeps every group within the latency
-target under load while still letting one group's weights be built ahead. The
-RX and SYM ports hold a beat that step 6 would accept while the sample buffer
-is full. The sample buffer holds 1,344 beats, so you must offer a group's
-channel estimates before the RX port has taken 1,344 beats of that group, or
-the RX port stalls waiting for estimates that never come.
+apply stage is free for that group is above 780 cycles. The prediction counts
+the apply work queued in the W slots at the element costs above and the rest of
+the weight build in progress. That build is counted with the larger of its
+group's apply work and its build time, because the next group of a job needs
+about the same build and cannot start its apply before that build ends. This
+keeps every group within the latency target under load while still letting one
+group's weights be built ahead. The RX and SYM ports hold a beat that step 6
+would accept while the sample buffer is full. The sample buffer holds 1,344
+beats, so you must offer a group's channel estimates before the RX port has
+taken 1,344 beats of that group, or the RX port stalls waiting for estimates
+that never come.
 
 Abort and kill
 --------------

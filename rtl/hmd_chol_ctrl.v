@@ -485,8 +485,11 @@ module hmd_chol_ctrl #(
   // Pending build and apply cycles of the group in build
   reg [CYCLES_W-1:0] remaining_reg;
   reg [CYCLES_W-1:0] apply_reg;
+  reg [CYCLES_W-1:0] build_estimate_reg;
   reg estimate_reg;
 
+  wire [CYCLES_W-1:0] build_estimate;
+  wire [CYCLES_W-1:0] next_group_cycles;
   wire [CYCLES_W-1:0] pending;
 
   always @(posedge clk) begin
@@ -525,21 +528,31 @@ module hmd_chol_ctrl #(
   assign jacobi_rows   = LAYER_ROWS * (block_total + 1'b1);
   assign jacobi_pivots = PIVOT_CYCLES * layer_count;
 
+  // Estimate the build of the group
+  wire [CYCLES_W-1:0] exact_build;
+  wire [CYCLES_W-1:0] jacobi_build;
+
+  assign exact_build = PIVOT_CYCLES * layer_count + row_cycles * layer_count + TAIL_CYCLES
+      + (dir_reg ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
+  assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
+  assign build_estimate = jacobi_reg ? jacobi_build : exact_build;
+
   always @(posedge clk) begin
     if (estimate_reg) begin
-      if (jacobi_reg) begin
-        remaining_reg <= ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
-      end else begin
-        remaining_reg <= PIVOT_CYCLES * layer_count + row_cycles * layer_count + TAIL_CYCLES
-            + (dir_reg ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
-      end
-      apply_reg <= (APPLY_UNIT * element_total) << gsize_reg;
+      remaining_reg      <= build_estimate;
+      build_estimate_reg <= build_estimate;
+      apply_reg          <= (APPLY_UNIT * element_total) << gsize_reg;
     end else if (remaining_reg != {CYCLES_W{1'b0}}) begin
       remaining_reg <= remaining_reg - 1'b1;
     end
   end
 
-  assign pending = remaining_reg + apply_reg;
+  // The next group of the job waits for its own build on the serial Cholesky
+  // before its apply can start, so the group in build is charged with the
+  // larger of its apply work and its build time.
+  assign next_group_cycles = (apply_reg > build_estimate_reg) ? apply_reg : build_estimate_reg;
+  assign pending = remaining_reg + next_group_cycles;
+
   // Report the most work while the estimate is formed, so that the estimate
   // gate never sees a gap between the Gram stage and the build.
   assign build_pending_cycles = !busy_reg ? {CYCLES_W{1'b0}} : estimate_reg ? {CYCLES_W{1'b1}} : pending;
