@@ -1489,7 +1489,8 @@ void Bench::report() {
             std::printf("  build time job %d (%s, %d layers): %d cycles to bld_done, %d to the last parameter "
                         "request, pending estimate %d for %d\n",
                         job.id, job.kind.c_str(), job.layers, to_done, to_prm, g.pending_estimate,
-                        int(g.ready_cycle - g.take_cycle - 2) + apply);
+                        int(g.ready_cycle - g.take_cycle - 2) +
+                            std::max(apply, int(g.ready_cycle - g.take_cycle - 2)));
             if (job.jacobi) {
                 // The slot is ready once both the W writes and the parameter
                 // requests are done
