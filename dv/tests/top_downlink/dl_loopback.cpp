@@ -52,12 +52,21 @@ class Loop {
       fail("push of " + spec.describe() + ": " + model_.last_error());
       return false;
     }
+
+    // Admit the job at once, as an idle block does
+    model_.note_admitted(cycle_++, spec.tag);
     return true;
   }
 
   void input(int port, const std::vector<hmd::Beat>& beats) {
     for (const hmd::Beat& beat : beats) {
-      const hmd::InResult result = model_.input(cycle_++, port, beat);
+      // Take the beat, and show TREADY high in the next cycle, so that the
+      // port judges it at the front of its buffer
+      model_.ready(cycle_, port);
+      model_.input(cycle_, port, beat);
+      model_.ready(cycle_ + 1, port);
+      cycle_++;
+      const hmd::InResult result = model_.result(port);
       if (result.fate != hmd::InFate::kAccepted) {
         fail("beat " + hmd::to_string(beat) + " on port " + std::to_string(port) + " was not accepted: " +
              model_.last_error());
