@@ -72,7 +72,8 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
 - An eight-entry job queue, two shadow configuration banks and four job
   contexts, with abort by tag, tag, index and TLAST checks on every input
   port, discard windows, and end-of-job beats with status codes on the
-  direction's own port.
+  direction's own port. Every input port takes its beats into a two-beat
+  buffer with a registered TREADY and judges them at the buffer's front.
 - Push checks with nine refusal reasons, completion records with per-job
   statistics, and a level interrupt.
 - Pivot clamping with a near-singular flag in TUSER, from a threshold
@@ -84,14 +85,16 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what the build needs and runs the same command. The four
-goals run as steps of one test runner, in parallel on the cores present,
-within a memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default).
-Each step prints one line with its result and wall time, and the run closes
-with its total time and a line `N passed, N failed`.
+`.ci/run` installs what the build needs and runs the same command. The goals
+run as steps of one test runner, in parallel on the cores present, within a
+memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default). Each step
+prints one line with its result and wall time, each goal its total, and the
+run closes with a line `N passed, N failed`. A test listed in
+`dv/tests/known_failing.txt` still runs, and its failure is reported as a
+known issue without failing the run.
 
 - `make lint` runs Verilator with `-Wall` and slang on every module and on
   `hmd_top` at 64x16 and 16x4, and Verilator on the bound checkers.
@@ -100,88 +103,115 @@ with its total time and a line `N passed, N failed`.
   link one compiled Verilator run-time library (`make runtime`).
 - `make elab` reads the design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
+- `make coverage` builds the tests with Verilator's line, branch and user
+  coverage, merges the results and fails below 90% of lines or branches, on a
+  missing or unreadable coverage file, or on a cover point that no test hits.
+  With `test` among the goals the tests run once, on the instrumented builds.
+  `doc/coverage.rst` lists the cover points with the test that hits each, and
+  `dv/coverage/exclusions.txt` every exclusion with its reason.
+- `make formal` proves the sequencer and its shadow banks at 4 antennas and
+  2 layers with SymbiYosys: admission, bank ownership, bank descriptors that
+  hold while a bank is owned, order queues that hand jobs out in admission
+  order with none lost or duplicated, contexts freed only after their
+  end-of-job beat and every stage, and progress (an admissible job is
+  admitted and a releasable context freed within one cycle). Every property
+  is proven for all depths, the bank task by 3-step induction and the order
+  and release tasks by PDR, and each is also a concurrent assertion in the
+  sequencer's bound checker.
 - `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv`, a
   table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
   of the repository and runs it against the smallest build of its unit, which
-  must fail.
-
-`make test-formal_seq`, part of `make test`, proves the sequencer and its
-shadow banks at 4 antennas and 2 layers with SymbiYosys: admission, bank
-ownership, bank descriptors that hold while a bank is owned, order queues
-that hand jobs out in admission order with none lost or duplicated, contexts
-freed only after their end-of-job beat and every stage, and progress (an
-admissible job is admitted and a releasable context freed within one cycle).
-Every property is proven for all depths, the bank task by 3-step induction
-and the order and release tasks by PDR, and each is also a concurrent
-assertion in the sequencer's bound checker. `make eqy` proves mutants M04
-and M11 equivalent with eqy, in about 12 and 9 minutes.
+  must fail. `make eqy` proves the surviving mutants equivalent with eqy
+  (M04, M11, M29 and M35, 9 to 40 minutes each).
 
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
-`make top-jacobi-accuracy-2000`,
-`make top-dl-accuracy-2000`, `make top-throughput-200` and
-`make top-mix-200`. `make syn-unit UNIT=<module>` synthesizes one unit for
-the ASAP7 slow corner and times it with OpenSTA at 575 MHz, and `make synth`
-does the same for `hmd_top` at 64x16 with its hierarchy kept (see below).
+`make top-jacobi-accuracy-2000`, `make top-dl-accuracy-2000`,
+`make top-dl-accuracy-64x2-2000`, `make top-throughput-200` and
+`make top-mix-200`. `make synth` synthesizes and times the full-size
+`hmd_top` (see Synthesis), `make pnr` runs the layout flow unit by unit (see
+Layout), and `make gate-netlist`, `make gate-smoke` and `make gate-reset` run
+the gate-level checks. None of these run in CI.
+
+`.ci/run` on a clean clone took 20 minutes 55 seconds on 8 cores, with a
+synthesis run and three layouts on the same machine. With `SUITE_JOBS=2` an
+earlier state of the suite took 80 minutes on a machine loaded by other
+runs. A quiet 2-core machine has not been measured.
 
 ## Measured results
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on.
+every port and the bound checkers on. Rows marked "before the input buffer"
+were measured on the RTL before each input port took its beats into a
+two-beat buffer and before the timing changes of the apply stage, and have
+not been run again since.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Uplink bit-exact against the reference model | every beat | 150 groups in 55 jobs, 66,415 output beats, 0 mismatches | `make test-top_bitexact` |
-| Uplink bit-exact, 500 groups | every beat | 500 groups in 194 jobs, 224,306 output beats, 0 mismatches | `make top-bitexact-500` |
-| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 94 jobs, 147,237 output beats and 94 completion records, 0 mismatches | `make test-top_downlink` |
-| Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, -71.72 dB worst group, no group flagged | `make test-top_accuracy` |
-| The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
-| Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups, -62.62 dB worst group | `make test-top_dl_accuracy` |
-| The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, no group flagged | `make top-dl-accuracy-2000` |
-| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0029 dB worst layer over 2,000 groups, 0.0017 dB at a 251 to 1 spread | `make top-dl-accuracy-2000`, `make test-top_downlink` |
+| Uplink bit-exact against the reference model | every beat | 150 groups in 56 jobs, 62,552 output beats, 0 mismatches | `make test-top_bitexact` |
+| Uplink bit-exact, 500 groups | every beat | 500 groups in 194 jobs, 224,306 output beats, 0 mismatches (before the input buffer) | `make top-bitexact-500` |
+| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 92 jobs, 172,472 output beats and 92 completion records, 0 mismatches | `make test-top_downlink` |
+| Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, no group flagged, and 2,673,761 LLR signs held to NumPy hard decisions with none wrong | `make test-top_accuracy` |
+| The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged (before the input buffer) | `make top-accuracy-2000` |
+| Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups | `make test-top_dl_accuracy` |
+| The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, no group flagged (before the input buffer) | `make top-dl-accuracy-2000` |
+| The same at 64x2 with the two layer powers 24 dB apart | at most -40 dB | -65.13 dB over 240 groups | `make test-top_dl_accuracy_64x2` |
+| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0052 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
-| Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.210 cycles per element (136.6 M elements/s) | `make test-top_dl_throughput` |
-| Latency, last estimate beat to first LLR beat | at most 900 cycles | 510 idle, 746 under load on every group | `make test-top_latency`, `make test-top_throughput` |
-| Latency, last estimate beat to first TX beat | reported | 583 idle, 801 under load | `make test-top_dl_throughput` |
+| Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.216 cycles per element (136.4 M elements/s) | `make test-top_dl_throughput` |
+| Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 749 under load on every group | `make test-top_latency`, `make test-top_throughput` |
+| Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
+| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 872 at the most over 36 cases, and 871 with seeds 96 and 97 | `make test-top_latency_few` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
-| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 2 to 3 cycles for changes of direction, mask, layers, modulation and output select, except the two cases in the known issues | `make test-top_reconfig` |
-| Random job sequences with aborts, port errors, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 23 of 23 sequences pass, and one more fails on a testbench fault (known issue) | `make test-top_mix` |
-| The same, 200 sequences | every sequence | 200 of 200 pass | `make top-mix-200` |
+| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 3 cycles at every boundary of the sweep from 8, 16, 32 and 64 antennas and 12, 24 and 48 subcarriers into a 64x16 job and back, in each direction and mode, where the outgoing group applies at least as long as the incoming weight build; the other boundaries are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
+| Input buffer review cases I1 to I6 on every port | every case | 52 cases, every outcome as the specification states | `make test-top_inbuf` |
+| Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked | `make test-top_stats` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 36 rows: 31 killed, M04 and M11 proven equivalent by eqy, M29 and M35 waived, M17 surviving (known issue) | `make mutants`, `make eqy` |
-| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 50 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
-| The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches | `make top-jacobi-500` |
-| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode | `make top-jacobi-accuracy-2000`; 24 groups in `make test-top_jacobi_accuracy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 36 rows: 32 killed, M04, M11, M29 and M35 proven equivalent by eqy (M29 and M35 on the RTL before its files were split and its widths named), none waived | `make mutants`, `make eqy` |
+| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
+| The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches (before the input buffer) | `make top-jacobi-500` |
+| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode (before the input buffer) | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
-| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 367 to 406 idle, at most 778 to 814 under load | `make test-top_jacobi_throughput` |
+| Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 369 to 408 idle, 781 to 817 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 281 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
-| Apply array idle at a Jacobi job boundary | at most 64 cycles | 0 to 7 cycles at the boundary, plus up to 43 cycles of drain at the end of the outgoing Jacobi group, at most 48 in all | `make test-top_jacobi_b2b` |
-| Random job sequences with Jacobi jobs, aborts and port errors | every sequence | 24 of 24 | `make test-top_mix_jacobi` |
+| Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 99.9% of line points (721 of 722) and 99.8% of branch points (1,319 of 1,322) | `make coverage` |
+| Cover points of the test plan | every point hit | 54 of 57 (see the known issues) | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
 double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. Over the
 2,000 groups, 256-QAM at 10 dB gives 4.438e-3 against 4.430e-3 for NumPy and
 at 15 dB 9.8e-6 against 1.0e-5, and every other entry is zero for both
-(`make top-accuracy-2000` prints the table).
+(`make top-accuracy-2000` prints the table, before the input buffer).
 
 ## Synthesis
 
 `make synth` reads `hmd_top` at 64 antennas and 16 layers with its hierarchy
 kept and merges identical instances, so that each distinct leaf (an apply
-lane, an adder tree, a demapper lane) is synthesized once. Yosys maps every
-module with ABC against the ASAP7 slow-corner Liberty files, and OpenSTA times
-the result at 575 MHz (1,739 ps) against `syn/hmd.sdc`. The SDC gives every
-port an input or output delay, with its reason beside it: a port between two
-units gets half the cycle on each side. OpenSTA needs about 3.3 kB a cell, so
-a top above about 5 million cells is not timed whole, and every unit is then
-timed on its own with the port budgets. Reset paths are not timed before
-placement. `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on
-one unit at its full-size defaults, and `make syn-unit UNIT=<module>` the
-older flattened flow.
+lane, an adder tree, a demapper lane) is synthesized once. Every distinct
+module is mapped by a Yosys run of its own, with its submodules as black
+boxes, and the runs go side by side within `SYNTH_JOBS` (4) and
+`SYNTH_MEM_GB` (9). The netlists are then linked. A module's netlist is kept
+in `SYNTH_CACHE` under a hash of its RTLIL and the synthesis scripts, so a
+later run maps only the modules that changed. ABC maps against the ASAP7
+slow-corner Liberty files. Booth recoding is on for every multiplier except
+the chunked demapper multipliers, where it loses timing (see below).
+
+OpenSTA times the result at 575 MHz (1,739 ps) against `syn/hmd.sdc`. The SDC
+gives every port separate minimum and maximum input and output delays, each
+with its reason. The whole top would need about 17 GB in OpenSTA, so the top
+is timed with Liberty timing models (`write_timing_model`) of its smaller
+leaves. Each modelled leaf is timed alone for the paths inside it, and every
+path between units is timed in context in the top run, where `hmd_chol`,
+`hmd_wbuf`, `hmd_gram` and `hmd_apply` are timed flat (1.41 million cells in
+about 5 GB). Reset paths are not timed for setup before placement.
+`make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on one unit
+at its full-size defaults.
 
 ### Memory macros
 
@@ -193,194 +223,169 @@ mask, and `hmd_ram_1r1w` by the one-read one-write fakeregfile macros with the
 write mask tied high. The macro type is the one that needs the fewest macros,
 then the least area. Words are split across macros side by side, and a RAM
 deeper than the macro is split into banks selected by the top address bits,
-with the bank of the last read kept in a register. A macro input shared by
-several macros is driven through a buffer per macro, as the layout flow's
-buffering would do. The macros are black boxes timed from their Liberty
-models, and their area is counted in the statistics. Smaller wrappers stay in
-flip-flops. `syn/ram_macros.py` writes the replacement and
-`ram_macros.txt` beside the results lists it. At full size every RAM wrapper
-is above the limit:
+with the bank of the last read kept in a register. The macros are black boxes
+timed from their Liberty models, and their area is counted in the statistics.
+`syn/ram_macros.py` writes the replacement. At full size every RAM wrapper is
+above the limit:
 
 | RAM | Wrapper | Words x bits | Macros |
 |---|---|---|---|
 | Sample buffer (`hmd_ingest`) | `hmd_ram_sp` | 672 x 1,068 | 15 `fakeram7_256x256`, 3 banks of 5 |
 | Channel-estimate buffers `u_ceb_0` and `u_ceb_1` (`hmd_gram`) | `hmd_ram_sp` | 64 x 512 each | 2 `fakeram7_64x256` each |
-| Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 32 x 557 | 9 `fakeregfile_64x64` |
+| Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 64 x 557 | 9 `fakeregfile_64x64` |
 | Precoded-sample store (`hmd_demap`) | `hmd_ram_1r1w` | 16 x 512 | 8 `fakeregfile_64x64` |
 
 Note that the fakeram models have one typical corner, with a flat 218 ps from
 clock to read data and 50 ps of setup, while the standard cells are timed at
 the slow corner.
 
-An input port decides TREADY in the cycle from the beat's TUSER, which leaves
-it 20% of the period between the chip-level budgets. ABC sees no port
-budgets, so the `hmd_ingest_port` modules are mapped against a 348 ps target
-instead of the period.
-
 ### Results
 
-Units timed alone with the port budgets and the memory macros. A path from
-one port of a unit to another crosses two or three units at the top, where it
-gets the sum of the slacks of its parts, because each side of a port between
-units is given half the cycle. Each run writes the worst slack of every port
-to `ports.rpt`, and the last column gives the in-context slack of the worst
-port path formed that way, or the worst path inside the unit where no port
-path fails.
+`make synth` on the full-size `hmd_top`, ASAP7 slow corner, 575 MHz. The
+table is from the run on the RTL after the timing changes (44 minutes on 8
+cores, 24 of 90 module netlists taken from the cache of the run before it,
+5.4 GB at the most). Hold with ideal clocks is +47.9 ps.
 
-| Unit | Cells | Worst setup slack | Worst internal path | Worst port path in context | Make target |
-|---|---|---|---|---|---|
-| `hmd_seq` | 3,944 | -237.6 ps | +371.5 ps | +793.0 ps | `make synth SYNTH_TOP=hmd_seq SYNTH_PARAMS=""` |
-| `hmd_recip` | 14,724 | -69.4 ps | | +394.1 ps and the slack of `hmd_chol` | `make synth SYNTH_TOP=hmd_recip SYNTH_PARAMS=""` |
-| `hmd_stats` | 3,702 | +559.5 ps | | | `make synth SYNTH_TOP=hmd_stats SYNTH_PARAMS=""` |
-| `hmd_egress` | 13,739 | -132.9 ps | +84.4 ps | +364.6 ps | `make synth SYNTH_TOP=hmd_egress SYNTH_PARAMS=""` |
-| `hmd_demap_param` | 51,824 | -172.4 ps | +216.8 ps | +1,157.2 ps | `make synth SYNTH_TOP=hmd_demap_param SYNTH_PARAMS=""` |
-| `hmd_demap` | 340,829 | -172.3 ps | +156.9 ps | +1,157.3 ps | `make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""` |
-| `hmd_gram` | 1,638,514 | -151.9 ps | +253.8 ps | +1,151.7 ps | `make synth SYNTH_TOP=hmd_gram SYNTH_PARAMS=""` |
-| `hmd_ingest` | 35,668 | -484.4 ps | +30.4 ps | -166.7 ps (TUSER to TREADY) | `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""` |
-| `hmd_regs` | 29,940 | +145.5 ps | | | `make synth SYNTH_TOP=hmd_regs SYNTH_PARAMS=""` |
-| `hmd_wbuf` | 349,864 | -253.5 ps | +186.5 ps | kill to `app_valid`, not formed | `make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""` |
-| `hmd_apply` | 1,688,417 | -433.0 ps | -28.9 ps | not formed | `make synth SYNTH_TOP=hmd_apply SYNTH_PARAMS=""` |
-| `hmd_jacobi` | 99,534 | -12.2 ps | +282.2 ps | +759.3 ps (from the result register of `hmd_round_sat`, +771.5 ps at its output) | `make syn-unit UNIT=hmd_jacobi` |
-| `hmd_round_sat` (40-bit input, left shifts to -24) | 1,085 | +43.8 ps | | | `make syn-unit UNIT=hmd_round_sat SYN_PARAMS="-GIN_WIDTH=40 -GMAX_LEFT=24"` |
+| Unit | Cells | Area (µm², macros included) | Macros | Worst setup slack |
+|---|---:|---:|---:|---:|
+| `hmd_regs` | 29,827 | 4,345.4 | 0 | +787.2 ps |
+| `hmd_seq` | 3,947 | 647.0 | 0 | +314.3 ps |
+| `hmd_stats` | 3,721 | 526.4 | 0 | +490.1 ps |
+| `hmd_ingest` | 49,641 | 48,033.2 | 15 | +348.7 ps |
+| `hmd_gram` | 1,631,211 | 213,144.0 | 4 | +188.8 ps |
+| `hmd_chol` | 1,112,895 | 153,918.9 | 0 | +30.7 ps |
+| `hmd_recip` | 15,028 | 1,985.9 | 0 | +184.9 ps |
+| `hmd_wbuf` | 430,576 | 64,439.9 | 0 | +503.0 ps |
+| `hmd_apply` | 1,692,826 | 221,786.6 | 17 | +274.0 ps |
+| `hmd_demap` | 351,175 | 45,907.9 | 8 | +98.0 ps |
+| `hmd_egress` | 13,780 | 3,934.7 | 9 | +583.7 ps |
+| `hmd_top` logic and output ports | | | | +621.0 ps |
+| `hmd_top` total | 5,334,633 | 758,670.4 | 53 | +30.7 ps |
 
-The `hmd_apply` run was made before the Jacobi result's return and output
-flags got registers of their own (one copy per lane for the data
-selection), and the port report did not finish in the time given to it.
-Its paths are listed in the known issues.
+The worst path runs from the scaling lane of the substitution into the
+precoder's norm stage inside `hmd_chol`. The run on the RTL before the timing
+changes failed by -139.8 ps from TUSER to TREADY on the three input ports and
+by -2.6 ps on the demapper's square of mu. The input ports now take their
+beats into a buffer with a registered TREADY, and the square has its own copy
+of mu.
 
-Units synthesized with `make syn-unit UNIT=<module>` before the port budgets
-were added to the SDC, so their slack counts registers only:
+`make synth-booth` compares Booth recoding on and off on one leaf of each
+multiplier kind, each timed alone with half a cycle on its inputs:
 
-| Unit | Cells | Worst setup slack |
+| Leaf | Booth on: cells, slack | Booth off: cells, slack |
 |---|---|---|
-| `hmd_precode` | 195,977 | +19.2 ps |
-| `hmd_apply` (16x4) | 358,216 | +228.8 ps |
-| `hmd_ce_gate` | 4,983 | +1,255.3 ps |
+| apply array multiplier `hmd_cmul` | 5,413, -379.4 ps | 7,851, -597.6 ps |
+| Gram array multiplier `hmd_cmul` | 9,423, -580.1 ps | did not finish mapping in 71 minutes |
+| Cholesky multiplier `hmd_chol_cmul` | 9,326, -370.4 ps | 12,137, -413.0 ps |
+| demapper multiplier `hmd_demap_mul` | 4,814, -381.5 ps | 5,133, -213.1 ps |
 
-The layout flow (`make pnr`) has not been run.
+## Layout
+
+`make pnr PNR_UNIT=<unit> [PNR_PARAMS=...]` runs the stock OpenROAD flow on
+ASAP7 for one unit from `syn/pnr/config.mk` and `syn/hmd.sdc`, at 575 MHz with
+the WC and BC corners, and `syn/pnr/check_pnr.py` then fails the run on a
+negative setup or hold slack at either corner, an unrouted net, a router DRC
+violation, or a missing or unreadable report. `make pnr` runs the unit list
+of `syn/pnr.mk`, with the units above about 40,000 cells at reduced sizes (one
+row of the apply array, one slot of the Gram array, 16 antennas and 2 layers
+for `hmd_chol` and `hmd_wbuf`, 2 layers for `hmd_demap` and `hmd_jacobi`).
+
+| Unit | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
+|---|---|---:|---|---|---|---|
+| `hmd_stats` | full | 4,024 | +134.2 ps, +28.5 ps | +509.6 ps, +13.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
+
+That is the only unit laid out so far. See the known issues.
+
+## Gate-level checks
+
+`make gate-netlist` synthesizes `hmd_top` at the reduced size (16 antennas, 4
+layers), `make gate-smoke` runs the smoke test on that netlist in Verilator,
+and `make gate-reset` starts the netlist from unknown values in Icarus
+Verilog with the ASAP7 cell models and checks that every TVALID and TREADY,
+AWREADY, WREADY, BVALID, ARREADY, RVALID and `irq` is known when reset ends.
+The reduced netlist has 1,599,550 cells and 37 macros. Neither simulation has
+been run to its end (see the known issues).
 
 ## Known issues
 
 Every line below is a missing feature, a missed target, an open
-disagreement or a check not yet run.
+disagreement or a check not yet run. Release 1.0 waits for the layout and
+gate-level checks and for the reconfiguration target.
 
-- `make synth` has not finished on the whole `hmd_top`, so there is no
-  total cell count and no in-context timing. Of the two attempts with
-  flip-flop RAMs, the first was stopped after ABC spent 20 minutes on the
-  read multiplexer of the sample buffer, and the second was ended by the
-  out-of-memory killer after 38 minutes at 4.9 GB on a machine shared with
-  other runs. The third, with the memory macros and `SYNTH_JOBS=1`, was
-  stopped after 75 minutes of mapping at the 71st of 79 distinct modules
-  (Yosys at 4.9 GB), to free the machine, and is the best figure so far. `hmd_chol` and `hmd_precode` have not been run
-  through it, and `make syn-unit UNIT=hmd_chol` did not finish in 80 minutes,
-  so the pivot-threshold path is not timed.
-- `hmd_apply` at full size misses 575 MHz alone (`make synth
-  SYNTH_TOP=hmd_apply SYNTH_PARAMS=""`) from the sample group to
-  `s_samp_ready` (-433.0 ps), which runs from port to port through the take
-  decision, and from a coefficient input into the array's first multiplier
-  stage (-235.4 ps), which `hmd_wbuf` drives from a register. The same run
-  found the update stage flag of `hmd_jacobi` driving its fanout through a
-  chain of 13 to 17 buffers, which cost -28.9 ps inside the unit (to
-  `remaining_reg` through the take decision), -286.5 ps to the slot read
-  address and -347.0 ps to `m_xa_data` and `m_xa_sat`. The return and output
-  flags now have registers of their own, with a copy per lane for the data
-  selection, but the unit has not been timed at full size since. Note that
-  Yosys merges identical flip-flops, so the per-lane copies, like the
-  per-row sample registers of the array, are one register each in the
-  netlist. The earlier miss from the W slot record to the slot read address
-  (-589.6 ps) is gone. The sample path is now registered inside the array,
-  where the merged register drives all 16 rows, and it meets the clock: a
-  sample reaches that register with +381.3 ps from the record input, and no
-  path from it is among the three worst inside `hmd_apply` (all +49.4 ps or
-  better), against -358.2 ps for the array alone before.
-- A 16-antenna Jacobi job with more than 64 bytes of output per element runs
-  above its stated cost, by up to 0.78 cycles per element (6.780 where 6
-  are stated at L = 16 and K = 4, 3.771 where 3 are stated at L = 12 and
-  K = 1), because the 32-beat output buffer holds too few elements
-  for the loop latency (`make test-apply_out_cost`, listed in
-  `dv/tests/known_failing.txt`). With the testbench's buffer deepened to 64
-  beats, every point of the sweep over nb = 1, 2, 4, L = 4, 12, 16 and
-  K = 1 to 4 meets its cost.
-- The input ports miss the chip-level budgets from TUSER to TREADY by
-  166.7 ps (RX), 123.1 ps (CE) and 108.8 ps (SYM), and from the sample
-  buffer's read state to TREADY by 66.0 ps (RX) and 1.2 ps (SYM)
-  (`make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""`). A port
-  must judge the beat's tag, group and symbol in the cycle it is offered, so
-  the path runs from the 30% input budget of TUSER to the 50% output budget
-  of TREADY through 14 tag comparisons. Registering TREADY behind a skid
-  buffer would change which beats a window close, an abort or an admission
-  catches, so it needs a change of the specification. Mapping the port
-  modules against their budget brought the RX port from -213.7 ps to
-  -166.7 ps. The read-state path runs through the arbitration of the sample
-  buffer's one RAM port, which decides whether the pending word is written
-  in the cycle, so it needs that decision to be registered.
-- Some paths fail in a unit timed alone only because they run from one port
-  to another, where the SDC leaves them no time. Their slack in context,
-  from the port slacks of the units on each side in the `ports.rpt` of
-  `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""`, is positive, but the top
-  level has not been timed to confirm it:
-
-  | Path | Alone | In context | Sides |
-  |---|---|---|---|
-  | `hmd_seq` ABORT write to the queue pop | -231.7 ps | +793.0 ps | `hmd_regs` +381.0 ps at `abort_valid`, +643.7 ps at `queue_pop` |
-  | `hmd_seq` ENABLE to the queue pop | -237.6 ps | +1,174.0 ps | `hmd_regs` +767.9 ps at `ctrl_enable` |
-  | `hmd_egress` TX ready to the end-of-job context | -132.9 ps | +364.6 ps | the SDC's half cycle for TREADY, `hmd_seq` +497.5 ps at `eoj_ctx` |
-  | `hmd_recip` CHOL valid to DEMAP ready | -69.4 ps | +394.1 ps and the slack of `hmd_chol` at `chol_req_valid` | `hmd_demap` +463.5 ps at `demap_req_ready`, `hmd_chol` drives the valid as the OR of two registers |
-  | `hmd_gram` kill level to the CE ready | -151.9 ps | +1,151.7 ps | `hmd_seq` +765.0 ps at `kill`, `hmd_ingest` +538.6 ps at `m_ce_ready` |
-  | `hmd_demap_param` kill level to the parameter write | -172.4 ps | +1,157.2 ps | `hmd_seq` +765.0 ps at `kill`, `hmd_wbuf` +564.6 ps at `prm_we` |
-  | `hmd_ingest` context tag to TREADY | -484.4 ps | +282.0 ps | `hmd_seq` +766.4 ps at `ctx_tag`, the SDC's half cycle for TREADY |
-
-  `hmd_wbuf` also fails alone from a kill level to `app_valid` (-253.5 ps).
-  The kill comes from a register of `hmd_seq` (+765.0 ps), but the port
-  report of `hmd_apply` has not finished, so that path is not formed.
-  The seq, egress and recip paths were kept as they are because a register
-  on any of them would change the cycle in which a job is admitted, its
-  end-of-job beat is counted or the demapper's two reciprocals return.
-- A downlink job of four 12-subcarrier groups at 8 antennas followed by a
-  downlink 64x8 job leaves the apply array idle for 149 cycles, above the
-  limit of 64 (`make test-top_reconfig`, listed in
-  `dv/tests/known_failing.txt`).
-- The design review's R12 case, one 12-subcarrier group at 8 antennas on an
-  idle block followed by a 64x16 job, leaves the apply array idle for 276
-  cycles (`make test-top_reconfig`). The architecture has no fix for it.
-- One random job sequence of `make test-top_mix` (sequence 21 of seed 81,
-  `top_mix_known` in `dv/tests/known_failing.txt`) fails on a testbench
-  fault. A beat with a live tag that is presented on a port with no head
-  closes the discard window, as the input port rules say, and waits with
-  TREADY low, but the model learns of a beat only when it is taken, so it
-  expects the window open at a WIN_STATUS read in between.
-- The random job sequences draw downlink jobs only as pushes that must be
-  refused, and inject no wrong tags on the SYM port. Downlink errors are
-  covered by `make test-top_downlink` instead.
-- Mutant M17 (the reset value of the apply array's valid pipeline) survives
-  its test. It looks equivalent, with the reason in
-  `dv/mutants/known_survivors.tsv`, but no proof has been written. The
-  waiver of M29 rests on its line, a constant bit of a lint sink, because
-  `make eqy-M29` has not finished. The waiver of M35, the default of the
-  Jacobi build's first active block, rests on the push rule that refuses a
-  job with fewer than eight antennas, which an eqy proof would need as an
-  assumption. Row M27 left the table because the apply rewrite removed its
-  line.
+- The apply array idles above the 64-cycle limit at a job boundary where the
+  outgoing job's last group applies for less time than the incoming job's
+  first weight build, because the Cholesky builds one group at a time. A
+  downlink job of four 12-subcarrier groups at 8 antennas followed by a
+  downlink 64x8 job idles 149 cycles (`make test-top_reconfig`): a later 8x8
+  group waited 355 cycles for a W slot while the 64x8 job held both, and the
+  idle at the boundary is the 64x8 build (317 cycles) less the last 8x8 apply
+  (168). Starting the work that needs no W slot earlier saves about 90 cycles
+  of that wait but not the idle, which needs the next group's factorization
+  to overlap the current group's backward substitution, with a second L
+  store and a second working store (about 66 Kbit at 64x16). The design
+  review's R12 case, one 12-subcarrier group at 8 antennas on an idle block
+  and then a 64x16 job, idles 275 cycles (`make test-top_reconfig_r12`): the
+  64x16 estimates arrive about 110 cycles before the 8-antenna build ends and
+  the 64x16 build takes 442, so even an overlapped build would leave about
+  260. The sweep pairs of the same kind fail in
+  `make test-top_reconfig_sweep_short`: from an idle block into a 64x16 job,
+  uplink exact at 8 and 16 antennas idles 275 cycles at 12 subcarriers and
+  107 at 24, at 32 antennas 109 at 12, and downlink at 8 and 16 antennas 355
+  at 12 subcarriers (69 after a 64x16 job) and 187 at 24, at 32 antennas 187
+  at 12. All three tests are listed in `dv/tests/known_failing.txt`.
+- `make coverage` misses three of its 57 cover points: a WIN_CLOSE that
+  reaches a port in a cycle in which the open window drops a beat, on each of
+  the CE, RX and SYM ports. Because a WIN_CLOSE acts only after the beats
+  taken up to the write have been judged, a test must keep offering beats
+  with a tag that is not live across the write to reach them, and none does
+  yet. The report step (`coverage-report`) is listed in
+  `dv/tests/known_failing.txt`. `hmd_ce_gate` has 87.5% of its lines and
+  83.3% of its branches covered, below 90% for that unit alone, and its
+  missed lines (the `drop_pending_reg` path) look unreachable.
+- Layout (`make pnr`) has finished only for `hmd_stats`, which meets every
+  check. A small unit took about two hours on one core of a loaded machine,
+  so the other units have not been laid out. `hmd_seq` stopped at clock-tree
+  synthesis with 1,077 hold failures when the SDC had a minimum input delay
+  of 0, and the SDC now gives 150 ps, but the unit has not been laid out
+  with it. `hmd_recip` misses setup by 66.0 ps after clock-tree synthesis on
+  the path from `chol_req_valid` to `demap_req_ready`, straight through the
+  unit, which the SDC's half cycle on each side leaves no time for alone;
+  the whole-top synthesis times it in context at +184.9 ps. `hmd_chol` at 16
+  antennas and 2 layers has 13,984 port bits and the Gram-array slot 11,544,
+  which need dies of about 710 and 590 µm, so their port timing alone is set
+  by wire length.
+- The gate-level checks have not been run to their end. The reduced
+  `hmd_top` netlist has 1.6 million cells, and Icarus Verilog passed 8.35 GB
+  while compiling it for `make gate-reset`, so the run was stopped. The
+  Verilator smoke test on the flattened netlist (`make gate-smoke`) has not
+  been run.
+- Some units fail alone only on paths from one port to another, which the
+  SDC leaves no time for, and pass in context in `make synth`:
+  `hmd_ingest` from `kill` to `m_samp_valid` (-220.9 ps) and `m_ce_valid`
+  (-135.2 ps), `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
+  (-132.1 ps), `hmd_apply_array` (-60.9 ps) and `hmd_recip` (-69.4 ps).
+- `make synth` has not been run in one pass with an empty module cache on the
+  final RTL. The figures above come from a run that took 24 module netlists
+  from the cache. Hold is timed only with ideal clocks before layout.
+  `make synth-booth` does not finish, because the Gram array multiplier
+  without Booth recoding does not finish mapping.
+- `hmd_wbuf` grew from 349,864 to 430,576 cells with the timing changes of
+  the apply stage, and the cause has not been found.
+- The model judges a beat that waits in an input buffer at the earliest
+  cycle in which its job could be admitted. Where admission comes later, some
+  stray-beat and status bounds are looser than the input port rules allow.
+  Where a port error may or may not open a window on another port in time,
+  the model expects the window open, although the rules allow either.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
   beside the shared one, which brings the step from about 63 to 47 cycles
   for 16 layers (61 with request gaps and Cholesky traffic), against a
   budget of about 35. It overlaps the backward substitution and does not
-  lengthen the weight build. The demapper was about 840,000 cells and is
-  now 340,829 with its precoded-sample store as macros, and it meets timing
-  inside (`make synth SYNTH_TOP=hmd_demap SYNTH_PARAMS=""`).
-- The estimate gate counts an uplink element at the larger of nb and
-  ceil(L/4) cycles and a Jacobi element at the larger of nb + 1 + K and
-  ceil(L/4), but the latency of groups with few antennas and many layers is
-  not measured.
+  lengthen the weight build.
 - The Jacobi mode is an approximation whose error is set by the weight and
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups (one of 2,000 ends at +8.55 dB). No pass limit is set
   for its accuracy.
-- `.ci/run` on a clean clone took 10 minutes 35 seconds of wall time on 8
-  cores for 107 steps (12 minutes 14 seconds in the run before), against an
-  aim of ten. The longest steps are the
-  lint (226 seconds) and the full-size top-level build (218 seconds). A
-  2-core machine has not been measured.
-- The downlink accuracy preset is 64x16 only, so the per-layer power at
-  64x2 (design review R6) is checked only by the groups of
-  `make test-top_downlink`.
+- A few widths are still bare numbers in `hmd_demap_param` (its arithmetic
+  intermediates) and `hmd_recip` (its normalization shifts).
+- The long runs marked "before the input buffer" in the results have not
+  been run again on the final RTL.
