@@ -241,10 +241,12 @@ the slow corner.
 
 ### Results
 
-`make synth` on the full-size `hmd_top`, ASAP7 slow corner, 575 MHz. The
-table is from the run on the RTL after the timing changes (44 minutes on 8
-cores, 24 of 90 module netlists taken from the cache of the run before it,
-5.4 GB at the most). Hold with ideal clocks is +47.9 ps.
+`make synth` on the full-size `hmd_top` of this release, ASAP7 slow corner,
+575 MHz, in 22 minutes 46 seconds on 8 cores with the netlists of unchanged
+modules taken from the cache of the runs before it, and 5.1 GB at the most.
+The first run of the flow on the RTL after the timing changes, with 24 of 90
+module netlists from the cache, took 44 minutes. Hold with ideal clocks is
++47.9 ps.
 
 | Unit | Cells | Area (µm², macros included) | Macros | Worst setup slack |
 |---|---:|---:|---:|---:|
@@ -253,14 +255,14 @@ cores, 24 of 90 module netlists taken from the cache of the run before it,
 | `hmd_stats` | 3,721 | 526.4 | 0 | +490.1 ps |
 | `hmd_ingest` | 49,641 | 48,033.2 | 15 | +348.7 ps |
 | `hmd_gram` | 1,631,211 | 213,144.0 | 4 | +188.8 ps |
-| `hmd_chol` | 1,112,895 | 153,918.9 | 0 | +30.7 ps |
+| `hmd_chol` | 1,113,102 | 153,885.3 | 0 | +30.7 ps |
 | `hmd_recip` | 15,028 | 1,985.9 | 0 | +184.9 ps |
-| `hmd_wbuf` | 430,576 | 64,439.9 | 0 | +503.0 ps |
-| `hmd_apply` | 1,692,826 | 221,786.6 | 17 | +274.0 ps |
-| `hmd_demap` | 351,175 | 45,907.9 | 8 | +98.0 ps |
-| `hmd_egress` | 13,780 | 3,934.7 | 9 | +583.7 ps |
+| `hmd_wbuf` | 430,433 | 64,426.0 | 0 | +631.5 ps |
+| `hmd_apply` | 1,692,828 | 221,787.3 | 17 | +257.9 ps |
+| `hmd_demap` | 351,275 | 45,932.2 | 8 | +98.0 ps |
+| `hmd_egress` | 13,780 | 3,934.7 | 9 | +431.7 ps |
 | `hmd_top` logic and output ports | | | | +621.0 ps |
-| `hmd_top` total | 5,334,633 | 758,670.4 | 53 | +30.7 ps |
+| `hmd_top` total | 5,334,799 | 758,647.9 | 53 | +30.7 ps |
 
 The worst path runs from the scaling lane of the substitution into the
 precoder's norm stage inside `hmd_chol`. The run on the RTL before the timing
@@ -365,11 +367,12 @@ gate-level checks and for the reconfiguration target.
   (-135.2 ps), `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
   (-132.1 ps), `hmd_apply_array` (-60.9 ps) and `hmd_recip` (-69.4 ps).
 - `make synth` has not been run in one pass with an empty module cache on the
-  final RTL. The figures above come from a run that took 24 module netlists
-  from the cache. Hold is timed only with ideal clocks before layout.
+  final RTL. The figures above come from a run that took the netlists of
+  unchanged modules from the cache. Hold is timed only with ideal clocks
+  before layout.
   `make synth-booth` does not finish, because the Gram array multiplier
   without Booth recoding does not finish mapping.
-- `hmd_wbuf` grew from 349,864 to 430,576 cells with the timing changes of
+- `hmd_wbuf` grew from 349,864 to 430,433 cells with the timing changes of
   the apply stage, and the cause has not been found.
 - The model judges a beat that waits in an input buffer at the earliest
   cycle in which its job could be admitted. Where admission comes later, some
