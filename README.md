@@ -346,7 +346,10 @@ gate-level checks and for the reconfiguration target.
   missed lines (the `drop_pending_reg` path) look unreachable.
 - Layout (`make pnr`) has finished only for `hmd_stats`, which meets every
   check. A small unit took about two hours on one core of a loaded machine,
-  so the other units have not been laid out. `hmd_seq` stopped at clock-tree
+  so most other units have not been laid out. `hmd_egress` (with its
+  64-beat output buffer) stopped at detailed placement, where one input
+  buffer found no site, so it needs a larger die or a lower utilization.
+  `hmd_seq` stopped at clock-tree
   synthesis with 1,077 hold failures when the SDC had a minimum input delay
   of 0, and the SDC now gives 150 ps, but the unit has not been laid out
   with it. `hmd_recip` misses setup by 66.0 ps after clock-tree synthesis on
