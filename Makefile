@@ -226,6 +226,7 @@ comma := ,
 
 # make test, make coverage and make formal all run the one suite
 test coverage formal: suite
+	@:
 
 suite:
 	$(if $(filter 1,$(COVERAGE)),@$(COVERAGE_CLEAN))
