@@ -409,6 +409,7 @@ class Bench {
   void run_cycles(uint64_t cycles) {
     for (uint64_t cycle = 0; cycle < cycles; ++cycle) step();
   }
+
   int oldest_running() const {
     for (int id : admit_order_) {
       const Job& job = jobs_[id];
