@@ -78,6 +78,9 @@ module hmd_top #(
   localparam ARR_B_W = 8 * 16 * 2 * `HMD_WORK_W;
   localparam ARR_SUM_W = 8 * 2 * 48;
 
+  // Output beats that apply may reserve ahead of the ports
+  localparam OUT_DEPTH = 64;
+
   // Registers to sequencer
   wire                              ctrl_enable;
   wire                              queue_head_valid;
@@ -328,7 +331,6 @@ module hmd_top #(
   wire                              grp_load;
   wire                              grp_entry;
   wire [            `HMD_REC_W-1:0] grp_rec;
-  wire [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] grp_prm;
   wire [          NUM_LAYERS*4-1:0] grp_len;
   wire [                       7:0] grp_bytes;
 
@@ -785,7 +787,8 @@ module hmd_top #(
   // Apply and output
   hmd_apply #(
       .NUM_ANT   (NUM_ANT),
-      .NUM_LAYERS(NUM_LAYERS)
+      .NUM_LAYERS(NUM_LAYERS),
+      .OUT_DEPTH (OUT_DEPTH)
   ) u_apply (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -798,7 +801,6 @@ module hmd_top #(
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
       .app_shift_vec    (app_shift_vec),
-      .app_prm_vec      (app_prm_vec),
       .app_jr_vec       (app_jr_vec),
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
@@ -832,7 +834,6 @@ module hmd_top #(
       .m_grp_load       (grp_load),
       .m_grp_entry      (grp_entry),
       .m_grp_rec        (grp_rec),
-      .m_grp_prm        (grp_prm),
       .m_grp_len        (grp_len),
       .m_grp_bytes      (grp_bytes)
   );
@@ -879,7 +880,7 @@ module hmd_top #(
       .s_grp_load       (grp_load),
       .s_grp_entry      (grp_entry),
       .s_grp_rec        (grp_rec),
-      .s_grp_prm        (grp_prm),
+      .s_grp_prm        (app_prm_vec),
       .s_grp_len        (grp_len),
       .s_grp_bytes      (grp_bytes),
       .m_beat_valid     (beat_valid),
@@ -898,7 +899,9 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
-  hmd_egress u_egress (
+  hmd_egress #(
+      .DEPTH(OUT_DEPTH)
+  ) u_egress (
       .clk               (clk),
       .rst_n             (rst_n),
       .kill              (kill),

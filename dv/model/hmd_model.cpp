@@ -133,6 +133,7 @@ struct Job {
     int out_port = kOutLlr;
 
     bool admitted = false;
+    bool provisional = false;   // taken as admitted to judge a beat that may still wait for it
     uint64_t admit_latest = kNever;
     bool dead = false;
     bool bank_released = false;
@@ -197,6 +198,8 @@ struct Taken {
     uint64_t earliest = 0;   // first cycle the port may judge it
     bool judged = false;
     bool left = false;       // the ports have shown that it left the buffer
+    bool no_head = false;    // waiting at the front for a job to be admitted
+    bool holdable = false;   // accepted, and the CE limits or the sample buffer may have held it
     int job = -1;            // index of the head it was judged against
     int ended_job = -1;      // index of the job its port error ended
     InResult result;
@@ -239,6 +242,7 @@ struct Model::State {
     std::array<uint32_t, 8> staging_power{};
 
     Window window[kInPorts];
+    int maybe_window[kInPorts] = {-1, -1, -1};   // tag of a window that may be open unseen
     std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
     uint64_t judged_at[kInPorts] = {0, 0, 0};
     std::deque<Completion> cmp;
@@ -333,7 +337,17 @@ struct Model::State {
         return i;
     }
 
+    // Jobs before it are admitted as far as the ports or the bounds show
     size_t committed_limit() const {
+        size_t i = first_live;
+        while (i < jobs.size() && jobs[i]->admitted && !jobs[i]->provisional) {
+            i++;
+        }
+        return i;
+    }
+
+    // Jobs before it are admitted in the model, provisionally or not
+    size_t admitted_limit() const {
         size_t i = first_live;
         while (i < jobs.size() && jobs[i]->admitted) {
             i++;
@@ -342,8 +356,8 @@ struct Model::State {
     }
 
     // Record that the block has admitted every job up to index. With check
-    // clear the admission may still be pending, as for a beat that a discard
-    // window let in ahead of its job.
+    // clear the admission may still be pending, as for a beat that the model
+    // judges while it may still wait in the input buffer for its job.
     void commit_admission(size_t index, uint64_t cycle, bool check = true) {
         if (index >= jobs.size()) {
             return;
@@ -365,6 +379,7 @@ struct Model::State {
                 continue;
             }
             job.admitted = true;
+            job.provisional = !check;
             job.admit_latest = check ? cycle : kNever;
         }
         reach_all(cycle);
@@ -377,6 +392,7 @@ struct Model::State {
             Job& job = *jobs[i];
             if (job.admitted) {
                 job.admit_latest = std::min(job.admit_latest, cycle);
+                job.provisional = false;
             }
         }
     }
@@ -394,7 +410,7 @@ struct Model::State {
             if (job.admitted) {
                 continue;
             }
-            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || committed_limit() != i) {
+            if (!job.dead || !(ctrl & 1) || contexts_held() >= kContexts || admitted_limit() != i) {
                 return;
             }
             job.admitted = true;
@@ -430,6 +446,7 @@ struct Model::State {
             pp.closed_at = cycle;
             Window& win = window[p];
             win.open = true;
+            maybe_window[p] = -1;
             win.tag = job.d.tag;
             win.changed = cycle;
             win.doubtful = recent_at(cycle, win.close_write);
@@ -474,6 +491,9 @@ struct Model::State {
 
     void close_window(int p, uint64_t cycle, bool by_write) {
         Window& win = window[p];
+        if (by_write) {
+            maybe_window[p] = -1;
+        }
         if (win.open && by_write) {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
@@ -591,6 +611,8 @@ struct Model::State {
     // The end reaches the job's other ports later, so a beat that the model
     // judged as the job's data may still have waited in the buffer and been
     // dropped there as a stray beat of the next job on the port
+    // A held beat can also be the job's last on the port, so that the job
+    // may not have finished there and its window may be open.
     void loosen_buffered(const Job& job, int error_port) {
         for (int p = 0; p < kInPorts; p++) {
             if (p == error_port || !job.uses[p]) {
@@ -604,9 +626,13 @@ struct Model::State {
             if (count == 0) {
                 continue;
             }
+            if (job.port[p].finished) {
+                maybe_window[p] = job.d.tag;
+            }
+            // A dead job never becomes the head
             for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
                 Job& next = *jobs[i];
-                if (next.uses[p]) {
+                if (next.uses[p] && !next.dead) {
                     next.stray_max += count;
                     break;
                 }
@@ -1068,9 +1094,13 @@ struct Model::State {
             bool nominal = win.open && win.tag == tag;
             bool racing = (win.closed_tag == tag && recent(win.closed_at)) ||
                           (win.open && win.tag == tag && (recent(win.changed) || win.doubtful));
+            // A beat held up on the port may still open or close its window
+            const Job* head = next_on(p);
+            const bool held = held_up(p);
+            racing = racing || (held && (nominal || (head != nullptr && head->d.tag == tag)));
             window_sure = window_sure || (nominal && !racing);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
-            window_maybe = window_maybe || nominal || racing || waiting;
+            window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
         consider(true, true, kRsnNone);
@@ -1162,11 +1192,14 @@ struct Model::State {
 
     // Input buffer
     //
-    // A taken beat is judged no earlier than the cycle after it is taken, in
-    // the order taken, and waits at the front of the buffer while the port
-    // has no head for it. The model judges it as soon as the port may, so
-    // that its effects are in place for every later transfer, and treats the
-    // cycle it judges it in as the earliest the port may have.
+    // A taken beat reaches the front of the buffer in the cycle after it is
+    // taken or after the beat ahead of it leaves, and is judged there. It
+    // waits at the front while the port has no head for it, and a beat that
+    // step 6 would accept can also be held by the CE limits or a full sample
+    // buffer, which the ports do not show. The model therefore judges a beat
+    // behind an accepted beat that may be held only once the ports show that
+    // one has left (TREADY high, a later take or an output that needs it),
+    // and judges it as of the earliest cycle it may have been judged in.
     bool must_wait(int p, int tag) const {
         const Window& win = window[p];
         if (win.open && (tag == win.tag || !is_live(p, tag))) {
@@ -1221,9 +1254,16 @@ struct Model::State {
         } else {
             judge_front(p, entry, now);
         }
+        entry.no_head = !done;
         if (done) {
             entry.judged = true;
             judged_at[p] = now;
+            if (config.trace) {
+                static const char* const kFates[] = {"accepted", "dropped", "ended", "illegal", "waiting"};
+                std::printf("  model: cycle %llu %s beat tag %d taken %llu: %s, job tag %d, ended tag %d\n",
+                            (unsigned long long)now, port_name(p), tag, (unsigned long long)entry.taken,
+                            kFates[int(entry.result.fate)], entry.result.tag, entry.result.ended_tag);
+            }
         } else {
             entry.earliest = now;
         }
@@ -1240,16 +1280,66 @@ struct Model::State {
     }
 
     void judge_port(int p, uint64_t cycle) {
-        for (Taken& entry : taken[p]) {
+        std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            Taken& entry = buffer[i];
             if (entry.judged) {
                 continue;
             }
             entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
-            if (entry.earliest > cycle || !judge_entry(p, entry, cycle, false)) {
+            if (entry.earliest > cycle || held_ahead(p, i)) {
+                return;
+            }
+            if (!judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, false)) {
+                entry.earliest = cycle;
                 return;
             }
         }
     }
+
+    // The beat ahead of this one was accepted and may still be held
+    bool held_ahead(int p, size_t i) const {
+        if (i == 0) {
+            return false;
+        }
+        const Taken& ahead = taken[p][i - 1];
+        return ahead.judged && ahead.holdable && !ahead.left;
+    }
+
+    // Index of the first beat that waits behind a beat that may be held
+    size_t first_held_up(int p) const {
+        const std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            if (!buffer[i].judged) {
+                return held_ahead(p, i) ? i : buffer.size();
+            }
+        }
+        return buffer.size();
+    }
+
+    bool held_up(int p) const {
+        return first_held_up(p) < taken[p].size();
+    }
+
+    // Lets the oldest beat held up behind a held beat on any port be judged,
+    // as an output that needs it shows. Returns false if none is left.
+    bool release_held(uint64_t cycle) {
+        int best = -1;
+        uint64_t oldest = kNever;
+        for (int p = 0; p < kInPorts; p++) {
+            const size_t i = first_held_up(p);
+            if (i < taken[p].size() && taken[p][i].earliest < oldest) {
+                oldest = taken[p][i].earliest;
+                best = p;
+            }
+        }
+        if (best < 0) {
+            return false;
+        }
+        show_left(best, taken[best].size() - first_held_up(best), cycle);
+        return true;
+    }
+
 
     // Every beat taken on the port except the newest keep beats has left the
     // buffer by this cycle, as TREADY or a later take shows. An accepted beat
@@ -1263,7 +1353,7 @@ struct Model::State {
             }
             if (!entry.judged) {
                 entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
-                judge_entry(p, entry, cycle, true);
+                judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, true);
             }
             entry.left = true;
             if (entry.result.fate == InFate::kAccepted && entry.job >= 0) {
@@ -1277,6 +1367,7 @@ struct Model::State {
         while (!buffer.empty() && buffer.front().left) {
             buffer.pop_front();
         }
+        judge_port(p, cycle + 1);
     }
 
     static const char* port_name(int p) {
@@ -1377,8 +1468,10 @@ struct Model::State {
                 return true;
             }
 
+            // The CE limits hold only the first beat of a group
             int g = head->port[p].group;
             int index = head->port[p].beat;
+            entry.holdable = p != kPortCe || index == 0;
             advance_port(*head, p);
             take_data(*head, p, g, index, beat);
             res.fate = InFate::kAccepted;
@@ -1432,7 +1525,7 @@ int Model::write(uint64_t cycle, uint32_t addr, uint32_t data, uint32_t strb, in
             s.enable_last = cycle;
             s.enable_ever = true;
         }
-        s.admit_dead_run(s.committed_limit(), cycle);
+        s.admit_dead_run(s.admitted_limit(), cycle);
         break;
     }
     case kRegIrqStatus:
@@ -1567,13 +1660,13 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
             const Job& job = *s.jobs[i];
             bool holds_bank = !job.dead && !job.bank_released;
-            if (job.admitted && !job.eoj_seen) {
+            if (job.admitted && !job.provisional && !job.eoj_seen) {
                 contexts_lo++;
             }
             if (i < limit && !job.context_freed) {
                 contexts_hi++;
             }
-            if (job.admitted && holds_bank && !job.input_complete() && !job.ended) {
+            if (job.admitted && !job.provisional && holds_bank && !job.input_complete() && !job.ended) {
                 banks_lo++;
             }
             if (i < limit && holds_bank) {
@@ -1650,11 +1743,14 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful) {
+            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0 ||
+                s.held_up(p)) {
                 continue;
             }
             if (open != win.open) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open));
+                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open) +
+                       " with tag " + std::to_string(field) + ", expected " +
+                       (win.open ? "open with tag " + std::to_string(win.tag) : std::string("closed")));
             } else if (open && field != win.tag) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " + std::to_string(field) +
                        ", expected " + std::to_string(win.tag));
@@ -1763,6 +1859,16 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     return res;
 }
 
+InResult Model::result(int port) const {
+    const std::deque<Taken>& buffer = state_->taken[port];
+    InResult res;
+    res.fate = InFate::kWaiting;
+    if (!buffer.empty() && buffer.back().judged) {
+        res = buffer.back().result;
+    }
+    return res;
+}
+
 void Model::ready(uint64_t cycle, int port) {
     State& s = *state_;
     s.now = cycle;
@@ -1777,9 +1883,10 @@ void Model::refresh(uint64_t cycle) {
 }
 
 int Model::waiting(int port) const {
+    // Beats behind a waiting beat wait too
     int count = 0;
     for (const Taken& entry : state_->taken[port]) {
-        count += entry.judged ? 0 : 1;
+        count += !entry.judged && (count > 0 || entry.no_head) ? 1 : 0;
     }
     return count;
 }
@@ -1797,6 +1904,14 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         if (s.jobs[i]->out_port == port && !s.jobs[i]->eoj_seen) {
             job = s.jobs[i].get();
             break;
+        }
+    }
+
+    // The beat shows that the inputs it needs have been judged
+    if (job != nullptr) {
+        const bool eoj = (beat.user >> kUserEojBit) & 1;
+        while ((eoj ? !job->ended && !job->output_complete() : job->consumed >= job->out.size()) &&
+               s.release_held(cycle)) {
         }
     }
     if (job == nullptr) {
@@ -1909,6 +2024,8 @@ void Model::settle(uint64_t cycle) {
     State& s = *state_;
     s.now = cycle;
     s.judge_waiting(cycle);
+    while (s.release_held(cycle)) {
+    }
     for (size_t i = s.first_draining; i < s.jobs.size(); i++) {
         Job& job = *s.jobs[i];
         if (job.eoj_seen) {
