@@ -20,6 +20,7 @@ constexpr int kLanes = 16;
 constexpr int kBeatBytes = 64;
 constexpr uint32_t kDControlMask = 0x001F7FFF;
 constexpr uint64_t kNever = ~uint64_t(0);
+constexpr size_t kGoneKept = 8;
 
 int popcount64(uint64_t x) {
     int n = 0;
@@ -146,6 +147,7 @@ struct Job {
     uint64_t abort_cycle = kNever;
     int end_port = -1;        // port of the error that ended the job
     uint64_t end_shown = kNever;         // the port error's beat has surely been judged by then
+    bool end_exact = false;              // the handshakes fix the port error's cycle
     uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
     int maybe_tag_port = -1;
 
@@ -189,6 +191,21 @@ struct Window {
     uint64_t closed_at = kNever;
     uint64_t close_write = kNever;   // cycle of the last WIN_CLOSE write
     bool doubtful = false;           // opened while a WIN_CLOSE was in flight
+
+    // Earlier states, each shown until a cycle, for reads that race a change
+    struct Past {
+        uint64_t until = 0;
+        bool open = false;
+        int tag = 0;
+    };
+    std::deque<Past> past;
+
+    void remember(uint64_t cycle) {
+        past.push_back(Past{cycle, open, tag});
+        if (past.size() > 8) {
+            past.pop_front();
+        }
+    }
 };
 
 // A beat in a port's input buffer as far as the model knows it
@@ -198,7 +215,13 @@ struct Taken {
     uint64_t earliest = 0;   // first cycle the port may judge it
     bool judged = false;
     bool left = false;       // the ports have shown that it left the buffer
-    bool no_head = false;    // waiting at the front for a job to be admitted
+    bool no_head = false;    // waiting at the front, and no job for the port can be admitted yet
+    bool deferred = false;   // waiting at the front for a job that may already be admitted
+    uint64_t open_from = 0;  // first cycle in which a head may have judged it
+    bool tried = false;      // judged at least once, perhaps ending a head before it waited
+    bool shadow_tried = false;
+    bool shadowed = false;   // a just-ended job may have judged it as its own
+    uint64_t judged_cycle = 0;   // latest cycle of its judgment
     bool holdable = false;   // accepted, and the CE limits or the sample buffer may have held it
     int job = -1;            // index of the head it was judged against
     int ended_job = -1;      // index of the job its port error ended
@@ -244,7 +267,10 @@ struct Model::State {
     Window window[kInPorts];
     int maybe_window[kInPorts] = {-1, -1, -1};   // tag of a window that may be open unseen
     std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
+    std::deque<Taken> gone[kInPorts];    // the last few beats shown to have left
     uint64_t judged_at[kInPorts] = {0, 0, 0};
+    uint64_t last_ready[kInPorts] = {0, 0, 0};
+    CheckCounts counts;
     std::deque<Completion> cmp;
     std::vector<Completion> lost;
 
@@ -446,6 +472,7 @@ struct Model::State {
             pp.closed = true;
             pp.closed_at = cycle;
             Window& win = window[p];
+            win.remember(cycle);
             win.open = true;
             maybe_window[p] = -1;
             win.tag = job.d.tag;
@@ -478,6 +505,66 @@ struct Model::State {
         return job != nullptr && job->dead && !job->admitted && size_t(job->index) < admit_limit();
     }
 
+    // WIN_STATUS states a read may show: the model's own, one that a change
+    // in the last race_cycles replaced, and those that the block may have
+    // reached unseen
+    std::vector<std::pair<bool, int>> window_states(int p) const {
+        const Window& win = window[p];
+        std::vector<std::pair<bool, int>> states;
+        states.emplace_back(win.open, win.open ? win.tag : 0);
+        for (const Window::Past& state : win.past) {
+            if (recent(state.until)) {
+                states.emplace_back(state.open, state.open ? state.tag : 0);
+            }
+        }
+
+        // A WIN_CLOSE in flight may close a window that opened after it
+        if (win.doubtful) {
+            states.emplace_back(false, 0);
+        }
+
+        // The port may have finished a job before its end reached the port,
+        // or its last beat may have been held until the end came
+        const int maybe = maybe_window[p];
+        if (maybe >= 0) {
+            if (win.open && win.tag == maybe) {
+                states.emplace_back(false, 0);
+            } else {
+                states.emplace_back(true, maybe);
+            }
+        }
+
+        // A queued dead job may have left the queue and opened its window
+        if (window_loose(p)) {
+            const size_t limit = admit_limit();
+            for (size_t i = first_live; i < jobs.size() && i < limit; i++) {
+                const Job& job = *jobs[i];
+                if (job.uses[p] && job.dead && !job.admitted) {
+                    states.emplace_back(true, job.d.tag);
+                }
+            }
+
+            // and a beat waiting at the front may have closed it again
+            for (const Taken& entry : taken[p]) {
+                if (!entry.judged) {
+                    states.emplace_back(false, 0);
+                    break;
+                }
+            }
+        }
+
+        // A beat that the model has not judged yet may have closed the
+        // window, or ended the head and opened the head's window
+        if (held_up(p)) {
+            states.emplace_back(false, 0);
+            const Job* head = next_on(p);
+            if (head != nullptr) {
+                states.emplace_back(true, head->d.tag);
+            }
+        }
+        return states;
+    }
+
     // A window that will open once the port reaches its ended job
     bool window_pending(int p, int tag) const {
         for (size_t i = first_live; i < jobs.size(); i++) {
@@ -490,11 +577,10 @@ struct Model::State {
         return false;
     }
 
+    // Either way the window is closed after it
     void close_window(int p, uint64_t cycle, bool by_write) {
         Window& win = window[p];
-        if (by_write) {
-            maybe_window[p] = -1;
-        }
+        maybe_window[p] = -1;
         if (win.open && by_write) {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
@@ -502,6 +588,7 @@ struct Model::State {
         if (by_write) {
             win.close_write = cycle;
         }
+        win.remember(cycle);
         win.open = false;
         win.doubtful = false;
         win.changed = cycle;
@@ -592,6 +679,16 @@ struct Model::State {
         return job == nullptr ? nullptr : jobs[size_t(job->index)].get();
     }
 
+    // A port error in a cycle that the handshakes fix shows its job admitted
+    // by then, and its end reaches the other ports by race_cycles later
+    void fix_error(Job& job, uint64_t cycle, bool exact) {
+        if (exact) {
+            commit_admission(size_t(job.index), cycle);
+            job.end_shown = std::min(job.end_shown, cycle);
+            job.end_exact = job.end_cycle == cycle;
+        }
+    }
+
     // Job end
     void end_job(Job& job, int status, uint64_t cycle, int error_port) {
         if (job.ended) {
@@ -610,20 +707,25 @@ struct Model::State {
         reach_all(cycle);
     }
 
-    // The end reaches the job's other ports later, so a beat that the model
-    // judged as the job's data may still have waited in the buffer and been
-    // dropped there as a stray beat of the next job on the port
-    // A held beat can also be the job's last on the port, so that the job
-    // may not have finished there and its window may be open.
+    // The end reaches the job's other ports later, so a held beat that the
+    // model judged as the job's data may still be in the buffer when it does,
+    // and be dropped there as a stray beat of the next job on the port. So
+    // may a beat judged after the end, where the model learned of the end
+    // only later, from a beat that waited for a head. Such a beat can also be
+    // the job's last on the port, so that the job may not have finished there
+    // and its window may be open.
     void loosen_buffered(const Job& job, int error_port) {
         for (int p = 0; p < kInPorts; p++) {
             if (p == error_port || !job.uses[p]) {
                 continue;
             }
             uint32_t count = 0;
-            for (const Taken& entry : taken[p]) {
-                count += (entry.judged && !entry.left && entry.job == job.index &&
-                          entry.result.fate == InFate::kAccepted) ? 1 : 0;
+            for (const std::deque<Taken>* list : {&gone[p], &taken[p]}) {
+                for (const Taken& entry : *list) {
+                    const bool late = (entry.holdable && !entry.left) || entry.judged_cycle >= job.end_cycle;
+                    count += (entry.judged && late && entry.job == job.index &&
+                              entry.result.fate == InFate::kAccepted) ? 1 : 0;
+                }
             }
             if (count == 0) {
                 continue;
@@ -631,8 +733,10 @@ struct Model::State {
             if (job.port[p].finished) {
                 maybe_window[p] = job.d.tag;
             }
-            // A dead job never becomes the head
-            for (size_t i = size_t(job.index) + 1; i < jobs.size(); i++) {
+            // A dead job never becomes the head, and a job that cannot be
+            // admitted yet is not the head either
+            const size_t limit = admit_limit();
+            for (size_t i = size_t(job.index) + 1; i < jobs.size() && i < limit; i++) {
                 Job& next = *jobs[i];
                 if (next.uses[p] && !next.dead) {
                     next.stray_max += count;
@@ -893,7 +997,7 @@ struct Model::State {
     // output may run on and its status may be the port error instead.
     // Returns true when the live job would have judged the beat, so that the
     // model's own drop of it is only possible.
-    bool shadow(int p, const Beat& beat) {
+    bool shadow(int p, const Beat& beat, uint64_t hi) {
         const int tag = int(beat.user & 0xFF);
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
@@ -909,7 +1013,17 @@ struct Model::State {
             }
             int status = tag == job.d.tag ? judge(job, p, beat) : kStTag;
             if (status != kStOk) {
-                job.allowed |= 1u << status;
+                // Two port errors are ordered by the cycles their beats are
+                // judged in, and in one cycle the lower-numbered port wins
+                const bool exact = now == hi && job.end_exact && job.end_port >= 0;
+                const bool earlier = now < job.end_cycle || (now == job.end_cycle && p < job.end_port);
+                if (exact && earlier && status != job.status) {
+                    job.allowed &= ~(1u << job.status);
+                    job.status = status;
+                }
+                if (!exact || earlier) {
+                    job.allowed |= 1u << status;
+                }
                 job.port_errors_max++;
                 pp.shadow_done = true;
             } else {
@@ -1105,7 +1219,7 @@ struct Model::State {
             const Job* head = next_on(p);
             const bool held = held_up(p);
             racing = racing || (held && (nominal || (head != nullptr && head->d.tag == tag)));
-            window_sure = window_sure || (nominal && !racing);
+            window_sure = window_sure || (nominal && !racing && maybe_window[p] != tag);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
             window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
         }
@@ -1200,83 +1314,42 @@ struct Model::State {
     // Input buffer
     //
     // A taken beat reaches the front of the buffer in the cycle after it is
-    // taken or after the beat ahead of it leaves, and is judged there. It
-    // waits at the front while the port has no head for it, and a beat that
-    // step 6 would accept can also be held by the CE limits or a full sample
-    // buffer, which the ports do not show. The model therefore judges a beat
-    // behind an accepted beat that may be held only once the ports show that
-    // one has left (TREADY high, a later take or an output that needs it),
-    // and judges it as of the earliest cycle it may have been judged in.
-    bool must_wait(int p, int tag) const {
-        const Window& win = window[p];
-        if (win.open && (tag == win.tag || !is_live(p, tag))) {
-            return false;
-        }
-        if (!win.open && win.closed_tag >= 0 && recent(win.closed_at) &&
-            (tag == win.closed_tag || !is_live(p, tag))) {
-            return false;
-        }
-        const size_t limit = admit_limit();
-        for (size_t i = first_live; i < jobs.size(); i++) {
-            const Job& job = *jobs[i];
-            const PortProgress& pp = job.port[p];
-            if (!job.uses[p] || pp.finished || pp.closed) {
-                continue;
-            }
-            if (job.admitted) {
-                return false;
-            }
-            if (job.dead) {
-                // A dead job is never the head, and its window drops its own
-                // beats and those of no live tag once it leaves the queue
-                if (i >= limit) {
-                    return true;
-                }
-                if (tag == job.d.tag || !is_live(p, tag)) {
-                    return false;
-                }
-                continue;
-            }
-            return i >= limit;
-        }
-        return true;
-    }
-
-    // Judges one beat at the front of the buffer. Returns false while it
-    // must wait. With force set the ports have shown that it left the
-    // buffer, so it cannot still be waiting.
-    bool judge_entry(int p, Taken& entry, uint64_t cycle, bool force) {
+    // taken or after the beat ahead of it leaves, and is judged there. The
+    // handshakes fix that cycle, except behind a beat that waits for a head or
+    // that the CE limits or a full sample buffer hold, neither of which the
+    // ports show. TREADY rising after a full buffer fixes the cycle the front
+    // beat left, and a take behind it bounds it. A beat behind a beat that may
+    // be held is judged once the ports show that beat gone. A beat that may
+    // wait for a head stays at the front until the ports show it gone or its
+    // head admitted, and is then judged with the cycles it may have been
+    // judged in, from lo to hi. Race checks use lo and the state is that of hi.
+    bool judge_entry(int p, Taken& entry, uint64_t lo, uint64_t hi, bool force) {
         const uint64_t saved = now;
-        now = std::max(entry.earliest, cycle);
-        const int tag = int(entry.beat.user & 0xFF);
-        bool done = true;
-        if (must_wait(p, tag)) {
-            // A beat with a live tag closes the window and then waits for a head
-            if (window[p].open) {
-                close_window(p, now, false);
-            }
-            if (force) {
-                fail(std::string(port_name(p)) + " beat tag " + std::to_string(tag) +
-                     " left the input buffer, but no job for the port could be admitted");
-                entry.result.fate = InFate::kIllegal;
-            } else {
-                done = false;
-            }
-        } else {
-            judge_front(p, entry, now);
-        }
-        entry.no_head = !done;
+        now = lo;
+        const bool done = judge_front(p, entry, force, hi);
         if (done) {
             entry.judged = true;
-            judged_at[p] = now;
+            entry.no_head = false;
+            entry.deferred = false;
+            entry.judged_cycle = hi;
+            judged_at[p] = hi;
+
+            // Stamp window changes with the latest cycle they may have come in
+            for (Window& win : window) {
+                if (win.changed == lo && hi > lo) {
+                    win.changed = hi;
+                }
+                for (Window::Past& state : win.past) {
+                    state.until = state.until == lo ? hi : state.until;
+                }
+            }
             if (config.trace) {
                 static const char* const kFates[] = {"accepted", "dropped", "ended", "illegal", "waiting"};
-                std::printf("  model: cycle %llu %s beat tag %d taken %llu: %s, job tag %d, ended tag %d\n",
-                            (unsigned long long)now, port_name(p), tag, (unsigned long long)entry.taken,
+                std::printf("  model: cycles %llu..%llu %s beat tag %d taken %llu: %s, job tag %d, ended tag %d\n",
+                            (unsigned long long)lo, (unsigned long long)hi, port_name(p),
+                            int(entry.beat.user & 0xFF), (unsigned long long)entry.taken,
                             kFates[int(entry.result.fate)], entry.result.tag, entry.result.ended_tag);
             }
-        } else {
-            entry.earliest = now;
         }
         now = saved;
         return done;
@@ -1301,8 +1374,10 @@ struct Model::State {
             if (entry.earliest > cycle || held_ahead(p, i)) {
                 return;
             }
-            if (!judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, false)) {
-                entry.earliest = cycle;
+            const bool waited = entry.no_head || entry.deferred;
+            const uint64_t hi = waited ? std::max(cycle, entry.earliest) : entry.earliest;
+            const uint64_t lo = entry.deferred ? entry.open_from : hi;
+            if (!judge_entry(p, entry, lo, hi, false)) {
                 return;
             }
         }
@@ -1328,8 +1403,19 @@ struct Model::State {
         return buffer.size();
     }
 
+    // Index of a beat at the front that may wait for a head already admitted
+    size_t first_deferred(int p) const {
+        const std::deque<Taken>& buffer = taken[p];
+        for (size_t i = 0; i < buffer.size(); i++) {
+            if (!buffer[i].judged) {
+                return buffer[i].deferred ? i : buffer.size();
+            }
+        }
+        return buffer.size();
+    }
+
     bool held_up(int p) const {
-        return first_held_up(p) < taken[p].size();
+        return first_held_up(p) < taken[p].size() || first_deferred(p) < taken[p].size();
     }
 
     // Beats not yet judged may complete the job's input on every port it
@@ -1357,25 +1443,76 @@ struct Model::State {
         return any;
     }
 
-    // Lets the oldest beat held up behind a held beat on any port be judged,
-    // as an output that needs it shows. Returns false if none is left.
+    // Lets the oldest beat held up behind a held beat, or waiting for a head
+    // that may be admitted, be judged, as an output that needs it shows.
+    // Returns false if none is left.
     bool release_held(uint64_t cycle) {
         int best = -1;
+        bool best_deferred = false;
         uint64_t oldest = kNever;
         for (int p = 0; p < kInPorts; p++) {
-            const size_t i = first_held_up(p);
-            if (i < taken[p].size() && taken[p][i].earliest < oldest) {
-                oldest = taken[p][i].earliest;
+            const size_t held = first_held_up(p);
+            if (held < taken[p].size() && taken[p][held].earliest < oldest) {
+                oldest = taken[p][held].earliest;
                 best = p;
+                best_deferred = false;
+            }
+            const size_t waiting = first_deferred(p);
+            if (waiting < taken[p].size() && taken[p][waiting].open_from < oldest) {
+                oldest = taken[p][waiting].open_from;
+                best = p;
+                best_deferred = true;
             }
         }
         if (best < 0) {
             return false;
         }
-        show_left(best, taken[best].size() - first_held_up(best), cycle);
+        if (best_deferred) {
+            Taken& entry = taken[best][first_deferred(best)];
+            judge_entry(best, entry, entry.open_from, std::max(cycle, entry.open_from), true);
+            judge_port(best, cycle);
+        } else {
+            // The held beat left at some cycle up to now, so the beat behind
+            // it may have been judged in any cycle from its earliest on
+            Taken& entry = taken[best][first_held_up(best)];
+            entry.deferred = true;
+            entry.open_from = entry.earliest;
+            show_left(best, taken[best].size() - first_held_up(best), cycle);
+        }
         return true;
     }
 
+    // TREADY was high in this cycle. If it was low in the cycle before, the
+    // buffer was full and the front beat left in exactly that cycle, so the
+    // beat behind it reaches the front now.
+    void note_ready(int p, uint64_t cycle) {
+        std::deque<Taken>& buffer = taken[p];
+        const bool was_low = last_ready[p] + 1 < cycle;
+        last_ready[p] = cycle;
+
+        // The buffer held the last two beats taken, as no beat was taken since
+        const size_t size = buffer.size();
+        if (was_low && size >= 2 && !buffer[size - 2].left && buffer[size - 1].taken + 2 <= cycle) {
+            const uint64_t left = cycle - 1;
+            Taken& entry = buffer[size - 2];
+            if (!entry.judged) {
+                entry.earliest = std::max(entry.earliest, left);
+                entry.open_from = left;
+            }
+            Taken& next = buffer[size - 1];
+            if (!next.judged) {
+                next.earliest = std::max(next.earliest, cycle);
+            }
+
+            // Older beats left before the two
+            show_left(p, 2, left - 1);
+            Taken& front = taken[p][taken[p].size() - 2];
+            if (!front.judged) {
+                judge_entry(p, front, left, left, true);
+            }
+        }
+        show_left(p, 1, cycle - 1);
+    }
 
     // Every beat taken on the port except the newest keep beats has left the
     // buffer by this cycle, as TREADY or a later take shows. An accepted beat
@@ -1389,7 +1526,10 @@ struct Model::State {
             }
             if (!entry.judged) {
                 entry.earliest = std::max(entry.earliest, judged_at[p] + 1);
-                judge_entry(p, entry, entry.no_head ? cycle : entry.earliest, true);
+                const bool waited = entry.no_head || entry.deferred;
+                const uint64_t hi = waited ? std::max(cycle, entry.earliest) : entry.earliest;
+                const uint64_t lo = entry.deferred ? entry.open_from : hi;
+                judge_entry(p, entry, lo, hi, true);
             }
             entry.left = true;
             if (entry.result.fate == InFate::kAccepted && entry.job >= 0) {
@@ -1401,7 +1541,11 @@ struct Model::State {
             }
         }
         while (!buffer.empty() && buffer.front().left) {
+            gone[p].push_back(buffer.front());
             buffer.pop_front();
+            if (gone[p].size() > kGoneKept) {
+                gone[p].pop_front();
+            }
         }
         judge_port(p, cycle + 1);
     }
@@ -1411,14 +1555,30 @@ struct Model::State {
     }
 
     // The input port rules, from a discard window to acceptance
-    bool judge_front(int p, Taken& entry, uint64_t cycle) {
+    //
+    // Returns false while the beat waits for a head. With force set the ports
+    // have shown that it left the buffer, so it cannot still be waiting. A
+    // beat that ends a head with TAG and then finds no head keeps that result
+    // and waits.
+    bool judge_front(int p, Taken& entry, bool force, uint64_t hi) {
+        const uint64_t cycle = now;
         const Beat& beat = entry.beat;
         InResult& res = entry.result;
-        res = InResult();
+        if (!entry.tried) {
+            res = InResult();
+            entry.tried = true;
+        }
         const int tag = int(beat.user & 0xFF);
         const std::string where = std::string(port_name(p)) + " beat tag " + std::to_string(tag);
 
-        const bool shadowed = shadow(p, beat);
+        if (!entry.shadow_tried) {
+            entry.shadow_tried = true;
+            entry.shadowed = shadow(p, beat, hi);
+        }
+        const bool shadowed = entry.shadowed;
+
+        // A drop surely counts only where the handshakes fix its cycle
+        const bool exact = cycle == hi;
 
         // Each pass either settles the beat or ends one job, so the loop is bounded
         for (size_t pass = 0; pass <= jobs.size() + 1; pass++) {
@@ -1431,10 +1591,14 @@ struct Model::State {
                     if (next != nullptr && !next->ended && !next->port[p].first) {
                         res.tag = next->d.tag;
                     }
-                    if (win.doubtful) {
+
+                    // The window may never have opened, if the port finished
+                    // its job before the job's end reached it
+                    const bool doubtful = win.doubtful || maybe_window[p] == win.tag;
+                    if (doubtful) {
                         maybe_tag_end(p, tag, cycle);
                     }
-                    count_stray(p, !win.doubtful && !shadowed);
+                    count_stray(p, !doubtful && !shadowed && exact);
                     res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                     return true;
                 }
@@ -1446,7 +1610,7 @@ struct Model::State {
                 if (next != nullptr && !next->ended && !next->port[p].first) {
                     res.tag = next->d.tag;
                 }
-                count_stray(p, !shadowed);
+                count_stray(p, !shadowed && exact);
                 res.fate = InFate::kDropped;
                 return true;
             } else if (win.closed_tag >= 0 && recent(win.closed_at) &&
@@ -1460,15 +1624,23 @@ struct Model::State {
                 return true;
             }
 
-            // Head of the port
+            // Head of the port. A beat that has left had a head, or a queued
+            // dead job left the queue and opened its windows unseen.
             Job* head = port_head(p);
-            if (head == nullptr) {
-                fail(where + " judged with no job for the port");
+            const bool possible = head != nullptr && (head->admitted || size_t(head->index) < admit_limit());
+            if (!possible && force) {
+                fail(where + " left the input buffer, but no job for the port could be admitted");
                 res.fate = InFate::kIllegal;
                 return true;
             }
-            // A queued dead job that may leave the queue opens its windows as it
-            // leaves, at a moment the ports do not show
+            if (!possible || (!head->admitted && !force)) {
+                entry.no_head = !possible;
+                if (possible && !entry.deferred) {
+                    entry.open_from = cycle;
+                }
+                entry.deferred = possible;
+                return false;
+            }
             commit_admission(size_t(head->index), cycle, false);
             entry.job = head->index;
             if (head->ended) {
@@ -1480,6 +1652,7 @@ struct Model::State {
             if (tag != head->d.tag) {
                 entry.ended_job = head->index;
                 end_job(*head, kStTag, cycle, p);
+                fix_error(*head, cycle, exact && !shadowed);
                 res.ended_tag = head->d.tag;
                 res.ended_status = kStTag;
                 continue;
@@ -1488,6 +1661,7 @@ struct Model::State {
             if (status != kStOk) {
                 entry.ended_job = head->index;
                 end_job(*head, status, cycle, p);
+                fix_error(*head, cycle, exact && !shadowed);
                 res.fate = InFate::kEnded;
                 res.ended_tag = head->d.tag;
                 res.ended_status = status;
@@ -1522,11 +1696,13 @@ void Model::reset(uint64_t cycle) {
     std::vector<std::string> errors = state_->errors;
     std::string last = state_->last_error;
     uint64_t checked = state_->checked;
+    CheckCounts counts = state_->counts;
     state_.reset(new State());
     state_->config = config;
     state_->errors = errors;
     state_->last_error = last;
     state_->checked = checked;
+    state_->counts = counts;
     state_->now = cycle;
 }
 
@@ -1763,24 +1939,23 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         break;
     case kRegWinStatus:
         for (int p = 0; p < kInPorts; p++) {
-            const Window& win = s.window[p];
             const bool open = (data >> (24 + p)) & 1;
             const int field = int((data >> (8 * p)) & 0xFF);
             if (!open && field != 0) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + " shows tag " +
                        std::to_string(field) + " for a closed window");
             }
-            if (s.window_loose(p) || s.recent(win.changed) || win.doubtful || s.maybe_window[p] >= 0 ||
-                s.held_up(p)) {
-                continue;
+            const std::vector<std::pair<bool, int>> states = s.window_states(p);
+            bool found = false;
+            std::string list;
+            for (const auto& state : states) {
+                found = found || (state.first == open && (!open || state.second == field));
+                list += state.first ? " open with tag " + std::to_string(state.second) : std::string(" closed");
             }
-            if (open != win.open) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " open = " + std::to_string(open) +
-                       " with tag " + std::to_string(field) + ", expected " +
-                       (win.open ? "open with tag " + std::to_string(win.tag) : std::string("closed")));
-            } else if (open && field != win.tag) {
-                s.fail("read WIN_STATUS port " + std::to_string(p) + " tag = " + std::to_string(field) +
-                       ", expected " + std::to_string(win.tag));
+            if (!found) {
+                s.fail("read WIN_STATUS port " + std::to_string(p) + (open ? " open with tag " + std::to_string(field)
+                                                                           : std::string(" closed")) +
+                       ", allowed:" + list);
             }
         }
         if (data & 0xF8000000u) {
@@ -1824,6 +1999,14 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             exact("CMP_GROUPS", rec.ns_groups | (rec.groups_out << 16));
         } else {
             const std::string who = "CMP_ERRORS of tag " + std::to_string(rec.tag);
+            if (s.config.trace) {
+                std::printf("  model: cycle %llu CMP_ERRORS of tag %d read 0x%08x, port errors %u..%u, stray %u..%u\n",
+                            (unsigned long long)cycle, rec.tag, data, rec.port_errors_min, rec.port_errors_max,
+                            rec.stray_min, rec.stray_max);
+            }
+            s.counts.error_reads++;
+            s.counts.stray_exact += rec.stray_min == rec.stray_max ? 1 : 0;
+            s.counts.errors_exact += rec.port_errors_min == rec.port_errors_max ? 1 : 0;
             expect((who + " port errors").c_str(), data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
             expect((who + " stray beats").c_str(), data >> 16, rec.stray_min, rec.stray_max);
         }
@@ -1900,8 +2083,9 @@ InResult Model::result(int port) const {
 void Model::ready(uint64_t cycle, int port) {
     State& s = *state_;
     s.now = cycle;
+    s.judge_waiting(cycle - 1);
+    s.note_ready(port, cycle);
     s.judge_waiting(cycle);
-    s.show_left(port, 1, cycle - 1);
 }
 
 void Model::refresh(uint64_t cycle) {
@@ -1962,11 +2146,13 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
         }
 
         bool at_boundary = job->consumed == 0 || job->out[job->consumed - 1].element_end;
+        s.counts.statuses++;
         if (!job->ended && status == kStTag && job->maybe_tag_cycle != kNever) {
             s.end_job(*job, kStTag, job->maybe_tag_cycle, job->maybe_tag_port);
             job->port_errors_max--;
         }
         if (!job->ended) {
+            s.counts.status_fixed += job->maybe_tag_cycle == kNever ? 1 : 0;
             if (status != kStOk || !job->output_complete()) {
                 s.fail(who + " ended with " + status_name(status) + " after " +
                        std::to_string(job->consumed) + " of " + std::to_string(job->out.size()) +
@@ -1977,6 +2163,8 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
             bool ok_allowed = job->output_complete() && job->abort_cycle != kNever &&
                               job->last_data_cycle <= job->abort_cycle + s.config.race_cycles;
             bool allowed = ((job->allowed >> status) & 1) || (status == kStOk && ok_allowed);
+            const unsigned choices = job->allowed | (ok_allowed ? 1u << kStOk : 0u);
+            s.counts.status_fixed += __builtin_popcount(choices) == 1 ? 1 : 0;
             if (!allowed) {
                 std::string list;
                 for (int st = 0; st <= kStLong; st++) {
@@ -2131,6 +2319,17 @@ void Model::note_admitted(uint64_t cycle, int tag) {
     s.fail("admission hint for tag " + std::to_string(tag) + " with no such job");
 }
 
+bool Model::admissible(int tag) const {
+    const State& s = *state_;
+    const size_t limit = s.admit_limit();
+    for (size_t i = s.first_live; i < s.jobs.size() && i < limit; i++) {
+        if (s.jobs[i]->d.tag == tag && !s.jobs[i]->eoj_seen) {
+            return true;
+        }
+    }
+    return false;
+}
+
 std::vector<Completion> Model::completions() const {
     return std::vector<Completion>(state_->cmp.begin(), state_->cmp.end());
 }
@@ -2161,6 +2360,10 @@ uint64_t Model::jobs_retired() const {
 
 uint64_t Model::beats_checked() const {
     return state_->checked;
+}
+
+const CheckCounts& Model::check_counts() const {
+    return state_->counts;
 }
 
 Descriptor Model::staged() const {

@@ -22,8 +22,11 @@ namespace hmd {
 // Report the transfers of one cycle in this order: register writes, input
 // beats (CE, then RX, then SYM), output beats, register reads. Report an input
 // beat in the cycle the port takes it into its input buffer. The model judges
-// it from the next cycle on, once the port, as far as the model can tell, may
-// judge it, and holds it while the port can have no head for it. A PUSH write is
+// it at the front of the buffer in the cycle the input port rules give, which
+// the handshakes fix unless a beat ahead of it is held. A beat that waits for a
+// head stays at the front until the ports show that it has left or that its
+// job has been admitted. Report TREADY in every cycle it is high, because a
+// rise after a full buffer fixes the cycle a held beat left. A PUSH write is
 // the exception. Report it once its reason has been read back from PUSH[3:0],
 // with the cycle of the write, and hold back the beats of the pushed job
 // until then.
@@ -198,6 +201,15 @@ struct Completion {
     bool shown = false;     // a register read has shown the record in the FIFO
 };
 
+// How tightly the completion checks held the block
+struct CheckCounts {
+    uint64_t error_reads = 0;     // CMP_ERRORS reads checked against a record
+    uint64_t stray_exact = 0;     // of them, with one stray count allowed
+    uint64_t errors_exact = 0;    // of them, with one port error count allowed
+    uint64_t statuses = 0;        // end-of-job beats checked
+    uint64_t status_fixed = 0;    // of them, with one status allowed
+};
+
 struct ModelConfig {
     int num_ant = 64;
     int num_layers = 16;
@@ -273,6 +285,10 @@ public:
     // Optional hint: the testbench saw the block admit the job with this tag
     void note_admitted(uint64_t cycle, int tag);
 
+    // The queue, banks, contexts and ENABLE allow the job with this tag to
+    // have been admitted by now
+    bool admissible(int tag) const;
+
     // Completion records written and not yet popped, oldest first
     std::vector<Completion> completions() const;
 
@@ -288,6 +304,7 @@ public:
     uint64_t jobs_pushed() const;
     uint64_t jobs_retired() const;
     uint64_t beats_checked() const;
+    const CheckCounts& check_counts() const;
 
     // Staging registers as a descriptor
     Descriptor staged() const;

@@ -271,6 +271,8 @@ struct Host {
     Model model;
     uint64_t cycle = 10;
     int expected_errors = 0;
+    bool enabled = false;
+    bool auto_admit = true;   // show a job admitted as soon as the rules allow
 
     explicit Host(hmd::ModelConfig config = hmd::ModelConfig()) : model(config) {}
 
@@ -286,6 +288,9 @@ struct Host {
 
     int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
         tick();
+        if (addr == hmd::kRegCtrl) {
+            enabled = data & 1;
+        }
         return model.write(cycle, addr, data, strb);
     }
 
@@ -312,17 +317,32 @@ struct Host {
         }
     }
 
-    // Push with the reason the block would report
+    // Push with the reason the block would report. The block then shows the
+    // job admitted in the next cycle, as a block with a free bank and context
+    // would, so that a beat waiting for it is judged at once.
     void push(const Job& job, int reason) {
         stage(job);
         tick();
         model.write(cycle, hmd::kRegPush, 1, 0xF, reason);
+        if (reason == hmd::kRsnNone && auto_admit && enabled) {
+            tick();
+            if (model.admissible(job.tag)) {
+                model.note_admitted(cycle, job.tag);
+            }
+        }
     }
 
     // TREADY in the next cycle lets a beat behind an accepted one be judged
     hmd::InResult send(int port, const Beat& beat) {
         tick();
         model.input(cycle, port, beat);
+
+        // Show the beat's job admitted once the rules allow it
+        const int tag = int(beat.user & 0xFF);
+        if (auto_admit && model.result(port).fate == InFate::kWaiting && model.waiting(port) == 0 &&
+            model.admissible(tag)) {
+            model.note_admitted(cycle, tag);
+        }
         if (model.waiting(port) < 2) {
             model.ready(cycle + 1, port);
         }
@@ -1095,6 +1115,72 @@ void test_input_buffer(std::mt19937_64& rng) {
     check(host.flagged(), "CE window closed after the INDEX error flagged");
 }
 
+// Beats judged where the input port rules judge them
+void test_judgment(std::mt19937_64& rng) {
+    std::printf("judgment at the front of the input buffer\n");
+
+    // A beat that ends the head with TAG is judged again and waits at the
+    // front while its own job cannot be admitted
+    {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        host.push(base_job(110), hmd::kRsnNone);
+        host.write(hmd::kRegCtrl, 0);
+        Job b = base_job(111);
+        JobData db = make_data(b, rng);
+        host.push(b, hmd::kRsnNone);
+        hmd::InResult r = host.send(hmd::kPortCe, db.ce[0][0]);
+        host.quiet();
+        check(r.fate == InFate::kWaiting && host.model.waiting(hmd::kPortCe) == 1 &&
+                  host.read(hmd::kRegWinStatus, (110u << 8) | (1u << 25)) && host.clean(),
+              "beat of a queued job ends the head with TAG, closes the CE window and waits");
+        host.write(hmd::kRegCtrl, 1);
+        host.send_all(hmd::kPortCe, std::vector<Beat>(db.ce[0].begin() + 1, db.ce[0].end()));
+        host.send_all(hmd::kPortRx, db.rx[0]);
+        host.drain();
+        std::vector<hmd::Completion> records = host.model.completions();
+        check(host.model.outstanding().empty() && records.size() == 2 && records[0].status == hmd::kStTag &&
+                  records[1].status == hmd::kStOk && host.clean(),
+              "ended head and the job whose first beat waited both retire");
+    }
+
+    // A port error on CE that the RX port may reach after the job's last
+    // sample, so that the RX window may or may not open
+    {
+        Host host;
+        host.write(hmd::kRegCtrl, 1);
+        Job e = base_job(112);
+        e.groups = 2;
+        JobData de = make_data(e, rng);
+        host.push(e, hmd::kRsnNone);
+        host.send_all(hmd::kPortCe, de.ce[0]);
+        host.send_all(hmd::kPortRx, de.rx[0]);
+        host.send_all(hmd::kPortRx, de.rx[1], de.rx[1].size() - 1);
+        host.quiet();
+        Beat regroup = de.ce[1][0];
+        regroup.user &= ~(0x3FFu << hmd::kUserGroupLsb);
+        hmd::InResult r = host.send(hmd::kPortCe, regroup);
+        host.send(hmd::kPortRx, de.rx[1].back());
+        host.quiet();
+        const uint32_t both = 112u | (112u << 8) | (3u << 24);
+        check(r.fate == InFate::kEnded && r.ended_status == hmd::kStIndex &&
+                  host.read(hmd::kRegWinStatus, both) && host.read(hmd::kRegWinStatus, 112u | (1u << 24)) &&
+                  host.clean(),
+              "RX window open or closed after the job's last sample raced the CE error");
+        host.read(hmd::kRegWinStatus, 112u | (7u << 8) | (3u << 24));
+        check(host.flagged(), "RX window open with another tag flagged");
+        check(host.eoj(112, hmd::kStIndex) && host.clean(), "end-of-job beat with INDEX");
+        host.pop();
+        host.tick(20);
+        host.model.settle(host.cycle);
+        host.push(e, hmd::kRsnTagWindow);
+        host.write(hmd::kRegWinClose, 7);
+        host.quiet();
+        host.push(e, hmd::kRsnNone);
+        check(host.clean(), "tag refused with TAG_WINDOW while its CE window is open, accepted after WIN_CLOSE");
+    }
+}
+
 // Beats of a job that no free context or bank lets in
 void test_admission_limits(std::mt19937_64& rng) {
     std::printf("admission limits\n");
@@ -1268,6 +1354,7 @@ void test_completion_fifo(std::mt19937_64& rng) {
 void test_statistics(std::mt19937_64& rng) {
     std::printf("completion statistics\n");
     Host host;
+    host.auto_admit = false;
     host.write(hmd::kRegCtrl, 1);
 
     // Admission lies after the push and before the port takes the second beat
@@ -2044,6 +2131,7 @@ int main(int argc, char** argv) {
     test_dead_job_and_reset(rng);
     test_admission_limits(rng);
     test_input_buffer(rng);
+    test_judgment(rng);
     test_completion_fifo(rng);
     test_statistics(rng);
     test_random_mix(rng);
