@@ -628,7 +628,7 @@ struct Model::State {
     // drops that surely counted and those that may have counted. With sure
     // clear the drop itself may not have happened, as for a beat that meets a
     // WIN_CLOSE in flight.
-    void count_stray(int p, bool sure, bool past_dead = false) {
+    void count_stray(int p, int tag, bool sure, bool past_dead = false) {
         bool ahead_racing = false;
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
@@ -640,8 +640,9 @@ struct Model::State {
             if (pp.closed) {
                 // An ended job may hold the port until its end arrives there,
                 // and a port error judged ahead of a late admission may come
-                // after the port reached the job
-                if (racing && !pp.first) {
+                // after the port reached the job. While it holds the port, a
+                // beat with its own tag is its to judge, never a stray beat.
+                if (racing && !pp.first && tag != job.d.tag) {
                     job.stray_max++;
                 }
                 ahead_racing = ahead_racing || racing;
@@ -662,7 +663,7 @@ struct Model::State {
                 job.stray_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
                 return;
             }
-            if (racing) {
+            if (racing && tag != job.d.tag) {
                 job.stray_max++;
             }
 
@@ -1598,7 +1599,7 @@ struct Model::State {
                     if (doubtful) {
                         maybe_tag_end(p, tag, cycle);
                     }
-                    count_stray(p, !doubtful && !shadowed && exact);
+                    count_stray(p, tag, !doubtful && !shadowed && exact);
                     res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                     return true;
                 }
@@ -1610,7 +1611,7 @@ struct Model::State {
                 if (next != nullptr && !next->ended && !next->port[p].first) {
                     res.tag = next->d.tag;
                 }
-                count_stray(p, !shadowed && exact);
+                count_stray(p, tag, !shadowed && exact);
                 res.fate = InFate::kDropped;
                 return true;
             } else if (win.closed_tag >= 0 && recent(win.closed_at) &&
@@ -1619,7 +1620,7 @@ struct Model::State {
                 // beat ends the head with TAG and is then dropped as a stray beat
                 // of the next job.
                 maybe_tag_end(p, tag, cycle);
-                count_stray(p, false);
+                count_stray(p, tag, false);
                 res.fate = InFate::kDropped;
                 return true;
             }
