@@ -383,11 +383,11 @@ int Bench::finish(const std::string& summary) {
               (unsigned long long)scoreboard_.inputs_taken(),
               (unsigned long long)scoreboard_.outputs_checked(), (unsigned long long)scoreboard_.reads_checked());
   const hmd::CheckCounts& checks = model().check_counts();
-  std::printf("[%s] %llu CMP_ERRORS reads, stray count exact in %llu and port error count exact in %llu; "
-              "%llu end-of-job statuses, %llu with one status allowed\n",
+  std::printf("[%s] %llu CMP_ERRORS reads, stray count exact in %llu (%llu stray beats of slack in all) and port "
+              "error count exact in %llu; %llu end-of-job statuses, %llu with one status allowed\n",
               options_.test.c_str(), (unsigned long long)checks.error_reads, (unsigned long long)checks.stray_exact,
-              (unsigned long long)checks.errors_exact, (unsigned long long)checks.statuses,
-              (unsigned long long)checks.status_fixed);
+              (unsigned long long)checks.stray_slack, (unsigned long long)checks.errors_exact,
+              (unsigned long long)checks.statuses, (unsigned long long)checks.status_fixed);
   const int count = errors();
   if (count == 0 && !hung_) {
     std::printf("[%s] PASS\n", options_.test.c_str());

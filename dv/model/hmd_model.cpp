@@ -2008,6 +2008,7 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             s.counts.error_reads++;
             s.counts.stray_exact += rec.stray_min == rec.stray_max ? 1 : 0;
             s.counts.errors_exact += rec.port_errors_min == rec.port_errors_max ? 1 : 0;
+            s.counts.stray_slack += rec.stray_max - rec.stray_min;
             expect((who + " port errors").c_str(), data & 0xFFFF, rec.port_errors_min, rec.port_errors_max);
             expect((who + " stray beats").c_str(), data >> 16, rec.stray_min, rec.stray_max);
         }

@@ -206,6 +206,7 @@ struct CheckCounts {
     uint64_t error_reads = 0;     // CMP_ERRORS reads checked against a record
     uint64_t stray_exact = 0;     // of them, with one stray count allowed
     uint64_t errors_exact = 0;    // of them, with one port error count allowed
+    uint64_t stray_slack = 0;     // sum over them of the stray counts allowed beyond the least
     uint64_t statuses = 0;        // end-of-job beats checked
     uint64_t status_fixed = 0;    // of them, with one status allowed
 };
