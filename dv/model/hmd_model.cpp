@@ -1594,8 +1594,10 @@ struct Model::State {
                     }
 
                     // The window may never have opened, if the port finished
-                    // its job before the job's end reached it
-                    const bool doubtful = win.doubtful || maybe_window[p] == win.tag;
+                    // its job before the job's end reached it. A beat that
+                    // the job itself may have taken then is not judged by the
+                    // next head.
+                    const bool doubtful = win.doubtful || (maybe_window[p] == win.tag && !shadowed);
                     if (doubtful) {
                         maybe_tag_end(p, tag, cycle);
                     }
