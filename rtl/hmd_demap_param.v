@@ -20,6 +20,7 @@ module hmd_demap_param #(
     input  wire        [   `HMD_D_REG_W-1:0] prm_req_reg,
     input  wire        [     `HMD_CTX_W-1:0] prm_req_ctx,
     input  wire        [  `HMD_D_LLRS_W-1:0] prm_req_llrs,
+    input  wire                              chol_req_valid,
     output wire                              demap_req_valid,
     input  wire                              demap_req_ready,
     output wire        [  `HMD_RCP_IN_W-1:0] demap_req_value,
@@ -317,17 +318,19 @@ module hmd_demap_param #(
   assign {issue_layer, issue_gain, issue_noise, issue_c1} = fifo_data;
 
   // Issue 1/muc and 1/nu2 together
-  // The shared unit takes 1/muc when hmd_chol leaves it a cycle, and a unit
-  // of the step's own takes 1/nu2 in the same cycle. Both have the same
-  // latency, so the two results of a layer come back together.
+  // The shared unit takes 1/muc, and a unit of the step's own takes 1/nu2 in
+  // the same cycle. The shared unit can hold a request behind hmd_chol, so the
+  // own unit sees the same Cholesky requests on its first port and holds its
+  // request in step. Both have the same latency, so the two results of a
+  // layer come back together.
   wire                       issue;
   wire                       noise_rsp_valid;
   wire [ `HMD_RCP_TAG_W-1:0] noise_tag;
   wire [ `HMD_RCP_EXP_W-1:0] noise_exp;
   wire [`HMD_RCP_MANT_W-1:0] noise_recip;
   wire                       noise_ready;
-  wire                       noise_other_ready;
-  wire                       noise_other_valid;
+  wire                       noise_chol_ready;
+  wire                       noise_chol_valid;
   wire [`HMD_RCP_MANT_W-1:0] noise_isqrt;
   wire                       noise_zero;
 
@@ -340,16 +343,16 @@ module hmd_demap_param #(
   hmd_recip u_noise_recip (
       .clk            (clk),
       .rst_n          (rst_n),
-      .chol_req_valid (issue),
-      .chol_req_ready (noise_ready),
-      .chol_req_value ({8'd0, issue_noise}),
-      .chol_req_tag   ({4'd0, issue_layer}),
-      .demap_req_valid(1'b0),
-      .demap_req_ready(noise_other_ready),
-      .demap_req_value({`HMD_RCP_IN_W{1'b0}}),
-      .demap_req_tag  ({`HMD_RCP_TAG_W{1'b0}}),
-      .chol_rsp_valid (noise_rsp_valid),
-      .demap_rsp_valid(noise_other_valid),
+      .chol_req_valid (chol_req_valid),
+      .chol_req_ready (noise_chol_ready),
+      .chol_req_value ({`HMD_RCP_IN_W{1'b0}}),
+      .chol_req_tag   ({`HMD_RCP_TAG_W{1'b0}}),
+      .demap_req_valid(fifo_valid),
+      .demap_req_ready(noise_ready),
+      .demap_req_value({8'd0, issue_noise}),
+      .demap_req_tag  ({4'd0, issue_layer}),
+      .chol_rsp_valid (noise_chol_valid),
+      .demap_rsp_valid(noise_rsp_valid),
       .rsp_tag        (noise_tag),
       .rsp_exp        (noise_exp),
       .rsp_recip      (noise_recip),
@@ -506,7 +509,7 @@ module hmd_demap_param #(
                             nu2_round[0], gain_product[50:49], c2_round[28], c2_round[0],
                             scale_product[44:43], cm_shifted[C3_W-1:17], cm_round[0], eta_round[0],
                             side_layer, side_kg, side_mg, write_kn, rsp_tag[7:4],
-                            noise_rsp_valid, noise_tag, noise_ready, noise_other_ready,
-                            noise_other_valid, noise_isqrt, noise_zero};
+                            noise_rsp_valid, noise_tag, noise_ready, noise_chol_ready,
+                            noise_chol_valid, noise_isqrt, noise_zero};
 
 endmodule

@@ -77,20 +77,46 @@ module hmd_recip (
   genvar index;
 
   // Arbitration
-  // hmd_chol is always accepted, and hmd_demap waits for a cycle without it.
-  wire              demap_accept;
+  // hmd_chol is always accepted. A demap request that meets one waits in the
+  // hold register and goes in at the next cycle without one. The demap ready
+  // comes from the hold register alone, so that it does not depend on
+  // chol_req_valid.
+  wire              demap_issue;
   wire              request_accept;
   wire [  IN_W-1:0] request_value;
   wire [SIDE_W-1:0] request_side;
+  wire [  IN_W-1:0] demap_value;
+  wire [ TAG_W-1:0] demap_tag;
 
+  reg               hold_valid_reg;
+  reg  [  IN_W-1:0] hold_value_reg;
+  reg  [ TAG_W-1:0] hold_tag_reg;
   reg  [  IN_W-1:0] request_value_reg;
 
   assign chol_req_ready  = 1'b1;
-  assign demap_req_ready = !chol_req_valid;
-  assign demap_accept    = demap_req_valid && !chol_req_valid;
-  assign request_accept  = chol_req_valid || demap_accept;
-  assign request_value   = chol_req_valid ? chol_req_value : demap_req_value;
-  assign request_side    = chol_req_valid ? {1'b0, chol_req_tag} : {1'b1, demap_req_tag};
+  assign demap_req_ready = !hold_valid_reg;
+  assign demap_issue     = !chol_req_valid && (hold_valid_reg || demap_req_valid);
+  assign demap_value     = hold_valid_reg ? hold_value_reg : demap_req_value;
+  assign demap_tag       = hold_valid_reg ? hold_tag_reg : demap_req_tag;
+  assign request_accept  = chol_req_valid || demap_issue;
+  assign request_value   = chol_req_valid ? chol_req_value : demap_value;
+  assign request_side    = chol_req_valid ? {1'b0, chol_req_tag} : {1'b1, demap_tag};
+
+  // Hold a demap request behind hmd_chol
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= chol_req_valid && (hold_valid_reg || demap_req_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!hold_valid_reg) begin
+      hold_value_reg <= demap_req_value;
+      hold_tag_reg   <= demap_req_tag;
+    end
+  end
 
   always @(posedge clk) begin
     request_value_reg <= request_value;

@@ -854,6 +854,7 @@ module hmd_top #(
       .prm_req_reg      (prm_req_reg),
       .prm_req_ctx      (prm_req_ctx),
       .prm_req_llrs     (prm_req_llrs),
+      .chol_req_valid   (chol_req_valid),
       .demap_req_valid  (demap_req_valid),
       .demap_req_ready  (demap_req_ready),
       .demap_req_value  (demap_req_value),

@@ -78,6 +78,18 @@ set chip_ready_outputs [get_ports -quiet {
 set_output_delay -max [expr {0.5 * $period}] -clock clk $chip_ready_outputs
 set_output_delay -min -20 -clock clk $chip_ready_outputs
 
+# Context kill
+# kill is the output of the kill flags register in hmd_seq, with no logic
+# after it, and it fans out to every unit. A quarter of the period covers the
+# clock-to-output and that route, so hmd_seq must deliver it within the same
+# quarter. The rest of the cycle goes to the paths from kill through a unit to
+# its valid outputs (hmd_ingest's m_samp_valid and m_ce_valid), which the even
+# split would leave no time. Its earliest change is that of any port between
+# units.
+set kill_budget [expr {0.25 * $period}]
+set_input_delay -max $kill_budget -clock clk [get_ports -quiet kill*]
+set_output_delay -max [expr {$period - $kill_budget}] -clock clk [get_ports -quiet kill*]
+
 # Reset
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.

@@ -23,15 +23,40 @@ module hmd_recip_chk #(
 );
 
   // Arbitration
+  // A demap request taken in a cycle with a Cholesky request waits, and goes
+  // into the pipeline in the first cycle without one. Its ready is low
+  // exactly while it waits.
+  logic       demap_waiting;
+  logic [7:0] demap_waiting_tag;
+  logic       demap_accept;
+  logic       demap_issue;
+
+  assign demap_accept = demap_req_valid && demap_req_ready;
+  assign demap_issue  = !chol_req_valid && (demap_waiting || demap_accept);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      demap_waiting <= 1'b0;
+    end else begin
+      demap_waiting <= chol_req_valid && (demap_waiting || demap_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (demap_accept) begin
+      demap_waiting_tag <= demap_req_tag;
+    end
+  end
+
   a_chol_ready :
   assert property (@(posedge clk) disable iff (!rst_n) chol_req_ready);
 
   a_demap_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) demap_req_ready == !chol_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) demap_req_ready == !demap_waiting);
 
   // Fixed latency, tag returned
-  // The accepted requests are delayed by LATENCY here and must meet their
-  // responses exactly.
+  // The requests that enter the pipeline are delayed by LATENCY here and must
+  // meet their responses exactly.
   logic [LATENCY-1:0] chol_pipe;
   logic [LATENCY-1:0] demap_pipe;
   logic [        7:0] tag_pipe   [LATENCY];
@@ -42,12 +67,12 @@ module hmd_recip_chk #(
       demap_pipe <= '0;
     end else begin
       chol_pipe  <= {chol_pipe[LATENCY-2:0], chol_req_valid};
-      demap_pipe <= {demap_pipe[LATENCY-2:0], demap_req_valid && demap_req_ready};
+      demap_pipe <= {demap_pipe[LATENCY-2:0], demap_issue};
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_pipe[0] <= chol_req_valid ? chol_req_tag : demap_req_tag;
+    tag_pipe[0] <= chol_req_valid ? chol_req_tag : demap_waiting ? demap_waiting_tag : demap_req_tag;
     for (int stage = 1; stage < LATENCY; stage++) begin
       tag_pipe[stage] <= tag_pipe[stage-1];
     end

@@ -19,6 +19,7 @@ constexpr double kRecipLimitDb = -78.0;
 constexpr double kIsqrtLimitDb = -82.0;
 constexpr int kMseExp = 15;
 constexpr int kDrainCycles = 64;
+constexpr uint64_t kNotEntered = ~uint64_t{0};
 
 const char* const kClientName[kClients] = {"chol", "demap"};
 
@@ -68,7 +69,7 @@ class RecipBench {
     uint64_t sent = 0;
     uint64_t next_report = 100000;
 
-    while (!chol.empty() || !demap.empty() || holding_) {
+    while (!chol.empty() || !demap.empty() || holding_ || waiting_) {
       // Present requests
       bool valid[kClients] = {false, false};
       for (int client = 0; client < kClients; ++client) {
@@ -85,16 +86,23 @@ class RecipBench {
       top_.eval();
 
       // Arbitration
+      // A demap request taken beside a Cholesky request waits in the unit and
+      // goes in at the next cycle without one, with its ready low meanwhile.
       bench_.check(top_.chol_req_ready == 1, "chol_req_ready low");
-      bench_.check(top_.demap_req_ready == !valid[kChol], "demap_req_ready %d with chol_req_valid %d",
-                   top_.demap_req_ready, valid[kChol]);
-      if (valid[kChol] && valid[kDemap]) ++contention_;
+      bench_.check(top_.demap_req_ready == !waiting_, "demap_req_ready %d with a request %s",
+                   top_.demap_req_ready, waiting_ ? "waiting" : "not waiting");
+      if (valid[kChol] && (valid[kDemap] || waiting_)) ++contention_;
       if (valid[kChol]) {
-        accept(kChol);
+        accept(kChol, true);
         ++sent;
       }
+      if (waiting_ && !valid[kChol]) {
+        expected_[kDemap].back().cycle = bench_.cycle();
+        waiting_ = false;
+      }
       if (valid[kDemap] && top_.demap_req_ready) {
-        accept(kDemap);
+        accept(kDemap, !valid[kChol]);
+        waiting_ = valid[kChol];
         holding_ = false;
         ++sent;
       } else {
@@ -136,6 +144,7 @@ class RecipBench {
     top_.rst_n = 1;
     expected_[kChol].clear();
     expected_[kDemap].clear();
+    waiting_ = false;
     for (int cycle = 0; cycle < kDrainCycles; ++cycle) step();
     bench_.progress("reset in flight");
   }
@@ -157,10 +166,13 @@ class RecipBench {
     measure_[client] = request.measure;
   }
 
-  void accept(int client) {
+  // Expect a response for a request taken this cycle. The latency is counted
+  // from the cycle the request goes into the pipeline, which for a waiting
+  // demap request is filled in later.
+  void accept(int client, bool enters) {
     const uint32_t value = client == kChol ? top_.chol_req_value : top_.demap_req_value;
     const uint8_t tag = client == kChol ? top_.chol_req_tag : top_.demap_req_tag;
-    expected_[client].push_back({value, tag, measure_[client], bench_.cycle()});
+    expected_[client].push_back({value, tag, measure_[client], enters ? bench_.cycle() : kNotEntered});
   }
 
   // Clock once and check the responses
@@ -183,6 +195,8 @@ class RecipBench {
 
   void compare(int client, const Pending& request) {
     const hmd::RecipOut want = hmd::recip(request.value);
+    bench_.check(request.cycle != kNotEntered, "%s: response for a request still waiting",
+                 kClientName[client]);
     const int latency = static_cast<int>(bench_.cycle() - request.cycle);
     if (latency_ == 0) latency_ = latency;
     bench_.check(latency == latency_, "%s: latency %d, earlier %d", kClientName[client], latency,
@@ -214,6 +228,7 @@ class RecipBench {
   std::deque<Pending> expected_[kClients];
   bool measure_[kClients] = {false, false};
   bool holding_ = false;
+  bool waiting_ = false;
   uint64_t contention_ = 0;
   int latency_ = 0;
   Mse mse_;
