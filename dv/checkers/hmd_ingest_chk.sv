@@ -16,6 +16,10 @@ module hmd_ingest_chk (
     input logic [  3:0] kill,
     input logic [  3:0] admitted,
     input logic [  2:0] order_count_reg,
+    input logic         gram_idle,
+    input logic         ce_beat_group_last,
+    input logic         ce_drop_valid,
+    input logic         ce_group_open,
     input logic         s_axis_ce_tready,
     input logic         s_axis_rx_tready,
     input logic         s_axis_sym_tready
@@ -56,6 +60,14 @@ module hmd_ingest_chk (
   a_ce_not_killed :
   assert property (m_ce_valid |-> !kill[ce_ctx]);
 
+  // A new group goes only to an idle Gram stage
+  a_ce_gate_idle :
+  assert property (m_ce_valid && m_ce_ready && !ce_group_open |-> gram_idle);
+
+  // A group sent and a group dropped at the port are never reported together
+  a_ce_done_apart :
+  assert property (!(m_ce_valid && m_ce_ready && ce_beat_group_last && ce_drop_valid));
+
   // No killed element starts
   a_samp_not_killed :
   assert property (m_samp_valid && samp_re_first |-> !kill[m_samp_ctx]);
@@ -69,7 +81,10 @@ module hmd_ingest_chk (
 
 endmodule
 
-bind hmd_ingest hmd_ingest_chk u_ingest_chk (.*);
+bind hmd_ingest hmd_ingest_chk u_ingest_chk (
+    .*,
+    .ce_group_open(u_ce_port.group_open_reg)
+);
 
 bind hmd_ingest hmd_axis_chk #(
     .DATA_W(512),
