@@ -29,6 +29,7 @@ module hmd_ce_gate #(
     input  wire                      s_last,
     input  wire                      drop_valid,
     input  wire [    `HMD_CTX_W-1:0] drop_ctx,
+    input  wire [  `HMD_NUM_CTX-1:0] kill,
     output wire                      m_ce_valid,
     input  wire                      m_ce_ready,
     output wire [   `HMD_BEAT_W-1:0] m_ce_data,
@@ -46,27 +47,34 @@ module hmd_ce_gate #(
   localparam TOK_W = `HMD_TOK_W;
   localparam CTX_W = `HMD_CTX_W;
   localparam SEQ_W = `HMD_SEQ_W;
+  localparam ITEM_W = BEAT_W + TOK_W + BLOCK_INDEX_W + ROW_INDEX_W + 1;
   localparam [CYCLES_W:0] GATE_LIMIT = `HMD_CE_GATE_CYCLES;
 
   reg               gate_open_reg;
-  reg               fire_reg;
-  reg               offer_waiting_reg;
   reg  [ SEQ_W-1:0] seq_reg;
+  reg               out_valid_reg;
+  reg  [ITEM_W-1:0] out_item_reg;
   reg               done_reg;
   reg  [ CTX_W-1:0] done_ctx_reg;
 
   wire [BEAT_W-1:0] masked_data;
   wire [ TOK_W-1:0] token;
+  wire [ITEM_W-1:0] item_in;
   wire              fire;
+  wire              out_last;
+  wire [ TOK_W-1:0] out_tok;
+  wire [ CTX_W-1:0] out_ctx;
+  wire              out_killed;
+  wire              out_leave;
   wire              exit_done;
 
   genvar lane;
 
   // Admission budget
   // A group still in the Gram stage is not yet counted by the build estimate,
-  // so a new group is admitted only once the Gram stage is empty. Otherwise
-  // the second group of a burst slips in behind the first one's build and
-  // misses the latency target.
+  // so a new group is admitted only once the Gram stage and the register in
+  // front of it are empty. Otherwise the second group of a burst slips in
+  // behind the first one's build and misses the latency target.
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_open_reg <= 1'b0;
@@ -75,22 +83,7 @@ module hmd_ce_gate #(
     end
   end
 
-  // Track the port's handshake
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fire_reg          <= 1'b0;
-      offer_waiting_reg <= 1'b0;
-    end else begin
-      fire_reg          <= fire;
-      offer_waiting_reg <= s_valid && !m_ce_ready;
-    end
-  end
-
-  // Open the gate from registers
-  // The Gram stage leaves idle only by taking a beat from here, so it is
-  // still idle after an idle cycle in which no beat went. A beat once offered
-  // keeps the gate open until it goes, so that the offer is never withdrawn.
-  assign gate_open = (gate_open_reg && !fire_reg) || offer_waiting_reg;
+  assign gate_open = gate_open_reg && gram_idle && !out_valid_reg;
 
   // Zero disabled antennas
   generate
@@ -108,40 +101,64 @@ module hmd_ce_gate #(
   assign token[`HMD_T_LAST_BIT]                  = s_last_group;
   assign token[`HMD_T_SEQ_LSB+:SEQ_W]            = seq_reg;
 
-  // Pass the beat to the Gram stage
-  // The port's input buffer registers the beat, and the port never offers a
-  // beat of a killed context.
-  assign s_ready                                 = m_ce_ready;
-  assign fire                                    = s_valid && m_ce_ready;
-  assign exit_done                               = fire && s_last;
-
-  assign m_ce_valid                              = s_valid;
-  assign m_ce_data                               = masked_data;
-  assign m_ce_tok                                = token;
-  assign m_ce_block                              = s_block;
-  assign m_ce_layer                              = s_layer;
-  assign m_ce_last                               = s_last;
-
   // Number groups
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_reg <= {SEQ_W{1'b0}};
-    end else if (exit_done || drop_valid) begin
+    end else if ((fire && s_last) || drop_valid) begin
       seq_reg <= seq_reg + 1'b1;
     end
   end
 
+  // Register towards the Gram stage
+  // One beat is enough, because the port's input buffer already registers the
+  // beat. The register keeps the port's judgment, which reads the job and
+  // queue state, off the path to the Gram stage. Its ready follows the Gram
+  // stage's ready, which that stage forms from its own registers.
+  assign item_in    = {s_last, s_layer, s_block, token, masked_data};
+  assign out_tok    = out_item_reg[BEAT_W+:TOK_W];
+  assign out_ctx    = out_tok[`HMD_T_CTX_LSB+:CTX_W];
+  assign out_last   = out_item_reg[ITEM_W-1];
+  assign out_killed = kill[out_ctx];
+  assign out_leave  = m_ce_ready || out_killed;
+  assign s_ready    = !out_valid_reg || out_leave;
+  assign fire       = s_valid && s_ready;
+  assign exit_done  = out_valid_reg && out_leave && out_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (s_ready) begin
+      out_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire) begin
+      out_item_reg <= item_in;
+    end
+  end
+
+  // Drop beats of killed contexts
+  assign m_ce_valid = rst_n && out_valid_reg && !out_killed;
+  assign m_ce_data  = out_item_reg[BEAT_W-1:0];
+  assign m_ce_tok   = out_tok;
+  assign m_ce_block = out_item_reg[BEAT_W+TOK_W+:BLOCK_INDEX_W];
+  assign m_ce_layer = out_item_reg[BEAT_W+TOK_W+BLOCK_INDEX_W+:ROW_INDEX_W];
+  assign m_ce_last  = out_last;
+
   // Report groups sent or dropped
   // A group cut short at the port is reported from the port's drop. The port
-  // reports a drop only in the cycle after its head ends, when it has no head
-  // to send a beat for, so the two reports never meet.
+  // drops a group only while it is open, and the register holds one beat, so
+  // a group's last beat has always left the register before the next group
+  // can be cut short and the two reports never meet.
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg     <= 1'b0;
       done_ctx_reg <= {CTX_W{1'b0}};
     end else begin
       done_reg     <= exit_done || drop_valid;
-      done_ctx_reg <= exit_done ? s_ctx : drop_ctx;
+      done_ctx_reg <= exit_done ? out_ctx : drop_ctx;
     end
   end
 

@@ -316,6 +316,7 @@ module hmd_ingest #(
       .s_last              (ce_beat_group_last),
       .drop_valid          (ce_drop_valid),
       .drop_ctx            (ce_drop_ctx),
+      .kill                (kill),
       .m_ce_valid          (m_ce_valid),
       .m_ce_ready          (m_ce_ready),
       .m_ce_data           (m_ce_data),
@@ -566,7 +567,7 @@ module hmd_ingest #(
   assign sym_beat_ready = writer_sym_reg && sym_head_valid && (sym_head_ctx == writer_ctx_reg) &&
       buf_wr_ready;
 
-  assign buf_wr_valid = writer_sym_reg ? sym_beat_valid && sym_beat_ready : rx_beat_valid && rx_beat_ready;
+  assign buf_wr_valid = writer_sym_reg ? sym_beat_valid : rx_beat_valid;
   assign buf_lane_en = writer_sym_reg ? sym_beat_lane_en : rx_beat_lane_en;
   assign buf_wr_ctx = writer_sym_reg ? sym_beat_ctx : rx_beat_ctx;
   assign buf_wr_group = writer_sym_reg ? sym_beat_group : rx_beat_group;

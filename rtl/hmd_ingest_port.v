@@ -169,7 +169,6 @@ module hmd_ingest_port #(
   wire                       error_event;
   wire                       accept_ok;
   wire                       can_take;
-  wire                       offer;
   wire                       take;
   wire                       layer_last;
   wire                       block_last;
@@ -340,14 +339,9 @@ module hmd_ingest_port #(
   assign short_error = judge && !tag_error && !index_error && front_last && !group_end;
   assign long_error = judge && !tag_error && !index_error && !front_last && group_end;
   assign accept_ok = judge && !tag_error && !index_error && !short_error && !long_error;
-  assign error_event = front_valid && (tag_error || index_error || short_error || long_error);
-
-  // Offer the beat
-  // The offer leaves beat_ready out, so that the CE port's valid does not
-  // depend on the Gram stage's ready.
-  assign offer = rst_n && front_valid && accept_ok && (group_open_reg || gate_open);
   assign can_take = beat_ready && (group_open_reg || gate_open);
-  assign take = offer && beat_ready;
+  assign take = rst_n && front_valid && accept_ok && can_take;
+  assign error_event = front_valid && (tag_error || index_error || short_error || long_error);
 
   always @(*) begin
     if (tag_error) begin
@@ -561,9 +555,9 @@ module hmd_ingest_port #(
     end
   end
 
-  // Beat on offer
+  // Accepted beat
   assign lane_mask        = mask_reg[block_reg*LANES+:LANES];
-  assign beat_valid       = offer;
+  assign beat_valid       = take;
   assign beat_data        = front_data;
   assign beat_lane_en     = IS_SYM ? layer_mask_reg : lane_mask;
   assign beat_ctx         = head_ctx_reg;

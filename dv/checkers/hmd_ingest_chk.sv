@@ -17,9 +17,11 @@ module hmd_ingest_chk (
     input logic [  3:0] admitted,
     input logic [  2:0] order_count_reg,
     input logic         gram_idle,
-    input logic         ce_beat_group_last,
+    input logic         ce_beat_valid,
     input logic         ce_drop_valid,
     input logic         ce_group_open,
+    input logic         ce_out_valid,
+    input logic         ce_exit_done,
     input logic         s_axis_ce_tready,
     input logic         s_axis_rx_tready,
     input logic         s_axis_sym_tready
@@ -60,13 +62,14 @@ module hmd_ingest_chk (
   a_ce_not_killed :
   assert property (m_ce_valid |-> !kill[ce_ctx]);
 
-  // A new group goes only to an idle Gram stage
+  // A new group starts only with the Gram stage and the register before it empty
   a_ce_gate_idle :
-  assert property (m_ce_valid && m_ce_ready && !ce_group_open |-> gram_idle);
+  assert property (ce_beat_valid && !ce_group_open |-> gram_idle && !ce_out_valid);
 
-  // A group sent and a group dropped at the port are never reported together
+  // A group leaving the register and a group dropped at the port are never
+  // reported in the same cycle
   a_ce_done_apart :
-  assert property (!(m_ce_valid && m_ce_ready && ce_beat_group_last && ce_drop_valid));
+  assert property (!(ce_exit_done && ce_drop_valid));
 
   // No killed element starts
   a_samp_not_killed :
@@ -83,7 +86,9 @@ endmodule
 
 bind hmd_ingest hmd_ingest_chk u_ingest_chk (
     .*,
-    .ce_group_open(u_ce_port.group_open_reg)
+    .ce_group_open(u_ce_port.group_open_reg),
+    .ce_out_valid (u_ce_gate.out_valid_reg),
+    .ce_exit_done (u_ce_gate.exit_done)
 );
 
 bind hmd_ingest hmd_axis_chk #(

@@ -672,10 +672,6 @@ class Bench {
     bench_.tick(*top_);
     read_reports();
 
-    // The CE port passes a beat to the Gram stage in the cycle it takes it,
-    // so that no beat of a killed job is ever held between the two
-    bench_.check(c.take[kCe] == c.ce_fire, "CE port take %d with Gram stage transfer %d",
-                 c.take[kCe], c.ce_fire);
     for (int port = 0; port < kPorts; ++port) model_port(port, c);
     check_ce(c);
     check_samples(c);
@@ -1009,6 +1005,10 @@ class Bench {
                          e.last == c.ce.last && e.seq == c.ce.seq && e.block == c.ce.block &&
                          e.layer == c.ce.layer && e.group_last == c.ce.group_last;
       if (match) return;
+      if (jobs_[e.job].kill_raised) {
+        count("CE beat dropped after kill");
+        continue;
+      }
       bench_.check(false,
                    "CE beat mismatch: got ctx %d tag %d group %d block %d layer %d seq %d, "
                    "expected ctx %d tag %d group %d block %d layer %d seq %d%s",
@@ -1266,7 +1266,7 @@ class Bench {
       }
     }
     for (const CeBeat& e : ce_expect_) {
-      bench_.check(false, "%s: CE beat of job tag %d never sent", name, e.tag);
+      bench_.check(jobs_[e.job].kill_raised, "%s: CE beat of job tag %d never sent", name, e.tag);
     }
     ce_expect_.clear();
   }
@@ -1982,6 +1982,7 @@ int main(int argc, char** argv) {
   tb.require("SYM beat transferred", 1000);
   tb.require("dead job admitted", 1);
   tb.require("samples skipped after kill", 1);
+  tb.require("CE beat dropped after kill", 1);
   tb.require("CE group cut short", 1);
   tb.require("RX held by a full buffer", 100);
   for (const char* port : {"CE", "RX", "SYM"}) {
