@@ -11,6 +11,8 @@
 `define HMD_MAX_ANT         64
 `define HMD_MAX_LAYERS      16
 `define HMD_MAX_BLOCKS      4
+`define HMD_BLOCK_W         2
+`define HMD_LAYER_W         4
 
 // Input TUSER
 `define HMD_UIN_W           24
@@ -115,6 +117,22 @@
 `define HMD_PORT_CE         2'd0
 `define HMD_PORT_RX         2'd1
 `define HMD_PORT_SYM        2'd2
+`define HMD_NUM_PORTS       3
+
+// Work estimates in cycles
+`define HMD_CYCLES_W        16
+
+// Saturations of an output beat, and the counters of a completion record
+`define HMD_XA_SAT_W        6
+`define HMD_BEAT_SAT_W      8
+`define HMD_BEAT_BYTES_W    7
+`define HMD_ELEM_BYTES_W    8
+
+// LLR bytes of one layer of a resource element, and their saturations
+`define HMD_LAYER_LLR_W     64
+`define HMD_LANE_SAT_W      4
+`define HMD_CMP_WIDE_W      32
+`define HMD_CMP_NARROW_W    16
 
 // Apply admission limit and sample buffer
 `define HMD_CE_GATE_CYCLES  780
@@ -148,6 +166,13 @@
 // Downlink precoder
 `define HMD_POWER_W         16
 `define HMD_DL_COEF_F       21
+
+// AXI4-Lite bus
+`define HMD_AXIL_ADDR_W     12
+`define HMD_AXIL_DATA_W     32
+`define HMD_AXIL_STRB_W     4
+`define HMD_AXIL_PROT_W     3
+`define HMD_AXIL_RESP_W     2
 
 // Register map (byte addresses)
 `define HMD_R_ID            12'h000

@@ -10,8 +10,8 @@ module hmd_demap_llr #(
     input  wire [   `HMD_IQ_W-1:0] xa_re,
     input  wire [   `HMD_IQ_W-1:0] xa_im,
     input  wire [CONFIG_WIDTH-1:0] config_word,
-    output wire [            63:0] bytes,
-    output wire [             3:0] sat_count
+    output wire [`HMD_LAYER_LLR_W-1:0] bytes,
+    output wire [`HMD_LANE_SAT_W-1:0] sat_count
 );
 
   // Split the config word {active, outsel, mod, parameters}
@@ -20,6 +20,16 @@ module hmd_demap_llr #(
   localparam CFG_MOD_LSB = `HMD_PRM_W;
 
   localparam IQ_W = `HMD_IQ_W;
+  localparam DIMS = 2;
+  localparam MOD_W = 2;
+  localparam MODS = 4;
+  localparam INDEX_W = 4;
+  localparam SHIFT_W = 7;
+  localparam BYTES_W = `HMD_LAYER_LLR_W;
+  localparam SAT_COUNT_W = `HMD_LANE_SAT_W;
+  localparam INTEGER_W = 32;
+  localparam signed [SHIFT_W-1:0] GAIN_SHIFT_BIAS = 2;
+  localparam [SAT_COUNT_W-1:0] LLRS_QPSK = 2;
   localparam MG_W = 24;
   localparam KG_W = 5;
   localparam CM_W = 16;
@@ -36,7 +46,7 @@ module hmd_demap_llr #(
   localparam LLR_W = 8;
   localparam SLOTS = 8;
   localparam LEVELS = 16;
-  localparam ENTRY_W = 1 + 4 + CENTRE_W;
+  localparam ENTRY_W = 1 + INDEX_W + CENTRE_W;
 
   // Stages, numbered by the register that closes each one
   localparam STAGE_Z = 3;
@@ -44,7 +54,7 @@ module hmd_demap_llr #(
   localparam STAGE_MULTIPLE = 7;
   localparam STAGE_PRODUCT = 10;
   localparam STAGE_OUT = 11;
-  localparam SIDE_W = 1 + 1 + 2 + CS_W + KG_W;
+  localparam SIDE_W = 1 + 1 + MOD_W + CS_W + KG_W;
 
   genvar dim;
   genvar slot;
@@ -56,10 +66,10 @@ module hmd_demap_llr #(
     input integer mod_code;
     begin
       case (mod_code)
-        0:       spacing = {20'd0, `HMD_LEVEL_QPSK};
-        1:       spacing = {20'd0, `HMD_LEVEL_QAM16};
-        2:       spacing = {20'd0, `HMD_LEVEL_QAM64};
-        default: spacing = {20'd0, `HMD_LEVEL_QAM256};
+        0:       spacing = {{(INTEGER_W - LEVEL_W) {1'b0}}, `HMD_LEVEL_QPSK};
+        1:       spacing = {{(INTEGER_W - LEVEL_W) {1'b0}}, `HMD_LEVEL_QAM16};
+        2:       spacing = {{(INTEGER_W - LEVEL_W) {1'b0}}, `HMD_LEVEL_QAM64};
+        default: spacing = {{(INTEGER_W - LEVEL_W) {1'b0}}, `HMD_LEVEL_QAM256};
       endcase
     end
   endfunction
@@ -154,15 +164,15 @@ module hmd_demap_llr #(
   // Remove the bias: z = sat16(rnd(xa * mg, 2kg - 2))
   wire        [2*GAIN_W-1:0] gain_products;
   wire        [  2*IQ_W-1:0] z_values;
-  wire        [         1:0] z_saturated;
+  wire        [    DIMS-1:0] z_saturated;
   wire        [    KG_W-1:0] kg_round;
-  wire signed [         6:0] gain_shift;
+  wire signed [ SHIFT_W-1:0] gain_shift;
 
   assign kg_round   = side_pipe_reg[SIDE_W+:KG_W];
-  assign gain_shift = $signed({1'b0, kg_round, 1'b0}) - 7'sd2;
+  assign gain_shift = $signed({1'b0, kg_round, 1'b0}) - GAIN_SHIFT_BIAS;
 
   generate
-    for (dim = 0; dim < 2; dim = dim + 1) begin : g_gain
+    for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_gain
       hmd_demap_mul #(
           .A_WIDTH(IQ_W),
           .B_WIDTH(MG_W + 1),
@@ -224,11 +234,11 @@ module hmd_demap_llr #(
   end
 
   // Slice z on the hard-decision thresholds of its modulation
-  wire [              1:0] mod_z;
+  wire [MOD_W-1:0] mod_z;
   reg  [2*LEVELS-1:0] above_reg;
   reg  [     2*IQ_W-1:0] z_slice_reg;
 
-  assign mod_z = side_z[CS_W+KG_W+:2];
+  assign mod_z = side_z[CS_W+KG_W+:MOD_W];
 
   generate
     for (level = 1; level < LEVELS; level = level + 1) begin : g_threshold
@@ -277,18 +287,18 @@ module hmd_demap_llr #(
   end
 
   // Convert the thermometer code to the hard decision
-  reg [       7:0] hard_reg;
+  reg [DIMS*INDEX_W-1:0] hard_reg;
   reg [2*IQ_W-1:0] z_index_reg;
 
   always @(posedge clk) begin : b_hard
     integer d;
     integer j;
 
-    for (d = 0; d < 2; d = d + 1) begin
-      hard_reg[d*4+:4] <= 4'd0;
+    for (d = 0; d < DIMS; d = d + 1) begin
+      hard_reg[d*INDEX_W+:INDEX_W] <= {INDEX_W{1'b0}};
       for (j = 1; j < LEVELS; j = j + 1) begin
         if (above_reg[d*LEVELS+j]) begin
-          hard_reg[d*4+:4] <= j[3:0];
+          hard_reg[d*INDEX_W+:INDEX_W] <= j[INDEX_W-1:0];
         end
       end
     end
@@ -296,30 +306,30 @@ module hmd_demap_llr #(
   end
 
   // Form 2G(2z - c) for every bit, with G a small integer
-  wire [               1:0] mod_index;
+  wire [MOD_W-1:0] mod_index;
   wire [SLOTS*MULTIPLE_W-1:0] multiples;
 
-  assign mod_index = side_index[CS_W+KG_W+:2];
+  assign mod_index = side_index[CS_W+KG_W+:MOD_W];
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam D = slot % 2;
       localparam K = slot / 2;
 
-      wire [4*LEVELS*ENTRY_W-1:0] table_entries;
+      wire [MODS*LEVELS*ENTRY_W-1:0] table_entries;
       wire [         ENTRY_W-1:0] entry;
       wire                        negate;
-      wire [                 3:0] gain;
+      wire [INDEX_W-1:0] gain;
       wire signed [ CENTRE_W-1:0] centre;
       wire signed [DISTANCE_W-1:0] twice_z;
       wire signed [DISTANCE_W-1:0] centre_wide;
       reg signed  [DISTANCE_W-1:0] distance_reg;
-      reg         [           3:0] gain_reg;
+      reg         [INDEX_W-1:0] gain_reg;
       reg signed  [MULTIPLE_W-1:0] multiple;
       reg signed  [MULTIPLE_W-1:0] multiple_reg;
       wire signed [MULTIPLE_W-1:0] distance_wide;
 
-      for (mod = 0; mod < 4; mod = mod + 1) begin : g_mod
+      for (mod = 0; mod < MODS; mod = mod + 1) begin : g_mod
         for (level = 0; level < LEVELS; level = level + 1) begin : g_level
           // D * cm = 2 * G * (2z - c) * dK * cm, with c = (n(h) + n(o)) * dK
           localparam VALID = (K <= mod) && (level < (2 << mod));
@@ -330,7 +340,7 @@ module hmd_demap_llr #(
 
           if (VALID) begin : g_used
             assign table_entries[(mod*LEVELS+level)*ENTRY_W+:ENTRY_W] = {
-              GAIN < 0, MAGNITUDE[3:0], CENTRE[CENTRE_W-1:0]
+              GAIN < 0, MAGNITUDE[INDEX_W-1:0], CENTRE[CENTRE_W-1:0]
             };
           end else begin : g_unused
             assign table_entries[(mod*LEVELS+level)*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
@@ -338,7 +348,7 @@ module hmd_demap_llr #(
         end
       end
 
-      assign entry = table_entries[{mod_index, hard_reg[D*4+:4]}*ENTRY_W+:ENTRY_W];
+      assign entry = table_entries[{mod_index, hard_reg[D*INDEX_W+:INDEX_W]}*ENTRY_W+:ENTRY_W];
       assign {negate, gain, centre} = entry;
       assign twice_z = {z_index_reg[(D+1)*IQ_W-1], z_index_reg[D*IQ_W+:IQ_W], 1'b0};
       assign centre_wide = {{(DISTANCE_W - CENTRE_W) {centre[CENTRE_W-1]}}, centre};
@@ -427,34 +437,36 @@ module hmd_demap_llr #(
   // Mask to the layer's bits, or output z
   wire                 active;
   wire                 outsel;
-  wire [          1:0] mod_out;
-  wire [          3:0] llr_count;
+  wire [    MOD_W-1:0] mod_out;
+  wire [SAT_COUNT_W-1:0] llr_count;
   wire [Z_ENTRY_W-1:0] z_out;
-  reg  [         63:0] llr_bytes;
-  reg  [          3:0] llr_saturations;
+  reg  [BYTES_W-1:0] llr_bytes;
+  reg  [SAT_COUNT_W-1:0] llr_saturations;
 
   assign active    = side_out[SIDE_W-1];
   assign outsel    = side_out[SIDE_W-2];
-  assign mod_out   = side_out[CS_W+KG_W+:2];
-  assign llr_count = {1'b0, mod_out, 1'b0} + 4'd2;
+  assign mod_out   = side_out[CS_W+KG_W+:MOD_W];
+  assign llr_count = {1'b0, mod_out, 1'b0} + LLRS_QPSK;
   assign z_out     = z_pipe_reg[(Z_DELAY-1)*Z_ENTRY_W+:Z_ENTRY_W];
 
   always @(*) begin : b_mask
     integer i;
 
-    llr_bytes       = 64'd0;
-    llr_saturations = 4'd0;
+    llr_bytes       = {BYTES_W{1'b0}};
+    llr_saturations = {SAT_COUNT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (i < llr_count) begin
-        llr_bytes[8*i+:8] = llr_values[i*LLR_W+:LLR_W];
-        llr_saturations   = llr_saturations + {3'd0, llr_saturated[i]};
+        llr_bytes[LLR_W*i+:LLR_W] = llr_values[i*LLR_W+:LLR_W];
+        llr_saturations   = llr_saturations + {{(SAT_COUNT_W - 1) {1'b0}}, llr_saturated[i]};
       end
     end
   end
 
-  assign bytes = !active ? 64'd0 : outsel ? {32'd0, z_out[2*IQ_W-1:0]} : llr_bytes;
-  assign sat_count = !active ? 4'd0
-                   : outsel ? {3'd0, z_out[2*IQ_W+1]} + {3'd0, z_out[2*IQ_W]}
+  assign bytes = !active ? {BYTES_W{1'b0}} : outsel ? {{(BYTES_W - DIMS * IQ_W) {1'b0}}, z_out[DIMS*IQ_W-1:0]} :
+      llr_bytes;
+  assign sat_count = !active ? {SAT_COUNT_W{1'b0}}
+                   : outsel ? {{(SAT_COUNT_W - 1) {1'b0}}, z_out[DIMS*IQ_W+1]} +
+                       {{(SAT_COUNT_W - 1) {1'b0}}, z_out[DIMS*IQ_W]}
                    : llr_saturations;
 
   wire unused_side;

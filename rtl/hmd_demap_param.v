@@ -43,11 +43,41 @@ module hmd_demap_param #(
   localparam ONE_W = 25;
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam RCP_IN_W = `HMD_RCP_IN_W;
+  localparam RCP_TAG_W = `HMD_RCP_TAG_W;
   localparam NU2_W = 24;
-  localparam REQUEST_W = 4 + ONE_W + NU2_W + ONE_W;
+  localparam REQUEST_W = ROW_INDEX_W + ONE_W + NU2_W + ONE_W;
   localparam C2_W = 27;
   localparam C3_W = 43;
-  localparam SIDE_W = 4 + EXP_W + EXP_W + MANT_W;
+  localparam SIDE_W = ROW_INDEX_W + EXP_W + EXP_W + MANT_W;
+
+  // Arithmetic widths
+  // A product rounded to F fraction bits keeps its bits from F - 1 up, adds
+  // one and drops the lowest bit.
+  localparam F_W = `HMD_BFP_EXP_W;
+  localparam SHIFT_W = F_W + 2;
+  localparam S2_W = 32;
+  localparam S2_IN_W = `HMD_D_REG_W + 1;
+  localparam NOISE_A_W = S2_W + 1;
+  localparam NOISE_B_W = DD_W + 1;
+  localparam NOISE_PRODUCT_W = NOISE_A_W + NOISE_B_W;
+  localparam ROUND_LSB = 23;
+  localparam ETA_TOP_W = NOISE_PRODUCT_W - 2 - ROUND_LSB;
+  localparam MU_IN_W = ONE_W + 1;
+  localparam MU_PRODUCT_W = 2 * MU_IN_W;
+  localparam C1_TOP_W = ONE_W + 2;
+  localparam GAIN_LSB = 21;
+  localparam GAIN_A_W = ONE_W + 1;
+  localparam GAIN_B_W = MANT_W + 1;
+  localparam GAIN_PRODUCT_W = GAIN_A_W + GAIN_B_W;
+  localparam SCALE_A_W = C2_W + 1;
+  localparam SCALE_B_W = `HMD_D_LLRS_W + 1;
+  localparam SCALE_PRODUCT_W = SCALE_A_W + SCALE_B_W;
+  localparam BIT_LENGTH_W = $clog2(C3_W + 1);
+  localparam CE_W = 5;
+  localparam CM_W = 16;
+  localparam CS_W = 6;
+  localparam LEVEL_W = $clog2(DEPTH + 1);
 
   // Pipeline depth from the request register to the request FIFO
   localparam FRONT_STAGES = 9;
@@ -56,6 +86,11 @@ module hmd_demap_param #(
 
   localparam [ONE_W-1:0] ONE = 25'd1 << 24;
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam signed [SHIFT_W-1:0] SHIFT_BIAS = 16;
+  localparam [CE_W-1:0] CE_ONE = 1;
+  localparam [BIT_LENGTH_W-1:0] CM_LENGTH = CM_W;
+  localparam [CS_W-1:0] CS_BIAS = 32;
 
   // Track the group
   reg                      group_live_reg;
@@ -96,7 +131,7 @@ module hmd_demap_param #(
 
   assign group_killed = group_live_reg && kill[group_ctx_reg];
   assign drained = layers_out_reg == layers_in_reg;
-  assign write_last = write_valid && (layers_out_reg + 5'd1 == layers_in_reg) && group_last_reg;
+  assign write_last = write_valid && (layers_out_reg + COUNT_ONE == layers_in_reg) && group_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -114,15 +149,15 @@ module hmd_demap_param #(
         group_live_reg <= 1'b1;
         group_last_reg <= prm_req_last;
         group_drop_reg <= 1'b0;
-        layers_in_reg  <= 5'd1;
+        layers_in_reg  <= COUNT_ONE;
         layers_out_reg <= {COUNT_W{1'b0}};
       end else begin
         if (more) begin
           group_last_reg <= prm_req_last;
-          layers_in_reg  <= layers_in_reg + 5'd1;
+          layers_in_reg  <= layers_in_reg + COUNT_ONE;
         end
         if (write_valid) begin
-          layers_out_reg <= layers_out_reg + 5'd1;
+          layers_out_reg <= layers_out_reg + COUNT_ONE;
         end
         if (group_killed) begin
           group_drop_reg <= 1'b1;
@@ -135,8 +170,8 @@ module hmd_demap_param #(
       case ({
         take, issue_pop
       })
-        2'b10:   reserved_reg <= reserved_reg + 5'd1;
-        2'b01:   reserved_reg <= reserved_reg - 5'd1;
+        2'b10:   reserved_reg <= reserved_reg + COUNT_ONE;
+        2'b01:   reserved_reg <= reserved_reg - COUNT_ONE;
         default: reserved_reg <= reserved_reg;
       endcase
     end
@@ -151,31 +186,31 @@ module hmd_demap_param #(
   end
 
   // Register the request
-  reg        [    FRONT_STAGES:0] front_valid_reg;
-  reg        [4*FRONT_STAGES+3:0] front_layer_reg;
-  reg        [          DD_W-1:0] request_dd_reg;
-  reg signed [               6:0] request_shift_reg;
-  reg        [  `HMD_D_REG_W-1:0] request_reg_reg;
-  reg        [          DD_W-1:0] dd_delay_reg;
+  reg        [                  FRONT_STAGES:0] front_valid_reg;
+  reg        [ROW_INDEX_W*(FRONT_STAGES+1)-1:0] front_layer_reg;
+  reg        [                        DD_W-1:0] request_dd_reg;
+  reg signed [                     SHIFT_W-1:0] request_shift_reg;
+  reg        [                `HMD_D_REG_W-1:0] request_reg_reg;
+  reg        [                        DD_W-1:0] dd_delay_reg;
 
   always @(posedge clk) begin
     if (take) begin
       request_dd_reg    <= prm_req_dd;
       request_reg_reg   <= prm_req_reg;
-      request_shift_reg <= {prm_req_f[4], prm_req_f, 1'b0} - 7'sd16;
+      request_shift_reg <= {prm_req_f[F_W-1], prm_req_f, 1'b0} - SHIFT_BIAS;
     end
     dd_delay_reg <= request_dd_reg;
   end
 
   // Compute s2 = usat32(rnd(reg, 2f - 16))
-  wire [31:0] s2;
-  wire        s2_saturated;
+  wire [S2_W-1:0] s2;
+  wire            s2_saturated;
 
   hmd_round_sat #(
-      .IN_WIDTH   (33),
-      .SHIFT_WIDTH(7),
-      .MAX_LEFT   (32),
-      .OUT_WIDTH  (32),
+      .IN_WIDTH   (S2_IN_W),
+      .SHIFT_WIDTH(SHIFT_W),
+      .MAX_LEFT   (S2_W),
+      .OUT_WIDTH  (S2_W),
       .OUT_SIGNED (0),
       .SYMMETRIC  (0)
   ) u_s2 (
@@ -187,14 +222,14 @@ module hmd_demap_param #(
   );
 
   // Compute eta = min(2^24, rnd(s2 * dd, 24))
-  wire signed [     65:0] noise_product;
-  wire        [     40:0] eta_top;
-  wire        [     41:0] eta_round;
-  reg         [ONE_W-1:0] eta_reg;
+  wire signed [NOISE_PRODUCT_W-1:0] noise_product;
+  wire        [      ETA_TOP_W-1:0] eta_top;
+  wire        [        ETA_TOP_W:0] eta_round;
+  reg         [          ONE_W-1:0] eta_reg;
 
   hmd_demap_mul #(
-      .A_WIDTH(33),
-      .B_WIDTH(33),
+      .A_WIDTH(NOISE_A_W),
+      .B_WIDTH(NOISE_B_W),
       .CHUNKS (6)
   ) u_noise (
       .clk(clk),
@@ -203,11 +238,11 @@ module hmd_demap_param #(
       .p  (noise_product)
   );
 
-  assign eta_top   = noise_product[63:23];
-  assign eta_round = {1'b0, eta_top} + 42'd1;
+  assign eta_top   = noise_product[ROUND_LSB+:ETA_TOP_W];
+  assign eta_round = {1'b0, eta_top} + 1'b1;
 
   always @(posedge clk) begin
-    if (eta_round[41:1] >= {16'd0, ONE}) begin
+    if (eta_round[ETA_TOP_W:1] >= {{(ETA_TOP_W - ONE_W) {1'b0}}, ONE}) begin
       eta_reg <= ONE;
     end else begin
       eta_reg <= eta_round[ONE_W:1];
@@ -230,21 +265,21 @@ module hmd_demap_param #(
   always @(posedge clk) begin
     mu_reg         <= ONE - eta_reg;
     mu_square_reg  <= ONE - eta_reg;
-    mu_clamped_reg <= (eta_reg == ONE) ? 25'd1 : ONE - eta_reg;
+    mu_clamped_reg <= (eta_reg == ONE) ? {{(ONE_W - 1) {1'b0}}, 1'b1} : ONE - eta_reg;
     eta_delay_reg  <= eta_reg;
   end
 
   // Compute nu2 = max(1, rnd(mu * eta, 24)) and c1 = rnd(mu * mu, 24)
-  wire signed [       51:0] variance_product;
-  wire signed [       51:0] square_product;
-  reg         [2*ONE_W-1:0] mu_clamped_delay_reg;
-  wire        [       25:0] nu2_round;
-  wire        [       27:0] c1_round;
-  wire        [  NU2_W-1:0] nu2;
+  wire signed [MU_PRODUCT_W-1:0] variance_product;
+  wire signed [MU_PRODUCT_W-1:0] square_product;
+  reg         [     2*ONE_W-1:0] mu_clamped_delay_reg;
+  wire        [         ONE_W:0] nu2_round;
+  wire        [      C1_TOP_W:0] c1_round;
+  wire        [       NU2_W-1:0] nu2;
 
   hmd_demap_mul #(
-      .A_WIDTH(26),
-      .B_WIDTH(26),
+      .A_WIDTH(MU_IN_W),
+      .B_WIDTH(MU_IN_W),
       .CHUNKS (2)
   ) u_variance (
       .clk(clk),
@@ -254,8 +289,8 @@ module hmd_demap_param #(
   );
 
   hmd_demap_mul #(
-      .A_WIDTH(26),
-      .B_WIDTH(26),
+      .A_WIDTH(MU_IN_W),
+      .B_WIDTH(MU_IN_W),
       .CHUNKS (2)
   ) u_square (
       .clk(clk),
@@ -268,9 +303,9 @@ module hmd_demap_param #(
     mu_clamped_delay_reg <= {mu_clamped_delay_reg[ONE_W-1:0], mu_clamped_reg};
   end
 
-  assign nu2_round = {1'b0, variance_product[47:23]} + 26'd1;
-  assign c1_round  = {1'b0, square_product[49:23]} + 28'd1;
-  assign nu2       = (nu2_round[24:1] == {NU2_W{1'b0}}) ? 24'd1 : nu2_round[24:1];
+  assign nu2_round = {1'b0, variance_product[ROUND_LSB+:ONE_W]} + 1'b1;
+  assign c1_round  = {1'b0, square_product[ROUND_LSB+:C1_TOP_W]} + 1'b1;
+  assign nu2       = (nu2_round[NU2_W:1] == {NU2_W{1'b0}}) ? {{(NU2_W - 1) {1'b0}}, 1'b1} : nu2_round[NU2_W:1];
 
   // Carry valid and layer along
   always @(posedge clk) begin
@@ -282,7 +317,7 @@ module hmd_demap_param #(
   end
 
   always @(posedge clk) begin
-    front_layer_reg <= {front_layer_reg[4*FRONT_STAGES-1:0], prm_req_layer};
+    front_layer_reg <= {front_layer_reg[ROW_INDEX_W*FRONT_STAGES-1:0], prm_req_layer};
   end
 
   // Queue the requests
@@ -292,7 +327,7 @@ module hmd_demap_param #(
   wire                   fifo_in_ready;
   wire                   fifo_valid;
   wire [  REQUEST_W-1:0] fifo_data;
-  wire [            4:0] fifo_level;
+  wire [    LEVEL_W-1:0] fifo_level;
   wire [ROW_INDEX_W-1:0] issue_layer;
   wire [      ONE_W-1:0] issue_gain;
   wire [      NU2_W-1:0] issue_noise;
@@ -308,7 +343,12 @@ module hmd_demap_param #(
       .rst_n(rst_n),
       .s_valid(request_push),
       .s_ready(fifo_in_ready),
-      .s_data({front_layer_reg[4*FRONT_STAGES+:4], mu_clamped_delay_reg[ONE_W+:ONE_W], nu2, c1_round[ONE_W:1]}),
+      .s_data({
+        front_layer_reg[ROW_INDEX_W*FRONT_STAGES+:ROW_INDEX_W],
+        mu_clamped_delay_reg[ONE_W+:ONE_W],
+        nu2,
+        c1_round[ONE_W:1]
+      }),
       .m_valid(fifo_valid),
       .m_ready(issue_pop),
       .m_data(fifo_data),
@@ -336,8 +376,8 @@ module hmd_demap_param #(
 
   assign issue = fifo_valid && demap_req_ready;
   assign demap_req_valid = fifo_valid;
-  assign demap_req_value = {7'd0, issue_gain};
-  assign demap_req_tag = {4'd0, issue_layer};
+  assign demap_req_value = {{(RCP_IN_W - ONE_W) {1'b0}}, issue_gain};
+  assign demap_req_tag = {{(RCP_TAG_W - ROW_INDEX_W) {1'b0}}, issue_layer};
   assign issue_pop = issue;
 
   hmd_recip u_noise_recip (
@@ -349,8 +389,8 @@ module hmd_demap_param #(
       .chol_req_tag   ({`HMD_RCP_TAG_W{1'b0}}),
       .demap_req_valid(fifo_valid),
       .demap_req_ready(noise_ready),
-      .demap_req_value({8'd0, issue_noise}),
-      .demap_req_tag  ({4'd0, issue_layer}),
+      .demap_req_value({{(RCP_IN_W - NU2_W) {1'b0}}, issue_noise}),
+      .demap_req_tag  ({{(RCP_TAG_W - ROW_INDEX_W) {1'b0}}, issue_layer}),
       .chol_rsp_valid (noise_chol_valid),
       .demap_rsp_valid(noise_rsp_valid),
       .rsp_tag        (noise_tag),
@@ -374,11 +414,11 @@ module hmd_demap_param #(
   end
 
   // Compute c2 = rnd(c1 * mn, 22)
-  reg         [ ONE_W-1:0] c1_launch_reg;
-  reg         [MANT_W-1:0] mn_launch_reg;
-  wire signed [      50:0] gain_product;
-  wire        [      28:0] c2_round;
-  reg         [  C2_W-1:0] c2_reg;
+  reg         [         ONE_W-1:0] c1_launch_reg;
+  reg         [        MANT_W-1:0] mn_launch_reg;
+  wire signed [GAIN_PRODUCT_W-1:0] gain_product;
+  wire        [          C2_W+1:0] c2_round;
+  reg         [          C2_W-1:0] c2_reg;
 
   always @(posedge clk) begin
     c1_launch_reg <= c1_table[response_layer*ONE_W+:ONE_W];
@@ -386,8 +426,8 @@ module hmd_demap_param #(
   end
 
   hmd_demap_mul #(
-      .A_WIDTH(ONE_W + 1),
-      .B_WIDTH(MANT_W + 1),
+      .A_WIDTH(GAIN_A_W),
+      .B_WIDTH(GAIN_B_W),
       .CHUNKS (3)
   ) u_gain (
       .clk(clk),
@@ -396,22 +436,22 @@ module hmd_demap_param #(
       .p  (gain_product)
   );
 
-  assign c2_round = {1'b0, gain_product[48:21]} + 29'd1;
+  assign c2_round = {1'b0, gain_product[GAIN_LSB+:C2_W+1]} + 1'b1;
 
   always @(posedge clk) begin
     c2_reg <= c2_round[C2_W:1];
   end
 
   // Compute c3 = c2 * LLRS
-  wire signed [    44:0] scale_product;
-  wire        [C3_W-1:0] c3;
-  reg         [C3_W-1:0] c3_reg;
-  reg         [     4:0] ce_reg;
-  reg         [     5:0] bit_length;
+  wire signed [SCALE_PRODUCT_W-1:0] scale_product;
+  wire        [           C3_W-1:0] c3;
+  reg         [           C3_W-1:0] c3_reg;
+  reg         [           CE_W-1:0] ce_reg;
+  reg         [   BIT_LENGTH_W-1:0] bit_length;
 
   hmd_demap_mul #(
-      .A_WIDTH(C2_W + 1),
-      .B_WIDTH(17),
+      .A_WIDTH(SCALE_A_W),
+      .B_WIDTH(SCALE_B_W),
       .CHUNKS (3)
   ) u_scale (
       .clk(clk),
@@ -426,24 +466,24 @@ module hmd_demap_param #(
   always @(*) begin : b_bit_length
     integer index;
 
-    bit_length = 6'd0;
+    bit_length = {BIT_LENGTH_W{1'b0}};
     for (index = 0; index < C3_W; index = index + 1) begin
       if (c3[index]) begin
-        bit_length = index[5:0] + 6'd1;
+        bit_length = index[BIT_LENGTH_W-1:0] + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     c3_reg <= c3;
-    ce_reg <= (bit_length > 6'd16) ? bit_length[4:0] - 5'd16 : 5'd0;
+    ce_reg <= (bit_length > CM_LENGTH) ? bit_length[CE_W-1:0] - CM_LENGTH[CE_W-1:0] : {CE_W{1'b0}};
   end
 
   // Compute cm = min(2^16 - 1, rnd(c3, ce)) and cs = 32 + 2kn - ce
   wire [              C3_W-1:0] cm_shifted;
-  wire [                  17:0] cm_round;
-  reg  [                  15:0] cm_reg;
-  reg  [                   5:0] cs_reg;
+  wire [              CM_W+1:0] cm_round;
+  reg  [              CM_W-1:0] cm_reg;
+  reg  [              CS_W-1:0] cs_reg;
 
   // Carry side values along
   reg  [BACK_STAGES*SIDE_W-1:0] side_reg;
@@ -456,18 +496,18 @@ module hmd_demap_param #(
 
   assign {side_layer, side_kn, side_kg, side_mg} = side_reg[(BACK_STAGES-2)*SIDE_W+:SIDE_W];
 
-  assign cm_shifted = c3_reg >> (ce_reg - 5'd1);
-  assign cm_round = {1'b0, cm_shifted[16:0]} + 18'd1;
+  assign cm_shifted = c3_reg >> (ce_reg - CE_ONE);
+  assign cm_round = {1'b0, cm_shifted[CM_W:0]} + 1'b1;
 
   always @(posedge clk) begin
-    if (ce_reg == 5'd0) begin
-      cm_reg <= c3_reg[15:0];
-    end else if (cm_round[17]) begin
-      cm_reg <= 16'hFFFF;
+    if (ce_reg == {CE_W{1'b0}}) begin
+      cm_reg <= c3_reg[CM_W-1:0];
+    end else if (cm_round[CM_W+1]) begin
+      cm_reg <= {CM_W{1'b1}};
     end else begin
-      cm_reg <= cm_round[16:1];
+      cm_reg <= cm_round[CM_W:1];
     end
-    cs_reg <= 6'd32 + {side_kn, 1'b0} - {1'b0, ce_reg};
+    cs_reg <= CS_BIAS + {side_kn, 1'b0} - {1'b0, ce_reg};
   end
 
   always @(posedge clk) begin
@@ -503,13 +543,40 @@ module hmd_demap_param #(
 
   wire unused_request;
   // Bits below the rounding point do not reach any result
-  assign unused_request = ^{fifo_in_ready, s2_saturated, noise_product[22:0], variance_product[22:0],
-                            square_product[22:0], gain_product[20:0], fifo_level, noise_product[65:64], variance_product[51:48],
-                            square_product[51:50], nu2_round[25], c1_round[27:26], c1_round[0],
-                            nu2_round[0], gain_product[50:49], c2_round[28], c2_round[0],
-                            scale_product[44:43], cm_shifted[C3_W-1:17], cm_round[0], eta_round[0],
-                            side_layer, side_kg, side_mg, write_kn, rsp_tag[7:4],
-                            noise_rsp_valid, noise_tag, noise_ready, noise_chol_ready,
-                            noise_chol_valid, noise_isqrt, noise_zero};
+  assign unused_request = ^{
+    fifo_in_ready,
+    s2_saturated,
+    fifo_level,
+    noise_product[ROUND_LSB-1:0],
+    noise_product[NOISE_PRODUCT_W-1:ROUND_LSB+ETA_TOP_W],
+    eta_round[0],
+    variance_product[ROUND_LSB-1:0],
+    variance_product[MU_PRODUCT_W-1:ROUND_LSB+ONE_W],
+    nu2_round[ONE_W],
+    nu2_round[0],
+    square_product[ROUND_LSB-1:0],
+    square_product[MU_PRODUCT_W-1:ROUND_LSB+C1_TOP_W],
+    c1_round[C1_TOP_W:ONE_W+1],
+    c1_round[0],
+    gain_product[GAIN_LSB-1:0],
+    gain_product[GAIN_PRODUCT_W-1:GAIN_LSB+C2_W+1],
+    c2_round[C2_W+1],
+    c2_round[0],
+    scale_product[SCALE_PRODUCT_W-1:C3_W],
+    cm_shifted[C3_W-1:CM_W+1],
+    cm_round[0],
+    side_layer,
+    side_kg,
+    side_mg,
+    write_kn,
+    rsp_tag[RCP_TAG_W-1:ROW_INDEX_W],
+    noise_rsp_valid,
+    noise_tag,
+    noise_ready,
+    noise_chol_ready,
+    noise_chol_valid,
+    noise_isqrt,
+    noise_zero
+  };
 
 endmodule

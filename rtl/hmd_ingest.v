@@ -30,8 +30,8 @@ module hmd_ingest #(
     input  wire                                     m_ce_ready,
     output wire [                  `HMD_BEAT_W-1:0] m_ce_data,
     output wire [                   `HMD_TOK_W-1:0] m_ce_tok,
-    output wire [                              1:0] m_ce_block,
-    output wire [                              3:0] m_ce_layer,
+    output wire [                 `HMD_BLOCK_W-1:0] m_ce_block,
+    output wire [                 `HMD_LAYER_W-1:0] m_ce_layer,
     output wire                                     m_ce_last,
     output wire                                     m_samp_valid,
     input  wire                                     m_samp_ready,
@@ -39,7 +39,7 @@ module hmd_ingest #(
     output wire [                   `HMD_CTX_W-1:0] m_samp_ctx,
     output wire [               `HMD_U_GROUP_W-1:0] m_samp_group,
     output wire [              `HMD_U_SYMBOL_W-1:0] m_samp_symbol,
-    output wire [                              1:0] m_samp_block,
+    output wire [                 `HMD_BLOCK_W-1:0] m_samp_block,
     output wire                                     m_samp_re_last,
     output wire                                     m_samp_group_last,
     output wire                                     m_samp_job_last,
@@ -85,11 +85,11 @@ module hmd_ingest #(
     output wire                                     sym_stray,
     output wire [                   `HMD_CTX_W-1:0] sym_stray_ctx,
     output wire                                     sym_stray_ctx_valid,
-    output wire [                              2:0] win_open,
-    output wire [               3*`HMD_U_TAG_W-1:0] win_tag,
-    input  wire [                              2:0] win_close,
-    input  wire [                             15:0] queued_apply_cycles,
-    input  wire [                             15:0] build_pending_cycles,
+    output wire [               `HMD_NUM_PORTS-1:0] win_open,
+    output wire [  `HMD_NUM_PORTS*`HMD_U_TAG_W-1:0] win_tag,
+    input  wire [               `HMD_NUM_PORTS-1:0] win_close,
+    input  wire [                `HMD_CYCLES_W-1:0] queued_apply_cycles,
+    input  wire [                `HMD_CYCLES_W-1:0] build_pending_cycles,
     input  wire                                     gram_idle,
     output wire                                     ce_group_done,
     output wire [                   `HMD_CTX_W-1:0] ce_group_ctx
@@ -107,6 +107,9 @@ module hmd_ingest #(
   localparam NUM_CTX = `HMD_NUM_CTX;
   localparam ORDER_DEPTH = `HMD_NUM_CTX;
   localparam ORDER_COUNT_W = 3;
+  localparam ORDER_INDEX_W = CTX_W;
+  localparam BLOCK_W = `HMD_BLOCK_W;
+  localparam LAYER_W = `HMD_LAYER_W;
 
   // Port beats
   wire                        ce_beat_valid;
@@ -118,8 +121,8 @@ module hmd_ingest #(
   wire    [        TAG_W-1:0] ce_beat_tag;
   wire    [      GROUP_W-1:0] ce_beat_group;
   wire    [     SYMBOL_W-1:0] ce_beat_symbol;
-  wire    [              1:0] ce_beat_block;
-  wire    [              3:0] ce_beat_layer;
+  wire    [      BLOCK_W-1:0] ce_beat_block;
+  wire    [      LAYER_W-1:0] ce_beat_layer;
   wire                        ce_beat_re_first;
   wire                        ce_beat_re_last;
   wire                        ce_beat_group_last;
@@ -143,8 +146,8 @@ module hmd_ingest #(
   wire    [        TAG_W-1:0] rx_beat_tag;
   wire    [      GROUP_W-1:0] rx_beat_group;
   wire    [     SYMBOL_W-1:0] rx_beat_symbol;
-  wire    [              1:0] rx_beat_block;
-  wire    [              3:0] rx_beat_layer;
+  wire    [      BLOCK_W-1:0] rx_beat_block;
+  wire    [      LAYER_W-1:0] rx_beat_layer;
   wire                        rx_beat_re_first;
   wire                        rx_beat_re_last;
   wire                        rx_beat_group_last;
@@ -167,8 +170,8 @@ module hmd_ingest #(
   wire    [        TAG_W-1:0] sym_beat_tag;
   wire    [      GROUP_W-1:0] sym_beat_group;
   wire    [     SYMBOL_W-1:0] sym_beat_symbol;
-  wire    [              1:0] sym_beat_block;
-  wire    [              3:0] sym_beat_layer;
+  wire    [      BLOCK_W-1:0] sym_beat_block;
+  wire    [      LAYER_W-1:0] sym_beat_layer;
   wire                        sym_beat_re_first;
   wire                        sym_beat_re_last;
   wire                        sym_beat_group_last;
@@ -213,7 +216,7 @@ module hmd_ingest #(
   wire    [        CTX_W-1:0] buf_wr_ctx;
   wire    [      GROUP_W-1:0] buf_wr_group;
   wire    [     SYMBOL_W-1:0] buf_wr_symbol;
-  wire    [              1:0] buf_wr_block;
+  wire    [      BLOCK_W-1:0] buf_wr_block;
   wire                        buf_wr_re_first;
   wire                        buf_wr_re_last;
   wire                        buf_wr_group_last;
@@ -478,13 +481,13 @@ module hmd_ingest #(
 
     for (order_index = 0; order_index < ORDER_DEPTH; order_index = order_index + 1) begin
       if ((order_index < order_count_reg) && ctx_valid[order_ctx_reg[order_index]]) begin
-        order_ctx_next[order_count_next[1:0]] = order_ctx_reg[order_index];
+        order_ctx_next[order_count_next[ORDER_INDEX_W-1:0]] = order_ctx_reg[order_index];
         order_count_next = order_count_next + 1'b1;
       end
     end
 
     if ((admitted != {NUM_CTX{1'b0}}) && (order_count_next < ORDER_DEPTH)) begin
-      order_ctx_next[order_count_next[1:0]] = admit_ctx;
+      order_ctx_next[order_count_next[ORDER_INDEX_W-1:0]] = admit_ctx;
       order_count_next = order_count_next + 1'b1;
     end
   end

@@ -48,8 +48,8 @@ module hmd_ingest_port #(
     output wire [                 `HMD_U_TAG_W-1:0] beat_tag,
     output wire [               `HMD_U_GROUP_W-1:0] beat_group,
     output wire [              `HMD_U_SYMBOL_W-1:0] beat_symbol,
-    output wire [                              1:0] beat_block,
-    output wire [                              3:0] beat_layer,
+    output wire [                 `HMD_BLOCK_W-1:0] beat_block,
+    output wire [                 `HMD_LAYER_W-1:0] beat_layer,
     output wire                                     beat_re_first,
     output wire                                     beat_re_last,
     output wire                                     beat_group_last,
@@ -75,9 +75,12 @@ module hmd_ingest_port #(
   localparam LANES = `HMD_LANES;
   localparam MAX_ANT = `HMD_MAX_ANT;
   localparam MAX_BLOCKS = `HMD_MAX_BLOCKS;
-  localparam BLOCK_W = 2;
-  localparam LAYER_W = 4;
+  localparam BLOCK_W = `HMD_BLOCK_W;
+  localparam LAYER_W = `HMD_LAYER_W;
   localparam SUBCARRIER_W = 6;
+  localparam [SUBCARRIER_W-1:0] LAST_SUBCARRIER_12 = 11;
+  localparam [SUBCARRIER_W-1:0] LAST_SUBCARRIER_24 = 23;
+  localparam [SUBCARRIER_W-1:0] LAST_SUBCARRIER_48 = 47;
   localparam [SYMBOL_W-1:0] LAST_SYMBOL = `HMD_SYMBOLS - 1;
   localparam CHECK_W = `HMD_U_SYMBOL_LSB + SYMBOL_W;
   localparam ITEM_W = BEAT_W + CHECK_W + 1;
@@ -87,117 +90,117 @@ module hmd_ingest_port #(
       ((({{(MAX_ANT - 1) {1'b0}}, 1'b1}) << NUM_ANT) - 1'b1);
 
   // Head job
-  reg                        head_valid_reg;
-  reg     [       CTX_W-1:0] head_ctx_reg;
-  reg                        head_bank_reg;
-  reg     [       TAG_W-1:0] head_tag_reg;
-  reg                        head_started_reg;
-  reg     [     LAYER_W-1:0] layer_last_reg;
-  reg     [  MAX_BLOCKS-1:0] active_reg;
-  reg     [     BLOCK_W-1:0] first_block_reg;
-  reg     [SUBCARRIER_W-1:0] subcarrier_last_reg;
-  reg     [     GROUP_W-1:0] group_last_reg;
-  reg     [     MAX_ANT-1:0] mask_reg;
-  reg     [       LANES-1:0] layer_mask_reg;
+  reg                           head_valid_reg;
+  reg     [          CTX_W-1:0] head_ctx_reg;
+  reg                           head_bank_reg;
+  reg     [          TAG_W-1:0] head_tag_reg;
+  reg                           head_started_reg;
+  reg     [        LAYER_W-1:0] layer_last_reg;
+  reg     [     MAX_BLOCKS-1:0] active_reg;
+  reg     [        BLOCK_W-1:0] first_block_reg;
+  reg     [   SUBCARRIER_W-1:0] subcarrier_last_reg;
+  reg     [        GROUP_W-1:0] group_last_reg;
+  reg     [        MAX_ANT-1:0] mask_reg;
+  reg     [          LANES-1:0] layer_mask_reg;
 
   // Position within the group
-  reg     [     LAYER_W-1:0] layer_reg;
-  reg     [     LAYER_W-1:0] layer_next;
-  reg     [     BLOCK_W-1:0] block_reg;
-  reg     [     BLOCK_W-1:0] block_next;
-  reg     [SUBCARRIER_W-1:0] subcarrier_reg;
-  reg     [SUBCARRIER_W-1:0] subcarrier_next;
-  reg     [    SYMBOL_W-1:0] symbol_reg;
-  reg     [    SYMBOL_W-1:0] symbol_next;
-  reg     [     GROUP_W-1:0] group_reg;
-  reg     [     GROUP_W-1:0] group_next;
-  reg                        group_open_reg;
-  reg                        group_open_next;
-  reg                        started_next;
+  reg     [        LAYER_W-1:0] layer_reg;
+  reg     [        LAYER_W-1:0] layer_next;
+  reg     [        BLOCK_W-1:0] block_reg;
+  reg     [        BLOCK_W-1:0] block_next;
+  reg     [   SUBCARRIER_W-1:0] subcarrier_reg;
+  reg     [   SUBCARRIER_W-1:0] subcarrier_next;
+  reg     [       SYMBOL_W-1:0] symbol_reg;
+  reg     [       SYMBOL_W-1:0] symbol_next;
+  reg     [        GROUP_W-1:0] group_reg;
+  reg     [        GROUP_W-1:0] group_next;
+  reg                           group_open_reg;
+  reg                           group_open_next;
+  reg                           started_next;
 
   // Per-context progress on this port
-  reg     [     NUM_CTX-1:0] ended_reg;
-  reg     [     NUM_CTX-1:0] ended_next;
-  reg     [     NUM_CTX-1:0] reported_reg;
-  reg     [     NUM_CTX-1:0] reported_next;
+  reg     [        NUM_CTX-1:0] ended_reg;
+  reg     [        NUM_CTX-1:0] ended_next;
+  reg     [        NUM_CTX-1:0] reported_reg;
+  reg     [        NUM_CTX-1:0] reported_next;
 
   // Discard window
-  reg                        win_open_reg;
-  reg                        win_open_next;
-  reg     [       TAG_W-1:0] win_tag_reg;
-  reg     [       TAG_W-1:0] win_tag_next;
+  reg                           win_open_reg;
+  reg                           win_open_next;
+  reg     [          TAG_W-1:0] win_tag_reg;
+  reg     [          TAG_W-1:0] win_tag_next;
 
   // Reports
-  reg                        job_done_reg;
-  reg     [       CTX_W-1:0] job_done_ctx_reg;
-  reg                        err_valid_reg;
-  reg     [       CTX_W-1:0] err_ctx_reg;
-  reg     [    STATUS_W-1:0] err_status_reg;
-  reg                        stray_reg;
-  reg     [       CTX_W-1:0] stray_ctx_reg;
-  reg                        stray_ctx_valid_reg;
-  reg                        drop_valid_reg;
-  reg     [       CTX_W-1:0] drop_ctx_reg;
+  reg                           job_done_reg;
+  reg     [          CTX_W-1:0] job_done_ctx_reg;
+  reg                           err_valid_reg;
+  reg     [          CTX_W-1:0] err_ctx_reg;
+  reg     [       STATUS_W-1:0] err_status_reg;
+  reg                           stray_reg;
+  reg     [          CTX_W-1:0] stray_ctx_reg;
+  reg                           stray_ctx_valid_reg;
+  reg                           drop_valid_reg;
+  reg     [          CTX_W-1:0] drop_ctx_reg;
 
-  reg                        tag_live;
-  reg     [     NUM_CTX-1:0] other_kill;
-  reg     [    STATUS_W-1:0] error_status;
-  reg     [     BLOCK_W-1:0] next_block;
-  reg     [SUBCARRIER_W-1:0] load_subcarrier_last;
+  reg                           tag_live;
+  reg     [        NUM_CTX-1:0] other_kill;
+  reg     [       STATUS_W-1:0] error_status;
+  reg     [        BLOCK_W-1:0] next_block;
+  reg     [   SUBCARRIER_W-1:0] load_subcarrier_last;
 
   // Input buffer
-  wire                       input_ready;
-  wire    [      ITEM_W-1:0] input_item;
-  wire                       front_valid;
-  wire                       front_ready;
-  wire    [      ITEM_W-1:0] front_item;
-  wire    [      BEAT_W-1:0] front_data;
-  wire    [     CHECK_W-1:0] front_user;
-  wire                       front_last;
-  wire    [       TAG_W-1:0] front_tag;
-  wire    [     GROUP_W-1:0] front_group;
-  wire    [    SYMBOL_W-1:0] front_symbol;
+  wire                          input_ready;
+  wire    [         ITEM_W-1:0] input_item;
+  wire                          front_valid;
+  wire                          front_ready;
+  wire    [         ITEM_W-1:0] front_item;
+  wire    [         BEAT_W-1:0] front_data;
+  wire    [        CHECK_W-1:0] front_user;
+  wire                          front_last;
+  wire    [          TAG_W-1:0] front_tag;
+  wire    [        GROUP_W-1:0] front_group;
+  wire    [       SYMBOL_W-1:0] front_symbol;
 
-  wire                       window_drop;
-  wire                       live_close;
-  wire                       head_kill;
-  wire                       judge;
-  wire                       tag_error;
-  wire                       index_error;
-  wire                       short_error;
-  wire                       long_error;
-  wire                       error_event;
-  wire                       accept_ok;
-  wire                       can_take;
-  wire                       take;
-  wire                       layer_last;
-  wire                       block_last;
-  wire                       subcarrier_last;
-  wire                       symbol_last;
-  wire                       element_last;
-  wire                       group_end;
-  wire                       job_end;
-  wire                       finish;
-  wire                       head_end;
-  wire                       open_head;
-  wire                       open_late;
-  wire                       load;
-  wire                       late_done;
-  wire                       waiting;
-  wire    [  MAX_BLOCKS-1:0] above_blocks;
-  wire    [       LANES-1:0] lane_mask;
-  wire                       unused_bits;
+  wire                          window_drop;
+  wire                          live_close;
+  wire                          head_kill;
+  wire                          judge;
+  wire                          tag_error;
+  wire                          index_error;
+  wire                          short_error;
+  wire                          long_error;
+  wire                          error_event;
+  wire                          accept_ok;
+  wire                          can_take;
+  wire                          take;
+  wire                          layer_last;
+  wire                          block_last;
+  wire                          subcarrier_last;
+  wire                          symbol_last;
+  wire                          element_last;
+  wire                          group_end;
+  wire                          job_end;
+  wire                          finish;
+  wire                          head_end;
+  wire                          open_head;
+  wire                          open_late;
+  wire                          load;
+  wire                          late_done;
+  wire                          waiting;
+  wire    [     MAX_BLOCKS-1:0] above_blocks;
+  wire    [          LANES-1:0] lane_mask;
+  wire                          unused_bits;
 
-  wire    [ `HMD_DESC_W-1:0] load_desc;
-  wire    [             4:0] load_layers;
-  wire    [     GROUP_W-1:0] load_groups;
-  wire    [     MAX_ANT-1:0] load_mask;
-  wire    [  MAX_BLOCKS-1:0] load_active;
-  wire    [     BLOCK_W-1:0] load_first_block;
+  wire    [    `HMD_DESC_W-1:0] load_desc;
+  wire    [`HMD_D_LAYERS_W-1:0] load_layers;
+  wire    [        GROUP_W-1:0] load_groups;
+  wire    [        MAX_ANT-1:0] load_mask;
+  wire    [     MAX_BLOCKS-1:0] load_active;
+  wire    [        BLOCK_W-1:0] load_first_block;
 
-  integer                    live_index;
-  integer                    kill_index;
-  integer                    flag_index;
+  integer                       live_index;
+  integer                       kill_index;
+  integer                       flag_index;
 
   genvar block;
 
@@ -216,13 +219,14 @@ module hmd_ingest_port #(
 
   function automatic [BLOCK_W-1:0] lowest_block;
     input [MAX_BLOCKS-1:0] blocks;
+    integer block_index;
     begin
-      casez (blocks)
-        4'b???1: lowest_block = 2'd0;
-        4'b??10: lowest_block = 2'd1;
-        4'b?100: lowest_block = 2'd2;
-        default: lowest_block = 2'd3;
-      endcase
+      lowest_block = {BLOCK_W{1'b1}};
+      for (block_index = MAX_BLOCKS - 2; block_index >= 0; block_index = block_index - 1) begin
+        if (blocks[block_index]) begin
+          lowest_block = block_index[BLOCK_W-1:0];
+        end
+      end
     end
   endfunction
 
@@ -274,9 +278,9 @@ module hmd_ingest_port #(
 
   always @(*) begin
     case (load_desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W])
-      `HMD_GS_12: load_subcarrier_last = 6'd11;
-      `HMD_GS_24: load_subcarrier_last = 6'd23;
-      default:    load_subcarrier_last = 6'd47;
+      `HMD_GS_12: load_subcarrier_last = LAST_SUBCARRIER_12;
+      `HMD_GS_24: load_subcarrier_last = LAST_SUBCARRIER_24;
+      default:    load_subcarrier_last = LAST_SUBCARRIER_48;
     endcase
   end
 
@@ -312,7 +316,7 @@ module hmd_ingest_port #(
   end
 
   // Position flags
-  assign above_blocks = active_reg & (4'b1110 << block_reg);
+  assign above_blocks = active_reg & ({{(MAX_BLOCKS - 1) {1'b1}}, 1'b0} << block_reg);
   assign layer_last = (layer_reg == layer_last_reg);
   assign block_last = (above_blocks == {MAX_BLOCKS{1'b0}});
   assign subcarrier_last = (subcarrier_reg == subcarrier_last_reg);

@@ -39,6 +39,8 @@ module hmd_recip (
   // Normalized input xi at F=22 and its offset from the expansion point
   localparam XI_W = 24;
   localparam HALF_SHIFT_W = 4;
+  localparam COARSE_SHIFT = IN_W / 2;
+  localparam FINE_SHIFT = 2;
   localparam SEG_W = 5;
   localparam BREAK_LSB = 13;
   localparam X0_LSB = 12;
@@ -147,37 +149,30 @@ module hmd_recip (
   // Coarse normalization
   // Shift left by 16, 8, 4 and 2 while the top bits are zero. The shift
   // stays even and the leading one lands in bit 31 or 30.
-  reg [        IN_W-1:0] coarse_value;
-  reg [HALF_SHIFT_W-1:0] coarse_half_shift;
+  wire [        IN_W-1:0] coarse_stage          [0:HALF_SHIFT_W];
+  wire [        IN_W-1:0] coarse_value;
+  wire [HALF_SHIFT_W-1:0] coarse_half_shift;
 
-  reg [        IN_W-1:0] coarse_value_reg;
-  reg [HALF_SHIFT_W-1:0] coarse_half_shift_reg;
-  reg                    coarse_zero_reg;
+  reg  [        IN_W-1:0] coarse_value_reg;
+  reg  [HALF_SHIFT_W-1:0] coarse_half_shift_reg;
+  reg                     coarse_zero_reg;
 
-  always @(*) begin
-    coarse_value      = request_value_reg;
-    coarse_half_shift = {HALF_SHIFT_W{1'b0}};
+  assign coarse_stage[0] = request_value_reg;
 
-    if (coarse_value[31:16] == 16'd0) begin
-      coarse_value         = {coarse_value[15:0], 16'd0};
-      coarse_half_shift[3] = 1'b1;
+  generate
+    for (index = 0; index < HALF_SHIFT_W; index = index + 1) begin : g_coarse
+      localparam SHIFT = COARSE_SHIFT >> index;
+
+      wire top_zero;
+
+      assign top_zero = (coarse_stage[index][IN_W-1-:SHIFT] == {SHIFT{1'b0}});
+      assign coarse_half_shift[HALF_SHIFT_W-1-index] = top_zero;
+      assign coarse_stage[index+1] = top_zero ? {coarse_stage[index][IN_W-SHIFT-1:0], {SHIFT{1'b0}}} :
+          coarse_stage[index];
     end
+  endgenerate
 
-    if (coarse_value[31:24] == 8'd0) begin
-      coarse_value         = {coarse_value[23:0], 8'd0};
-      coarse_half_shift[2] = 1'b1;
-    end
-
-    if (coarse_value[31:28] == 4'd0) begin
-      coarse_value         = {coarse_value[27:0], 4'd0};
-      coarse_half_shift[1] = 1'b1;
-    end
-
-    if (coarse_value[31:30] == 2'd0) begin
-      coarse_value         = {coarse_value[29:0], 2'd0};
-      coarse_half_shift[0] = 1'b1;
-    end
-  end
+  assign coarse_value = coarse_stage[HALF_SHIFT_W];
 
   always @(posedge clk) begin
     coarse_value_reg      <= coarse_value;
@@ -197,9 +192,11 @@ module hmd_recip (
   reg  [          XI_W-1:0] fine_xi_reg;
   reg  [     SEG_COUNT-2:0] fine_above_reg;
 
-  assign fine_extra  = !coarse_value_reg[31] || (coarse_value_reg[30:0] == 31'd0);
-  assign fine_xi     = fine_extra ? coarse_value_reg[31:8] : {2'b00, coarse_value_reg[31:10]};
-  assign fine_exp    = 5'd16 - {1'b0, coarse_half_shift_reg} - {4'd0, fine_extra};
+  assign fine_extra = !coarse_value_reg[IN_W-1] || (coarse_value_reg[IN_W-2:0] == {(IN_W - 1) {1'b0}});
+  assign fine_xi = fine_extra ? coarse_value_reg[IN_W-1-:XI_W] :
+      {{FINE_SHIFT{1'b0}}, coarse_value_reg[IN_W-1-:XI_W-FINE_SHIFT]};
+  assign fine_exp = COARSE_SHIFT[EXP_W-1:0] - {{(EXP_W - HALF_SHIFT_W) {1'b0}}, coarse_half_shift_reg} -
+      {{(EXP_W - 1) {1'b0}}, fine_extra};
   assign fine_result = {coarse_zero_reg, fine_exp};
   assign fine_xi_top = fine_xi[XI_W-1:BREAK_LSB];
 

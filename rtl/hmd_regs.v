@@ -7,184 +7,220 @@ module hmd_regs #(
     parameter NUM_LAYERS = 16,
     parameter JACOBI_BUILT = 1
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire [                  11:0] s_axil_awaddr,
-    input  wire [                   2:0] s_axil_awprot,
-    input  wire                          s_axil_awvalid,
-    output wire                          s_axil_awready,
-    input  wire [                  31:0] s_axil_wdata,
-    input  wire [                   3:0] s_axil_wstrb,
-    input  wire                          s_axil_wvalid,
-    output wire                          s_axil_wready,
-    output wire [                   1:0] s_axil_bresp,
-    output wire                          s_axil_bvalid,
-    input  wire                          s_axil_bready,
-    input  wire [                  11:0] s_axil_araddr,
-    input  wire [                   2:0] s_axil_arprot,
-    input  wire                          s_axil_arvalid,
-    output wire                          s_axil_arready,
-    output wire [                  31:0] s_axil_rdata,
-    output wire [                   1:0] s_axil_rresp,
-    output wire                          s_axil_rvalid,
-    input  wire                          s_axil_rready,
-    output wire                          irq,
-    output wire                          ctrl_enable,
-    output wire                          queue_head_valid,
-    output wire [       `HMD_DESC_W-1:0] queue_head_desc,
-    output wire                          queue_head_dead,
-    input  wire                          queue_pop,
-    output wire                          abort_valid,
-    output wire [                   7:0] abort_tag,
-    input  wire [      `HMD_NUM_CTX-1:0] ctx_valid,
-    input  wire [    `HMD_NUM_CTX*8-1:0] ctx_tag,
-    input  wire [    `HMD_NUM_BANKS-1:0] bank_busy,
-    output wire [  `HMD_QUEUE_DEPTH-1:0] queue_valid,
-    output wire [`HMD_QUEUE_DEPTH*8-1:0] queue_tag,
-    output wire [  `HMD_QUEUE_DEPTH-1:0] queue_dir,
-    input  wire [                   2:0] win_open,
-    input  wire [                  23:0] win_tag,
-    output wire [                   2:0] win_close,
-    input  wire                          cmp_valid,
-    input  wire [                   7:0] cmp_tag,
-    input  wire [                   3:0] cmp_status,
-    input  wire                          cmp_dir,
-    input  wire [                  31:0] cmp_cycles,
-    input  wire [                  31:0] cmp_sat,
-    input  wire [                  15:0] cmp_ns_groups,
-    input  wire [                  15:0] cmp_groups,
-    input  wire [                  15:0] cmp_port_errors,
-    input  wire [                  15:0] cmp_stray
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire [             `HMD_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [             `HMD_AXIL_PROT_W-1:0] s_axil_awprot,
+    input  wire                                     s_axil_awvalid,
+    output wire                                     s_axil_awready,
+    input  wire [             `HMD_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [             `HMD_AXIL_STRB_W-1:0] s_axil_wstrb,
+    input  wire                                     s_axil_wvalid,
+    output wire                                     s_axil_wready,
+    output wire [             `HMD_AXIL_RESP_W-1:0] s_axil_bresp,
+    output wire                                     s_axil_bvalid,
+    input  wire                                     s_axil_bready,
+    input  wire [             `HMD_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [             `HMD_AXIL_PROT_W-1:0] s_axil_arprot,
+    input  wire                                     s_axil_arvalid,
+    output wire                                     s_axil_arready,
+    output wire [             `HMD_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [             `HMD_AXIL_RESP_W-1:0] s_axil_rresp,
+    output wire                                     s_axil_rvalid,
+    input  wire                                     s_axil_rready,
+    output wire                                     irq,
+    output wire                                     ctrl_enable,
+    output wire                                     queue_head_valid,
+    output wire [                  `HMD_DESC_W-1:0] queue_head_desc,
+    output wire                                     queue_head_dead,
+    input  wire                                     queue_pop,
+    output wire                                     abort_valid,
+    output wire [                 `HMD_U_TAG_W-1:0] abort_tag,
+    input  wire [                 `HMD_NUM_CTX-1:0] ctx_valid,
+    input  wire [    `HMD_NUM_CTX*`HMD_U_TAG_W-1:0] ctx_tag,
+    input  wire [               `HMD_NUM_BANKS-1:0] bank_busy,
+    output wire [             `HMD_QUEUE_DEPTH-1:0] queue_valid,
+    output wire [`HMD_QUEUE_DEPTH*`HMD_U_TAG_W-1:0] queue_tag,
+    output wire [             `HMD_QUEUE_DEPTH-1:0] queue_dir,
+    input  wire [               `HMD_NUM_PORTS-1:0] win_open,
+    input  wire [  `HMD_NUM_PORTS*`HMD_U_TAG_W-1:0] win_tag,
+    output wire [               `HMD_NUM_PORTS-1:0] win_close,
+    input  wire                                     cmp_valid,
+    input  wire [                 `HMD_U_TAG_W-1:0] cmp_tag,
+    input  wire [              `HMD_U_STATUS_W-1:0] cmp_status,
+    input  wire                                     cmp_dir,
+    input  wire [              `HMD_CMP_WIDE_W-1:0] cmp_cycles,
+    input  wire [              `HMD_CMP_WIDE_W-1:0] cmp_sat,
+    input  wire [            `HMD_CMP_NARROW_W-1:0] cmp_ns_groups,
+    input  wire [            `HMD_CMP_NARROW_W-1:0] cmp_groups,
+    input  wire [            `HMD_CMP_NARROW_W-1:0] cmp_port_errors,
+    input  wire [            `HMD_CMP_NARROW_W-1:0] cmp_stray
 );
 
-  localparam ADDR_WIDTH = 12;
+  localparam ADDR_WIDTH = `HMD_AXIL_ADDR_W;
+  localparam DATA_W = `HMD_AXIL_DATA_W;
+  localparam STRB_W = `HMD_AXIL_STRB_W;
+  localparam BYTE_W = 8;
+  localparam BYTE_ADDR_W = 2;
   localparam NUM_CTX = `HMD_NUM_CTX;
+  localparam NUM_PORTS = `HMD_NUM_PORTS;
   localparam DEPTH = `HMD_QUEUE_DEPTH;
-  localparam TAG_WIDTH = 8;
-  localparam POWER_WORDS = 8;
-  localparam [3:0] FULL_LEVEL = DEPTH;
-  localparam [20:0] CONTROL_BITS = 21'h1F_7FFF;
-  localparam [ADDR_WIDTH-1:0] POWER_LAST = `HMD_R_D_POWER0 + 12'h01C;
+  localparam TAG_WIDTH = `HMD_U_TAG_W;
+  localparam STATUS_W = `HMD_U_STATUS_W;
+  localparam WIDE_W = `HMD_CMP_WIDE_W;
+  localparam NARROW_W = `HMD_CMP_NARROW_W;
+  localparam LEVEL_W = 4;
+  localparam IRQ_W = 4;
+  localparam CONTROL_W = 21;
+  localparam GROUPS_W = `HMD_D_GROUPS_W;
+  localparam MASK_W = `HMD_AXIL_DATA_W;
+  localparam MOD_W = `HMD_D_MOD_W;
+  localparam REG_W = `HMD_D_REG_W;
+  localparam WEIGHT_W = `HMD_D_JW_W;
+  localparam LLR_SCALE_W = `HMD_D_LLRS_W;
+  localparam POWER_WORDS = `HMD_D_POWER_W / DATA_W;
+  localparam POWER_INDEX_W = 3;
+  localparam COUNT_FIELD_W = 8;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH;
+  localparam [ADDR_WIDTH-1:0] WORD_LAST_BYTE = STRB_W - 1;
+  localparam [ADDR_WIDTH-1:0] POWER_LAST = `HMD_R_D_POWER0 + (POWER_WORDS - 1) * STRB_W;
+
+  // Register fields
+  // Bit 15 of the staged control word is reserved.
+  localparam [CONTROL_W-1:0] CONTROL_BITS = 'h1F_7FFF;
+  localparam CONTROL_RESERVED_BIT = 15;
+  localparam ERROR_RESERVED_W = 4;
+  localparam ERROR_REFUSED_BIT = `HMD_RSN_W + ERROR_RESERVED_W;
+  localparam ERROR_LOST_BIT = ERROR_REFUSED_BIT + 1;
+  localparam PUSH_SEEN_BIT = `HMD_RSN_W + ERROR_RESERVED_W;
+  localparam CONFIG_RESERVED_W = 4;
+  localparam CONFIG_TOP_W = DATA_W - 2 * COUNT_FIELD_W - LEVEL_W - CONFIG_RESERVED_W - 3;
+  localparam STATUS_LOW_RESERVED_W = 3;
+  localparam STATUS_BANK_RESERVED_W = 2;
+  localparam STATUS_TOP_W = DATA_W - NUM_CTX - STATUS_BANK_RESERVED_W - `HMD_NUM_BANKS - LEVEL_W -
+      STATUS_LOW_RESERVED_W - 1;
+  localparam WINDOW_TOP_W = DATA_W - NUM_PORTS - NUM_PORTS * TAG_WIDTH;
+  localparam HEAD_RESERVED_W = DATA_W - 1 - 1 - STATUS_W - TAG_WIDTH;
 
   // Completion record fields
   localparam CMP_TAG_LSB = 0;
-  localparam CMP_STATUS_LSB = 8;
-  localparam CMP_DIR_BIT = 12;
-  localparam CMP_CYCLES_LSB = 13;
-  localparam CMP_SAT_LSB = 45;
-  localparam CMP_NS_LSB = 77;
-  localparam CMP_GROUPS_LSB = 93;
-  localparam CMP_ERRORS_LSB = 109;
-  localparam CMP_STRAY_LSB = 125;
-  localparam CMP_WIDTH = 141;
+  localparam CMP_STATUS_LSB = CMP_TAG_LSB + TAG_WIDTH;
+  localparam CMP_DIR_BIT = CMP_STATUS_LSB + STATUS_W;
+  localparam CMP_CYCLES_LSB = CMP_DIR_BIT + 1;
+  localparam CMP_SAT_LSB = CMP_CYCLES_LSB + WIDE_W;
+  localparam CMP_NS_LSB = CMP_SAT_LSB + WIDE_W;
+  localparam CMP_GROUPS_LSB = CMP_NS_LSB + NARROW_W;
+  localparam CMP_ERRORS_LSB = CMP_GROUPS_LSB + NARROW_W;
+  localparam CMP_STRAY_LSB = CMP_ERRORS_LSB + NARROW_W;
+  localparam CMP_WIDTH = CMP_STRAY_LSB + NARROW_W;
 
-  wire                       wr_valid;
-  wire                       wr_ready;
-  wire                       wr_error;
-  wire [     ADDR_WIDTH-1:0] wr_addr;
-  wire [               31:0] wr_data;
-  wire [                3:0] wr_strb;
-  wire                       wr_fire;
-  wire                       wr_any;
-  wire                       rd_valid;
-  wire [     ADDR_WIDTH-1:0] rd_addr;
-  reg  [               31:0] rd_data;
-  reg                        rd_error;
+  wire                          wr_valid;
+  wire                          wr_ready;
+  wire                          wr_error;
+  wire [        ADDR_WIDTH-1:0] wr_addr;
+  wire [            DATA_W-1:0] wr_data;
+  wire [            STRB_W-1:0] wr_strb;
+  wire                          wr_fire;
+  wire                          wr_any;
+  wire                          rd_valid;
+  wire [        ADDR_WIDTH-1:0] rd_addr;
+  reg  [            DATA_W-1:0] rd_data;
+  reg                           rd_error;
 
-  reg                        ctrl_enable_reg;
-  reg  [                3:0] irq_status_reg;
-  reg  [                3:0] irq_status_next;
-  reg  [                3:0] irq_enable_reg;
-  reg                        error_refused_reg;
-  reg                        error_lost_reg;
-  reg  [     `HMD_RSN_W-1:0] error_reason_reg;
-  reg  [     `HMD_RSN_W-1:0] push_reason_reg;
-  reg                        push_seen_reg;
-  reg                        push_busy_reg;
-  reg  [                2:0] win_close_reg;
+  reg                           ctrl_enable_reg;
+  reg  [             IRQ_W-1:0] irq_status_reg;
+  reg  [             IRQ_W-1:0] irq_status_next;
+  reg  [             IRQ_W-1:0] irq_enable_reg;
+  reg                           error_refused_reg;
+  reg                           error_lost_reg;
+  reg  [        `HMD_RSN_W-1:0] error_reason_reg;
+  reg  [        `HMD_RSN_W-1:0] push_reason_reg;
+  reg                           push_seen_reg;
+  reg                           push_busy_reg;
+  reg  [         NUM_PORTS-1:0] win_close_reg;
 
   // Staging registers
-  reg  [               20:0] control_reg;
-  reg  [                9:0] groups_reg;
-  reg  [               31:0] mask_low_reg;
-  reg  [               31:0] mask_high_reg;
-  reg  [               31:0] modulation_reg;
-  reg  [               31:0] regularization_reg;
-  reg  [               15:0] jacobi_weight_reg;
-  reg  [               15:0] llr_scale_reg;
-  reg  [               31:0] power_reg          [0:POWER_WORDS-1];
+  reg  [         CONTROL_W-1:0] control_reg;
+  reg  [          GROUPS_W-1:0] groups_reg;
+  reg  [            MASK_W-1:0] mask_low_reg;
+  reg  [            MASK_W-1:0] mask_high_reg;
+  reg  [             MOD_W-1:0] modulation_reg;
+  reg  [             REG_W-1:0] regularization_reg;
+  reg  [          WEIGHT_W-1:0] jacobi_weight_reg;
+  reg  [       LLR_SCALE_W-1:0] llr_scale_reg;
+  reg  [            DATA_W-1:0] power_reg          [0:POWER_WORDS-1];
 
-  wire [               31:0] control_merged;
-  wire [               31:0] groups_merged;
-  wire [               31:0] jacobi_merged;
-  wire [               31:0] llr_scale_merged;
-  wire [               31:0] power_merged;
-  wire [     ADDR_WIDTH-1:0] wr_word;
-  wire                       write_ctrl;
-  wire                       write_irq_status;
-  wire                       write_irq_enable;
-  wire                       write_error;
-  wire                       write_abort;
-  wire                       write_win_close;
-  wire                       write_cmp_pop;
-  wire                       write_control;
-  wire                       write_groups;
-  wire                       write_mask_low;
-  wire                       write_mask_high;
-  wire                       write_modulation;
-  wire                       write_reg_value;
-  wire                       write_jacobi;
-  wire                       write_llr_scale;
-  wire                       write_power;
+  wire [            DATA_W-1:0] control_merged;
+  wire [            DATA_W-1:0] groups_merged;
+  wire [            DATA_W-1:0] jacobi_merged;
+  wire [            DATA_W-1:0] llr_scale_merged;
+  wire [            DATA_W-1:0] power_merged;
+  wire [        ADDR_WIDTH-1:0] wr_word;
+  wire                          write_ctrl;
+  wire                          write_irq_status;
+  wire                          write_irq_enable;
+  wire                          write_error;
+  wire                          write_abort;
+  wire                          write_win_close;
+  wire                          write_cmp_pop;
+  wire                          write_control;
+  wire                          write_groups;
+  wire                          write_mask_low;
+  wire                          write_mask_high;
+  wire                          write_modulation;
+  wire                          write_reg_value;
+  wire                          write_jacobi;
+  wire                          write_llr_scale;
+  wire                          write_power;
 
-  wire [    `HMD_DESC_W-1:0] staged_desc;
-  wire [ 32*POWER_WORDS-1:0] staged_power;
-  wire [      TAG_WIDTH-1:0] staged_tag;
+  wire [       `HMD_DESC_W-1:0] staged_desc;
+  wire [DATA_W*POWER_WORDS-1:0] staged_power;
+  wire [         TAG_WIDTH-1:0] staged_tag;
 
-  wire                       push_write;
-  wire                       push_start;
-  wire                       push_done;
-  wire [     `HMD_RSN_W-1:0] static_reason;
-  reg  [     `HMD_RSN_W-1:0] push_reason;
-  wire                       push_accept;
-  wire                       push_refuse;
-  reg                        tag_used;
-  reg                        tag_window;
+  wire                          push_write;
+  wire                          push_start;
+  wire                          push_done;
+  wire [        `HMD_RSN_W-1:0] static_reason;
+  reg  [        `HMD_RSN_W-1:0] push_reason;
+  wire                          push_accept;
+  wire                          push_refuse;
+  reg                           tag_used;
+  reg                           tag_window;
 
-  wire [                3:0] queue_level;
-  wire [          DEPTH-1:0] entry_valid;
-  wire [          DEPTH-1:0] entry_dead;
-  wire [DEPTH*TAG_WIDTH-1:0] entry_tag;
-  wire [          DEPTH-1:0] entry_dir;
+  wire [           LEVEL_W-1:0] queue_level;
+  wire [             DEPTH-1:0] entry_valid;
+  wire [             DEPTH-1:0] entry_dead;
+  wire [   DEPTH*TAG_WIDTH-1:0] entry_tag;
+  wire [             DEPTH-1:0] entry_dir;
 
-  wire [      CMP_WIDTH-1:0] cmp_record;
-  wire                       cmp_ready;
-  wire                       cmp_head_valid;
-  wire [      CMP_WIDTH-1:0] cmp_head_raw;
-  wire [      CMP_WIDTH-1:0] cmp_head;
-  wire                       cmp_pop;
-  wire [                3:0] cmp_level;
-  wire                       cmp_store;
-  wire                       cmp_lost;
-  wire                       cmp_error;
+  wire [         CMP_WIDTH-1:0] cmp_record;
+  wire                          cmp_ready;
+  wire                          cmp_head_valid;
+  wire [         CMP_WIDTH-1:0] cmp_head_raw;
+  wire [         CMP_WIDTH-1:0] cmp_head;
+  wire                          cmp_pop;
+  wire [           LEVEL_W-1:0] cmp_level;
+  wire                          cmp_store;
+  wire                          cmp_lost;
+  wire                          cmp_error;
 
-  wire [               31:0] config_value;
-  wire [               31:0] status_value;
-  wire [               31:0] window_value;
+  wire [            DATA_W-1:0] config_value;
+  wire [            DATA_W-1:0] status_value;
+  wire [            DATA_W-1:0] window_value;
 
   genvar w;
 
   // Merge the enabled bytes of a write into a register value
-  function [31:0] merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strobe;
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_value;
+    input [DATA_W-1:0] new_value;
+    input [STRB_W-1:0] strobe;
     integer b;
     begin
       merge = old_value;
-      for (b = 0; b < 4; b = b + 1) begin
+      for (b = 0; b < STRB_W; b = b + 1) begin
         if (strobe[b]) begin
-          merge[b*8+:8] = new_value[b*8+:8];
+          merge[b*BYTE_W+:BYTE_W] = new_value[b*BYTE_W+:BYTE_W];
         end
       end
     end
@@ -195,7 +231,7 @@ module hmd_regs #(
     input [ADDR_WIDTH-1:0] addr;
     begin
       case ({
-        addr[ADDR_WIDTH-1:2], 2'b00
+        addr[ADDR_WIDTH-1:BYTE_ADDR_W], {BYTE_ADDR_W{1'b0}}
       })
         `HMD_R_ID, `HMD_R_CONFIG, `HMD_R_CTRL, `HMD_R_STATUS, `HMD_R_IRQ_STATUS,
         `HMD_R_IRQ_ENABLE, `HMD_R_ERROR, `HMD_R_PUSH, `HMD_R_QUEUE_LEVEL, `HMD_R_ABORT,
@@ -204,7 +240,7 @@ module hmd_regs #(
         `HMD_R_CMP_POP, `HMD_R_D_CONTROL, `HMD_R_D_GROUPS, `HMD_R_D_MASK_LO,
         `HMD_R_D_MASK_HI, `HMD_R_D_MOD, `HMD_R_D_REG, `HMD_R_D_JACOBI, `HMD_R_D_LLR_SCALE:
         listed = 1'b1;
-        default: listed = (addr >= `HMD_R_D_POWER0) && (addr <= POWER_LAST + 12'd3);
+        default: listed = (addr >= `HMD_R_D_POWER0) && (addr <= POWER_LAST + WORD_LAST_BYTE);
       endcase
     end
   endfunction
@@ -212,7 +248,7 @@ module hmd_regs #(
   // Bus slave
   hmd_axil #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .DATA_WIDTH(32)
+      .DATA_WIDTH(DATA_W)
   ) u_axil (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -250,15 +286,15 @@ module hmd_regs #(
   // Write decode
   // A write is accepted at once, except a push, which waits for its decision
   // so that a read of PUSH after the response sees the outcome.
-  assign wr_any = wr_strb != 4'd0;
-  assign push_write = wr_valid && ({wr_addr[ADDR_WIDTH-1:2], 2'b00} == `HMD_R_PUSH) && wr_any;
+  assign wr_any = wr_strb != {STRB_W{1'b0}};
+  assign push_write = wr_valid && ({wr_addr[ADDR_WIDTH-1:BYTE_ADDR_W], {BYTE_ADDR_W{1'b0}}} == `HMD_R_PUSH) && wr_any;
   assign push_start = push_write && !push_busy_reg;
   assign wr_ready = push_write ? push_done : 1'b1;
   assign wr_error = !listed(wr_addr);
   assign wr_fire = wr_valid && wr_ready;
 
   // Register write strobes
-  assign wr_word = {wr_addr[ADDR_WIDTH-1:2], 2'b00};
+  assign wr_word = {wr_addr[ADDR_WIDTH-1:BYTE_ADDR_W], {BYTE_ADDR_W{1'b0}}};
   assign write_ctrl = wr_fire && (wr_word == `HMD_R_CTRL) && wr_strb[0];
   assign write_irq_status = wr_fire && (wr_word == `HMD_R_IRQ_STATUS) && wr_strb[0];
   assign write_irq_enable = wr_fire && (wr_word == `HMD_R_IRQ_ENABLE) && wr_strb[0];
@@ -274,16 +310,16 @@ module hmd_regs #(
   assign write_reg_value = wr_fire && (wr_word == `HMD_R_D_REG);
   assign write_jacobi = wr_fire && (wr_word == `HMD_R_D_JACOBI);
   assign write_llr_scale = wr_fire && (wr_word == `HMD_R_D_LLR_SCALE);
-  assign write_power = wr_fire && (wr_addr >= `HMD_R_D_POWER0) && (wr_addr <= POWER_LAST + 12'd3);
+  assign write_power = wr_fire && (wr_addr >= `HMD_R_D_POWER0) && (wr_addr <= POWER_LAST + WORD_LAST_BYTE);
 
   // Staged descriptor
   generate
     for (w = 0; w < POWER_WORDS; w = w + 1) begin : g_power
-      assign staged_power[w*32+:32] = power_reg[w];
+      assign staged_power[w*DATA_W+:DATA_W] = power_reg[w];
     end
   endgenerate
 
-  assign staged_tag = control_reg[7:0];
+  assign staged_tag = control_reg[TAG_WIDTH-1:0];
   assign staged_desc = {
     staged_power,
     llr_scale_reg,
@@ -293,8 +329,8 @@ module hmd_regs #(
     mask_high_reg,
     mask_low_reg,
     groups_reg,
-    control_reg[20:16],
-    control_reg[14:0]
+    control_reg[CONTROL_W-1:CONTROL_RESERVED_BIT+1],
+    control_reg[CONTROL_RESERVED_BIT-1:0]
   };
 
   // Push checks on the staged fields
@@ -328,7 +364,7 @@ module hmd_regs #(
         tag_used = 1'b1;
       end
     end
-    for (i = 0; i < 3; i = i + 1) begin
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
       if (win_open[i] && (win_tag[i*TAG_WIDTH+:TAG_WIDTH] == staged_tag)) begin
         tag_window = 1'b1;
       end
@@ -352,7 +388,7 @@ module hmd_regs #(
 
   // Queue
   assign abort_valid = write_abort;
-  assign abort_tag   = wr_data[7:0];
+  assign abort_tag   = wr_data[TAG_WIDTH-1:0];
 
   hmd_queue u_queue (
       .clk        (clk),
@@ -415,7 +451,7 @@ module hmd_regs #(
   always @(*) begin
     irq_status_next = irq_status_reg;
     if (write_irq_status) begin
-      irq_status_next = irq_status_next & ~wr_data[3:0];
+      irq_status_next = irq_status_next & ~wr_data[IRQ_W-1:0];
     end
     if (cmp_store) begin
       irq_status_next[`HMD_IRQ_DONE_BIT] = 1'b1;
@@ -435,15 +471,15 @@ module hmd_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_enable_reg   <= 1'b0;
-      irq_status_reg    <= 4'd0;
-      irq_enable_reg    <= 4'd0;
+      irq_status_reg    <= {IRQ_W{1'b0}};
+      irq_enable_reg    <= {IRQ_W{1'b0}};
       error_refused_reg <= 1'b0;
       error_lost_reg    <= 1'b0;
       error_reason_reg  <= `HMD_RSN_NONE;
       push_reason_reg   <= `HMD_RSN_NONE;
       push_seen_reg     <= 1'b0;
       push_busy_reg     <= 1'b0;
-      win_close_reg     <= 3'd0;
+      win_close_reg     <= {NUM_PORTS{1'b0}};
     end else begin
       irq_status_reg <= irq_status_next;
 
@@ -452,16 +488,16 @@ module hmd_regs #(
       end
 
       if (write_irq_enable) begin
-        irq_enable_reg <= wr_data[3:0];
+        irq_enable_reg <= wr_data[IRQ_W-1:0];
       end
 
       // Clear the sticky errors
       if (write_error) begin
-        if (wr_data[8]) begin
+        if (wr_data[ERROR_REFUSED_BIT]) begin
           error_refused_reg <= 1'b0;
           error_reason_reg  <= `HMD_RSN_NONE;
         end
-        if (wr_data[9]) begin
+        if (wr_data[ERROR_LOST_BIT]) begin
           error_lost_reg <= 1'b0;
         end
       end
@@ -487,37 +523,39 @@ module hmd_regs #(
         error_lost_reg <= 1'b1;
       end
 
-      win_close_reg <= write_win_close ? wr_data[2:0] : 3'd0;
+      win_close_reg <= write_win_close ? wr_data[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
     end
   end
 
   // Staging registers
-  assign control_merged   = merge({11'd0, control_reg}, wr_data, wr_strb);
-  assign groups_merged    = merge({22'd0, groups_reg}, wr_data, wr_strb);
-  assign jacobi_merged    = merge({16'd0, jacobi_weight_reg}, wr_data, wr_strb);
-  assign llr_scale_merged = merge({16'd0, llr_scale_reg}, wr_data, wr_strb);
-  assign power_merged     = merge(power_reg[wr_addr[4:2]], wr_data, wr_strb);
+  assign control_merged = merge({{(DATA_W - CONTROL_W) {1'b0}}, control_reg}, wr_data, wr_strb);
+  assign groups_merged = merge({{(DATA_W - GROUPS_W) {1'b0}}, groups_reg}, wr_data, wr_strb);
+  assign jacobi_merged = merge({{(DATA_W - WEIGHT_W) {1'b0}}, jacobi_weight_reg}, wr_data, wr_strb);
+  assign llr_scale_merged = merge(
+      {{(DATA_W - LLR_SCALE_W) {1'b0}}, llr_scale_reg}, wr_data, wr_strb
+  );
+  assign power_merged = merge(power_reg[wr_addr[BYTE_ADDR_W+:POWER_INDEX_W]], wr_data, wr_strb);
 
   always @(posedge clk) begin : staging
     integer i;
     if (!rst_n) begin
-      control_reg        <= 21'd0;
-      groups_reg         <= 10'd0;
-      mask_low_reg       <= 32'd0;
-      mask_high_reg      <= 32'd0;
-      modulation_reg     <= 32'd0;
-      regularization_reg <= 32'd0;
-      jacobi_weight_reg  <= 16'd0;
-      llr_scale_reg      <= 16'd0;
+      control_reg        <= {CONTROL_W{1'b0}};
+      groups_reg         <= {GROUPS_W{1'b0}};
+      mask_low_reg       <= {MASK_W{1'b0}};
+      mask_high_reg      <= {MASK_W{1'b0}};
+      modulation_reg     <= {MOD_W{1'b0}};
+      regularization_reg <= {REG_W{1'b0}};
+      jacobi_weight_reg  <= {WEIGHT_W{1'b0}};
+      llr_scale_reg      <= {LLR_SCALE_W{1'b0}};
       for (i = 0; i < POWER_WORDS; i = i + 1) begin
-        power_reg[i] <= 32'd0;
+        power_reg[i] <= {DATA_W{1'b0}};
       end
     end else begin
       if (write_control) begin
-        control_reg <= control_merged[20:0] & CONTROL_BITS;
+        control_reg <= control_merged[CONTROL_W-1:0] & CONTROL_BITS;
       end
       if (write_groups) begin
-        groups_reg <= groups_merged[9:0];
+        groups_reg <= groups_merged[GROUPS_W-1:0];
       end
       if (write_mask_low) begin
         mask_low_reg <= merge(mask_low_reg, wr_data, wr_strb);
@@ -532,92 +570,127 @@ module hmd_regs #(
         regularization_reg <= merge(regularization_reg, wr_data, wr_strb);
       end
       if (write_jacobi) begin
-        jacobi_weight_reg <= jacobi_merged[15:0];
+        jacobi_weight_reg <= jacobi_merged[WEIGHT_W-1:0];
       end
       if (write_llr_scale) begin
-        llr_scale_reg <= llr_scale_merged[15:0];
+        llr_scale_reg <= llr_scale_merged[LLR_SCALE_W-1:0];
       end
       if (write_power) begin
-        power_reg[wr_addr[4:2]] <= power_merged;
+        power_reg[wr_addr[BYTE_ADDR_W+:POWER_INDEX_W]] <= power_merged;
       end
     end
   end
 
   // Read values
+  // A closed window reads its tag as zero.
+  reg [NUM_PORTS*TAG_WIDTH-1:0] window_tags;
+
+  always @(*) begin : b_window_tags
+    integer port;
+
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      window_tags[port*TAG_WIDTH+:TAG_WIDTH] = win_open[port] ? win_tag[port*TAG_WIDTH+:TAG_WIDTH] :
+          {TAG_WIDTH{1'b0}};
+    end
+  end
+
   assign config_value = {
-    5'd0, (JACOBI_BUILT != 0), 1'b1, 1'b1, 4'd0, FULL_LEVEL, NUM_LAYERS[7:0], NUM_ANT[7:0]
+    {CONFIG_TOP_W{1'b0}},
+    (JACOBI_BUILT != 0),
+    1'b1,
+    1'b1,
+    {CONFIG_RESERVED_W{1'b0}},
+    FULL_LEVEL,
+    NUM_LAYERS[COUNT_FIELD_W-1:0],
+    NUM_ANT[COUNT_FIELD_W-1:0]
   };
   assign status_value = {
-    16'd0,
+    {STATUS_TOP_W{1'b0}},
     ctx_valid,
-    2'd0,
+    {STATUS_BANK_RESERVED_W{1'b0}},
     bank_busy,
     queue_level,
-    3'd0,
-    (queue_level != 4'd0) || (ctx_valid != {NUM_CTX{1'b0}})
+    {STATUS_LOW_RESERVED_W{1'b0}},
+    (queue_level != {LEVEL_W{1'b0}}) || (ctx_valid != {NUM_CTX{1'b0}})
   };
-  assign window_value = {
-    5'd0,
-    win_open,
-    win_open[2] ? win_tag[16+:8] : 8'd0,
-    win_open[1] ? win_tag[8+:8] : 8'd0,
-    win_open[0] ? win_tag[0+:8] : 8'd0
-  };
+  assign window_value = {{WINDOW_TOP_W{1'b0}}, win_open, window_tags};
 
   // Read mux
   always @(*) begin
     rd_error = !listed(rd_addr);
-    rd_data  = 32'd0;
+    rd_data  = {DATA_W{1'b0}};
     case ({
-      rd_addr[ADDR_WIDTH-1:2], 2'b00
+      rd_addr[ADDR_WIDTH-1:BYTE_ADDR_W], {BYTE_ADDR_W{1'b0}}
     })
       `HMD_R_ID: rd_data = `HMD_ID_VALUE;
       `HMD_R_CONFIG: rd_data = config_value;
-      `HMD_R_CTRL: rd_data = {31'd0, ctrl_enable_reg};
+      `HMD_R_CTRL: rd_data = {{(DATA_W - 1) {1'b0}}, ctrl_enable_reg};
       `HMD_R_STATUS: rd_data = status_value;
-      `HMD_R_IRQ_STATUS: rd_data = {28'd0, irq_status_reg};
-      `HMD_R_IRQ_ENABLE: rd_data = {28'd0, irq_enable_reg};
-      `HMD_R_ERROR: rd_data = {22'd0, error_lost_reg, error_refused_reg, 4'd0, error_reason_reg};
-      `HMD_R_PUSH: rd_data = {23'd0, push_seen_reg, 4'd0, push_reason_reg};
-      `HMD_R_QUEUE_LEVEL: rd_data = {28'd0, queue_level};
+      `HMD_R_IRQ_STATUS: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
+      `HMD_R_IRQ_ENABLE: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
+      `HMD_R_ERROR: begin
+        rd_data = {
+          {(DATA_W - ERROR_LOST_BIT - 1) {1'b0}},
+          error_lost_reg,
+          error_refused_reg,
+          {ERROR_RESERVED_W{1'b0}},
+          error_reason_reg
+        };
+      end
+      `HMD_R_PUSH: begin
+        rd_data = {
+          {(DATA_W - PUSH_SEEN_BIT - 1) {1'b0}},
+          push_seen_reg,
+          {ERROR_RESERVED_W{1'b0}},
+          push_reason_reg
+        };
+      end
+      `HMD_R_QUEUE_LEVEL: rd_data = {{(DATA_W - LEVEL_W) {1'b0}}, queue_level};
       `HMD_R_WIN_STATUS: rd_data = window_value;
-      `HMD_R_CMP_LEVEL: rd_data = {28'd0, cmp_level};
+      `HMD_R_CMP_LEVEL: rd_data = {{(DATA_W - LEVEL_W) {1'b0}}, cmp_level};
       `HMD_R_CMP_HEAD: begin
         rd_data = {
           cmp_head_valid,
-          18'd0,
+          {HEAD_RESERVED_W{1'b0}},
           cmp_head[CMP_DIR_BIT],
-          cmp_head[CMP_STATUS_LSB+:4],
-          cmp_head[CMP_TAG_LSB+:8]
+          cmp_head[CMP_STATUS_LSB+:STATUS_W],
+          cmp_head[CMP_TAG_LSB+:TAG_WIDTH]
         };
       end
-      `HMD_R_CMP_CYCLES: rd_data = cmp_head[CMP_CYCLES_LSB+:32];
-      `HMD_R_CMP_SAT: rd_data = cmp_head[CMP_SAT_LSB+:32];
-      `HMD_R_CMP_GROUPS: rd_data = {cmp_head[CMP_GROUPS_LSB+:16], cmp_head[CMP_NS_LSB+:16]};
-      `HMD_R_CMP_ERRORS: rd_data = {cmp_head[CMP_STRAY_LSB+:16], cmp_head[CMP_ERRORS_LSB+:16]};
-      `HMD_R_D_CONTROL: rd_data = {11'd0, control_reg};
-      `HMD_R_D_GROUPS: rd_data = {22'd0, groups_reg};
+      `HMD_R_CMP_CYCLES: rd_data = cmp_head[CMP_CYCLES_LSB+:WIDE_W];
+      `HMD_R_CMP_SAT: rd_data = cmp_head[CMP_SAT_LSB+:WIDE_W];
+      `HMD_R_CMP_GROUPS:
+      rd_data = {cmp_head[CMP_GROUPS_LSB+:NARROW_W], cmp_head[CMP_NS_LSB+:NARROW_W]};
+      `HMD_R_CMP_ERRORS:
+      rd_data = {cmp_head[CMP_STRAY_LSB+:NARROW_W], cmp_head[CMP_ERRORS_LSB+:NARROW_W]};
+      `HMD_R_D_CONTROL: rd_data = {{(DATA_W - CONTROL_W) {1'b0}}, control_reg};
+      `HMD_R_D_GROUPS: rd_data = {{(DATA_W - GROUPS_W) {1'b0}}, groups_reg};
       `HMD_R_D_MASK_LO: rd_data = mask_low_reg;
       `HMD_R_D_MASK_HI: rd_data = mask_high_reg;
       `HMD_R_D_MOD: rd_data = modulation_reg;
       `HMD_R_D_REG: rd_data = regularization_reg;
-      `HMD_R_D_JACOBI: rd_data = {16'd0, jacobi_weight_reg};
-      `HMD_R_D_LLR_SCALE: rd_data = {16'd0, llr_scale_reg};
+      `HMD_R_D_JACOBI: rd_data = {{(DATA_W - WEIGHT_W) {1'b0}}, jacobi_weight_reg};
+      `HMD_R_D_LLR_SCALE: rd_data = {{(DATA_W - LLR_SCALE_W) {1'b0}}, llr_scale_reg};
       default: begin
         if (!rd_error && (rd_addr >= `HMD_R_D_POWER0)) begin
-          rd_data = power_reg[rd_addr[4:2]];
+          rd_data = power_reg[rd_addr[BYTE_ADDR_W+:POWER_INDEX_W]];
         end
       end
     endcase
   end
 
-  assign irq         = rst_n && ((irq_status_reg & irq_enable_reg) != 4'd0);
+  assign irq         = rst_n && ((irq_status_reg & irq_enable_reg) != {IRQ_W{1'b0}});
   assign ctrl_enable = ctrl_enable_reg;
   assign win_close   = win_close_reg;
 
   // Unused inputs
   wire unused_read;
-  assign unused_read = ^{rd_valid, control_merged[31:21], groups_merged[31:10], jacobi_merged[31:16],
-                         llr_scale_merged[31:16]};
+  assign unused_read = ^{
+    rd_valid,
+    control_merged[DATA_W-1:CONTROL_W],
+    groups_merged[DATA_W-1:GROUPS_W],
+    jacobi_merged[DATA_W-1:WEIGHT_W],
+    llr_scale_merged[DATA_W-1:LLR_SCALE_W]
+  };
 
 endmodule

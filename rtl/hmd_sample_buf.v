@@ -11,7 +11,7 @@ module hmd_sample_buf (
     input  wire [     `HMD_CTX_W-1:0] wr_ctx,
     input  wire [ `HMD_U_GROUP_W-1:0] wr_group,
     input  wire [`HMD_U_SYMBOL_W-1:0] wr_symbol,
-    input  wire [                1:0] wr_block,
+    input  wire [   `HMD_BLOCK_W-1:0] wr_block,
     input  wire                       wr_re_first,
     input  wire                       wr_re_last,
     input  wire                       wr_group_last,
@@ -25,7 +25,7 @@ module hmd_sample_buf (
     output wire [     `HMD_CTX_W-1:0] m_samp_ctx,
     output wire [ `HMD_U_GROUP_W-1:0] m_samp_group,
     output wire [`HMD_U_SYMBOL_W-1:0] m_samp_symbol,
-    output wire [                1:0] m_samp_block,
+    output wire [   `HMD_BLOCK_W-1:0] m_samp_block,
     output wire                       m_samp_re_first,
     output wire                       m_samp_re_last,
     output wire                       m_samp_group_last,
@@ -36,8 +36,11 @@ module hmd_sample_buf (
   localparam CTX_W = `HMD_CTX_W;
   localparam GROUP_W = `HMD_U_GROUP_W;
   localparam SYMBOL_W = `HMD_U_SYMBOL_W;
+  localparam BLOCK_W = `HMD_BLOCK_W;
   localparam BEATS = `HMD_SAMPLE_BEATS;
-  localparam WORDS = BEATS / 2;
+  localparam HALVES = 2;
+  localparam HALF_COUNT_W = 2;
+  localparam WORDS = BEATS / HALVES;
   localparam ADDR_W = $clog2(WORDS);
   localparam PTR_W = $clog2(2 * BEATS);
   localparam WORD_PTR_W = PTR_W - 1;
@@ -46,130 +49,135 @@ module hmd_sample_buf (
   localparam [WORD_PTR_W-1:0] WORD_COUNT = WORDS;
   localparam ENTRIES = 4;
   localparam ENTRY_W = 2;
+  localparam OUT_SLOTS = 2;
+  localparam OUT_COUNT_W = 2;
+  localparam [HALF_COUNT_W-1:0] ONE_HALF = 1;
+  localparam [HALF_COUNT_W-1:0] TWO_HALVES = 2;
+  localparam [OUT_COUNT_W:0] OUT_FULL = OUT_SLOTS;
 
   // Meta fields stored with each beat
   localparam META_CTX = 0;
   localparam META_GROUP = META_CTX + CTX_W;
   localparam META_SYMBOL = META_GROUP + GROUP_W;
   localparam META_BLOCK = META_SYMBOL + SYMBOL_W;
-  localparam META_RE_FIRST = META_BLOCK + 2;
+  localparam META_RE_FIRST = META_BLOCK + BLOCK_W;
   localparam META_RE_LAST = META_RE_FIRST + 1;
   localparam META_GROUP_LAST = META_RE_LAST + 1;
   localparam META_JOB_LAST = META_GROUP_LAST + 1;
   localparam META_W = META_JOB_LAST + 1;
   localparam ITEM_W = BEAT_W + META_W;
-  localparam WORD_W = 2 * ITEM_W;
+  localparam WORD_W = HALVES * ITEM_W;
 
   // Writer
-  reg     [     PTR_W-1:0] accept_ptr_reg;
-  reg     [     PTR_W-1:0] accept_ptr_next;
-  reg     [    ITEM_W-1:0] half_reg;
-  reg     [    ITEM_W-1:0] half_next;
-  reg                      pending_valid_reg;
-  reg                      pending_valid_next;
-  reg     [    WORD_W-1:0] pending_word_reg;
-  reg     [    WORD_W-1:0] pending_word_next;
-  reg     [    ADDR_W-1:0] pending_addr_reg;
-  reg     [    ADDR_W-1:0] pending_addr_next;
-  reg     [           1:0] uncommitted_reg;
-  reg     [           1:0] uncommitted_next;
-  reg                      entry_open_reg;
-  reg                      entry_open_next;
-  reg                      closing_reg;
-  reg                      closing_next;
-  reg                      flush_half_reg;
-  reg                      flush_half_next;
-  reg     [     PTR_W-1:0] close_end_reg;
-  reg     [     PTR_W-1:0] close_end_next;
-  reg     [   ENTRY_W-1:0] wr_entry_reg;
-  reg                      open_entry;
-  reg                      close_entry;
-  reg     [     PTR_W-1:0] published_reg;
-  reg                      published_ok_reg;
+  reg     [       PTR_W-1:0] accept_ptr_reg;
+  reg     [       PTR_W-1:0] accept_ptr_next;
+  reg     [      ITEM_W-1:0] half_reg;
+  reg     [      ITEM_W-1:0] half_next;
+  reg                        pending_valid_reg;
+  reg                        pending_valid_next;
+  reg     [      WORD_W-1:0] pending_word_reg;
+  reg     [      WORD_W-1:0] pending_word_next;
+  reg     [      ADDR_W-1:0] pending_addr_reg;
+  reg     [      ADDR_W-1:0] pending_addr_next;
+  reg     [HALF_COUNT_W-1:0] uncommitted_reg;
+  reg     [HALF_COUNT_W-1:0] uncommitted_next;
+  reg                        entry_open_reg;
+  reg                        entry_open_next;
+  reg                        closing_reg;
+  reg                        closing_next;
+  reg                        flush_half_reg;
+  reg                        flush_half_next;
+  reg     [       PTR_W-1:0] close_end_reg;
+  reg     [       PTR_W-1:0] close_end_next;
+  reg     [     ENTRY_W-1:0] wr_entry_reg;
+  reg                        open_entry;
+  reg                        close_entry;
+  reg     [       PTR_W-1:0] published_reg;
+  reg                        published_ok_reg;
 
   // Jobs held in the buffer
-  reg     [   ENTRIES-1:0] entry_valid_reg;
-  reg     [   ENTRIES-1:0] entry_closed_reg;
-  reg     [   ENTRIES-1:0] entry_dead_reg;
-  reg     [     CTX_W-1:0] entry_ctx_reg      [0:ENTRIES-1];
-  reg     [     PTR_W-1:0] entry_end_reg      [0:ENTRIES-1];
+  reg     [     ENTRIES-1:0] entry_valid_reg;
+  reg     [     ENTRIES-1:0] entry_closed_reg;
+  reg     [     ENTRIES-1:0] entry_dead_reg;
+  reg     [       CTX_W-1:0] entry_ctx_reg      [  0:ENTRIES-1];
+  reg     [       PTR_W-1:0] entry_end_reg      [  0:ENTRIES-1];
 
   // Reader
-  reg     [     PTR_W-1:0] rd_ptr_reg;
-  reg     [   ENTRY_W-1:0] rd_entry_reg;
-  reg                      rd_boundary_reg;
-  reg                      fetch_pending_reg;
-  reg     [           1:0] fetch_halves_reg;
-  reg                      fetch_dead_reg;
-  reg     [     CTX_W-1:0] fetch_ctx_reg;
-  reg                      favor_read_reg;
+  reg     [       PTR_W-1:0] rd_ptr_reg;
+  reg     [     ENTRY_W-1:0] rd_entry_reg;
+  reg                        rd_boundary_reg;
+  reg                        fetch_pending_reg;
+  reg     [      HALVES-1:0] fetch_halves_reg;
+  reg                        fetch_dead_reg;
+  reg     [       CTX_W-1:0] fetch_ctx_reg;
+  reg                        favor_read_reg;
 
   // Output words
-  reg     [    WORD_W-1:0] out_word_reg       [        0:1];
-  reg     [           1:0] out_halves_reg     [        0:1];
-  reg     [           1:0] out_dead_reg;
-  reg     [     CTX_W-1:0] out_ctx_reg        [        0:1];
-  reg                      out_head_reg;
-  reg     [           1:0] out_count_reg;
-  reg                      element_open_reg;
+  reg     [      WORD_W-1:0] out_word_reg       [0:OUT_SLOTS-1];
+  reg     [      HALVES-1:0] out_halves_reg     [0:OUT_SLOTS-1];
+  reg     [   OUT_SLOTS-1:0] out_dead_reg;
+  reg     [       CTX_W-1:0] out_ctx_reg        [0:OUT_SLOTS-1];
+  reg                        out_head_reg;
+  reg     [ OUT_COUNT_W-1:0] out_count_reg;
+  reg                        element_open_reg;
 
-  wire                     half_valid;
-  wire    [           1:0] staged;
-  wire    [           1:0] held_back;
-  wire    [     PTR_W-1:0] commit_ptr;
-  reg     [     PTR_W-1:0] rd_ptr_next;
-  reg                      word_room_reg;
-  wire    [     PTR_W-1:0] accept_idle;
-  wire    [     PTR_W-1:0] accept_taken;
-  wire    [WORD_PTR_W-1:0] used_idle_next;
-  wire    [WORD_PTR_W-1:0] used_taken_next;
-  wire                     word_room;
-  wire                     pending_room;
-  wire                     entry_room;
-  wire                     wr_fire;
-  wire    [    ITEM_W-1:0] wr_item;
-  wire                     close_start;
-  wire                     keep_pending;
-  wire                     close_done;
+  wire                       half_valid;
+  wire    [HALF_COUNT_W-1:0] staged;
+  wire    [HALF_COUNT_W-1:0] held_back;
+  wire    [       PTR_W-1:0] commit_ptr;
+  reg     [       PTR_W-1:0] rd_ptr_next;
+  reg                        word_room_reg;
+  wire    [       PTR_W-1:0] accept_idle;
+  wire    [       PTR_W-1:0] accept_taken;
+  wire    [  WORD_PTR_W-1:0] used_idle_next;
+  wire    [  WORD_PTR_W-1:0] used_taken_next;
+  wire                       word_room;
+  wire                       pending_room;
+  wire                       entry_room;
+  wire                       wr_fire;
+  wire    [      ITEM_W-1:0] wr_item;
+  wire                       close_start;
+  wire                       keep_pending;
+  wire                       close_done;
 
-  wire                     rd_entry_valid;
-  wire                     rd_closed;
-  wire                     rd_dead;
-  wire    [     PTR_W-1:0] rd_end;
-  wire    [     PTR_W-1:0] rd_limit;
-  wire    [     PTR_W-1:0] rd_ptr_plus1;
-  wire                     rd_avail;
-  wire                     rd_room;
-  wire                     rd_retire;
-  wire                     rd_pair;
-  wire                     read_want;
-  wire                     read_grant;
-  wire                     write_grant;
-  wire    [    ADDR_W-1:0] ram_addr;
-  wire    [    WORD_W-1:0] ram_rdata;
-  wire    [    ITEM_W-1:0] fetch_last_item;
+  wire                       rd_entry_valid;
+  wire                       rd_closed;
+  wire                       rd_dead;
+  wire    [       PTR_W-1:0] rd_end;
+  wire    [       PTR_W-1:0] rd_limit;
+  wire    [       PTR_W-1:0] rd_ptr_plus1;
+  wire                       rd_avail;
+  wire                       rd_room;
+  wire                       rd_retire;
+  wire                       rd_pair;
+  wire                       read_want;
+  wire                       read_grant;
+  wire                       write_grant;
+  wire    [      ADDR_W-1:0] ram_addr;
+  wire    [      WORD_W-1:0] ram_rdata;
+  wire    [      ITEM_W-1:0] fetch_last_item;
 
-  wire                     out_slot;
-  wire    [           1:0] head_halves;
-  wire                     head_sel;
-  wire    [    ITEM_W-1:0] head_item;
-  wire                     out_nonempty;
-  wire                     out_killed;
-  wire                     present;
-  wire                     drop;
-  wire                     consume;
-  wire                     pop;
-  wire                     push;
+  wire                       out_slot;
+  wire    [      HALVES-1:0] head_halves;
+  wire                       head_sel;
+  wire    [      ITEM_W-1:0] head_item;
+  wire                       out_nonempty;
+  wire                       out_killed;
+  wire                       present;
+  wire                       drop;
+  wire                       consume;
+  wire                       pop;
+  wire                       push;
 
-  integer                  entry_index;
-  integer                  slot_index;
+  integer                    entry_index;
+  integer                    slot_index;
 
   function automatic [PTR_W-1:0] ptr_add;
     input [PTR_W-1:0] ptr;
-    input [1:0] step;
+    input [HALF_COUNT_W-1:0] step;
     reg [PTR_W:0] sum;
     begin
-      sum     = {1'b0, ptr} + {{(PTR_W - 1) {1'b0}}, step};
+      sum     = {1'b0, ptr} + {{(PTR_W + 1 - HALF_COUNT_W) {1'b0}}, step};
       sum     = (sum >= PTR_SPAN) ? (sum - PTR_SPAN) : sum;
       ptr_add = sum[PTR_W-1:0];
     end
@@ -177,11 +185,11 @@ module hmd_sample_buf (
 
   function automatic [PTR_W-1:0] ptr_back;
     input [PTR_W-1:0] ptr;
-    input [1:0] step;
+    input [HALF_COUNT_W-1:0] step;
     reg [PTR_W:0] diff;
     begin
-      diff = ({1'b0, ptr} < {{(PTR_W - 1) {1'b0}}, step}) ? ({1'b0, ptr} + PTR_SPAN) : {1'b0, ptr};
-      diff = diff - {{(PTR_W - 1) {1'b0}}, step};
+      diff = ({1'b0, ptr} < {{(PTR_W + 1 - HALF_COUNT_W) {1'b0}}, step}) ? ({1'b0, ptr} + PTR_SPAN) : {1'b0, ptr};
+      diff = diff - {{(PTR_W + 1 - HALF_COUNT_W) {1'b0}}, step};
       ptr_back = diff[PTR_W-1:0];
     end
   endfunction
@@ -202,7 +210,7 @@ module hmd_sample_buf (
   function automatic [PTR_W-1:0] round_even;
     input [PTR_W-1:0] ptr;
     begin
-      round_even = ptr[0] ? ptr_add(ptr, 2'd1) : ptr;
+      round_even = ptr[0] ? ptr_add(ptr, ONE_HALF) : ptr;
     end
   endfunction
 
@@ -211,8 +219,7 @@ module hmd_sample_buf (
   function automatic [ADDR_W-1:0] word_addr;
     input [WORD_PTR_W-1:0] word_ptr;
     begin
-      word_addr = (word_ptr >= WORD_COUNT) ? word_ptr[ADDR_W-1:0] - WORD_COUNT[ADDR_W-1:0] :
-          word_ptr[ADDR_W-1:0];
+      word_addr = (word_ptr >= WORD_COUNT) ? word_ptr[ADDR_W-1:0] - WORD_COUNT[ADDR_W-1:0] : word_ptr[ADDR_W-1:0];
     end
   endfunction
 
@@ -228,7 +235,7 @@ module hmd_sample_buf (
   // pointer arithmetic stays off the input ports' TREADY.
   always @(*) begin
     if (read_grant) begin
-      rd_ptr_next = rd_pair ? ptr_add(rd_ptr_reg, 2'd2) : rd_ptr_plus1;
+      rd_ptr_next = rd_pair ? ptr_add(rd_ptr_reg, TWO_HALVES) : rd_ptr_plus1;
     end else if (rd_retire) begin
       rd_ptr_next = round_even(rd_end);
     end else begin
@@ -239,7 +246,7 @@ module hmd_sample_buf (
   // Form both outcomes of the beat offered in this cycle, so that the late
   // write fire only selects between them.
   assign accept_idle = close_done ? round_even(close_end_reg) : accept_ptr_reg;
-  assign accept_taken = ptr_add(accept_ptr_reg, 2'd1);
+  assign accept_taken = ptr_add(accept_ptr_reg, ONE_HALF);
   assign used_idle_next = used_of(accept_idle, rd_ptr_next[PTR_W-1:1]);
   assign used_taken_next = used_of(accept_taken, rd_ptr_next[PTR_W-1:1]);
 
@@ -258,8 +265,7 @@ module hmd_sample_buf (
   // cycle at the latest. The first beat of a job also needs a free entry.
   assign word_room = word_room_reg;
   assign pending_room = !pending_valid_reg || write_grant;
-  assign entry_room = wr_job_first ? (!entry_open_reg && !entry_valid_reg[wr_entry_reg]) :
-      entry_open_reg;
+  assign entry_room = wr_job_first ? (!entry_open_reg && !entry_valid_reg[wr_entry_reg]) : entry_open_reg;
   assign wr_ready = rst_n && !closing_reg && entry_room && (half_valid ? pending_room : word_room);
   assign wr_fire = wr_valid && wr_ready;
   assign wr_item = {
@@ -280,7 +286,7 @@ module hmd_sample_buf (
   // staged goes out as a half word, so that the next job starts a new word.
   assign close_start = entry_open_reg && !closing_reg && wr_ended[entry_ctx_reg[wr_entry_reg]];
   assign keep_pending = pending_valid_reg &&
-      ({1'b0, uncommitted_reg} < (3'd2 + {2'b0, half_valid}));
+      ({1'b0, uncommitted_reg} < ({1'b0, TWO_HALVES} + {{HALF_COUNT_W{1'b0}}, half_valid}));
   assign close_done = closing_reg && !pending_valid_reg && !flush_half_reg;
 
   always @(*) begin
@@ -298,8 +304,8 @@ module hmd_sample_buf (
     close_entry        = 1'b0;
 
     if (wr_fire) begin
-      accept_ptr_next  = ptr_add(accept_ptr_reg, 2'd1);
-      uncommitted_next = wr_re_last ? 2'd0 : uncommitted_reg + 1'b1;
+      accept_ptr_next  = ptr_add(accept_ptr_reg, ONE_HALF);
+      uncommitted_next = wr_re_last ? {HALF_COUNT_W{1'b0}} : uncommitted_reg + 1'b1;
       if (half_valid) begin
         pending_valid_next = 1'b1;
         pending_word_next  = {wr_item, half_reg};
@@ -316,7 +322,7 @@ module hmd_sample_buf (
     if (close_start) begin
       closing_next    = 1'b1;
       close_end_next  = commit_ptr;
-      flush_half_next = half_valid && (uncommitted_reg == 2'd0);
+      flush_half_next = half_valid && (uncommitted_reg == {HALF_COUNT_W{1'b0}});
       if (!keep_pending) begin
         pending_valid_next = 1'b0;
       end
@@ -330,7 +336,7 @@ module hmd_sample_buf (
       closing_next     = 1'b0;
       entry_open_next  = 1'b0;
       accept_ptr_next  = round_even(close_end_reg);
-      uncommitted_next = 2'd0;
+      uncommitted_next = {HALF_COUNT_W{1'b0}};
     end
   end
 
@@ -338,7 +344,7 @@ module hmd_sample_buf (
     if (!rst_n) begin
       accept_ptr_reg    <= {PTR_W{1'b0}};
       pending_valid_reg <= 1'b0;
-      uncommitted_reg   <= 2'd0;
+      uncommitted_reg   <= {HALF_COUNT_W{1'b0}};
       entry_open_reg    <= 1'b0;
       closing_reg       <= 1'b0;
       flush_half_reg    <= 1'b0;
@@ -417,9 +423,9 @@ module hmd_sample_buf (
   assign rd_dead = entry_dead_reg[rd_entry_reg];
   assign rd_end = entry_end_reg[rd_entry_reg];
   assign rd_limit = rd_closed ? rd_end : published_reg;
-  assign rd_ptr_plus1 = ptr_add(rd_ptr_reg, 2'd1);
+  assign rd_ptr_plus1 = ptr_add(rd_ptr_reg, ONE_HALF);
   assign rd_avail = rd_entry_valid && (rd_closed || published_ok_reg) && (rd_ptr_reg != rd_limit);
-  assign rd_room = ({1'b0, out_count_reg} + {2'b0, fetch_pending_reg}) < 3'd2;
+  assign rd_room = ({1'b0, out_count_reg} + {{OUT_COUNT_W{1'b0}}, fetch_pending_reg}) < OUT_FULL;
   assign rd_pair = !rd_ptr_reg[0] && (rd_ptr_plus1 != rd_limit);
 
   // Skip a killed job
@@ -485,7 +491,7 @@ module hmd_sample_buf (
   // Present beats
   // A beat of a killed job is dropped unless it continues an element that
   // has already been presented.
-  assign out_nonempty = (out_count_reg != 2'd0);
+  assign out_nonempty = (out_count_reg != {OUT_COUNT_W{1'b0}});
   assign head_halves = out_halves_reg[out_head_reg];
   assign head_sel = !head_halves[0];
   assign head_item    = head_sel ? out_word_reg[out_head_reg][WORD_W-1:ITEM_W] :
@@ -501,13 +507,13 @@ module hmd_sample_buf (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_head_reg <= 1'b0;
-      out_count_reg <= 2'd0;
+      out_count_reg <= {OUT_COUNT_W{1'b0}};
       element_open_reg <= 1'b0;
-      out_halves_reg[0] <= 2'b00;
-      out_halves_reg[1] <= 2'b00;
-      out_dead_reg <= 2'b00;
+      out_halves_reg[0] <= {HALVES{1'b0}};
+      out_halves_reg[1] <= {HALVES{1'b0}};
+      out_dead_reg <= {OUT_SLOTS{1'b0}};
     end else begin
-      for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin
+      for (slot_index = 0; slot_index < OUT_SLOTS; slot_index = slot_index + 1) begin
         if (kill[out_ctx_reg[slot_index]]) begin
           out_dead_reg[slot_index] <= 1'b1;
         end
@@ -526,7 +532,7 @@ module hmd_sample_buf (
         out_dead_reg[out_slot]   <= fetch_dead_reg || kill[fetch_ctx_reg];
       end
 
-      out_count_reg <= out_count_reg + {1'b0, push} - {1'b0, pop};
+      out_count_reg <= out_count_reg + {{(OUT_COUNT_W - 1) {1'b0}}, push} - {{(OUT_COUNT_W - 1) {1'b0}}, pop};
 
       if (present && m_samp_ready) begin
         element_open_reg <= !head_item[BEAT_W+META_RE_LAST];

@@ -3,59 +3,65 @@
 `include "hmd_defs.vh"
 
 module hmd_stats (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      admit_valid,
-    input  wire [    `HMD_CTX_W-1:0] admit_ctx,
-    input  wire                      sat_valid,
-    input  wire [    `HMD_CTX_W-1:0] sat_ctx,
-    input  wire [               7:0] sat_count,
-    input  wire                      ns_group,
-    input  wire [    `HMD_CTX_W-1:0] ns_ctx,
-    input  wire                      group_out,
-    input  wire [    `HMD_CTX_W-1:0] group_out_ctx,
-    input  wire                      ce_err_valid,
-    input  wire [    `HMD_CTX_W-1:0] ce_err_ctx,
-    input  wire                      rx_err_valid,
-    input  wire [    `HMD_CTX_W-1:0] rx_err_ctx,
-    input  wire                      sym_err_valid,
-    input  wire [    `HMD_CTX_W-1:0] sym_err_ctx,
-    input  wire                      ce_stray,
-    input  wire [    `HMD_CTX_W-1:0] ce_stray_ctx,
-    input  wire                      ce_stray_ctx_valid,
-    input  wire                      rx_stray,
-    input  wire [    `HMD_CTX_W-1:0] rx_stray_ctx,
-    input  wire                      rx_stray_ctx_valid,
-    input  wire                      sym_stray,
-    input  wire [    `HMD_CTX_W-1:0] sym_stray_ctx,
-    input  wire                      sym_stray_ctx_valid,
-    input  wire                      eoj_sent,
-    input  wire [    `HMD_CTX_W-1:0] eoj_ctx,
-    input  wire [`HMD_NUM_CTX*8-1:0] ctx_tag,
-    input  wire [`HMD_NUM_CTX*4-1:0] ctx_status,
-    input  wire [  `HMD_NUM_CTX-1:0] ctx_dir,
-    output wire                      cmp_valid,
-    output wire [               7:0] cmp_tag,
-    output wire [               3:0] cmp_status,
-    output wire                      cmp_dir,
-    output wire [              31:0] cmp_cycles,
-    output wire [              31:0] cmp_sat,
-    output wire [              15:0] cmp_ns_groups,
-    output wire [              15:0] cmp_groups,
-    output wire [              15:0] cmp_port_errors,
-    output wire [              15:0] cmp_stray
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         admit_valid,
+    input  wire [       `HMD_CTX_W-1:0] admit_ctx,
+    input  wire                         sat_valid,
+    input  wire [       `HMD_CTX_W-1:0] sat_ctx,
+    input  wire [  `HMD_BEAT_SAT_W-1:0] sat_count,
+    input  wire                         ns_group,
+    input  wire [       `HMD_CTX_W-1:0] ns_ctx,
+    input  wire                         group_out,
+    input  wire [       `HMD_CTX_W-1:0] group_out_ctx,
+    input  wire                         ce_err_valid,
+    input  wire [       `HMD_CTX_W-1:0] ce_err_ctx,
+    input  wire                         rx_err_valid,
+    input  wire [       `HMD_CTX_W-1:0] rx_err_ctx,
+    input  wire                         sym_err_valid,
+    input  wire [       `HMD_CTX_W-1:0] sym_err_ctx,
+    input  wire                         ce_stray,
+    input  wire [       `HMD_CTX_W-1:0] ce_stray_ctx,
+    input  wire                         ce_stray_ctx_valid,
+    input  wire                         rx_stray,
+    input  wire [       `HMD_CTX_W-1:0] rx_stray_ctx,
+    input  wire                         rx_stray_ctx_valid,
+    input  wire                         sym_stray,
+    input  wire [       `HMD_CTX_W-1:0] sym_stray_ctx,
+    input  wire                         sym_stray_ctx_valid,
+    input  wire                         eoj_sent,
+    input  wire [       `HMD_CTX_W-1:0] eoj_ctx,
+    input  wire [   `HMD_NUM_CTX*8-1:0] ctx_tag,
+    input  wire [   `HMD_NUM_CTX*4-1:0] ctx_status,
+    input  wire [     `HMD_NUM_CTX-1:0] ctx_dir,
+    output wire                         cmp_valid,
+    output wire [     `HMD_U_TAG_W-1:0] cmp_tag,
+    output wire [  `HMD_U_STATUS_W-1:0] cmp_status,
+    output wire                         cmp_dir,
+    output wire [  `HMD_CMP_WIDE_W-1:0] cmp_cycles,
+    output wire [  `HMD_CMP_WIDE_W-1:0] cmp_sat,
+    output wire [`HMD_CMP_NARROW_W-1:0] cmp_ns_groups,
+    output wire [`HMD_CMP_NARROW_W-1:0] cmp_groups,
+    output wire [`HMD_CMP_NARROW_W-1:0] cmp_port_errors,
+    output wire [`HMD_CMP_NARROW_W-1:0] cmp_stray
 );
 
   localparam NUM_CTX = `HMD_NUM_CTX;
   localparam CTX_WIDTH = `HMD_CTX_W;
-  localparam NUM_PORTS = 3;
-  localparam WIDE = 32;
-  localparam NARROW = 16;
+  localparam NUM_PORTS = `HMD_NUM_PORTS;
+  localparam WIDE = `HMD_CMP_WIDE_W;
+  localparam NARROW = `HMD_CMP_NARROW_W;
+  localparam SAT_W = `HMD_BEAT_SAT_W;
+  localparam TAG_W = `HMD_U_TAG_W;
+  localparam STATUS_W = `HMD_U_STATUS_W;
+  localparam EVENT_W = 2;
+  localparam [SAT_W-1:0] WIDE_ONE = 1;
+  localparam [EVENT_W-1:0] EVENT_ONE = 1;
 
   // Registered events
   reg                           sat_valid_reg;
   reg [          CTX_WIDTH-1:0] sat_ctx_reg;
-  reg [                    7:0] sat_count_reg;
+  reg [              SAT_W-1:0] sat_count_reg;
   reg                           ns_valid_reg;
   reg [          CTX_WIDTH-1:0] ns_ctx_reg;
   reg                           group_valid_reg;
@@ -77,36 +83,36 @@ module hmd_stats (
   // Record pipeline
   reg                           eoj1_valid_reg;
   reg [          CTX_WIDTH-1:0] eoj1_ctx_reg;
-  reg [                    7:0] eoj1_tag_reg;
-  reg [                    3:0] eoj1_status_reg;
+  reg [              TAG_W-1:0] eoj1_tag_reg;
+  reg [           STATUS_W-1:0] eoj1_status_reg;
   reg                           eoj1_dir_reg;
   reg                           eoj2_valid_reg;
   reg [          CTX_WIDTH-1:0] eoj2_ctx_reg;
-  reg [                    7:0] eoj2_tag_reg;
-  reg [                    3:0] eoj2_status_reg;
+  reg [              TAG_W-1:0] eoj2_tag_reg;
+  reg [           STATUS_W-1:0] eoj2_status_reg;
   reg                           eoj2_dir_reg;
 
-  reg [          2*NUM_CTX-1:0] err_events;
-  reg [          2*NUM_CTX-1:0] stray_events;
+  reg [    NUM_CTX*EVENT_W-1:0] err_events;
+  reg [    NUM_CTX*EVENT_W-1:0] stray_events;
 
 
   // Add with saturation at full scale
   function [WIDE-1:0] add_wide;
     input [WIDE-1:0] value;
-    input [7:0] step;
+    input [SAT_W-1:0] step;
     reg [WIDE:0] sum;
     begin
-      sum      = {1'b0, value} + {{(WIDE - 7) {1'b0}}, step};
+      sum      = {1'b0, value} + {{(WIDE + 1 - SAT_W) {1'b0}}, step};
       add_wide = sum[WIDE] ? {WIDE{1'b1}} : sum[WIDE-1:0];
     end
   endfunction
 
   function [NARROW-1:0] add_narrow;
     input [NARROW-1:0] value;
-    input [1:0] step;
+    input [EVENT_W-1:0] step;
     reg [NARROW:0] sum;
     begin
-      sum        = {1'b0, value} + {{(NARROW - 1) {1'b0}}, step};
+      sum        = {1'b0, value} + {{(NARROW + 1 - EVENT_W) {1'b0}}, step};
       add_narrow = sum[NARROW] ? {NARROW{1'b1}} : sum[NARROW-1:0];
     end
   endfunction
@@ -146,14 +152,14 @@ module hmd_stats (
     integer c;
     integer p;
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      err_events[c*2+:2]   = 2'd0;
-      stray_events[c*2+:2] = 2'd0;
+      err_events[c*EVENT_W+:EVENT_W]   = {EVENT_W{1'b0}};
+      stray_events[c*EVENT_W+:EVENT_W] = {EVENT_W{1'b0}};
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         if (err_valid_reg[p] && (err_ctx_reg[p*CTX_WIDTH+:CTX_WIDTH] == c[CTX_WIDTH-1:0])) begin
-          err_events[c*2+:2] = err_events[c*2+:2] + 2'd1;
+          err_events[c*EVENT_W+:EVENT_W] = err_events[c*EVENT_W+:EVENT_W] + EVENT_ONE;
         end
         if (stray_valid_reg[p] && (stray_ctx_reg[p*CTX_WIDTH+:CTX_WIDTH] == c[CTX_WIDTH-1:0])) begin
-          stray_events[c*2+:2] = stray_events[c*2+:2] + 2'd1;
+          stray_events[c*EVENT_W+:EVENT_W] = stray_events[c*EVENT_W+:EVENT_W] + EVENT_ONE;
         end
       end
     end
@@ -187,7 +193,7 @@ module hmd_stats (
         end else begin
           // Count this cycle and the events of the last one
           if (running_reg[c]) begin
-            cycles_reg[c*WIDE+:WIDE] <= add_wide(cycles_reg[c*WIDE+:WIDE], 8'd1);
+            cycles_reg[c*WIDE+:WIDE] <= add_wide(cycles_reg[c*WIDE+:WIDE], WIDE_ONE);
           end
           if (eoj_sent && (eoj_ctx == c[CTX_WIDTH-1:0])) begin
             running_reg[c] <= 1'b0;
@@ -196,16 +202,16 @@ module hmd_stats (
             sat_reg[c*WIDE+:WIDE] <= add_wide(sat_reg[c*WIDE+:WIDE], sat_count_reg);
           end
           if (ns_valid_reg && (ns_ctx_reg == c[CTX_WIDTH-1:0])) begin
-            ns_reg[c*NARROW+:NARROW] <= add_narrow(ns_reg[c*NARROW+:NARROW], 2'd1);
+            ns_reg[c*NARROW+:NARROW] <= add_narrow(ns_reg[c*NARROW+:NARROW], EVENT_ONE);
           end
           if (group_valid_reg && (group_ctx_reg == c[CTX_WIDTH-1:0])) begin
-            groups_reg[c*NARROW+:NARROW] <= add_narrow(groups_reg[c*NARROW+:NARROW], 2'd1);
+            groups_reg[c*NARROW+:NARROW] <= add_narrow(groups_reg[c*NARROW+:NARROW], EVENT_ONE);
           end
           errors_reg[c*NARROW+:NARROW] <= add_narrow(
-              errors_reg[c*NARROW+:NARROW], err_events[c*2+:2]
+              errors_reg[c*NARROW+:NARROW], err_events[c*EVENT_W+:EVENT_W]
           );
           stray_reg[c*NARROW+:NARROW] <= add_narrow(
-              stray_reg[c*NARROW+:NARROW], stray_events[c*2+:2]
+              stray_reg[c*NARROW+:NARROW], stray_events[c*EVENT_W+:EVENT_W]
           );
         end
       end
