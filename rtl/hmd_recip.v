@@ -39,6 +39,8 @@ module hmd_recip (
   // Normalized input xi at F=22 and its offset from the expansion point
   localparam XI_W = 24;
   localparam HALF_SHIFT_W = 4;
+  localparam COARSE_SHIFT = IN_W / 2;
+  localparam FINE_SHIFT = 2;
   localparam SEG_W = 5;
   localparam BREAK_LSB = 13;
   localparam X0_LSB = 12;
@@ -77,20 +79,46 @@ module hmd_recip (
   genvar index;
 
   // Arbitration
-  // hmd_chol is always accepted, and hmd_demap waits for a cycle without it.
-  wire              demap_accept;
+  // hmd_chol is always accepted. A demap request that meets one waits in the
+  // hold register and goes in at the next cycle without one. The demap ready
+  // comes from the hold register alone, so that it does not depend on
+  // chol_req_valid.
+  wire              demap_issue;
   wire              request_accept;
   wire [  IN_W-1:0] request_value;
   wire [SIDE_W-1:0] request_side;
+  wire [  IN_W-1:0] demap_value;
+  wire [ TAG_W-1:0] demap_tag;
 
+  reg               hold_valid_reg;
+  reg  [  IN_W-1:0] hold_value_reg;
+  reg  [ TAG_W-1:0] hold_tag_reg;
   reg  [  IN_W-1:0] request_value_reg;
 
   assign chol_req_ready  = 1'b1;
-  assign demap_req_ready = !chol_req_valid;
-  assign demap_accept    = demap_req_valid && !chol_req_valid;
-  assign request_accept  = chol_req_valid || demap_accept;
-  assign request_value   = chol_req_valid ? chol_req_value : demap_req_value;
-  assign request_side    = chol_req_valid ? {1'b0, chol_req_tag} : {1'b1, demap_req_tag};
+  assign demap_req_ready = !hold_valid_reg;
+  assign demap_issue     = !chol_req_valid && (hold_valid_reg || demap_req_valid);
+  assign demap_value     = hold_valid_reg ? hold_value_reg : demap_req_value;
+  assign demap_tag       = hold_valid_reg ? hold_tag_reg : demap_req_tag;
+  assign request_accept  = chol_req_valid || demap_issue;
+  assign request_value   = chol_req_valid ? chol_req_value : demap_value;
+  assign request_side    = chol_req_valid ? {1'b0, chol_req_tag} : {1'b1, demap_tag};
+
+  // Hold a demap request behind hmd_chol
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= chol_req_valid && (hold_valid_reg || demap_req_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!hold_valid_reg) begin
+      hold_value_reg <= demap_req_value;
+      hold_tag_reg   <= demap_req_tag;
+    end
+  end
 
   always @(posedge clk) begin
     request_value_reg <= request_value;
@@ -121,37 +149,30 @@ module hmd_recip (
   // Coarse normalization
   // Shift left by 16, 8, 4 and 2 while the top bits are zero. The shift
   // stays even and the leading one lands in bit 31 or 30.
-  reg [        IN_W-1:0] coarse_value;
-  reg [HALF_SHIFT_W-1:0] coarse_half_shift;
+  wire [        IN_W-1:0] coarse_stage          [0:HALF_SHIFT_W];
+  wire [        IN_W-1:0] coarse_value;
+  wire [HALF_SHIFT_W-1:0] coarse_half_shift;
 
-  reg [        IN_W-1:0] coarse_value_reg;
-  reg [HALF_SHIFT_W-1:0] coarse_half_shift_reg;
-  reg                    coarse_zero_reg;
+  reg  [        IN_W-1:0] coarse_value_reg;
+  reg  [HALF_SHIFT_W-1:0] coarse_half_shift_reg;
+  reg                     coarse_zero_reg;
 
-  always @(*) begin
-    coarse_value      = request_value_reg;
-    coarse_half_shift = {HALF_SHIFT_W{1'b0}};
+  assign coarse_stage[0] = request_value_reg;
 
-    if (coarse_value[31:16] == 16'd0) begin
-      coarse_value         = {coarse_value[15:0], 16'd0};
-      coarse_half_shift[3] = 1'b1;
+  generate
+    for (index = 0; index < HALF_SHIFT_W; index = index + 1) begin : g_coarse
+      localparam SHIFT = COARSE_SHIFT >> index;
+
+      wire top_zero;
+
+      assign top_zero = (coarse_stage[index][IN_W-1-:SHIFT] == {SHIFT{1'b0}});
+      assign coarse_half_shift[HALF_SHIFT_W-1-index] = top_zero;
+      assign coarse_stage[index+1] = top_zero ? {coarse_stage[index][IN_W-SHIFT-1:0], {SHIFT{1'b0}}} :
+          coarse_stage[index];
     end
+  endgenerate
 
-    if (coarse_value[31:24] == 8'd0) begin
-      coarse_value         = {coarse_value[23:0], 8'd0};
-      coarse_half_shift[2] = 1'b1;
-    end
-
-    if (coarse_value[31:28] == 4'd0) begin
-      coarse_value         = {coarse_value[27:0], 4'd0};
-      coarse_half_shift[1] = 1'b1;
-    end
-
-    if (coarse_value[31:30] == 2'd0) begin
-      coarse_value         = {coarse_value[29:0], 2'd0};
-      coarse_half_shift[0] = 1'b1;
-    end
-  end
+  assign coarse_value = coarse_stage[HALF_SHIFT_W];
 
   always @(posedge clk) begin
     coarse_value_reg      <= coarse_value;
@@ -171,9 +192,11 @@ module hmd_recip (
   reg  [          XI_W-1:0] fine_xi_reg;
   reg  [     SEG_COUNT-2:0] fine_above_reg;
 
-  assign fine_extra  = !coarse_value_reg[31] || (coarse_value_reg[30:0] == 31'd0);
-  assign fine_xi     = fine_extra ? coarse_value_reg[31:8] : {2'b00, coarse_value_reg[31:10]};
-  assign fine_exp    = 5'd16 - {1'b0, coarse_half_shift_reg} - {4'd0, fine_extra};
+  assign fine_extra = !coarse_value_reg[IN_W-1] || (coarse_value_reg[IN_W-2:0] == {(IN_W - 1) {1'b0}});
+  assign fine_xi = fine_extra ? coarse_value_reg[IN_W-1-:XI_W] :
+      {{FINE_SHIFT{1'b0}}, coarse_value_reg[IN_W-1-:XI_W-FINE_SHIFT]};
+  assign fine_exp = COARSE_SHIFT[EXP_W-1:0] - {{(EXP_W - HALF_SHIFT_W) {1'b0}}, coarse_half_shift_reg} -
+      {{(EXP_W - 1) {1'b0}}, fine_extra};
   assign fine_result = {coarse_zero_reg, fine_exp};
   assign fine_xi_top = fine_xi[XI_W-1:BREAK_LSB];
 
