@@ -48,13 +48,6 @@ Excluded points           16 line and 4 branch        ``make coverage``
                           points
 ========================  ==========================  ======================
 
-The three cover points not yet hit are a window close meeting a dropped beat
-on each input port. Because a WIN_CLOSE acts only after the beats taken up to
-the write have been judged, a test must keep offering beats with a tag that
-is not live across the write to reach them, and none does yet. The report
-step is listed in ``dv/tests/known_failing.txt`` until one does, so it is
-reported as a known issue and does not fail the run.
-
 Report
 ------
 
@@ -260,7 +253,7 @@ that hits it in ``make coverage``. The report lists every test that does.
    * - ``c_ce_close_meets_beat``
      - A WIN_CLOSE reaches the CE port's open window in the cycle the window
        drops the beat at the front of the port.
-     - not hit yet (known issue)
+     - ``top_winclose``
    * - ``c_ce_abort_meets_beat``
      - An abort reaches the CE port's head while a beat waits at the front of
        the port.
@@ -271,7 +264,7 @@ that hits it in ``make coverage``. The report lists every test that does.
      - ``top_bitexact``
    * - ``c_rx_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the RX port.
-     - not hit yet (known issue)
+     - ``top_winclose``
    * - ``c_rx_abort_meets_beat``
      - The same as ``c_ce_abort_meets_beat`` on the RX port.
      - ``top_errors``
@@ -280,7 +273,7 @@ that hits it in ``make coverage``. The report lists every test that does.
      - ``top_errors``
    * - ``c_sym_close_meets_beat``
      - The same as ``c_ce_close_meets_beat`` on the SYM port.
-     - not hit yet (known issue)
+     - ``top_winclose``
    * - ``c_sym_abort_meets_beat``
      - The same as ``c_ce_abort_meets_beat`` on the SYM port.
      - ``ingest``

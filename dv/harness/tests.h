@@ -32,6 +32,7 @@ std::string test_reconfig_r12(Bench& bench, Host& host);
 std::string test_reconfig_sweep(Bench& bench, Host& host);
 std::string test_latency_few(Bench& bench, Host& host);
 std::string test_inbuf(Bench& bench, Host& host);
+std::string test_winclose(Bench& bench, Host& host);
 std::string test_mix_jacobi(Bench& bench, Host& host);
 // Uplink Jacobi scenarios
 std::string test_jacobi(Bench& bench, Host& host);

@@ -1,0 +1,386 @@
+// Window close meeting a dropped beat
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kJobTimeout = 200000;
+constexpr int kWindowOpenLsb = 24;
+
+// A WIN_CLOSE reaches the port in one of these cycles after its write
+constexpr int kCloseEarliest = 3;
+constexpr int kCloseLatest = 8;
+
+// The ended job's beats on the port: two accepted, a short group on the
+// third, then leftovers before the timed burst and in it
+constexpr int kAcceptedBeats = 2;
+constexpr int kLeadBeats = 4;
+constexpr int kBurstBeats = 12;
+
+// Offsets of the last burst beat's judgement from the write, from one that
+// the window surely drops to one that surely comes after the close
+constexpr int kFirstOffset = kCloseEarliest - 1;
+constexpr int kLastOffset = kCloseLatest + 1;
+
+const char* port_name(int port) {
+  return port == kCe ? "CE" : port == kRx ? "RX" : "SYM";
+}
+
+bool window_open(uint32_t status, int port) {
+  return ((status >> (kWindowOpenLsb + port)) & 1) != 0;
+}
+
+int window_tag(uint32_t status, int port) {
+  return int((status >> (8 * port)) & 0xFF);
+}
+
+uint32_t stray_of(const JobRun* job) { return job->record_errors >> 16; }
+uint32_t port_errors_of(const JobRun* job) { return job->record_errors & 0xFFFF; }
+
+std::vector<hmd::Beat> beats_of(const JobBeats& beats, int port) {
+  const std::vector<std::vector<hmd::Beat>>& groups = port == kCe ? beats.ce : port == kRx ? beats.rx : beats.sym;
+  std::vector<hmd::Beat> flat;
+  for (const std::vector<hmd::Beat>& group : groups) flat.insert(flat.end(), group.begin(), group.end());
+  return flat;
+}
+
+void send_all(Bench& bench, const JobBeats& beats) {
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).push(beats_of(beats, port));
+}
+
+// Small job in one antenna block
+JobSpec small_job(Rng& rng, bool downlink) {
+  JobSpec spec;
+  spec.downlink = downlink;
+  const int block = uniform_int(rng, 0, kNumBlocks - 1);
+  spec.mask = uint64_t(0xFF) << (16 * block + uniform_int(rng, 0, 8));
+  spec.layers = 2;
+  spec.mod = uint32_t(rng());
+  spec.gsize = 0;
+  spec.groups = 1;
+  spec.reg = reg_for(20.0);
+  spec.llr_scale = 1024;
+  for (int layer = 0; layer < spec.layers; ++layer) spec.set_power(layer, 16384);
+  return spec;
+}
+
+// The ended job. On the CE port it needs enough estimate beats for the
+// leftovers, so it spans every block with several groups.
+JobSpec ended_job(Rng& rng, int port) {
+  JobSpec spec = small_job(rng, port == kSym);
+  if (port == kCe) {
+    spec.mask = kAllAntennas;
+    spec.layers = std::min(8, kNumLayers);
+    const int needed = kAcceptedBeats + 1 + kLeadBeats + kBurstBeats;
+    spec.groups = (needed + spec.ce_beats() - 1) / spec.ce_beats() + 1;
+  }
+  return spec;
+}
+
+struct Planned {
+  JobRun* run = nullptr;
+  JobBeats beats;
+};
+
+Planned plan_job(Bench& bench, Host& host, JobSpec spec) {
+  Planned planned;
+  spec.tag = host.free_tag();
+  const std::vector<GroupData> groups = host.make_groups(spec, ChannelSettings());
+  planned.run = host.submit(spec);
+  if (planned.run == nullptr) {
+    bench.error(format("push of %s refused with reason %d", spec.describe().c_str(), host.last_reason()));
+    return planned;
+  }
+  planned.beats = host.make_beats(*planned.run, groups);
+  return planned;
+}
+
+bool wait_axil_idle(Bench& bench) {
+  return bench.wait_until([&] { return bench.axil().idle(); }, 200, "the register port to go idle");
+}
+
+bool wait_sources_empty(Bench& bench) {
+  return bench.wait_until([&] { return bench.sources_empty(); }, kJobTimeout, "the input beats to be taken");
+}
+
+// One row of the table printed at the end
+struct Outcome {
+  int port = 0;
+  bool stranger = false;
+  int offset = 0;
+  int status = -1;
+  uint32_t stray = 0;
+  uint32_t windows = 0;
+  int close = -1;         // close cycle after the write, where the outcome shows it
+  std::vector<std::string> notes;
+  bool ok = false;
+};
+
+// A job ends by a short group on the port, which opens its window there, and
+// the next job on the port waits as the port's head. Leftovers of the ended
+// job (or, with stranger set, beats of a tag never pushed) stream in across a
+// WIN_CLOSE write, the last of them judged offset cycles after the write is
+// accepted. Each beat judged before the close is dropped as a stray beat of
+// the waiting job. A beat judged after it ends the waiting job with TAG, as a
+// leftover that broke the rule that no beat of the window may follow the
+// write or as a beat of a wrong tag.
+Outcome close_across(Bench& bench, Host& host, int port, int offset, bool stranger) {
+  Outcome outcome;
+  outcome.port = port;
+  outcome.stranger = stranger;
+  outcome.offset = offset;
+  bool clean = true;
+  Rng& rng = bench.rng();
+
+  // Report a mismatch and go on, so that every case runs
+  auto mismatch = [&](const std::string& text) {
+    std::printf("[%s] MISMATCH cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
+                text.c_str());
+    outcome.notes.push_back(text);
+    clean = false;
+  };
+  const bool downlink = port == kSym;
+  const std::string row = format("%-3s %-8s %+d", port_name(port), stranger ? "stranger" : "leftover", offset);
+  progress(bench, format("%s: WIN_CLOSE %d cycles before the last %s beat is judged", port_name(port), offset,
+                         stranger ? "stranger" : "leftover"));
+
+  // Push the ended job and the waiting job, and see both admitted
+  Planned ended = plan_job(bench, host, ended_job(rng, port));
+  Planned waiting = plan_job(bench, host, small_job(rng, downlink));
+  if (ended.run == nullptr || waiting.run == nullptr) return outcome;
+  const int ended_tag = ended.run->spec.tag;
+  const int waiting_tag = waiting.run->spec.tag;
+  const uint64_t start = bench.cycle();
+  while ((host.read(hmd::kRegQueueLevel) & 0xF) != 0 && !bench.stopped()) {
+    if (bench.cycle() - start > 4000) {
+      bench.error(row + ": the two jobs never left the queue");
+      return outcome;
+    }
+  }
+
+  // On a data port the ended job finishes on CE first, so that only the
+  // data port opens a window
+  if (port != kCe) {
+    bench.source(kCe).push(beats_of(ended.beats, kCe));
+    if (!wait_sources_empty(bench)) return outcome;
+  }
+
+  // End the job by TLAST on its third beat, then drop the lead leftovers
+  std::vector<hmd::Beat> stream = beats_of(ended.beats, port);
+  stream[kAcceptedBeats].last = true;
+  const auto lead_end = stream.begin() + kAcceptedBeats + 1 + kLeadBeats;
+  bench.source(port).push(std::vector<hmd::Beat>(stream.begin(), lead_end));
+  if (!bench.wait_until([&] { return ended.run->eoj; }, kJobTimeout, "the ended job's end-of-job beat") ||
+      !wait_sources_empty(bench)) {
+    return outcome;
+  }
+  bench.run(16);
+  const uint32_t before = host.read(hmd::kRegWinStatus);
+  if (!window_open(before, port) || window_tag(before, port) != ended_tag) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after the short group, expected the %s window of tag %d open",
+                    row.c_str(), before, port_name(port), ended_tag));
+  }
+  if (!wait_axil_idle(bench)) return outcome;
+
+  // The burst, one beat a cycle, with the write placed to the cycle. While
+  // the window drops one beat a cycle, each beat is judged in the cycle
+  // after its take.
+  std::vector<hmd::Beat> burst(lead_end, lead_end + kBurstBeats);
+  const int stranger_tag = unused_tag(host, {ended_tag, waiting_tag});
+  if (stranger) {
+    for (hmd::Beat& beat : burst) retag(&beat, stranger_tag);
+  }
+  bench.source(port).push(burst);
+  const int write_step = kBurstBeats - offset;
+  OpPtr close;
+  std::vector<uint64_t> takes;
+  for (int step = 0; step < 4 * kBurstBeats && takes.size() < size_t(kBurstBeats) && !bench.stopped(); ++step) {
+    if (step == write_step) close = bench.axil().write(hmd::kRegWinClose, 1u << port);
+    const uint64_t before_taken = bench.source(port).taken();
+    const uint64_t now = bench.cycle();
+    bench.step();
+    if (bench.source(port).taken() != before_taken) takes.push_back(now);
+  }
+  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted &&
+                     takes.size() == size_t(kBurstBeats);
+  if (!timed) mismatch(row + ": the burst or the WIN_CLOSE write was not taken in time");
+
+  // Beats taken one a cycle from the first, and where the run breaks
+  size_t run = 0;
+  while (run < takes.size() && takes[run] == takes[0] + run) ++run;
+  const uint64_t write = timed ? close->accept_cycle : 0;
+  const int placed = timed ? int(int64_t(takes[0]) + kBurstBeats - int64_t(write)) : 0;
+  if (timed && placed != offset) {
+    mismatch(format("%s: last burst beat planned to be judged %d cycles after the write, placed at %d",
+                    row.c_str(), offset, placed));
+  }
+
+  // Window state once the close has surely acted
+  bench.run(2 * kCloseLatest);
+  outcome.windows = host.read(hmd::kRegWinStatus);
+
+  // The waiting job's beats, then a job pushed after it
+  send_all(bench, waiting.beats);
+  wait_sources_empty(bench);
+  Planned next = plan_job(bench, host, small_job(rng, downlink));
+  if (next.run != nullptr) send_all(bench, next.beats);
+  host.drain(kJobTimeout);
+
+  // The ended job counts its own error and no stray beat
+  clean = expect_status(bench, ended.run, hmd::kStShort) && clean;
+  if (!ended.run->record || port_errors_of(ended.run) != 1 || stray_of(ended.run) != 0) {
+    mismatch(format("%s: record of the ended job reads 0x%08x, expected one port error and no stray beat",
+                    row.c_str(), ended.run->record_errors));
+  }
+
+  // The waiting job completes when the close came at or after the last
+  // burst beat's judgement, and ends with TAG on the first beat after it
+  outcome.status = waiting.run->status;
+  outcome.stray = waiting.run->record ? stray_of(waiting.run) : 0;
+  const bool completed = outcome.status == hmd::kStOk;
+  const bool tagged = outcome.status == hmd::kStTag;
+  if (!waiting.run->record || (!completed && !tagged)) {
+    mismatch(format("%s: the waiting job ended with status %d, record %s", row.c_str(), outcome.status,
+                    waiting.run->record ? "read" : "not read"));
+  }
+  const uint32_t dropped = uint32_t(kLeadBeats + kBurstBeats);
+  if (completed && timed) {
+    expect_complete(bench, waiting.run);
+    if (run != takes.size()) {
+      mismatch(format("%s: burst beat %zu was taken %llu cycles late while the window dropped them", row.c_str(),
+                      run, (unsigned long long)(takes[run] - takes[0] - run)));
+    }
+    if (placed > kCloseLatest) {
+      mismatch(format("%s: the window was still open %d cycles after the write", row.c_str(), placed));
+    }
+    if (outcome.stray != dropped || port_errors_of(waiting.run) != 0) {
+      mismatch(format("%s: record of the waiting job reads 0x%08x, expected %u stray beats and no port error",
+                      row.c_str(), waiting.run->record_errors, dropped));
+    }
+    if (window_open(outcome.windows, port) || window_tag(outcome.windows, port) != 0) {
+      mismatch(format("%s: WIN_STATUS 0x%08x after the close, expected the %s window closed", row.c_str(),
+                      outcome.windows, port_name(port)));
+    }
+  }
+
+  // A TAG end shows the close cycle. The beat that ended the job found the
+  // window closed, and the last beat dropped before it was judged in the
+  // close cycle. Behind it the job's own window drops the rest at one beat
+  // a cycle.
+  if (tagged && timed) {
+    const int ending = int(outcome.stray) - kLeadBeats;
+    if (ending < 1 || ending >= kBurstBeats || port_errors_of(waiting.run) != 1) {
+      mismatch(format("%s: record of the tagged job reads 0x%08x, expected one port error and from %d to %d "
+                      "stray beats",
+                      row.c_str(), waiting.run->record_errors, kLeadBeats + 1, kLeadBeats + kBurstBeats - 1));
+    } else if (run <= size_t(ending)) {
+      mismatch(format("%s: burst beat %zu was taken %llu cycles late, before the beat that ended the job",
+                      row.c_str(), run, (unsigned long long)(takes[run] - takes[0] - run)));
+    } else {
+      outcome.close = int(int64_t(takes[size_t(ending)]) - int64_t(write));
+      if (outcome.close < kCloseEarliest || outcome.close > kCloseLatest) {
+        mismatch(format("%s: the beat judged %d cycles after the write found the window closed, so the close "
+                        "reached the port %d cycles after the write, expected %d to %d",
+                        row.c_str(), outcome.close + 1, outcome.close, kCloseEarliest, kCloseLatest));
+      }
+      if (run != takes.size()) {
+        mismatch(format("%s: burst beat %zu was taken %llu cycles late, after the TAG end opened the job's "
+                        "window",
+                        row.c_str(), run, (unsigned long long)(takes[run] - takes[0] - run)));
+      }
+    }
+    if (!window_open(outcome.windows, port) || window_tag(outcome.windows, port) != waiting_tag) {
+      mismatch(format("%s: WIN_STATUS 0x%08x after the TAG end, expected the %s window of tag %d open",
+                      row.c_str(), outcome.windows, port_name(port), waiting_tag));
+    }
+  }
+
+  // The job after it is judged as usual
+  expect_complete(bench, next.run);
+  clean = clean && next.run != nullptr && next.run->status == hmd::kStOk;
+
+  // Close what is left open and see every window closed
+  host.close_windows(7);
+  bench.run(2 * kCloseLatest);
+  const uint32_t after = host.read(hmd::kRegWinStatus);
+  if ((after & 0x07FFFFFF) != 0) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after WIN_CLOSE of every port", row.c_str(), after));
+  }
+  outcome.ok = clean;
+  return outcome;
+}
+
+}  // namespace
+
+// Every input port, with leftovers of the ended job and with beats of a tag
+// never pushed, at every offset of the close from one cycle before the
+// earliest to one after the latest
+std::string test_winclose(Bench& bench, Host& host) {
+  // Register accesses go out at once and every response is taken at once,
+  // so that a write is accepted in the cycle it is first driven
+  bench.axil().set_timing(AxilTiming{0, 1.0});
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+  bench.sink(kLlr).set_ready(1.0);
+  bench.sink(kTx).set_ready(1.0);
+  host.read(hmd::kRegId);
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  host.enable(true);
+
+  // +sequence=CE,SYM picks ports
+  const std::string& chosen = bench.options().sequence;
+  auto wanted = [&](int port) {
+    const std::string name = std::string(",") + port_name(port) + ",";
+    return chosen.empty() || ("," + chosen + ",").find(name) != std::string::npos;
+  };
+
+  std::vector<Outcome> outcomes;
+  for (int port : {kCe, kRx, kSym}) {
+    if (!wanted(port)) continue;
+    for (bool stranger : {false, true}) {
+      for (int offset = kFirstOffset; offset <= kLastOffset && !bench.stopped(); ++offset) {
+        outcomes.push_back(close_across(bench, host, port, offset, stranger));
+      }
+    }
+  }
+
+  // Outcome of every case
+  std::printf("WIN_CLOSE across a burst of dropped beats (make test-top_winclose)\n");
+  std::printf("  %-4s %-9s %7s %7s %6s %11s %6s\n", "port", "beats", "offset", "status", "stray", "WIN_STATUS",
+              "close");
+  int failed = 0;
+  int met[hmd::kInPorts] = {0, 0, 0};
+  for (const Outcome& outcome : outcomes) {
+    failed += outcome.ok ? 0 : 1;
+    met[outcome.port] += outcome.status == hmd::kStTag ? 1 : 0;
+    const std::string close = outcome.close >= 0 ? format("+%d", outcome.close) : std::string("-");
+    std::printf("  %-4s %-9s %+7d %7d %6u  0x%08x %6s%s\n", port_name(outcome.port),
+                outcome.stranger ? "stranger" : "leftover", outcome.offset, outcome.status, outcome.stray,
+                outcome.windows, close.c_str(), outcome.ok ? "" : "  FAIL");
+  }
+  std::printf("  offset: cycles from the write to the last burst beat's judgement; close: the cycle the close "
+              "reached the port, shown by a TAG end\n");
+
+  // Every mismatch fails the test
+  for (const Outcome& outcome : outcomes) {
+    for (const std::string& note : outcome.notes) bench.error(note);
+  }
+
+  // The latest offset must show the close, because it comes within eight
+  // cycles of the write
+  for (int port : {kCe, kRx, kSym}) {
+    if (wanted(port) && met[port] == 0) {
+      bench.error(format("no TAG end showed the close cycle on the %s port", port_name(port)));
+    }
+  }
+  return format("%zu cases, %d failed, the close cycle shown by %d CE, %d RX and %d SYM cases", outcomes.size(),
+                failed, met[kCe], met[kRx], met[kSym]);
+}
+
+}  // namespace tb
