@@ -206,7 +206,9 @@ std::string change_of(const JobSpec& from, const JobSpec& to) {
 // One job boundary on the array. The outgoing span is the cycles from the
 // first to the last issue of the outgoing group, and the take is the cycle
 // the incoming group's record was taken, counted from the outgoing group's
-// last issue.
+// last issue. From the cycle the CE port took the incoming group's last
+// estimate beat, the outgoing group still issues for remaining cycles, and
+// the incoming group issues first after build cycles.
 struct Boundary {
   std::string chain;
   size_t from_index = 0;
@@ -218,7 +220,21 @@ struct Boundary {
   bool bound = false;
   int64_t outgoing_span = 0;
   int64_t take = 0;
+  int64_t remaining = 0;
+  int64_t build = 0;
+  bool timed = false;
 };
+
+// Cycle of reset release, where the apply monitor counts from zero
+uint64_t monitor_origin = 0;
+
+// Cycle of a group's last estimate beat on the apply monitor's count, or -1
+int64_t estimates_cycle(Bench& bench, int serial, int group) {
+  for (const Monitors::Latency& entry : bench.monitors().latencies()) {
+    if (entry.serial == serial && entry.group == group) return int64_t(entry.estimates) - int64_t(monitor_origin);
+  }
+  return -1;
+}
 
 // Runs one chain and returns its boundaries. A copy of the last job with two
 // groups closes the chain, because the monitor reports a group only when the
@@ -325,6 +341,12 @@ std::vector<Boundary> run_chain(Bench& bench, Host& host, const Chain& chain, in
     entry.change = change_of(entry.from, entry.to);
     entry.outgoing_span = before.seen.last_issue - before.seen.first_issue + 1;
     entry.take = after.seen.taken - before.seen.last_issue;
+    const int64_t estimates = estimates_cycle(bench, runs[after.index]->serial, after.seen.group);
+    if (estimates >= 0) {
+      entry.remaining = before.seen.last_issue - estimates;
+      entry.build = after.seen.first_issue - estimates;
+      entry.timed = true;
+    }
     if (before.carried_out == 0) {
       entry.gap = after.seen.first_issue - before.seen.last_issue - 1;
     } else {
@@ -336,7 +358,9 @@ std::vector<Boundary> run_chain(Bench& bench, Host& host, const Chain& chain, in
   return boundaries;
 }
 
+// Must run before the test's first cycle, which is the first after reset
 void start_block(Bench& bench, Host& host) {
+  monitor_origin = bench.cycle();
   host.read(hmd::kRegId);
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
@@ -361,46 +385,123 @@ JobSpec r12_job(Rng& rng) {
   return job(mask_of(rng, 8, false), 4, mods_of(1), 0, 1);
 }
 
-// A point of the sweep: a job of one group at the given antennas and group
-// size, into a 64x16 job of the same direction and mode and back
+// A point of the sweep: a job at the given antennas, group size and group
+// count, into a 64x16 job of the same direction and mode and back. A pair is
+// on the short list while its idle on the current design is above the limit.
+// make test-top_reconfig_sweep runs the other pairs, and
+// make test-top_reconfig_sweep_short the short list.
+enum class List { kSweep, kShort };
+
 struct Pair {
   Mode mode = Mode::kExact;
   int antennas = 8;
-  int gsize = 0;
+  int subcarriers = 12;
+  int groups = 1;
+  List list = List::kSweep;
   int number = 0;
+};
+
+const Pair kPairs[] = {
+    // Uplink exact, one group
+    {Mode::kExact, 8, 12, 1, List::kShort},
+    {Mode::kExact, 8, 24, 1, List::kShort},
+    {Mode::kExact, 8, 48, 1, List::kSweep},
+    {Mode::kExact, 16, 12, 1, List::kShort},
+    {Mode::kExact, 16, 24, 1, List::kShort},
+    {Mode::kExact, 16, 48, 1, List::kSweep},
+    {Mode::kExact, 32, 12, 1, List::kShort},
+    {Mode::kExact, 32, 24, 1, List::kSweep},
+    {Mode::kExact, 32, 48, 1, List::kSweep},
+    {Mode::kExact, 64, 12, 1, List::kSweep},
+    {Mode::kExact, 64, 24, 1, List::kSweep},
+    {Mode::kExact, 64, 48, 1, List::kSweep},
+
+    // Uplink exact, several groups
+    {Mode::kExact, 8, 12, 2, List::kShort},
+    {Mode::kExact, 8, 12, 4, List::kShort},
+    {Mode::kExact, 8, 12, 8, List::kShort},
+    {Mode::kExact, 8, 24, 2, List::kSweep},
+    {Mode::kExact, 8, 24, 4, List::kSweep},
+    {Mode::kExact, 8, 24, 8, List::kSweep},
+    {Mode::kExact, 16, 12, 2, List::kShort},
+    {Mode::kExact, 16, 12, 4, List::kShort},
+    {Mode::kExact, 16, 12, 8, List::kShort},
+    {Mode::kExact, 16, 24, 2, List::kSweep},
+    {Mode::kExact, 16, 24, 4, List::kSweep},
+    {Mode::kExact, 16, 24, 8, List::kSweep},
+
+    // Uplink Jacobi, one group
+    {Mode::kJacobi, 8, 12, 1, List::kSweep},
+    {Mode::kJacobi, 8, 24, 1, List::kSweep},
+    {Mode::kJacobi, 8, 48, 1, List::kSweep},
+    {Mode::kJacobi, 16, 12, 1, List::kSweep},
+    {Mode::kJacobi, 16, 24, 1, List::kSweep},
+    {Mode::kJacobi, 16, 48, 1, List::kSweep},
+    {Mode::kJacobi, 32, 12, 1, List::kSweep},
+    {Mode::kJacobi, 32, 24, 1, List::kSweep},
+    {Mode::kJacobi, 32, 48, 1, List::kSweep},
+    {Mode::kJacobi, 64, 12, 1, List::kSweep},
+    {Mode::kJacobi, 64, 24, 1, List::kSweep},
+    {Mode::kJacobi, 64, 48, 1, List::kSweep},
+
+    // Uplink Jacobi, several groups
+    {Mode::kJacobi, 8, 12, 2, List::kSweep},
+    {Mode::kJacobi, 8, 12, 4, List::kSweep},
+    {Mode::kJacobi, 8, 12, 8, List::kSweep},
+    {Mode::kJacobi, 8, 24, 2, List::kSweep},
+    {Mode::kJacobi, 8, 24, 4, List::kSweep},
+    {Mode::kJacobi, 8, 24, 8, List::kSweep},
+    {Mode::kJacobi, 16, 12, 2, List::kSweep},
+    {Mode::kJacobi, 16, 12, 4, List::kSweep},
+    {Mode::kJacobi, 16, 12, 8, List::kSweep},
+    {Mode::kJacobi, 16, 24, 2, List::kSweep},
+    {Mode::kJacobi, 16, 24, 4, List::kSweep},
+    {Mode::kJacobi, 16, 24, 8, List::kSweep},
+
+    // Downlink, one group
+    {Mode::kDownlink, 8, 12, 1, List::kShort},
+    {Mode::kDownlink, 8, 24, 1, List::kShort},
+    {Mode::kDownlink, 8, 48, 1, List::kSweep},
+    {Mode::kDownlink, 16, 12, 1, List::kShort},
+    {Mode::kDownlink, 16, 24, 1, List::kShort},
+    {Mode::kDownlink, 16, 48, 1, List::kSweep},
+    {Mode::kDownlink, 32, 12, 1, List::kShort},
+    {Mode::kDownlink, 32, 24, 1, List::kSweep},
+    {Mode::kDownlink, 32, 48, 1, List::kSweep},
+    {Mode::kDownlink, 64, 12, 1, List::kSweep},
+    {Mode::kDownlink, 64, 24, 1, List::kSweep},
+    {Mode::kDownlink, 64, 48, 1, List::kSweep},
+
+    // Downlink, several groups
+    {Mode::kDownlink, 8, 12, 2, List::kShort},
+    {Mode::kDownlink, 8, 12, 4, List::kShort},
+    {Mode::kDownlink, 8, 12, 8, List::kShort},
+    {Mode::kDownlink, 8, 24, 2, List::kSweep},
+    {Mode::kDownlink, 8, 24, 4, List::kSweep},
+    {Mode::kDownlink, 8, 24, 8, List::kSweep},
+    {Mode::kDownlink, 16, 12, 2, List::kShort},
+    {Mode::kDownlink, 16, 12, 4, List::kShort},
+    {Mode::kDownlink, 16, 12, 8, List::kShort},
+    {Mode::kDownlink, 16, 24, 2, List::kSweep},
+    {Mode::kDownlink, 16, 24, 4, List::kSweep},
+    {Mode::kDownlink, 16, 24, 8, List::kSweep},
 };
 
 constexpr int kPairLayers = 4;
 
-JobSpec pair_job(Rng& rng, const Pair& pair) {
-  return in_mode(job(mask_of(rng, pair.antennas, false), kPairLayers, mods_of(1), pair.gsize, 1), pair.mode,
-                 kSweepIterations);
+int gsize_of(int subcarriers) {
+  return subcarriers == 12 ? 0 : subcarriers == 24 ? 1 : 2;
 }
 
-// The pair cannot meet the limit when its job's group applies for less than
-// the 64x16 weight build takes. The way back always can, because a build at
-// fewer antennas is shorter than the 64x16 apply.
-bool pair_short(const Pair& pair) {
-  JobSpec spec = in_mode(job(0, kPairLayers, mods_of(1), pair.gsize, 1), pair.mode, kSweepIterations);
-  spec.mask = (uint64_t(1) << pair.antennas) - 1;
-  if (pair.antennas >= 64) spec.mask = ~uint64_t(0);
-  return group_apply_cycles(spec) < kBuildBudget;
+JobSpec pair_job(Rng& rng, const Pair& pair) {
+  return in_mode(job(mask_of(rng, pair.antennas, false), kPairLayers, mods_of(1), gsize_of(pair.subcarriers),
+                     pair.groups),
+                 pair.mode, kSweepIterations);
 }
 
 std::vector<Pair> all_pairs() {
-  std::vector<Pair> pairs;
-  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink}) {
-    for (int antennas : {8, 16, 32, 64}) {
-      for (int gsize = 0; gsize < 3; ++gsize) {
-        Pair pair;
-        pair.mode = mode;
-        pair.antennas = antennas;
-        pair.gsize = gsize;
-        pair.number = int(pairs.size());
-        pairs.push_back(pair);
-      }
-    }
-  }
+  std::vector<Pair> pairs(std::begin(kPairs), std::end(kPairs));
+  for (size_t i = 0; i < pairs.size(); ++i) pairs[i].number = int(i);
   return pairs;
 }
 
@@ -415,7 +516,8 @@ std::vector<int> parse_list(const std::string& text) {
 }
 
 std::string pair_name(const Pair& pair) {
-  return format("%-13s %2d antennas S=%-2d", mode_name(pair.mode), pair.antennas, 12 << pair.gsize);
+  return format("%-13s %2d antennas S=%-2d x%d", mode_name(pair.mode), pair.antennas, pair.subcarriers,
+                pair.groups);
 }
 
 }  // namespace
@@ -501,11 +603,10 @@ std::string test_reconfig_r12(Bench& bench, Host& host) {
                 (long long)kIdleLimit, mismatched);
 }
 
-// Every antenna count and group size into a 64x16 job and back, in each
-// direction and mode. reconfig_sweep runs the pairs whose outgoing group
-// applies for at least the 64x16 weight build, reconfig_sweep_short the
-// others. +sequences=N draws N of the chosen pairs, +sequence=3,17 names
-// pairs by number.
+// Every pair of the table into a 64x16 job and back, in each direction and
+// mode. reconfig_sweep runs the pairs of the passing sweep, reconfig_sweep_short
+// those of the short list. +sequences=N draws N of the chosen pairs,
+// +sequence=3,17 names pairs by number.
 std::string test_reconfig_sweep(Bench& bench, Host& host) {
   if (!full_size(bench)) return "not run";
   const bool short_pairs = bench.options().test == "reconfig_sweep_short";
@@ -514,7 +615,7 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
   // Choose the pairs
   std::vector<Pair> pairs;
   for (const Pair& pair : all_pairs()) {
-    if (pair_short(pair) == short_pairs) pairs.push_back(pair);
+    if ((pair.list == List::kShort) == short_pairs) pairs.push_back(pair);
   }
   if (!bench.options().sequence.empty()) {
     const std::vector<int> wanted = parse_list(bench.options().sequence);
@@ -529,9 +630,7 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
     pairs.resize(size_t(bench.options().sequences));
     std::sort(pairs.begin(), pairs.end(), [](const Pair& a, const Pair& b) { return a.number < b.number; });
   }
-  progress(bench, format("%zu pairs: %s", pairs.size(),
-                         short_pairs ? "outgoing group shorter than the 64x16 weight build"
-                                     : "outgoing group at least as long as the 64x16 weight build"));
+  progress(bench, format("%zu pairs of the %s", pairs.size(), short_pairs ? "short list" : "passing sweep"));
 
   // Each pair from an idle block, as in R12, and in a stream of one mode:
   // 64x16, then each pair's job followed by 64x16. The queue holds eight jobs
@@ -539,10 +638,10 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
   // pairs.
   struct Result {
     const Pair* pair = nullptr;
-    int64_t from_idle = -1;
-    int64_t into = -1;
-    int64_t back = -1;
-    bool bound = false;
+    Boundary from_idle;
+    Boundary into;
+    Boundary back;
+    bool measured[3] = {false, false, false};
     int64_t outgoing = 0;
   };
   std::vector<Result> results(pairs.size());
@@ -553,13 +652,13 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
       const int to = entry.to_index < chain.labels.size() ? chain.labels[entry.to_index] : -1;
       if (from >= 0) {
         Result& result = results[size_t(from)];
-        (idle_block ? result.from_idle : result.into) = entry.gap;
-        result.bound = result.bound || entry.bound;
+        (idle_block ? result.from_idle : result.into) = entry;
+        result.measured[idle_block ? 0 : 1] = true;
         result.outgoing = group_apply_cycles(entry.from);
       }
       if (to >= 0) {
-        results[size_t(to)].back = entry.gap;
-        results[size_t(to)].bound = results[size_t(to)].bound || entry.bound;
+        results[size_t(to)].back = entry;
+        results[size_t(to)].measured[2] = true;
       }
     }
   };
@@ -596,33 +695,42 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
   // Worst idle of each pair against the limit
   const char* target = short_pairs ? "make test-top_reconfig_sweep_short" : "make test-top_reconfig_sweep";
   std::printf("apply idle cycles into a 64x16 job and back (%s), limit %lld\n", target, (long long)kIdleLimit);
-  std::printf("  %4s %-34s %9s %10s %10s %8s %6s\n", "pair", "outgoing job", "its apply", "from idle",
-              "in stream", "back", "worst");
+  std::printf("  %4s %-37s %9s %10s %10s %8s %6s %10s %6s\n", "pair", "outgoing job", "its apply", "from idle",
+              "in stream", "back", "worst", "remaining", "build");
   int over = 0;
   int measured = 0;
   int64_t worst_all = 0;
   for (const Result& result : results) {
     if (result.pair == nullptr) continue;
-    if (result.from_idle < 0 || result.into < 0 || result.back < 0) {
+    if (!result.measured[0] || !result.measured[1] || !result.measured[2]) {
       bench.error(format("pair %d (%s) was not measured", result.pair->number, pair_name(*result.pair).c_str()));
       continue;
     }
     measured++;
-    const int64_t worst = std::max(result.from_idle, std::max(result.into, result.back));
-    worst_all = std::max(worst_all, worst);
-    const bool above = worst > kIdleLimit;
-    std::printf("  %4d %-34s %9lld %10lld %10lld %8lld %6lld%s%s\n", result.pair->number,
-                pair_name(*result.pair).c_str(), (long long)result.outgoing, (long long)result.from_idle,
-                (long long)result.into, (long long)result.back, (long long)worst, above ? "  over" : "",
-                result.bound ? "  (upper bound)" : "");
+    const Boundary* worst = &result.from_idle;
+    for (const Boundary* entry : {&result.into, &result.back}) {
+      if (entry->gap > worst->gap) worst = entry;
+    }
+    const bool bound = result.from_idle.bound || result.into.bound || result.back.bound;
+    worst_all = std::max(worst_all, worst->gap);
+    const bool above = worst->gap > kIdleLimit;
+    const std::string remaining = worst->timed ? format("%lld", (long long)worst->remaining) : std::string("-");
+    const std::string build = worst->timed ? format("%lld", (long long)worst->build) : std::string("-");
+    std::printf("  %4d %-37s %9lld %10lld %10lld %8lld %6lld %10s %6s%s%s\n", result.pair->number,
+                pair_name(*result.pair).c_str(), (long long)result.outgoing, (long long)result.from_idle.gap,
+                (long long)result.into.gap, (long long)result.back.gap, (long long)worst->gap, remaining.c_str(),
+                build.c_str(), above ? "  over" : "", bound ? "  (upper bound)" : "");
     if (above) {
       over++;
       bench.error(format("pair %d (%s): apply array idle for %lld cycles, limit %lld", result.pair->number,
-                         pair_name(*result.pair).c_str(), (long long)worst, (long long)kIdleLimit));
+                         pair_name(*result.pair).c_str(), (long long)worst->gap, (long long)kIdleLimit));
     }
   }
   std::printf("  its apply: the outgoing group's array cycles at the stated element cost, against a 64x16 weight "
-              "build of %lld; from idle: into 64x16 from an idle block; in stream: into 64x16 after a 64x16 job\n",
+              "build of %lld; from idle: into 64x16 from an idle block; in stream: into 64x16 after a 64x16 job; "
+              "back: from 64x16 into the pair's job; remaining and build: at the worst boundary, the outgoing "
+              "group's issues and the incoming group's first issue counted from the incoming group's last "
+              "estimate beat\n",
               (long long)kBuildBudget);
   if (measured == 0) bench.error("no pair was measured");
   return format("%d pairs measured, worst idle %lld, %d over %lld cycles, %d monitor mismatches", measured,

@@ -1,6 +1,5 @@
-# Apply idle from every antenna count and group size into a 64x16 job and
-# back, in each direction and mode, for the pairs whose outgoing group applies
-# for at least the 64x16 weight build
+# Apply idle into a 64x16 job and back, in each direction and mode, for the
+# pairs of the sweep's table that are not on its short list
 
 include dv/harness/harness.mk
 

@@ -1,5 +1,5 @@
-# Apply idle into a 64x16 job and back for the pairs of the sweep whose
-# outgoing group applies for less than the 64x16 weight build
+# Apply idle into a 64x16 job and back for the pairs on the sweep's short
+# list, whose idle is above the limit
 
 include dv/harness/harness.mk
 
