@@ -43,7 +43,7 @@ Branch points of          99.8% (1,319 of 1,322),     ``make coverage``
 ``rtl/``                  target 90%
 Units below 90%           ``hmd_ce_gate`` (87.5% of   ``make coverage``
                           lines, 83.3% of branches)
-Cover points hit          54 of 57                    ``make coverage``
+Cover points hit          57 of 57                    ``make coverage``
 Excluded points           16 line and 4 branch        ``make coverage``
                           points
 ========================  ==========================  ======================
