@@ -358,7 +358,7 @@ std::vector<Boundary> run_chain(Bench& bench, Host& host, const Chain& chain, in
   return boundaries;
 }
 
-// Must run before the test's first cycle, which is the first after reset
+// Call first in a test, so that the apply monitor counts from the cycle it records
 void start_block(Bench& bench, Host& host) {
   monitor_origin = bench.cycle();
   host.read(hmd::kRegId);

@@ -165,8 +165,8 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
     }
   }
 
-  // On a data port the ended job finishes on CE first, so that only the
-  // data port opens a window
+  // Finish the ended job on CE first on a data port, so that only the data
+  // port opens a window
   if (port != kCe) {
     bench.source(kCe).push(beats_of(ended.beats, kCe));
     if (!wait_sources_empty(bench)) return outcome;
@@ -189,7 +189,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
   }
   if (!wait_axil_idle(bench)) return outcome;
 
-  // The burst, one beat a cycle, with the write placed to the cycle. While
+  // Offer the burst one beat a cycle and place the write to the cycle. While
   // the window drops one beat a cycle, each beat is judged in the cycle
   // after its take.
   std::vector<hmd::Beat> burst(lead_end, lead_end + kBurstBeats);
@@ -212,7 +212,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
                      takes.size() == size_t(kBurstBeats);
   if (!timed) mismatch(row + ": the burst or the WIN_CLOSE write was not taken in time");
 
-  // Beats taken one a cycle from the first, and where the run breaks
+  // Find where the run of takes one a cycle breaks
   size_t run = 0;
   while (run < takes.size() && takes[run] == takes[0] + run) ++run;
   const uint64_t write = timed ? close->accept_cycle : 0;
@@ -222,26 +222,26 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
                     row.c_str(), offset, placed));
   }
 
-  // Window state once the close has surely acted
+  // Read the windows once the close has surely acted
   bench.run(2 * kCloseLatest);
   outcome.windows = host.read(hmd::kRegWinStatus);
 
-  // The waiting job's beats, then a job pushed after it
+  // Send the waiting job's beats, then a job pushed after it
   send_all(bench, waiting.beats);
   wait_sources_empty(bench);
   Planned next = plan_job(bench, host, small_job(rng, downlink));
   if (next.run != nullptr) send_all(bench, next.beats);
   host.drain(kJobTimeout);
 
-  // The ended job counts its own error and no stray beat
+  // Check that the ended job counts its own error and no stray beat
   clean = expect_status(bench, ended.run, hmd::kStShort) && clean;
   if (!ended.run->record || port_errors_of(ended.run) != 1 || stray_of(ended.run) != 0) {
     mismatch(format("%s: record of the ended job reads 0x%08x, expected one port error and no stray beat",
                     row.c_str(), ended.run->record_errors));
   }
 
-  // The waiting job completes when the close came at or after the last
-  // burst beat's judgement, and ends with TAG on the first beat after it
+  // Check the waiting job. It completes when the close came at or after the
+  // last burst beat's judgement, and ends with TAG on the first beat after it.
   outcome.status = waiting.run->status;
   outcome.stray = waiting.run->record ? stray_of(waiting.run) : 0;
   const bool completed = outcome.status == hmd::kStOk;
@@ -270,10 +270,10 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
     }
   }
 
-  // A TAG end shows the close cycle. The beat that ended the job found the
-  // window closed, and the last beat dropped before it was judged in the
-  // close cycle. Behind it the job's own window drops the rest at one beat
-  // a cycle.
+  // Find the close cycle from a TAG end. The beat that ended the job found
+  // the window closed, and the last beat dropped before it was judged in the
+  // close cycle. Behind it the job's own window drops the rest at one beat a
+  // cycle.
   if (tagged && timed) {
     const int ending = int(outcome.stray) - kLeadBeats;
     if (ending < 1 || ending >= kBurstBeats || port_errors_of(waiting.run) != 1) {
@@ -302,7 +302,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
     }
   }
 
-  // The job after it is judged as usual
+  // Check that the job after it is judged as usual
   expect_complete(bench, next.run);
   clean = clean && next.run != nullptr && next.run->status == hmd::kStOk;
 
@@ -350,7 +350,7 @@ std::string test_winclose(Bench& bench, Host& host) {
     }
   }
 
-  // Outcome of every case
+  // Print the outcome of every case
   std::printf("WIN_CLOSE across a burst of dropped beats (make test-top_winclose)\n");
   std::printf("  %-4s %-9s %7s %7s %6s %11s %6s\n", "port", "beats", "offset", "status", "stray", "WIN_STATUS",
               "close");
@@ -367,13 +367,13 @@ std::string test_winclose(Bench& bench, Host& host) {
   std::printf("  offset: cycles from the write to the last burst beat's judgement; close: the cycle the close "
               "reached the port, shown by a TAG end\n");
 
-  // Every mismatch fails the test
+  // Fail the test on every mismatch
   for (const Outcome& outcome : outcomes) {
     for (const std::string& note : outcome.notes) bench.error(note);
   }
 
-  // The latest offset must show the close, because it comes within eight
-  // cycles of the write
+  // Require a TAG end on every port, because the close comes within eight
+  // cycles of the write and the latest offset comes after it
   for (int port : {kCe, kRx, kSym}) {
     if (wanted(port) && met[port] == 0) {
       bench.error(format("no TAG end showed the close cycle on the %s port", port_name(port)));
