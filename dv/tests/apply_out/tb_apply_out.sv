@@ -306,6 +306,7 @@ module tb_apply_out #(
       .prm_req_reg      (prm_req_reg),
       .prm_req_ctx      (prm_req_ctx),
       .prm_req_llrs     (prm_req_llrs),
+      .chol_req_valid   (chol_req_valid),
       .demap_req_valid  (demap_req_valid),
       .demap_req_ready  (demap_req_ready),
       .demap_req_value  (demap_req_value),
