@@ -35,6 +35,7 @@ rtl/hmd_jacobi_pivot.v
 rtl/hmd_jacobi_rows.v
 rtl/hmd_jacobi_build.v
 rtl/hmd_chol_sched.v
+rtl/hmd_chol_group.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

@@ -109,16 +109,30 @@ module hmd_chol #(
   localparam ANT_W = $clog2(NUM_ANT);
 
   wire take;
-  wire flush;
-  wire [OP_TAG_W-ROW_INDEX_W-1:0] gen;
-  wire [`HMD_D_LAYERS_W-1:0] layers;
-  wire signed [`HMD_BFP_EXP_W-1:0] f;
-  wire [NUM_BLOCKS-1:0] blocks;
+  wire take_store;
+  wire front_flush;
+  wire back_flush;
+  wire [1:0] store_flush;
+  wire fwd_store;
+  wire [OP_TAG_W-ROW_INDEX_W-1:0] fwd_gen;
+  wire [`HMD_D_LAYERS_W-1:0] fwd_layers;
+  wire signed [`HMD_BFP_EXP_W-1:0] fwd_f;
+  wire fwd_dl;
+  wire head_store;
+  wire bwd_start;
+  wire [OP_TAG_W-ROW_INDEX_W-1:0] bwd_gen;
+  wire [`HMD_D_LAYERS_W-1:0] bwd_layers;
+  wire signed [`HMD_BFP_EXP_W-1:0] bwd_f;
   wire dl;
-  wire [NUM_LAYERS*`HMD_POWER_W-1:0] power;
+  wire [NUM_BLOCKS-1:0] bwd_blocks;
+  wire [NUM_LAYERS*`HMD_POWER_W-1:0] bwd_power;
+  wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_ms_vec;
+  wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_k_vec;
   wire take_jacobi;
   wire [NUM_ANT-1:0] take_mask;
   wire claimed;
+  wire reads_pending;
+  wire read_clear;
 
   wire fact_read;
   wire [ROW_INDEX_W-1:0] fact_col;
@@ -134,6 +148,7 @@ module hmd_chol #(
   wire op_pass;
   wire [CHUNK_W-1:0] op_chunk;
   wire [OP_TAG_W-1:0] op_tag;
+  wire op_store;
   wire op_sub;
   wire op_bwd;
   wire op_row_last;
@@ -147,6 +162,7 @@ module hmd_chol #(
   wire [SLOTS*A_WORD_W-1:0] lcol_data;
 
   wire work_we;
+  wire work_store;
   wire [ROW_INDEX_W-1:0] work_row;
   wire [CHUNK_W-1:0] work_chunk;
   wire [SLOTS*WORD_W-1:0] work_data;
@@ -161,6 +177,7 @@ module hmd_chol #(
   wire w_done;
 
   wire fact_req_valid;
+  wire fact_req_ready;
   wire [`HMD_RCP_IN_W-1:0] fact_req_value;
   wire [`HMD_RCP_TAG_W-1:0] fact_req_tag;
 
@@ -230,26 +247,43 @@ module hmd_chol #(
       .gh_tok              (gh_tok),
       .gh_ce_slot          (gh_ce_slot),
       .take                (take),
-      .flush               (flush),
-      .gen                 (gen),
-      .layers              (layers),
-      .f                   (f),
-      .blocks              (blocks),
-      .dl                  (dl),
-      .power               (power),
+      .take_store          (take_store),
       .take_jacobi         (take_jacobi),
       .take_mask           (take_mask),
+      .front_flush         (front_flush),
+      .back_flush          (back_flush),
+      .store_flush         (store_flush),
+      .fwd_store           (fwd_store),
+      .fwd_gen             (fwd_gen),
+      .fwd_layers          (fwd_layers),
+      .fwd_f               (fwd_f),
+      .fwd_dl              (fwd_dl),
+      .head_store          (head_store),
+      .bwd_start           (bwd_start),
+      .bwd_gen             (bwd_gen),
+      .bwd_layers          (bwd_layers),
+      .bwd_f               (bwd_f),
+      .bwd_dl              (dl),
+      .bwd_blocks          (bwd_blocks),
+      .bwd_power           (bwd_power),
+      .bwd_ms_vec          (bwd_ms_vec),
+      .bwd_k_vec           (bwd_k_vec),
       .fact_read           (fact_read),
       .fact_col            (fact_col),
       .fact_pass           (fact_pass),
       .ms_valid            (ms_valid),
       .near_singular       (near_singular),
+      .fact_ms_vec         (ms_vec),
+      .fact_k_vec          (k_vec),
+      .reads_pending       (reads_pending),
+      .read_clear          (read_clear),
       .op_read             (op_read),
       .op_type             (op_type),
       .op_row              (op_row),
       .op_pass             (op_pass),
       .op_chunk            (op_chunk),
       .op_tag              (op_tag),
+      .op_store            (op_store),
       .op_sub              (op_sub),
       .op_bwd              (op_bwd),
       .op_row_last         (op_row_last),
@@ -302,9 +336,13 @@ module hmd_chol #(
   ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
-      .layers       (layers),
+      .flush        (store_flush),
+      .fwd_layers   (fwd_layers),
+      .bwd_layers   (bwd_layers),
+      .fwd_store    (fwd_store),
+      .head_store   (head_store),
       .take         (take),
+      .take_store   (take_store),
       .take_a       (gh_a),
       .lcol_we      (lcol_we),
       .lcol_col     (lcol_col),
@@ -312,6 +350,7 @@ module hmd_chol #(
       .lcol_mask    (lcol_mask),
       .lcol_data    (lcol_data),
       .work_we      (work_we),
+      .work_store   (work_store),
       .work_row     (work_row),
       .work_chunk   (work_chunk),
       .work_data    (work_data),
@@ -321,6 +360,7 @@ module hmd_chol #(
       .op_pass      (op_pass),
       .op_chunk     (op_chunk),
       .op_tag       (op_tag),
+      .op_store     (op_store),
       .arr_op_valid (arr_op_valid),
       .arr_op_conj_a(arr_op_conj_a),
       .arr_op_a     (arr_op_a),
@@ -338,18 +378,21 @@ module hmd_chol #(
   ) u_fact (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (front_flush),
       .take          (take),
       .take_a        (gh_a),
-      .gen           (gen),
-      .layers        (layers),
+      .gen           (fwd_gen),
+      .layers        (fwd_layers),
       .chol_req_valid(fact_req_valid),
+      .chol_req_ready(fact_req_ready),
       .chol_req_value(fact_req_value),
       .chol_req_tag  (fact_req_tag),
       .chol_rsp_valid(chol_rsp_valid),
       .rsp_tag       (rsp_tag),
       .rsp_exp       (rsp_exp),
       .rsp_isqrt     (rsp_isqrt),
+      .read_clear    (read_clear),
+      .reads_pending (reads_pending),
       .fact_read     (fact_read),
       .fact_col      (fact_col),
       .fact_pass     (fact_pass),
@@ -372,13 +415,17 @@ module hmd_chol #(
   ) u_subst (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (store_flush),
+      .flush_back   (back_flush),
       .take         (take),
-      .dl           (dl),
-      .f            (f),
-      .layers       (layers),
-      .blocks       (blocks),
+      .fwd_dl       (fwd_dl),
+      .fwd_f        (fwd_f),
+      .bwd_dl       (dl),
+      .bwd_f        (bwd_f),
+      .bwd_layers   (bwd_layers),
+      .bwd_blocks   (bwd_blocks),
       .op_valid     (op_sub),
+      .op_store     (op_store),
       .op_bwd       (op_bwd),
       .op_row       (op_row),
       .op_chunk     (op_chunk),
@@ -391,11 +438,14 @@ module hmd_chol #(
       .ceb_rd_data  (ceb_rd_data),
       .ceb_done     (ceb_done),
       .arr_res_sum  (arr_res_sum),
-      .ms_vec       (ms_vec),
-      .k_vec        (k_vec),
+      .fwd_ms_vec   (ms_vec),
+      .fwd_k_vec    (k_vec),
+      .bwd_ms_vec   (bwd_ms_vec),
+      .bwd_k_vec    (bwd_k_vec),
       .bc_row       (bc_row),
       .bc_value     (bc_value),
       .work_we      (work_we),
+      .work_store   (work_store),
       .work_row     (work_row),
       .work_chunk   (work_chunk),
       .work_data    (work_data),
@@ -423,12 +473,12 @@ module hmd_chol #(
   ) u_precode (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
-      .take         (take),
-      .gen          (gen),
-      .layers       (layers),
-      .blocks       (blocks),
-      .power        (power),
+      .flush        (back_flush),
+      .take         (bwd_start),
+      .gen          (bwd_gen),
+      .layers       (bwd_layers),
+      .blocks       (bwd_blocks),
+      .power        (bwd_power),
       .row_valid    (wf_valid),
       .row_index    (wf_row),
       .row_last     (wf_last),
@@ -459,14 +509,14 @@ module hmd_chol #(
   ) u_jacobi (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (front_flush),
       .take         (take),
       .take_jacobi  (take_jacobi),
       .take_a       (gh_a),
       .take_mask    (take_mask),
-      .gen          (gen),
-      .layers       (layers),
-      .f            (f),
+      .gen          (fwd_gen),
+      .layers       (fwd_layers),
+      .f            (fwd_f),
       .claimed      (claimed),
       .req_valid    (jac_req_valid),
       .req_ready    (jac_req_ready),
@@ -497,14 +547,14 @@ module hmd_chol #(
   );
 
   // Share the reciprocal port
-  // The factorization and the precoder of one group never request in the
-  // same cycle, because the precoder starts with the backward substitution.
-  // The Jacobi build runs beside the factorization and waits for a cycle
-  // without a pivot request, which cannot be held.
+  // The precoder of the head comes first and is never held. The
+  // factorization of the newest group holds its request while the precoder
+  // asks, and the Jacobi build, alone in the build, waits for a free cycle.
+  assign fact_req_ready = !pc_req_valid;
   assign jac_req_ready  = !fact_req_valid && !pc_req_valid;
   assign chol_req_valid = fact_req_valid || pc_req_valid || jac_req_valid;
-  assign chol_req_value = fact_req_valid ? fact_req_value : pc_req_valid ? pc_req_value : jac_req_value;
-  assign chol_req_tag   = fact_req_valid ? fact_req_tag : pc_req_valid ? pc_req_tag : jac_req_tag;
+  assign chol_req_value = pc_req_valid ? pc_req_value : fact_req_valid ? fact_req_value : jac_req_value;
+  assign chol_req_tag   = pc_req_valid ? pc_req_tag : fact_req_valid ? fact_req_tag : jac_req_tag;
 
   // Estimate reads
   // A Jacobi group that falls back to the exact path starts its forward

@@ -17,90 +17,109 @@ module hmd_chol_ctrl #(
     parameter DD_W = 32,
     parameter CYCLES_W = 16
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire        [           `HMD_NUM_CTX-1:0] kill,
-    input  wire        [            `HMD_DESC_W-1:0] bank0_desc,
-    input  wire        [            `HMD_DESC_W-1:0] bank1_desc,
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire        [             `HMD_NUM_CTX-1:0] kill,
+    input  wire        [              `HMD_DESC_W-1:0] bank0_desc,
+    input  wire        [              `HMD_DESC_W-1:0] bank1_desc,
     // Gram hand-over
-    input  wire                                      gh_valid,
-    output wire                                      gh_take,
-    input  wire signed [         `HMD_BFP_EXP_W-1:0] gh_f,
-    input  wire        [             `HMD_TOK_W-1:0] gh_tok,
-    input  wire                                      gh_ce_slot,
-    // Group settings
-    output wire                                      take,
-    output wire                                      flush,
-    output wire        [                  GEN_W-1:0] gen,
-    output wire        [        `HMD_D_LAYERS_W-1:0] layers,
-    output wire signed [         `HMD_BFP_EXP_W-1:0] f,
-    output wire        [             NUM_BLOCKS-1:0] blocks,
-    output wire                                      dl,
-    output wire        [NUM_LAYERS*`HMD_POWER_W-1:0] power,
-    output wire                                      take_jacobi,
-    output wire        [                NUM_ANT-1:0] take_mask,
+    input  wire                                        gh_valid,
+    output wire                                        gh_take,
+    input  wire signed [           `HMD_BFP_EXP_W-1:0] gh_f,
+    input  wire        [               `HMD_TOK_W-1:0] gh_tok,
+    input  wire                                        gh_ce_slot,
+    // Take and flushes
+    output wire                                        take,
+    output wire                                        take_store,
+    output wire                                        take_jacobi,
+    output wire        [                  NUM_ANT-1:0] take_mask,
+    output wire                                        front_flush,
+    output wire                                        back_flush,
+    output wire        [                          1:0] store_flush,
+    // Newest group, in the front stage
+    output wire                                        fwd_store,
+    output wire        [                    GEN_W-1:0] fwd_gen,
+    output wire        [          `HMD_D_LAYERS_W-1:0] fwd_layers,
+    output wire signed [           `HMD_BFP_EXP_W-1:0] fwd_f,
+    output wire                                        fwd_dl,
+    // Head group, in the back stage
+    output wire                                        head_store,
+    output wire                                        bwd_start,
+    output wire        [                    GEN_W-1:0] bwd_gen,
+    output wire        [          `HMD_D_LAYERS_W-1:0] bwd_layers,
+    output wire signed [           `HMD_BFP_EXP_W-1:0] bwd_f,
+    output wire                                        bwd_dl,
+    output wire        [               NUM_BLOCKS-1:0] bwd_blocks,
+    output wire        [  NUM_LAYERS*`HMD_POWER_W-1:0] bwd_power,
+    output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_ms_vec,
+    output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_k_vec,
     // Factorization status
-    input  wire                                      fact_read,
-    input  wire        [            ROW_INDEX_W-1:0] fact_col,
-    input  wire                                      fact_pass,
-    input  wire        [             NUM_LAYERS-1:0] ms_valid,
-    input  wire                                      near_singular,
+    input  wire                                        fact_read,
+    input  wire        [              ROW_INDEX_W-1:0] fact_col,
+    input  wire                                        fact_pass,
+    input  wire        [               NUM_LAYERS-1:0] ms_valid,
+    input  wire                                        near_singular,
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] fact_ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] fact_k_vec,
+    input  wire                                        reads_pending,
+    output wire                                        read_clear,
     // Ops, registered
-    output wire                                      op_read,
-    output wire        [              OP_TYPE_W-1:0] op_type,
-    output wire        [            ROW_INDEX_W-1:0] op_row,
-    output wire                                      op_pass,
-    output wire        [                CHUNK_W-1:0] op_chunk,
-    output wire        [               OP_TAG_W-1:0] op_tag,
-    output wire                                      op_sub,
-    output wire                                      op_bwd,
-    output wire                                      op_row_last,
-    output wire                                      op_dd_last,
-    output wire                                      op_ceb_last,
+    output wire                                        op_read,
+    output wire        [                OP_TYPE_W-1:0] op_type,
+    output wire        [              ROW_INDEX_W-1:0] op_row,
+    output wire                                        op_pass,
+    output wire        [                  CHUNK_W-1:0] op_chunk,
+    output wire        [                 OP_TAG_W-1:0] op_tag,
+    output wire                                        op_store,
+    output wire                                        op_sub,
+    output wire                                        op_bwd,
+    output wire                                        op_row_last,
+    output wire                                        op_dd_last,
+    output wire                                        op_ceb_last,
     // Substitution progress
-    input  wire                                      z_we,
-    input  wire        [                CHUNK_W-1:0] z_chunk,
-    input  wire                                      ceb_done,
-    input  wire                                      dd_done,
-    input  wire        [        NUM_LAYERS*DD_W-1:0] dd_vec,
-    input  wire                                      w_done,
+    input  wire                                        z_we,
+    input  wire        [                  CHUNK_W-1:0] z_chunk,
+    input  wire                                        ceb_done,
+    input  wire                                        dd_done,
+    input  wire        [          NUM_LAYERS*DD_W-1:0] dd_vec,
+    input  wire                                        w_done,
     // Jacobi build progress
-    input  wire                                      jacobi_read_done,
-    input  wire                                      jacobi_dd_ready,
-    input  wire        [        NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
-    input  wire                                      jacobi_written,
+    input  wire                                        jacobi_read_done,
+    input  wire                                        jacobi_dd_ready,
+    input  wire        [          NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
+    input  wire                                        jacobi_written,
     // Channel-estimate slot
-    output wire                                      ceb_rd_slot,
-    output wire                                      ceb_release,
+    output wire                                        ceb_rd_slot,
+    output wire                                        ceb_release,
     // W slot
-    output wire                                      bld_claim,
-    output wire                                      bld_claimed,
-    input  wire                                      bld_slot_free,
-    input  wire                                      bld_claim_slot,
-    output wire                                      bld_rec_we,
-    output wire                                      bld_rec_slot,
-    output wire        [             `HMD_REC_W-1:0] bld_rec,
-    output wire                                      bld_slot,
-    output wire                                      bld_ns_set,
-    output wire                                      bld_done,
-    output wire                                      bld_abandon,
+    output wire                                        bld_claim,
+    output wire                                        bld_claimed,
+    input  wire                                        bld_slot_free,
+    input  wire                                        bld_claim_slot,
+    output wire                                        bld_rec_we,
+    output wire                                        bld_rec_slot,
+    output wire        [               `HMD_REC_W-1:0] bld_rec,
+    output wire                                        bld_slot,
+    output wire                                        bld_ns_set,
+    output wire                                        bld_done,
+    output wire                                        bld_abandon,
     // Parameter step
-    output wire                                      prm_req_valid,
-    input  wire                                      prm_req_ready,
-    output wire                                      prm_req_slot,
-    output wire        [            ROW_INDEX_W-1:0] prm_req_layer,
-    output wire        [                   DD_W-1:0] prm_req_dd,
-    output wire                                      prm_req_last,
-    output wire signed [         `HMD_BFP_EXP_W-1:0] prm_req_f,
-    output wire        [           `HMD_D_REG_W-1:0] prm_req_reg,
-    output wire        [          `HMD_D_LLRS_W-1:0] prm_req_llrs,
-    output wire        [             `HMD_CTX_W-1:0] prm_req_ctx,
+    output wire                                        prm_req_valid,
+    input  wire                                        prm_req_ready,
+    output wire                                        prm_req_slot,
+    output wire        [              ROW_INDEX_W-1:0] prm_req_layer,
+    output wire        [                     DD_W-1:0] prm_req_dd,
+    output wire                                        prm_req_last,
+    output wire signed [           `HMD_BFP_EXP_W-1:0] prm_req_f,
+    output wire        [             `HMD_D_REG_W-1:0] prm_req_reg,
+    output wire        [            `HMD_D_LLRS_W-1:0] prm_req_llrs,
+    output wire        [               `HMD_CTX_W-1:0] prm_req_ctx,
     // Sequencer
-    output wire                                      bld_group_done,
-    output wire        [             `HMD_CTX_W-1:0] bld_group_ctx,
-    output wire                                      bld_group_last,
-    output wire        [           `HMD_NUM_CTX-1:0] chol_busy_ctx,
-    output wire        [               CYCLES_W-1:0] build_pending_cycles
+    output wire                                        bld_group_done,
+    output wire        [               `HMD_CTX_W-1:0] bld_group_ctx,
+    output wire                                        bld_group_last,
+    output wire        [             `HMD_NUM_CTX-1:0] chol_busy_ctx,
+    output wire        [                 CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -110,6 +129,12 @@ module hmd_chol_ctrl #(
   localparam DEMAP_WAYS_W = 2;
   localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 4'd2;
   localparam LANE_W = $clog2(`HMD_LANES);
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam EXP_W = `HMD_BFP_EXP_W;
+  localparam POWER_BITS = NUM_LAYERS * `HMD_POWER_W;
+  localparam MS_BITS = NUM_LAYERS * `HMD_RCP_MANT_W;
+  localparam K_BITS = NUM_LAYERS * `HMD_RCP_EXP_W;
+  localparam DD_BITS = NUM_LAYERS * DD_W;
 
   // Build time estimate for the CE gate: pivots, rows and a fixed tail
   // that covers the forward tail, the last W writes and the parameter step.
@@ -123,120 +148,234 @@ module hmd_chol_ctrl #(
   localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 16'd30;
   localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
 
-  genvar unit;
+  genvar store;
 
-  // Group state
-  reg busy_reg;
-  reg [GEN_W-1:0] gen_reg;
-  reg [`HMD_TOK_W-1:0] tok_reg;
-  reg signed [`HMD_BFP_EXP_W-1:0] f_reg;
-  reg [`HMD_D_LAYERS_W-1:0] layers_reg;
-  reg [NUM_BLOCKS-1:0] blocks_reg;
-  reg ce_slot_reg;
-  reg [`HMD_D_REG_W-1:0] reg_value_reg;
-  reg [`HMD_D_LLRS_W-1:0] llr_scale_reg;
-  reg [`HMD_D_MOD_W-1:0] mod_reg;
-  reg dir_reg;
-  reg mode_reg;
-  reg jacobi_reg;
-  reg [`HMD_D_ITER_W-1:0] iter_reg;
-  reg [`HMD_D_JW_W-1:0] weight_reg;
-  reg outsel_reg;
-  reg [`HMD_D_GSIZE_W-1:0] gsize_reg;
-  reg [NUM_LAYERS*`HMD_POWER_W-1:0] power_reg;
+  // Group records, one per store
+  wire [1:0] g_take;
+  wire [1:0] g_complete;
+  wire [1:0] g_busy;
+  wire [1:0] g_abort;
+  wire [2*`HMD_CTX_W-1:0] g_ctx;
+  wire [2*`HMD_TOK_W-1:0] g_tok;
+  wire [2*GEN_W-1:0] g_gen;
+  wire [2*EXP_W-1:0] g_f;
+  wire [1:0] g_ce_slot;
+  wire [2*LAYERS_W-1:0] g_layers;
+  wire [2*NUM_BLOCKS-1:0] g_blocks;
+  wire [1:0] g_dir;
+  wire [1:0] g_mode;
+  wire [1:0] g_jacobi;
+  wire [2*`HMD_D_ITER_W-1:0] g_iter;
+  wire [2*`HMD_D_JW_W-1:0] g_weight;
+  wire [1:0] g_outsel;
+  wire [2*`HMD_D_GSIZE_W-1:0] g_gsize;
+  wire [2*`HMD_D_REG_W-1:0] g_reg_value;
+  wire [2*`HMD_D_LLRS_W-1:0] g_llr_scale;
+  wire [2*`HMD_D_MOD_W-1:0] g_mod;
+  wire [2*POWER_BITS-1:0] g_power;
+  wire [1:0] g_leave;
+  wire [1:0] g_front;
+  wire [1:0] g_ns;
+  wire [2*MS_BITS-1:0] g_ms;
+  wire [2*K_BITS-1:0] g_k;
+  wire [1:0] g_dd_done;
+  wire [1:0] g_dd_ready;
+  wire [2*DD_BITS-1:0] g_dd;
+  wire [1:0] g_ce_done;
+  wire [1:0] g_ce_released;
+  wire [1:0] g_ce_release;
+  wire [1:0] g_estimate;
+  wire [2*CYCLES_W-1:0] g_remaining;
+  wire [2*CYCLES_W-1:0] g_finish;
+  wire [2*CYCLES_W-1:0] g_charge;
 
   wire [`HMD_DESC_W-1:0] desc;
-  wire [`HMD_CTX_W-1:0] gh_ctx;
-  wire [`HMD_CTX_W-1:0] ctx;
-  wire abort;
-  wire complete;
+  wire [GEN_W-1:0] next_gen;
+  wire ce_done;
+  wire [CYCLES_W-1:0] estimate_build;
+  wire [CYCLES_W-1:0] estimate_apply;
+
+  generate
+    for (store = 0; store < 2; store = store + 1) begin : g_store
+      hmd_chol_group #(
+          .NUM_ANT   (NUM_ANT),
+          .NUM_LAYERS(NUM_LAYERS),
+          .GEN_W     (GEN_W),
+          .DD_W      (DD_W),
+          .CYCLES_W  (CYCLES_W)
+      ) u_group (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .kill          (kill),
+          .take          (g_take[store]),
+          .take_desc     (desc),
+          .take_tok      (gh_tok),
+          .take_f        (gh_f),
+          .take_ce_slot  (gh_ce_slot),
+          .take_jacobi   (take_jacobi),
+          .take_gen      (next_gen),
+          .complete      (g_complete[store]),
+          .busy          (g_busy[store]),
+          .killed        (g_abort[store]),
+          .ctx           (g_ctx[store*`HMD_CTX_W+:`HMD_CTX_W]),
+          .tok           (g_tok[store*`HMD_TOK_W+:`HMD_TOK_W]),
+          .gen           (g_gen[store*GEN_W+:GEN_W]),
+          .f             (g_f[store*EXP_W+:EXP_W]),
+          .ce_slot       (g_ce_slot[store]),
+          .layers        (g_layers[store*LAYERS_W+:LAYERS_W]),
+          .blocks        (g_blocks[store*NUM_BLOCKS+:NUM_BLOCKS]),
+          .dir           (g_dir[store]),
+          .mode          (g_mode[store]),
+          .jacobi        (g_jacobi[store]),
+          .iter          (g_iter[store*`HMD_D_ITER_W+:`HMD_D_ITER_W]),
+          .weight        (g_weight[store*`HMD_D_JW_W+:`HMD_D_JW_W]),
+          .outsel        (g_outsel[store]),
+          .gsize         (g_gsize[store*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W]),
+          .reg_value     (g_reg_value[store*`HMD_D_REG_W+:`HMD_D_REG_W]),
+          .llr_scale     (g_llr_scale[store*`HMD_D_LLRS_W+:`HMD_D_LLRS_W]),
+          .mod           (g_mod[store*`HMD_D_MOD_W+:`HMD_D_MOD_W]),
+          .power         (g_power[store*POWER_BITS+:POWER_BITS]),
+          .leave_front   (g_leave[store]),
+          .in_front      (g_front[store]),
+          .fact_ns       (near_singular),
+          .fact_ms_vec   (fact_ms_vec),
+          .fact_k_vec    (fact_k_vec),
+          .near_singular (g_ns[store]),
+          .ms_vec        (g_ms[store*MS_BITS+:MS_BITS]),
+          .k_vec         (g_k[store*K_BITS+:K_BITS]),
+          .dd_done       (g_dd_done[store]),
+          .dd_in         (dd_vec),
+          .dd_ready      (g_dd_ready[store]),
+          .dd_vec        (g_dd[store*DD_BITS+:DD_BITS]),
+          .ce_done       (g_ce_done[store]),
+          .ce_released   (g_ce_released[store]),
+          .ce_release    (g_ce_release[store]),
+          .estimate_load (g_estimate[store]),
+          .estimate_build(estimate_build),
+          .estimate_apply(estimate_apply),
+          .remaining     (g_remaining[store*CYCLES_W+:CYCLES_W]),
+          .finish        (g_finish[store*CYCLES_W+:CYCLES_W]),
+          .charge        (g_charge[store*CYCLES_W+:CYCLES_W])
+      );
+    end
+  endgenerate
+
+  // Newest and head pointers
+  // The newest group is the last one taken and the only one that can be in
+  // the front stage. The head is the older group, or the only one.
+  reg newest_reg;
+  reg head_reg;
+  reg [GEN_W-1:0] gen_reg;
+
+  wire newest;
+  wire head;
+  wire other;
+  wire [1:0] leave;
+  wire [1:0] busy_next;
+
+  assign newest = newest_reg;
+  assign head   = head_reg;
+  assign other  = !head_reg;
 
   assign desc        = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
-  assign gh_ctx      = gh_tok[`HMD_T_CTX_LSB+:2];
-  assign ctx         = tok_reg[`HMD_T_CTX_LSB+:2];
-  assign gh_take     = !busy_reg && gh_valid && !kill[gh_ctx];
-  assign abort       = busy_reg && kill[ctx];
-
-  assign take        = gh_take;
-  assign flush       = abort;
-  assign gen         = gen_reg;
-  assign layers      = layers_reg;
-  assign f           = f_reg;
-  assign blocks      = blocks_reg;
-  assign dl          = dir_reg;
-  assign power       = power_reg;
-
-  // An uplink group in Jacobi mode runs the Jacobi build beside the
-  // factorization
   assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
   assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
+  assign next_gen    = gen_reg + 1'b1;
+
+  assign leave       = g_abort | g_complete;
+  assign busy_next   = (g_busy & ~leave) | g_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      newest_reg <= 1'b0;
+      head_reg   <= 1'b0;
+      gen_reg    <= {GEN_W{1'b0}};
+    end else begin
+      if (gh_take) begin
+        newest_reg <= take_store;
+        gen_reg    <= next_gen;
+      end
+      if (!busy_next[head_reg] && busy_next[!head_reg]) begin
+        head_reg <= !head_reg;
+      end
+    end
+  end
+
+  // Settings of the newest group and of the head
+  wire n_busy;
+  wire n_front;
+  wire n_jacobi;
+  wire h_busy;
+  wire h_abort;
+  wire h_front;
+  wire h_jacobi;
+  wire h_ns;
+  wire [LAYERS_W-1:0] n_layers;
+  wire [LAYERS_W-1:0] h_layers;
+  wire [`HMD_CTX_W-1:0] h_ctx;
+  wire [`HMD_TOK_W-1:0] h_tok;
+
+  assign n_busy      = g_busy[newest];
+  assign n_front     = g_front[newest];
+  assign n_jacobi    = g_jacobi[newest];
+  assign n_layers    = g_layers[newest*LAYERS_W+:LAYERS_W];
+  assign h_busy      = g_busy[head];
+  assign h_abort     = g_abort[head];
+  assign h_front     = g_front[head];
+  assign h_jacobi    = g_jacobi[head];
+  assign h_ns        = g_ns[head];
+  assign h_layers    = g_layers[head*LAYERS_W+:LAYERS_W];
+  assign h_ctx       = g_ctx[head*`HMD_CTX_W+:`HMD_CTX_W];
+  assign h_tok       = g_tok[head*`HMD_TOK_W+:`HMD_TOK_W];
+
+  assign fwd_store   = newest;
+  assign fwd_gen     = g_gen[newest*GEN_W+:GEN_W];
+  assign fwd_layers  = n_layers;
+  assign fwd_f       = g_f[newest*EXP_W+:EXP_W];
+  assign fwd_dl      = g_dir[newest];
+
+  assign head_store  = head;
+  assign bwd_gen     = g_gen[head*GEN_W+:GEN_W];
+  assign bwd_layers  = h_layers;
+  assign bwd_f       = g_f[head*EXP_W+:EXP_W];
+  assign bwd_dl      = g_dir[head];
+  assign bwd_blocks  = g_blocks[head*NUM_BLOCKS+:NUM_BLOCKS];
+  assign bwd_power   = g_power[head*POWER_BITS+:POWER_BITS];
+  assign bwd_ms_vec  = g_ms[head*MS_BITS+:MS_BITS];
+  assign bwd_k_vec   = g_k[head*K_BITS+:K_BITS];
+
+  // Flushes by store, by stage
+  assign store_flush = g_abort;
+  assign front_flush = n_busy && g_abort[newest];
+  assign back_flush  = h_abort;
 
   // A Jacobi group is factored as well, and a clamped pivot sends it down
-  // the exact path once its Jacobi writes are finished
+  // the exact path once its Jacobi writes are finished. It is alone in the
+  // build, so it is both the newest group and the head.
   wire pivots_done;
   wire jacobi_kept;
   wire fallback;
 
-  assign pivots_done = ms_valid[layers_reg[ROW_W-1:0]-1'b1];
-  assign jacobi_kept = jacobi_reg && pivots_done && !near_singular;
-  assign fallback    = jacobi_reg && pivots_done && near_singular;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg <= 1'b0;
-      gen_reg  <= {GEN_W{1'b0}};
-    end else if (gh_take) begin
-      busy_reg <= 1'b1;
-      gen_reg  <= gen_reg + 1'b1;
-    end else if (abort || complete) begin
-      busy_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gh_take) begin
-      tok_reg       <= gh_tok;
-      f_reg         <= gh_f;
-      ce_slot_reg   <= gh_ce_slot;
-      layers_reg    <= desc[`HMD_D_LAYERS_LSB+:`HMD_D_LAYERS_W];
-      reg_value_reg <= desc[`HMD_D_REG_LSB+:`HMD_D_REG_W];
-      llr_scale_reg <= desc[`HMD_D_LLRS_LSB+:`HMD_D_LLRS_W];
-      mod_reg       <= desc[`HMD_D_MOD_LSB+:`HMD_D_MOD_W];
-      dir_reg       <= desc[`HMD_D_DIR_BIT];
-      mode_reg      <= desc[`HMD_D_MODE_BIT];
-      jacobi_reg    <= take_jacobi;
-      iter_reg      <= desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W];
-      weight_reg    <= desc[`HMD_D_JW_LSB+:`HMD_D_JW_W];
-      outsel_reg    <= desc[`HMD_D_OUTSEL_BIT];
-      gsize_reg     <= desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W];
-      power_reg     <= desc[`HMD_D_POWER_LSB+:NUM_LAYERS*`HMD_POWER_W];
-    end
-  end
-
-  // A block is active when any of its antennas is enabled
-  generate
-    for (unit = 0; unit < NUM_BLOCKS; unit = unit + 1) begin : g_block
-      always @(posedge clk) begin
-        if (gh_take) begin
-          blocks_reg[unit] <= |desc[`HMD_D_MASK_LSB+`HMD_LANES*unit+:`HMD_LANES];
-        end
-      end
-    end
-  endgenerate
-
+  assign pivots_done = ms_valid[n_layers[ROW_W-1:0]-1'b1];
+  assign jacobi_kept = n_jacobi && pivots_done && !near_singular;
+  assign fallback    = n_jacobi && pivots_done && near_singular;
 
   // Op schedule
   reg fallback_reg;
-  reg claimed_reg;
 
   wire fallback_start;
+  wire fwd_finished;
+  wire fwd_drained;
+  wire bwd_busy;
+  wire take_clear;
+  wire pivot_clear;
   wire [BLOCK_COUNT_W-1:0] block_count;
   wire [POS_W-1:0] row_period;
 
-  assign fallback_start = busy_reg && fallback && jacobi_written && !fallback_reg;
+  assign fallback_start = n_busy && n_front && fallback && jacobi_written && !fallback_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || abort || gh_take) begin
+    if (!rst_n || front_flush || gh_take) begin
       fallback_reg <= 1'b0;
     end else if (fallback_start) begin
       fallback_reg <= 1'b1;
@@ -249,16 +388,21 @@ module hmd_chol_ctrl #(
   ) u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (abort),
+      .flush_front   (front_flush),
+      .flush_back    (back_flush),
       .gh_take       (gh_take),
       .take_jacobi   (take_jacobi),
       .fallback_start(fallback_start),
-      .busy          (busy_reg),
-      .claimed       (claimed_reg),
-      .gen           (gen_reg),
-      .layers        (layers_reg),
-      .dir           (dir_reg),
-      .blocks        (blocks_reg),
+      .fwd_gen       (fwd_gen),
+      .fwd_store     (fwd_store),
+      .fwd_layers    (n_layers),
+      .fwd_dir       (fwd_dl),
+      .fwd_blocks    (g_blocks[newest*NUM_BLOCKS+:NUM_BLOCKS]),
+      .bwd_start     (bwd_start),
+      .bwd_gen       (bwd_gen),
+      .bwd_store     (head),
+      .bwd_layers    (h_layers),
+      .bwd_blocks    (bwd_blocks),
       .fact_read     (fact_read),
       .fact_col      (fact_col),
       .fact_pass     (fact_pass),
@@ -271,42 +415,64 @@ module hmd_chol_ctrl #(
       .op_pass       (op_pass),
       .op_chunk      (op_chunk),
       .op_tag        (op_tag),
+      .op_store      (op_store),
       .op_sub        (op_sub),
       .op_bwd        (op_bwd),
       .op_row_last   (op_row_last),
       .op_dd_last    (op_dd_last),
       .op_ceb_last   (op_ceb_last),
+      .fwd_finished  (fwd_finished),
+      .fwd_drained   (fwd_drained),
+      .bwd_busy      (bwd_busy),
+      .take_clear    (take_clear),
+      .pivot_clear   (pivot_clear),
       .active_blocks (block_count),
       .row_cycles    (row_period)
   );
 
+  assign read_clear = pivot_clear;
+
+  // Take
+  // A group is taken into a free store while no group is in the front
+  // stage and the previous group's forward ops have drained. A Jacobi group
+  // needs an empty build, and nothing joins a Jacobi group.
+  wire any_jacobi;
+  wire front_busy;
+
+  assign any_jacobi = |(g_busy & g_jacobi);
+  assign front_busy = |(g_busy & g_front);
+  assign take_store = g_busy[0];
+
+  assign gh_take = gh_valid && !kill[gh_tok[`HMD_T_CTX_LSB+:`HMD_CTX_W]] && !(&g_busy) && !front_busy
+      && fwd_drained && take_clear && !any_jacobi && (!take_jacobi || !(|g_busy));
+  assign take = gh_take;
+  assign g_take = gh_take ? (take_store ? 2'b10 : 2'b01) : 2'b00;
+
+  // Leave the front stage once every forward op has issued
+  wire front_leave;
+
+  assign front_leave = n_busy && n_front && !front_flush && fwd_finished;
+  assign g_leave     = front_leave ? (newest ? 2'b10 : 2'b01) : 2'b00;
+
+  // Forward results go to the newest group
+  assign ce_done     = ceb_done || (jacobi_kept && jacobi_read_done);
+  assign g_dd_done   = dd_done ? (newest ? 2'b10 : 2'b01) : 2'b00;
+  assign g_ce_done   = ce_done ? (newest ? 2'b10 : 2'b01) : 2'b00;
+
   // Channel-estimate slot
-  // A Jacobi group keeps the estimates until it knows it needs no exact path
-  reg  ce_released_reg;
-  reg  release_reg;
-
-  wire ce_done;
-
-  assign ce_done = ceb_done || (jacobi_kept && jacobi_read_done);
+  // Only the newest group reads, and at most one group holds a slot that is
+  // not released, because the take waits for the previous group's reads.
+  reg release_slot_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_released_reg <= 1'b0;
-      release_reg     <= 1'b0;
-    end else begin
-      release_reg <= (abort && !ce_released_reg) || (busy_reg && !abort && ce_done && !ce_released_reg);
-      if (gh_take) begin
-        ce_released_reg <= 1'b0;
-      end else if (abort || (busy_reg && ce_done)) begin
-        ce_released_reg <= 1'b1;
-      end
-    end
+    release_slot_reg <= g_ce_slot[(g_busy[0] && !g_ce_released[0]) ? 1'b0 : 1'b1];
   end
 
-  assign ceb_rd_slot = ce_slot_reg;
-  assign ceb_release = release_reg;
+  assign ceb_release = |g_ce_release;
+  assign ceb_rd_slot = ceb_release ? release_slot_reg : g_ce_slot[newest];
 
-  // W slot claim, record and completion
+  // W slot claim, record and completion, by the head only
+  reg  claimed_reg;
   reg  slot_reg;
   reg  record_reg;
   reg  ns_set_reg;
@@ -315,16 +481,23 @@ module hmd_chol_ctrl #(
   reg  done_sent_reg;
   reg  abandon_reg;
 
+  wire h_pivots_done;
+  wire h_complete;
+  wire h_leave;
   wire claim;
 
+  assign h_pivots_done = !h_front || pivots_done;
+  assign h_leave       = h_abort || h_complete;
+
   // A Jacobi group claims at once, and a clamped pivot raises its flag after
-  // the record
-  assign claim = busy_reg && !abort && !claimed_reg && (jacobi_reg || pivots_done) && bld_slot_free;
+  // the record. A claim waits for the abandon of a killed head's slot.
+  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done)
+      && bld_slot_free;
 
   // The W rows are done when the exact path or the kept Jacobi build is
   wire written;
 
-  assign written = w_done || (jacobi_kept && jacobi_written);
+  assign written = w_done || (h_jacobi && jacobi_kept && jacobi_written);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -337,10 +510,10 @@ module hmd_chol_ctrl #(
       abandon_reg   <= 1'b0;
     end else begin
       record_reg  <= claim;
-      ns_set_reg  <= (record_reg || claimed_reg) && near_singular && !ns_set_reg && !ns_sent_reg && !abort;
-      done_reg    <= written && !done_reg && !done_sent_reg && !abort;
-      abandon_reg <= abort && claimed_reg && !done_sent_reg;
-      if (gh_take || abort) begin
+      ns_set_reg  <= (record_reg || claimed_reg) && h_ns && !ns_set_reg && !ns_sent_reg && !h_abort;
+      done_reg    <= h_busy && written && !done_reg && !done_sent_reg && !h_abort;
+      abandon_reg <= h_abort && claimed_reg && !done_sent_reg;
+      if (h_leave) begin
         claimed_reg   <= 1'b0;
         done_sent_reg <= 1'b0;
         ns_sent_reg   <= 1'b0;
@@ -364,32 +537,50 @@ module hmd_chol_ctrl #(
     end
   end
 
+  // Backward substitution of the head
+  // It starts once the head has left the front stage, holds a W slot and no
+  // factorization read of the newest group is due.
+  reg back_reg;
+
+  wire h_waiting;
+
+  assign h_waiting = h_busy && !h_abort && !back_reg && (!h_front || (front_leave && (newest == head)));
+  assign bwd_start = h_waiting && claimed_reg && !bwd_busy && !reads_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n || h_leave) begin
+      back_reg <= 1'b0;
+    end else if (bwd_start) begin
+      back_reg <= 1'b1;
+    end
+  end
+
   reg [`HMD_REC_W-1:0] record;
 
   always @(*) begin
     record = {`HMD_REC_W{1'b0}};
-    record[`HMD_R_CTX_LSB+:2] = ctx;
-    record[`HMD_R_TAG_LSB+:8] = tok_reg[`HMD_T_TAG_LSB+:8];
-    record[`HMD_R_GROUP_LSB+:10] = tok_reg[`HMD_T_GROUP_LSB+:10];
-    record[`HMD_R_FIRST_BIT] = tok_reg[`HMD_T_FIRST_BIT];
-    record[`HMD_R_LAST_BIT] = tok_reg[`HMD_T_LAST_BIT];
-    record[`HMD_R_DIR_BIT] = dir_reg;
-    record[`HMD_R_MODE_BIT] = mode_reg;
-    record[`HMD_R_LAYERS_LSB+:5] = layers_reg;
-    record[`HMD_R_BLOCKS_LSB+:NUM_BLOCKS] = blocks_reg;
-    record[`HMD_R_MOD_LSB+:32] = mod_reg;
-    record[`HMD_R_OUTSEL_BIT] = outsel_reg;
-    record[`HMD_R_NS_BIT] = near_singular;
-    record[`HMD_R_GSIZE_LSB+:2] = gsize_reg;
-    if (jacobi_reg) begin
-      record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = iter_reg;
-      record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = weight_reg;
+    record[`HMD_R_CTX_LSB+:2] = h_ctx;
+    record[`HMD_R_TAG_LSB+:8] = h_tok[`HMD_T_TAG_LSB+:8];
+    record[`HMD_R_GROUP_LSB+:10] = h_tok[`HMD_T_GROUP_LSB+:10];
+    record[`HMD_R_FIRST_BIT] = h_tok[`HMD_T_FIRST_BIT];
+    record[`HMD_R_LAST_BIT] = h_tok[`HMD_T_LAST_BIT];
+    record[`HMD_R_DIR_BIT] = g_dir[head];
+    record[`HMD_R_MODE_BIT] = g_mode[head];
+    record[`HMD_R_LAYERS_LSB+:5] = h_layers;
+    record[`HMD_R_BLOCKS_LSB+:NUM_BLOCKS] = bwd_blocks;
+    record[`HMD_R_MOD_LSB+:32] = g_mod[head*`HMD_D_MOD_W+:`HMD_D_MOD_W];
+    record[`HMD_R_OUTSEL_BIT] = g_outsel[head];
+    record[`HMD_R_NS_BIT] = h_ns;
+    record[`HMD_R_GSIZE_LSB+:2] = g_gsize[head*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W];
+    if (h_jacobi) begin
+      record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = g_iter[head*`HMD_D_ITER_W+:`HMD_D_ITER_W];
+      record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = g_weight[head*`HMD_D_JW_W+:`HMD_D_JW_W];
     end
   end
 
   assign bld_claim    = claim;
   assign bld_claimed  = claimed_reg;
-  assign bld_rec_we   = record_reg && !abort;
+  assign bld_rec_we   = record_reg && !h_abort;
   assign bld_rec_slot = slot_reg;
   assign bld_rec      = record;
   assign bld_slot     = slot_reg;
@@ -397,8 +588,7 @@ module hmd_chol_ctrl #(
   assign bld_done     = done_reg;
   assign bld_abandon  = abandon_reg;
 
-  // Parameter step requests, one layer at a time once dd is known
-  reg dd_ready_reg;
+  // Parameter step requests of the head, one layer at a time once dd is known
   reg prm_valid_reg;
   reg prm_last_reg;
   reg prm_finished_reg;
@@ -406,24 +596,23 @@ module hmd_chol_ctrl #(
   reg [DD_W-1:0] prm_dd_reg;
   reg [`HMD_D_LAYERS_W-1:0] prm_next_reg;
 
+  wire h_dd_ready;
+  wire [DD_BITS-1:0] h_dd;
   wire prm_load;
   wire prm_accept;
 
+  assign h_dd_ready = g_dd_ready[head] || (h_jacobi && jacobi_kept && jacobi_dd_ready);
+  assign h_dd       = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
   assign prm_accept = prm_valid_reg && prm_req_ready;
-  assign prm_load = busy_reg && !abort && !dir_reg && dd_ready_reg && claimed_reg && (prm_next_reg < layers_reg)
+  assign prm_load   = h_busy && !h_abort && !g_dir[head] && h_dd_ready && claimed_reg && (prm_next_reg < h_layers)
       && (!prm_valid_reg || prm_req_ready);
 
   always @(posedge clk) begin
-    if (!rst_n || abort || gh_take) begin
-      dd_ready_reg     <= 1'b0;
+    if (!rst_n || h_leave) begin
       prm_valid_reg    <= 1'b0;
       prm_finished_reg <= 1'b0;
       prm_next_reg     <= {`HMD_D_LAYERS_W{1'b0}};
     end else begin
-      if (dd_done || (jacobi_kept && jacobi_dd_ready)) begin
-        dd_ready_reg <= 1'b1;
-      end
-
       if (prm_load) begin
         prm_valid_reg <= 1'b1;
         prm_next_reg  <= prm_next_reg + 1'b1;
@@ -440,9 +629,8 @@ module hmd_chol_ctrl #(
   always @(posedge clk) begin
     if (prm_load) begin
       prm_layer_reg <= prm_next_reg[ROW_INDEX_W-1:0];
-      prm_dd_reg    <= jacobi_kept ? jacobi_dd_vec[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W]
-          : dd_vec[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W];
-      prm_last_reg <= (prm_next_reg == layers_reg - 1'b1);
+      prm_dd_reg    <= h_dd[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W];
+      prm_last_reg  <= (prm_next_reg == h_layers - 1'b1);
     end
   end
 
@@ -451,65 +639,99 @@ module hmd_chol_ctrl #(
   assign prm_req_layer = prm_layer_reg;
   assign prm_req_dd    = prm_dd_reg;
   assign prm_req_last  = prm_last_reg;
-  assign prm_req_f     = f_reg;
-  assign prm_req_reg   = reg_value_reg;
-  assign prm_req_llrs  = llr_scale_reg;
-  assign prm_req_ctx   = ctx;
+  assign prm_req_f     = g_f[head*EXP_W+:EXP_W];
+  assign prm_req_reg   = g_reg_value[head*`HMD_D_REG_W+:`HMD_D_REG_W];
+  assign prm_req_llrs  = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
+  assign prm_req_ctx   = h_ctx;
 
-  // Group completion
+  // Group completion, by the head only
+  // A downlink group has no parameter step.
+  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head])
+      && g_ce_released[head];
+  assign g_complete = h_complete ? (head ? 2'b10 : 2'b01) : 2'b00;
+
+  // Group-done events
+  // The head's event goes out first. A second event in the same cycle, from
+  // a kill of the other group, follows a cycle later.
   reg group_done_reg;
   reg [`HMD_CTX_W-1:0] group_ctx_reg;
   reg group_last_reg;
+  reg pending_reg;
+  reg [`HMD_CTX_W-1:0] pending_ctx_reg;
+  reg pending_last_reg;
 
-  // A downlink group has no parameter step
-  assign complete = busy_reg && !abort && done_sent_reg && (prm_finished_reg || dir_reg) && ce_released_reg;
+  wire head_event;
+  wire other_event;
+  wire [`HMD_CTX_W-1:0] o_ctx;
+  wire [`HMD_TOK_W-1:0] o_tok;
+
+  assign head_event  = h_busy && h_leave;
+  assign other_event = g_busy[other] && g_abort[other];
+  assign o_ctx       = g_ctx[other*`HMD_CTX_W+:`HMD_CTX_W];
+  assign o_tok       = g_tok[other*`HMD_TOK_W+:`HMD_TOK_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       group_done_reg <= 1'b0;
+      pending_reg    <= 1'b0;
     end else begin
-      group_done_reg <= abort || complete;
+      group_done_reg <= head_event || other_event || pending_reg;
+      pending_reg    <= head_event && other_event;
     end
   end
 
   always @(posedge clk) begin
-    group_ctx_reg  <= ctx;
-    group_last_reg <= tok_reg[`HMD_T_LAST_BIT];
+    if (head_event) begin
+      group_ctx_reg  <= h_ctx;
+      group_last_reg <= h_tok[`HMD_T_LAST_BIT];
+    end else if (other_event) begin
+      group_ctx_reg  <= o_ctx;
+      group_last_reg <= o_tok[`HMD_T_LAST_BIT];
+    end else begin
+      group_ctx_reg  <= pending_ctx_reg;
+      group_last_reg <= pending_last_reg;
+    end
+    pending_ctx_reg  <= o_ctx;
+    pending_last_reg <= o_tok[`HMD_T_LAST_BIT];
   end
 
   assign bld_group_done = group_done_reg;
   assign bld_group_ctx  = group_ctx_reg;
   assign bld_group_last = group_last_reg;
-  assign chol_busy_ctx  = busy_reg ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << ctx) : {`HMD_NUM_CTX{1'b0}};
 
-  // Pending build and apply cycles of the group in build
-  reg [CYCLES_W-1:0] remaining_reg;
-  reg [CYCLES_W-1:0] apply_reg;
-  reg [CYCLES_W-1:0] build_estimate_reg;
+  assign chol_busy_ctx = (g_busy[0] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[0+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}})
+      | (g_busy[1] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[`HMD_CTX_W+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}});
+
+  // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
-
-  wire [CYCLES_W-1:0] build_estimate;
-  wire [CYCLES_W-1:0] next_group_cycles;
-  wire [CYCLES_W-1:0] pending;
+  reg [2:1] estimate_delay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      estimate_reg <= 1'b0;
+      estimate_reg       <= 1'b0;
+      estimate_delay_reg <= 2'b00;
     end else begin
-      estimate_reg <= gh_take;
+      estimate_reg       <= gh_take;
+      estimate_delay_reg <= {estimate_delay_reg[1], estimate_reg};
     end
   end
+
+  assign g_estimate = estimate_reg ? (newest ? 2'b10 : 2'b01) : 2'b00;
 
   // Cycles of the apply array per resource element
   wire [ELEMENT_W-1:0] demap_cycles;
   wire [ELEMENT_W-1:0] matrix_cycles;
   wire [ELEMENT_W-1:0] element_cycles;
+  wire [`HMD_D_ITER_W-1:0] n_iter;
+  wire n_dir;
 
-  assign demap_cycles = {1'b0, layers_reg[`HMD_D_LAYERS_W-1:DEMAP_WAYS_W]}
-      + {{(ELEMENT_W - 1) {1'b0}}, |layers_reg[DEMAP_WAYS_W-1:0]};
+  assign n_iter = g_iter[newest*`HMD_D_ITER_W+:`HMD_D_ITER_W];
+  assign n_dir  = g_dir[newest];
+  assign demap_cycles = {1'b0, n_layers[`HMD_D_LAYERS_W-1:DEMAP_WAYS_W]}
+      + {{(ELEMENT_W - 1) {1'b0}}, |n_layers[DEMAP_WAYS_W-1:0]};
   assign matrix_cycles = {{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, block_count}
-      + (jacobi_reg ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, iter_reg} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
-  assign element_cycles = (!dir_reg && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
+      + (n_jacobi ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, n_iter} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
+  assign element_cycles = (!n_dir && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
 
   // Widen the counts to the cycle width
   wire [CYCLES_W-1:0] layer_count;
@@ -517,7 +739,7 @@ module hmd_chol_ctrl #(
   wire [CYCLES_W-1:0] row_cycles;
   wire [CYCLES_W-1:0] element_total;
 
-  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, layers_reg};
+  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, n_layers};
   assign block_total   = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, block_count};
   assign row_cycles    = {{(CYCLES_W - POS_W) {1'b0}}, row_period};
   assign element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
@@ -533,34 +755,41 @@ module hmd_chol_ctrl #(
   wire [CYCLES_W-1:0] jacobi_build;
 
   assign exact_build = PIVOT_CYCLES * layer_count + row_cycles * layer_count + TAIL_CYCLES
-      + (dir_reg ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
-  assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
-  assign build_estimate = jacobi_reg ? jacobi_build : exact_build;
+      + (n_dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
+  assign jacobi_build   = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
+  assign estimate_build = n_jacobi ? jacobi_build : exact_build;
+  assign estimate_apply = (APPLY_UNIT * element_total) << g_gsize[newest*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W];
+
+  // Pending cycles for the estimate gate
+  // With one group, its build left and the larger of its apply and build.
+  // With two, the newest group's apply starts when the head's apply and the
+  // newest group's build have both ended. The sum is formed from registers.
+  reg [CYCLES_W-1:0] base_reg;
+  reg [CYCLES_W-1:0] charge_reg;
+
+  wire both_busy;
+  wire youngest;
+  wire [CYCLES_W-1:0] h_finish;
+  wire [CYCLES_W-1:0] y_remaining;
+
+  assign both_busy   = &g_busy;
+  assign youngest    = both_busy ? newest : g_busy[1];
+  assign h_finish    = g_finish[head*CYCLES_W+:CYCLES_W];
+  assign y_remaining = g_remaining[youngest*CYCLES_W+:CYCLES_W];
 
   always @(posedge clk) begin
-    if (estimate_reg) begin
-      remaining_reg      <= build_estimate;
-      build_estimate_reg <= build_estimate;
-      apply_reg          <= (APPLY_UNIT * element_total) << gsize_reg;
-    end else if (remaining_reg != {CYCLES_W{1'b0}}) begin
-      remaining_reg <= remaining_reg - 1'b1;
-    end
+    base_reg   <= (both_busy && (h_finish > y_remaining)) ? h_finish : y_remaining;
+    charge_reg <= g_charge[youngest*CYCLES_W+:CYCLES_W];
   end
-
-  // The next group of the job waits for its own build on the serial Cholesky
-  // before its apply can start, so the group in build is charged with the
-  // larger of its apply work and its build time.
-  assign next_group_cycles = (apply_reg > build_estimate_reg) ? apply_reg : build_estimate_reg;
-  assign pending = remaining_reg + next_group_cycles;
 
   // Report the most work while the estimate is formed, so that the estimate
   // gate never sees a gap between the Gram stage and the build.
-  assign build_pending_cycles = !busy_reg ? {CYCLES_W{1'b0}} : estimate_reg ? {CYCLES_W{1'b1}} : pending;
+  assign build_pending_cycles = !(|g_busy) ? {CYCLES_W{1'b0}}
+      : (estimate_reg || (|estimate_delay_reg)) ? {CYCLES_W{1'b1}} : base_reg + charge_reg;
 
   // Unused token fields
   wire unused_ctrl;
 
-  assign unused_ctrl = &{1'b0, tok_reg[`HMD_T_BANK_BIT], tok_reg[`HMD_T_SEQ_LSB+:4], desc};
+  assign unused_ctrl = &{1'b0, h_tok, o_tok, desc, fact_col, fact_pass, fact_read, g_ce_slot, g_mode, g_front};
 
 endmodule
-

@@ -24,6 +24,7 @@ module hmd_chol_fact #(
     input  wire [           `HMD_D_LAYERS_W-1:0] layers,
     // Pivot requests
     output wire                                  chol_req_valid,
+    input  wire                                  chol_req_ready,
     output wire [             `HMD_RCP_IN_W-1:0] chol_req_value,
     output wire [            `HMD_RCP_TAG_W-1:0] chol_req_tag,
     input  wire                                  chol_rsp_valid,
@@ -31,6 +32,8 @@ module hmd_chol_fact #(
     input  wire [            `HMD_RCP_EXP_W-1:0] rsp_exp,
     input  wire [           `HMD_RCP_MANT_W-1:0] rsp_isqrt,
     // Partial-sum ops on the matrix array
+    input  wire                                  read_clear,
+    output wire                                  reads_pending,
     output wire                                  fact_read,
     output wire [               ROW_INDEX_W-1:0] fact_col,
     output wire                                  fact_pass,
@@ -142,9 +145,42 @@ module hmd_chol_fact #(
   wire [ROW_INDEX_W-1:0] next_col;
   wire [ROW_INDEX_W-1:0] pivot_row;
 
-  assign last_col = ({1'b0, col_reg} == layers - 5'd1);
-  assign accept = wait_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
-  assign run = accept && !last_col;
+  // Hold the pivot result
+  // A result is taken only when the two reads that follow it meet no
+  // backward op of the older group, and is held in a register until then.
+  reg held_reg;
+  reg [MANT_W-1:0] held_isqrt_reg;
+  reg [EXP_W-1:0] held_exp_reg;
+
+  wire hit;
+  wire grant;
+  wire [MANT_W-1:0] pivot_isqrt;
+  wire [EXP_W-1:0] pivot_exp;
+
+  assign last_col    = ({1'b0, col_reg} == layers - 5'd1);
+  assign hit         = wait_reg && !held_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
+  assign accept      = (hit || held_reg) && (read_clear || last_col);
+  assign run         = accept && !last_col;
+  assign grant       = request_reg && chol_req_ready;
+  assign pivot_isqrt = held_reg ? held_isqrt_reg : rsp_isqrt;
+  assign pivot_exp   = held_reg ? held_exp_reg : rsp_exp;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || take) begin
+      held_reg <= 1'b0;
+    end else if (accept) begin
+      held_reg <= 1'b0;
+    end else if (hit) begin
+      held_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hit) begin
+      held_isqrt_reg <= rsp_isqrt;
+      held_exp_reg   <= rsp_exp;
+    end
+  end
   assign next_col = work_col_reg + 4'd1;
   assign pivot_row = work_col_reg + 4'd2;
 
@@ -172,16 +208,17 @@ module hmd_chol_fact #(
       event_reg      <= {event_reg[EV_STAGES-2:0], run};
       take_delay_reg <= {take_delay_reg[1], take};
 
+      // Keep the request until the reciprocal port takes it
       if (take) begin
         col_reg           <= 4'd0;
         request_reg       <= 1'b1;
         ms_valid_reg      <= {NUM_LAYERS{1'b0}};
         near_singular_reg <= 1'b0;
       end else begin
-        request_reg <= event_reg[EV_PIVOT_D-1];
+        request_reg <= event_reg[EV_PIVOT_D-1] || (request_reg && !chol_req_ready);
       end
 
-      if (request_reg) begin
+      if (grant) begin
         wait_reg <= 1'b1;
         if (pivot_low) begin
           near_singular_reg <= 1'b1;
@@ -199,8 +236,8 @@ module hmd_chol_fact #(
 
   always @(posedge clk) begin
     if (run) begin
-      lane_ms_reg  <= rsp_isqrt;
-      lane_k_reg   <= rsp_exp;
+      lane_ms_reg  <= pivot_isqrt;
+      lane_k_reg   <= pivot_exp;
       work_col_reg <= col_reg;
     end
 
@@ -208,8 +245,8 @@ module hmd_chol_fact #(
     // halves the fan-out of the register into the multipliers. An identical
     // copy would be merged by synthesis.
     if (accept) begin
-      lane_ms_copy_reg <= rsp_isqrt;
-      lane_k_copy_reg  <= rsp_exp;
+      lane_ms_copy_reg <= pivot_isqrt;
+      lane_k_copy_reg  <= pivot_exp;
     end
   end
 
@@ -231,6 +268,9 @@ module hmd_chol_fact #(
   assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
 
   assign fact_read  = read_pass0 || read_pass1;
+
+  // Reads already due in the next cycles
+  assign reads_pending = take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}});
   assign fact_col   = read_col[3:0];
   assign fact_pass  = read_pass1;
 
@@ -466,8 +506,8 @@ module hmd_chol_fact #(
       .clk (clk),
       .x_re(pivot_ar_re_reg),
       .x_im(pivot_ar_im_reg),
-      .ms  (rsp_isqrt),
-      .k   (rsp_exp),
+      .ms  (pivot_isqrt),
+      .k   (pivot_exp),
       .l_re(pivot_l_re),
       .l_im(pivot_l_im)
   );
@@ -551,8 +591,8 @@ module hmd_chol_fact #(
 
       always @(posedge clk) begin
         if (accept && (col_reg == row)) begin
-          ms_reg <= rsp_isqrt;
-          k_reg  <= rsp_exp;
+          ms_reg <= pivot_isqrt;
+          k_reg  <= pivot_exp;
         end
       end
 

@@ -19,17 +19,23 @@ module hmd_chol_sched #(
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
-    input  wire                       flush,
+    input  wire                       flush_front,
+    input  wire                       flush_back,
     input  wire                       gh_take,
     input  wire                       take_jacobi,
     input  wire                       fallback_start,
-    // Group settings and state
-    input  wire                       busy,
-    input  wire                       claimed,
-    input  wire [          GEN_W-1:0] gen,
-    input  wire [`HMD_D_LAYERS_W-1:0] layers,
-    input  wire                       dir,
-    input  wire [     NUM_BLOCKS-1:0] blocks,
+    // Newest group, in the factorization and forward substitution
+    input  wire [          GEN_W-1:0] fwd_gen,
+    input  wire                       fwd_store,
+    input  wire [`HMD_D_LAYERS_W-1:0] fwd_layers,
+    input  wire                       fwd_dir,
+    input  wire [     NUM_BLOCKS-1:0] fwd_blocks,
+    // Head group, in the backward substitution
+    input  wire                       bwd_start,
+    input  wire [          GEN_W-1:0] bwd_gen,
+    input  wire                       bwd_store,
+    input  wire [`HMD_D_LAYERS_W-1:0] bwd_layers,
+    input  wire [     NUM_BLOCKS-1:0] bwd_blocks,
     // Factorization
     input  wire                       fact_read,
     input  wire [    ROW_INDEX_W-1:0] fact_col,
@@ -45,11 +51,18 @@ module hmd_chol_sched #(
     output wire                       op_pass,
     output wire [        CHUNK_W-1:0] op_chunk,
     output wire [       OP_TAG_W-1:0] op_tag,
+    output wire                       op_store,
     output wire                       op_sub,
     output wire                       op_bwd,
     output wire                       op_row_last,
     output wire                       op_dd_last,
     output wire                       op_ceb_last,
+    // Progress of the two groups
+    output wire                       fwd_finished,
+    output wire                       fwd_drained,
+    output wire                       bwd_busy,
+    output wire                       take_clear,
+    output wire                       pivot_clear,
     // Group size for the build estimate
     output wire [  BLOCK_COUNT_W-1:0] active_blocks,
     output wire [          POS_W-1:0] row_cycles
@@ -72,16 +85,24 @@ module hmd_chol_sched #(
   integer list_index;
 
   // Active blocks in order and the chunk counts
-  reg [4*BLOCK_W-1:0] block_list;
-  reg [BLOCK_COUNT_W-1:0] block_count;
+  reg [4*BLOCK_W-1:0] fwd_list;
+  reg [BLOCK_COUNT_W-1:0] fwd_count;
+  reg [4*BLOCK_W-1:0] bwd_list;
+  reg [BLOCK_COUNT_W-1:0] bwd_count;
 
   always @(*) begin
-    block_list  = {4 * BLOCK_W{1'b0}};
-    block_count = {BLOCK_COUNT_W{1'b0}};
+    fwd_list  = {4 * BLOCK_W{1'b0}};
+    fwd_count = {BLOCK_COUNT_W{1'b0}};
+    bwd_list  = {4 * BLOCK_W{1'b0}};
+    bwd_count = {BLOCK_COUNT_W{1'b0}};
     for (list_index = 0; list_index < NUM_BLOCKS; list_index = list_index + 1) begin
-      if (blocks[list_index]) begin
-        block_list[block_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
-        block_count = block_count + 1'b1;
+      if (fwd_blocks[list_index]) begin
+        fwd_list[fwd_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
+        fwd_count = fwd_count + 1'b1;
+      end
+      if (bwd_blocks[list_index]) begin
+        bwd_list[bwd_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
+        bwd_count = bwd_count + 1'b1;
       end
     end
   end
@@ -90,11 +111,15 @@ module hmd_chol_sched #(
   wire [POS_W-1:0] id_chunks;
   wire [POS_W-1:0] fwd_chunks;
   wire [POS_W-1:0] row_period;
+  wire [POS_W-1:0] bwd_chunks;
+  wire [POS_W-1:0] bwd_period;
 
-  assign antenna_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, block_count} << BLOCK_CHUNK_W;
-  assign id_chunks      = dir ? 7'd0 : (layers > SLOTS_COUNT) ? 7'd2 : 7'd1;
+  assign antenna_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, fwd_count} << BLOCK_CHUNK_W;
+  assign id_chunks      = fwd_dir ? 7'd0 : (fwd_layers > SLOTS_COUNT) ? 7'd2 : 7'd1;
   assign fwd_chunks     = id_chunks + antenna_chunks;
   assign row_period     = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
+  assign bwd_chunks     = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, bwd_count} << BLOCK_CHUNK_W;
+  assign bwd_period     = (bwd_chunks > ROW_MIN) ? bwd_chunks : ROW_MIN;
 
   // Chunk index of the k-th antenna chunk
   localparam KPOS_W = (CHUNK_W > BLOCK_CHUNK_W + 2) ? CHUNK_W : BLOCK_CHUNK_W + 2;
@@ -133,6 +158,8 @@ module hmd_chol_sched #(
     end
   endgenerate
 
+  wire bwd_issue;
+
   // Forward substitution
   // Rows go in order, identity chunks first. An op waits for the pivot of
   // its row and for the row above in its own chunk, and yields to the
@@ -150,11 +177,11 @@ module hmd_chol_sched #(
 
   assign fwd_antenna = fwd_pos_reg - id_chunks;
   assign fwd_chunk = (fwd_pos_reg < id_chunks) ? fwd_pos_reg[CHUNK_W-1:0] : antenna_chunk(
-      fwd_antenna[KPOS_W-1:0], block_list
+      fwd_antenna[KPOS_W-1:0], fwd_list
   );
   assign fwd_pos_last = (fwd_pos_reg == fwd_chunks - 7'd1);
-  assign fwd_row_last = ({1'b0, fwd_row_reg} == layers - 1'b1);
-  assign fwd_go       = fwd_active_reg && !fact_read && ms_valid[fwd_row_reg[ROW_W-1:0]]
+  assign fwd_row_last = ({1'b0, fwd_row_reg} == fwd_layers - 1'b1);
+  assign fwd_go       = fwd_active_reg && !fact_read && !bwd_issue && ms_valid[fwd_row_reg[ROW_W-1:0]]
       && (zrows[fwd_chunk*ZROW_W+:ZROW_W] == {1'b0, fwd_row_reg});
 
   // The backward substitution reads the last Z row of antenna chunk c at the
@@ -171,7 +198,7 @@ module hmd_chol_sched #(
   assign fwd_last_op = fwd_go && fwd_row_last && fwd_pos_last;
 
   always @(posedge clk) begin
-    if (!rst_n || flush || gh_take) begin
+    if (!rst_n || flush_front || gh_take) begin
       bwd_wait_reg <= 7'd0;
     end else if (fwd_last_op) begin
       bwd_wait_reg <= (antenna_chunks < BWD_LEAD) ? BWD_LEAD - antenna_chunks : 7'd0;
@@ -180,8 +207,27 @@ module hmd_chol_sched #(
     end
   end
 
+  // Forward ops leave the substitution pipeline within DRAIN_CYCLES of the
+  // last one, and the next take waits for them.
+  localparam [4:0] DRAIN_CYCLES = 5'd24;
+
+  reg [4:0] drain_reg;
+
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush_front) begin
+      drain_reg <= 5'd0;
+    end else if (fwd_last_op) begin
+      drain_reg <= DRAIN_CYCLES;
+    end else if (drain_reg != 5'd0) begin
+      drain_reg <= drain_reg - 5'd1;
+    end
+  end
+
+  assign fwd_finished = fwd_issued_reg && (bwd_wait_reg == 7'd0);
+  assign fwd_drained  = (drain_reg == 5'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_front) begin
       fwd_active_reg <= 1'b0;
       fwd_issued_reg <= 1'b0;
     end else if (gh_take) begin
@@ -207,30 +253,25 @@ module hmd_chol_sched #(
 
   // Backward substitution
   // A fixed period of at least eight cycles a row lets each chunk take the
-  // last term of the row below straight from the scaler.
+  // last term of the row below straight from the scaler, so a backward op
+  // is never held.
   reg bwd_active_reg;
-  reg bwd_done_reg;
   reg [ROW_INDEX_W-1:0] bwd_row_reg;
   reg [POS_W-1:0] bwd_pos_reg;
 
-  wire bwd_start;
-  wire bwd_issue;
   wire bwd_pos_last;
   wire [CHUNK_W-1:0] bwd_chunk;
 
-  assign bwd_start    = busy && fwd_issued_reg && claimed && (bwd_wait_reg == 7'd0) && !bwd_active_reg
-      && !bwd_done_reg;
-  assign bwd_issue = bwd_active_reg && (bwd_pos_reg < antenna_chunks);
-  assign bwd_pos_last = (bwd_pos_reg == row_period - 7'd1);
-  assign bwd_chunk = antenna_chunk(bwd_pos_reg[KPOS_W-1:0], block_list);
+  assign bwd_issue    = bwd_active_reg && (bwd_pos_reg < bwd_chunks);
+  assign bwd_pos_last = (bwd_pos_reg == bwd_period - 7'd1);
+  assign bwd_chunk    = antenna_chunk(bwd_pos_reg[KPOS_W-1:0], bwd_list);
 
   always @(posedge clk) begin
-    if (!rst_n || flush || gh_take) begin
+    if (!rst_n || flush_back) begin
       bwd_active_reg <= 1'b0;
-      bwd_done_reg   <= 1'b0;
     end else if (bwd_start) begin
       bwd_active_reg <= 1'b1;
-      bwd_row_reg    <= layers[ROW_INDEX_W-1:0] - 1'b1;
+      bwd_row_reg    <= bwd_layers[ROW_INDEX_W-1:0] - 1'b1;
       bwd_pos_reg    <= {POS_W{1'b0}};
     end else if (bwd_active_reg) begin
       if (bwd_pos_last) begin
@@ -238,7 +279,6 @@ module hmd_chol_sched #(
         bwd_row_reg <= bwd_row_reg - 1'b1;
         if (bwd_row_reg == {ROW_INDEX_W{1'b0}}) begin
           bwd_active_reg <= 1'b0;
-          bwd_done_reg   <= 1'b1;
         end
       end else begin
         bwd_pos_reg <= bwd_pos_reg + 7'd1;
@@ -246,44 +286,95 @@ module hmd_chol_sched #(
     end
   end
 
+  // Backward ops ahead
+  // A factorization read k cycles ahead is free when no backward op issues
+  // then. A row lasts at least eight cycles, so k up to five wraps at most
+  // once.
+  function bwd_ahead;
+    input [POS_W-1:0] ahead;
+    input active;
+    input [ROW_INDEX_W-1:0] row;
+    input [POS_W-1:0] position;
+    input [POS_W-1:0] chunks;
+    input [POS_W-1:0] period;
+    reg [POS_W-1:0] next_position;
+    begin
+      next_position = position + ahead;
+      if (next_position < period) begin
+        bwd_ahead = active && (next_position < chunks);
+      end else begin
+        bwd_ahead = active && (row != {ROW_INDEX_W{1'b0}}) && (next_position - period < chunks);
+      end
+    end
+  endfunction
+
+  wire [5:1] bwd_later;
+
+  generate
+    for (unit = 1; unit <= 5; unit = unit + 1) begin : g_ahead
+      localparam [POS_W-1:0] AHEAD = unit;
+
+      assign bwd_later[unit] = bwd_ahead(AHEAD, bwd_active_reg, bwd_row_reg, bwd_pos_reg, bwd_chunks, bwd_period);
+    end
+  endgenerate
+
+  assign take_clear  = !bwd_start && !bwd_later[1] && !bwd_later[2];
+  assign pivot_clear = !bwd_start && !bwd_later[4] && !bwd_later[5];
+  assign bwd_busy    = bwd_active_reg;
+
   // Op registers
+  // The store and the generation of each op are registered with it.
   reg op_read_reg;
   reg op_sub_reg;
   reg [OP_TYPE_W-1:0] op_type_reg;
   reg [ROW_INDEX_W-1:0] op_row_reg;
   reg op_pass_reg;
   reg [CHUNK_W-1:0] op_chunk_reg;
+  reg [GEN_W-1:0] op_gen_reg;
+  reg op_store_reg;
   reg op_row_last_reg;
   reg op_dd_last_reg;
   reg op_ceb_last_reg;
 
+  wire front_op;
+  wire back_op;
+
+  assign front_op = (fact_read || fwd_go) && !flush_front;
+  assign back_op  = bwd_issue && !flush_back;
+
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       op_read_reg <= 1'b0;
       op_sub_reg  <= 1'b0;
     end else begin
-      op_read_reg <= fact_read || fwd_go || bwd_issue;
-      op_sub_reg  <= !fact_read && (fwd_go || bwd_issue);
+      op_read_reg <= front_op || back_op;
+      op_sub_reg  <= (!fact_read && fwd_go && !flush_front) || back_op;
     end
   end
 
   always @(posedge clk) begin
     op_pass_reg     <= fact_pass;
-    op_row_last_reg <= bwd_issue && (bwd_pos_reg == antenna_chunks - 7'd1);
-    op_dd_last_reg  <= fwd_go && fwd_row_last && !dir && (fwd_pos_reg == id_chunks - 7'd1);
+    op_row_last_reg <= bwd_issue && (bwd_pos_reg == bwd_chunks - 7'd1);
+    op_dd_last_reg  <= fwd_go && fwd_row_last && !fwd_dir && (fwd_pos_reg == id_chunks - 7'd1);
     op_ceb_last_reg <= fwd_last_op;
     if (fact_read) begin
       op_type_reg  <= OP_FACT;
       op_row_reg   <= fact_col;
       op_chunk_reg <= {CHUNK_W{1'b0}};
+      op_gen_reg   <= fwd_gen;
+      op_store_reg <= fwd_store;
     end else if (bwd_issue) begin
       op_type_reg  <= OP_BWD;
       op_row_reg   <= bwd_row_reg;
       op_chunk_reg <= bwd_chunk;
+      op_gen_reg   <= bwd_gen;
+      op_store_reg <= bwd_store;
     end else begin
       op_type_reg  <= OP_FWD;
       op_row_reg   <= fwd_row_reg;
       op_chunk_reg <= fwd_chunk;
+      op_gen_reg   <= fwd_gen;
+      op_store_reg <= fwd_store;
     end
   end
 
@@ -292,19 +383,20 @@ module hmd_chol_sched #(
   assign op_row        = op_row_reg;
   assign op_pass       = op_pass_reg;
   assign op_chunk      = op_chunk_reg;
-  assign op_tag        = {gen, op_type_reg, op_row_reg[1:0]};
+  assign op_tag        = {op_gen_reg, op_type_reg, op_row_reg[1:0]};
+  assign op_store      = op_store_reg;
   assign op_sub        = op_sub_reg;
   assign op_bwd        = (op_type_reg == OP_BWD);
   assign op_row_last   = op_row_last_reg;
   assign op_dd_last    = op_dd_last_reg;
   assign op_ceb_last   = op_ceb_last_reg;
 
-  assign active_blocks = block_count;
+  assign active_blocks = fwd_count;
   assign row_cycles    = row_period;
 
   // Unused positions
   wire unused_sched;
 
-  assign unused_sched = &{1'b0, fwd_antenna, bwd_pos_reg};
+  assign unused_sched = &{1'b0, fwd_antenna, bwd_pos_reg, bwd_layers, bwd_later[3]};
 
 endmodule

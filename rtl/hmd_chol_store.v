@@ -22,12 +22,16 @@ module hmd_chol_store #(
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
-    input  wire                         flush,
-    input  wire [  `HMD_D_LAYERS_W-1:0] layers,
+    input  wire [                  1:0] flush,
+    input  wire [  `HMD_D_LAYERS_W-1:0] fwd_layers,
+    input  wire [  `HMD_D_LAYERS_W-1:0] bwd_layers,
+    input  wire                         fwd_store,
+    input  wire                         head_store,
     // Group start
     input  wire                         take,
+    input  wire                         take_store,
     input  wire [   UPPER*A_WORD_W-1:0] take_a,
-    // L column writes
+    // L column writes, newest group
     input  wire                         lcol_we,
     input  wire [      ROW_INDEX_W-1:0] lcol_col,
     input  wire                         lcol_pass,
@@ -35,6 +39,7 @@ module hmd_chol_store #(
     input  wire [   SLOTS*A_WORD_W-1:0] lcol_data,
     // Working store writes
     input  wire                         work_we,
+    input  wire                         work_store,
     input  wire [      ROW_INDEX_W-1:0] work_row,
     input  wire [          CHUNK_W-1:0] work_chunk,
     input  wire [     SLOTS*WORD_W-1:0] work_data,
@@ -45,16 +50,17 @@ module hmd_chol_store #(
     input  wire                         op_pass,
     input  wire [          CHUNK_W-1:0] op_chunk,
     input  wire [         OP_TAG_W-1:0] op_tag,
+    input  wire                         op_store,
     // Matrix array op
     output wire                         arr_op_valid,
     output wire                         arr_op_conj_a,
     output wire [          ARR_A_W-1:0] arr_op_a,
     output wire [          ARR_B_W-1:0] arr_op_b,
     output wire [         OP_TAG_W-1:0] arr_op_tag,
-    // Last-term coefficient L[row+1][row]
+    // Last-term coefficient L[row+1][row] of the head
     input  wire [      ROW_INDEX_W-1:0] bc_row,
     output wire [         A_WORD_W-1:0] bc_value,
-    // Antenna column of the working store, every row
+    // Antenna column of the head's working store, every row
     input  wire [            ANT_W-1:0] col_index,
     output wire [NUM_LAYERS*WORD_W-1:0] col_data
 );
@@ -73,6 +79,7 @@ module hmd_chol_store #(
   // -2^16 carries the initial term through the array
   localparam [A_WORD_W-1:0] MINUS_ONE = {18'd0, 18'h30000};
 
+  genvar bank;
   genvar row;
   genvar col;
 
@@ -84,59 +91,82 @@ module hmd_chol_store #(
     end
   endfunction
 
-  // L store
+  // L stores
   // Entry (i, t), t <= i, holds A[t][i] (upper, not conjugated) after the
   // take and L[i][t] once column t is scaled. The diagonal keeps A[i][i].
-  wire [N*N*A_WORD_W-1:0] lstore;
+  wire [2*N*N*A_WORD_W-1:0] lstores;
 
   generate
-    for (row = 0; row < N; row = row + 1) begin : g_lrow
-      for (col = 0; col < N; col = col + 1) begin : g_lcol
-        if (col <= row) begin : g_entry
-          localparam [ROW_INDEX_W-1:0] COL_ID = col;
-          localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
-          localparam [0:0] PASS_BIT = PASS_ID;
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_lbank
+      localparam [0:0] BANK_ID = bank;
 
-          reg [A_WORD_W-1:0] value_reg;
+      for (row = 0; row < N; row = row + 1) begin : g_lrow
+        for (col = 0; col < N; col = col + 1) begin : g_lcol
+          localparam BASE = ((bank * N + row) * N + col) * A_WORD_W;
+
+          if (col <= row) begin : g_entry
+            localparam [ROW_INDEX_W-1:0] COL_ID = col;
+            localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
+            localparam [0:0] PASS_BIT = PASS_ID;
+
+            reg [A_WORD_W-1:0] value_reg;
+
+            always @(posedge clk) begin
+              if (take && (take_store == BANK_ID)) begin
+                value_reg <= take_a[upper_index(col, row)*A_WORD_W+:A_WORD_W];
+              end else if (lcol_we && (fwd_store == BANK_ID) && (col < row) && (lcol_col == COL_ID)
+                           && (lcol_pass == PASS_BIT) && lcol_mask[row%SLOTS]) begin
+                value_reg <= lcol_data[(row%SLOTS)*A_WORD_W+:A_WORD_W];
+              end
+            end
+
+            assign lstores[BASE+:A_WORD_W] = value_reg;
+          end else begin : g_zero
+            assign lstores[BASE+:A_WORD_W] = {A_WORD_W{1'b0}};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Working stores
+  wire [2*N*COLS*WORD_W-1:0] wstores;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_wbank
+      localparam [0:0] BANK_ID = bank;
+
+      for (row = 0; row < N; row = row + 1) begin : g_wrow
+        for (col = 0; col < COLS; col = col + 1) begin : g_wcol
+          localparam [ROW_INDEX_W-1:0] ROW_ID = row;
+          localparam integer CHUNK_ID = col / SLOTS;
+
+          reg [WORD_W-1:0] value_reg;
 
           always @(posedge clk) begin
-            if (take) begin
-              value_reg <= take_a[upper_index(col, row)*A_WORD_W+:A_WORD_W];
-            end else if (lcol_we && (col < row) && (lcol_col == COL_ID) && (lcol_pass == PASS_BIT)
-                         && lcol_mask[row%SLOTS]) begin
-              value_reg <= lcol_data[(row%SLOTS)*A_WORD_W+:A_WORD_W];
+            if (work_we && (work_store == BANK_ID) && (work_row == ROW_ID)
+                && (work_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
+              value_reg <= work_data[(col%SLOTS)*WORD_W+:WORD_W];
             end
           end
 
-          assign lstore[(row*N+col)*A_WORD_W+:A_WORD_W] = value_reg;
-        end else begin : g_zero
-          assign lstore[(row*N+col)*A_WORD_W+:A_WORD_W] = {A_WORD_W{1'b0}};
+          assign wstores[((bank*N+row)*COLS+col)*WORD_W+:WORD_W] = value_reg;
         end
       end
     end
   endgenerate
 
-  // Working store
+  // Stores of the op and of the head
+  // The op's store bit is a register of the schedule, next to the op.
+  wire [N*N*A_WORD_W-1:0] lstore;
   wire [N*COLS*WORD_W-1:0] wstore;
+  wire [N*N*A_WORD_W-1:0] head_lstore;
+  wire [N*COLS*WORD_W-1:0] head_wstore;
 
-  generate
-    for (row = 0; row < N; row = row + 1) begin : g_wrow
-      for (col = 0; col < COLS; col = col + 1) begin : g_wcol
-        localparam [ROW_INDEX_W-1:0] ROW_ID = row;
-        localparam integer CHUNK_ID = col / SLOTS;
-
-        reg [WORD_W-1:0] value_reg;
-
-        always @(posedge clk) begin
-          if (work_we && (work_row == ROW_ID) && (work_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
-            value_reg <= work_data[(col%SLOTS)*WORD_W+:WORD_W];
-          end
-        end
-
-        assign wstore[(row*COLS+col)*WORD_W+:WORD_W] = value_reg;
-      end
-    end
-  endgenerate
+  assign lstore      = op_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
+  assign wstore      = op_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
+  assign head_lstore = head_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
+  assign head_wstore = head_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
 
   // Operand selects
   reg [N-1:0] row_hot;
@@ -207,7 +237,7 @@ module hmd_chol_store #(
           end
         end
         default: begin
-          if ((term > {28'd0, op_row} + 1) && (term < {27'd0, layers})) begin
+          if ((term > {28'd0, op_row} + 1) && (term < {27'd0, bwd_layers})) begin
             a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
           end else if (term[3:0] == op_row) begin
@@ -227,9 +257,9 @@ module hmd_chol_store #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_row = op_pass ? SLOTS + slot : slot;
       if (op_type == OP_FACT) begin
-        slot_next[slot] = (slot_row >= {28'd0, op_row}) && (slot_row < {27'd0, layers});
+        slot_next[slot] = (slot_row >= {28'd0, op_row}) && (slot_row < {27'd0, fwd_layers});
       end else if ((op_type == OP_FWD) && (op_chunk < 2)) begin
-        slot_next[slot] = ({{(32 - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {27'd0, layers});
+        slot_next[slot] = ({{(32 - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {27'd0, fwd_layers});
       end else begin
         slot_next[slot] = 1'b1;
       end
@@ -267,11 +297,15 @@ module hmd_chol_store #(
   reg [TERMS*A_WORD_W-1:0] a_reg;
   reg [SLOTS*TERMS*WORD_W-1:0] b_reg;
 
+  wire op_flush;
+
+  assign op_flush = flush[op_store];
+
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid_reg <= 1'b0;
     end else begin
-      valid_reg <= op_read;
+      valid_reg <= op_read && !op_flush;
     end
   end
 
@@ -279,7 +313,7 @@ module hmd_chol_store #(
   // The reset clears them as well, because op_read comes from a register of
   // hmd_chol_sched that is still set in the cycle of a one-cycle reset.
   always @(posedge clk) begin
-    if (rst_n && op_read && !flush) begin
+    if (rst_n && op_read && !op_flush) begin
       conj_reg <= (op_type != OP_FWD);
       tag_reg  <= op_tag;
       slot_reg <= slot_next;
@@ -314,7 +348,7 @@ module hmd_chol_store #(
     bc_word = {A_WORD_W{1'b0}};
     for (bc_index = 0; bc_index + 1 < N; bc_index = bc_index + 1) begin
       if (bc_row == bc_index[3:0]) begin
-        bc_word = lstore[((bc_index+1)*N+bc_index)*A_WORD_W+:A_WORD_W];
+        bc_word = head_lstore[((bc_index+1)*N+bc_index)*A_WORD_W+:A_WORD_W];
       end
     end
   end
@@ -333,7 +367,7 @@ module hmd_chol_store #(
         col_word = {WORD_W{1'b0}};
         for (col_source = 0; col_source < NUM_ANT; col_source = col_source + 1) begin
           if (col_index == col_source[ANT_W-1:0]) begin
-            col_word = wstore[(row*COLS+N+col_source)*WORD_W+:WORD_W];
+            col_word = head_wstore[(row*COLS+N+col_source)*WORD_W+:WORD_W];
           end
         end
       end

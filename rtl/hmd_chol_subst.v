@@ -19,14 +19,20 @@ module hmd_chol_subst #(
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
-    input  wire                                         flush,
+    input  wire        [                           1:0] flush,
+    input  wire                                         flush_back,
     input  wire                                         take,
-    input  wire                                         dl,
-    input  wire signed [            `HMD_BFP_EXP_W-1:0] f,
-    input  wire        [           `HMD_D_LAYERS_W-1:0] layers,
-    input  wire        [                NUM_BLOCKS-1:0] blocks,
+    // Settings of the newest group, for forward ops
+    input  wire                                         fwd_dl,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] fwd_f,
+    // Settings of the head, for backward ops and W rows
+    input  wire                                         bwd_dl,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] bwd_f,
+    input  wire        [           `HMD_D_LAYERS_W-1:0] bwd_layers,
+    input  wire        [                NUM_BLOCKS-1:0] bwd_blocks,
     // Ops, in the cycle their operands are read
     input  wire                                         op_valid,
+    input  wire                                         op_store,
     input  wire                                         op_bwd,
     input  wire        [               ROW_INDEX_W-1:0] op_row,
     input  wire        [                   CHUNK_W-1:0] op_chunk,
@@ -41,13 +47,16 @@ module hmd_chol_subst #(
     output wire                                         ceb_done,
     // Array results
     input  wire        [                 ARR_SUM_W-1:0] arr_res_sum,
-    // Pivot results and last-term coefficient
-    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
-    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
+    // Pivot results of each group and last-term coefficient
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] fwd_ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] fwd_k_vec,
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_k_vec,
     output wire        [               ROW_INDEX_W-1:0] bc_row,
     input  wire        [                  A_WORD_W-1:0] bc_value,
     // Working store writes
     output wire                                         work_we,
+    output wire                                         work_store,
     output wire        [               ROW_INDEX_W-1:0] work_row,
     output wire        [                   CHUNK_W-1:0] work_chunk,
     output wire        [              SLOTS*WORD_W-1:0] work_data,
@@ -104,7 +113,7 @@ module hmd_chol_subst #(
   localparam STAGES = ST_DD;
 
   // Op tags through the pipeline
-  localparam META_W = 4 + CHUNK_W + 5;
+  localparam META_W = 4 + CHUNK_W + 6;
   localparam M_BWD = 0;
   localparam M_ROW_LAST = 1;
   localparam M_DD_LAST = 2;
@@ -112,6 +121,7 @@ module hmd_chol_subst #(
   localparam M_ROW = 4;
   localparam M_CHUNK = 8;
   localparam M_IDENTITY = 8 + CHUNK_W;
+  localparam M_STORE = 9 + CHUNK_W;
 
   genvar lane;
   integer stage;
@@ -122,14 +132,25 @@ module hmd_chol_subst #(
   wire [META_W-1:0] op_meta;
 
   assign op_meta = {
-    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd, op_chunk, op_row, op_ceb_last, op_dd_last, op_row_last, op_bwd
+    op_store,
+    op_valid && (op_chunk < ID_CHUNKS) && !op_bwd,
+    op_chunk,
+    op_row,
+    op_ceb_last,
+    op_dd_last,
+    op_row_last,
+    op_bwd
   };
 
+  // Drop the ops of a killed group by their store
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid_reg <= {STAGES{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[STAGES-1:1], op_valid};
+      valid_reg[1] <= op_valid && !flush[op_store];
+      for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+        valid_reg[stage] <= valid_reg[stage-1] && !flush[meta_reg[stage-1][M_STORE]];
+      end
     end
   end
 
@@ -194,7 +215,7 @@ module hmd_chol_subst #(
   wire bottom_row;
   wire [CHUNK_W-1:0] last_block;
 
-  assign bottom_row   = ({1'b0, last_row} == layers - 5'd1);
+  assign bottom_row   = ({1'b0, last_row} == bwd_layers - 5'd1);
   assign last_block   = last_antenna >> BLOCK_CHUNK_W;
   assign ceb_rd_en    = last_valid && !last_bwd && !last_identity;
   assign ceb_rd_block = last_block[1:0];
@@ -213,7 +234,7 @@ module hmd_chol_subst #(
 
   assign bc_valid  = valid_reg[ST_BC];
   assign bc_bwd    = meta_reg[ST_BC][M_BWD];
-  assign bc_bottom = ({1'b0, bc_stage_row} == layers - 5'd1);
+  assign bc_bottom = ({1'b0, bc_stage_row} == bwd_layers - 5'd1);
   assign bc_row    = bc_stage_row;
 
   always @(posedge clk) begin
@@ -251,7 +272,7 @@ module hmd_chol_subst #(
           .WIDTH(SLOTS * WORD_W)
       ) u_queue (
           .clk    (clk),
-          .rst_n  (rst_n && !flush),
+          .rst_n  (rst_n && !flush_back),
           .s_valid(out_push && !bypass),
           .s_ready(queue_ready),
           .s_data (out_data),
@@ -304,7 +325,7 @@ module hmd_chol_subst #(
   // The rounding bias 2^8 of the next step sits below the shifted estimate.
   wire [4:0] init_shift;
 
-  assign init_shift = INIT_SHIFT - f;
+  assign init_shift = INIT_SHIFT - fwd_f;
 
   reg [SLOTS*2*INIT_W-1:0] init_reg;
 
@@ -325,7 +346,7 @@ module hmd_chol_subst #(
       assign h_re = beat_lane[15:0];
       assign h_im = beat_lane[31:16];
       assign wide_re = {{(INIT_W - 16) {h_re[15]}}, h_re};
-      assign wide_im = dl ? {{(INIT_W - 16) {h_im[15]}}, h_im} : -{{(INIT_W - 16) {h_im[15]}}, h_im};
+      assign wide_im = fwd_dl ? {{(INIT_W - 16) {h_im[15]}}, h_im} : -{{(INIT_W - 16) {h_im[15]}}, h_im};
       assign identity_row = ({3'd0, init_chunk[0]} << SLOT_W) | LANE_ID;
 
       // Backward ops take their addend from the last-term lanes instead
@@ -356,12 +377,22 @@ module hmd_chol_subst #(
   // The upper lanes take a copy of the pivot, loaded only for valid ops, which
   // halves the fan-out of the register into the multipliers. An identical
   // copy would be merged by synthesis.
+  // A backward op scales with its group's copy of the pivots, taken as the
+  // group left the factorization.
+  wire y_bwd;
+  wire [MANT_W-1:0] y_ms;
+  wire [EXP_W-1:0] y_k;
+
+  assign y_bwd = meta_reg[ST_Y][M_BWD];
+  assign y_ms  = y_bwd ? bwd_ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W] : fwd_ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
+  assign y_k   = y_bwd ? bwd_k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W] : fwd_k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+
   always @(posedge clk) begin
-    ms_reg <= ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
-    k_reg  <= k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+    ms_reg <= y_ms;
+    k_reg  <= y_k;
     if (valid_reg[ST_Y]) begin
-      ms_copy_reg <= ms_vec[y_row[ROW_W-1:0]*MANT_W+:MANT_W];
-      k_copy_reg  <= k_vec[y_row[ROW_W-1:0]*EXP_W+:EXP_W];
+      ms_copy_reg <= y_ms;
+      k_copy_reg  <= y_k;
     end
   end
 
@@ -419,6 +450,7 @@ module hmd_chol_subst #(
   endgenerate
 
   assign work_we    = out_valid;
+  assign work_store = meta_reg[ST_OUT][M_STORE];
   assign work_row   = out_row;
   assign work_chunk = out_chunk;
   assign work_data  = out_data;
@@ -511,10 +543,10 @@ module hmd_chol_subst #(
   ) u_wout (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
-      .f            (f),
-      .blocks       (blocks),
-      .row_valid    (out_valid && out_bwd && !dl),
+      .flush        (flush_back),
+      .f            (bwd_f),
+      .blocks       (bwd_blocks),
+      .row_valid    (out_valid && out_bwd && !bwd_dl),
       .row_index    (out_row),
       .row_chunk    (out_antenna),
       .row_last     (out_row_last),
@@ -529,7 +561,7 @@ module hmd_chol_subst #(
       .done         (w_done)
   );
 
-  assign wf_valid = out_valid && out_bwd && dl;
+  assign wf_valid = out_valid && out_bwd && bwd_dl;
   assign wf_row   = out_row;
   assign wf_last  = out_row_last;
   assign wf_data  = out_data;

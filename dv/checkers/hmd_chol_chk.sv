@@ -1,5 +1,4 @@
 // Cholesky checker
-
 module hmd_chol_chk #(
     parameter int NUM_ANT = 64,
     parameter int NUM_LAYERS = 16,
@@ -12,25 +11,36 @@ module hmd_chol_chk #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    // Group
-    input logic                  busy,
-    input logic [           1:0] ctx,
-    input logic [           4:0] layers,
-    input logic                  flush,
+    input logic [           3:0] kill,
+    // Groups, one per store
+    input logic [           1:0] busy,
+    input logic [           1:0] leave,
+    input logic [           1:0] front,
+    input logic [           3:0] ctx,
+    input logic [           9:0] layers,
+    input logic [           1:0] jacobi,
+    input logic [           1:0] ns,
+    input logic                  head,
+    input logic                  newest,
+    input logic [           1:0] store_flush,
+    input logic                  front_flush,
+    input logic                  back_flush,
     input logic                  gh_valid,
     input logic                  gh_take,
+    input logic                  take_store,
     input logic                  gh_ce_slot,
     input logic [           3:0] chol_busy_ctx,
     input logic                  bld_group_done,
-    input logic [           1:0] bld_group_ctx,
     // Ops
     input logic                  op_read,
     input logic [           1:0] op_type,
     input logic [           3:0] op_row,
     input logic                  op_pass,
     input logic [   CHUNK_W-1:0] op_chunk,
+    input logic                  op_store,
     input logic                  fact_read,
     input logic                  bwd_issue,
+    input logic                  bwd_start,
     input logic [NUM_LAYERS-1:0] ms_valid,
     input logic                  arr_op_valid,
     input logic [ 8*16*36-1:0] arr_op_a,
@@ -44,17 +54,20 @@ module hmd_chol_chk #(
     input logic                  lcol_pass,
     input logic                  work_we,
     input logic                  work_bwd,
+    input logic                  work_store,
     input logic [           3:0] work_row,
     input logic [   CHUNK_W-1:0] work_chunk,
     // Pivots
     input logic                  chol_req_valid,
     input logic [          31:0] chol_req_value,
     input logic                  fact_req_valid,
+    input logic                  fact_req_ready,
+    input logic [          31:0] fact_req_value,
     input logic                  pc_req_valid,
     input logic                  jac_req_valid,
     input logic                  jac_req_ready,
     input logic                  dl,
-    input logic                  jacobi,
+    input logic                  fwd_dl,
     input logic                  fallback,
     input logic                  ul_rd_en,
     input logic                  jac_rd_en,
@@ -103,23 +116,44 @@ module hmd_chol_chk #(
   // The schedule takes a pivot result no sooner than this after its request
   localparam int PIVOT_LAT_MIN = 8;
 
-  // Bookkeeping per group, independent of the design's own scoreboard
-  logic [NUM_LAYERS-1:0] column_pass0_q;
-  logic [NUM_LAYERS-1:0] column_pass1_q;
-  logic [4:0] zrows_q[CHUNKS];
-  logic [NUM_LAYERS-1:0] wrows_q[CHUNKS];
-  logic claimed_q;
-  logic slot_q;
-  logic ended_q;
-  logic released_q;
-  logic ce_slot_q;
-  logic left_q;
+  // Bookkeeping per store, independent of the design's own scoreboard
+  logic [NUM_LAYERS-1:0] column_pass0_q[2];
+  logic [NUM_LAYERS-1:0] column_pass1_q[2];
+  logic [4:0] zrows_q[2][CHUNKS];
+  logic [NUM_LAYERS-1:0] wrows_q[2][CHUNKS];
+  logic [1:0] owes_release_q;
+  logic [1:0] ce_slot_q;
+  logic [1:0] in_bwd_q;
+  logic [1:0] flushed_q;
+  logic older_q;
+  logic newest_q;
+  logic [1:0] owed_q;
   logic [5:0] since_request_q;
+
+  // Bookkeeping per W slot
+  logic [1:0] slot_held_q;
+  logic [1:0] slot_owner_q;
+  logic [1:0] slot_ended_q;
+
+  // Fields of each store and of the op's store
+  logic [1:0] ctx_of[2];
+  logic [4:0] layers_of[2];
+  logic [1:0] killed;
+  logic [1:0] leaving;
+
+  always_comb begin
+    for (int store = 0; store < 2; store++) begin
+      ctx_of[store]    = ctx[store*2+:2];
+      layers_of[store] = layers[store*5+:5];
+      killed[store]    = busy[store] && kill[ctx_of[store]];
+    end
+  end
 
   // Row indices at the build size
   logic [3:0] fact_source;
   logic [3:0] bwd_source;
   logic [3:0] last_layer;
+  logic [3:0] head_last;
   logic [ROW_W-1:0] lcol_index;
   logic [ROW_W-1:0] work_index;
   logic [ROW_W-1:0] op_index;
@@ -129,7 +163,8 @@ module hmd_chol_chk #(
 
   assign fact_source = op_row - 4'd2;
   assign bwd_source  = op_row + 4'd2;
-  assign last_layer  = layers[3:0] - 4'd1;
+  assign last_layer  = layers_of[newest][3:0] - 4'd1;
+  assign head_last   = layers_of[head][3:0] - 4'd1;
   assign lcol_index  = lcol_col[ROW_W-1:0];
   assign work_index  = work_row[ROW_W-1:0];
   assign op_index    = op_row[ROW_W-1:0];
@@ -138,81 +173,148 @@ module hmd_chol_chk #(
   assign last_index  = last_layer[ROW_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || gh_take) begin
-      column_pass0_q  <= '0;
-      column_pass1_q  <= '0;
-      claimed_q       <= 1'b0;
-      ended_q         <= 1'b0;
-      released_q      <= 1'b0;
-      left_q          <= 1'b0;
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        zrows_q[chunk] <= '0;
-        wrows_q[chunk] <= '0;
+    for (int store = 0; store < 2; store++) begin
+      if (!rst_n || (gh_take && take_store == 1'(store))) begin
+        column_pass0_q[store] <= '0;
+        column_pass1_q[store] <= '0;
+        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+          zrows_q[store][chunk] <= '0;
+          wrows_q[store][chunk] <= '0;
+        end
+      end else begin
+        if (lcol_we && !lcol_pass && newest == 1'(store)) begin
+          column_pass0_q[store][lcol_index] <= 1'b1;
+        end
+        if (lcol_we && lcol_pass && newest == 1'(store)) begin
+          column_pass1_q[store][lcol_index] <= 1'b1;
+        end
+        if (work_we && !work_bwd && work_store == 1'(store)) begin
+          zrows_q[store][work_chunk] <= zrows_q[store][work_chunk] + 5'd1;
+        end
+        if (work_we && work_bwd && work_store == 1'(store)) begin
+          wrows_q[store][work_chunk][work_index] <= 1'b1;
+        end
       end
+
+      if (!rst_n) begin
+        owes_release_q[store] <= 1'b0;
+        in_bwd_q[store]       <= 1'b0;
+        flushed_q[store]      <= 1'b0;
+      end else begin
+        if (gh_take && take_store == 1'(store)) begin
+          owes_release_q[store] <= 1'b1;
+          ce_slot_q[store]      <= gh_ce_slot;
+          flushed_q[store]      <= 1'b0;
+        end else if (ceb_release && owes_release_q[store] && ce_slot_q[store] == ceb_rd_slot) begin
+          owes_release_q[store] <= 1'b0;
+        end
+        if (bwd_start && head == 1'(store)) begin
+          in_bwd_q[store] <= 1'b1;
+        end else if (leaving[store]) begin
+          in_bwd_q[store] <= 1'b0;
+        end
+        if (store_flush[store]) begin
+          flushed_q[store] <= 1'b1;
+        end
+      end
+    end
+
+    // Admission order of the two stores
+    if (!rst_n) begin
+      newest_q <= 1'b0;
+      older_q  <= 1'b0;
+    end else if (gh_take) begin
+      newest_q <= take_store;
+      if (!busy[!take_store] || leaving[!take_store]) begin
+        older_q <= take_store;
+      end
+    end else if (busy[older_q] && leaving[older_q]) begin
+      older_q <= !older_q;
+    end
+
+    // Group-done events owed, one per group that leaves
+    if (!rst_n) begin
+      owed_q <= '0;
     end else begin
-      if (lcol_we && !lcol_pass) begin
-        column_pass0_q[lcol_index] <= 1'b1;
-      end
-      if (lcol_we && lcol_pass) begin
-        column_pass1_q[lcol_index] <= 1'b1;
-      end
-      if (work_we && !work_bwd) begin
-        zrows_q[work_chunk] <= zrows_q[work_chunk] + 5'd1;
-      end
-      if (work_we && work_bwd) begin
-        wrows_q[work_chunk][work_index] <= 1'b1;
-      end
-      if (bld_claim) begin
-        claimed_q <= 1'b1;
-        slot_q    <= bld_claim_slot;
-      end
-      if (bld_done || bld_abandon) begin
-        ended_q <= 1'b1;
-      end
-      if (ceb_release) begin
-        released_q <= 1'b1;
-      end
-      if (bld_group_done) begin
-        left_q <= 1'b1;
+      owed_q <= owed_q + 2'(leaving[0]) + 2'(leaving[1]) - 2'(bld_group_done);
+    end
+
+    // W slot ownership, from the claim until the owner leaves
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!rst_n) begin
+        slot_held_q[slot]  <= 1'b0;
+        slot_ended_q[slot] <= 1'b0;
+      end else if (bld_claim && bld_claim_slot == 1'(slot)) begin
+        slot_held_q[slot]  <= 1'b1;
+        slot_owner_q[slot] <= head;
+        slot_ended_q[slot] <= 1'b0;
+      end else begin
+        if ((bld_done || bld_abandon) && bld_slot == 1'(slot)) begin
+          slot_ended_q[slot] <= 1'b1;
+        end
+        if (slot_held_q[slot] && !busy[slot_owner_q[slot]] && (slot_ended_q[slot] || bld_abandon)) begin
+          slot_held_q[slot] <= 1'b0;
+        end
       end
     end
 
-    if (gh_take) begin
-      ce_slot_q <= gh_ce_slot;
-    end
-
-    if (!rst_n || fact_req_valid) begin
+    if (!rst_n || (fact_req_valid && fact_req_ready)) begin
       since_request_q <= '0;
     end else if (since_request_q != '1) begin
       since_request_q <= since_request_q + 6'd1;
     end
   end
 
+  // A group leaves in the cycle before its busy flag falls
+  assign leaving = leave & busy;
+
+  // Stores holding a W slot
+  logic [1:0] owns;
+
+  always_comb begin
+    for (int store = 0; store < 2; store++) begin
+      owns[store] = (slot_held_q[0] && slot_owner_q[0] == 1'(store)) || (slot_held_q[1] && slot_owner_q[1] == 1'(store));
+    end
+  end
+
   // Group ownership
-  a_take_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) gh_take |-> gh_valid && !busy);
-
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gh_take |-> gh_valid && !busy[take_store] && !in_bwd_q[take_store] && !(&busy));
+  a_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) |busy |-> newest == newest_q);
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (&busy) |-> head == older_q);
+  a_one_front :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&front) && (front & ~busy) == 2'b00);
+  a_front_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) |front |-> front[newest]);
   a_busy_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) chol_busy_ctx == (busy ? (4'd1 << ctx) : 4'd0));
-
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_busy_ctx == ((busy[0] ? (4'd1 << ctx_of[0]) : 4'd0) | (busy[1] ? (4'd1 << ctx_of[1]) : 4'd0)));
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy |-> !arr_op_valid && !chol_req_valid && !prm_req_valid && !bld_claim && !bld_we && !bld_shift_we
-                && !ceb_rd_en && !jr_we);
-
-  a_group_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> !left_q);
-
-  a_group_done_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> bld_group_ctx == $past(ctx));
-
+      !(|busy) |-> !chol_req_valid && !prm_req_valid && !bld_claim && !bld_we && !bld_shift_we && !ceb_rd_en && !jr_we);
   a_flush_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) store_flush == killed);
+  a_front_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) front_flush |-> store_flush[newest]);
+  a_back_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) back_flush == store_flush[head]);
+
+  // Groups leave in admission order, a killed group at once, and each
+  // leaves with one group-done event
+  a_leave_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaving[!older_q] |-> killed[!older_q]);
+  a_group_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> owed_q != 2'd0);
+  a_group_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_q <= 2'd2);
 
   // Array ops carry only operands that exist
   a_op_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_op_valid |-> busy);
-
+  assert property (@(posedge clk) disable iff (!rst_n) arr_op_valid |-> |busy);
   a_op_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !arr_op_valid |-> arr_op_a == '0 && arr_op_b == '0);
 
@@ -226,30 +328,43 @@ module hmd_chol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       arr_res_valid |-> $past(arr_op_valid, 8) && arr_res_tag == $past(arr_op_tag, 8));
 
+  // Ops of each group on its own store
+  a_op_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read |-> (op_type == OP_BWD) ? (op_store == head && in_bwd_q[op_store]) : (op_store == newest));
   a_fact_column :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_read && op_type == OP_FACT && op_row >= 4'd2 |->
-          (op_pass ? column_pass1_q[fact_index] : column_pass0_q[fact_index]));
-
+          (op_pass ? column_pass1_q[op_store][fact_index] : column_pass0_q[op_store][fact_index]));
   a_fwd_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_read && op_type == OP_FWD |-> ms_valid[op_index] && zrows_q[op_chunk] == {1'b0, op_row});
-
+      op_read && op_type == OP_FWD |-> ms_valid[op_index] && zrows_q[op_store][op_chunk] == {1'b0, op_row});
   a_bwd_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_read && op_type == OP_BWD |-> op_chunk >= CHUNK_W'(ID_CHUNKS) && zrows_q[op_chunk] == layers
-          && ({1'b0, op_row} + 5'd2 >= layers || wrows_q[op_chunk][bwd_index]));
-
+      op_read && op_type == OP_BWD |-> op_chunk >= CHUNK_W'(ID_CHUNKS)
+          && zrows_q[op_store][op_chunk] == layers_of[op_store]
+          && ({1'b0, op_row} + 5'd2 >= layers_of[op_store] || wrows_q[op_store][op_chunk][bwd_index]));
   a_bwd_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) op_read && op_type == OP_BWD |-> claimed_q);
-
-  a_fact_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read && op_type == OP_BWD |-> slot_held_q[bld_slot] && slot_owner_q[bld_slot] == op_store);
+  a_bwd_first :
   assert property (@(posedge clk) disable iff (!rst_n) !(fact_read && bwd_issue));
+
+  // A store is written only by its own group, never after a kill, and its
+  // working store only by backward ops while the group is in backward
+  // substitution
+  a_lcol_store :
+  assert property (@(posedge clk) disable iff (!rst_n) lcol_we |-> front[newest] && !flushed_q[newest]);
+  a_work_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      work_we |-> !flushed_q[work_store] && busy[work_store]
+          && (work_bwd ? (work_store == head && in_bwd_q[work_store]) : (work_store == newest)));
+  a_flushed_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) op_read |-> !flushed_q[op_store]);
 
   // Pivots and the near-singular flag
   a_one_pivot :
   assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> !pivot_wait);
-
   a_pivot_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_accept |-> since_request_q >= 6'(PIVOT_LAT_MIN - 1));
 
@@ -257,107 +372,123 @@ module hmd_chol_chk #(
   a_pivot_floor :
   assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
 
-  // A Jacobi request waits while another is offered
-  a_one_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fact_req_valid && pc_req_valid));
-
+  // The precoder goes first, then the factorization, then the Jacobi build
+  a_precode_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> !fact_req_ready);
+  a_fact_held :
+  assert property (@(posedge clk) disable iff (!rst_n || front_flush)
+      fact_req_valid && !fact_req_ready |=> fact_req_valid && $stable(fact_req_value));
   a_jacobi_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
       jac_req_valid && (fact_req_valid || pc_req_valid) |-> chol_req_valid && !jac_req_ready);
-
-  a_precode_after_pivots :
-  assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && ms_valid[last_index]);
+  a_precode_in_bwd :
+  assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> dl && in_bwd_q[head]);
 
   // A downlink group has no parameter step and no identity columns
   a_dl_no_prm :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && dl |-> !prm_req_valid);
-
+  assert property (@(posedge clk) disable iff (!rst_n) busy[head] && dl |-> !prm_req_valid);
   a_dl_no_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_read && op_type == OP_FWD && dl |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
-
+      op_read && op_type == OP_FWD && fwd_dl |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
   a_clamp_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) fact_req_valid && pivot_low |=> near_singular);
-
+  assert property (@(posedge clk) disable iff (!rst_n || front_flush)
+      fact_req_valid && fact_req_ready && pivot_low |=> near_singular);
   a_record_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[NS_BIT] == near_singular);
+  assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[NS_BIT] == ns[head]);
 
-  // A Jacobi group claims before its pivots and raises the flag later
-  a_flag_before_claim :
-  assert property (@(posedge clk) disable iff (!rst_n || gh_take) claimed_q && !jacobi |-> $stable(near_singular));
+  // A clamp stays with its group: the flag of a group outside the front
+  // stage never changes, and an exact group's flag is final at its claim
+  for (genvar store = 0; store < 2; store++) begin : g_flag
+    a_flag_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[store] && !front[store] && $past(busy[store] && !front[store]) |-> $stable(ns[store]));
+    a_flag_before_claim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[store] && !jacobi[store] && owns[store] && $past(busy[store] && owns[store]) |-> $stable(ns[store]));
+  end
 
   a_claim_after_pivots :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_claim && !jacobi |-> ms_valid[last_index]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_claim && !jacobi[head] |-> !front[head] || ms_valid[last_index]);
 
-  // A Jacobi group runs the substitutions only after a clamped pivot, and
-  // then only after its own reads and writes
+  // A Jacobi group is alone in the build, runs the substitutions only after
+  // a clamped pivot, and then only after its own reads and writes
+  a_jacobi_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) |(busy & jacobi) |-> !(&busy));
   a_jacobi_subst :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && jacobi && op_read && op_type != OP_FACT |-> fallback && near_singular);
-
+      busy[newest] && jacobi[newest] && op_read && op_type != OP_FACT |-> fallback && near_singular);
   a_jacobi_uplink :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && jacobi |-> !dl && !pc_req_valid);
-
+  assert property (@(posedge clk) disable iff (!rst_n) busy[head] && jacobi[head] |-> !dl && !pc_req_valid);
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(ul_rd_en && jac_rd_en));
-
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(ul_we && jac_we) && !(ul_shift_we && jac_shift_we));
-
   a_jacobi_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) jac_we || jac_shift_we || jac_rd_en |-> busy && jacobi);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jac_we || jac_shift_we || jac_rd_en |-> busy[newest] && jacobi[newest]);
 
-  // W slot ownership
+  // One writer per W slot: the head that claimed it, until its done
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_claim |-> bld_slot_free && busy && !claimed_q);
-
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_claim |-> bld_slot_free && busy[head] && !slot_held_q[bld_claim_slot]
+          && !(slot_held_q[!bld_claim_slot] && slot_owner_q[!bld_claim_slot] == head));
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(&slot_held_q && slot_owner_q[0] == slot_owner_q[1]) || !busy[slot_owner_q[0]]);
   a_write_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_we || bld_shift_we || bld_ns_set || bld_done |-> claimed_q && !ended_q && bld_slot == slot_q);
-
+      bld_we || bld_shift_we || bld_ns_set || bld_done |->
+          slot_held_q[bld_slot] && !slot_ended_q[bld_slot] && slot_owner_q[bld_slot] == head && busy[head]);
   a_jr_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jr_we |-> busy && jacobi && claimed_q && !ended_q && jr_slot == slot_q);
-
+      jr_we |-> busy[head] && jacobi[head] && slot_held_q[jr_slot] && !slot_ended_q[jr_slot]
+          && slot_owner_q[jr_slot] == head);
   a_record_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> claimed_q && bld_rec_slot == slot_q);
-
-  a_abandon_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_abandon |-> claimed_q && bld_slot == slot_q);
-
-  a_slot_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_group_done && claimed_q |-> ended_q || bld_done || bld_abandon);
+      bld_rec_we |-> slot_held_q[bld_rec_slot] && slot_owner_q[bld_rec_slot] == head);
+  a_abandon_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_abandon |-> slot_held_q[bld_slot] && !slot_ended_q[bld_slot]);
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_end
+    a_slot_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_held_q[slot] && !busy[slot_owner_q[slot]] |-> slot_ended_q[slot] || (bld_abandon && bld_slot == 1'(slot)));
+  end
 
   // Channel-estimate slot
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ceb_rd_en |-> busy && !released_q && ceb_rd_slot == ce_slot_q);
-
-  a_release_once :
+      ceb_rd_en |-> busy[newest] && owes_release_q[newest] && ceb_rd_slot == ce_slot_q[newest]);
+  a_release_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ceb_release |-> !released_q && ceb_rd_slot == ce_slot_q);
-
-  a_release_before_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) bld_group_done |-> released_q || ceb_release);
+      ceb_release |-> (owes_release_q[0] && ce_slot_q[0] == ceb_rd_slot)
+          || (owes_release_q[1] && ce_slot_q[1] == ceb_rd_slot));
+  a_one_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&owes_release_q) || !(&busy) || gh_take);
+  for (genvar store = 0; store < 2; store++) begin : g_release
+    a_release_before_leave :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leaving[store] && !killed[store] |-> !owes_release_q[store]);
+  end
 
   // Parameter step handshake
   a_prm_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) prm_req_valid |-> claimed_q && prm_req_slot == slot_q);
-
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prm_req_valid |-> slot_held_q[prm_req_slot] && slot_owner_q[prm_req_slot] == head);
   a_prm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prm_req_valid && !prm_req_ready && !flush |=>
+      prm_req_valid && !prm_req_ready && !back_flush |=>
           prm_req_valid && $stable(prm_req_layer) && $stable(prm_req_dd) && $stable(prm_req_last));
-
   a_prm_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prm_req_valid |-> prm_req_last == ({1'b0, prm_req_layer} == layers - 5'd1));
+      prm_req_valid |-> prm_req_last == (prm_req_layer == head_last));
 
   // Index bits above the build size
   logic unused_rows;
 
-  assign unused_rows = &{1'b0, lcol_col, work_row, fact_source, bwd_source, last_layer};
+  assign unused_rows = &{1'b0, lcol_col, work_row, fact_source, bwd_source, last_layer, head_last};
 
 endmodule
 
@@ -367,23 +498,34 @@ bind hmd_chol hmd_chol_chk #(
 ) u_chol_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .busy          (u_ctrl.busy_reg),
-    .ctx           (u_ctrl.ctx),
-    .layers        (u_ctrl.layers_reg),
-    .flush         (flush),
+    .kill          (kill),
+    .busy          (u_ctrl.g_busy),
+    .leave         (u_ctrl.leave),
+    .front         (u_ctrl.g_front),
+    .ctx           (u_ctrl.g_ctx),
+    .layers        (u_ctrl.g_layers),
+    .jacobi        (u_ctrl.g_jacobi),
+    .ns            (u_ctrl.g_ns),
+    .head          (head_store),
+    .newest        (fwd_store),
+    .store_flush   (store_flush),
+    .front_flush   (front_flush),
+    .back_flush    (back_flush),
     .gh_valid      (gh_valid),
     .gh_take       (gh_take),
+    .take_store    (take_store),
     .gh_ce_slot    (gh_ce_slot),
     .chol_busy_ctx (chol_busy_ctx),
     .bld_group_done(bld_group_done),
-    .bld_group_ctx (bld_group_ctx),
     .op_read       (op_read),
     .op_type       (op_type),
     .op_row        (op_row),
     .op_pass       (op_pass),
     .op_chunk      (op_chunk),
+    .op_store      (op_store),
     .fact_read     (fact_read),
     .bwd_issue     (u_ctrl.u_sched.bwd_issue),
+    .bwd_start     (bwd_start),
     .ms_valid      (ms_valid),
     .arr_op_valid  (arr_op_valid),
     .arr_op_a      (arr_op_a),
@@ -396,16 +538,19 @@ bind hmd_chol hmd_chol_chk #(
     .lcol_pass     (lcol_pass),
     .work_we       (work_we),
     .work_bwd      (work_we && !z_we),
+    .work_store    (work_store),
     .work_row      (work_row),
     .work_chunk    (work_chunk),
     .chol_req_valid(chol_req_valid),
     .chol_req_value(chol_req_value),
     .fact_req_valid(fact_req_valid),
+    .fact_req_ready(fact_req_ready),
+    .fact_req_value(fact_req_value),
     .pc_req_valid  (pc_req_valid),
     .jac_req_valid (jac_req_valid),
     .jac_req_ready (jac_req_ready),
     .dl            (dl),
-    .jacobi        (u_ctrl.jacobi_reg),
+    .fwd_dl        (fwd_dl),
     .fallback      (u_ctrl.fallback_reg),
     .ul_rd_en      (ul_rd_en),
     .jac_rd_en     (jac_rd_en),

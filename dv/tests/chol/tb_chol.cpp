@@ -191,10 +191,14 @@ private:
     // Channel-estimate driver
     size_t next_group_ = 0;
     std::deque<int> in_gram_;
-    int in_chol_ = -1;
+    // Groups in the weight build, oldest (the head) first
+    std::deque<int> in_chol_;
     int bank_job_[2] = {-1, -1};
     uint8_t kill_ = 0;
     int seq_ = 0;
+    int overlapped_ = 0;
+
+    int head() const { return in_chol_.empty() ? -1 : in_chol_.front(); }
 
     // Parameter step model
     struct PendingPrm {
@@ -710,7 +714,7 @@ void Bench::forget_all_but(int keep) {
     }
     next_group_ = size_t(jobs_[keep].groups.front());
     in_gram_.clear();
-    in_chol_ = -1;
+    in_chol_.clear();
     bank_job_[0] = -1;
     bank_job_[1] = -1;
     kill_ = 0;
@@ -1212,7 +1216,7 @@ void Bench::observe_writes() {
         int block = top_->bld_block;
         int row = top_->bld_row;
         if (block > kJacobiBlock || row >= 16) {
-            fail("W row write outside the slot", in_chol_);
+            fail("W row write outside the slot", head());
         } else {
             for (int lane = 0; lane < 16; lane++) {
                 image.rows[block][row][lane] = top_->bld_wdata[lane];
@@ -1229,7 +1233,7 @@ void Bench::observe_writes() {
     if (top_->jr_we) {
         SlotImage& image = image_[top_->jr_slot];
         if (top_->jr_layer >= kNumLayers) {
-            fail("mr write outside the layers", in_chol_);
+            fail("mr write outside the layers", head());
         } else {
             image.jr[top_->jr_layer] = top_->jr_data & ((1u << kJrW) - 1);
             image.jr_written[top_->jr_layer] = true;
@@ -1256,16 +1260,22 @@ void Bench::observe() {
 
     // A group leaves the weight build, and the next can be taken in the
     // same cycle
+    // A completed group must be the head. A killed group leaves at once, and
+    // two groups killed together leave oldest first.
     if (top_->bld_group_done) {
-        if (in_chol_ < 0) {
-            fail("group done with no group", -1);
+        auto it = std::find_if(in_chol_.begin(), in_chol_.end(), [&](int id) {
+            return jobs_[groups_[id].job].ctx == int(top_->bld_group_ctx)
+                && groups_[id].last == bool(top_->bld_group_last);
+        });
+        if (it == in_chol_.end()) {
+            fail("group done with no group of its context and last flag", -1);
         } else {
-            Group& g = groups_[in_chol_];
-            if (top_->bld_group_ctx != jobs_[g.job].ctx || bool(top_->bld_group_last) != g.last) {
-                fail("group done fields differ", g.id);
-            }
+            Group& g = groups_[*it];
             g.left = true;
             if (!g.killed) {
+                if (it != in_chol_.begin()) {
+                    fail("a group completed ahead of an older group", g.id);
+                }
                 if (g.prm_next != (jobs_[g.job].downlink ? 0 : g.in.layers)) {
                     fail("group left before all parameter requests", g.id);
                 }
@@ -1273,7 +1283,7 @@ void Bench::observe() {
                     fail("group left without bld_done", g.id);
                 }
             }
-            in_chol_ = -1;
+            in_chol_.erase(it);
         }
         last_progress_ = cycle_;
     }
@@ -1283,33 +1293,40 @@ void Bench::observe() {
             groups_[in_gram_.front()].left = true;
             in_gram_.pop_front();
         }
-        if (in_gram_.empty() || in_chol_ >= 0) {
-            fail("hand-over with no group in the Gram, or hmd_chol busy", -1);
+        if (in_gram_.empty() || in_chol_.size() >= 2) {
+            fail("hand-over with no group in the Gram, or two groups in hmd_chol", -1);
         } else {
-            in_chol_ = in_gram_.front();
+            const bool idle = in_chol_.empty();
+            in_chol_.push_back(in_gram_.front());
             in_gram_.pop_front();
-            Group& g = groups_[in_chol_];
+            Group& g = groups_[in_chol_.back()];
             g.taken = true;
             g.take_cycle = cycle_;
-            if (top_->build_pending_cycles != 0) {
+            if (idle && top_->build_pending_cycles != 0) {
                 fail("build_pending_cycles not zero while idle", g.id);
+            }
+            if (!idle) {
+                overlapped_++;
             }
         }
         last_progress_ = cycle_;
     }
 
-    if (in_chol_ >= 0 && cycle_ == groups_[in_chol_].take_cycle + 2) {
-        groups_[in_chol_].pending_estimate = top_->build_pending_cycles;
-        if (top_->build_pending_cycles == 0) {
-            fail("build_pending_cycles zero with a group in build", in_chol_);
+    // The estimate is formed over the four cycles after the take
+    for (int id : in_chol_) {
+        if (cycle_ == groups_[id].take_cycle + 4) {
+            groups_[id].pending_estimate = top_->build_pending_cycles;
+            if (top_->build_pending_cycles == 0) {
+                fail("build_pending_cycles zero with a group in build", id);
+            }
         }
     }
 
     if (top_->prm_req_valid && top_->prm_req_ready) {
-        if (in_chol_ < 0) {
+        if (in_chol_.empty()) {
             fail("parameter request with no group", -1);
         } else {
-            Group& g = groups_[in_chol_];
+            Group& g = groups_[in_chol_.front()];
             const Job& job = jobs_[g.job];
             int layer = top_->prm_req_layer;
             if (job.downlink) {
@@ -1335,19 +1352,20 @@ void Bench::observe() {
         last_progress_ = cycle_;
     }
 
-    if (top_->bld_claim && in_chol_ >= 0) {
-        groups_[in_chol_].claim_cycle = cycle_;
+    // Claims, W writes and completions belong to the head
+    if (top_->bld_claim && !in_chol_.empty()) {
+        groups_[in_chol_.front()].claim_cycle = cycle_;
     }
 
-    if (top_->bld_write && in_chol_ >= 0) {
-        groups_[in_chol_].writes++;
+    if (top_->bld_write && !in_chol_.empty()) {
+        groups_[in_chol_.front()].writes++;
     }
 
     if (top_->bld_done) {
-        if (in_chol_ < 0) {
+        if (in_chol_.empty()) {
             fail("bld_done with no group", -1);
         } else {
-            groups_[in_chol_].done_cycle = cycle_;
+            groups_[in_chol_.front()].done_cycle = cycle_;
         }
     }
 }
@@ -1444,7 +1462,7 @@ int Bench::run() {
         step();
         if (cycle_ - last_progress_ > kWatchdog) {
             fail("no progress, watchdog expired", -1);
-            std::printf("  state: next group %zu, in chol %d, apply state %d, kill %x\n", next_group_, in_chol_,
+            std::printf("  state: next group %zu, in chol %d, apply state %d, kill %x\n", next_group_, head(),
                         app_state_, kill_);
             std::printf("  ports: s_ce_ready %d, app_valid %d, chol busy %x, gram busy %x, prm valid %d\n",
                         int(top_->s_ce_ready), int(top_->app_valid), int(top_->chol_busy_ctx),
@@ -1489,8 +1507,8 @@ void Bench::report() {
             std::printf("  build time job %d (%s, %d layers): %d cycles to bld_done, %d to the last parameter "
                         "request, pending estimate %d for %d\n",
                         job.id, job.kind.c_str(), job.layers, to_done, to_prm, g.pending_estimate,
-                        int(g.ready_cycle - g.take_cycle - 2) +
-                            std::max(apply, int(g.ready_cycle - g.take_cycle - 2)));
+                        int(g.ready_cycle - g.take_cycle - 4) +
+                            std::max(apply, int(g.ready_cycle - g.take_cycle - 4)));
             if (job.jacobi) {
                 // The slot is ready once both the W writes and the parameter
                 // requests are done
@@ -1537,6 +1555,12 @@ void Bench::report() {
     std::printf("  claim after take at full layers: %d to %d cycles\n", claim_min, claim_max);
     if (claim_max < claim_min + 100) {
         fail("no claim waited for a free W slot", -1);
+    }
+
+    // The next group's factorization must have run beside an older group
+    std::printf("  groups taken while an older group was in the build: %d\n", overlapped_);
+    if (overlapped_ == 0) {
+        fail("no group was taken beside an older group", -1);
     }
 
     int checked = 0;
