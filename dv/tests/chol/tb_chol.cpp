@@ -1406,6 +1406,7 @@ int Bench::run_short_resets() {
     reset();
 
     int checked = 0;
+    int both_full = 0;
     for (const Kind& kind : kinds) {
         for (int round = 0; round < kRounds; round++) {
             // Two groups to cut, one in the build and one behind it, then
@@ -1416,16 +1417,25 @@ int Bench::run_short_resets() {
             const int next = add_job(std::string(kind.name) + "-after-reset", kNumLayers, all, 20000, 1,
                                      {gaussian(kNumLayers, 2048.0)}, kind.downlink, kind.jacobi);
             const int victim = jobs_[cut].groups.front();
-            const uint64_t hold = rng_() % 320;
+            const int second = jobs_[cut].groups.back();
+            uint64_t hold = rng_() % 320;
 
+            // The first round of an exact kind resets with both stores full
+            const bool both = round == 0 && !kind.jacobi;
             last_progress_ = cycle_;
-            while (!(groups_[victim].taken && cycle_ >= groups_[victim].take_cycle + hold)) {
+            while (both ? !(groups_[second].taken && (in_chol_.size() < 2 || cycle_ >= groups_[second].take_cycle + hold % 4))
+                        : !(groups_[victim].taken && cycle_ >= groups_[victim].take_cycle + hold)) {
                 step();
                 if (cycle_ - last_progress_ > kWatchdog) {
                     fail("no progress before the reset, watchdog expired", victim);
                     return errors_;
                 }
             }
+            if (both) {
+                hold = cycle_ - groups_[victim].take_cycle;
+            }
+            const bool full = in_chol_.size() == 2;
+            both_full += full;
             pulse_reset();
             forget_all_but(next);
 
@@ -1442,12 +1452,17 @@ int Bench::run_short_resets() {
                 fail("the group after the reset was not applied", jobs_[next].groups.front());
             }
             checked += applied;
-            std::printf("  %s: reset %llu cycles after the take, the next group %s\n", kind.name,
-                        (unsigned long long)hold, applied ? "checked" : "missing");
+            std::printf("  %s: reset %llu cycles after the take, %s, the next group %s\n", kind.name,
+                        (unsigned long long)hold, full ? "both stores full" : "one group in the build",
+                        applied ? "checked" : "missing");
         }
     }
-    std::printf("chol: %d groups checked after one-cycle resets, %llu cycles, %d errors\n", checked,
-                (unsigned long long)cycle_, errors_);
+    if (both_full == 0) {
+        fail("no reset came with both stores full", -1);
+    }
+    std::printf("chol: %d groups checked after one-cycle resets, %d resets with both stores full, %llu cycles, "
+                "%d errors\n",
+                checked, both_full, (unsigned long long)cycle_, errors_);
     return errors_;
 }
 
