@@ -36,6 +36,7 @@ rtl/hmd_jacobi_rows.v
 rtl/hmd_jacobi_build.v
 rtl/hmd_chol_sched.v
 rtl/hmd_chol_group.v
+rtl/hmd_chol_estimate.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

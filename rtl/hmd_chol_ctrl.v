@@ -123,30 +123,14 @@ module hmd_chol_ctrl #(
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
-  localparam POS_W = 7;
   localparam BLOCK_COUNT_W = 3;
-  localparam ELEMENT_W = 4;
-  localparam DEMAP_WAYS_W = 2;
-  localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 4'd2;
-  localparam LANE_W = $clog2(`HMD_LANES);
+  localparam POS_W = 7;
   localparam LAYERS_W = `HMD_D_LAYERS_W;
   localparam EXP_W = `HMD_BFP_EXP_W;
   localparam POWER_BITS = NUM_LAYERS * `HMD_POWER_W;
   localparam MS_BITS = NUM_LAYERS * `HMD_RCP_MANT_W;
   localparam K_BITS = NUM_LAYERS * `HMD_RCP_EXP_W;
   localparam DD_BITS = NUM_LAYERS * DD_W;
-
-  // Build time estimate for the CE gate: pivots, rows and a fixed tail
-  // that covers the forward tail, the last W writes and the parameter step.
-  localparam [CYCLES_W-1:0] PIVOT_CYCLES = 16'd17;
-  localparam [CYCLES_W-1:0] TAIL_CYCLES = 16'd50;
-  localparam [CYCLES_W-1:0] PRECODE_CYCLES = 16'd30;
-  localparam [CYCLES_W-1:0] APPLY_UNIT = 16'd168;
-
-  // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
-  // waits for the pivots before the parameter step.
-  localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 16'd30;
-  localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
 
   genvar store;
 
@@ -702,90 +686,32 @@ module hmd_chol_ctrl #(
   assign chol_busy_ctx = (g_busy[0] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[0+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}})
       | (g_busy[1] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[`HMD_CTX_W+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}});
 
-  // Build estimate of the newest group, formed the cycle after its take
-  reg estimate_reg;
-  reg [2:1] estimate_delay_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      estimate_reg       <= 1'b0;
-      estimate_delay_reg <= 2'b00;
-    end else begin
-      estimate_reg       <= gh_take;
-      estimate_delay_reg <= {estimate_delay_reg[1], estimate_reg};
-    end
-  end
-
-  assign g_estimate = estimate_reg ? (newest ? 2'b10 : 2'b01) : 2'b00;
-
-  // Cycles of the apply array per resource element
-  wire [ELEMENT_W-1:0] demap_cycles;
-  wire [ELEMENT_W-1:0] matrix_cycles;
-  wire [ELEMENT_W-1:0] element_cycles;
-  wire [`HMD_D_ITER_W-1:0] n_iter;
-  wire n_dir;
-
-  assign n_iter = g_iter[newest*`HMD_D_ITER_W+:`HMD_D_ITER_W];
-  assign n_dir  = g_dir[newest];
-  assign demap_cycles = {1'b0, n_layers[`HMD_D_LAYERS_W-1:DEMAP_WAYS_W]}
-      + {{(ELEMENT_W - 1) {1'b0}}, |n_layers[DEMAP_WAYS_W-1:0]};
-  assign matrix_cycles = {{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, block_count}
-      + (n_jacobi ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, n_iter} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
-  assign element_cycles = (!n_dir && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
-
-  // Widen the counts to the cycle width
-  wire [CYCLES_W-1:0] layer_count;
-  wire [CYCLES_W-1:0] block_total;
-  wire [CYCLES_W-1:0] row_cycles;
-  wire [CYCLES_W-1:0] element_total;
-
-  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, n_layers};
-  assign block_total   = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, block_count};
-  assign row_cycles    = {{(CYCLES_W - POS_W) {1'b0}}, row_period};
-  assign element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
-
-  wire [CYCLES_W-1:0] jacobi_rows;
-  wire [CYCLES_W-1:0] jacobi_pivots;
-
-  assign jacobi_rows   = LAYER_ROWS * (block_total + 1'b1);
-  assign jacobi_pivots = PIVOT_CYCLES * layer_count;
-
-  // Estimate the build of the group
-  wire [CYCLES_W-1:0] exact_build;
-  wire [CYCLES_W-1:0] jacobi_build;
-
-  assign exact_build = PIVOT_CYCLES * layer_count + row_cycles * layer_count + TAIL_CYCLES
-      + (n_dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
-  assign jacobi_build   = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
-  assign estimate_build = n_jacobi ? jacobi_build : exact_build;
-  assign estimate_apply = (APPLY_UNIT * element_total) << g_gsize[newest*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W];
-
-  // Pending cycles for the estimate gate
-  // With one group, its build left and the larger of its apply and build.
-  // With two, the newest group's apply starts when the head's apply and the
-  // newest group's build have both ended. The sum is formed from registers.
-  reg [CYCLES_W-1:0] base_reg;
-  reg [CYCLES_W-1:0] charge_reg;
-
-  wire both_busy;
-  wire youngest;
-  wire [CYCLES_W-1:0] h_finish;
-  wire [CYCLES_W-1:0] y_remaining;
-
-  assign both_busy   = &g_busy;
-  assign youngest    = both_busy ? newest : g_busy[1];
-  assign h_finish    = g_finish[head*CYCLES_W+:CYCLES_W];
-  assign y_remaining = g_remaining[youngest*CYCLES_W+:CYCLES_W];
-
-  always @(posedge clk) begin
-    base_reg   <= (both_busy && (h_finish > y_remaining)) ? h_finish : y_remaining;
-    charge_reg <= g_charge[youngest*CYCLES_W+:CYCLES_W];
-  end
-
-  // Report the most work while the estimate is formed, so that the estimate
-  // gate never sees a gap between the Gram stage and the build.
-  assign build_pending_cycles = !(|g_busy) ? {CYCLES_W{1'b0}}
-      : (estimate_reg || (|estimate_delay_reg)) ? {CYCLES_W{1'b1}} : base_reg + charge_reg;
+  // Build estimate and pending cycles
+  hmd_chol_estimate #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .CYCLES_W  (CYCLES_W)
+  ) u_estimate (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .take                (gh_take),
+      .layers              (n_layers),
+      .dir                 (g_dir[newest]),
+      .jacobi              (n_jacobi),
+      .iter                (g_iter[newest*`HMD_D_ITER_W+:`HMD_D_ITER_W]),
+      .gsize               (g_gsize[newest*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W]),
+      .active_blocks       (block_count),
+      .row_cycles          (row_period),
+      .busy                (g_busy),
+      .head                (head),
+      .newest              (newest),
+      .remaining           (g_remaining),
+      .finish              (g_finish),
+      .charge              (g_charge),
+      .estimate_load       (g_estimate),
+      .estimate_build      (estimate_build),
+      .estimate_apply      (estimate_apply),
+      .build_pending_cycles(build_pending_cycles)
+  );
 
   // Unused token fields
   wire unused_ctrl;

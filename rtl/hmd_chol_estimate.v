@@ -1,0 +1,135 @@
+// Cholesky build estimate
+
+`include "hmd_defs.vh"
+
+module hmd_chol_estimate #(
+    parameter NUM_LAYERS = 16,
+    parameter CYCLES_W = 16,
+    // Derived, leave at default
+    parameter BLOCK_COUNT_W = 3,
+    parameter POS_W = 7
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        take,
+    // Newest group
+    input  wire [ `HMD_D_LAYERS_W-1:0] layers,
+    input  wire                        dir,
+    input  wire                        jacobi,
+    input  wire [   `HMD_D_ITER_W-1:0] iter,
+    input  wire [  `HMD_D_GSIZE_W-1:0] gsize,
+    input  wire [   BLOCK_COUNT_W-1:0] active_blocks,
+    input  wire [           POS_W-1:0] row_cycles,
+    // Groups in the build
+    input  wire [                 1:0] busy,
+    input  wire                        head,
+    input  wire                        newest,
+    input  wire [      2*CYCLES_W-1:0] remaining,
+    input  wire [      2*CYCLES_W-1:0] finish,
+    input  wire [      2*CYCLES_W-1:0] charge,
+    // Estimate of the newest group, loaded into its record
+    output wire [                 1:0] estimate_load,
+    output wire [        CYCLES_W-1:0] estimate_build,
+    output wire [        CYCLES_W-1:0] estimate_apply,
+    // Estimate gate
+    output wire [        CYCLES_W-1:0] build_pending_cycles
+);
+
+  localparam ELEMENT_W = 4;
+  localparam DEMAP_WAYS_W = 2;
+  localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 4'd2;
+  localparam LANE_W = $clog2(`HMD_LANES);
+
+  // Build time estimate for the CE gate: pivots, rows and a fixed tail
+  // that covers the forward tail, the last W writes and the parameter step.
+  localparam [CYCLES_W-1:0] PIVOT_CYCLES = 16'd17;
+  localparam [CYCLES_W-1:0] TAIL_CYCLES = 16'd50;
+  localparam [CYCLES_W-1:0] PRECODE_CYCLES = 16'd30;
+  localparam [CYCLES_W-1:0] APPLY_UNIT = 16'd168;
+
+  // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
+  // waits for the pivots before the parameter step.
+  localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 16'd30;
+  localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
+
+  // Build estimate of the newest group, formed the cycle after its take
+  reg estimate_reg;
+  reg [2:1] estimate_delay_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      estimate_reg       <= 1'b0;
+      estimate_delay_reg <= 2'b00;
+    end else begin
+      estimate_reg       <= take;
+      estimate_delay_reg <= {estimate_delay_reg[1], estimate_reg};
+    end
+  end
+
+  assign estimate_load = estimate_reg ? (newest ? 2'b10 : 2'b01) : 2'b00;
+
+  // Cycles of the apply array per resource element
+  wire [ELEMENT_W-1:0] demap_cycles;
+  wire [ELEMENT_W-1:0] matrix_cycles;
+  wire [ELEMENT_W-1:0] element_cycles;
+  assign demap_cycles = {1'b0, layers[`HMD_D_LAYERS_W-1:DEMAP_WAYS_W]}
+      + {{(ELEMENT_W - 1) {1'b0}}, |layers[DEMAP_WAYS_W-1:0]};
+  assign matrix_cycles = {{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, active_blocks}
+      + (jacobi ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, iter} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
+  assign element_cycles = (!dir && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
+
+  // Widen the counts to the cycle width
+  wire [CYCLES_W-1:0] layer_count;
+  wire [CYCLES_W-1:0] block_total;
+  wire [CYCLES_W-1:0] row_total;
+  wire [CYCLES_W-1:0] element_total;
+
+  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, layers};
+  assign block_total   = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, active_blocks};
+  assign row_total     = {{(CYCLES_W - POS_W) {1'b0}}, row_cycles};
+  assign element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
+
+  wire [CYCLES_W-1:0] jacobi_rows;
+  wire [CYCLES_W-1:0] jacobi_pivots;
+
+  assign jacobi_rows   = LAYER_ROWS * (block_total + 1'b1);
+  assign jacobi_pivots = PIVOT_CYCLES * layer_count;
+
+  // Estimate the build of the group
+  wire [CYCLES_W-1:0] exact_build;
+  wire [CYCLES_W-1:0] jacobi_build;
+
+  assign exact_build = PIVOT_CYCLES * layer_count + row_total * layer_count + TAIL_CYCLES
+      + (dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
+  assign jacobi_build   = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
+  assign estimate_build = jacobi ? jacobi_build : exact_build;
+  assign estimate_apply = (APPLY_UNIT * element_total) << gsize;
+
+  // Pending cycles for the estimate gate
+  // With one group, its build left and the larger of its apply and build.
+  // With two, the newest group's apply starts when the head's apply and the
+  // newest group's build have both ended. The sum is formed from registers.
+  reg [CYCLES_W-1:0] base_reg;
+  reg [CYCLES_W-1:0] charge_reg;
+
+  wire both_busy;
+  wire youngest;
+  wire [CYCLES_W-1:0] h_finish;
+  wire [CYCLES_W-1:0] y_remaining;
+
+  assign both_busy   = &busy;
+  assign youngest    = both_busy ? newest : busy[1];
+  assign h_finish    = finish[head*CYCLES_W+:CYCLES_W];
+  assign y_remaining = remaining[youngest*CYCLES_W+:CYCLES_W];
+
+  always @(posedge clk) begin
+    base_reg   <= (both_busy && (h_finish > y_remaining)) ? h_finish : y_remaining;
+    charge_reg <= charge[youngest*CYCLES_W+:CYCLES_W];
+  end
+
+  // Report the most work while the estimate is formed, so that the estimate
+  // gate never sees a gap between the Gram stage and the build.
+  assign build_pending_cycles = !(|busy) ? {CYCLES_W{1'b0}}
+      : (estimate_reg || (|estimate_delay_reg)) ? {CYCLES_W{1'b1}} : base_reg + charge_reg;
+
+endmodule
