@@ -370,9 +370,12 @@ module hmd_chol_chk #(
 
   // A pivot request is never below the floor of the threshold
   a_pivot_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> chol_req_value >= 32'(PIVOT_FLOOR));
+  assert property (@(posedge clk) disable iff (!rst_n) fact_req_valid |-> fact_req_value >= 32'(PIVOT_FLOOR));
 
   // The precoder goes first, then the factorization, then the Jacobi build
+  a_fact_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fact_req_valid && fact_req_ready |-> chol_req_valid && chol_req_value == fact_req_value);
   a_precode_first :
   assert property (@(posedge clk) disable iff (!rst_n) pc_req_valid |-> !fact_req_ready);
   a_fact_held :
