@@ -125,6 +125,7 @@ module hmd_chol_subst #(
 
   genvar lane;
   integer stage;
+  integer valid_stage;
 
   reg [STAGES:1] valid_reg;
   reg [META_W-1:0] meta_reg[1:STAGES];
@@ -148,8 +149,8 @@ module hmd_chol_subst #(
       valid_reg <= {STAGES{1'b0}};
     end else begin
       valid_reg[1] <= op_valid && !flush[op_store];
-      for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-        valid_reg[stage] <= valid_reg[stage-1] && !flush[meta_reg[stage-1][M_STORE]];
+      for (valid_stage = 2; valid_stage <= STAGES; valid_stage = valid_stage + 1) begin
+        valid_reg[valid_stage] <= valid_reg[valid_stage-1] && !flush[meta_reg[valid_stage-1][M_STORE]];
       end
     end
   end
