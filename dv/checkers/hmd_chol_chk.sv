@@ -450,9 +450,9 @@ module hmd_chol_chk #(
   a_record_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       bld_rec_we |-> slot_held_q[bld_rec_slot] && slot_owner_q[bld_rec_slot] == head);
+  // A kill in the cycle of bld_done abandons a slot whose W is complete
   a_abandon_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bld_abandon |-> slot_held_q[bld_slot] && !slot_ended_q[bld_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) bld_abandon |-> slot_held_q[bld_slot]);
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot_end
     a_slot_ends :
