@@ -17,109 +17,109 @@ module hmd_chol_ctrl #(
     parameter DD_W = 32,
     parameter CYCLES_W = 16
 ) (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
-    input  wire        [             `HMD_NUM_CTX-1:0] kill,
-    input  wire        [              `HMD_DESC_W-1:0] bank0_desc,
-    input  wire        [              `HMD_DESC_W-1:0] bank1_desc,
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire        [              `HMD_NUM_CTX-1:0] kill,
+    input  wire        [               `HMD_DESC_W-1:0] bank0_desc,
+    input  wire        [               `HMD_DESC_W-1:0] bank1_desc,
     // Gram hand-over
-    input  wire                                        gh_valid,
-    output wire                                        gh_take,
-    input  wire signed [           `HMD_BFP_EXP_W-1:0] gh_f,
-    input  wire        [               `HMD_TOK_W-1:0] gh_tok,
-    input  wire                                        gh_ce_slot,
+    input  wire                                         gh_valid,
+    output wire                                         gh_take,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] gh_f,
+    input  wire        [                `HMD_TOK_W-1:0] gh_tok,
+    input  wire                                         gh_ce_slot,
     // Take and flushes
-    output wire                                        take,
-    output wire                                        take_store,
-    output wire                                        take_jacobi,
-    output wire        [                  NUM_ANT-1:0] take_mask,
-    output wire                                        front_flush,
-    output wire                                        back_flush,
-    output wire        [                          1:0] store_flush,
+    output wire                                         take,
+    output wire                                         take_store,
+    output wire                                         take_jacobi,
+    output wire        [                   NUM_ANT-1:0] take_mask,
+    output wire                                         front_flush,
+    output wire                                         back_flush,
+    output wire        [                           1:0] store_flush,
     // Newest group, in the front stage
-    output wire                                        fwd_store,
-    output wire        [                    GEN_W-1:0] fwd_gen,
-    output wire        [          `HMD_D_LAYERS_W-1:0] fwd_layers,
-    output wire signed [           `HMD_BFP_EXP_W-1:0] fwd_f,
-    output wire                                        fwd_dl,
+    output wire                                         fwd_store,
+    output wire        [                     GEN_W-1:0] fwd_gen,
+    output wire        [           `HMD_D_LAYERS_W-1:0] fwd_layers,
+    output wire signed [            `HMD_BFP_EXP_W-1:0] fwd_f,
+    output wire                                         fwd_dl,
     // Head group, in the back stage
-    output wire                                        head_store,
-    output wire                                        bwd_start,
-    output wire        [                    GEN_W-1:0] bwd_gen,
-    output wire        [          `HMD_D_LAYERS_W-1:0] bwd_layers,
-    output wire signed [           `HMD_BFP_EXP_W-1:0] bwd_f,
-    output wire                                        bwd_dl,
-    output wire        [               NUM_BLOCKS-1:0] bwd_blocks,
-    output wire        [  NUM_LAYERS*`HMD_POWER_W-1:0] bwd_power,
+    output wire                                         head_store,
+    output wire                                         bwd_start,
+    output wire        [                     GEN_W-1:0] bwd_gen,
+    output wire        [           `HMD_D_LAYERS_W-1:0] bwd_layers,
+    output wire signed [            `HMD_BFP_EXP_W-1:0] bwd_f,
+    output wire                                         bwd_dl,
+    output wire        [                NUM_BLOCKS-1:0] bwd_blocks,
+    output wire        [   NUM_LAYERS*`HMD_POWER_W-1:0] bwd_power,
     output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_ms_vec,
     output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_k_vec,
     // Factorization status
-    input  wire                                        fact_read,
-    input  wire        [              ROW_INDEX_W-1:0] fact_col,
-    input  wire                                        fact_pass,
-    input  wire        [               NUM_LAYERS-1:0] ms_valid,
-    input  wire                                        near_singular,
+    input  wire                                         fact_read,
+    input  wire        [               ROW_INDEX_W-1:0] fact_col,
+    input  wire                                         fact_pass,
+    input  wire        [                NUM_LAYERS-1:0] ms_valid,
+    input  wire                                         near_singular,
     input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] fact_ms_vec,
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] fact_k_vec,
-    input  wire                                        reads_pending,
-    output wire                                        read_clear,
+    input  wire                                         reads_pending,
+    output wire                                         read_clear,
     // Ops, registered
-    output wire                                        op_read,
-    output wire        [                OP_TYPE_W-1:0] op_type,
-    output wire        [              ROW_INDEX_W-1:0] op_row,
-    output wire                                        op_pass,
-    output wire        [                  CHUNK_W-1:0] op_chunk,
-    output wire        [                 OP_TAG_W-1:0] op_tag,
-    output wire                                        op_store,
-    output wire                                        op_sub,
-    output wire                                        op_bwd,
-    output wire                                        op_row_last,
-    output wire                                        op_dd_last,
-    output wire                                        op_ceb_last,
+    output wire                                         op_read,
+    output wire        [                 OP_TYPE_W-1:0] op_type,
+    output wire        [               ROW_INDEX_W-1:0] op_row,
+    output wire                                         op_pass,
+    output wire        [                   CHUNK_W-1:0] op_chunk,
+    output wire        [                  OP_TAG_W-1:0] op_tag,
+    output wire                                         op_store,
+    output wire                                         op_sub,
+    output wire                                         op_bwd,
+    output wire                                         op_row_last,
+    output wire                                         op_dd_last,
+    output wire                                         op_ceb_last,
     // Substitution progress
-    input  wire                                        z_we,
-    input  wire        [                  CHUNK_W-1:0] z_chunk,
-    input  wire                                        ceb_done,
-    input  wire                                        dd_done,
-    input  wire        [          NUM_LAYERS*DD_W-1:0] dd_vec,
-    input  wire                                        w_done,
+    input  wire                                         z_we,
+    input  wire        [                   CHUNK_W-1:0] z_chunk,
+    input  wire                                         ceb_done,
+    input  wire                                         dd_done,
+    input  wire        [           NUM_LAYERS*DD_W-1:0] dd_vec,
+    input  wire                                         w_done,
     // Jacobi build progress
-    input  wire                                        jacobi_read_done,
-    input  wire                                        jacobi_dd_ready,
-    input  wire        [          NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
-    input  wire                                        jacobi_written,
+    input  wire                                         jacobi_read_done,
+    input  wire                                         jacobi_dd_ready,
+    input  wire        [           NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
+    input  wire                                         jacobi_written,
     // Channel-estimate slot
-    output wire                                        ceb_rd_slot,
-    output wire                                        ceb_release,
+    output wire                                         ceb_rd_slot,
+    output wire                                         ceb_release,
     // W slot
-    output wire                                        bld_claim,
-    output wire                                        bld_claimed,
-    input  wire                                        bld_slot_free,
-    input  wire                                        bld_claim_slot,
-    output wire                                        bld_rec_we,
-    output wire                                        bld_rec_slot,
-    output wire        [               `HMD_REC_W-1:0] bld_rec,
-    output wire                                        bld_slot,
-    output wire                                        bld_ns_set,
-    output wire                                        bld_done,
-    output wire                                        bld_abandon,
+    output wire                                         bld_claim,
+    output wire                                         bld_claimed,
+    input  wire                                         bld_slot_free,
+    input  wire                                         bld_claim_slot,
+    output wire                                         bld_rec_we,
+    output wire                                         bld_rec_slot,
+    output wire        [                `HMD_REC_W-1:0] bld_rec,
+    output wire                                         bld_slot,
+    output wire                                         bld_ns_set,
+    output wire                                         bld_done,
+    output wire                                         bld_abandon,
     // Parameter step
-    output wire                                        prm_req_valid,
-    input  wire                                        prm_req_ready,
-    output wire                                        prm_req_slot,
-    output wire        [              ROW_INDEX_W-1:0] prm_req_layer,
-    output wire        [                     DD_W-1:0] prm_req_dd,
-    output wire                                        prm_req_last,
-    output wire signed [           `HMD_BFP_EXP_W-1:0] prm_req_f,
-    output wire        [             `HMD_D_REG_W-1:0] prm_req_reg,
-    output wire        [            `HMD_D_LLRS_W-1:0] prm_req_llrs,
-    output wire        [               `HMD_CTX_W-1:0] prm_req_ctx,
+    output wire                                         prm_req_valid,
+    input  wire                                         prm_req_ready,
+    output wire                                         prm_req_slot,
+    output wire        [               ROW_INDEX_W-1:0] prm_req_layer,
+    output wire        [                      DD_W-1:0] prm_req_dd,
+    output wire                                         prm_req_last,
+    output wire signed [            `HMD_BFP_EXP_W-1:0] prm_req_f,
+    output wire        [              `HMD_D_REG_W-1:0] prm_req_reg,
+    output wire        [             `HMD_D_LLRS_W-1:0] prm_req_llrs,
+    output wire        [                `HMD_CTX_W-1:0] prm_req_ctx,
     // Sequencer
-    output wire                                        bld_group_done,
-    output wire        [               `HMD_CTX_W-1:0] bld_group_ctx,
-    output wire                                        bld_group_last,
-    output wire        [             `HMD_NUM_CTX-1:0] chol_busy_ctx,
-    output wire        [                 CYCLES_W-1:0] build_pending_cycles
+    output wire                                         bld_group_done,
+    output wire        [                `HMD_CTX_W-1:0] bld_group_ctx,
+    output wire                                         bld_group_last,
+    output wire        [              `HMD_NUM_CTX-1:0] chol_busy_ctx,
+    output wire        [                  CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -257,9 +257,9 @@ module hmd_chol_ctrl #(
   wire [1:0] leave;
   wire [1:0] busy_next;
 
-  assign newest = newest_reg;
-  assign head   = head_reg;
-  assign other  = !head_reg;
+  assign newest      = newest_reg;
+  assign head        = head_reg;
+  assign other       = !head_reg;
 
   assign desc        = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
   assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
@@ -449,7 +449,7 @@ module hmd_chol_ctrl #(
   reg release_slot_reg;
 
   always @(posedge clk) begin
-    release_slot_reg <= g_ce_slot[(g_busy[0] && !g_ce_released[0]) ? 1'b0 : 1'b1];
+    release_slot_reg <= g_ce_slot[(g_busy[0]&&!g_ce_released[0])?1'b0 : 1'b1];
   end
 
   assign ceb_release = |g_ce_release;
@@ -471,12 +471,11 @@ module hmd_chol_ctrl #(
   wire claim;
 
   assign h_pivots_done = !h_front || pivots_done;
-  assign h_leave       = h_abort || h_complete;
+  assign h_leave = h_abort || h_complete;
 
   // A Jacobi group claims at once, and a clamped pivot raises its flag after
   // the record. A claim waits for the abandon of a killed head's slot.
-  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done)
-      && bld_slot_free;
+  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done) && bld_slot_free;
 
   // The W rows are done when the exact path or the kept Jacobi build is
   wire written;
@@ -524,7 +523,7 @@ module hmd_chol_ctrl #(
   // Backward substitution of the head
   // It starts once the head has left the front stage, holds a W slot and no
   // factorization read of the newest group is due.
-  reg back_reg;
+  reg  back_reg;
 
   wire h_waiting;
 
@@ -586,7 +585,7 @@ module hmd_chol_ctrl #(
   wire prm_accept;
 
   assign h_dd_ready = g_dd_ready[head] || (h_jacobi && jacobi_kept && jacobi_dd_ready);
-  assign h_dd       = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
+  assign h_dd = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
   assign prm_accept = prm_valid_reg && prm_req_ready;
   assign prm_load   = h_busy && !h_abort && !g_dir[head] && h_dd_ready && claimed_reg && (prm_next_reg < h_layers)
       && (!prm_valid_reg || prm_req_ready);
@@ -619,19 +618,18 @@ module hmd_chol_ctrl #(
   end
 
   assign prm_req_valid = prm_valid_reg;
-  assign prm_req_slot  = slot_reg;
+  assign prm_req_slot = slot_reg;
   assign prm_req_layer = prm_layer_reg;
-  assign prm_req_dd    = prm_dd_reg;
-  assign prm_req_last  = prm_last_reg;
-  assign prm_req_f     = g_f[head*EXP_W+:EXP_W];
-  assign prm_req_reg   = g_reg_value[head*`HMD_D_REG_W+:`HMD_D_REG_W];
-  assign prm_req_llrs  = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
-  assign prm_req_ctx   = h_ctx;
+  assign prm_req_dd = prm_dd_reg;
+  assign prm_req_last = prm_last_reg;
+  assign prm_req_f = g_f[head*EXP_W+:EXP_W];
+  assign prm_req_reg = g_reg_value[head*`HMD_D_REG_W+:`HMD_D_REG_W];
+  assign prm_req_llrs = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
+  assign prm_req_ctx = h_ctx;
 
   // Group completion, by the head only
   // A downlink group has no parameter step.
-  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head])
-      && g_ce_released[head];
+  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head]) && g_ce_released[head];
   assign g_complete = h_complete ? (head ? 2'b10 : 2'b01) : 2'b00;
 
   // Group-done events
@@ -680,7 +678,7 @@ module hmd_chol_ctrl #(
   end
 
   assign bld_group_done = group_done_reg;
-  assign bld_group_ctx  = group_ctx_reg;
+  assign bld_group_ctx = group_ctx_reg;
   assign bld_group_last = group_last_reg;
 
   assign chol_busy_ctx = (g_busy[0] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[0+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}})

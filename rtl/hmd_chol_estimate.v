@@ -9,30 +9,30 @@ module hmd_chol_estimate #(
     parameter BLOCK_COUNT_W = 3,
     parameter POS_W = 7
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        take,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       take,
     // Newest group
-    input  wire [ `HMD_D_LAYERS_W-1:0] layers,
-    input  wire                        dir,
-    input  wire                        jacobi,
-    input  wire [   `HMD_D_ITER_W-1:0] iter,
-    input  wire [  `HMD_D_GSIZE_W-1:0] gsize,
-    input  wire [   BLOCK_COUNT_W-1:0] active_blocks,
-    input  wire [           POS_W-1:0] row_cycles,
+    input  wire [`HMD_D_LAYERS_W-1:0] layers,
+    input  wire                       dir,
+    input  wire                       jacobi,
+    input  wire [  `HMD_D_ITER_W-1:0] iter,
+    input  wire [ `HMD_D_GSIZE_W-1:0] gsize,
+    input  wire [  BLOCK_COUNT_W-1:0] active_blocks,
+    input  wire [          POS_W-1:0] row_cycles,
     // Groups in the build
-    input  wire [                 1:0] busy,
-    input  wire                        head,
-    input  wire                        newest,
-    input  wire [      2*CYCLES_W-1:0] remaining,
-    input  wire [      2*CYCLES_W-1:0] finish,
-    input  wire [      2*CYCLES_W-1:0] charge,
+    input  wire [                1:0] busy,
+    input  wire                       head,
+    input  wire                       newest,
+    input  wire [     2*CYCLES_W-1:0] remaining,
+    input  wire [     2*CYCLES_W-1:0] finish,
+    input  wire [     2*CYCLES_W-1:0] charge,
     // Estimate of the newest group, loaded into its record
-    output wire [                 1:0] estimate_load,
-    output wire [        CYCLES_W-1:0] estimate_build,
-    output wire [        CYCLES_W-1:0] estimate_apply,
+    output wire [                1:0] estimate_load,
+    output wire [       CYCLES_W-1:0] estimate_build,
+    output wire [       CYCLES_W-1:0] estimate_apply,
     // Estimate gate
-    output wire [        CYCLES_W-1:0] build_pending_cycles
+    output wire [       CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam ELEMENT_W = 4;
@@ -101,7 +101,7 @@ module hmd_chol_estimate #(
 
   assign exact_build = PIVOT_CYCLES * layer_count + row_total * layer_count + TAIL_CYCLES
       + (dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
-  assign jacobi_build   = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
+  assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
   assign estimate_build = jacobi ? jacobi_build : exact_build;
   assign estimate_apply = (APPLY_UNIT * element_total) << gsize;
 

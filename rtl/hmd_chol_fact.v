@@ -263,16 +263,16 @@ module hmd_chol_fact #(
   wire result_valid;
   wire result_pass;
 
-  assign read_col   = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
+  assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
   assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT);
   assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
 
-  assign fact_read  = read_pass0 || read_pass1;
+  assign fact_read = read_pass0 || read_pass1;
 
   // Reads already due in the next cycles
   assign reads_pending = take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}});
-  assign fact_col   = read_col[3:0];
-  assign fact_pass  = read_pass1;
+  assign fact_col = read_col[3:0];
+  assign fact_pass = read_pass1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

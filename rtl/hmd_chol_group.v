@@ -11,65 +11,65 @@ module hmd_chol_group #(
     parameter DD_W = 32,
     parameter CYCLES_W = 16
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
-    input  wire        [            `HMD_NUM_CTX-1:0] kill,
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire        [              `HMD_NUM_CTX-1:0] kill,
     // Take into this store
-    input  wire                                       take,
-    input  wire        [             `HMD_DESC_W-1:0] take_desc,
-    input  wire        [              `HMD_TOK_W-1:0] take_tok,
-    input  wire signed [          `HMD_BFP_EXP_W-1:0] take_f,
-    input  wire                                       take_ce_slot,
-    input  wire                                       take_jacobi,
-    input  wire        [                   GEN_W-1:0] take_gen,
+    input  wire                                         take,
+    input  wire        [               `HMD_DESC_W-1:0] take_desc,
+    input  wire        [                `HMD_TOK_W-1:0] take_tok,
+    input  wire signed [            `HMD_BFP_EXP_W-1:0] take_f,
+    input  wire                                         take_ce_slot,
+    input  wire                                         take_jacobi,
+    input  wire        [                     GEN_W-1:0] take_gen,
     // Group state
-    input  wire                                       complete,
-    output wire                                       busy,
-    output wire                                       killed,
-    output wire        [              `HMD_CTX_W-1:0] ctx,
+    input  wire                                         complete,
+    output wire                                         busy,
+    output wire                                         killed,
+    output wire        [                `HMD_CTX_W-1:0] ctx,
     // Settings
-    output wire        [              `HMD_TOK_W-1:0] tok,
-    output wire        [                   GEN_W-1:0] gen,
-    output wire signed [          `HMD_BFP_EXP_W-1:0] f,
-    output wire                                       ce_slot,
-    output wire        [         `HMD_D_LAYERS_W-1:0] layers,
-    output wire        [              NUM_BLOCKS-1:0] blocks,
-    output wire                                       dir,
-    output wire                                       mode,
-    output wire                                       jacobi,
-    output wire        [           `HMD_D_ITER_W-1:0] iter,
-    output wire        [             `HMD_D_JW_W-1:0] weight,
-    output wire                                       outsel,
-    output wire        [          `HMD_D_GSIZE_W-1:0] gsize,
-    output wire        [            `HMD_D_REG_W-1:0] reg_value,
-    output wire        [           `HMD_D_LLRS_W-1:0] llr_scale,
-    output wire        [            `HMD_D_MOD_W-1:0] mod,
-    output wire        [ NUM_LAYERS*`HMD_POWER_W-1:0] power,
+    output wire        [                `HMD_TOK_W-1:0] tok,
+    output wire        [                     GEN_W-1:0] gen,
+    output wire signed [            `HMD_BFP_EXP_W-1:0] f,
+    output wire                                         ce_slot,
+    output wire        [           `HMD_D_LAYERS_W-1:0] layers,
+    output wire        [                NUM_BLOCKS-1:0] blocks,
+    output wire                                         dir,
+    output wire                                         mode,
+    output wire                                         jacobi,
+    output wire        [             `HMD_D_ITER_W-1:0] iter,
+    output wire        [               `HMD_D_JW_W-1:0] weight,
+    output wire                                         outsel,
+    output wire        [            `HMD_D_GSIZE_W-1:0] gsize,
+    output wire        [              `HMD_D_REG_W-1:0] reg_value,
+    output wire        [             `HMD_D_LLRS_W-1:0] llr_scale,
+    output wire        [              `HMD_D_MOD_W-1:0] mod,
+    output wire        [   NUM_LAYERS*`HMD_POWER_W-1:0] power,
     // Front stage and copies from the factorization
-    input  wire                                       leave_front,
-    output wire                                       in_front,
-    input  wire                                       fact_ns,
+    input  wire                                         leave_front,
+    output wire                                         in_front,
+    input  wire                                         fact_ns,
     input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] fact_ms_vec,
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] fact_k_vec,
-    output wire                                       near_singular,
+    output wire                                         near_singular,
     output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
     // dd values of the forward substitution
-    input  wire                                       dd_done,
-    input  wire        [             NUM_LAYERS*DD_W-1:0] dd_in,
-    output wire                                       dd_ready,
-    output wire        [             NUM_LAYERS*DD_W-1:0] dd_vec,
+    input  wire                                         dd_done,
+    input  wire        [           NUM_LAYERS*DD_W-1:0] dd_in,
+    output wire                                         dd_ready,
+    output wire        [           NUM_LAYERS*DD_W-1:0] dd_vec,
     // Channel-estimate slot
-    input  wire                                       ce_done,
-    output wire                                       ce_released,
-    output wire                                       ce_release,
+    input  wire                                         ce_done,
+    output wire                                         ce_released,
+    output wire                                         ce_release,
     // Build estimate
-    input  wire                                       estimate_load,
-    input  wire        [                CYCLES_W-1:0] estimate_build,
-    input  wire        [                CYCLES_W-1:0] estimate_apply,
-    output wire        [                CYCLES_W-1:0] remaining,
-    output wire        [                CYCLES_W-1:0] finish,
-    output wire        [                CYCLES_W-1:0] charge
+    input  wire                                         estimate_load,
+    input  wire        [                  CYCLES_W-1:0] estimate_build,
+    input  wire        [                  CYCLES_W-1:0] estimate_apply,
+    output wire        [                  CYCLES_W-1:0] remaining,
+    output wire        [                  CYCLES_W-1:0] finish,
+    output wire        [                  CYCLES_W-1:0] charge
 );
 
   localparam MANT_W = `HMD_RCP_MANT_W;
@@ -150,7 +150,7 @@ module hmd_chol_group #(
   reg busy_reg;
   reg front_reg;
 
-  assign ctx   = tok_reg[`HMD_T_CTX_LSB+:`HMD_CTX_W];
+  assign ctx = tok_reg[`HMD_T_CTX_LSB+:`HMD_CTX_W];
   assign killed = busy_reg && kill[ctx];
 
   always @(posedge clk) begin

@@ -158,9 +158,9 @@ module hmd_chol_store #(
 
   // Stores of the op and of the head
   // The op's store bit is a register of the schedule, next to the op.
-  wire [N*N*A_WORD_W-1:0] lstore;
+  wire [ N*N*A_WORD_W-1:0] lstore;
   wire [N*COLS*WORD_W-1:0] wstore;
-  wire [N*N*A_WORD_W-1:0] head_lstore;
+  wire [ N*N*A_WORD_W-1:0] head_lstore;
   wire [N*COLS*WORD_W-1:0] head_wstore;
 
   assign lstore      = op_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
