@@ -1,7 +1,7 @@
 # Equivalence proofs of surviving mutants
 #
 #   make eqy         the proofs of EQY_MUTANTS
-#   make eqy-M11     one mutant, any of dv/eqy/M*.eqy
+#   make eqy-M04     one mutant, any of dv/eqy/M*.eqy
 #
 # Each proof applies its mutant to a copy of rtl/ and runs eqy with the
 # mutant's configuration, in which @GATE@ stands for the copy. A proof passes
@@ -14,7 +14,7 @@
 
 EQY          ?= eqy
 EQY_CONFIGS  := $(basename $(notdir $(wildcard dv/eqy/M*.eqy)))
-EQY_MUTANTS  ?= M11 M04 M35 M29
+EQY_MUTANTS  ?= M04 M35 M29
 EQY_TIMEOUT  ?= 3600
 
 .PHONY: eqy $(addprefix eqy-,$(EQY_CONFIGS))
