@@ -13,102 +13,78 @@ the groups and elements of up to four jobs apart.
 Units
 -----
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 34 50
-
-   * - Unit
-     - Submodules
-     - Function
-   * - ``hmd_regs``
-     - ``hmd_axil``, ``hmd_push_check``, ``hmd_queue``, ``hmd_fifo``
-     - AXI4-Lite slave, staging registers, push checks, the eight-entry job
-       queue, the completion FIFO and the interrupt
-   * - ``hmd_seq``
-     - ``hmd_fifo``
-     - Admission, the two banks, the four job contexts with their tag,
-       status and kill level, and the order queues of the ports
-   * - ``hmd_stats``
-     -
-     - Per-context counters and the completion record
-   * - ``hmd_ingest``
-     - ``hmd_ingest_port`` (three), ``hmd_ce_gate``, ``hmd_sample_buf``
-     - Input buffers, port rules and discard windows, the estimate gate and
-       group token, and the sample buffer
-   * - ``hmd_gram``
-     - ``hmd_gram_stage``, ``hmd_gram_array``, ``hmd_gram_acc``,
-       ``hmd_gram_bfp``, ``hmd_gram_round``
-     - Channel-estimate buffers, Gram accumulation, block floating point,
-       and the 128-lane matrix array that the weight build shares
-   * - ``hmd_recip``
-     -
-     - Reciprocal and inverse square root shared by the weight build and the
-       parameter step
-   * - ``hmd_chol``
-     - ``hmd_chol_ctrl``, ``hmd_chol_sched``, ``hmd_chol_store``,
-       ``hmd_chol_fact``, ``hmd_chol_subst``, ``hmd_chol_wout``, the lanes
-       ``hmd_chol_lscale``, ``hmd_chol_wscale``, ``hmd_chol_cmul`` and
-       ``hmd_chol_sat``, ``hmd_precode`` (with ``hmd_precode_norm`` and
-       ``hmd_precode_gain``), ``hmd_jacobi_build`` (with
-       ``hmd_jacobi_pivot`` and ``hmd_jacobi_rows``)
-     - Factorization, forward and backward substitution, uplink weight rows,
-       the downlink precoder, the Jacobi build, parameter requests and the
-       build estimate
-   * - ``hmd_wbuf``
-     -
-     - Two W slots with their records, coefficients, shifts, demapper
-       parameters and Jacobi inverse diagonal, and the queued apply work
-   * - ``hmd_apply``
-     - ``hmd_apply_record``, ``hmd_apply_issue``, ``hmd_apply_array``,
-       ``hmd_apply_reserve``, ``hmd_apply_release``, ``hmd_jacobi``
-     - Slot take, sample issue, the 256-lane apply array, the Jacobi loop,
-       slot release and output credits
-   * - ``hmd_demap``
-     - ``hmd_demap_param``, ``hmd_demap_llr``, ``hmd_demap_mul``
-     - Parameter step, equalized symbols and LLRs four layers a cycle, the
-       TX store and beat assembly
-   * - ``hmd_egress``
-     -
-     - Output beat buffer, routing to the two output ports, end-of-job beats
-       and the port registers
+==============  ========================  =====================================
+Unit            Submodules                Function
+==============  ========================  =====================================
+``hmd_regs``    ``hmd_axil``,             AXI4-Lite slave, staging registers,
+                ``hmd_push_check``,       push checks, job queue, completion
+                ``hmd_queue``             FIFO and interrupt
+``hmd_seq``                               admission, banks, job contexts with
+                                          tag, status and kill level, order
+                                          queues
+``hmd_stats``                             per-context counters, completion
+                                          record
+``hmd_ingest``  ``hmd_ingest_port`` (3),  input buffers, port rules, discard
+                ``hmd_ce_gate``,          windows, estimate gate, group token,
+                ``hmd_sample_buf``        sample buffer
+``hmd_gram``    ``hmd_gram_stage``,       estimate buffers, Gram accumulation,
+                ``hmd_gram_array``,       block floating point, and the
+                ``hmd_gram_acc``,         128-lane matrix array
+                ``hmd_gram_bfp``,
+                ``hmd_gram_round``
+``hmd_recip``                             reciprocal and inverse square root
+``hmd_chol``    ``hmd_chol_*``,           factorization, substitutions, weight
+                ``hmd_precode``,          rows, downlink precoder, Jacobi
+                ``hmd_precode_*``,        build, parameter requests, build
+                ``hmd_jacobi_build``,     estimate
+                ``hmd_jacobi_pivot``,
+                ``hmd_jacobi_rows``
+``hmd_wbuf``                              two W slots, queued apply work
+``hmd_apply``   ``hmd_apply_*``,          slot take, sample issue, 256-lane
+                ``hmd_jacobi``            apply array, Jacobi loop, slot
+                                          release, output credits
+``hmd_demap``   ``hmd_demap_param``,      parameter step, equalized symbols
+                ``hmd_demap_llr``,        and LLRs four layers a cycle, TX
+                ``hmd_demap_mul``         store, beat assembly
+``hmd_egress``                            output beat buffer, port routing,
+                                          end-of-job beats, port registers
+==============  ========================  =====================================
 
 The primitives ``hmd_skid``, ``hmd_fifo``, ``hmd_ram_sp``, ``hmd_ram_1r1w``,
 ``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Each unit
 has a bound checker of the same name with the suffix ``_chk`` in
 ``dv/checkers``.
 
-The control units sit beside the datapath. ``hmd_regs`` hands the queue head
-to ``hmd_seq``, which admits it into a free context and bank and pushes the
-context number onto the order queues of the ports that the job uses.
-``hmd_ingest`` takes its port heads from those queues and reads the job's
-settings from the bank. The datapath passes the following between units.
+The datapath units pass the following between them.
 
-==============================  ==================  ==========================================
-From                            To                  Content
-==============================  ==================  ==========================================
-``hmd_ingest``                  ``hmd_gram``        estimate beats with the group token
-``hmd_ingest``                  ``hmd_apply``       sample or symbol beats with context, group,
-                                                    symbol and block
-``hmd_gram``                    ``hmd_chol``        A (18-bit words), exponent f, token and
-                                                    estimate-buffer slot
-``hmd_chol``                    ``hmd_gram``        array ops, estimate reads, slot release
-``hmd_chol``                    ``hmd_recip``       pivots, precoder norms, Jacobi diagonals
-``hmd_chol``                    ``hmd_demap``       parameter requests, one layer each
-``hmd_chol`` and ``hmd_demap``  ``hmd_wbuf``        slot claim, record, coefficients, shifts,
-                                                    parameters and inverse diagonal
-``hmd_wbuf``                    ``hmd_apply``       the oldest ready slot and its record
-``hmd_apply``                   ``hmd_demap``       results, and group table loads
-``hmd_demap``                   ``hmd_egress``      output beats with their sideband
-``hmd_egress``                  ``hmd_apply``       one credit per beat that leaves
-==============================  ==================  ==========================================
+======================  ================  ===================================
+From                    To                Content
+======================  ================  ===================================
+``hmd_ingest``          ``hmd_gram``      estimate beats with the group token
+``hmd_ingest``          ``hmd_apply``     sample or symbol beats with context,
+                                          group, symbol and block
+``hmd_gram``            ``hmd_chol``      A, exponent f, token and
+                                          estimate-buffer slot
+``hmd_chol``            ``hmd_gram``      array ops, estimate reads, slot
+                                          release
+``hmd_chol``            ``hmd_recip``     pivots, precoder norms, Jacobi
+                                          diagonals
+``hmd_chol``            ``hmd_demap``     parameter requests, one layer each
+``hmd_chol``,           ``hmd_wbuf``      slot claim, record, coefficients,
+``hmd_demap``                             shifts, parameters, inverse
+                                          diagonal
+``hmd_wbuf``            ``hmd_apply``     the oldest ready slot and its record
+``hmd_apply``           ``hmd_demap``     results and group table loads
+``hmd_demap``           ``hmd_egress``    output beats with their sideband
+``hmd_egress``          ``hmd_apply``     one credit per beat that leaves
+======================  ================  ===================================
 
 Group token
 -----------
 
 The estimate gate builds a 27-bit token for every group it passes to the Gram
-stage. The token follows the group through ``hmd_gram`` and into
-``hmd_chol``, where the bank bit selects the descriptor that the group is
-built with.
+stage. The token follows the group through ``hmd_gram`` into ``hmd_chol``,
+whose take reads the group's settings from the bank that the token names.
 
 =======  =========  ========================================================
 Bits     Field      Meaning
@@ -122,49 +98,30 @@ Bits     Field      Meaning
 [26:23]  SEQ        count of the groups the gate has passed or dropped
 =======  =========  ========================================================
 
-SEQ is carried but not decoded by the datapath. When you follow a group
-through a trace, the token and later its W slot record identify it.
-``hmd_chol`` copies CTX,
-TAG, GROUP, FIRST and LAST into the 87-bit W slot record and adds the
-settings that apply needs. A group in a W slot therefore no longer depends
-on its bank.
-
-=======  =========  ========================================================
-Bits     Field      Meaning
-=======  =========  ========================================================
-[1:0]    CTX        job context
-[9:2]    TAG        job tag
-[19:10]  GROUP      group index
-[20]     FIRST      first group of the job
-[21]     LAST       last group of the job
-[22]     DIR        direction
-[23]     MODE       0 exact, 1 Jacobi
-[28:24]  LAYERS     layer count L
-[32:29]  BLOCKS     active antenna blocks
-[64:33]  MOD        modulation codes
-[65]     OUTSEL     equalized-symbol output
-[66]     NS         near-singular flag
-[68:67]  GSIZE      group size code
-[70:69]  ITER       Jacobi iterations minus one (zero for exact groups)
-[86:71]  WEIGHT     Jacobi weight (zero for exact groups)
-=======  =========  ========================================================
+SEQ is carried but not decoded. ``hmd_chol`` copies CTX, TAG, GROUP, FIRST
+and LAST into the 87-bit W slot record (``HMD_R_*`` in ``hmd_defs.vh``) and
+adds the direction, mode, layer count, active blocks, modulation codes,
+output selection, near-singular flag, group size and, for a Jacobi group, the
+iteration count and weight. A group in a W slot no longer depends on its
+bank. When you follow a group through a trace, its token and later its record
+identify it.
 
 Jobs, banks and contexts
 ------------------------
 
-``hmd_seq`` admits the queue head in the cycle in which CTRL.ENABLE is set,
-a context is free, a bank is free or the head is dead, every order queue has
-room, and no ABORT write is being accepted. The lowest free context and bank
-are taken. The bank is loaded with the descriptor, and the context with the
-tag, direction and bank. A dead job takes a context with its kill level
-already set and no bank.
+``hmd_seq`` admits the queue head of ``hmd_regs`` in a cycle in which
+CTRL.ENABLE is set, a context is free, a bank is free or the head is dead,
+the order queues have room and no ABORT write is accepted. It takes the
+lowest free context and bank, and loads the bank with the descriptor and the
+context with the tag, direction and bank. A dead job takes a context with its
+kill level set and no bank. The input ports and the Gram stage read a job's
+settings from its bank.
 
-There are five order queues of four entries, one for each input port and one
-for each output port. An admitted job is pushed onto the CE queue, onto RX and
-LLR for the uplink, and onto SYM and TX for the downlink. An input port pops
-its queue when the job finishes or ends there, and an output port when the
-job's end-of-job beat is taken. The queues give every port its jobs in
-admission order, dead ones included.
+Five order queues of four entries, one per port, give every port its jobs in
+admission order, dead ones included. An admitted job is pushed onto CE, onto
+RX and LLR for the uplink, and onto SYM and TX for the downlink. An input
+port pops its queue when the job finishes or ends there, and an output port
+when the job's end-of-job beat is taken.
 
 A bank is released once the job has finished or ended on every input port
 it uses and no group of the job is in the Gram stage, in ``hmd_chol`` or in
@@ -198,74 +155,45 @@ Parameter step                               9 to the request FIFO and 10
 ===========================================  =================================
 
 The matrix array in ``hmd_gram`` has eight slots of 16 complex multipliers
-(18 by 24 bits), each followed by a 16-term adder tree, and returns eight
-complex sums per op. The apply array in ``hmd_apply`` has 16 rows of 16
-complex multipliers (16 by 16 bits). An uplink row sums its 16 lanes into one
-layer and accumulates over the active blocks. A downlink row at 16 layers
-holds one antenna, so one SYM beat gives one antenna block of outputs per
-cycle. The Jacobi loop length of 13 is prime to every element cost, which
-keeps a returning pass from landing on a reserved cycle (see J6 in the design
-review).
+(18 by 24 bits), each with a 16-term adder tree. The apply array in
+``hmd_apply`` has 16 rows of 16 complex multipliers (16 by 16 bits). An
+uplink row sums one layer over an antenna block, and a downlink row at 16
+layers forms one antenna. The Jacobi loop length of 13 is prime to every
+element cost (J6 in the design review).
 
 Memories
 --------
 
-Every RAM is an ``hmd_ram_sp`` or ``hmd_ram_1r1w``. The stores of the weight
-build and the W slots are registers, because their ops read or write them by
-row as well as by column. Sizes are at 64 antennas and 16 layers.
+Every RAM is an ``hmd_ram_sp`` (sp) or an ``hmd_ram_1r1w`` (1r1w). The other
+stores are registers, because their ops read or write them by row as well as
+by column. Sizes are at 64 antennas and 16 layers.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 18 44
+====================  ====================  =================  ================
+Store                 Unit                  Words x bits       Content
+====================  ====================  =================  ================
+Sample buffer         ``hmd_ingest``        672 x 1,068 (sp)   1,344 beats, two
+                                                               to a word, with
+                                                               their sideband
+Estimate buffers (2)  ``hmd_gram``          64 x 512 (sp)      one group's
+                                                               estimate beats
+Gram accumulators     ``hmd_gram``          8 x 17 x 80        upper triangle
+                                                               of G
+L store               ``hmd_chol``          136 x 36           A, then L
+Working store         ``hmd_chol``          16 x 80 x 48       Z, then W
+Jacobi copy of A      ``hmd_jacobi_build``  136 x 36           A
+W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
+Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
+                                                               each pass
+TX store              ``hmd_demap``         16 x 512 (1r1w)    downlink blocks
+Output beat buffer    ``hmd_egress``        64 x 557 (1r1w)    output beats and
+                                                               their sideband
+====================  ====================  =================  ================
 
-   * - Store
-     - Unit
-     - Kind, words x bits
-     - Content
-   * - Sample buffer
-     - ``hmd_ingest``
-     - ``hmd_ram_sp``, 672 x 1,068
-     - 1,344 sample or symbol beats, two to a word, each with its context,
-       group, symbol, block and element flags
-   * - Estimate buffers ``u_ceb_0``, ``u_ceb_1``
-     - ``hmd_gram``
-     - ``hmd_ram_sp``, 64 x 512 each
-     - one group's estimate beats each, addressed by block and layer
-   * - Gram accumulators
-     - ``hmd_gram``
-     - registers, 8 rings of 17 complex 40-bit sums
-     - the upper triangle of G for one group
-   * - L store
-     - ``hmd_chol``
-     - registers, 136 x 36
-     - A after the hand-over, then L column by column
-   * - Working store
-     - ``hmd_chol``
-     - registers, 16 x 80 x 48
-     - Z and Wf, 16 identity columns and 64 antenna columns
-   * - Jacobi copy of A
-     - ``hmd_jacobi_build``
-     - registers, 136 x 36
-     - A of a Jacobi group, for the rows of R
-   * - W slots
-     - ``hmd_wbuf``
-     - registers, 2 x 5 x 16 x 512
-     - four antenna blocks of weights and the block of R, each block word
-       holding 16 antennas of 16 layers, with 64 six-bit shifts, 16 sets of
-       demapper parameters, 16 inverse diagonals and the record per slot
-   * - Jacobi ring
-     - ``hmd_jacobi``
-     - ``hmd_ram_1r1w``, 16 x 1,056
-     - T and the gap T − s of each pass in flight, read back with its result
-   * - TX store
-     - ``hmd_demap``
-     - ``hmd_ram_1r1w``, 16 x 512
-     - downlink antenna blocks waiting for their turn in the demapper
-   * - Output beat buffer
-     - ``hmd_egress``
-     - ``hmd_ram_1r1w``, 64 x 557
-     - output beats with their port, context, TKEEP length, TUSER fields and
-       saturation count
+The Gram accumulators are eight rings of 17 complex 40-bit sums. A working
+store has 16 identity and 64 antenna columns. A W slot has four antenna blocks
+and the block of R, each word holding 16 antennas of 16 layers, with 64
+six-bit shifts, 16 sets of demapper parameters, 16 inverse diagonals and the
+record.
 
 Weight build
 ------------
@@ -273,32 +201,31 @@ Weight build
 The weight build turns the Gram matrix of a group into the contents of a W
 slot. ``hmd_gram`` accumulates the matrix and ``hmd_chol`` does the rest,
 sharing the matrix array with the Gram stage and the reciprocal unit with the
-parameter step. At 64 antennas and 16 layers the build takes 474 cycles from
-a group's last estimate beat to its W slot being ready on the uplink, 553 on
-the downlink and 281 in Jacobi mode (``make test-chol``).
+parameter step. ``hmd_chol`` builds one group at a time. At 64 antennas and 16
+layers the build takes 474 cycles from a group's last estimate beat to its W
+slot being ready on the uplink, 553 on the downlink and 281 in Jacobi mode
+(``make test-chol``), against a budget of 560 cycles.
 
 Gram stage and hand-over
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each estimate beat is written into the group's estimate buffer and into the
-fill register of the Gram stage. When the L beats of an antenna block are in,
-the block is copied into the compute register in one cycle, and the fill
-register takes the next block while the array works on this one. Slot s of
-the array pairs row s of the upper triangle with row NUM_LAYERS − 1 − s. Step
-0 and step 1 are the two diagonal entries, which lets the exponent be found
-early, and the array takes L + 1 steps per block at more than eight layers and L
-steps at eight or fewer. The accumulators add the steps of every block in
-rings of 40-bit sums, and the regularization enters the diagonal with the
-first block. The block floating point stage finds the exponent from the OR of
-the diagonals, holds the last block's sums until it is known, rounds A to
+fill register of the Gram stage. A full antenna block moves to the compute
+register in one cycle, and the fill register takes the next block while the
+array works. Slot s of the array pairs row s of the upper triangle with row
+NUM_LAYERS − 1 − s, and the array takes L + 1 steps per block above eight
+layers and L steps at eight or fewer, the two diagonal steps first. The
+regularization enters the diagonal with the first block. The block floating
+point stage takes the exponent from the OR of the diagonals, rounds A to
 18-bit words and raises ``gh_valid``.
 
 ``hmd_chol`` takes the group when it is idle and the group's context is not
-killed. The take copies A into the L store in one cycle, which frees the
-accumulators for the next group, while the estimate buffer stays owned by
-``hmd_chol`` until its last read. Each take advances a four-bit generation
-that tags every array op and reciprocal request, which keeps the results of an
-abandoned group from being taken for the next one.
+killed. The take copies A into the L store and the group's settings from its
+bank in one cycle, and frees the accumulators for the next group, while the
+estimate buffer stays owned by ``hmd_chol`` until its last read. Each take
+advances a four-bit generation that tags every array op and reciprocal
+request, which keeps the results of an abandoned group from being taken for
+the next one.
 
 Factorization and forward substitution
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -319,9 +246,9 @@ eight layers or fewer, two above, none on the downlink), then two chunks per
 active antenna block, whose right-hand side is read from the estimate buffer.
 An op of row l waits for the pivot of row l and for row l − 1 of its own
 chunk, and it yields to the factorization, whose ops are fixed in time. The
-scaled rows are written to the working store. On the uplink the identity
-columns also give dd, the diagonal of A⁻¹. The estimate buffer is released after the last antenna chunk
-has been read.
+scaled rows are written to the working store, and on the uplink the
+identity columns also give dd, the diagonal of A⁻¹. The estimate buffer is
+released after the last antenna chunk has been read.
 
 Backward substitution and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,19 +264,16 @@ the scaling lane.
 On the uplink ``hmd_chol_wout`` takes the rows of Wf, finds each row's
 exponent from the OR of its magnitudes, rounds the row to 16-bit mantissas and
 writes it block by block into the slot, with the row's apply shift. Once dd is
-known and the slot is claimed, ``hmd_chol_ctrl`` sends one parameter request
-per layer to the parameter step in ``hmd_demap``, which writes 1/μ, the LLR
-multiplier and the LLR shift of each layer into the slot.
-
-Downlink precoder
-~~~~~~~~~~~~~~~~~
+known and the slot is claimed, one parameter request per layer goes to the
+parameter step in ``hmd_demap``, which writes 1/μ, the LLR multiplier and the
+LLR shift of each layer into the slot.
 
 On the downlink the rows of Wf go to ``hmd_precode`` instead. It sums the
-squared magnitudes of each row, and sends one inverse square root request per
+squared magnitudes of each row and sends one inverse square root request per
 layer as the row completes. When every layer has its gain, it runs one pass
-over the antennas of the active blocks, one antenna a cycle, reading that
-antenna's column from the working store, scaling it by the layer gains,
-aligning it to the antenna's exponent and writing one granule of the slot
+over the antennas of the active blocks, one antenna a cycle. It reads the
+antenna's column of W from the working store, scales it by the layer
+gains, aligns it to the antenna's exponent and writes one granule of the slot
 with the antenna's shift. A downlink group has no parameter step.
 
 Jacobi build
@@ -358,24 +282,24 @@ Jacobi build
 An uplink group in Jacobi mode is factored as an exact group, and
 ``hmd_jacobi_build`` runs beside the factorization with its own copy of A. It
 claims a W slot as soon as one is free, without waiting for the pivots,
-requests the reciprocal of every diagonal, one layer a cycle, forms the rows of R one a cycle as their reciprocals arrive, copies
-the conjugated estimates from the estimate buffer into the active blocks, and
-writes mr and the matched filter shift of each layer. R goes to a fifth block
-of the slot and its row shifts from shift entry 16. When the factorization
-has clamped no pivot, dd comes from the reciprocals and the parameter step
-follows. When it has clamped one, the forward substitution starts once the
-Jacobi writes are finished and the group completes as an exact group in the
-same slot, with its near-singular flag set. A Jacobi group therefore keeps its
-estimate buffer until it knows that it needs no exact path.
+requests the reciprocal of every diagonal, one layer a cycle, forms the rows
+of R one a cycle as their reciprocals arrive, copies the conjugated estimates
+from the estimate buffer into the active blocks, and writes mr and the
+matched filter shift of each layer. R goes to a fifth block of the slot and
+its row shifts from shift entry 16. When the factorization has clamped no
+pivot, dd comes from the reciprocals and the parameter step follows. When it
+has clamped one, the forward substitution starts once the Jacobi writes are
+finished, and the group completes as an exact group in the same slot with its
+near-singular flag set. A Jacobi group therefore keeps its estimate buffer
+until it knows that it needs no exact path.
 
 Completion
 ~~~~~~~~~~
 
 A group completes when its W rows are written, its last parameter request
 has been accepted (uplink) and its estimate buffer has been released.
-``hmd_chol`` builds one group at a time and takes the next group only
-then. The parameter step can still be finishing, and ``hmd_wbuf`` counts such
-a slot in the queued apply work.
+``hmd_chol`` takes the next group only then. The parameter step can still be
+finishing, and ``hmd_wbuf`` counts such a slot in the queued apply work.
 
 Shared array and reciprocal unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,8 +311,8 @@ ops from the array when its group is killed.
 Within ``hmd_chol`` the factorization has the reciprocal port first and the
 precoder second. The two never meet within one group, because the precoder
 starts with the backward substitution. The Jacobi build waits for a cycle with
-neither, and its requests carry the generation with the top bit inverted so
-that their results cannot be mistaken for pivots. ``hmd_recip`` then gives
+neither, and its requests carry the generation with the top bit inverted,
+which keeps their results from being taken for pivots. ``hmd_recip`` gives
 ``hmd_chol`` every cycle it asks for, and the parameter step waits for a cycle
 without it. The parameter step has a reciprocal unit of its own for 1/ν²,
 which takes its request in the same cycle as the shared unit takes 1/μ, so
@@ -400,24 +324,24 @@ W slots
 ``hmd_wbuf`` holds two W slots. One group is applied from one slot while the
 next group is built into the other. Each slot is in one of four states.
 
-============  =============================  ===================================
+============  =============================  =================================
 State         Entered                        Left
-============  =============================  ===================================
-FREE          at reset, on release by apply  when a build claims it, the lowest
-              or on a kill                   free slot first
+============  =============================  =================================
+FREE          at reset, on release by apply  when a build claims it, the
+              or on a kill                   lowest free slot first
 BUILDING      on the claim                   for READY once the W rows are
                                              written and, on the uplink, the
-                                             parameters too, or for FREE on a
-                                             kill
-READY         when every write is done       for IN_USE when apply takes it, or
-                                             for FREE when the job is killed
+                                             parameters too, or for FREE on
+                                             a kill
+READY         when every write is done       for IN_USE when apply takes it,
+                                             or for FREE when the job is
+                                             killed
 IN_USE        when apply takes the slot      for FREE when apply releases it
-============  =============================  ===================================
+============  =============================  =================================
 
-The build writes the record in the cycle after the claim. A slot takes
-coefficient, shift, parameter and inverse-diagonal writes only while it is
-BUILDING, and its near-singular flag can still be raised after the record is
-written. The bound checker asserts that no write reaches a READY or IN_USE
+The record is written in the cycle after the claim. A slot takes writes only
+while it is BUILDING, and its near-singular flag can still be raised after the
+record. The bound checker asserts that no write reaches a READY or IN_USE
 slot.
 
 Slots go to apply in build order. ``hmd_wbuf`` offers the oldest slot that
@@ -451,36 +375,34 @@ of the group is at most 780 cycles. The prediction is the sum of two figures.
   group in apply and the drain of the Jacobi loop. A group costs its cycles
   per element times 168, doubled for 24 and quadrupled for 48 subcarriers. A
   Jacobi slot whose group is near-singular is counted at its exact cost.
-- ``build_pending_cycles`` from ``hmd_chol_ctrl`` counts the group in the
-  weight build. At the take it estimates the build as 17 L plus
+- ``build_pending_cycles`` from ``hmd_chol`` counts the group in the weight
+  build. At the take it estimates the build B as 17 L plus
   max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
   block on the downlink, or as max(NUM_LAYERS (blocks + 1), 17 L) plus 30
-  cycles for a Jacobi group, and counts that down. It adds the larger of the group's
-  apply work and its build estimate, because the next group of the job needs
+  cycles in Jacobi mode, and the group's apply work P, and counts B down in
+  R. The report is R + max(P, B), because the next group of the job needs
   about the same build and cannot start its apply before that build ends. In
-  the cycle the estimate is formed it reports full scale, which leaves the
-  gate no gap between the Gram stage and the build.
+  the cycle in which the estimate is formed the report is all ones, which
+  leaves the gate no gap between the Gram stage and the build.
 
-The gate closes only on a group's first beat. Once that beat has passed, the
-rest of the group follows at the port's rate.
+The gate acts only on a group's first beat, and the rest of the group
+follows at the port's rate.
 
 The gate exists for the latency target of 900 cycles from a group's last
 estimate beat to its first output beat. Without it the CE port runs a group
-ahead under load, and a group's estimates wait behind two groups of apply,
-about 2,340 cycles (R11 in the design review). Counting only the queued W
-slots let the second group of a burst in behind the first group's build
-(C4), which the Gram-idle term and the build estimate close. Under load the
-measured latency is 749 cycles on the uplink (``make test-top_throughput``),
-841 on the downlink (``make test-top_dl_throughput``) and 781 to 817 in Jacobi
-mode (``make test-top_jacobi_throughput``).
+ahead under load, and a group's estimates wait about 2,340 cycles behind two
+groups of apply (R11 in the design review). The Gram-idle term and the build
+estimate close the gap that C4 found. Under load the uplink measures 749
+cycles (``make test-top_throughput``) and Jacobi mode 781 to 817
+(``make test-top_jacobi_throughput``).
 
 Flow control
 ------------
 
 Data moves between units on valid/ready pairs, except from apply through
 the demapper into egress, where apply paces the results and reserves their
-room in the output buffer ahead of time. Results of the shared array and of
-the reciprocal units return after a fixed latency and are never held.
+room in the output buffer ahead of time. The shared array and the reciprocal
+units answer after a fixed latency and never hold a result.
 
 Each input port takes its beats into an ``hmd_skid`` of two entries. TREADY
 is the buffer's own ready register, high when the buffer held at most one
@@ -496,17 +418,15 @@ is held. A beat that finds the fill register of the Gram stage still full
 waits in a hold register and closes the port for one cycle, which keeps the
 array's issue decision off ``s_ce_ready``.
 
-Sample and symbol beats go to the sample buffer, which has one writer at a
-time. The writer is the oldest job that has not ended on its writing port (RX
-on the uplink, SYM on the downlink), and only that port's head may write. The
-RX port zeroes the lanes of disabled antennas and the SYM port the lanes at
-or above L. The buffer packs two beats to a word of its single-port RAM, and
-the write of a full word and the read of the next word share the port, with
-the priority alternating when both want it. The write ready comes from a
-register that holds the room for the next word. The reader stops at the
-published pointer of an open job, which trails the last whole resource
-element. An element is therefore presented only when all of its beats are in
-the buffer. The buffer holds up to four jobs, one entry each, and closes a job's
+Sample and symbol beats go to the sample buffer. Its one writer is the oldest
+job that has not ended on its writing port (RX on the uplink, SYM on the
+downlink), and the RX port zeroes the lanes of disabled antennas and the SYM
+port the lanes at or above L. The buffer packs two beats to a word, and the
+write of a full word and a read share the single RAM port, with the priority
+alternating when both want it. The write ready comes from a register. The
+reader stops at the published pointer of an open job, which trails the last
+whole resource element, and an element is therefore presented only when all
+of its beats are in. The buffer holds up to four jobs and closes a job's
 entry when the job ends on its writing port. Beats leave through a two-word
 output register into an ``hmd_skid`` at the input of ``hmd_apply``.
 
@@ -515,16 +435,13 @@ all of the element's beats. It counts 64 credits, one per beat of that
 buffer, takes an element's beats at its start and gets one back for every
 beat that leaves. The demapper has no ready. Apply spaces the last step of
 each element by the demapper's passes, ceil(L/4) on the uplink and one on
-the downlink, and the demapper writes into the buffer without a check. The two output ports drain
-the one buffer in job order through a register each, so a stalled consumer on
-one port also holds the later jobs of the other port.
+the downlink, and the demapper writes into the buffer without a check. The two
+output ports drain the one buffer in job order through a register each, so a
+stalled consumer on one port also holds the later jobs of the other port.
 
-On the build side ``hmd_gram`` offers a finished A with ``gh_valid`` and
-``hmd_chol`` takes it with ``gh_take``. ``hmd_chol`` claims a W slot when
-``bld_slot_free`` is high. Parameter requests go to ``hmd_demap`` with a
-valid/ready pair, whose ready is formed from registers alone and reserves room
-in a 16-entry request FIFO. The reciprocal unit always accepts ``hmd_chol``
-and accepts the parameter step in a cycle without a ``hmd_chol`` request.
+Parameter requests go from ``hmd_chol`` to ``hmd_demap`` on a valid/ready
+pair whose ready is formed from registers alone and reserves room in a
+16-entry request FIFO.
 
 Kill
 ----
@@ -537,55 +454,43 @@ message and cannot be missed. A stage that holds work of a killed context
 keeps reporting it busy until the work is gone, and a stage that you add must
 do the same. The context, with its kill level, is freed only after that.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Stage
-     - Effect of the kill
-   * - Input ports
-     - The head job ends, a discard window opens with its tag, and the port
-       moves to its next job. A killed job that waits behind the head ends at
-       once and opens its window when the port reaches it. A beat whose head
-       is killed in the cycle it is judged waits and is judged against the
-       next head.
-   * - Estimate gate
-     - Beats of a killed context are dropped at the gate's output register,
-       and a group cut short at the port is reported as dropped.
-   * - Sample buffer
-     - The job's entry is marked dead. The reader finishes an element that
-       it has begun and skips the rest of the job at the next element
-       boundary, and the output drops beats of the job unless they continue
-       an element already presented.
-   * - Gram stage
-     - Beats of a killed context are taken and dropped. The group in the
-       accumulators is abandoned, its estimate buffer freed and its Gram ops
-       flushed from the array.
-   * - Weight build
-     - ``hmd_chol`` never takes a killed group. A group in progress is
-       flushed, its estimate buffer released and a claimed W slot abandoned.
-       Parameter requests of a killed context are taken and dropped, and a
-       group already in the parameter step drains without writing the slot.
-   * - W slots
-     - A READY slot is freed at once, also in the cycle of a take. A BUILDING
-       slot is freed by the abandon from ``hmd_chol`` or, once its W rows are
-       written, at once.
-   * - Apply
-     - A slot of a killed context is not taken. An uplink group in use stops
-       at once and an element it has begun is cancelled, with its credits
-       returned. A downlink element runs to its end first, and Jacobi
-       elements in the loop finish. Sample beats of the context are taken and
-       dropped. The slot is released once the loop holds none of its elements.
-   * - Demapper
-     - Elements already issued are demapped and written to the output buffer.
-   * - Egress
-     - Beats already in the output buffer leave, and the job's output is a
-       prefix of whole elements. The end-of-job beat goes out once apply
-       reports no work of the job left.
+===============  ==============================================================
+Stage            Effect of the kill
+===============  ==============================================================
+Input ports      The head job ends, opens a discard window with its tag, and
+                 the port moves on. A killed job waiting behind the head ends
+                 at once and opens its window when the port reaches it. A beat
+                 whose head is killed in the cycle it is judged is judged
+                 again against the next head.
+Estimate gate    Beats of the context are dropped at the gate's output.
+Sample buffer    The job's entry is marked dead. The reader finishes an
+                 element it has begun and skips the rest of the job, and the
+                 output drops the job's beats unless they continue an element
+                 already presented.
+Gram stage       Beats of the context are dropped. The group in the
+                 accumulators is abandoned, its estimate buffer freed and its
+                 ops flushed from the array.
+Weight build     A killed group is never taken. A group in progress is
+                 flushed, its estimate buffer released and a claimed W slot
+                 abandoned. The parameter step drops the context's requests,
+                 and a group already in it drains without writing the slot.
+W slots          A READY slot is freed at once, also in the cycle of a take. A
+                 BUILDING slot is freed by the abandon from ``hmd_chol``, or
+                 at once when its W rows are written.
+Apply            A killed slot is not taken. An uplink group in use stops at
+                 once, and an element it has begun is cancelled and its
+                 credits returned. A downlink element runs to its end, and
+                 Jacobi elements in the loop finish. The context's sample
+                 beats are dropped, and the slot is released once the loop
+                 holds none of its elements.
+Demapper         Elements already issued are demapped and written out.
+Egress           Beats in the output buffer leave, and the output is a prefix
+                 of whole elements. The end-of-job beat follows once apply
+                 reports no work of the job left.
+===============  ==============================================================
 
 A kill that reaches ``hmd_seq`` after egress has formed the job's end-of-job
-beat is ignored, so the status in the beat and in the completion record
-always agree.
+beat is ignored, so the beat and the completion record agree.
 
 Reset
 -----
@@ -597,11 +502,9 @@ slot states, the pipeline valid bits and the counters. Data registers and RAM
 contents are not reset, and their values are used only under a valid bit or a
 state that reset clears.
 
-The valid outputs of the block, TREADY of the input ports, the AXI4-Lite
-readies and ``irq`` are gated with ``rst_n``. They are low from the first
-cycle of reset, before the registers behind them are cleared. The input
-buffers keep TREADY in a register of its own that comes out of reset low, so
-TREADY stays low in the first cycle after reset and rises in the second.
+The valid outputs, TREADY, the AXI4-Lite readies and ``irq`` are gated with
+``rst_n`` and are low from the first cycle of reset. TREADY comes from a
+register that leaves reset low and rises in the second cycle after reset.
 The operand registers of ``hmd_chol_store`` are cleared by reset as well,
 because the op request that loads them comes from a register that is still
 set in the cycle of a one-cycle reset.
