@@ -178,8 +178,8 @@ Estimate buffers (2)  ``hmd_gram``          64 x 512 (sp)      one group's
                                                                estimate beats
 Gram accumulators     ``hmd_gram``          8 x 17 x 80        upper triangle
                                                                of G
-L store               ``hmd_chol``          136 x 36           A, then L
-Working store         ``hmd_chol``          16 x 80 x 48       Z, then W
+L stores (2)          ``hmd_chol``          136 x 36           A, then L
+Working stores (2)    ``hmd_chol``          16 x 80 x 48       Z, then W
 Jacobi copy of A      ``hmd_jacobi_build``  136 x 36           A
 W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
@@ -201,7 +201,10 @@ Weight build
 The weight build turns the Gram matrix of a group into the contents of a W
 slot. ``hmd_gram`` accumulates the matrix and ``hmd_chol`` does the rest,
 sharing the matrix array with the Gram stage and the reciprocal unit with the
-parameter step. ``hmd_chol`` builds one group at a time. At 64 antennas and 16
+parameter step. ``hmd_chol`` holds up to two groups. While the older group
+waits for a W slot or runs its backward substitution, the newer group factors
+its matrix and runs its forward substitution, and a group's build can begin
+before the previous group has written its weights. At 64 antennas and 16
 layers the build takes 474 cycles from a group's last estimate beat to its W
 slot being ready on the uplink, 553 on the downlink and 281 in Jacobi mode
 (``make test-chol``), against a budget of 560 cycles.
@@ -219,13 +222,55 @@ regularization enters the diagonal with the first block. The block floating
 point stage takes the exponent from the OR of the diagonals, rounds A to
 18-bit words and raises ``gh_valid``.
 
-``hmd_chol`` takes the group when it is idle and the group's context is not
-killed. The take copies A into the L store and the group's settings from its
-bank in one cycle, and frees the accumulators for the next group, while the
-estimate buffer stays owned by ``hmd_chol`` until its last read. Each take
-advances a four-bit generation that tags every array op and reciprocal
-request, which keeps the results of an abandoned group from being taken for
-the next one.
+The take copies A in one cycle and frees the accumulators for the next group,
+while the estimate buffer stays owned by ``hmd_chol`` until its last read.
+Each take advances a four-bit generation, and the two groups in the build
+always have different generations.
+
+Stages and stores
+~~~~~~~~~~~~~~~~~
+
+Every group passes through four stages, always in this order.
+
+==========  ===============================================================
+Stage       Work
+==========  ===============================================================
+Take        A into the group's L store, the settings into its group record
+Front       factorization and forward substitution, or the Jacobi build
+Wait        every forward op has issued, and the group waits to be the head
+            and to hold a W slot
+Back        backward substitution, the W rows or the downlink precoder into
+            the W slot, and the parameter step of an uplink group
+==========  ===============================================================
+
+The front stage holds one group, and so does the back stage. The head is the
+older group in the build, and the newest is the one taken last. Only the head
+claims a W slot, enters the back stage and completes. Groups therefore leave
+the build in the order in which they were taken, and one group at a time
+writes a W slot. A group alone in the build is the head from its take and
+runs with the timing of a build of one group at a time.
+
+``hmd_chol`` has two stores, numbered 0 and 1. A group is given a free store
+at its take and keeps it until it leaves. Each store contains an L store
+(4,896 bits at 64x16), a working store (61,440 bits) and a group record of
+about 1.4 Kbit with the group's settings, token, estimate-buffer slot, pivot
+inverses and exponents, dd values, near-singular flag, W slot and build
+estimate. The stores are registers without reset, and a group writes every
+entry that it reads.
+
+The take, the factorization and the forward substitution use the newest
+group's store. The backward substitution, the last-term coefficient
+L[m+1][m] and the precoder's reads of W by antenna column use the head's
+store. Every array op carries its store number in a register beside it, and
+the substitution pipeline carries the number down to the write of the
+result. Settings that only forward ops use (f and the direction of the
+estimates) come from the newest group's record, and settings that only
+backward ops use (layers, active blocks and the direction of the W writes)
+from the head's record, each through a register. When a group leaves the
+front stage its pivot inverses and exponents are copied into its record, and
+its backward ops scale with that copy. An uplink group's dd values are copied
+as they complete, and the parameter step reads the group's own values after
+the next group has begun its forward substitution.
 
 Factorization and forward substitution
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,29 +282,37 @@ by the inverse square root of the pivot in the L scaling lanes and writes it
 back to the L store. The partial sums of the next column are in place eight
 cycles after a pivot request, and the reciprocal unit must take at least that
 long to answer, which the bound checker asserts. The pivot lane forms
-L[j+1][j] and the next pivot straight from the result, and the next pivot
-does not wait for the whole column.
+L[j+1][j] and the next pivot straight from the result. The two reads follow
+the pivot result by four and five cycles, and the factorization holds an
+accepted result in a register until both of those cycles are free of
+backward ops.
 
 The forward substitution runs one step behind. Its columns are cut into
 chunks of eight, one per array slot. The identity chunks come first (one at
 eight layers or fewer, two above, none on the downlink), then two chunks per
 active antenna block, whose right-hand side is read from the estimate buffer.
 An op of row l waits for the pivot of row l and for row l − 1 of its own
-chunk, and it yields to the factorization, whose ops are fixed in time. The
-scaled rows are written to the working store, and on the uplink the
+chunk. The scaled rows are written to the working store, and on the uplink the
 identity columns also give dd, the diagonal of A⁻¹. The estimate buffer is
 released after the last antenna chunk has been read.
 
 Backward substitution and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The backward substitution needs a W slot. An exact group claims one once all
-of its pivots are known, and the backward substitution starts when the
-forward substitution has issued its last op, the slot is claimed and the
-last forward row has had time to reach the working store. It runs from row
-L − 1 down to row 0 with a fixed period of max(antenna chunks, 8) cycles a
-row, which lets each chunk take the last term of the row below straight from
-the scaling lane.
+Only the head claims a W slot, once a slot is free and its pivots are known,
+and a Jacobi group claims at once. The record and the near-singular flag go to
+the claimed slot first, then the W rows. A group that is not the head never
+claims, which lets its front-stage work run while the head still waits for a
+slot. Only the writes into the W slot wait for one.
+
+A group moves from the front stage to the wait stage in the cycle in which
+its last forward op has issued and its backward wait has run out. The wait
+lets the last Z rows reach the working store as the backward ops need them.
+The head moves on to the back stage, and starts its backward substitution,
+once it holds a W slot and no factorization read is scheduled in the next
+five cycles. The backward substitution runs from row L − 1 down to row 0 with
+a fixed period of max(antenna chunks, 8) cycles a row, which lets each chunk
+take the last term of the row below straight from the scaling lane.
 
 On the uplink ``hmd_chol_wout`` takes the rows of Wf, finds each row's
 exponent from the OR of its magnitudes, rounds the row to 16-bit mantissas and
@@ -272,7 +325,7 @@ On the downlink the rows of Wf go to ``hmd_precode`` instead. It sums the
 squared magnitudes of each row and sends one inverse square root request per
 layer as the row completes. When every layer has its gain, it runs one pass
 over the antennas of the active blocks, one antenna a cycle. It reads the
-antenna's column of W from the working store, scales it by the layer
+antenna's column of W from the head's working store, scales it by the layer
 gains, aligns it to the antenna's exponent and writes one granule of the slot
 with the antenna's shift. A downlink group has no parameter step.
 
@@ -281,7 +334,6 @@ Jacobi build
 
 An uplink group in Jacobi mode is factored as an exact group, and
 ``hmd_jacobi_build`` runs beside the factorization with its own copy of A. It
-claims a W slot as soon as one is free, without waiting for the pivots,
 requests the reciprocal of every diagonal, one layer a cycle, forms the rows
 of R one a cycle as their reciprocals arrive, copies the conjugated estimates
 from the estimate buffer into the active blocks, and writes mr and the
@@ -293,30 +345,86 @@ finished, and the group completes as an exact group in the same slot with its
 near-singular flag set. A Jacobi group therefore keeps its estimate buffer
 until it knows that it needs no exact path.
 
-Completion
-~~~~~~~~~~
+A Jacobi group is taken only into an empty build, and no group is taken while
+a Jacobi group is in the build. It runs alone, with the timing of a build of
+one group at a time, in either store, also when it falls back to the exact
+path.
 
-A group completes when its W rows are written, its last parameter request
-has been accepted (uplink) and its estimate buffer has been released.
-``hmd_chol`` takes the next group only then. The parameter step can still be
-finishing, and ``hmd_wbuf`` counts such a slot in the queued apply work.
+Taking the next group
+~~~~~~~~~~~~~~~~~~~~~
+
+The head completes when its W rows are written, its last parameter request
+has been accepted (uplink) and its estimate buffer has been released. The
+parameter step can still be finishing, and ``hmd_wbuf`` counts such a slot in
+the queued apply work. Each group leaves the build with one group-done event.
+When two fall in the same cycle, the head's goes first and the other follows
+one cycle later.
+
+``hmd_chol`` takes the next group from the Gram stage when all of the
+following hold.
+
+- A store is free and no group is in the front stage.
+- The previous group's forward ops have left the substitution pipeline, 24
+  cycles after its last forward op, which completes its dd values, its Z rows
+  and the release of its estimate buffer.
+- The two factorization reads that follow the take meet no backward op.
+- The group's context is not killed.
 
 Shared array and reciprocal unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The matrix array lives in ``hmd_gram``. An op of ``hmd_chol`` always issues,
-and a Gram step issues in a cycle without one. The Gram stage flushes its own
-ops from the array when its group is killed.
+The matrix array lives in ``hmd_gram`` and takes one op a cycle. The ops of
+``hmd_chol`` go first, in this order of priority:
 
-Within ``hmd_chol`` the factorization has the reciprocal port first and the
-precoder second. The two never meet within one group, because the precoder
-starts with the backward substitution. The Jacobi build waits for a cycle with
-neither, and its requests carry the generation with the top bit inverted,
-which keeps their results from being taken for pivots. ``hmd_recip`` gives
-``hmd_chol`` every cycle it asks for, and the parameter step waits for a cycle
-without it. The parameter step has a reciprocal unit of its own for 1/ν²,
-which takes its request in the same cycle as the shared unit takes 1/μ, so
-both results of a layer come back together.
+1. the backward substitution of the head,
+2. the factorization reads of the newest group,
+3. the forward substitution of the newest group.
+
+A Gram step issues in a cycle that ``hmd_chol`` leaves free. The backward
+substitution keeps its fixed row period and is never held. A pivot result and
+a take therefore wait until the two factorization reads after them are free
+of backward ops, and a backward substitution starts only when no
+factorization read is scheduled. Array results return in op order after a
+fixed latency, each to the unit that issued the op and with the op's store
+number. The Gram stage flushes its own ops from the array when its group is
+killed.
+
+``hmd_chol`` has one request port into the reciprocal unit. The precoder of
+the head has it first, the factorization of the newest group second and the
+Jacobi build third, and the factorization holds its pivot request until it
+is taken. Every request is tagged with its group's generation and row, and
+each unit takes only the results of its own group's generation. The Jacobi
+build's requests carry the generation with the top bit inverted, which keeps
+their results from being taken for pivots of the same group. ``hmd_recip``
+gives ``hmd_chol`` every cycle it asks for, and the parameter step waits for a
+cycle without it. The parameter step has a reciprocal unit of its own for
+1/ν², which takes its request in the same cycle as the shared unit takes 1/μ,
+so both results of a layer come back together.
+
+Kill and pivot clamp
+~~~~~~~~~~~~~~~~~~~~
+
+A kill of a context ends only that context's group in the build. The group's
+store is freed, its ops are dropped from the array results and the
+substitution pipeline by their store number, its estimate buffer is released
+if it still holds it, and its W slot is abandoned if it holds one. The other
+group and its store are left as they were.
+
+==============  =============================================================
+Group killed    Result
+==============  =============================================================
+Newer group     The front or wait stage is emptied. The head continues, and
+                the next group can be taken.
+Older group     The back stage is emptied. The newer group becomes the head,
+                claims a W slot and moves on as soon as its own stage allows.
+Both            Both stores are freed and the build is empty.
+==============  =============================================================
+
+A clamped pivot sets the near-singular flag of the group that is factoring.
+The flag moves with the group into its record, is written with the group's W
+slot record and is raised on the slot after the record, so a clamp never
+marks the other group. A Jacobi group with a clamped pivot falls back to the
+exact path after its Jacobi writes.
 
 W slots
 -------
@@ -375,15 +483,18 @@ of the group is at most 780 cycles. The prediction is the sum of two figures.
   group in apply and the drain of the Jacobi loop. A group costs its cycles
   per element times 168, doubled for 24 and quadrupled for 48 subcarriers. A
   Jacobi slot whose group is near-singular is counted at its exact cost.
-- ``build_pending_cycles`` from ``hmd_chol`` counts the group in the weight
-  build. At the take it estimates the build B as 17 L plus
+- ``build_pending_cycles`` from ``hmd_chol`` counts the groups in the weight
+  build. At its take each group gets a build estimate B of 17 L plus
   max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
-  block on the downlink, or as max(NUM_LAYERS (blocks + 1), 17 L) plus 30
-  cycles in Jacobi mode, and the group's apply work P, and counts B down in
-  R. The report is R + max(P, B), because the next group of the job needs
-  about the same build and cannot start its apply before that build ends. In
-  the cycle in which the estimate is formed the report is all ones, which
-  leaves the gate no gap between the Gram stage and the build.
+  block on the downlink, or of max(NUM_LAYERS (blocks + 1), 17 L) plus 30
+  cycles in Jacobi mode, an apply estimate P, and a countdown R of the build
+  time left. With one group the report is R + max(P, B), because the next
+  group of the job needs about the same build and cannot start its apply
+  before that build ends. With two groups it is
+  max(R_head + P_head, R_newest) + max(P_newest, B_newest), because the newest
+  group's apply starts when both the head's apply and its own build have
+  ended. The report is all ones in the two cycles in which a new estimate is
+  formed, which leaves the gate no gap between the Gram stage and the build.
 
 The gate acts only on a group's first beat, and the rest of the group
 follows at the port's rate.
@@ -470,10 +581,10 @@ Sample buffer    The job's entry is marked dead. The reader finishes an
 Gram stage       Beats of the context are dropped. The group in the
                  accumulators is abandoned, its estimate buffer freed and its
                  ops flushed from the array.
-Weight build     A killed group is never taken. A group in progress is
-                 flushed, its estimate buffer released and a claimed W slot
-                 abandoned. The parameter step drops the context's requests,
-                 and a group already in it drains without writing the slot.
+Weight build     A killed group is never taken, and one in the build is
+                 dropped alone (see Kill and pivot clamp above). The parameter
+                 step drops the context's requests, and a group already in it
+                 drains without writing the slot.
 W slots          A READY slot is freed at once, also in the cycle of a take. A
                  BUILDING slot is freed by the abandon from ``hmd_chol``, or
                  at once when its W rows are written.
@@ -508,3 +619,8 @@ register that leaves reset low and rises in the second cycle after reset.
 The operand registers of ``hmd_chol_store`` are cleared by reset as well,
 because the op request that loads them comes from a register that is still
 set in the cycle of a one-cycle reset.
+
+In ``hmd_chol`` reset empties both stores and every stage by clearing the
+group states, the head and newest pointers, the op and result valid bits, the
+held pivot result and a pending group-done event. The store contents are
+written by the next group before it reads them.
