@@ -1,0 +1,626 @@
+Microarchitecture
+=================
+
+Hamadan-MIMO is one pipeline of units on one clock and one synchronous,
+active-low reset. The front half works on groups. A group's channel
+estimates are accumulated into a Gram matrix, factored, and turned into
+weights in a W slot. The back half works on resource elements. Each element's
+samples or symbols are multiplied by the weights of its group, demapped or
+passed through, and packed into output beats. A job is a run of groups that
+share one descriptor, and four job contexts with two configuration banks keep
+the groups and elements of up to four jobs apart.
+
+Units
+-----
+
+==============  ========================  =====================================
+Unit            Submodules                Function
+==============  ========================  =====================================
+``hmd_regs``    ``hmd_axil``,             AXI4-Lite slave, staging registers,
+                ``hmd_push_check``,       push checks, job queue, completion
+                ``hmd_queue``             FIFO and interrupt
+``hmd_seq``                               admission, banks, job contexts with
+                                          tag, status and kill level, order
+                                          queues
+``hmd_stats``                             per-context counters, completion
+                                          record
+``hmd_ingest``  ``hmd_ingest_port`` (3),  input buffers, port rules, discard
+                ``hmd_ce_gate``,          windows, estimate gate, group token,
+                ``hmd_sample_buf``        sample buffer
+``hmd_gram``    ``hmd_gram_stage``,       estimate buffers, Gram accumulation,
+                ``hmd_gram_array``,       block floating point, and the
+                ``hmd_gram_acc``,         128-lane matrix array
+                ``hmd_gram_bfp``,
+                ``hmd_gram_round``
+``hmd_recip``                             reciprocal and inverse square root
+``hmd_chol``    ``hmd_chol_*``,           factorization, substitutions, weight
+                ``hmd_precode``,          rows, downlink precoder, Jacobi
+                ``hmd_precode_*``,        build, parameter requests, build
+                ``hmd_jacobi_build``,     estimate
+                ``hmd_jacobi_pivot``,
+                ``hmd_jacobi_rows``
+``hmd_wbuf``                              two W slots, queued apply work
+``hmd_apply``   ``hmd_apply_*``,          slot take, sample issue, 256-lane
+                ``hmd_jacobi``            apply array, Jacobi loop, slot
+                                          release, output credits
+``hmd_demap``   ``hmd_demap_param``,      parameter step, equalized symbols
+                ``hmd_demap_llr``,        and LLRs four layers a cycle, TX
+                ``hmd_demap_mul``         store, beat assembly
+``hmd_egress``                            output beat buffer, port routing,
+                                          end-of-job beats, port registers
+==============  ========================  =====================================
+
+The primitives ``hmd_skid``, ``hmd_fifo``, ``hmd_ram_sp``, ``hmd_ram_1r1w``,
+``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Each unit
+has a bound checker of the same name with the suffix ``_chk`` in
+``dv/checkers``.
+
+The datapath units pass the following between them.
+
+======================  ================  ===================================
+From                    To                Content
+======================  ================  ===================================
+``hmd_ingest``          ``hmd_gram``      estimate beats with the group token
+``hmd_ingest``          ``hmd_apply``     sample or symbol beats with context,
+                                          group, symbol and block
+``hmd_gram``            ``hmd_chol``      A, exponent f, token and
+                                          estimate-buffer slot
+``hmd_chol``            ``hmd_gram``      array ops, estimate reads, slot
+                                          release
+``hmd_chol``            ``hmd_recip``     pivots, precoder norms, Jacobi
+                                          diagonals
+``hmd_chol``            ``hmd_demap``     parameter requests, one layer each
+``hmd_chol``,           ``hmd_wbuf``      slot claim, record, coefficients,
+``hmd_demap``                             shifts, parameters, inverse
+                                          diagonal
+``hmd_wbuf``            ``hmd_apply``     the oldest ready slot and its record
+``hmd_apply``           ``hmd_demap``     results and group table loads
+``hmd_demap``           ``hmd_egress``    output beats with their sideband
+``hmd_egress``          ``hmd_apply``     one credit per beat that leaves
+======================  ================  ===================================
+
+Group token
+-----------
+
+The estimate gate builds a 27-bit token for every group it passes to the Gram
+stage. The token follows the group through ``hmd_gram`` into ``hmd_chol``,
+whose take reads the group's settings from the bank that the token names.
+
+=======  =========  ========================================================
+Bits     Field      Meaning
+=======  =========  ========================================================
+[0]      BANK       configuration bank of the job
+[2:1]    CTX        job context
+[10:3]   TAG        job tag
+[20:11]  GROUP      group index within the job
+[21]     FIRST      first group of the job
+[22]     LAST       last group of the job
+[26:23]  SEQ        count of the groups the gate has passed or dropped
+=======  =========  ========================================================
+
+SEQ is carried but not decoded. ``hmd_chol`` copies CTX, TAG, GROUP, FIRST
+and LAST into the 87-bit W slot record (``HMD_R_*`` in ``hmd_defs.vh``) and
+adds the direction, mode, layer count, active blocks, modulation codes,
+output selection, near-singular flag, group size and, for a Jacobi group, the
+iteration count and weight. A group in a W slot no longer depends on its
+bank. When you follow a group through a trace, its token and later its record
+identify it.
+
+Jobs, banks and contexts
+------------------------
+
+``hmd_seq`` admits the queue head of ``hmd_regs`` in a cycle in which
+CTRL.ENABLE is set, a context is free, a bank is free or the head is dead,
+the order queues have room and no ABORT write is accepted. It takes the
+lowest free context and bank, and loads the bank with the descriptor and the
+context with the tag, direction and bank. A dead job takes a context with its
+kill level set and no bank. The input ports and the Gram stage read a job's
+settings from its bank.
+
+Five order queues of four entries, one per port, give every port its jobs in
+admission order, dead ones included. An admitted job is pushed onto CE, onto
+RX and LLR for the uplink, and onto SYM and TX for the downlink. An input
+port pops its queue when the job finishes or ends there, and an output port
+when the job's end-of-job beat is taken.
+
+A bank is released once the job has finished or ended on every input port
+it uses and no group of the job is in the Gram stage, in ``hmd_chol`` or in
+the parameter step. Because the apply settings travel in the W slot record,
+the next job's bank can be loaded while the current job is still applied. A
+context is freed once its end-of-job beat has been taken, every input port
+is done with the job, and neither the build side nor apply and egress report
+work of the job.
+
+Pipelines
+---------
+
+The stage counts that the RTL fixes are listed below.
+
+===========================================  =================================
+Pipeline                                     Cycles
+===========================================  =================================
+Push check (``hmd_push_check``)              6
+Matrix array, operands to sums               8
+Factorization partial sums, read to result   10
+Reciprocal and inverse square root           9
+Substitution, operand read to scaled row     15 (19 to the diagonal of A⁻¹)
+L column scaling lane                        3
+Substitution scaling lane                    4
+Apply array, issue to sums                   7, and results 2 cycles later
+Jacobi loop, issue to the same element's     13 (9 to the result and 4 in
+next pass                                    the update)
+Demapper lane                                11
+Parameter step                               9 to the request FIFO and 10
+                                             from the results to the W slot
+===========================================  =================================
+
+The matrix array in ``hmd_gram`` has eight slots of 16 complex multipliers
+(18 by 24 bits), each with a 16-term adder tree. The apply array in
+``hmd_apply`` has 16 rows of 16 complex multipliers (16 by 16 bits). An
+uplink row sums one layer over an antenna block, and a downlink row at 16
+layers forms one antenna. The Jacobi loop length of 13 is prime to every
+element cost (J6 in the design review).
+
+Memories
+--------
+
+Every RAM is an ``hmd_ram_sp`` (sp) or an ``hmd_ram_1r1w`` (1r1w). The other
+stores are registers, because their ops read or write them by row as well as
+by column. Sizes are at 64 antennas and 16 layers.
+
+====================  ====================  =================  ================
+Store                 Unit                  Words x bits       Content
+====================  ====================  =================  ================
+Sample buffer         ``hmd_ingest``        672 x 1,068 (sp)   1,344 beats, two
+                                                               to a word, with
+                                                               their sideband
+Estimate buffers (2)  ``hmd_gram``          64 x 512 (sp)      one group's
+                                                               estimate beats
+Gram accumulators     ``hmd_gram``          8 x 17 x 80        upper triangle
+                                                               of G
+L stores (2)          ``hmd_chol``          136 x 36           A, then L
+Working stores (2)    ``hmd_chol``          16 x 80 x 48       Z, then W
+Jacobi copy of A      ``hmd_jacobi_build``  136 x 36           A
+W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
+Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
+                                                               each pass
+TX store              ``hmd_demap``         16 x 512 (1r1w)    downlink blocks
+Output beat buffer    ``hmd_egress``        64 x 557 (1r1w)    output beats and
+                                                               their sideband
+====================  ====================  =================  ================
+
+The Gram accumulators are eight rings of 17 complex 40-bit sums. A working
+store has 16 identity and 64 antenna columns. A W slot has four antenna blocks
+and the block of R, each word holding 16 antennas of 16 layers, with 64
+six-bit shifts, 16 sets of demapper parameters, 16 inverse diagonals and the
+record.
+
+Weight build
+------------
+
+The weight build turns the Gram matrix of a group into the contents of a W
+slot. ``hmd_gram`` accumulates the matrix and ``hmd_chol`` does the rest,
+sharing the matrix array with the Gram stage and the reciprocal unit with the
+parameter step. ``hmd_chol`` holds up to two groups. While the older group
+waits for a W slot or runs its backward substitution, the newer group factors
+its matrix and runs its forward substitution, and a group's build can begin
+before the previous group has written its weights. At 64 antennas and 16
+layers the build takes 474 cycles from a group's last estimate beat to its W
+slot being ready on the uplink, 553 on the downlink and 281 in Jacobi mode
+(``make test-chol``), against a budget of 560 cycles.
+
+Gram stage and hand-over
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each estimate beat is written into the group's estimate buffer and into the
+fill register of the Gram stage. A full antenna block moves to the compute
+register in one cycle, and the fill register takes the next block while the
+array works. Slot s of the array pairs row s of the upper triangle with row
+NUM_LAYERS − 1 − s, and the array takes L + 1 steps per block above eight
+layers and L steps at eight or fewer, the two diagonal steps first. The
+regularization enters the diagonal with the first block. The block floating
+point stage takes the exponent from the OR of the diagonals, rounds A to
+18-bit words and raises ``gh_valid``.
+
+The take copies A in one cycle and frees the accumulators for the next group,
+while the estimate buffer stays owned by ``hmd_chol`` until its last read.
+Each take advances a four-bit generation, and the two groups in the build
+always have different generations.
+
+Stages and stores
+~~~~~~~~~~~~~~~~~
+
+Every group passes through four stages, always in this order.
+
+==========  ===============================================================
+Stage       Work
+==========  ===============================================================
+Take        A into the group's L store, the settings into its group record
+Front       factorization and forward substitution, or the Jacobi build
+Wait        every forward op has issued, and the group waits to be the head
+            and to hold a W slot
+Back        backward substitution, the W rows or the downlink precoder into
+            the W slot, and the parameter step of an uplink group
+==========  ===============================================================
+
+The front stage holds one group, and so does the back stage. The head is the
+older group in the build, and the newest is the one taken last. Only the head
+claims a W slot, enters the back stage and completes. Groups therefore leave
+the build in the order in which they were taken, and one group at a time
+writes a W slot. A group alone in the build is the head from its take and
+runs with the timing of a build of one group at a time.
+
+``hmd_chol`` has two stores, numbered 0 and 1. A group is given a free store
+at its take and keeps it until it leaves. Each store contains an L store
+(4,896 bits at 64x16), a working store (61,440 bits) and a group record of
+about 1.4 Kbit with the group's settings, token, estimate-buffer slot, pivot
+inverses and exponents, dd values, near-singular flag, W slot and build
+estimate. The stores are registers without reset, and a group writes every
+entry that it reads.
+
+The take, the factorization and the forward substitution use the newest
+group's store. The backward substitution, the last-term coefficient
+L[m+1][m] and the precoder's reads of W by antenna column use the head's
+store. Every array op carries its store number in a register beside it, and
+the substitution pipeline carries the number down to the write of the
+result. Settings that only forward ops use (f and the direction of the
+estimates) come from the newest group's record, and settings that only
+backward ops use (layers, active blocks and the direction of the W writes)
+from the head's record, each through a register. When a group leaves the
+front stage its pivot inverses and exponents are copied into its record, and
+its backward ops scale with that copy. An uplink group's dd values are copied
+as they complete, and the parameter step reads the group's own values after
+the next group has begun its forward substitution.
+
+Factorization and forward substitution
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The factorization works column by column. For column j it sends the pivot,
+clamped to its threshold, to the reciprocal unit, reads the partial sums of
+the next column from the array in two passes of eight rows, scales the column
+by the inverse square root of the pivot in the L scaling lanes and writes it
+back to the L store. The partial sums of the next column are in place eight
+cycles after a pivot request, and the reciprocal unit must take at least that
+long to answer, which the bound checker asserts. The pivot lane forms
+L[j+1][j] and the next pivot straight from the result. The two reads follow
+the pivot result by four and five cycles, and the factorization holds an
+accepted result in a register until both of those cycles are free of
+backward ops.
+
+The forward substitution runs one step behind. Its columns are cut into
+chunks of eight, one per array slot. The identity chunks come first (one at
+eight layers or fewer, two above, none on the downlink), then two chunks per
+active antenna block, whose right-hand side is read from the estimate buffer.
+An op of row l waits for the pivot of row l and for row l − 1 of its own
+chunk. The scaled rows are written to the working store, and on the uplink the
+identity columns also give dd, the diagonal of A⁻¹. The estimate buffer is
+released after the last antenna chunk has been read.
+
+Backward substitution and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the head claims a W slot, once a slot is free and its pivots are known,
+and a Jacobi group claims at once. The record and the near-singular flag go to
+the claimed slot first, then the W rows. A group that is not the head never
+claims, which lets its front-stage work run while the head still waits for a
+slot. Only the writes into the W slot wait for one.
+
+A group moves from the front stage to the wait stage in the cycle in which
+its last forward op has issued and its backward wait has run out. The wait
+lets the last Z rows reach the working store as the backward ops need them.
+The head moves on to the back stage, and starts its backward substitution,
+once it holds a W slot and no factorization read is scheduled in the next
+five cycles. The backward substitution runs from row L − 1 down to row 0 with
+a fixed period of max(antenna chunks, 8) cycles a row, which lets each chunk
+take the last term of the row below straight from the scaling lane.
+
+On the uplink ``hmd_chol_wout`` takes the rows of Wf, finds each row's
+exponent from the OR of its magnitudes, rounds the row to 16-bit mantissas and
+writes it block by block into the slot, with the row's apply shift. Once dd is
+known and the slot is claimed, one parameter request per layer goes to the
+parameter step in ``hmd_demap``, which writes 1/μ, the LLR multiplier and the
+LLR shift of each layer into the slot.
+
+On the downlink the rows of Wf go to ``hmd_precode`` instead. It sums the
+squared magnitudes of each row and sends one inverse square root request per
+layer as the row completes. When every layer has its gain, it runs one pass
+over the antennas of the active blocks, one antenna a cycle. It reads the
+antenna's column of W from the head's working store, scales it by the layer
+gains, aligns it to the antenna's exponent and writes one granule of the slot
+with the antenna's shift. A downlink group has no parameter step.
+
+Jacobi build
+~~~~~~~~~~~~
+
+An uplink group in Jacobi mode is factored as an exact group, and
+``hmd_jacobi_build`` runs beside the factorization with its own copy of A. It
+requests the reciprocal of every diagonal, one layer a cycle, forms the rows
+of R one a cycle as their reciprocals arrive, copies the conjugated estimates
+from the estimate buffer into the active blocks, and writes mr and the
+matched filter shift of each layer. R goes to a fifth block of the slot and
+its row shifts from shift entry 16. When the factorization has clamped no
+pivot, dd comes from the reciprocals and the parameter step follows. When it
+has clamped one, the forward substitution starts once the Jacobi writes are
+finished, and the group completes as an exact group in the same slot with its
+near-singular flag set. A Jacobi group therefore keeps its estimate buffer
+until it knows that it needs no exact path.
+
+A Jacobi group is taken only into an empty build, and no group is taken while
+a Jacobi group is in the build. It runs alone, with the timing of a build of
+one group at a time, in either store, also when it falls back to the exact
+path.
+
+Taking the next group
+~~~~~~~~~~~~~~~~~~~~~
+
+The head completes when its W rows are written, its last parameter request
+has been accepted (uplink) and its estimate buffer has been released. The
+parameter step can still be finishing, and ``hmd_wbuf`` counts such a slot in
+the queued apply work. Each group leaves the build with one group-done event.
+When two fall in the same cycle, the head's goes first and the other follows
+one cycle later.
+
+``hmd_chol`` takes the next group from the Gram stage when all of the
+following hold.
+
+- A store is free and no group is in the front stage.
+- The previous group's forward ops have left the substitution pipeline, 24
+  cycles after its last forward op, which completes its dd values, its Z rows
+  and the release of its estimate buffer.
+- The two factorization reads that follow the take meet no backward op.
+- The group's context is not killed.
+
+Shared array and reciprocal unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matrix array lives in ``hmd_gram`` and takes one op a cycle. The ops of
+``hmd_chol`` go first, in this order of priority:
+
+1. the backward substitution of the head,
+2. the factorization reads of the newest group,
+3. the forward substitution of the newest group.
+
+A Gram step issues in a cycle that ``hmd_chol`` leaves free. The backward
+substitution keeps its fixed row period and is never held. A pivot result and
+a take therefore wait until the two factorization reads after them are free
+of backward ops, and a backward substitution starts only when no
+factorization read is scheduled. Array results return in op order after a
+fixed latency, each to the unit that issued the op and with the op's store
+number. The Gram stage flushes its own ops from the array when its group is
+killed.
+
+``hmd_chol`` has one request port into the reciprocal unit. The precoder of
+the head has it first, the factorization of the newest group second and the
+Jacobi build third, and the factorization holds its pivot request until it
+is taken. Every request is tagged with its group's generation and row, and
+each unit takes only the results of its own group's generation. The Jacobi
+build's requests carry the generation with the top bit inverted, which keeps
+their results from being taken for pivots of the same group. ``hmd_recip``
+gives ``hmd_chol`` every cycle it asks for, and the parameter step waits for a
+cycle without it. The parameter step has a reciprocal unit of its own for
+1/ν², which takes its request in the same cycle as the shared unit takes 1/μ,
+so both results of a layer come back together.
+
+Kill and pivot clamp
+~~~~~~~~~~~~~~~~~~~~
+
+A kill of a context ends only that context's group in the build. The group's
+store is freed, its ops are dropped from the array results and the
+substitution pipeline by their store number, its estimate buffer is released
+if it still holds it, and its W slot is abandoned if it holds one. The other
+group and its store are left as they were.
+
+==============  =============================================================
+Group killed    Result
+==============  =============================================================
+Newer group     The front or wait stage is emptied. The head continues, and
+                the next group can be taken.
+Older group     The back stage is emptied. The newer group becomes the head,
+                claims a W slot and moves on as soon as its own stage allows.
+Both            Both stores are freed and the build is empty.
+==============  =============================================================
+
+A clamped pivot sets the near-singular flag of the group that is factoring.
+The flag moves with the group into its record, is written with the group's W
+slot record and is raised on the slot after the record, so a clamp never
+marks the other group. A Jacobi group with a clamped pivot falls back to the
+exact path after its Jacobi writes.
+
+W slots
+-------
+
+``hmd_wbuf`` holds two W slots. One group is applied from one slot while the
+next group is built into the other. Each slot is in one of four states.
+
+============  =============================  =================================
+State         Entered                        Left
+============  =============================  =================================
+FREE          at reset, on release by apply  when a build claims it, the
+              or on a kill                   lowest free slot first
+BUILDING      on the claim                   for READY once the W rows are
+                                             written and, on the uplink, the
+                                             parameters too, or for FREE on
+                                             a kill
+READY         when every write is done       for IN_USE when apply takes it,
+                                             or for FREE when the job is
+                                             killed
+IN_USE        when apply takes the slot      for FREE when apply releases it
+============  =============================  =================================
+
+The record is written in the cycle after the claim. A slot takes writes only
+while it is BUILDING, and its near-singular flag can still be raised after the
+record. The bound checker asserts that no write reaches a READY or IN_USE
+slot.
+
+Slots go to apply in build order. ``hmd_wbuf`` offers the oldest slot that
+apply has not taken once it is READY, with the near-singular flag merged into
+the record. Apply takes the offered slot when the first beat of its group is
+at the head of the sample stream, no element of the slot's previous group is
+still in the demapper or the output buffer, the output buffer has room for
+the group's first element, the demapper is free, the mode and iteration count
+allow the group to start, and no Jacobi pass owns the array in that cycle.
+The take loads the slot's shifts into apply, and the record, the parameters
+and the output layout into the demapper's table entry of that slot. Each slot
+has its own entry in both, which lets the previous group's last elements
+finish with their own values.
+
+Apply releases an exact or downlink slot when the group's last element has
+issued. A Jacobi slot is released once its last element has left the loop,
+because every pass reads R, the row shifts and the inverse diagonal of its
+slot. Two releases that fall in the same cycle go one after the other.
+
+Estimate gate
+-------------
+
+The CE port holds the first beat of a group while the estimate gate in
+``hmd_ce_gate`` is closed. The gate is open when no group is in the Gram
+stage or in the register in front of it, and the predicted apply work ahead
+of the group is at most 780 cycles. The prediction is the sum of two figures.
+
+- ``queued_apply_cycles`` from ``hmd_wbuf`` counts every slot that is READY,
+  or BUILDING with its W rows written, and whose context is not killed, at
+  its group's apply cost, and adds the larger of the remaining cycles of the
+  group in apply and the drain of the Jacobi loop. A group costs its cycles
+  per element times 168, doubled for 24 and quadrupled for 48 subcarriers. A
+  Jacobi slot whose group is near-singular is counted at its exact cost.
+- ``build_pending_cycles`` from ``hmd_chol`` counts the groups in the weight
+  build. At its take each group gets a build estimate B of 17 L plus
+  max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
+  block on the downlink, or of max(NUM_LAYERS (blocks + 1), 17 L) plus 30
+  cycles in Jacobi mode, an apply estimate P, and a countdown R of the build
+  time left. With one group the report is R + max(P, B), because the next
+  group of the job needs about the same build and cannot start its apply
+  before that build ends. With two groups it is
+  max(R_head + P_head, R_newest) + max(P_newest, B_newest), because the newest
+  group's apply starts when both the head's apply and its own build have
+  ended. The report is all ones in the two cycles in which a new estimate is
+  formed, which leaves the gate no gap between the Gram stage and the build.
+
+The gate acts only on a group's first beat, and the rest of the group
+follows at the port's rate.
+
+The gate exists for the latency target of 900 cycles from a group's last
+estimate beat to its first output beat. Without it the CE port runs a group
+ahead under load, and a group's estimates wait about 2,340 cycles behind two
+groups of apply (R11 in the design review). The Gram-idle term and the build
+estimate close the gap that C4 found. Under load the uplink measures 749
+cycles (``make test-top_throughput``) and Jacobi mode 781 to 817
+(``make test-top_jacobi_throughput``).
+
+Flow control
+------------
+
+Data moves between units on valid/ready pairs, except from apply through
+the demapper into egress, where apply paces the results and reserves their
+room in the output buffer ahead of time. The shared array and the reciprocal
+units answer after a fixed latency and never hold a result.
+
+Each input port takes its beats into an ``hmd_skid`` of two entries. TREADY
+is the buffer's own ready register, high when the buffer held at most one
+beat at the end of the previous cycle. No port rule reaches it. The rules
+judge the beat at the front of the buffer, and an accepted beat leaves in the
+cycle it is judged.
+
+Estimate beats pass the gate, which zeroes the lanes of disabled antennas and
+attaches the token, into a second ``hmd_skid`` in front of ``hmd_gram``.
+``hmd_gram`` is ready for a new group when its accumulators are idle and one
+of its two estimate buffers is free, and for the rest of a group while no beat
+is held. A beat that finds the fill register of the Gram stage still full
+waits in a hold register and closes the port for one cycle, which keeps the
+array's issue decision off ``s_ce_ready``.
+
+Sample and symbol beats go to the sample buffer. Its one writer is the oldest
+job that has not ended on its writing port (RX on the uplink, SYM on the
+downlink), and the RX port zeroes the lanes of disabled antennas and the SYM
+port the lanes at or above L. The buffer packs two beats to a word, and the
+write of a full word and a read share the single RAM port, with the priority
+alternating when both want it. The write ready comes from a register. The
+reader stops at the published pointer of an open job, which trails the last
+whole resource element, and an element is therefore presented only when all
+of its beats are in. The buffer holds up to four jobs and closes a job's
+entry when the job ends on its writing port. Beats leave through a two-word
+output register into an ``hmd_skid`` at the input of ``hmd_apply``.
+
+Apply starts an element only when the output buffer in egress has room for
+all of the element's beats. It counts 64 credits, one per beat of that
+buffer, takes an element's beats at its start and gets one back for every
+beat that leaves. The demapper has no ready. Apply spaces the last step of
+each element by the demapper's passes, ceil(L/4) on the uplink and one on
+the downlink, and the demapper writes into the buffer without a check. The two
+output ports drain the one buffer in job order through a register each, so a
+stalled consumer on one port also holds the later jobs of the other port.
+
+Parameter requests go from ``hmd_chol`` to ``hmd_demap`` on a valid/ready
+pair whose ready is formed from registers alone and reserves room in a
+16-entry request FIFO.
+
+Kill
+----
+
+A kill is a level per job context, ``kill[3:0]`` from ``hmd_seq``. It rises
+when an ABORT write or a port error ends an admitted job, or at admission for
+a dead job, and it stays high until the context is freed. Every stage tests
+the level against the context of the work it holds. A kill therefore needs no
+message and cannot be missed. A stage that holds work of a killed context
+keeps reporting it busy until the work is gone, and a stage that you add must
+do the same. The context, with its kill level, is freed only after that.
+
+===============  ==============================================================
+Stage            Effect of the kill
+===============  ==============================================================
+Input ports      The head job ends, opens a discard window with its tag, and
+                 the port moves on. A killed job waiting behind the head ends
+                 at once and opens its window when the port reaches it. A beat
+                 whose head is killed in the cycle it is judged is judged
+                 again against the next head.
+Estimate gate    Beats of the context are dropped at the gate's output.
+Sample buffer    The job's entry is marked dead. The reader finishes an
+                 element it has begun and skips the rest of the job, and the
+                 output drops the job's beats unless they continue an element
+                 already presented.
+Gram stage       Beats of the context are dropped. The group in the
+                 accumulators is abandoned, its estimate buffer freed and its
+                 ops flushed from the array.
+Weight build     A killed group is never taken, and one in the build is
+                 dropped alone (see Kill and pivot clamp above). The parameter
+                 step drops the context's requests, and a group already in it
+                 drains without writing the slot.
+W slots          A READY slot is freed at once, also in the cycle of a take. A
+                 BUILDING slot is freed by the abandon from ``hmd_chol``, or
+                 at once when its W rows are written.
+Apply            A killed slot is not taken. An uplink group in use stops at
+                 once, and an element it has begun is cancelled and its
+                 credits returned. A downlink element runs to its end, and
+                 Jacobi elements in the loop finish. The context's sample
+                 beats are dropped, and the slot is released once the loop
+                 holds none of its elements.
+Demapper         Elements already issued are demapped and written out.
+Egress           Beats in the output buffer leave, and the output is a prefix
+                 of whole elements. The end-of-job beat follows once apply
+                 reports no work of the job left.
+===============  ==============================================================
+
+A kill that reaches ``hmd_seq`` after egress has formed the job's end-of-job
+beat is ignored, so the beat and the completion record agree.
+
+Reset
+-----
+
+Reset is synchronous and active low, and one cycle is enough. It clears every
+control register: the queue, the banks' busy flags, the contexts and order
+queues, the port heads and windows, the buffer pointers and valid bits, the
+slot states, the pipeline valid bits and the counters. Data registers and RAM
+contents are not reset, and their values are used only under a valid bit or a
+state that reset clears.
+
+The valid outputs, TREADY, the AXI4-Lite readies and ``irq`` are gated with
+``rst_n`` and are low from the first cycle of reset. TREADY comes from a
+register that leaves reset low and rises in the second cycle after reset.
+The operand registers of ``hmd_chol_store`` are cleared by reset as well,
+because the op request that loads them comes from a register that is still
+set in the cycle of a one-cycle reset.
+
+In ``hmd_chol`` reset empties both stores and every stage by clearing the
+group states, the head and newest pointers, the op and result valid bits, the
+held pivot result and a pending group-done event. The store contents are
+written by the next group before it reads them.
