@@ -10,7 +10,9 @@ came from a code review of the uplink as built, and J1 to J7 from a review of
 the Jacobi mode's arithmetic and apply loop before it was built. I1 to I6
 came from a review of the input buffer, which registers TREADY and judges a
 beat at the front of a two-beat buffer, made from the specification alone
-before the change was built.
+before the change was built. O1 to O11 came from a review of the overlapped
+weight build, made from the specification and the description of the change
+before its tests were run.
 For C2, the demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it now holds the context too.
 
@@ -331,3 +333,115 @@ Cholesky had let go of it, so it now holds the context too.
        high from the second cycle while the buffer has room.
      - ``top_reset`` and ``top_inbuf`` (reset with one and two beats in the
        buffer)
+   * - O1
+     - Settings split by field mix two jobs. A 64x16 head in its back stage
+       forms its apply shifts and s2 with f of an 8-antenna, 4-layer newer
+       group, and the newer group's forward substitution runs 16 rows over 4
+       blocks and reads L entries it never wrote.
+     - high
+     - Each stage reads every setting from one whole group record, the
+       front stage the newest group's and the back stage the head's, so no
+       stage mixes two groups.
+     - ``chol`` (groups taken while an older group is in the build),
+       ``top_mix`` and ``top_reconfig``
+   * - O2
+     - The head's W slot grant and the newer group's pivot accept fall in the
+       same cycle. Each passes its check against the other's scheduled ops,
+       and a backward op later meets a factorization read. A take against a
+       backward start fails the same way.
+     - high
+     - A backward start wins. It waits for no due factorization read, and in
+       the cycle of a start no pivot result is accepted and no group is
+       taken.
+     - ``chol``, the bound assertion that backward ops and factorization
+       reads never issue in the same cycle, and ``top_overlap``
+   * - O3
+     - A generation that only has to differ between the two groups in the
+       build is reused by the take after a kill. A late inverse square root
+       of the killed downlink group is taken as the new group's first pivot.
+     - high
+     - The generation is four bits and advances at every take, so a value
+       returns only after 16 takes.
+     - ``chol`` (kills at fixed points with the overlap) and
+       ``top_overlap``
+   * - O4
+     - The factorization and the Jacobi build of one group request the same
+       row with the same generation, and the Jacobi build takes the
+       factorization's result.
+     - high
+     - The Jacobi build's tags carry the generation with its top bit
+       inverted, so its results never match the factorization's.
+     - ``top_jacobi``, ``top_mix_jacobi`` and ``chol``
+   * - O5
+     - Nothing clears the record's near-singular flag at a take, so a regular
+       group that claims in the front stage carries the flag of an earlier
+       group in its store. Taking the live flag instead marks the head's slot
+       with the newer group's clamp.
+     - high
+     - The flag is cleared at every take, is the factorization's own while
+       the group is in the front stage and is then a frozen copy in its
+       record. The slot record and a later raise use the head's flag alone.
+     - ``chol`` and ``top_corner`` (rank-deficient channels)
+   * - O6
+     - A kill in the cycle of the head's claim leaves a BUILDING slot with no
+       writer. An estimate-buffer release and a kill in one cycle release
+       the buffer twice or never. A group that completes in its kill cycle
+       gives two group-done events.
+     - high
+     - A claim is held off by the head's own kill and by a pending abandon.
+       Each group releases its estimate buffer once, by its last read or by
+       the kill. A group that completes in its kill cycle gives only the
+       kill's event.
+     - ``chol``, the bound assertions of one writer per W slot and of no op
+       or write into a killed store, and ``top_overlap``
+   * - O7
+     - The kill list leaves out the held pivot result and request and the
+       head's W row, precoder and parameter-step state. A take that waits 24
+       cycles after a forward op that the kill prevented never comes.
+     - high
+     - A kill empties the killed group's own stage. For the newest group it
+       clears the factorization with its held pivot request and result, the
+       forward schedule and the drain timer, and for the head the backward
+       schedule, the W rows, the precoder and the parameter step.
+     - ``chol`` (kills at fixed points with the overlap), ``top_errors``
+       and ``top_overlap``
+   * - O8
+     - The array priority places only backward, factorization and forward
+       ops. A precoder op on the array would meet a factorization read that
+       was checked against backward ops alone.
+     - medium
+     - The precoder and the W rows do not use the array, and the parameter
+       step takes the reciprocal unit only in cycles that ``hmd_chol`` leaves
+       free, so the three listed users are the only ones.
+     - ``chol`` and ``top_downlink``
+   * - O9
+     - A 64x16 job after a job of short 8-antenna groups still leaves the
+       apply array idle above 64 cycles, because its factorization cannot
+       start before the outgoing group has left the front stage.
+     - medium
+     - None, a limit described in the Microarchitecture under Weight
+       build. The idle at 8 and 16 antennas with 12 subcarriers is 268 cycles on the
+       uplink (275 before the overlap) and 306 on the downlink (355). It is
+       the known issue of R12.
+     - ``top_reconfig_sweep_short`` and ``top_reconfig_r12``, which stay
+       listed as known failures, and ``top_reconfig``
+   * - O10
+     - The estimate gate does not count the wait of a Jacobi group for an
+       empty build. Behind two small exact groups a Jacobi group that falls
+       back could pass the 900-cycle target.
+     - medium
+     - None, a limit, because ``hmd_ce_gate`` cannot see the next group's
+       descriptor. The latency tests stay within 900 cycles, with a worst
+       case of 872 in ``top_latency_few`` and 817 under load in
+       ``top_jacobi_throughput``.
+     - ``top_latency_few`` and ``top_jacobi_throughput``
+   * - O11
+     - The reset list leaves out the generation counter, the held pivot
+       request, the drain timer, the backward schedule, the claim and flag
+       states and the all-ones window of the build report, and a run started
+       from X hangs.
+     - low
+     - Reset clears all of it. The copies in the group records are data,
+       written by each group before they are read.
+     - ``chol_short_reset`` (one-cycle resets, four with both stores full)
+       and ``top_reset``

@@ -178,8 +178,12 @@ Estimate buffers (2)  ``hmd_gram``          64 x 512 (sp)      one group's
                                                                estimate beats
 Gram accumulators     ``hmd_gram``          8 x 17 x 80        upper triangle
                                                                of G
-L stores (2)          ``hmd_chol``          136 x 36           A, then L
-Working stores (2)    ``hmd_chol``          16 x 80 x 48       Z, then W
+L stores (2)          ``hmd_chol_store``    136 x 36           A, then L
+Working stores (2)    ``hmd_chol_store``    16 x 80 x 48       Z, then W
+Group records (2)     ``hmd_chol_group``    about 1.4 Kbit     settings,
+                                                               pivots, dd and
+                                                               estimate of
+                                                               one group
 Jacobi copy of A      ``hmd_jacobi_build``  136 x 36           A
 W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
@@ -251,26 +255,48 @@ writes a W slot. A group alone in the build is the head from its take and
 runs with the timing of a build of one group at a time.
 
 ``hmd_chol`` has two stores, numbered 0 and 1. A group is given a free store
-at its take and keeps it until it leaves. Each store contains an L store
-(4,896 bits at 64x16), a working store (61,440 bits) and a group record of
-about 1.4 Kbit with the group's settings, token, estimate-buffer slot, pivot
-inverses and exponents, dd values, near-singular flag, W slot and build
-estimate. The stores are registers without reset, and a group writes every
-entry that it reads.
+at its take and keeps it until it leaves. Each store has three parts.
 
-The take, the factorization and the forward substitution use the newest
-group's store. The backward substitution, the last-term coefficient
-L[m+1][m] and the precoder's reads of W by antenna column use the head's
-store. Every array op carries its store number in a register beside it, and
-the substitution pipeline carries the number down to the write of the
-result. Settings that only forward ops use (f and the direction of the
-estimates) come from the newest group's record, and settings that only
-backward ops use (layers, active blocks and the direction of the W writes)
-from the head's record, each through a register. When a group leaves the
-front stage its pivot inverses and exponents are copied into its record, and
-its backward ops scale with that copy. An uplink group's dd values are copied
-as they complete, and the parameter step reads the group's own values after
-the next group has begun its forward substitution.
+============  ==============  ================================================
+Part          Size at 64x16   Content
+============  ==============  ================================================
+L store       4,896 bits      A from the take, then L from the factorization
+Working       61,440 bits     Z from the forward substitution, then W from the
+store                         backward substitution
+Group record  about 1.4 Kbit  settings, token, generation, f, estimate-buffer
+                              slot, pivot inverses and exponents,
+                              near-singular flag, dd values, build estimate
+============  ==============  ================================================
+
+The store contents are registers without reset, and a group writes every
+entry that it reads. The group record is ``hmd_chol_group``, one per store.
+
+==========================  ============  ====================================
+User                        Store         Access
+==========================  ============  ====================================
+Take                        newest group  writes all of A
+Factorization               newest group  reads L, writes L columns
+Forward substitution        newest group  reads L and Z, writes Z
+Backward substitution       head          reads L and W, writes W
+Last-term coefficient       head          reads L[m+1][m]
+Downlink precoder           head          reads W by antenna column
+==========================  ============  ====================================
+
+Every array op carries its store number and generation in a register beside
+it, and the substitution pipeline carries the store number down to the write
+of the result. Each stage takes all of its settings from one record. The
+front stage (factorization, forward substitution, estimate reads, Jacobi
+build and build estimate) reads the newest group's record, and the back stage
+(backward substitution, W rows, precoder, parameter step and W slot record)
+reads the head's. The newest and head pointers are registers, so a stage
+does not mix the settings of two groups. The W slot number is kept in the claim
+register of the head, because only the head holds a slot.
+
+When a group leaves the front stage its pivot inverses and exponents are
+copied into its record, and its backward ops scale with that copy. An uplink
+group's dd values are copied as the forward substitution completes them, and
+the parameter step reads the group's own values after the next group has
+begun its forward substitution.
 
 Factorization and forward substitution
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,9 +309,10 @@ back to the L store. The partial sums of the next column are in place eight
 cycles after a pivot request, and the reciprocal unit must take at least that
 long to answer, which the bound checker asserts. The pivot lane forms
 L[j+1][j] and the next pivot straight from the result. The two reads follow
-the pivot result by four and five cycles, and the factorization holds an
-accepted result in a register until both of those cycles are free of
-backward ops.
+the pivot result by four and five cycles, and the factorization holds a
+returned result in a register until both of those cycles are free of
+backward ops. The request itself is held, with its value, until the
+reciprocal port takes it.
 
 The forward substitution runs one step behind. Its columns are cut into
 chunks of eight, one per array slot. The identity chunks come first (one at
@@ -300,19 +327,24 @@ Backward substitution and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Only the head claims a W slot, once a slot is free and its pivots are known,
-and a Jacobi group claims at once. The record and the near-singular flag go to
-the claimed slot first, then the W rows. A group that is not the head never
-claims, which lets its front-stage work run while the head still waits for a
-slot. Only the writes into the W slot wait for one.
+and a Jacobi group claims at once. A group alone in the build therefore
+claims as its last pivot is accepted, while it is still in the front stage.
+The record and the near-singular flag go to the claimed slot first, then the
+W rows. A group that is not the head never claims, which lets its front-stage
+work run while the head still waits for a slot. Only the writes into the W
+slot wait for one. A claim is held off while the head's context is killed and
+while the abandon of a killed head's slot is still on its way to
+``hmd_wbuf``, so a group that is being dropped does not claim a slot.
 
 A group moves from the front stage to the wait stage in the cycle in which
 its last forward op has issued and its backward wait has run out. The wait
 lets the last Z rows reach the working store as the backward ops need them.
 The head moves on to the back stage, and starts its backward substitution,
-once it holds a W slot and no factorization read is scheduled in the next
-five cycles. The backward substitution runs from row L − 1 down to row 0 with
-a fixed period of max(antenna chunks, 8) cycles a row, which lets each chunk
-take the last term of the row below straight from the scaling lane.
+once it holds a W slot and no factorization read is due, either after a take
+or after a pivot that has been accepted. The backward substitution runs from
+row L − 1 down to row 0 with a fixed period of max(antenna chunks, 8) cycles
+a row, which lets each chunk take the last term of the row below straight
+from the scaling lane.
 
 On the uplink ``hmd_chol_wout`` takes the rows of Wf, finds each row's
 exponent from the OR of its magnitudes, rounds the row to 16-bit mantissas and
@@ -356,9 +388,7 @@ Taking the next group
 The head completes when its W rows are written, its last parameter request
 has been accepted (uplink) and its estimate buffer has been released. The
 parameter step can still be finishing, and ``hmd_wbuf`` counts such a slot in
-the queued apply work. Each group leaves the build with one group-done event.
-When two fall in the same cycle, the head's goes first and the other follows
-one cycle later.
+the queued apply work.
 
 ``hmd_chol`` takes the next group from the Gram stage when all of the
 following hold.
@@ -366,9 +396,20 @@ following hold.
 - A store is free and no group is in the front stage.
 - The previous group's forward ops have left the substitution pipeline, 24
   cycles after its last forward op, which completes its dd values, its Z rows
-  and the release of its estimate buffer.
-- The two factorization reads that follow the take meet no backward op.
+  and the release of its estimate buffer. A kill of that group clears the
+  wait at once.
+- The two factorization reads that follow the take meet no backward op, and
+  no backward substitution starts in the cycle of the take.
 - The group's context is not killed.
+- No Jacobi group is in the build, and a Jacobi group finds the build empty.
+
+The overlap removes the idle of the apply array at a job boundary where the
+outgoing job's last group still waits for a W slot or is applied while the
+incoming group factors. It cannot start the incoming factorization before the
+outgoing group has left the front stage and its forward ops have drained. An
+incoming build that outlasts the outgoing group's back stage and apply
+together still leaves the array idle for the difference, which is the case
+of a short group followed by a 64x16 job (R12 and O9 in the design review).
 
 Shared array and reciprocal unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -384,47 +425,72 @@ A Gram step issues in a cycle that ``hmd_chol`` leaves free. The backward
 substitution keeps its fixed row period and is never held. A pivot result and
 a take therefore wait until the two factorization reads after them are free
 of backward ops, and a backward substitution starts only when no
-factorization read is scheduled. Array results return in op order after a
-fixed latency, each to the unit that issued the op and with the op's store
-number. The Gram stage flushes its own ops from the array when its group is
-killed.
+factorization read is due. In the cycle of a backward start neither a pivot
+result nor a group is taken, so the start wins when all three fall in one
+cycle, and the reads that follow never meet a backward op. The precoder, the
+W rows and the parameter step do not use the array. Array results return in
+op order after a fixed latency, each to the unit that issued the op and with
+the op's store number. The Gram stage flushes its own ops from the array when
+its group is killed.
 
 ``hmd_chol`` has one request port into the reciprocal unit. The precoder of
 the head has it first, the factorization of the newest group second and the
-Jacobi build third, and the factorization holds its pivot request until it
-is taken. Every request is tagged with its group's generation and row, and
-each unit takes only the results of its own group's generation. The Jacobi
-build's requests carry the generation with the top bit inverted, which keeps
-their results from being taken for pivots of the same group. ``hmd_recip``
-gives ``hmd_chol`` every cycle it asks for, and the parameter step waits for a
-cycle without it. The parameter step has a reciprocal unit of its own for
-1/ν², which takes its request in the same cycle as the shared unit takes 1/μ,
-so both results of a layer come back together.
+Jacobi build third. A request tag is the 4-bit generation of its group and
+the row, and each unit takes only the results of its own group's generation.
+The generation advances at every take, so the two groups in the build always
+differ, and a value comes back only after 16 takes, long after any response
+of a killed group has returned. The Jacobi build's requests carry the
+generation with its top bit inverted, which keeps their results from being
+taken for pivots of the same group. ``hmd_recip`` gives ``hmd_chol`` every
+cycle it asks for, and the parameter step waits for a cycle without it. The
+parameter step has a reciprocal unit of its own for 1/ν², which takes its
+request in the same cycle as the shared unit takes 1/μ, so both results of a
+layer come back together.
 
-Kill and pivot clamp
-~~~~~~~~~~~~~~~~~~~~
+Kill
+~~~~
 
-A kill of a context ends only that context's group in the build. The group's
-store is freed, its ops are dropped from the array results and the
-substitution pipeline by their store number, its estimate buffer is released
-if it still holds it, and its W slot is abandoned if it holds one. The other
-group and its store are left as they were.
+A kill of a context ends only that context's group in the build, whatever
+its stage. The group's store is freed, its ops are dropped from the op
+register, the array operands and the substitution pipeline by their store
+number, its estimate buffer is released if it still holds it, and its W slot
+is abandoned if it holds one. The other group and its store are left as they
+were.
+
+A kill of the newest group also clears the factorization, with its pivot
+request and any held pivot result, the forward schedule with its backward
+wait and drain timer, the Jacobi build and the fallback to the exact path.
+The next take then does not wait for a forward op that cannot issue. A kill of
+the head clears the backward schedule, the W row writer, the precoder and the
+parameter step, and the next claim waits for the abandon of the old slot.
 
 ==============  =============================================================
 Group killed    Result
 ==============  =============================================================
-Newer group     The front or wait stage is emptied. The head continues, and
+Newer group     Its front or wait stage is emptied. The head continues, and
                 the next group can be taken.
-Older group     The back stage is emptied. The newer group becomes the head,
+Older group     Its stage is emptied. The newer group becomes the head,
                 claims a W slot and moves on as soon as its own stage allows.
 Both            Both stores are freed and the build is empty.
 ==============  =============================================================
 
-A clamped pivot sets the near-singular flag of the group that is factoring.
-The flag moves with the group into its record, is written with the group's W
-slot record and is raised on the slot after the record, so a clamp never
-marks the other group. A Jacobi group with a clamped pivot falls back to the
-exact path after its Jacobi writes.
+A group gives exactly one group-done event as it leaves, and a group that
+completes in the cycle of its kill gives only the kill's. When the head and
+the other group leave in the same cycle, the head's event goes first and the
+other follows one cycle later. The estimate buffer is released once per
+group, by its last read or by the kill, whichever comes first.
+
+Pivot clamp
+~~~~~~~~~~~
+
+A pivot below its threshold is clamped and sets the near-singular flag of the
+factorization, which is cleared at every take and by a kill of the newest
+group. While a group is in the front stage its flag is the factorization's.
+As the group leaves the front stage the flag is copied into its record and
+does not change again. The W slot record and any later raise of the slot's
+flag use the head's flag alone, so a clamp never marks the other group. A
+Jacobi group with a clamped pivot falls back to the exact path after its
+Jacobi writes, and its flag is raised on its slot after the record.
 
 W slots
 -------
@@ -488,16 +554,22 @@ of the group is at most 780 cycles. The prediction is the sum of two figures.
   max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
   block on the downlink, or of max(NUM_LAYERS (blocks + 1), 17 L) plus 30
   cycles in Jacobi mode, an apply estimate P, and a countdown R of the build
-  time left. With one group the report is R + max(P, B), because the next
-  group of the job needs about the same build and cannot start its apply
-  before that build ends. With two groups it is
+  time left, all kept in its group record. With one group the report is
+  R + max(P, B), because the next group of the job needs about the same build
+  and cannot start its apply before that build ends. With two groups it is
   max(R_head + P_head, R_newest) + max(P_newest, B_newest), because the newest
   group's apply starts when both the head's apply and its own build have
-  ended. The report is all ones in the two cycles in which a new estimate is
-  formed, which leaves the gate no gap between the Gram stage and the build.
+  ended. The report is all ones in the three cycles in which a new estimate
+  is formed, which leaves the gate no gap between the Gram stage and the
+  build.
 
 The gate acts only on a group's first beat, and the rest of the group
 follows at the port's rate.
+
+The gate does not see the next group's descriptor, so it cannot count the
+wait of a Jacobi group for an empty build. Behind two small exact groups such
+a group also waits for the newest group's back stage, which the report
+leaves out (O10 in the design review).
 
 The gate exists for the latency target of 900 cycles from a group's last
 estimate beat to its first output beat. Without it the CE port runs a group
@@ -582,7 +654,7 @@ Gram stage       Beats of the context are dropped. The group in the
                  accumulators is abandoned, its estimate buffer freed and its
                  ops flushed from the array.
 Weight build     A killed group is never taken, and one in the build is
-                 dropped alone (see Kill and pivot clamp above). The parameter
+                 dropped alone (see Kill in Weight build above). The parameter
                  step drops the context's requests, and a group already in it
                  drains without writing the slot.
 W slots          A READY slot is freed at once, also in the cycle of a take. A
@@ -620,7 +692,15 @@ The operand registers of ``hmd_chol_store`` are cleared by reset as well,
 because the op request that loads them comes from a register that is still
 set in the cycle of a one-cycle reset.
 
-In ``hmd_chol`` reset empties both stores and every stage by clearing the
-group states, the head and newest pointers, the op and result valid bits, the
-held pivot result and a pending group-done event. The store contents are
-written by the next group before it reads them.
+In ``hmd_chol`` reset empties both stores and every stage. It clears the
+groups' busy, front, dd-ready and estimate-buffer release states, the head and
+newest pointers and the generation counter, the op and result valid bits, the
+factorization's pivot request, held pivot result and near-singular flag, the
+forward and backward schedules with the backward wait and the drain timer,
+the fallback to the exact path, the W slot claim, record, flag, done and
+abandon states, the W row writer, the precoder, the Jacobi build, the
+parameter step, the estimate load flags and the pending group-done event. The
+store contents, the settings, the copies in the records and the estimate
+countdowns are loaded for each group before they are read. The Z row counts
+of the forward schedule are cleared at every take rather than by reset, and
+they are read only while a forward substitution runs.
