@@ -418,14 +418,14 @@ const Pair kPairs[] = {
 
     // Uplink exact, several groups
     {Mode::kExact, 8, 12, 2, List::kShort},
-    {Mode::kExact, 8, 12, 4, List::kShort},
-    {Mode::kExact, 8, 12, 8, List::kShort},
+    {Mode::kExact, 8, 12, 4, List::kSweep},
+    {Mode::kExact, 8, 12, 8, List::kSweep},
     {Mode::kExact, 8, 24, 2, List::kSweep},
     {Mode::kExact, 8, 24, 4, List::kSweep},
     {Mode::kExact, 8, 24, 8, List::kSweep},
     {Mode::kExact, 16, 12, 2, List::kShort},
-    {Mode::kExact, 16, 12, 4, List::kShort},
-    {Mode::kExact, 16, 12, 8, List::kShort},
+    {Mode::kExact, 16, 12, 4, List::kSweep},
+    {Mode::kExact, 16, 12, 8, List::kSweep},
     {Mode::kExact, 16, 24, 2, List::kSweep},
     {Mode::kExact, 16, 24, 4, List::kSweep},
     {Mode::kExact, 16, 24, 8, List::kSweep},
