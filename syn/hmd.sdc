@@ -90,6 +90,22 @@ set kill_budget [expr {0.25 * $period}]
 set_input_delay -max $kill_budget -clock clk [get_ports -quiet kill*]
 set_output_delay -max [expr {$period - $kill_budget}] -clock clk [get_ports -quiet kill*]
 
+# Admission
+# queue_pop, admit_valid and admit_ctx carry the admission decision of
+# hmd_seq, made from the queue head, CTRL.ENABLE and the abort strobe, so
+# they end a straight path through the unit, which the even split would leave
+# no time. Each receiver takes them into registers after a few gates, so a
+# quarter of the period is left to it and hmd_seq must deliver them within the
+# other three. In hmd_regs queue_pop reaches only the queue's valid, dead,
+# read pointer and level registers, through the check that the head is valid
+# and the pointer decode and increment (+217.2 ps alone). In hmd_stats
+# admit_valid and admit_ctx select the counters of the admitted context to
+# clear (+190.4 ps alone).
+set admit_budget [expr {0.25 * $period}]
+set admit_ports [get_ports -quiet {queue_pop admit_valid admit_ctx*}]
+set_input_delay -max [expr {$period - $admit_budget}] -clock clk $admit_ports
+set_output_delay -max $admit_budget -clock clk $admit_ports
+
 # Reset
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.
