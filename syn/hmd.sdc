@@ -106,6 +106,18 @@ set admit_ports [get_ports -quiet {queue_pop admit_valid admit_ctx*}]
 set_input_delay -max [expr {$period - $admit_budget}] -clock clk $admit_ports
 set_output_delay -max $admit_budget -clock clk $admit_ports
 
+# Queue entries
+# queue_tag and queue_dir are bits of the queue's descriptor registers in
+# hmd_regs with no logic after them, and queue_valid adds one gate (valid and
+# not dead). hmd_ingest compares every entry with the tag of each input port's
+# front beat to judge it, and the judgment decides what the sample buffer
+# takes, so a quarter of the period covers the clock-to-output and the route,
+# and hmd_regs must deliver them within the same quarter (+295.4 ps alone).
+set queue_entry_budget [expr {0.25 * $period}]
+set queue_entry_ports [get_ports -quiet {queue_tag* queue_dir* queue_valid*}]
+set_input_delay -max $queue_entry_budget -clock clk $queue_entry_ports
+set_output_delay -max [expr {$period - $queue_entry_budget}] -clock clk $queue_entry_ports
+
 # Reset
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.
