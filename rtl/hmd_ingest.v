@@ -199,6 +199,12 @@ module hmd_ingest #(
   reg     [        CTX_W-1:0] rx_oldest_ctx;
   reg                         sym_oldest_valid;
   reg     [        CTX_W-1:0] sym_oldest_ctx;
+  reg                         ce_behind_valid;
+  reg     [        CTX_W-1:0] ce_behind_ctx;
+  reg                         rx_behind_valid;
+  reg     [        CTX_W-1:0] rx_behind_ctx;
+  reg                         sym_behind_valid;
+  reg     [        CTX_W-1:0] sym_behind_ctx;
   reg                         writer_valid;
   reg     [        CTX_W-1:0] writer_ctx;
 
@@ -250,6 +256,8 @@ module hmd_ingest #(
       .job_bank        (ce_job_bank),
       .oldest_valid    (ce_oldest_valid),
       .oldest_ctx      (ce_oldest_ctx),
+      .behind_valid    (ce_behind_valid),
+      .behind_ctx      (ce_behind_ctx),
       .job_done        (ce_job_done),
       .job_done_ctx    (ce_job_done_ctx),
       .bank0_desc      (bank0_desc),
@@ -348,6 +356,8 @@ module hmd_ingest #(
       .job_bank        (rx_job_bank),
       .oldest_valid    (rx_oldest_valid),
       .oldest_ctx      (rx_oldest_ctx),
+      .behind_valid    (rx_behind_valid),
+      .behind_ctx      (rx_behind_ctx),
       .job_done        (rx_job_done),
       .job_done_ctx    (rx_job_done_ctx),
       .bank0_desc      (bank0_desc),
@@ -411,6 +421,8 @@ module hmd_ingest #(
       .job_bank        (sym_job_bank),
       .oldest_valid    (sym_oldest_valid),
       .oldest_ctx      (sym_oldest_ctx),
+      .behind_valid    (sym_behind_valid),
+      .behind_ctx      (sym_behind_ctx),
       .job_done        (sym_job_done),
       .job_done_ctx    (sym_job_done_ctx),
       .bank0_desc      (bank0_desc),
@@ -508,8 +520,9 @@ module hmd_ingest #(
     end
   end
 
-  // Find the oldest unfinished jobs
-  // Scan from the youngest entry so that the oldest match is kept.
+  // Find the oldest unfinished jobs and the jobs behind them
+  // Scan from the youngest entry so that the oldest match is kept, and the
+  // match it replaces is the one behind it.
   always @(*) begin
     ce_oldest_valid  = 1'b0;
     ce_oldest_ctx    = {CTX_W{1'b0}};
@@ -517,6 +530,12 @@ module hmd_ingest #(
     rx_oldest_ctx    = {CTX_W{1'b0}};
     sym_oldest_valid = 1'b0;
     sym_oldest_ctx   = {CTX_W{1'b0}};
+    ce_behind_valid  = 1'b0;
+    ce_behind_ctx    = {CTX_W{1'b0}};
+    rx_behind_valid  = 1'b0;
+    rx_behind_ctx    = {CTX_W{1'b0}};
+    sym_behind_valid = 1'b0;
+    sym_behind_ctx   = {CTX_W{1'b0}};
     writer_valid     = 1'b0;
     writer_ctx       = {CTX_W{1'b0}};
 
@@ -524,14 +543,20 @@ module hmd_ingest #(
       scan_ctx = order_ctx_reg[scan_index];
       if ((scan_index < order_count_reg) && ctx_valid[scan_ctx]) begin
         if (!ce_ended[scan_ctx]) begin
+          ce_behind_valid = ce_oldest_valid;
+          ce_behind_ctx   = ce_oldest_ctx;
           ce_oldest_valid = 1'b1;
           ce_oldest_ctx   = scan_ctx;
         end
         if ((ctx_dir[scan_ctx] == `HMD_DIR_UL) && !rx_ended[scan_ctx]) begin
+          rx_behind_valid = rx_oldest_valid;
+          rx_behind_ctx   = rx_oldest_ctx;
           rx_oldest_valid = 1'b1;
           rx_oldest_ctx   = scan_ctx;
         end
         if ((ctx_dir[scan_ctx] == `HMD_DIR_DL) && !sym_ended[scan_ctx]) begin
+          sym_behind_valid = sym_oldest_valid;
+          sym_behind_ctx   = sym_oldest_ctx;
           sym_oldest_valid = 1'b1;
           sym_oldest_ctx   = scan_ctx;
         end

@@ -18,6 +18,8 @@ module hmd_ingest_port #(
     input  wire                                     job_bank,
     input  wire                                     oldest_valid,
     input  wire [                   `HMD_CTX_W-1:0] oldest_ctx,
+    input  wire                                     behind_valid,
+    input  wire [                   `HMD_CTX_W-1:0] behind_ctx,
     output wire                                     job_done,
     output wire [                   `HMD_CTX_W-1:0] job_done_ctx,
     input  wire [                  `HMD_DESC_W-1:0] bank0_desc,
@@ -166,6 +168,8 @@ module hmd_ingest_port #(
   wire                          head_kill;
   wire                          judge;
   wire                          tag_error;
+  wire                          tag_drop;
+  wire                          stray_charge;
   wire                          index_error;
   wire                          short_error;
   wire                          long_error;
@@ -360,8 +364,11 @@ module hmd_ingest_port #(
   end
 
   // Release the beat when it is dropped or accepted
-  // A TAG error keeps it, to be judged again against the next head.
-  assign front_ready = window_drop || index_error || short_error || long_error ||
+  // A TAG error judges the beat again at once against the window it opens,
+  // which drops it unless its tag is live. A live beat stays to be judged
+  // against the next head.
+  assign tag_drop = tag_error && !tag_live;
+  assign front_ready = window_drop || tag_drop || index_error || short_error || long_error ||
       (accept_ok && can_take);
 
   // Head changes
@@ -532,6 +539,11 @@ module hmd_ingest_port #(
     end
   end
 
+  // Charge dropped beats to the waiting job
+  // A beat that a TAG end drops at once counts for the job behind the head,
+  // which is the oldest job on the port from the next cycle.
+  assign stray_charge = front_valid && ((window_drop && waiting) || (tag_drop && behind_valid));
+
   // Report events
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -551,9 +563,9 @@ module hmd_ingest_port #(
       err_valid_reg       <= head_valid_reg && !head_kill && error_event;
       err_ctx_reg         <= head_ctx_reg;
       err_status_reg      <= error_status;
-      stray_reg           <= front_valid && window_drop;
-      stray_ctx_reg       <= oldest_ctx;
-      stray_ctx_valid_reg <= front_valid && window_drop && waiting;
+      stray_reg           <= front_valid && (window_drop || tag_drop);
+      stray_ctx_reg       <= tag_drop ? behind_ctx : oldest_ctx;
+      stray_ctx_valid_reg <= stray_charge;
       drop_valid_reg      <= open_head && group_open_reg;
       drop_ctx_reg        <= head_ctx_reg;
     end

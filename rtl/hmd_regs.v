@@ -138,6 +138,7 @@ module hmd_regs #(
   reg                           push_seen_reg;
   reg                           push_busy_reg;
   reg  [         NUM_PORTS-1:0] win_close_reg;
+  reg  [         NUM_PORTS-1:0] win_close_late_reg;
 
   // Staging registers
   reg  [         CONTROL_W-1:0] control_reg;
@@ -470,16 +471,17 @@ module hmd_regs #(
   // Control and status registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_enable_reg   <= 1'b0;
-      irq_status_reg    <= {IRQ_W{1'b0}};
-      irq_enable_reg    <= {IRQ_W{1'b0}};
-      error_refused_reg <= 1'b0;
-      error_lost_reg    <= 1'b0;
-      error_reason_reg  <= `HMD_RSN_NONE;
-      push_reason_reg   <= `HMD_RSN_NONE;
-      push_seen_reg     <= 1'b0;
-      push_busy_reg     <= 1'b0;
-      win_close_reg     <= {NUM_PORTS{1'b0}};
+      ctrl_enable_reg    <= 1'b0;
+      irq_status_reg     <= {IRQ_W{1'b0}};
+      irq_enable_reg     <= {IRQ_W{1'b0}};
+      error_refused_reg  <= 1'b0;
+      error_lost_reg     <= 1'b0;
+      error_reason_reg   <= `HMD_RSN_NONE;
+      push_reason_reg    <= `HMD_RSN_NONE;
+      push_seen_reg      <= 1'b0;
+      push_busy_reg      <= 1'b0;
+      win_close_reg      <= {NUM_PORTS{1'b0}};
+      win_close_late_reg <= {NUM_PORTS{1'b0}};
     end else begin
       irq_status_reg <= irq_status_next;
 
@@ -523,7 +525,12 @@ module hmd_regs #(
         error_lost_reg <= 1'b1;
       end
 
-      win_close_reg <= write_win_close ? wr_data[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
+      // Delay the close by a second stage
+      // The ports must keep their windows open through the third cycle
+      // after the slave accepts the write, and one stage reaches them a
+      // cycle before that.
+      win_close_reg      <= write_win_close ? wr_data[NUM_PORTS-1:0] : {NUM_PORTS{1'b0}};
+      win_close_late_reg <= win_close_reg;
     end
   end
 
@@ -681,7 +688,7 @@ module hmd_regs #(
 
   assign irq         = rst_n && ((irq_status_reg & irq_enable_reg) != {IRQ_W{1'b0}});
   assign ctrl_enable = ctrl_enable_reg;
-  assign win_close   = win_close_reg;
+  assign win_close   = win_close_late_reg;
 
   // Unused inputs
   wire unused_read;

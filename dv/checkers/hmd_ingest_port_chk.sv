@@ -25,6 +25,7 @@ module hmd_ingest_port_chk #(
     input logic              err_valid,
     input logic              job_done,
     input logic              tag_error,
+    input logic              tag_drop,
     input logic              error_event
 );
 
@@ -104,7 +105,7 @@ module hmd_ingest_port_chk #(
 
   // A beat leaves only when dropped or accepted
   a_leave_judged :
-  assert property (left |-> window_drop || take || (error_event && !tag_error));
+  assert property (left |-> window_drop || tag_drop || take || (error_event && !tag_error));
 
   a_take_leaves :
   assert property (take |-> left);
@@ -119,8 +120,12 @@ module hmd_ingest_port_chk #(
   a_take_tagged :
   assert property (take |-> !window_drop && head_valid_reg && (front_tag == head_tag_reg));
 
+  // A TAG error drops a beat that is not live and keeps a live one
   a_tag_error_waits :
-  assert property (front_valid && tag_error |-> !front_ready);
+  assert property (front_valid && tag_error |-> front_ready == tag_drop);
+
+  a_tag_drop_ends :
+  assert property (tag_drop |-> tag_error);
 
   // One window per port
   // A window opens or changes its tag only when a job ends on the port.

@@ -955,7 +955,8 @@ void Bench::apply_write(WriteOp& op, uint64_t action) {
     const int index = (addr - kStaging) / 4;
     staging_[index] = merge_bytes(staging_[index], op.data, op.strb) & staging_bits(index);
   } else if (addr == kWinClose && any) {
-    expected_win_close_[visible_at] = op.data & 7;
+    // The close pulse leaves a cycle later, through a second stage
+    expected_win_close_[visible_at + 1] = op.data & 7;
   } else if (addr == kCmpPop && any) {
     for (size_t i = open_record_; i < records_.size(); ++i) {
       Record& r = records_[i];

@@ -798,6 +798,23 @@ class Bench {
       }
     }
 
+    // Check the stray report of a beat that a window drops. It counts for
+    // the oldest job on the port that has not ended, while that job has
+    // accepted no beat.
+    auto check_stray = [&]() {
+      const int stray_head = model_head(port, now);
+      const bool waiting = stray_head >= 0 && !jobs_[stray_head].port[port].started;
+      bench_.check(r.stray[port], "%s: dropped beat not reported as stray", name.c_str());
+      bench_.check(r.stray_valid[port] == waiting, "%s: stray charged %d, expected %d", name.c_str(),
+                   r.stray_valid[port], waiting);
+      if (waiting) count(name + " stray of head");
+      if (!waiting && stray_head < 0) count(name + " dropped, no head");
+      if (waiting && r.stray_valid[port]) {
+        bench_.check(r.stray_ctx[port] == jobs_[stray_head].ctx, "%s: stray charged to ctx %d",
+                     name.c_str(), r.stray_ctx[port]);
+      }
+    };
+
     if (!held.empty()) {
       const Beat& b = held.front();
       const int tag = tuser_tag(b.tuser);
@@ -806,17 +823,7 @@ class Bench {
         dropped = true;
         leaves = true;
         count(name + " dropped");
-        const int stray_head = model_head(port, now);
-        const bool waiting = stray_head >= 0 && !jobs_[stray_head].port[port].started;
-        bench_.check(r.stray[port], "%s: dropped beat not reported as stray", name.c_str());
-        bench_.check(r.stray_valid[port] == waiting, "%s: stray charged %d, expected %d",
-                     name.c_str(), r.stray_valid[port], waiting);
-        if (waiting) count(name + " stray of head");
-        if (!waiting && stray_head < 0) count(name + " dropped, no head");
-        if (waiting && r.stray_valid[port]) {
-          bench_.check(r.stray_ctx[port] == jobs_[stray_head].ctx, "%s: stray charged to ctx %d",
-                       name.c_str(), r.stray_ctx[port]);
-        }
+        check_stray();
       } else {
         // A live beat closes the window and is judged by the rules below
         live_close = win.open;
@@ -827,13 +834,20 @@ class Bench {
           Job& job = jobs_[head];
           PortProgress& p = job.port[port];
           if (tag != job.spec.tag) {
-            // Rule 3, the beat stays to be judged again
+            // Rule 3, then rule 1 at once against the window the head opens.
+            // A live beat stays to be judged against the next head.
             count(name + " TAG" + (p.started ? " after first beat" : " before first beat"));
             err_status = kTag;
             expect_err = true;
             expect_done = true;
             head_ends = true;
             end_job(head, port, kTag);
+            if (!live(port, tag, c)) {
+              dropped = true;
+              leaves = true;
+              count(name + " dropped by the TAG end's window");
+              check_stray();
+            }
           } else {
             const Position pos = position(job.spec, port, p.beat);
             const bool index_bad = tuser_group(b.tuser) != p.group ||
@@ -1473,20 +1487,23 @@ void phase_review_downlink_after(Bench& tb) {
   tb.job(downlink).expect_complete = true;
   uint64_t dropped = 0;
   uint64_t held = 0;
+  bool open_before = false;
   const uint64_t start = tb.transfers(kRx);
   tb.run("review downlink after", 200000, [&]() {
     // With the window open and no uplink head left, the rest of the job goes
-    // at once. The beat that found the error stays in the buffer for one
-    // more cycle, so TREADY may be low in the first cycle of the window.
-    if (tb.window_open(kRx) && tb.driver(kRx).offering) {
-      if (tb.tready(kRx)) {
+    // at once. The beat that found the error leaves in the cycle it is
+    // judged, so every beat offered while the window is open is taken.
+    const Cycle& last = tb.last_cycle();
+    if (open_before && last.offered[kRx]) {
+      if (last.transfer[kRx]) {
         ++dropped;
       } else {
         ++held;
       }
     }
+    open_before = tb.window_open(kRx);
   });
-  tb.base().check(held <= 1 && dropped > 0, "RX window held %llu beats, took %llu",
+  tb.base().check(held == 0 && dropped > 0, "RX window held %llu beats, took %llu",
                   static_cast<unsigned long long>(held), static_cast<unsigned long long>(dropped));
   tb.base().check(tb.transfers(kRx) - start == rx.size(), "RX took %llu of %zu beats",
                   static_cast<unsigned long long>(tb.transfers(kRx) - start), rx.size());
@@ -1971,7 +1988,7 @@ int main(int argc, char** argv) {
     for (const char* event : {" TAG before first beat", " TAG after first beat", " INDEX",
                               " SHORT", " LONG", " dropped", " stray of head",
                               " window opened", " window closed by live beat", " kill of head",
-                              " kill behind head"}) {
+                              " kill behind head", " dropped by the TAG end's window"}) {
       tb.require(name + event, 1);
     }
   }
