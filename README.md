@@ -11,9 +11,10 @@ queues jobs of both directions through an AXI4-Lite register file. Everything
 runs on one 575 MHz clock.
 
 The interface is specified in `doc/interface.rst`, the bit-exact arithmetic in
-`doc/arithmetic.rst`, and the review of the microarchitecture with the test
-that covers each finding in `doc/design_review.rst`. Software sees the block
-through `sw/hmd_regs.h`.
+`doc/arithmetic.rst`, the units, pipelines, stores and flow control in
+`doc/microarchitecture.rst`, and the review of the microarchitecture with the
+test that covers each finding in `doc/design_review.rst`. Software sees the
+block through `sw/hmd_regs.h`.
 
 ## Block diagram
 
@@ -67,6 +68,11 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   that keeps elements of one group and of consecutive groups in flight. A
   Jacobi group whose factorization clamps a pivot is built and applied in
   exact mode, so dependent layers raise the flag in both modes.
+- An overlapped weight build. `hmd_chol` holds two groups, each with its own
+  L store, working store and group record, so the next group's factorization
+  and forward substitution run while the older group waits for a W slot or
+  runs its backward substitution. Only the older group claims and writes a W
+  slot, so groups leave the build in order and each slot has one writer.
 - Uplink and downlink jobs in any mix in one queue. Equalized-symbol output
   as an alternative to LLRs.
 - An eight-entry job queue, two shadow configuration banks and four job
@@ -122,7 +128,7 @@ known issue without failing the run.
   table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
   of the repository and runs it against the smallest build of its unit, which
   must fail. `make eqy` proves the surviving mutants equivalent with eqy
-  (M04, M11, M29 and M35, 9 to 40 minutes each).
+  (M04, M29 and M35, 12 to 40 minutes each).
 
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
@@ -151,12 +157,12 @@ not been run again since.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Uplink bit-exact against the reference model | every beat | 150 groups in 56 jobs, 62,552 output beats, 0 mismatches | `make test-top_bitexact` |
-| Uplink bit-exact, 500 groups | every beat | 500 groups in 194 jobs, 224,306 output beats, 0 mismatches (before the input buffer) | `make top-bitexact-500` |
+| Uplink bit-exact, 500 groups | every beat | 500 groups in 200 jobs, 224,480 output beats, 0 mismatches | `make top-bitexact-500` |
 | Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 92 jobs, 172,472 output beats and 92 completion records, 0 mismatches | `make test-top_downlink` |
 | Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, no group flagged, and 2,673,761 LLR signs held to NumPy hard decisions with none wrong | `make test-top_accuracy` |
-| The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged (before the input buffer) | `make top-accuracy-2000` |
+| The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
 | Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups | `make test-top_dl_accuracy` |
-| The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, no group flagged (before the input buffer) | `make top-dl-accuracy-2000` |
+| The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, delivered power within 0.0029 dB | `make top-dl-accuracy-2000` |
 | The same at 64x2 with the two layer powers 24 dB apart | at most -40 dB | -65.13 dB over 240 groups | `make test-top_dl_accuracy_64x2` |
 | Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0052 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
@@ -165,30 +171,31 @@ not been run again since.
 | Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
 | Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 872 at the most over 36 cases, and 871 with seeds 96 and 97 | `make test-top_latency_few` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
-| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 3 cycles at every boundary of the sweep from 8, 16, 32 and 64 antennas and 12, 24 and 48 subcarriers into a 64x16 job and back, in each direction and mode, where the outgoing group applies at least as long as the incoming weight build; the other boundaries are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
+| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 46 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
 | Input buffer review cases I1 to I6 on every port | every case | 52 cases, every outcome as the specification states | `make test-top_inbuf` |
+| A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 48 cases with the last beat judged 2 to 9 cycles after the write, the close acting in the third cycle after it, every count and status exact | `make test-top_winclose` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
-| Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked | `make test-top_stats` and every top-level test |
+| Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 927 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 36 rows: 32 killed, M04, M11, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 35 rows: 32 killed, M04, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
-| The same, 500 groups | every beat | 500 groups, 233,570 output beats, 0 mismatches (before the input buffer) | `make top-jacobi-500` |
+| The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode (before the input buffer) | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
 | Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 369 to 408 idle, 781 to 817 under load | `make test-top_jacobi_throughput` |
-| Jacobi weight build at 64x16, last estimate beat to W ready | reported | 281 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
+| Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 | Line and branch coverage of `rtl/` over every test | at least 90% each | 99.9% of line points (721 of 722) and 99.8% of branch points (1,319 of 1,322) | `make coverage` |
-| Cover points of the test plan | every point hit | 54 of 57 (see the known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 57 of 57 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
 double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. Over the
 2,000 groups, 256-QAM at 10 dB gives 4.438e-3 against 4.430e-3 for NumPy and
-at 15 dB 9.8e-6 against 1.0e-5, and every other entry is zero for both
-(`make top-accuracy-2000` prints the table, before the input buffer).
+at 15 dB 9.8e-6 against 1.0e-5, 64-QAM at 10 dB 2.5e-6 for both, and every
+other entry is zero for both (`make top-accuracy-2000` prints the table).
 
 ## Synthesis
 
@@ -311,78 +318,53 @@ been run to its end (see the known issues).
 
 ## Known issues
 
-Every line below is a missing feature, a missed target, an open
-disagreement or a check not yet run. Release 1.0 waits for the layout and
-gate-level checks and for the reconfiguration target.
+Every line below is a missed target, an open disagreement or a check not
+yet run. Release 1.0 waits for the layout of every unit and for the
+reconfiguration target.
 
-- The apply array idles above the 64-cycle limit at a job boundary where the
-  outgoing job's last group applies for less time than the incoming job's
-  first weight build, because the Cholesky builds one group at a time. A
-  downlink job of four 12-subcarrier groups at 8 antennas followed by a
-  downlink 64x8 job idles 149 cycles (`make test-top_reconfig`): a later 8x8
-  group waited 355 cycles for a W slot while the 64x8 job held both, and the
-  idle at the boundary is the 64x8 build (317 cycles) less the last 8x8 apply
-  (168). Starting the work that needs no W slot earlier saves about 90 cycles
-  of that wait but not the idle, which needs the next group's factorization
-  to overlap the current group's backward substitution, with a second L
-  store and a second working store (about 66 Kbit at 64x16). The design
-  review's R12 case, one 12-subcarrier group at 8 antennas on an idle block
-  and then a 64x16 job, idles 275 cycles (`make test-top_reconfig_r12`): the
-  64x16 estimates arrive about 110 cycles before the 8-antenna build ends and
-  the 64x16 build takes 442, so even an overlapped build would leave about
-  260. The sweep pairs of the same kind fail in
-  `make test-top_reconfig_sweep_short`: from an idle block into a 64x16 job,
-  uplink exact at 8 and 16 antennas idles 275 cycles at 12 subcarriers and
-  107 at 24, at 32 antennas 109 at 12, and downlink at 8 and 16 antennas 355
-  at 12 subcarriers (69 after a 64x16 job) and 187 at 24, at 32 antennas 187
-  at 12. All three tests are listed in `dv/tests/known_failing.txt`.
-- `make coverage` misses three of its 57 cover points: a WIN_CLOSE that
-  reaches a port in a cycle in which the open window drops a beat, on each of
-  the CE, RX and SYM ports. Because a WIN_CLOSE acts only after the beats
-  taken up to the write have been judged, a test must keep offering beats
-  with a tag that is not live across the write to reach them, and none does
-  yet. The report step (`coverage-report`) is listed in
-  `dv/tests/known_failing.txt`. `hmd_ce_gate` has 87.5% of its lines and
-  83.3% of its branches covered, below 90% for that unit alone, and its
-  missed lines (the `drop_pending_reg` path) look unreachable.
-- Layout (`make pnr`) has finished only for `hmd_stats`, which meets every
-  check. A small unit took about two hours on one core of a loaded machine,
-  so most other units have not been laid out. `hmd_egress` (with its
-  64-beat output buffer) stopped at detailed placement, where one input
-  buffer found no site, so it needs a larger die or a lower utilization.
-  `hmd_seq` stopped at clock-tree
-  synthesis with 1,077 hold failures when the SDC had a minimum input delay
-  of 0, and the SDC now gives 150 ps, but the unit has not been laid out
-  with it. `hmd_recip` misses setup by 66.0 ps after clock-tree synthesis on
-  the path from `chol_req_valid` to `demap_req_ready`, straight through the
-  unit, which the SDC's half cycle on each side leaves no time for alone;
-  the whole-top synthesis times it in context at +184.9 ps. `hmd_chol` at 16
-  antennas and 2 layers has 13,984 port bits and the Gram-array slot 11,544,
-  which need dies of about 710 and 590 µm, so their port timing alone is set
-  by wire length.
-- The gate-level checks have not been run to their end. The reduced
-  `hmd_top` netlist has 1.6 million cells, and Icarus Verilog passed 8.35 GB
-  while compiling it for `make gate-reset`, so the run was stopped. The
-  Verilator smoke test on the flattened netlist (`make gate-smoke`) has not
-  been run.
-- Some units fail alone only on paths from one port to another, which the
-  SDC leaves no time for, and pass in context in `make synth`:
-  `hmd_ingest` from `kill` to `m_samp_valid` (-220.9 ps) and `m_ce_valid`
-  (-135.2 ps), `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
-  (-132.1 ps), `hmd_apply_array` (-60.9 ps) and `hmd_recip` (-69.4 ps).
-- `make synth` has not been run in one pass with an empty module cache on the
-  final RTL. The figures above come from a run that took the netlists of
-  unchanged modules from the cache. Hold is timed only with ideal clocks
-  before layout.
-  `make synth-booth` does not finish, because the Gram array multiplier
-  without Booth recoding does not finish mapping.
-- `hmd_wbuf` grew from 349,864 to 430,433 cells with the timing changes of
-  the apply stage, and the cause has not been found.
-- The model judges a beat that waits in an input buffer at the earliest
-  cycle in which its job could be admitted. Where admission comes later, some
-  stray-beat and status bounds are looser than the input port rules allow.
-  Where a port error may or may not open a window on another port in time,
-  the model expects the window open, although the rules allow either.
+- The apply array still idles above the 64-cycle limit at a job boundary
+  where a short outgoing job meets a 64x16 weight build. With the
+  overlapped weight build the 64x16 group's factorization can start only
+  once the small group has left the front stage, and its estimates arrive
+  after that group's build is under way, so the incoming build outlasts the
+  outgoing work that is left when its estimates arrive. The design review's
+  R12 case (one 12-subcarrier group at 8 antennas on an idle block, then a
+  64x16 job) idles 268 cycles (`make test-top_reconfig_r12`, 275 before the
+  overlap). The 18 pairs of `make test-top_reconfig_sweep_short` idle 100 to
+  306 cycles, for example an uplink exact group at 8 antennas and 12
+  subcarriers with 219 cycles of work left against a 488-cycle build (268
+  idle), and a downlink group at 8 antennas and 12 subcarriers with 257
+  against 564 (306 idle). The test prints both figures for every pair. Both
+  tests are listed in `dv/tests/known_failing.txt`. This is the best figure
+  after two attempts at the target (the start of the Cholesky's work ahead of
+  its W slot, then the overlapped build).
+- The estimate gate does not count a Jacobi group that waits behind two
+  exact groups, because the build takes a Jacobi group only into an empty
+  build and the gate cannot see the next group's descriptor. The latency
+  tests stay within 900 cycles (872 at the most in
+  `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
+  the exact path behind two 8-antenna groups has a margin of about 36 cycles
+  by the design review's count (O10).
+@@LAYOUT@@
+@@GATE@@
+- Some units fail alone on paths from one of their parts to another, which
+  the SDC leaves half a cycle on each side, and pass in context in
+  `make synth`: `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
+  (-132.1 ps) and `hmd_apply_array` (-60.9 ps). They would be timed inside
+  `hmd_apply` in a layout of the whole unit, which has not been possible.
+  `hmd_seq`, `hmd_ingest` and the kill outputs meet timing alone with the
+  port budgets in `syn/hmd.sdc` for ports driven straight from a register.
+- Hold is timed only with ideal clocks in `make synth`. `make synth-booth`
+  does not finish, because the Gram array multiplier without Booth recoding
+  does not finish mapping.
+- The reference model accepts the end of a waiting head with TAG for any
+  beat taken within 8 cycles after a WIN_CLOSE write, which is looser than
+  the rule that the close acts 3 to 8 cycles after the write.
+  `make test-top_winclose` checks the rule itself. Where a job's last beat
+  on a port may have been held until another port's error reached it, the
+  model accepts the port's window open or closed, but judges a later beat
+  with a tag that is not live on that port against the port's head,
+  although the block may drop it. No test sends such a beat.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
   beside the shared one, which brings the step from about 63 to 47 cycles
   for 16 layers (61 with request gaps and Cholesky traffic), against a
@@ -390,9 +372,4 @@ gate-level checks and for the reconfiguration target.
   lengthen the weight build.
 - The Jacobi mode is an approximation whose error is set by the weight and
   the iteration count, and at weight 1.0 the iteration diverges on some
-  64x16 i.i.d. groups (one of 2,000 ends at +8.55 dB). No pass limit is set
-  for its accuracy.
-- A few widths are still bare numbers in `hmd_demap_param` (its arithmetic
-  intermediates) and `hmd_recip` (its normalization shifts).
-- The long runs marked "before the input buffer" in the results have not
-  been run again on the final RTL.
+  64x16 i.i.d. groups. No pass limit is set for its accuracy.
