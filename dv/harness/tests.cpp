@@ -1132,6 +1132,7 @@ const TestEntry kTests[] = {
     {"jacobi_b2b", test_jacobi_b2b, "Jacobi jobs against other modes back to back, aborts in the loop and build"},
     {"mix_jacobi", test_mix_jacobi, "random job sequences with Jacobi jobs, +sequence=N +sequences=N"},
     {"stats", test_stats, "completion records of waiting, dead and error-ended jobs"},
+    {"overlap", test_overlap, "kills and output stalls across the overlapped weight build"},
 };
 
 }  // namespace

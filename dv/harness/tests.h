@@ -34,6 +34,7 @@ std::string test_latency_few(Bench& bench, Host& host);
 std::string test_inbuf(Bench& bench, Host& host);
 std::string test_winclose(Bench& bench, Host& host);
 std::string test_mix_jacobi(Bench& bench, Host& host);
+std::string test_overlap(Bench& bench, Host& host);
 // Uplink Jacobi scenarios
 std::string test_jacobi(Bench& bench, Host& host);
 std::string test_jacobi_b2b(Bench& bench, Host& host);
