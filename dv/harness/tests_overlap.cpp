@@ -41,6 +41,11 @@ constexpr double kFullRate = 4.05;
 constexpr int kLongestPause = 40;
 const int kReadyRuns[] = {7, 17, 23, 31, 41};
 
+// B's SYM beats taken before the wrong one of the third scenario. A group's
+// samples wait for its estimates, and only B's first group is sure to have
+// them taken while the build is full.
+constexpr size_t kHeldFrom = 160;
+
 // Cycles that the stalled build is left to fill before TX is released
 constexpr uint64_t kFillCycles = 800;
 
@@ -185,7 +190,9 @@ struct Stalled {
   uint64_t release = 0;
 };
 
-bool stall_and_fill(Bench& bench, Host& host, Stalled* stalled, bool hold_last_b_group) {
+// With hold_b set, B's SYM beats from the first one past kHeldFrom are kept
+// back, so that the port takes the next B beat at once when offered.
+bool stall_and_fill(Bench& bench, Host& host, Stalled* stalled, bool hold_b) {
   Rng& rng = bench.rng();
   stalled->a = plan_job(bench, host, small_spec(rng, true, 3));
   stalled->b = plan_job(bench, host, small_spec(rng, true, 3));
@@ -194,7 +201,10 @@ bool stall_and_fill(Bench& bench, Host& host, Stalled* stalled, bool hold_last_b
   stalled->stall = bench.cycle();
   host.send(stalled->a.beats);
   JobBeats early = stalled->b.beats;
-  if (hold_last_b_group) early.sym.back().clear();
+  if (hold_b) {
+    early.sym.resize(1);
+    early.sym[0].resize(kHeldFrom);
+  }
   host.send(early);
   if (!bench.wait_until([&] { return stalled->a.run->ce_groups == 3 && stalled->b.run->ce_groups >= 1; },
                         kCaseTimeout, "the estimates of A and of B's first group")) {
@@ -263,16 +273,19 @@ void abort_in_claim(Bench& bench, Host& host, int64_t first_end, int offset, Tal
 }
 
 // A is aborted by register while the build is full, so that B0 becomes the
-// head and claims a W slot. B ends by a wrong tag on its last group's first
-// SYM beat, taken skew cycles after the ABORT write is accepted. A 64x16
-// uplink job C then runs at full rate.
+// head and claims a W slot. B ends by a wrong tag on a SYM beat of its first
+// group, taken skew cycles after the ABORT write is accepted. A 64x16 uplink
+// job C then runs at full rate.
 void race_kills(Bench& bench, Host& host, int skew, Tally* tally) {
   const int errors_before = bench.errors();
   Stalled stalled;
   if (!stall_and_fill(bench, host, &stalled, true)) return;
   JobRun* b = stalled.b.run;
-  std::vector<hmd::Beat> last = stalled.b.beats.sym.back();
-  retag(&last[0], unused_tag(host, {stalled.a.run->spec.tag, b->spec.tag}));
+  std::vector<hmd::Beat> rest(stalled.b.beats.sym[0].begin() + kHeldFrom, stalled.b.beats.sym[0].end());
+  for (size_t group = 1; group < stalled.b.beats.sym.size(); ++group) {
+    rest.insert(rest.end(), stalled.b.beats.sym[group].begin(), stalled.b.beats.sym[group].end());
+  }
+  retag(&rest[0], unused_tag(host, {stalled.a.run->spec.tag, b->spec.tag}));
 
   // Place the write and the wrong beat to the cycle
   const int write_step = std::max(0, -skew);
@@ -282,7 +295,7 @@ void race_kills(Bench& bench, Host& host, int skew, Tally* tally) {
   const uint64_t before = bench.source(kSym).taken();
   for (int step = 0; step < 200 && !bench.stopped(); ++step) {
     if (step == write_step) write = bench.axil().write(hmd::kRegAbort, uint32_t(stalled.a.run->spec.tag));
-    if (step == beat_step) bench.source(kSym).push(last[0]);
+    if (step == beat_step) bench.source(kSym).push(rest[0]);
     const uint64_t now = bench.cycle();
     bench.step();
     if (wrong_taken == 0 && bench.source(kSym).taken() != before) wrong_taken = now;
@@ -294,8 +307,8 @@ void race_kills(Bench& bench, Host& host, int skew, Tally* tally) {
   }
   const int placed = int(int64_t(wrong_taken) - int64_t(write->accept_cycle));
 
-  // Leftovers of B's last group go into its discard window
-  bench.source(kSym).push(std::vector<hmd::Beat>(last.begin() + 1, last.end()));
+  // B's later beats go into its discard window
+  bench.source(kSym).push(std::vector<hmd::Beat>(rest.begin() + 1, rest.end()));
   release_tx(bench, &stalled);
   host.drain(kCaseTimeout);
   aborted_or_whole(bench, stalled.a.run);
@@ -392,14 +405,6 @@ std::string test_overlap(Bench& bench, Host& host) {
     }
   }
 
-  // Abort of a downlink job across its last group's back stage
-  progress(bench, "abort of downlink A across its last group's claim and back stage");
-  const int64_t first_end = picked(bench, 2) ? calibrate_claim(bench, host) : -1;
-  if (picked(bench, 2) && first_end < 0) bench.error("the clean stalled pair failed, so the claim sweep has no origin");
-  for (int offset = kClaimFirst; offset <= kClaimLast && first_end >= 0 && !bench.stopped(); ++offset) {
-    abort_in_claim(bench, host, first_end, offset, &tallies[1]);
-  }
-
   // Abort of A against a port error of B
   progress(bench, "abort of A against a wrong SYM tag of B around B's claim");
   for (int skew = kRaceFirst; skew <= kRaceLast && picked(bench, 3) && !bench.stopped(); ++skew) {
@@ -411,6 +416,15 @@ std::string test_overlap(Bench& bench, Host& host) {
   for (int ready_run : kReadyRuns) {
     if (bench.stopped() || !picked(bench, 4)) break;
     pause_llr(bench, host, ready_run, &tallies[3]);
+  }
+
+  // Abort of a downlink job across its last group's back stage. It runs last,
+  // so that a bound checker that stops the run leaves the others reported.
+  progress(bench, "abort of downlink A across its last group's claim and back stage");
+  const int64_t first_end = picked(bench, 2) ? calibrate_claim(bench, host) : -1;
+  if (picked(bench, 2) && first_end < 0) bench.error("the clean stalled pair failed, so the claim sweep has no origin");
+  for (int offset = kClaimFirst; offset <= kClaimLast && first_end >= 0 && !bench.stopped(); ++offset) {
+    abort_in_claim(bench, host, first_end, offset, &tallies[1]);
   }
 
   const char* names[] = {"abort behind 64x16", "abort in claim", "kill race", "LLR pauses"};

@@ -168,6 +168,7 @@ not been run again since.
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 3 cycles at every boundary of the sweep from 8, 16, 32 and 64 antennas and 12, 24 and 48 subcarriers into a 64x16 job and back, in each direction and mode, where the outgoing group applies at least as long as the incoming weight build; the other boundaries are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
 | Input buffer review cases I1 to I6 on every port | every case | 52 cases, every outcome as the specification states | `make test-top_inbuf` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
+| Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 208 abort offsets of an 8x8 job behind a 64x16 job, 25 offsets of an abort against a port error around a W slot claim (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles pass; the sweep of a downlink abort over a W slot claim stops at its 134th offset (see the known issues) | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked | `make test-top_stats` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
 | Deliberate one-line RTL faults caught | every row, at most two waived | 36 rows: 32 killed, M04, M11, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
@@ -336,6 +337,14 @@ gate-level checks and for the reconfiguration target.
   107 at 24, at 32 antennas 109 at 12, and downlink at 8 and 16 antennas 355
   at 12 subcarriers (69 after a 64x16 job) and 187 at 24, at 32 antennas 187
   at 12. All three tests are listed in `dv/tests/known_failing.txt`.
+- The bound checker `a_claim_free` fires in `make test-top_overlap` when a
+  downlink job of three 8x8 groups is aborted near the end of its last
+  group's back stage while the next job's first group waits for a W slot.
+  In the run, the abort is accepted 117 cycles after the last issue of the
+  job's first group, and a W slot is then claimed while the checker counts
+  it held by the killed group or while the head holds the other slot. The
+  output of both jobs stays bit-exact and nothing hangs. The test is listed
+  in `dv/tests/known_failing.txt`.
 - `make coverage` misses three of its 57 cover points: a WIN_CLOSE that
   reaches a port in a cycle in which the open window drops a beat, on each of
   the CE, RX and SYM ports. Because a WIN_CLOSE acts only after the beats
