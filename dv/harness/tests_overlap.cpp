@@ -190,8 +190,8 @@ struct Stalled {
   uint64_t release = 0;
 };
 
-// With hold_b set, B's SYM beats from the first one past kHeldFrom are kept
-// back, so that the port takes the next B beat at once when offered.
+// With hold_b set, B's SYM beats are kept back from beat kHeldFrom of its
+// first group on, so that the port takes the next B beat once it is offered.
 bool stall_and_fill(Bench& bench, Host& host, Stalled* stalled, bool hold_b) {
   Rng& rng = bench.rng();
   stalled->a = plan_job(bench, host, small_spec(rng, true, 3));
