@@ -431,10 +431,18 @@ module hmd_chol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       jac_we || jac_shift_we || jac_rd_en |-> busy[newest] && jacobi[newest]);
 
-  // One writer per W slot: the head that claimed it, until its done
+  // One writer per W slot: the head that claimed it, until its done. A slot
+  // whose owner has left is free in the cycle its record clears, because a
+  // kill lets the next head claim it at once.
+  logic [1:0] slot_live;
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      slot_live[slot] = slot_held_q[slot] && (busy[slot_owner_q[slot]] || !(slot_ended_q[slot] || bld_abandon));
+    end
+  end
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bld_claim |-> bld_slot_free && busy[head] && !slot_held_q[bld_claim_slot]
+      bld_claim |-> bld_slot_free && busy[head] && !slot_live[bld_claim_slot]
           && !(slot_held_q[!bld_claim_slot] && slot_owner_q[!bld_claim_slot] == head));
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)

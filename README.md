@@ -337,14 +337,16 @@ gate-level checks and for the reconfiguration target.
   107 at 24, at 32 antennas 109 at 12, and downlink at 8 and 16 antennas 355
   at 12 subcarriers (69 after a 64x16 job) and 187 at 24, at 32 antennas 187
   at 12. All three tests are listed in `dv/tests/known_failing.txt`.
-- The bound checker `a_claim_free` fires in `make test-top_overlap` when a
-  downlink job of three 8x8 groups is aborted near the end of its last
-  group's back stage while the next job's first group waits for a W slot.
-  In the run, the abort is accepted 117 cycles after the last issue of the
-  job's first group, and a W slot is then claimed while the checker counts
-  it held by the killed group or while the head holds the other slot. The
-  output of both jobs stays bit-exact and nothing hangs. The test is listed
-  in `dv/tests/known_failing.txt`.
+- The sweep of a downlink abort over a W slot claim in
+  `make test-top_overlap` stopped at its 134th offset on the bound checker
+  `a_claim_free`. A downlink job of three 8x8 groups was aborted 117 cycles
+  after its first group's last issue, so that its last group finished its W
+  slot and left the build in the cycle its kill arrived. The next head
+  claimed the slot two cycles later, one cycle before the checker cleared
+  its record of it. The outputs stayed bit-exact and nothing hung. The
+  checker now counts a slot whose owner has left as free in that cycle, and
+  the test stays in `dv/tests/known_failing.txt` until it passes at full
+  size.
 - `make coverage` misses three of its 57 cover points: a WIN_CLOSE that
   reaches a port in a cycle in which the open window drops a beat, on each of
   the CE, RX and SYM ports. Because a WIN_CLOSE acts only after the beats
