@@ -112,7 +112,7 @@ module hmd_chol #(
   wire take_store;
   wire front_flush;
   wire back_flush;
-  wire [1:0] store_flush;
+  wire [`HMD_CHOL_STORES-1:0] store_flush;
   wire fwd_store;
   wire [OP_TAG_W-ROW_INDEX_W-1:0] fwd_gen;
   wire [`HMD_D_LAYERS_W-1:0] fwd_layers;
@@ -570,7 +570,8 @@ module hmd_chol #(
   assign bld_block      = dl ? {1'b0, pc_block} : jac_we ? jac_block : {1'b0, ul_block};
   assign bld_wdata      = dl ? pc_wdata : jac_we ? jac_wdata : ul_wdata;
   assign bld_shift_we   = dl ? pc_shift_we : (jac_shift_we || ul_shift_we);
-  assign bld_shift_row  = dl ? pc_shift_row : jac_shift_we ? jac_shift_row : {2'b00, ul_shift_row};
+  assign bld_shift_row  = dl ? pc_shift_row : jac_shift_we ? jac_shift_row
+      : {{(ANT_INDEX_W - ROW_INDEX_W) {1'b0}}, ul_shift_row};
   assign bld_shift      = dl ? pc_shift : jac_shift_we ? jac_shift : ul_shift;
   assign w_done         = dl ? pc_done : ul_done;
   assign jr_slot        = bld_slot;

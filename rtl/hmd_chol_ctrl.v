@@ -35,7 +35,7 @@ module hmd_chol_ctrl #(
     output wire        [                   NUM_ANT-1:0] take_mask,
     output wire                                         front_flush,
     output wire                                         back_flush,
-    output wire        [                           1:0] store_flush,
+    output wire        [          `HMD_CHOL_STORES-1:0] store_flush,
     // Newest group, in the front stage
     output wire                                         fwd_store,
     output wire        [                     GEN_W-1:0] fwd_gen,
@@ -131,47 +131,51 @@ module hmd_chol_ctrl #(
   localparam MS_BITS = NUM_LAYERS * `HMD_RCP_MANT_W;
   localparam K_BITS = NUM_LAYERS * `HMD_RCP_EXP_W;
   localparam DD_BITS = NUM_LAYERS * DD_W;
+  localparam STORES = `HMD_CHOL_STORES;
+  localparam [STORES-1:0] NO_STORE = 0;
+  localparam [STORES-1:0] STORE0_HOT = 1;
+  localparam [STORES-1:0] STORE1_HOT = 2;
 
   genvar store;
 
   // Group records, one per store
-  wire [1:0] g_take;
-  wire [1:0] g_complete;
-  wire [1:0] g_busy;
-  wire [1:0] g_abort;
-  wire [2*`HMD_CTX_W-1:0] g_ctx;
-  wire [2*`HMD_TOK_W-1:0] g_tok;
-  wire [2*GEN_W-1:0] g_gen;
-  wire [2*EXP_W-1:0] g_f;
-  wire [1:0] g_ce_slot;
-  wire [2*LAYERS_W-1:0] g_layers;
-  wire [2*NUM_BLOCKS-1:0] g_blocks;
-  wire [1:0] g_dir;
-  wire [1:0] g_mode;
-  wire [1:0] g_jacobi;
-  wire [2*`HMD_D_ITER_W-1:0] g_iter;
-  wire [2*`HMD_D_JW_W-1:0] g_weight;
-  wire [1:0] g_outsel;
-  wire [2*`HMD_D_GSIZE_W-1:0] g_gsize;
-  wire [2*`HMD_D_REG_W-1:0] g_reg_value;
-  wire [2*`HMD_D_LLRS_W-1:0] g_llr_scale;
-  wire [2*`HMD_D_MOD_W-1:0] g_mod;
-  wire [2*POWER_BITS-1:0] g_power;
-  wire [1:0] g_leave;
-  wire [1:0] g_front;
-  wire [1:0] g_ns;
-  wire [2*MS_BITS-1:0] g_ms;
-  wire [2*K_BITS-1:0] g_k;
-  wire [1:0] g_dd_done;
-  wire [1:0] g_dd_ready;
-  wire [2*DD_BITS-1:0] g_dd;
-  wire [1:0] g_ce_done;
-  wire [1:0] g_ce_released;
-  wire [1:0] g_ce_release;
-  wire [1:0] g_estimate;
-  wire [2*CYCLES_W-1:0] g_remaining;
-  wire [2*CYCLES_W-1:0] g_finish;
-  wire [2*CYCLES_W-1:0] g_charge;
+  wire [STORES-1:0] g_take;
+  wire [STORES-1:0] g_complete;
+  wire [STORES-1:0] g_busy;
+  wire [STORES-1:0] g_abort;
+  wire [STORES*`HMD_CTX_W-1:0] g_ctx;
+  wire [STORES*`HMD_TOK_W-1:0] g_tok;
+  wire [STORES*GEN_W-1:0] g_gen;
+  wire [STORES*EXP_W-1:0] g_f;
+  wire [STORES-1:0] g_ce_slot;
+  wire [STORES*LAYERS_W-1:0] g_layers;
+  wire [STORES*NUM_BLOCKS-1:0] g_blocks;
+  wire [STORES-1:0] g_dir;
+  wire [STORES-1:0] g_mode;
+  wire [STORES-1:0] g_jacobi;
+  wire [STORES*`HMD_D_ITER_W-1:0] g_iter;
+  wire [STORES*`HMD_D_JW_W-1:0] g_weight;
+  wire [STORES-1:0] g_outsel;
+  wire [STORES*`HMD_D_GSIZE_W-1:0] g_gsize;
+  wire [STORES*`HMD_D_REG_W-1:0] g_reg_value;
+  wire [STORES*`HMD_D_LLRS_W-1:0] g_llr_scale;
+  wire [STORES*`HMD_D_MOD_W-1:0] g_mod;
+  wire [STORES*POWER_BITS-1:0] g_power;
+  wire [STORES-1:0] g_leave;
+  wire [STORES-1:0] g_front;
+  wire [STORES-1:0] g_ns;
+  wire [STORES*MS_BITS-1:0] g_ms;
+  wire [STORES*K_BITS-1:0] g_k;
+  wire [STORES-1:0] g_dd_done;
+  wire [STORES-1:0] g_dd_ready;
+  wire [STORES*DD_BITS-1:0] g_dd;
+  wire [STORES-1:0] g_ce_done;
+  wire [STORES-1:0] g_ce_released;
+  wire [STORES-1:0] g_ce_release;
+  wire [STORES-1:0] g_estimate;
+  wire [STORES*CYCLES_W-1:0] g_remaining;
+  wire [STORES*CYCLES_W-1:0] g_finish;
+  wire [STORES*CYCLES_W-1:0] g_charge;
 
   wire [`HMD_DESC_W-1:0] desc;
   wire [GEN_W-1:0] next_gen;
@@ -180,7 +184,7 @@ module hmd_chol_ctrl #(
   wire [CYCLES_W-1:0] estimate_apply;
 
   generate
-    for (store = 0; store < 2; store = store + 1) begin : g_store
+    for (store = 0; store < STORES; store = store + 1) begin : g_store
       hmd_chol_group #(
           .NUM_ANT   (NUM_ANT),
           .NUM_LAYERS(NUM_LAYERS),
@@ -254,8 +258,8 @@ module hmd_chol_ctrl #(
   wire newest;
   wire head;
   wire other;
-  wire [1:0] leave;
-  wire [1:0] busy_next;
+  wire [STORES-1:0] leave;
+  wire [STORES-1:0] busy_next;
 
   assign newest      = newest_reg;
   assign head        = head_reg;
@@ -430,18 +434,18 @@ module hmd_chol_ctrl #(
   assign gh_take = gh_valid && !kill[gh_tok[`HMD_T_CTX_LSB+:`HMD_CTX_W]] && !(&g_busy) && !front_busy
       && fwd_drained && take_clear && !any_jacobi && (!take_jacobi || !(|g_busy));
   assign take = gh_take;
-  assign g_take = gh_take ? (take_store ? 2'b10 : 2'b01) : 2'b00;
+  assign g_take = gh_take ? (take_store ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Leave the front stage once every forward op has issued
   wire front_leave;
 
   assign front_leave = n_busy && n_front && !front_flush && fwd_finished;
-  assign g_leave     = front_leave ? (newest ? 2'b10 : 2'b01) : 2'b00;
+  assign g_leave     = front_leave ? (newest ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Forward results go to the newest group
   assign ce_done     = ceb_done || (jacobi_kept && jacobi_read_done);
-  assign g_dd_done   = dd_done ? (newest ? 2'b10 : 2'b01) : 2'b00;
-  assign g_ce_done   = ce_done ? (newest ? 2'b10 : 2'b01) : 2'b00;
+  assign g_dd_done   = dd_done ? (newest ? STORE1_HOT : STORE0_HOT) : NO_STORE;
+  assign g_ce_done   = ce_done ? (newest ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Channel-estimate slot
   // Only the newest group reads, and at most one group holds a slot that is
@@ -630,7 +634,7 @@ module hmd_chol_ctrl #(
   // Group completion, by the head only
   // A downlink group has no parameter step.
   assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head]) && g_ce_released[head];
-  assign g_complete = h_complete ? (head ? 2'b10 : 2'b01) : 2'b00;
+  assign g_complete = h_complete ? (head ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Group-done events
   // The head's event goes out first. A second event in the same cycle, from

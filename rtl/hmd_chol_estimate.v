@@ -9,64 +9,68 @@ module hmd_chol_estimate #(
     parameter BLOCK_COUNT_W = 3,
     parameter POS_W = 7
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       take,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 take,
     // Newest group
-    input  wire [`HMD_D_LAYERS_W-1:0] layers,
-    input  wire                       dir,
-    input  wire                       jacobi,
-    input  wire [  `HMD_D_ITER_W-1:0] iter,
-    input  wire [ `HMD_D_GSIZE_W-1:0] gsize,
-    input  wire [  BLOCK_COUNT_W-1:0] active_blocks,
-    input  wire [          POS_W-1:0] row_cycles,
+    input  wire [          `HMD_D_LAYERS_W-1:0] layers,
+    input  wire                                 dir,
+    input  wire                                 jacobi,
+    input  wire [            `HMD_D_ITER_W-1:0] iter,
+    input  wire [           `HMD_D_GSIZE_W-1:0] gsize,
+    input  wire [            BLOCK_COUNT_W-1:0] active_blocks,
+    input  wire [                    POS_W-1:0] row_cycles,
     // Groups in the build
-    input  wire [                1:0] busy,
-    input  wire                       head,
-    input  wire                       newest,
-    input  wire [     2*CYCLES_W-1:0] remaining,
-    input  wire [     2*CYCLES_W-1:0] finish,
-    input  wire [     2*CYCLES_W-1:0] charge,
+    input  wire [         `HMD_CHOL_STORES-1:0] busy,
+    input  wire                                 head,
+    input  wire                                 newest,
+    input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] remaining,
+    input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] finish,
+    input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] charge,
     // Estimate of the newest group, loaded into its record
-    output wire [                1:0] estimate_load,
-    output wire [       CYCLES_W-1:0] estimate_build,
-    output wire [       CYCLES_W-1:0] estimate_apply,
+    output wire [         `HMD_CHOL_STORES-1:0] estimate_load,
+    output wire [                 CYCLES_W-1:0] estimate_build,
+    output wire [                 CYCLES_W-1:0] estimate_apply,
     // Estimate gate
-    output wire [       CYCLES_W-1:0] build_pending_cycles
+    output wire [                 CYCLES_W-1:0] build_pending_cycles
 );
 
   localparam ELEMENT_W = 4;
   localparam DEMAP_WAYS_W = 2;
-  localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 4'd2;
+  localparam [ELEMENT_W-1:0] ESTIMATE_CYCLES = 2;
   localparam LANE_W = $clog2(`HMD_LANES);
+  localparam ESTIMATE_DELAY = 2;
+  localparam [`HMD_CHOL_STORES-1:0] NO_STORE = 0;
+  localparam [`HMD_CHOL_STORES-1:0] STORE0_HOT = 1;
+  localparam [`HMD_CHOL_STORES-1:0] STORE1_HOT = 2;
 
   // Build time estimate for the CE gate: pivots, rows and a fixed tail
   // that covers the forward tail, the last W writes and the parameter step.
-  localparam [CYCLES_W-1:0] PIVOT_CYCLES = 16'd17;
-  localparam [CYCLES_W-1:0] TAIL_CYCLES = 16'd50;
-  localparam [CYCLES_W-1:0] PRECODE_CYCLES = 16'd30;
-  localparam [CYCLES_W-1:0] APPLY_UNIT = 16'd168;
+  localparam [CYCLES_W-1:0] PIVOT_CYCLES = 17;
+  localparam [CYCLES_W-1:0] TAIL_CYCLES = 50;
+  localparam [CYCLES_W-1:0] PRECODE_CYCLES = 30;
+  localparam [CYCLES_W-1:0] APPLY_UNIT = 168;
 
   // A Jacobi build writes one W row a cycle, the antenna blocks and R, and
   // waits for the pivots before the parameter step.
-  localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 16'd30;
+  localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 30;
   localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
 
   // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
-  reg [2:1] estimate_delay_reg;
+  reg [ESTIMATE_DELAY:1] estimate_delay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       estimate_reg       <= 1'b0;
-      estimate_delay_reg <= 2'b00;
+      estimate_delay_reg <= {ESTIMATE_DELAY{1'b0}};
     end else begin
       estimate_reg       <= take;
       estimate_delay_reg <= {estimate_delay_reg[1], estimate_reg};
     end
   end
 
-  assign estimate_load = estimate_reg ? (newest ? 2'b10 : 2'b01) : 2'b00;
+  assign estimate_load = estimate_reg ? (newest ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Cycles of the apply array per resource element
   wire [ELEMENT_W-1:0] demap_cycles;

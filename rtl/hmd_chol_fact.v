@@ -65,7 +65,15 @@ module hmd_chol_fact #(
   localparam AR_SHIFT = 12;
   localparam AR_WIDE_W = X_SUM_W - AR_SHIFT;
   localparam READ_LAT = `HMD_ARR_LAT + 2;
-  localparam [4:0] SLOTS_COUNT = SLOTS[4:0];
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam [LAYERS_W-1:0] SLOTS_COUNT = SLOTS[LAYERS_W-1:0];
+  localparam [LAYERS_W-1:0] ONE_LAYER = 1;
+  localparam [LAYERS_W-1:0] FIRST_READ_COL = 1;
+  localparam [ROW_INDEX_W-1:0] COL_STEP = 1;
+  localparam [ROW_INDEX_W-1:0] PIVOT_ROW_OFFSET = 2;
+  localparam TAKE_DELAY = 2;
+  localparam FIRST_SHIFT = 4;
+  localparam PIVOT_SHIFT = 16;
 
   // Column events, counted in cycles from the accepted pivot result
   // The partial sums of the next column are in place eight cycles after a
@@ -82,11 +90,12 @@ module hmd_chol_fact #(
   localparam EV_PIVOT_AR = 9;
   localparam EV_STAGES = 9;
 
-  localparam [11:0] AR_BIAS = 12'h800;
+  localparam [AR_SHIFT-1:0] AR_BIAS = 'h800;
 
-  localparam [PART_W-1:0] PIVOT_MAX = 42'hFFFF_FFFF;
+  localparam [PART_W-1:0] PIVOT_MAX = {{(PART_W - IN_W) {1'b0}}, {IN_W{1'b1}}};
   localparam TH_W = C_W + `HMD_PIVOT_REL_SHIFT;
-  localparam [32:0] PIVOT_MIN_WIDE = `HMD_PIVOT_MIN;
+  localparam PIVOT_MIN_W = 33;
+  localparam [PIVOT_MIN_W-1:0] PIVOT_MIN_WIDE = `HMD_PIVOT_MIN;
   localparam [TH_W-1:0] PIVOT_MIN = PIVOT_MIN_WIDE[TH_W-1:0];
 
   genvar lane;
@@ -114,8 +123,10 @@ module hmd_chol_fact #(
     reg signed [X_W-1:0] first_re;
     reg signed [X_W-1:0] first_im;
     begin
-      first_re = {{(X_W - C_W - 4) {entry[C_W-1]}}, entry[C_W-1:0], 4'd0};
-      first_im = {{(X_W - C_W - 4) {entry[2*C_W-1]}}, entry[2*C_W-1:C_W], 4'd0};
+      first_re = {{(X_W - C_W - FIRST_SHIFT) {entry[C_W-1]}}, entry[C_W-1:0], {FIRST_SHIFT{1'b0}}};
+      first_im = {
+        {(X_W - C_W - FIRST_SHIFT) {entry[2*C_W-1]}}, entry[2*C_W-1:C_W], {FIRST_SHIFT{1'b0}}
+      };
       first_ar = {-first_im, first_re};
     end
   endfunction
@@ -126,7 +137,7 @@ module hmd_chol_fact #(
   reg wait_reg;
   reg request_reg;
   reg [EV_STAGES-1:0] event_reg;
-  reg [2:1] take_delay_reg;
+  reg [TAKE_DELAY:1] take_delay_reg;
   reg [NUM_LAYERS-1:0] ms_valid_reg;
   reg near_singular_reg;
   reg signed [PART_W-1:0] pivot_reg;
@@ -157,7 +168,7 @@ module hmd_chol_fact #(
   wire [MANT_W-1:0] pivot_isqrt;
   wire [EXP_W-1:0] pivot_exp;
 
-  assign last_col    = ({1'b0, col_reg} == layers - 5'd1);
+  assign last_col    = ({1'b0, col_reg} == layers - ONE_LAYER);
   assign hit         = wait_reg && !held_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
   assign accept      = (hit || held_reg) && (read_clear || last_col);
   assign run         = accept && !last_col;
@@ -181,8 +192,8 @@ module hmd_chol_fact #(
       held_exp_reg   <= rsp_exp;
     end
   end
-  assign next_col = work_col_reg + 4'd1;
-  assign pivot_row = work_col_reg + 4'd2;
+  assign next_col = work_col_reg + COL_STEP;
+  assign pivot_row = work_col_reg + PIVOT_ROW_OFFSET;
 
   // Clamp the pivot
   // The compare with the threshold is formed next to the pivot itself, so the
@@ -197,11 +208,11 @@ module hmd_chol_fact #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      col_reg           <= 4'd0;
+      col_reg           <= {ROW_INDEX_W{1'b0}};
       wait_reg          <= 1'b0;
       request_reg       <= 1'b0;
       event_reg         <= {EV_STAGES{1'b0}};
-      take_delay_reg    <= 2'b00;
+      take_delay_reg    <= {TAKE_DELAY{1'b0}};
       ms_valid_reg      <= {NUM_LAYERS{1'b0}};
       near_singular_reg <= 1'b0;
     end else begin
@@ -210,7 +221,7 @@ module hmd_chol_fact #(
 
       // Keep the request until the reciprocal port takes it
       if (take) begin
-        col_reg           <= 4'd0;
+        col_reg           <= {ROW_INDEX_W{1'b0}};
         request_reg       <= 1'b1;
         ms_valid_reg      <= {NUM_LAYERS{1'b0}};
         near_singular_reg <= 1'b0;
@@ -229,7 +240,7 @@ module hmd_chol_fact #(
 
       if (accept) begin
         ms_valid_reg[col_reg[ROW_W-1:0]] <= 1'b1;
-        col_reg <= col_reg + 4'd1;
+        col_reg <= col_reg + COL_STEP;
       end
     end
   end
@@ -257,13 +268,13 @@ module hmd_chol_fact #(
   reg [READ_LAT-1:0] fact_valid_reg;
   reg [READ_LAT-1:0] fact_pass_reg;
 
-  wire [4:0] read_col;
+  wire [LAYERS_W-1:0] read_col;
   wire read_pass0;
   wire read_pass1;
   wire result_valid;
   wire result_pass;
 
-  assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? 5'd1 : {1'b0, pivot_row};
+  assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? FIRST_READ_COL : {1'b0, pivot_row};
   assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT);
   assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
 
@@ -271,7 +282,7 @@ module hmd_chol_fact #(
 
   // Reads already due in the next cycles
   assign reads_pending = take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}});
-  assign fact_col = read_col[3:0];
+  assign fact_col = read_col[ROW_INDEX_W-1:0];
   assign fact_pass = read_pass1;
 
   always @(posedge clk) begin
@@ -323,7 +334,7 @@ module hmd_chol_fact #(
     for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_lane
       localparam integer HIGH_ID = SLOTS + lane;
       localparam [ROW_INDEX_W-1:0] LOW_ROW = lane;
-      localparam [ROW_INDEX_W-1:0] HIGH_ROW = HIGH_ID[3:0];
+      localparam [ROW_INDEX_W-1:0] HIGH_ROW = HIGH_ID[ROW_INDEX_W-1:0];
       localparam [ROW_W-1:0] LOW_INDEX = lane;
       localparam [ROW_W-1:0] HIGH_INDEX = HIGH_ID[ROW_W-1:0];
 
@@ -364,14 +375,14 @@ module hmd_chol_fact #(
 
       // Last term, 2^11 - conj(L[j+1][j]) * L[i][j]
       hmd_chol_cmul #(
-          .BIAS_W(12)
+          .BIAS_W(AR_SHIFT)
       ) u_last (
           .clk (clk),
           .c_re(pivot_l_reg[C_W-1:0]),
           .c_im(pivot_l_reg[2*C_W-1:C_W]),
           .x_re({{(X_W - C_W) {l_re[C_W-1]}}, l_re}),
           .x_im({{(X_W - C_W) {l_im[C_W-1]}}, l_im}),
-          .bias(last_valid ? AR_BIAS : 12'd0),
+          .bias(last_valid ? AR_BIAS : {AR_SHIFT{1'b0}}),
           .p_re(p_re),
           .p_im(p_im)
       );
@@ -551,7 +562,9 @@ module hmd_chol_fact #(
   wire [TH_W-1:0] take_th;
   wire signed [PART_W:0] margin;
 
-  assign take_pivot = {{(PART_W - C_W - 16) {take_a[C_W-1]}}, take_a[C_W-1:0], 16'd0};
+  assign take_pivot = {
+    {(PART_W - C_W - PIVOT_SHIFT) {take_a[C_W-1]}}, take_a[C_W-1:0], {PIVOT_SHIFT{1'b0}}
+  };
   assign take_th = threshold(take_a[C_W-1:0]);
   assign margin = {pivot_part_reg[PART_W-1], pivot_part_reg}
       - {{(PART_W - SQUARE_W + 1) {1'b0}}, square_re_reg}

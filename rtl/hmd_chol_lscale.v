@@ -17,6 +17,7 @@ module hmd_chol_lscale (
   localparam OUT_W = `HMD_CHOL_W;
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam INTEGER_W = 32;
   localparam SHIFT_BASE = 10;
   localparam HALF_W = MANT_W / 2;
   localparam PART_W = IN_W + HALF_W + 1;
@@ -37,7 +38,7 @@ module hmd_chol_lscale (
   end
 
   // Rounding bias 2^(9 + k)
-  assign bias = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (SHIFT_BASE - 1 + {27'd0, k1_reg});
+  assign bias = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (SHIFT_BASE - 1 + {{(INTEGER_W - EXP_W) {1'b0}}, k1_reg});
 
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part

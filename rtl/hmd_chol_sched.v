@@ -74,34 +74,41 @@ module hmd_chol_sched #(
   localparam BLOCK_CHUNK_W = $clog2(BLOCK_CHUNKS);
   localparam ID_CHUNKS = 2;
   localparam ZROW_W = 5;
-  localparam [POS_W-1:0] ROW_MIN = 7'd8;
-  localparam [4:0] SLOTS_COUNT = SLOTS[4:0];
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam LIST_W = $clog2(`HMD_MAX_BLOCKS);
+  localparam TAG_ROW_W = OP_TAG_W - GEN_W - OP_TYPE_W;
+  localparam AHEAD_MAX = 5;
+  localparam [POS_W-1:0] ROW_MIN = 8;
+  localparam [POS_W-1:0] POS_STEP = 1;
+  localparam [POS_W-1:0] ONE_ID_CHUNK = 1;
+  localparam [POS_W-1:0] TWO_ID_CHUNKS = ID_CHUNKS;
+  localparam [LAYERS_W-1:0] SLOTS_COUNT = SLOTS[LAYERS_W-1:0];
 
-  localparam [1:0] OP_FACT = 2'd0;
-  localparam [1:0] OP_FWD = 2'd1;
-  localparam [1:0] OP_BWD = 2'd2;
+  localparam [OP_TYPE_W-1:0] OP_FACT = 0;
+  localparam [OP_TYPE_W-1:0] OP_FWD = 1;
+  localparam [OP_TYPE_W-1:0] OP_BWD = 2;
 
   genvar unit;
   integer list_index;
 
   // Active blocks in order and the chunk counts
-  reg [4*BLOCK_W-1:0] fwd_list;
+  reg [`HMD_MAX_BLOCKS*BLOCK_W-1:0] fwd_list;
   reg [BLOCK_COUNT_W-1:0] fwd_count;
-  reg [4*BLOCK_W-1:0] bwd_list;
+  reg [`HMD_MAX_BLOCKS*BLOCK_W-1:0] bwd_list;
   reg [BLOCK_COUNT_W-1:0] bwd_count;
 
   always @(*) begin
-    fwd_list  = {4 * BLOCK_W{1'b0}};
+    fwd_list  = {`HMD_MAX_BLOCKS * BLOCK_W{1'b0}};
     fwd_count = {BLOCK_COUNT_W{1'b0}};
-    bwd_list  = {4 * BLOCK_W{1'b0}};
+    bwd_list  = {`HMD_MAX_BLOCKS * BLOCK_W{1'b0}};
     bwd_count = {BLOCK_COUNT_W{1'b0}};
     for (list_index = 0; list_index < NUM_BLOCKS; list_index = list_index + 1) begin
       if (fwd_blocks[list_index]) begin
-        fwd_list[fwd_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
+        fwd_list[fwd_count[LIST_W-1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
         fwd_count = fwd_count + 1'b1;
       end
       if (bwd_blocks[list_index]) begin
-        bwd_list[bwd_count[1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
+        bwd_list[bwd_count[LIST_W-1:0]*BLOCK_W+:BLOCK_W] = list_index[BLOCK_W-1:0];
         bwd_count = bwd_count + 1'b1;
       end
     end
@@ -115,11 +122,11 @@ module hmd_chol_sched #(
   wire [POS_W-1:0] bwd_period;
 
   assign antenna_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, fwd_count} << BLOCK_CHUNK_W;
-  assign id_chunks      = fwd_dir ? 7'd0 : (fwd_layers > SLOTS_COUNT) ? 7'd2 : 7'd1;
-  assign fwd_chunks     = id_chunks + antenna_chunks;
-  assign row_period     = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
-  assign bwd_chunks     = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, bwd_count} << BLOCK_CHUNK_W;
-  assign bwd_period     = (bwd_chunks > ROW_MIN) ? bwd_chunks : ROW_MIN;
+  assign id_chunks      = fwd_dir ? {POS_W{1'b0}} : (fwd_layers > SLOTS_COUNT) ? TWO_ID_CHUNKS : ONE_ID_CHUNK;
+  assign fwd_chunks = id_chunks + antenna_chunks;
+  assign row_period = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
+  assign bwd_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, bwd_count} << BLOCK_CHUNK_W;
+  assign bwd_period = (bwd_chunks > ROW_MIN) ? bwd_chunks : ROW_MIN;
 
   // Chunk index of the k-th antenna chunk
   localparam KPOS_W = (CHUNK_W > BLOCK_CHUNK_W + 2) ? CHUNK_W : BLOCK_CHUNK_W + 2;
@@ -179,7 +186,7 @@ module hmd_chol_sched #(
   assign fwd_chunk = (fwd_pos_reg < id_chunks) ? fwd_pos_reg[CHUNK_W-1:0] : antenna_chunk(
       fwd_antenna[KPOS_W-1:0], fwd_list
   );
-  assign fwd_pos_last = (fwd_pos_reg == fwd_chunks - 7'd1);
+  assign fwd_pos_last = (fwd_pos_reg == fwd_chunks - POS_STEP);
   assign fwd_row_last = ({1'b0, fwd_row_reg} == fwd_layers - 1'b1);
   assign fwd_go       = fwd_active_reg && !fact_read && !bwd_issue && ms_valid[fwd_row_reg[ROW_W-1:0]]
       && (zrows[fwd_chunk*ZROW_W+:ZROW_W] == {1'b0, fwd_row_reg});
@@ -189,7 +196,7 @@ module hmd_chol_sched #(
   // earliest. The last forward row issues its antenna chunks in the same
   // order, one or more cycles apart, so the start waits only for the last
   // chunk, less the chunks ahead of it.
-  localparam [POS_W-1:0] BWD_LEAD = 7'd15;
+  localparam [POS_W-1:0] BWD_LEAD = 15;
 
   reg [POS_W-1:0] bwd_wait_reg;
 
@@ -199,32 +206,34 @@ module hmd_chol_sched #(
 
   always @(posedge clk) begin
     if (!rst_n || flush_front || gh_take) begin
-      bwd_wait_reg <= 7'd0;
+      bwd_wait_reg <= {POS_W{1'b0}};
     end else if (fwd_last_op) begin
-      bwd_wait_reg <= (antenna_chunks < BWD_LEAD) ? BWD_LEAD - antenna_chunks : 7'd0;
-    end else if (bwd_wait_reg != 7'd0) begin
-      bwd_wait_reg <= bwd_wait_reg - 7'd1;
+      bwd_wait_reg <= (antenna_chunks < BWD_LEAD) ? BWD_LEAD - antenna_chunks : {POS_W{1'b0}};
+    end else if (bwd_wait_reg != {POS_W{1'b0}}) begin
+      bwd_wait_reg <= bwd_wait_reg - POS_STEP;
     end
   end
 
   // Forward ops leave the substitution pipeline within DRAIN_CYCLES of the
   // last one, and the next take waits for them.
-  localparam [4:0] DRAIN_CYCLES = 5'd24;
+  localparam DRAIN_W = 5;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 24;
+  localparam [DRAIN_W-1:0] DRAIN_STEP = 1;
 
-  reg [4:0] drain_reg;
+  reg [DRAIN_W-1:0] drain_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush_front) begin
-      drain_reg <= 5'd0;
+      drain_reg <= {DRAIN_W{1'b0}};
     end else if (fwd_last_op) begin
       drain_reg <= DRAIN_CYCLES;
-    end else if (drain_reg != 5'd0) begin
-      drain_reg <= drain_reg - 5'd1;
+    end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+      drain_reg <= drain_reg - DRAIN_STEP;
     end
   end
 
-  assign fwd_finished = fwd_issued_reg && (bwd_wait_reg == 7'd0);
-  assign fwd_drained  = (drain_reg == 5'd0);
+  assign fwd_finished = fwd_issued_reg && (bwd_wait_reg == {POS_W{1'b0}});
+  assign fwd_drained  = (drain_reg == {DRAIN_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || flush_front) begin
@@ -246,7 +255,7 @@ module hmd_chol_sched #(
           fwd_issued_reg <= 1'b1;
         end
       end else begin
-        fwd_pos_reg <= fwd_pos_reg + 7'd1;
+        fwd_pos_reg <= fwd_pos_reg + POS_STEP;
       end
     end
   end
@@ -263,7 +272,7 @@ module hmd_chol_sched #(
   wire [CHUNK_W-1:0] bwd_chunk;
 
   assign bwd_issue    = bwd_active_reg && (bwd_pos_reg < bwd_chunks);
-  assign bwd_pos_last = (bwd_pos_reg == bwd_period - 7'd1);
+  assign bwd_pos_last = (bwd_pos_reg == bwd_period - POS_STEP);
   assign bwd_chunk    = antenna_chunk(bwd_pos_reg[KPOS_W-1:0], bwd_list);
 
   always @(posedge clk) begin
@@ -281,7 +290,7 @@ module hmd_chol_sched #(
           bwd_active_reg <= 1'b0;
         end
       end else begin
-        bwd_pos_reg <= bwd_pos_reg + 7'd1;
+        bwd_pos_reg <= bwd_pos_reg + POS_STEP;
       end
     end
   end
@@ -308,13 +317,15 @@ module hmd_chol_sched #(
     end
   endfunction
 
-  wire [5:1] bwd_later;
+  wire [AHEAD_MAX:1] bwd_later;
 
   generate
-    for (unit = 1; unit <= 5; unit = unit + 1) begin : g_ahead
+    for (unit = 1; unit <= AHEAD_MAX; unit = unit + 1) begin : g_ahead
       localparam [POS_W-1:0] AHEAD = unit;
 
-      assign bwd_later[unit] = bwd_ahead(AHEAD, bwd_active_reg, bwd_row_reg, bwd_pos_reg, bwd_chunks, bwd_period);
+      assign bwd_later[unit] = bwd_ahead(
+          AHEAD, bwd_active_reg, bwd_row_reg, bwd_pos_reg, bwd_chunks, bwd_period
+      );
     end
   endgenerate
 
@@ -354,8 +365,8 @@ module hmd_chol_sched #(
 
   always @(posedge clk) begin
     op_pass_reg     <= fact_pass;
-    op_row_last_reg <= bwd_issue && (bwd_pos_reg == bwd_chunks - 7'd1);
-    op_dd_last_reg  <= fwd_go && fwd_row_last && !fwd_dir && (fwd_pos_reg == id_chunks - 7'd1);
+    op_row_last_reg <= bwd_issue && (bwd_pos_reg == bwd_chunks - POS_STEP);
+    op_dd_last_reg  <= fwd_go && fwd_row_last && !fwd_dir && (fwd_pos_reg == id_chunks - POS_STEP);
     op_ceb_last_reg <= fwd_last_op;
     if (fact_read) begin
       op_type_reg  <= OP_FACT;
@@ -383,7 +394,7 @@ module hmd_chol_sched #(
   assign op_row        = op_row_reg;
   assign op_pass       = op_pass_reg;
   assign op_chunk      = op_chunk_reg;
-  assign op_tag        = {op_gen_reg, op_type_reg, op_row_reg[1:0]};
+  assign op_tag        = {op_gen_reg, op_type_reg, op_row_reg[TAG_ROW_W-1:0]};
   assign op_store      = op_store_reg;
   assign op_sub        = op_sub_reg;
   assign op_bwd        = (op_type_reg == OP_BWD);

@@ -22,7 +22,7 @@ module hmd_chol_store #(
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
-    input  wire [                  1:0] flush,
+    input  wire [ `HMD_CHOL_STORES-1:0] flush,
     input  wire [  `HMD_D_LAYERS_W-1:0] fwd_layers,
     input  wire [  `HMD_D_LAYERS_W-1:0] bwd_layers,
     input  wire                         fwd_store,
@@ -72,12 +72,16 @@ module hmd_chol_store #(
   localparam C_W = `HMD_CHOL_W;
   localparam X_W = `HMD_WORK_W;
 
-  localparam [1:0] OP_FACT = 2'd0;
-  localparam [1:0] OP_FWD = 2'd1;
-  localparam [1:0] OP_BWD = 2'd2;
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam INTEGER_W = 32;
+
+  localparam [OP_TYPE_W-1:0] OP_FACT = 0;
+  localparam [OP_TYPE_W-1:0] OP_FWD = 1;
+  localparam [OP_TYPE_W-1:0] OP_BWD = 2;
 
   // -2^16 carries the initial term through the array
-  localparam [A_WORD_W-1:0] MINUS_ONE = {18'd0, 18'h30000};
+  localparam [C_W-1:0] MINUS_ONE_RE = 'h30000;
+  localparam [A_WORD_W-1:0] MINUS_ONE = {{C_W{1'b0}}, MINUS_ONE_RE};
 
   genvar bank;
   genvar row;
@@ -163,8 +167,8 @@ module hmd_chol_store #(
   wire [ N*N*A_WORD_W-1:0] head_lstore;
   wire [N*COLS*WORD_W-1:0] head_wstore;
 
-  assign lstore      = op_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
-  assign wstore      = op_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
+  assign lstore = op_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
+  assign wstore = op_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
   assign head_lstore = head_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
   assign head_wstore = head_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
 
@@ -192,7 +196,7 @@ module hmd_chol_store #(
 
   always @(*) begin
     for (index = 0; index < N; index = index + 1) begin
-      row_hot[index] = (op_row == index[3:0]);
+      row_hot[index] = (op_row == index[ROW_INDEX_W-1:0]);
     end
 
     for (index = 0; index < CHUNKS; index = index + 1) begin
@@ -221,26 +225,26 @@ module hmd_chol_store #(
 
       case (op_type)
         OP_FACT: begin
-          if (term + 1 < {28'd0, op_row}) begin
+          if (term + 1 < {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) begin
             a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
-          end else if (term[3:0] == op_row) begin
+          end else if (term[ROW_INDEX_W-1:0] == op_row) begin
             a_next[term*A_WORD_W+:A_WORD_W] = MINUS_ONE;
             b_term[term] = 1'b1;
             b_conj[term] = 1'b1;
           end
         end
         OP_FWD: begin
-          if (term < {28'd0, op_row}) begin
+          if (term < {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) begin
             a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
           end
         end
         default: begin
-          if ((term > {28'd0, op_row} + 1) && (term < {27'd0, bwd_layers})) begin
+          if ((term > {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row} + 1) && (term < {{(INTEGER_W - LAYERS_W) {1'b0}}, bwd_layers})) begin
             a_next[term*A_WORD_W+:A_WORD_W] = a_word;
             b_term[term] = 1'b1;
-          end else if (term[3:0] == op_row) begin
+          end else if (term[ROW_INDEX_W-1:0] == op_row) begin
             a_next[term*A_WORD_W+:A_WORD_W] = MINUS_ONE;
             b_term[term] = 1'b1;
           end
@@ -257,9 +261,9 @@ module hmd_chol_store #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_row = op_pass ? SLOTS + slot : slot;
       if (op_type == OP_FACT) begin
-        slot_next[slot] = (slot_row >= {28'd0, op_row}) && (slot_row < {27'd0, fwd_layers});
+        slot_next[slot] = (slot_row >= {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) && (slot_row < {{(INTEGER_W - LAYERS_W) {1'b0}}, fwd_layers});
       end else if ((op_type == OP_FWD) && (op_chunk < 2)) begin
-        slot_next[slot] = ({{(32 - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {27'd0, fwd_layers});
+        slot_next[slot] = ({{(INTEGER_W - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {{(INTEGER_W - LAYERS_W) {1'b0}}, fwd_layers});
       end else begin
         slot_next[slot] = 1'b1;
       end
@@ -267,7 +271,10 @@ module hmd_chol_store #(
       for (slot_term = 0; slot_term < N; slot_term = slot_term + 1) begin
         l_word = lstore[(slot_row*N+slot_term)*A_WORD_W+:A_WORD_W];
         fact_word = {
-          {(X_W - C_W) {l_word[A_WORD_W-1]}}, l_word[A_WORD_W-1:C_W], {(X_W - C_W) {l_word[C_W-1]}}, l_word[C_W-1:0]
+          {(X_W - C_W) {l_word[A_WORD_W-1]}},
+          l_word[A_WORD_W-1:C_W],
+          {(X_W - C_W) {l_word[C_W-1]}},
+          l_word[C_W-1:0]
         };
         if (b_conj[slot_term]) begin
           fact_word[WORD_W-1:X_W] = -fact_word[WORD_W-1:X_W];
@@ -347,7 +354,7 @@ module hmd_chol_store #(
   always @(*) begin
     bc_word = {A_WORD_W{1'b0}};
     for (bc_index = 0; bc_index + 1 < N; bc_index = bc_index + 1) begin
-      if (bc_row == bc_index[3:0]) begin
+      if (bc_row == bc_index[ROW_INDEX_W-1:0]) begin
         bc_word = head_lstore[((bc_index+1)*N+bc_index)*A_WORD_W+:A_WORD_W];
       end
     end

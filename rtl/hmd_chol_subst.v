@@ -15,11 +15,12 @@ module hmd_chol_subst #(
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
     parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
     parameter ROW_INDEX_W = 4,
-    parameter BLOCK_INDEX_W = 2
+    parameter BLOCK_INDEX_W = 2,
+    parameter DD_W = 32
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
-    input  wire        [                           1:0] flush,
+    input  wire        [          `HMD_CHOL_STORES-1:0] flush,
     input  wire                                         flush_back,
     input  wire                                         take,
     // Settings of the newest group, for forward ops
@@ -63,7 +64,7 @@ module hmd_chol_subst #(
     output wire                                         z_we,
     // Diagonal of the inverse
     output wire                                         dd_done,
-    output wire        [             NUM_LAYERS*32-1:0] dd_vec,
+    output wire        [           NUM_LAYERS*DD_W-1:0] dd_vec,
     // W slot writes
     output wire                                         bld_we,
     output wire        [               ROW_INDEX_W-1:0] bld_row,
@@ -84,7 +85,10 @@ module hmd_chol_subst #(
   localparam LANE_BITS = `HMD_BEAT_W / `HMD_LANES;
   localparam C_W = `HMD_CHOL_W;
   localparam CM_W = C_W + X_W + 2;
-  localparam [11:0] TR_BIAS = 12'h100;
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam TR_BIAS_W = 12;
+  localparam [TR_BIAS_W-1:0] TR_BIAS = 'h100;
+  localparam [LAYERS_W-1:0] ONE_LAYER = 1;
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -99,9 +103,11 @@ module hmd_chol_subst #(
   localparam SUB_W = 50;
   localparam Y_W = 32;
   localparam Y_SHIFT = 9;
-  localparam [4:0] INIT_SHIFT = 5'd23;
-  localparam [INIT_W-1:0] UNIT_WIDE = 48'h0000_8000_0000;
-  localparam [INIT_W-1:0] ROUND_BIAS = 48'h0000_0000_0100;
+  localparam INIT_SHIFT_W = 5;
+  localparam [INIT_SHIFT_W-1:0] INIT_SHIFT = 23;
+  localparam UNIT_SHIFT = 31;
+  localparam [INIT_W-1:0] UNIT_WIDE = {{(INIT_W - 1) {1'b0}}, 1'b1} << UNIT_SHIFT;
+  localparam [INIT_W-1:0] ROUND_BIAS = 'h100;
 
   // Pipeline stages, counted from the operand read
   localparam ST_BC = 6;
@@ -216,10 +222,10 @@ module hmd_chol_subst #(
   wire bottom_row;
   wire [CHUNK_W-1:0] last_block;
 
-  assign bottom_row   = ({1'b0, last_row} == bwd_layers - 5'd1);
+  assign bottom_row   = ({1'b0, last_row} == bwd_layers - ONE_LAYER);
   assign last_block   = last_antenna >> BLOCK_CHUNK_W;
   assign ceb_rd_en    = last_valid && !last_bwd && !last_identity;
-  assign ceb_rd_block = last_block[1:0];
+  assign ceb_rd_block = last_block[BLOCK_INDEX_W-1:0];
   assign ceb_rd_layer = last_row;
   assign ceb_done     = init_valid && meta_reg[ST_INIT][M_CEB_LAST];
 
@@ -231,16 +237,16 @@ module hmd_chol_subst #(
   wire bc_bottom;
 
   reg [A_WORD_W-1:0] bc_reg;
-  reg [11:0] bias_reg;
+  reg [TR_BIAS_W-1:0] bias_reg;
 
   assign bc_valid  = valid_reg[ST_BC];
   assign bc_bwd    = meta_reg[ST_BC][M_BWD];
-  assign bc_bottom = ({1'b0, bc_stage_row} == bwd_layers - 5'd1);
+  assign bc_bottom = ({1'b0, bc_stage_row} == bwd_layers - ONE_LAYER);
   assign bc_row    = bc_stage_row;
 
   always @(posedge clk) begin
     bc_reg   <= (bc_valid && bc_bwd && !bc_bottom) ? bc_value : {A_WORD_W{1'b0}};
-    bias_reg <= (bc_valid && bc_bwd) ? TR_BIAS : 12'd0;
+    bias_reg <= (bc_valid && bc_bwd) ? TR_BIAS : {TR_BIAS_W{1'b0}};
   end
 
   // Last-term operand Wf[m+1][c]
@@ -252,7 +258,7 @@ module hmd_chol_subst #(
   wire out_push;
 
   assign last_need = last_valid && last_bwd && !bottom_row;
-  assign out_push  = out_valid && out_bwd && (out_row != 4'd0);
+  assign out_push  = out_valid && out_bwd && (out_row != {ROW_INDEX_W{1'b0}});
 
   generate
     if (ANT_CHUNKS > 8) begin : g_queue
@@ -303,7 +309,7 @@ module hmd_chol_subst #(
       wire [CM_W-1:0] p_im;
 
       hmd_chol_cmul #(
-          .BIAS_W(12)
+          .BIAS_W(TR_BIAS_W)
       ) u_last (
           .clk (clk),
           .c_re(bc_reg[C_W-1:0]),
@@ -324,7 +330,7 @@ module hmd_chol_subst #(
   //   antenna column c: conj(h[c][l]) * 2^(23-f), h[c][l] * 2^(23-f) downlink
   //   identity column m: 2^31 on row m
   // The rounding bias 2^8 of the next step sits below the shifted estimate.
-  wire [4:0] init_shift;
+  wire [INIT_SHIFT_W-1:0] init_shift;
 
   assign init_shift = INIT_SHIFT - fwd_f;
 
@@ -343,12 +349,12 @@ module hmd_chol_subst #(
       wire [LANE_BITS-1:0] beat_lane;
 
       assign beat_index = ({{(4 - BLOCK_CHUNK_W) {1'b0}}, init_part} << SLOT_W) | LANE_ID;
-      assign beat_lane = ceb_rd_data[beat_index*32+:32];
-      assign h_re = beat_lane[15:0];
-      assign h_im = beat_lane[31:16];
-      assign wide_re = {{(INIT_W - 16) {h_re[15]}}, h_re};
-      assign wide_im = fwd_dl ? {{(INIT_W - 16) {h_im[15]}}, h_im} : -{{(INIT_W - 16) {h_im[15]}}, h_im};
-      assign identity_row = ({3'd0, init_chunk[0]} << SLOT_W) | LANE_ID;
+      assign beat_lane = ceb_rd_data[beat_index*LANE_BITS+:LANE_BITS];
+      assign h_re = beat_lane[`HMD_IQ_W-1:0];
+      assign h_im = beat_lane[2*`HMD_IQ_W-1:`HMD_IQ_W];
+      assign wide_re = {{(INIT_W - `HMD_IQ_W) {h_re[`HMD_IQ_W-1]}}, h_re};
+      assign wide_im = fwd_dl ? {{(INIT_W - `HMD_IQ_W) {h_im[`HMD_IQ_W-1]}}, h_im} : -{{(INIT_W - `HMD_IQ_W) {h_im[`HMD_IQ_W-1]}}, h_im};
+      assign identity_row = ({{(ROW_INDEX_W - 1) {1'b0}}, init_chunk[0]} << SLOT_W) | LANE_ID;
 
       // Backward ops take their addend from the last-term lanes instead
       always @(posedge clk) begin
@@ -404,8 +410,10 @@ module hmd_chol_subst #(
       wire [SUB_W-1:0] last;
       wire [  Y_W-1:0] y;
 
-      assign sum  = arr_res_sum[(lane/2)*2*WORD_W+(lane%2)*SUM_W+:SUM_W];
-      assign init = {{(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]};
+      assign sum = arr_res_sum[(lane/2)*2*WORD_W+(lane%2)*SUM_W+:SUM_W];
+      assign init = {
+        {(SUB_W - INIT_W) {init_reg[(lane+1)*INIT_W-1]}}, init_reg[lane*INIT_W+:INIT_W]
+      };
       assign last = {{(SUB_W - CM_W) {last_term[(lane+1)*CM_W-1]}}, last_term[lane*CM_W+:CM_W]};
 
       always @(posedge clk) begin
@@ -463,7 +471,7 @@ module hmd_chol_subst #(
   localparam HALF_W = X_W / 2;
   localparam SQUARE_W = 2 * X_W;
   localparam ACC_W = SQUARE_W - 2;
-  localparam [ACC_W-1:0] DD_BIAS = 46'd8192;
+  localparam [ACC_W-1:0] DD_BIAS = 8192;
 
   reg [SLOTS*4*(X_W+HALF_W+1)-1:0] part_reg;
   reg [SLOTS*2*SQUARE_W-1:0] square_reg;
@@ -509,7 +517,7 @@ module hmd_chol_subst #(
 
       wire [SQUARE_W-1:0] total;
 
-      assign total = {2'b00, acc_reg} + norm_reg[LANE*SQUARE_W+:SQUARE_W];
+      assign total = {{(SQUARE_W - ACC_W) {1'b0}}, acc_reg} + norm_reg[LANE*SQUARE_W+:SQUARE_W];
 
       always @(posedge clk) begin
         if (take) begin
@@ -517,15 +525,15 @@ module hmd_chol_subst #(
           full_reg <= 1'b0;
         end else if (valid_reg[ST_DD-1] && dd_identity && (dd_chunk == CHUNK_ID[CHUNK_W-1:0])) begin
           acc_reg  <= total[ACC_W-1:0];
-          full_reg <= full_reg || (total[SQUARE_W-1:ACC_W] != 2'b00);
+          full_reg <= full_reg || (total[SQUARE_W-1:ACC_W] != {(SQUARE_W - ACC_W) {1'b0}});
         end
       end
 
-      assign dd_vec[lane*32+:32] = full_reg ? 32'hFFFF_FFFF : acc_reg[ACC_W-1:ACC_W-32];
+      assign dd_vec[lane*DD_W+:DD_W] = full_reg ? {DD_W{1'b1}} : acc_reg[ACC_W-1:ACC_W-DD_W];
 
       wire unused_acc;
 
-      assign unused_acc = &{1'b0, acc_reg[ACC_W-33:0]};
+      assign unused_acc = &{1'b0, acc_reg[ACC_W-DD_W-1:0]};
     end
   endgenerate
 

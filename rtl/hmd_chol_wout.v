@@ -42,7 +42,8 @@ module hmd_chol_wout #(
   localparam LANES = 16;
   localparam BLOCK_W = (NUM_BLOCKS > 1) ? $clog2(NUM_BLOCKS) : 1;
   localparam T_W = X_W + 1;
-  localparam [3:0] SHIFT_BIAS = 4'd11;
+  localparam [E_W-1:0] SHIFT_BIAS = 11;
+  localparam [E_W-1:0] EXPONENT_OFFSET = 14;
 
   genvar lane;
   integer or_index;
@@ -119,7 +120,7 @@ module hmd_chol_wout #(
     exponent = {E_W{1'b0}};
     for (bit_index = M_W - 1; bit_index < X_W; bit_index = bit_index + 1) begin
       if (row_or[bit_index]) begin
-        exponent = bit_index[E_W-1:0] - 4'd14;
+        exponent = bit_index[E_W-1:0] - EXPONENT_OFFSET;
       end
     end
   end
@@ -181,7 +182,7 @@ module hmd_chol_wout #(
 
     read_block_reg <= next_block;
     read_first_reg <= row_end;
-    read_done_reg  <= (next_pending == {NUM_BLOCKS{1'b0}}) && ((row_end ? chunk_row_reg : write_row_reg) == 4'd0);
+    read_done_reg  <= (next_pending == {NUM_BLOCKS{1'b0}}) && ((row_end ? chunk_row_reg : write_row_reg) == {ROW_INDEX_W{1'b0}});
   end
 
   // Round to the row exponent, Wm = sat16(rnd(Wf, e)), over two stages
@@ -196,7 +197,7 @@ module hmd_chol_wout #(
   reg write_valid_reg;
   reg shift_valid_reg;
   reg done_reg;
-  reg [3:0] block_row_reg;
+  reg [ROW_INDEX_W-1:0] block_row_reg;
   reg [BLOCK_INDEX_W-1:0] block_index_reg;
   reg [`HMD_SHIFT_W-1:0] shift_reg;
 
@@ -260,20 +261,23 @@ module hmd_chol_wout #(
 
   always @(posedge clk) begin
     shifted_first_reg <= read_first_reg;
-    shifted_done_reg  <= read_done_reg;
-    shifted_row_reg   <= write_row_reg;
+    shifted_done_reg <= read_done_reg;
+    shifted_row_reg <= write_row_reg;
     shifted_block_reg <= read_block_wide;
-    shifted_shift_reg <= {f[4], f} + {2'b00, SHIFT_BIAS} - {2'b00, exponent_reg};
-    mantissa_reg      <= mantissa;
-    block_row_reg     <= shifted_row_reg;
-    block_index_reg   <= shifted_block_reg;
-    shift_reg         <= shifted_shift_reg;
+    shifted_shift_reg <= {f[`HMD_BFP_EXP_W-1], f} + {{(`HMD_SHIFT_W - E_W) {1'b0}}, SHIFT_BIAS}
+        - {{(`HMD_SHIFT_W - E_W) {1'b0}}, exponent_reg};
+    mantissa_reg <= mantissa;
+    block_row_reg <= shifted_row_reg;
+    block_index_reg <= shifted_block_reg;
+    shift_reg <= shifted_shift_reg;
   end
 
   // Lane k of a block write is {Q, I} of antenna 16 * block + k
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign bld_wdata[lane*32+:32] = {mantissa_reg[(2*lane+1)*M_W+:M_W], mantissa_reg[(2*lane)*M_W+:M_W]};
+      assign bld_wdata[lane*32+:32] = {
+        mantissa_reg[(2*lane+1)*M_W+:M_W], mantissa_reg[(2*lane)*M_W+:M_W]
+      };
     end
   endgenerate
 

@@ -18,6 +18,7 @@ module hmd_chol_wscale #(
   localparam OUT_W = `HMD_WORK_W;
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
+  localparam INTEGER_W = 32;
   localparam SHIFT_BASE = 13;
 
   // y is cut into bytes so that each product is 8 by 24 bits, which leaves
@@ -49,7 +50,7 @@ module hmd_chol_wscale #(
   end
 
   // Rounding bias 2^(12 + k)
-  assign bias = {{(LOW_W - 1) {1'b0}}, 1'b1} << (SHIFT_BASE - 1 + {27'd0, k1_reg});
+  assign bias = {{(LOW_W - 1) {1'b0}}, 1'b1} << (SHIFT_BASE - 1 + {{(INTEGER_W - EXP_W) {1'b0}}, k1_reg});
 
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part

@@ -253,4 +253,7 @@
 `define HMD_JAC_R_SHIFT_ROW 16
 `define HMD_JAC_ITER_MAX    4
 
+// Weight build: group records of the Cholesky control, one per store
+`define HMD_CHOL_STORES     2
+
 `endif

@@ -72,10 +72,11 @@ module hmd_jacobi_build #(
   localparam SHM_W = 7;
   localparam ROW_STAGES = 6;
 
-  localparam [4:0] LAYER_COUNT = NUM_LAYERS[4:0];
-  localparam [4:0] LAST_ROW = LAYER_COUNT - 5'd1;
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam [LAYERS_W-1:0] LAYER_COUNT = NUM_LAYERS[LAYERS_W-1:0];
+  localparam [LAYERS_W-1:0] LAST_ROW = LAYER_COUNT - 1;
   localparam [ANT_INDEX_W-1:0] R_SHIFT_ROW = `HMD_JAC_R_SHIFT_ROW;
-  localparam [SHM_W-1:0] SHM_BIAS = 7'd12;
+  localparam [SHM_W-1:0] SHM_BIAS = 12;
 
   genvar lane;
   genvar layer;
@@ -271,7 +272,7 @@ module hmd_jacobi_build #(
     end else begin : g_one_block
       wire unused_block;
 
-      assign block_wide   = 2'd0;
+      assign block_wide   = {BLOCK_INDEX_W{1'b0}};
       assign unused_block = &{1'b0, copy_block_reg, next_block};
     end
   endgenerate
@@ -443,13 +444,14 @@ module hmd_jacobi_build #(
     end
   endgenerate
 
-  assign bld_we        = row_write || c2_valid_reg;
-  assign bld_row       = row_write ? row_write_index : c2_row_reg;
-  assign bld_block     = row_write ? `HMD_WBLK_R : {1'b0, c2_block_reg};
-  assign bld_wdata     = row_write ? rm_data : c2_data_reg;
-  assign bld_shift_we  = row_write || layer_we_reg;
-  assign bld_shift_row = row_write ? (R_SHIFT_ROW + {2'b00, row_write_index}) : {2'b00, layer_reg};
-  assign bld_shift     = row_write ? row_shift : layer_shm_reg;
+  assign bld_we = row_write || c2_valid_reg;
+  assign bld_row = row_write ? row_write_index : c2_row_reg;
+  assign bld_block = row_write ? `HMD_WBLK_R : {1'b0, c2_block_reg};
+  assign bld_wdata = row_write ? rm_data : c2_data_reg;
+  assign bld_shift_we = row_write || layer_we_reg;
+  assign bld_shift_row = row_write ? (R_SHIFT_ROW + {{(ANT_INDEX_W - ROW_INDEX_W) {1'b0}}, row_write_index})
+      : {{(ANT_INDEX_W - ROW_INDEX_W) {1'b0}}, layer_reg};
+  assign bld_shift = row_write ? row_shift : layer_shm_reg;
 
   // Finish once every row, copy op and layer is written
   reg rows_written_reg;

@@ -40,7 +40,8 @@ module hmd_jacobi_pivot #(
   localparam MANT_W = `HMD_RCP_MANT_W;
   localparam EXP_W = `HMD_RCP_EXP_W;
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
-  localparam DD_W = MANT_W + 11;
+  localparam DD_SHIFT = 10;
+  localparam DD_W = MANT_W + DD_SHIFT + 1;
   localparam [C_W-1:0] DIAG_MIN = `HMD_JAC_DIAG_MIN;
 
   genvar layer;
@@ -136,7 +137,7 @@ module hmd_jacobi_pivot #(
 
   assign dd_bias = (rsp_exp_reg == {EXP_W{1'b0}}) ? {DD_W{1'b0}}
       : ({{(DD_W - 1) {1'b0}}, 1'b1} << {rsp_exp_reg, 1'b0}) >> 1;
-  assign dd_sum = {1'b0, rsp_recip_reg, 10'd0} + dd_bias;
+  assign dd_sum = {1'b0, rsp_recip_reg, {DD_SHIFT{1'b0}}} + dd_bias;
   assign dd_shifted = dd_sum >> {rsp_exp_reg, 1'b0};
   assign dd_value = (dd_shifted[DD_W-1:DD_OUT_W] != {(DD_W - DD_OUT_W) {1'b0}}) ? {DD_OUT_W{1'b1}}
       : dd_shifted[DD_OUT_W-1:0];

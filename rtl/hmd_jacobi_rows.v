@@ -44,8 +44,10 @@ module hmd_jacobi_rows #(
   localparam ROUND_W = M_W + 2;
   localparam SHR_W = 7;
 
-  localparam [4:0] LAYER_COUNT = NUM_LAYERS[4:0];
-  localparam [SHR_W-1:0] SHR_BASE = 7'd22;
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam [LAYERS_W-1:0] LAYER_COUNT = NUM_LAYERS[LAYERS_W-1:0];
+  localparam [SHR_W-1:0] SHR_BASE = 22;
+  localparam [ER_W-1:0] EXPONENT_OFFSET = 14;
 
   genvar lane;
   genvar part;
@@ -131,7 +133,7 @@ module hmd_jacobi_rows #(
       assign entry_im  = {entry[2*C_W-1], entry[2*C_W-1:C_W]};
 
       always @(posedge clk) begin
-        s1_a_reg[(2*lane)*A_W+:A_W]   <= lane_live ? entry_re : {A_W{1'b0}};
+        s1_a_reg[(2*lane)*A_W+:A_W] <= lane_live ? entry_re : {A_W{1'b0}};
         s1_a_reg[(2*lane+1)*A_W+:A_W] <= !lane_live ? {A_W{1'b0}} : (mirror ? -entry_im : entry_im);
       end
     end
@@ -238,7 +240,7 @@ module hmd_jacobi_rows #(
     row_exponent = {ER_W{1'b0}};
     for (bit_index = M_W - 1; bit_index < MAG_W; bit_index = bit_index + 1) begin
       if (row_or[bit_index]) begin
-        row_exponent = bit_index[ER_W-1:0] - 5'd14;
+        row_exponent = bit_index[ER_W-1:0] - EXPONENT_OFFSET;
       end
     end
   end
@@ -284,7 +286,7 @@ module hmd_jacobi_rows #(
     end
   endgenerate
 
-  assign shr = SHR_BASE + {1'b0, s5_k_reg, 1'b0} - {2'b00, s5_er_reg};
+  assign shr = SHR_BASE + {1'b0, s5_k_reg, 1'b0} - {{(SHR_W - ER_W) {1'b0}}, s5_er_reg};
 
   always @(posedge clk) begin
     s6_row_reg <= s5_row_reg;

@@ -43,7 +43,7 @@ module hmd_precode #(
     // W slot writes
     output wire                               bld_we,
     output wire [            ROW_INDEX_W-1:0] bld_row,
-    output wire [BLOCK_INDEX_W-1:0] bld_block,
+    output wire [          BLOCK_INDEX_W-1:0] bld_block,
     output wire [            `HMD_BEAT_W-1:0] bld_wdata,
     output wire                               bld_shift_we,
     output wire [            ANT_INDEX_W-1:0] bld_shift_row,
@@ -70,6 +70,9 @@ module hmd_precode #(
   localparam CF_W = 24;
   localparam T_W = 6;
   localparam E_W = 4;
+  localparam [E_W-1:0] EXPONENT_OFFSET = 14;
+  localparam Y_SHIFT = 8;
+  localparam INTEGER_W = 32;
   localparam [`HMD_SHIFT_W-1:0] SHIFT_BASE = `HMD_DL_COEF_F;
 
   genvar lane;
@@ -146,7 +149,7 @@ module hmd_precode #(
 
   always @(*) begin
     for (mask_index = 0; mask_index < NUM_LAYERS; mask_index = mask_index + 1) begin
-      layer_mask[mask_index] = (mask_index < {27'd0, layers});
+      layer_mask[mask_index] = (mask_index < {{(INTEGER_W - `HMD_D_LAYERS_W) {1'b0}}, layers});
     end
 
     first_block = {BLOCK_W{1'b0}};
@@ -330,8 +333,8 @@ module hmd_precode #(
         end
 
         // Join the halves, conjugate and add the rounding bias
-        assign high = {high_reg, {(GAIN_HALF_W + 8) {1'b0}}};
-        assign low  = {{(Y_W - CPART_W - 8) {low_reg[CPART_W-1]}}, low_reg, 8'd0};
+        assign high = {high_reg, {(GAIN_HALF_W + Y_SHIFT) {1'b0}}};
+        assign low  = {{(Y_W - CPART_W - Y_SHIFT) {low_reg[CPART_W-1]}}, low_reg, {Y_SHIFT{1'b0}}};
         assign y    = (lane == 0) ? (bias + high + low) : (bias - high - low);
 
         always @(posedge clk) begin
@@ -377,7 +380,7 @@ module hmd_precode #(
     exponent = {E_W{1'b0}};
     for (bit_index = M_W - 1; bit_index < CF_W; bit_index = bit_index + 1) begin
       if (row_or[bit_index]) begin
-        exponent = bit_index[E_W-1:0] - 4'd14;
+        exponent = bit_index[E_W-1:0] - EXPONENT_OFFSET;
       end
     end
   end

@@ -38,8 +38,10 @@ module hmd_precode_gain #(
   localparam EXP_W = `HMD_RCP_EXP_W;
   localparam GAIN_HALF_W = GAIN_W / 2;
   localparam GPROD_W = PW_W + GAIN_HALF_W;
-  localparam [GPROD_W+GAIN_HALF_W:0] GAIN_BIAS = 41'd32768;
-  localparam [4:0] LAYER_COUNT = NUM_LAYERS[4:0];
+  localparam LAYERS_W = `HMD_D_LAYERS_W;
+  localparam GAIN_SHIFT = 16;
+  localparam [GPROD_W+GAIN_HALF_W:0] GAIN_BIAS = 32768;
+  localparam [LAYERS_W-1:0] LAYER_COUNT = NUM_LAYERS[LAYERS_W-1:0];
 
   genvar layer;
 
@@ -97,7 +99,7 @@ module hmd_precode_gain #(
           power_reg <= set_power;
         end
         if (g1_valid_reg && (g1_layer_reg == LAYER_ID)) begin
-          gain_reg <= gain_sum[GAIN_W+15:16];
+          gain_reg <= gain_sum[GAIN_W+GAIN_SHIFT-1:GAIN_SHIFT];
           t_reg    <= {1'b0, g1_k_reg} + g1_tq_reg;
         end
       end
@@ -130,6 +132,6 @@ module hmd_precode_gain #(
   // Unused sideband
   wire unused_gain;
 
-  assign unused_gain = &{1'b0, gain_sum[GPROD_W+GAIN_HALF_W:GAIN_W+16], gain_sum[15:0]};
+  assign unused_gain = &{1'b0, gain_sum[GPROD_W+GAIN_HALF_W:GAIN_W+GAIN_SHIFT], gain_sum[GAIN_SHIFT-1:0]};
 
 endmodule

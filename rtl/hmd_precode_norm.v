@@ -44,6 +44,9 @@ module hmd_precode_norm #(
   localparam PW_BITLEN_W = 5;
   localparam Q_W = 5;
   localparam SHIFTED_W = 34;
+  localparam [BITLEN_W-1:0] PRODUCT_LIMIT = 32;
+  localparam [BITLEN_W-1:0] EXCESS_OFFSET = 31;
+  localparam [PW_BITLEN_W-1:0] POWER_TARGET = 16;
 
   genvar lane;
   integer sum_index;
@@ -184,10 +187,10 @@ module hmd_precode_norm #(
   generate
     for (lane = 0; lane < GROUPS; lane = lane + 1) begin : g_group
       always @(posedge clk) begin
-        n3_group_reg[lane*GROUP_W+:GROUP_W] <= {2'b00, group_terms[(4*lane)*SQUARE_W+:SQUARE_W]}
-            + {2'b00, group_terms[(4*lane+1)*SQUARE_W+:SQUARE_W]}
-            + {2'b00, group_terms[(4*lane+2)*SQUARE_W+:SQUARE_W]}
-            + {2'b00, group_terms[(4*lane+3)*SQUARE_W+:SQUARE_W]};
+        n3_group_reg[lane*GROUP_W+:GROUP_W] <= {{(GROUP_W - SQUARE_W) {1'b0}}, group_terms[(4*lane)*SQUARE_W+:SQUARE_W]}
+            + {{(GROUP_W - SQUARE_W) {1'b0}}, group_terms[(4*lane+1)*SQUARE_W+:SQUARE_W]}
+            + {{(GROUP_W - SQUARE_W) {1'b0}}, group_terms[(4*lane+2)*SQUARE_W+:SQUARE_W]}
+            + {{(GROUP_W - SQUARE_W) {1'b0}}, group_terms[(4*lane+3)*SQUARE_W+:SQUARE_W]};
       end
     end
   endgenerate
@@ -299,9 +302,9 @@ module hmd_precode_norm #(
   wire [PW_BITLEN_W-1:0] power_shift;
 
   assign product_bits = bitlen_m(m2_product_reg);
-  assign excess       = product_bits - 7'd31;
+  assign excess       = product_bits - EXCESS_OFFSET;
   assign power_bits   = bitlen_pw(m2_power_reg);
-  assign power_shift  = 5'd16 - power_bits;
+  assign power_shift  = POWER_TARGET - power_bits;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -314,7 +317,7 @@ module hmd_precode_norm #(
   always @(posedge clk) begin
     q_row_reg     <= m2_row_reg;
     q_product_reg <= m2_product_reg;
-    q_reg         <= (product_bits > 7'd32) ? excess[Q_W:1] : {Q_W{1'b0}};
+    q_reg         <= (product_bits > PRODUCT_LIMIT) ? excess[Q_W:1] : {Q_W{1'b0}};
     q_pe_reg      <= power_shift;
     q_power_reg   <= m2_power_reg << power_shift;
   end

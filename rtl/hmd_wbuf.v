@@ -88,6 +88,9 @@ module hmd_wbuf #(
   // subcarriers, doubled for each step of the group size
   localparam [GROUP_CYCLES_W-1:0] BLOCK_CYCLES_12 = `HMD_SYMBOLS * 12;
   localparam SIZE_SHIFT_W = 2;
+  localparam [SIZE_SHIFT_W-1:0] SIZE_SHIFT_12 = 0;
+  localparam [SIZE_SHIFT_W-1:0] SIZE_SHIFT_24 = 1;
+  localparam [SIZE_SHIFT_W-1:0] SIZE_SHIFT_48 = 2;
 
   genvar slot_index;
   genvar row;
@@ -344,9 +347,9 @@ module hmd_wbuf #(
   // of two record fields sits behind the record port.
   always @(*) begin
     case (bld_rec[`HMD_R_GSIZE_LSB+:GSIZE_W])
-      `HMD_GS_12: rec_size_shift = 2'd0;
-      `HMD_GS_24: rec_size_shift = 2'd1;
-      default: rec_size_shift = 2'd2;
+      `HMD_GS_12: rec_size_shift = SIZE_SHIFT_12;
+      `HMD_GS_24: rec_size_shift = SIZE_SHIFT_24;
+      default: rec_size_shift = SIZE_SHIFT_48;
     endcase
   end
 
