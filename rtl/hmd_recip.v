@@ -149,7 +149,6 @@ module hmd_recip (
   // Coarse normalization
   // Shift left by 16, 8, 4 and 2 while the top bits are zero. The shift
   // stays even and the leading one lands in bit 31 or 30.
-  wire [        IN_W-1:0] coarse_stage          [0:HALF_SHIFT_W];
   wire [        IN_W-1:0] coarse_value;
   wire [HALF_SHIFT_W-1:0] coarse_half_shift;
 
@@ -157,22 +156,27 @@ module hmd_recip (
   reg  [HALF_SHIFT_W-1:0] coarse_half_shift_reg;
   reg                     coarse_zero_reg;
 
-  assign coarse_stage[0] = request_value_reg;
-
   generate
     for (index = 0; index < HALF_SHIFT_W; index = index + 1) begin : g_coarse
       localparam SHIFT = COARSE_SHIFT >> index;
 
-      wire top_zero;
+      wire [IN_W-1:0] stage_in;
+      wire [IN_W-1:0] stage_out;
+      wire            top_zero;
 
-      assign top_zero = (coarse_stage[index][IN_W-1-:SHIFT] == {SHIFT{1'b0}});
+      if (index == 0) begin : g_first
+        assign stage_in = request_value_reg;
+      end else begin : g_next
+        assign stage_in = g_coarse[index-1].stage_out;
+      end
+
+      assign top_zero = (stage_in[IN_W-1-:SHIFT] == {SHIFT{1'b0}});
       assign coarse_half_shift[HALF_SHIFT_W-1-index] = top_zero;
-      assign coarse_stage[index+1] = top_zero ? {coarse_stage[index][IN_W-SHIFT-1:0], {SHIFT{1'b0}}} :
-          coarse_stage[index];
+      assign stage_out = top_zero ? {stage_in[IN_W-SHIFT-1:0], {SHIFT{1'b0}}} : stage_in;
     end
   endgenerate
 
-  assign coarse_value = coarse_stage[HALF_SHIFT_W];
+  assign coarse_value = g_coarse[HALF_SHIFT_W-1].stage_out;
 
   always @(posedge clk) begin
     coarse_value_reg      <= coarse_value;
