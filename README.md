@@ -149,10 +149,11 @@ runs. A quiet 2-core machine has not been measured.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. Rows marked "before the input buffer"
-were measured on the RTL before each input port took its beats into a
-two-beat buffer and before the timing changes of the apply stage, and have
-not been run again since.
+every port and the bound checkers on. The long runs (`make top-bitexact-500`,
+`make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`
+and `make top-jacobi-accuracy-2000`) ran on the RTL of this release before
+the last changes to the input ports' window close and before the widths of
+the weight-build files were named.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -181,7 +182,7 @@ not been run again since.
 | Deliberate one-line RTL faults caught | every row, at most two waived | 35 rows: 32 killed, M04, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
-| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups (-10.6 to -11.2 dB at weight 1.0, which diverges on some groups), the same against the exact mode (before the input buffer) | `make top-jacobi-accuracy-2000` |
+| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups, the same against the exact mode, on the RTL before the input buffer. On the RTL of this release the run gave -10.63, -11.18, -11.15 and -10.74 dB at weight 1.0 (which diverges on some groups) and -13.92 dB at weight 0.8 with K = 1, and was stopped before K = 2 at weight 0.8 | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
 | Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 369 to 408 idle, 781 to 817 under load | `make test-top_jacobi_throughput` |
@@ -250,35 +251,46 @@ the slow corner.
 
 ### Results
 
-`make synth` on the full-size `hmd_top` of this release, ASAP7 slow corner,
-575 MHz, in 22 minutes 46 seconds on 8 cores with the netlists of unchanged
-modules taken from the cache of the runs before it, and 5.1 GB at the most.
-The first run of the flow on the RTL after the timing changes, with 24 of 90
-module netlists from the cache, took 44 minutes. Hold with ideal clocks is
-+47.9 ps.
+`make synth` on the full-size `hmd_top`, ASAP7 slow corner, 575 MHz. One run
+of the flow with an empty module cache, on the RTL with the overlapped weight
+build, took 27 minutes 41 seconds on 8 cores and 6.4 GB at the most, with
+setup met in every unit and at the top. The figures below come from the
+run after the last port changes, which took the netlists of unchanged modules
+from that run's cache (14 minutes 13 seconds). Both runs read the RTL before
+the widths of the weight-build files were named, which changed no logic in
+the modules whose equivalence was proven and passes the unit tests in the
+others. Hold with ideal clocks is +47.9 ps.
 
 | Unit | Cells | Area (µm², macros included) | Macros | Worst setup slack |
 |---|---:|---:|---:|---:|
-| `hmd_regs` | 29,827 | 4,345.4 | 0 | +787.2 ps |
+| `hmd_regs` | 30,086 | 4,361.7 | 0 | +787.2 ps |
 | `hmd_seq` | 3,947 | 647.0 | 0 | +314.3 ps |
 | `hmd_stats` | 3,721 | 526.4 | 0 | +490.1 ps |
-| `hmd_ingest` | 49,641 | 48,033.2 | 15 | +348.7 ps |
-| `hmd_gram` | 1,631,211 | 213,144.0 | 4 | +188.8 ps |
-| `hmd_chol` | 1,113,102 | 153,885.3 | 0 | +30.7 ps |
-| `hmd_recip` | 15,028 | 1,985.9 | 0 | +184.9 ps |
-| `hmd_wbuf` | 430,433 | 64,426.0 | 0 | +631.5 ps |
-| `hmd_apply` | 1,692,828 | 221,787.3 | 17 | +257.9 ps |
-| `hmd_demap` | 351,275 | 45,932.2 | 8 | +98.0 ps |
+| `hmd_ingest` | 45,688 | 47,544.0 | 15 | +312.4 ps |
+| `hmd_gram` | 1,631,161 | 213,140.0 | 4 | +188.8 ps |
+| `hmd_chol` | 1,517,220 | 209,481.7 | 0 | +32.3 ps |
+| `hmd_recip` | 15,033 | 1,995.1 | 0 | +222.8 ps |
+| `hmd_wbuf` | 430,446 | 64,427.9 | 0 | +378.1 ps |
+| `hmd_apply` | 1,692,908 | 221,777.6 | 17 | +255.7 ps |
+| `hmd_demap` | 351,292 | 45,943.6 | 8 | +98.0 ps |
 | `hmd_egress` | 13,780 | 3,934.7 | 9 | +431.7 ps |
 | `hmd_top` logic and output ports | | | | +621.0 ps |
-| `hmd_top` total | 5,334,799 | 758,647.9 | 53 | +30.7 ps |
+| `hmd_top` total | 5,735,288 | 813,780.2 | 53 | +32.3 ps |
 
-The worst path runs from the scaling lane of the substitution into the
-precoder's norm stage inside `hmd_chol`. The run on the RTL before the timing
-changes failed by -139.8 ps from TUSER to TREADY on the three input ports and
-by -2.6 ps on the demapper's square of mu. The input ports now take their
-beats into a buffer with a registered TREADY, and the square has its own copy
-of mu.
+The worst path runs inside `hmd_chol`, from the factorization's held pivot
+result into the pivot scaling lane. The second L store, working store and
+group record of the overlapped weight build add about 404,000 cells and
+55,600 µm² to `hmd_chol` (1,113,102 cells and 153,885.3 µm² with one store).
+The estimate gate lost its two-entry buffer, and `hmd_ingest` is about 4,000
+cells smaller.
+
+`hmd_wbuf` has 430,446 cells against 349,864 before the Jacobi mode. The
+difference is the Jacobi matrix R and the inverse diagonal of each W slot,
+which add 17,558 flip-flops with their write-enable multiplexers and widen
+each read multiplexer from 8 to 10 words, at about 4.5 cells and 0.68 µm² a
+bit as in the rest of the buffer. The timing changes of the apply stage made
+the unit 122 cells smaller (`make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""`
+on each version).
 
 `make synth-booth` compares Booth recoding on and off on one leaf of each
 multiplier kind, each timed alone with half a cycle on its inputs:
