@@ -82,4 +82,18 @@ void retag(hmd::Beat* beat, int tag) {
   beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
 }
 
+// Push a job and make its beats
+Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag) {
+  Planned planned;
+  spec.tag = tag >= 0 ? tag : host.free_tag();
+  const std::vector<GroupData> groups = host.make_groups(spec, ChannelSettings());
+  planned.run = host.submit(spec);
+  if (planned.run == nullptr) {
+    bench.error(format("push of %s refused with reason %d", spec.describe().c_str(), host.last_reason()));
+    return planned;
+  }
+  planned.beats = host.make_beats(*planned.run, groups);
+  return planned;
+}
+
 }  // namespace tb

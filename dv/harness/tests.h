@@ -79,6 +79,15 @@ void expect_complete(Bench& bench, const JobRun* job);
 int unused_tag(Host& host, std::initializer_list<int> avoid);
 void retag(hmd::Beat* beat, int tag);
 
+// A job pushed now, with its beats made but not yet sent. A tag of -1 takes
+// a free one.
+struct Planned {
+  JobRun* run = nullptr;
+  JobBeats beats;
+};
+
+Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
+
 }  // namespace tb
 
 #endif

@@ -64,25 +64,6 @@ std::vector<hmd::Beat> beats_of(const JobBeats& beats, int port) {
   return flat(port == kCe ? beats.ce : port == kRx ? beats.rx : beats.sym);
 }
 
-// A job pushed now, with its beats made but not yet sent
-struct Planned {
-  JobRun* run = nullptr;
-  JobBeats beats;
-};
-
-Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1) {
-  Planned planned;
-  spec.tag = tag >= 0 ? tag : host.free_tag();
-  const std::vector<GroupData> groups = host.make_groups(spec, ChannelSettings());
-  planned.run = host.submit(spec);
-  if (planned.run == nullptr) {
-    bench.error(format("push of %s refused with reason %d", spec.describe().c_str(), host.last_reason()));
-    return planned;
-  }
-  planned.beats = host.make_beats(*planned.run, groups);
-  return planned;
-}
-
 void send_all(Bench& bench, const Planned& planned) {
   for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).push(beats_of(planned.beats, port));
 }

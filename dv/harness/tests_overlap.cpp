@@ -52,11 +52,6 @@ constexpr uint64_t kFillCycles = 800;
 // Bench cycle at which the apply monitor started counting
 uint64_t monitor_origin = 0;
 
-struct Planned {
-  JobRun* run = nullptr;
-  JobBeats beats;
-};
-
 // Eight antennas in one block, so that a group applies in 168 cycles
 uint64_t one_block_mask(Rng& rng) {
   const int block = uniform_int(rng, 0, kNumBlocks - 1);
@@ -87,19 +82,6 @@ JobSpec wide_spec(Rng& rng, int groups) {
   spec.reg = reg_for(uniform(rng, 10.0, 30.0));
   spec.llr_scale = uint32_t(uniform_int(rng, 256, 4096));
   return spec;
-}
-
-Planned plan_job(Bench& bench, Host& host, JobSpec spec) {
-  Planned planned;
-  spec.tag = host.free_tag();
-  const std::vector<GroupData> groups = host.make_groups(spec, ChannelSettings());
-  planned.run = host.submit(spec);
-  if (planned.run == nullptr) {
-    bench.error(format("push of %s refused with reason %d", spec.describe().c_str(), host.last_reason()));
-    return planned;
-  }
-  planned.beats = host.make_beats(*planned.run, groups);
-  return planned;
 }
 
 void run_to(Bench& bench, uint64_t cycle) {

@@ -84,24 +84,6 @@ JobSpec ended_job(Rng& rng, int port) {
   return spec;
 }
 
-struct Planned {
-  JobRun* run = nullptr;
-  JobBeats beats;
-};
-
-Planned plan_job(Bench& bench, Host& host, JobSpec spec) {
-  Planned planned;
-  spec.tag = host.free_tag();
-  const std::vector<GroupData> groups = host.make_groups(spec, ChannelSettings());
-  planned.run = host.submit(spec);
-  if (planned.run == nullptr) {
-    bench.error(format("push of %s refused with reason %d", spec.describe().c_str(), host.last_reason()));
-    return planned;
-  }
-  planned.beats = host.make_beats(*planned.run, groups);
-  return planned;
-}
-
 bool wait_axil_idle(Bench& bench) {
   return bench.wait_until([&] { return bench.axil().idle(); }, 200, "the register port to go idle");
 }
