@@ -8,7 +8,10 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Sources
 # Every file of the RTL list is read, so that the unit finds its submodules.
-export VERILOG_FILES        = $(addprefix $(PNR_ROOT)/,$(filter %.v,$(shell sed -e 's://.*$$::' $(PNR_ROOT)/rtl/hmd.f)))
+# Variables that run a shell are expanded once, with :=, because make
+# expands every exported variable for each $(shell) call, which took the
+# flow's parse from about 2 s to 40 s for each of its many sub-makes.
+export VERILOG_FILES       := $(addprefix $(PNR_ROOT)/,$(filter %.v,$(shell sed -e 's://.*$$::' $(PNR_ROOT)/rtl/hmd.f)))
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export VERILOG_TOP_PARAMS   = $(subst =, ,$(PNR_PARAMS))
 export SYNTH_HDL_FRONTEND   = slang
@@ -18,7 +21,7 @@ export SYNTH_ARGS           = -noabc
 # The layout reads the synthesis SDC unchanged. Its clock period is named
 # by a variable, which the flow's own period search does not follow.
 export SDC_FILE               = $(PNR_ROOT)/syn/hmd.sdc
-export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n -e 's/^set period \([0-9.]*\).*/\1/p' $(SDC_FILE))
+export ABC_CLOCK_PERIOD_IN_PS := $(shell sed -n -e 's/^set period \([0-9.]*\).*/\1/p' $(SDC_FILE))
 
 # Corners
 export CORNER       = WC
@@ -47,7 +50,7 @@ export ADDER_MAP_FILE =
 # sized by its cells.
 ifneq ($(strip $(PNR_DIE)),)
 export DIE_AREA  = 0 0 $(PNR_DIE) $(PNR_DIE)
-export CORE_AREA = 2 2 $(shell expr $(PNR_DIE) - 2) $(shell expr $(PNR_DIE) - 2)
+export CORE_AREA := 2 2 $(shell expr $(PNR_DIE) - 2) $(shell expr $(PNR_DIE) - 2)
 else
 export CORE_UTILIZATION = 40
 endif
