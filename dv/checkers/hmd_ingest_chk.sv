@@ -16,6 +16,12 @@ module hmd_ingest_chk (
     input logic [  3:0] kill,
     input logic [  3:0] admitted,
     input logic [  2:0] order_count_reg,
+    input logic         gram_idle,
+    input logic         ce_beat_valid,
+    input logic         ce_drop_valid,
+    input logic         ce_group_open,
+    input logic         ce_out_valid,
+    input logic         ce_exit_done,
     input logic         s_axis_ce_tready,
     input logic         s_axis_rx_tready,
     input logic         s_axis_sym_tready
@@ -56,6 +62,15 @@ module hmd_ingest_chk (
   a_ce_not_killed :
   assert property (m_ce_valid |-> !kill[ce_ctx]);
 
+  // A new group starts only with the Gram stage and the register before it empty
+  a_ce_gate_idle :
+  assert property (ce_beat_valid && !ce_group_open |-> gram_idle && !ce_out_valid);
+
+  // A group leaving the register and a group dropped at the port are never
+  // reported in the same cycle
+  a_ce_done_apart :
+  assert property (!(ce_exit_done && ce_drop_valid));
+
   // No killed element starts
   a_samp_not_killed :
   assert property (m_samp_valid && samp_re_first |-> !kill[m_samp_ctx]);
@@ -69,7 +84,12 @@ module hmd_ingest_chk (
 
 endmodule
 
-bind hmd_ingest hmd_ingest_chk u_ingest_chk (.*);
+bind hmd_ingest hmd_ingest_chk u_ingest_chk (
+    .*,
+    .ce_group_open(u_ce_port.group_open_reg),
+    .ce_out_valid (u_ce_gate.out_valid_reg),
+    .ce_exit_done (u_ce_gate.exit_done)
+);
 
 bind hmd_ingest hmd_axis_chk #(
     .DATA_W(512),
