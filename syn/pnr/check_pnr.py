@@ -8,7 +8,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 
-STAT_CELLS_RE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells$")
+STAT_CELLS_RE = re.compile(r"^\s*(\d+)\s+([\d.]+(?:[eE][+-]?\d+)?)\s+cells$")
 CORNER_RE = re.compile(r"^corner (\S+) (setup|hold) (\S+)$")
 ROUTED_RE = re.compile(r"^routed (yes|no)$")
 WORST_RE = re.compile(r"^worst slack (max|min) (\S+)$")
