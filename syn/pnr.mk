@@ -1,7 +1,7 @@
 # Layout
 #
 #   make pnr                    every unit of PNR_UNITS at its layout size
-#   make pnr PNR_UNIT=hmd_seq [PNR_PARAMS="NUM_ANT=16 NUM_LAYERS=2"]
+#   make pnr PNR_UNIT=hmd_seq [PNR_PARAMS="NUM_ANT=16 NUM_LAYERS=2"] [PNR_DIE=84] [PNR_UTIL=40]
 #   make pnr-synth PNR_UNIT=...  the flow's synthesis alone, with its cell count
 #
 # Each unit runs the OpenROAD flow scripts of $(FLOW_HOME) on ASAP7 from
@@ -18,6 +18,7 @@ PNR_DIR    = $(BUILD_DIR)/pnr
 PNR_UNITS ?= hmd_seq hmd_stats hmd_ce_gate hmd_recip hmd_egress hmd_regs hmd_ingest \
     hmd_demap_param hmd_demap hmd_jacobi hmd_wbuf hmd_chol hmd_apply_array hmd_gram_array
 
+PNR_PARAMS_hmd_ingest      = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_demap       = NUM_LAYERS=2
 PNR_PARAMS_hmd_jacobi      = NUM_LAYERS=2
 PNR_PARAMS_hmd_wbuf        = NUM_ANT=16 NUM_LAYERS=2
@@ -26,10 +27,12 @@ PNR_PARAMS_hmd_apply_array = NUM_LAYERS=1
 PNR_PARAMS_hmd_gram_array  = SLOTS=1
 
 # Square dies for units with many port bits, in microns
+# hmd_ingest needs the room of its 15 sample-buffer macros (about
+# 42,000 um2 with their halos) as well as that of its pins.
 PNR_DIE_hmd_seq         = 84
 PNR_DIE_hmd_ce_gate     = 68
 PNR_DIE_hmd_egress      = 104
-PNR_DIE_hmd_ingest      = 202
+PNR_DIE_hmd_ingest      = 300
 PNR_DIE_hmd_demap       = 122
 PNR_DIE_hmd_jacobi      = 72
 PNR_DIE_hmd_wbuf        = 183
@@ -40,6 +43,7 @@ PNR_DIE_hmd_gram_array  = 587
 PNR_UNIT   ?=
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIE    ?= $(PNR_DIE_$(PNR_UNIT))
+PNR_UTIL   ?= $(PNR_UTIL_$(PNR_UNIT))
 pnr_tag     = $(PNR_UNIT)$(subst $(space),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 .PHONY: pnr pnr-unit pnr-synth
@@ -65,7 +69,7 @@ define pnr_flow
 	cd $(PNR_DIR)/$(pnr_tag) && env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(pnr_tag)) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) $(1) > flow.log 2>&1; \
+	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) PNR_UTIL=$(PNR_UTIL) $(1) > flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > runtime.txt; \
 	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; fi
 endef

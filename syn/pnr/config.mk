@@ -47,12 +47,13 @@ export ADDER_MAP_FILE =
 # Floorplan
 # A unit with many port bits is given a square die of PNR_DIE microns,
 # about 0.2 um of edge for each port bit, because its pins would crowd a die
-# sized by its cells.
+# sized by its cells. Any other unit gets a core of PNR_UTIL percent
+# utilization.
 ifneq ($(strip $(PNR_DIE)),)
 export DIE_AREA  = 0 0 $(PNR_DIE) $(PNR_DIE)
 export CORE_AREA := 2 2 $(shell expr $(PNR_DIE) - 2) $(shell expr $(PNR_DIE) - 2)
 else
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(PNR_UTIL),40)
 endif
 export PLACE_DENSITY = 0.60
 
