@@ -31,7 +31,7 @@ PNR_PARAMS_hmd_gram_array  = SLOTS=1
 # 42,000 um2 with their halos) as well as that of its pins.
 PNR_DIE_hmd_seq         = 84
 PNR_DIE_hmd_ce_gate     = 68
-PNR_DIE_hmd_egress      = 104
+PNR_DIE_hmd_egress      = 130
 PNR_DIE_hmd_ingest      = 300
 PNR_DIE_hmd_demap       = 122
 PNR_DIE_hmd_jacobi      = 72
