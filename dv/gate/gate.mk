@@ -1,40 +1,56 @@
 # Gate-level checks
 #
-#   make gate-smoke   the smoke test on the synthesized hmd_top of the reduced
-#                     build, in Verilator
+#   make gate-smoke   the smoke test on the synthesized hmd_top in Verilator
 #   make gate-reset   the same netlist in Icarus Verilog from unknown values:
 #                     every control output is known from reset on
 #
-# The netlist is `make synth` of hmd_top at the parameters of
-# rtl/hmd_reduced.f (`make gate-netlist`), in $(BUILD_DIR)/gate/. Its module
-# by module synthesis fits a reduced top in a few GB, where a flat run does
-# not. Neither target is part of `make test`.
+# The netlist is `make synth` of hmd_top at the size GATE_SIZE
+# (`make gate-netlist`), in $(BUILD_DIR)/gate/<size>/. Its module by module
+# synthesis fits a reduced top in a few GB, where a flat run does not.
+# Neither target is part of `make test`.
+#
+#   GATE_SIZE=reduced    16 antennas, 4 layers (rtl/hmd_reduced.f), the default
+#   GATE_SIZE=smallest   16 antennas, 2 layers, the smallest top the datapath
+#                        supports
 
 include dv/harness/harness.mk
 
 IVERILOG ?= iverilog
 VVP      ?= vvp
 
-GATE_DIR      = $(BUILD_DIR)/gate
-GATE_NETLIST  = $(GATE_DIR)/hmd_top.v
-GATE_SYN_JOBS ?= 1
-GATE_SYN_GB   ?= 3
-GATE_FLAT     = $(GATE_DIR)/hmd_top_flat.v
-GATE_MACROS   = dv/gate/hmd_gate_macros.v
-GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+# Sizes
+# Icarus Verilog needs more than 12 GB to compile the reduced netlist and
+# 9.4 GB for the smallest. The smoke test runs a 4-layer job, so gate-smoke
+# needs the reduced size.
+GATE_SIZE            ?= reduced
+GATE_PARAMS_reduced   = $(TOP_PARAMS_reduced)
+GATE_PARAMS_smallest  = -GNUM_ANT=16 -GNUM_LAYERS=2
+GATE_PARAMS           = $(GATE_PARAMS_$(GATE_SIZE))
+gate_param            = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(GATE_PARAMS)))
+
+GATE_DIR         = $(BUILD_DIR)/gate/$(GATE_SIZE)
+GATE_NETLIST     = $(GATE_DIR)/hmd_top.v
+GATE_SYN_JOBS   ?= 1
+GATE_SYN_GB     ?= 3
+GATE_SIM_JOBS   ?= 2
+GATE_CELL_MODELS = $(BUILD_DIR)/gate/cells.v
+GATE_BLOCKS      = $(GATE_DIR)/blocks.vlt
+GATE_MACROS      = dv/gate/hmd_gate_macros.v
+GATE_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM_OBJ  = $(GATE_DIR)/smoke/obj
-GATE_SIM_BIN  = $(GATE_SIM_OBJ)/hmd_top_gate_tb
+GATE_SIM_OBJ     = $(GATE_DIR)/smoke/obj
+GATE_SIM_BIN     = $(GATE_SIM_OBJ)/hmd_top_gate_tb
 
 .PHONY: gate-netlist gate-smoke gate-reset
 
 # Synthesize module by module
-# The timing of the reduced top is left to `make synth` itself, so only the
-# synthesis steps decide here.
+# The timing of the top at this size is left to `make synth` itself, so
+# only the synthesis steps decide here.
 $(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh rtl/hmd_reduced.f syn/hmd.sdc
+	@test -n "$(GATE_PARAMS)" || { echo "FAIL gate-netlist: GATE_SIZE is reduced or smallest"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	@echo "[gate] synthesizing $(TOP_MODULE) at the reduced size, log in $(GATE_DIR)/synth.log"
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP_MODULE) SYNTH_PARAMS="$(TOP_PARAMS_reduced)" \
+	@echo "[gate] synthesizing $(TOP_MODULE) at the $(GATE_SIZE) size ($(GATE_PARAMS)), log in $(GATE_DIR)/synth.log"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP_MODULE) SYNTH_PARAMS="$(GATE_PARAMS)" \
 	    SYNTH_DIR=$(GATE_DIR)/synth SYNTH_JOBS=$(GATE_SYN_JOBS) SYNTH_MEM_GB=$(GATE_SYN_GB) \
 	    > $(GATE_DIR)/synth.log 2>&1 || true
 	@grep -q "synthesis done" $(GATE_DIR)/synth.log && test -s $(GATE_DIR)/synth/netlist.v \
@@ -44,28 +60,38 @@ $(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh rtl/hmd_reduced.f syn/hm
 gate-netlist: $(GATE_NETLIST)
 	@echo "PASS gate-netlist: $(GATE_NETLIST)"
 
-# Turn every cell into its Liberty function and flatten, for Verilator
-$(GATE_FLAT): $(GATE_NETLIST) $(SYN_LIBS) syn-ram-libs
-	@echo "[gate] flattening the netlist onto the Liberty functions of the cells"
-	@TMPDIR=/tmp TERM=xterm $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p \
-	    "read_liberty -ignore_miss_func $(SYN_LIBS); read_liberty -lib $(SYN_RAM_LIBS); \
-	    read_verilog $(GATE_NETLIST); hierarchy -check -top $(TOP_MODULE); flatten; \
-	    write_verilog -noattr $@" \
-	    || { tail -n 20 $(GATE_DIR)/flatten.log; echo "FAIL gate-smoke (flatten)"; exit 1; }
+# Write every cell as its Liberty function, for Verilator
+$(GATE_CELL_MODELS): $(SYN_LIBS)
+	@mkdir -p $(dir $@)
+	@echo "[gate] writing the Liberty functions of the cells"
+	@TMPDIR=/tmp TERM=xterm $(YOSYS) -q -l $(basename $@).log -p \
+	    "read_liberty -ignore_miss_func $(SYN_LIBS); write_verilog -noattr $@" \
+	    || { tail -n 20 $(basename $@).log; echo "FAIL gate-smoke (cell functions)"; exit 1; }
 
-# The harness at the reduced size, without the bound checkers, which look
+# Choose the modules that Verilator builds apart
+# The netlist keeps its hierarchy, and every large or repeated module is a
+# hierarchical block of its own. Flattening the reduced top took Yosys past
+# 12 GB, and Verilator needs about 20 kB for each cell it elaborates. With
+# the blocks, the first Verilator run on the reduced top holds 8.7 GB while
+# each block run beside it takes about 4 GB more, so set GATE_SIM_JOBS to
+# what memory allows.
+$(GATE_BLOCKS): $(GATE_NETLIST) dv/gate/hier_blocks.py
+	@$(PYTHON) dv/gate/hier_blocks.py --netlist $(GATE_NETLIST) --top $(TOP_MODULE) --out $@
+
+# The harness at the size of the netlist, without the bound checkers, which look
 # inside the RTL units. The netlist is compiled at -O0, because its compile
 # takes far longer than the short run.
-$(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_MACROS) $(HARNESS_SRCS) $(HARNESS_HDRS)
+$(GATE_SIM_BIN): $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_BLOCKS) $(GATE_MACROS) $(HARNESS_SRCS) $(HARNESS_HDRS)
 	@echo "[gate] building the harness on the netlist"
 	@mkdir -p $(GATE_SIM_OBJ)
-	@$(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --cc --exe --build --hierarchical -j $(GATE_SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique -Mdir $(GATE_SIM_OBJ) -o hmd_top_gate_tb \
 	    --top-module $(TOP_MODULE) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
 	    -CFLAGS "-std=c++17 -I$(abspath $(HMD_MODEL_DIR)) \
-	    -DTB_NUM_ANT=$(call harness_param,NUM_ANT,reduced) \
-	    -DTB_NUM_LAYERS=$(call harness_param,NUM_LAYERS,reduced)" \
-	    $(GATE_FLAT) $(GATE_MACROS) $(abspath $(HARNESS_SRCS)) > $(GATE_DIR)/smoke/build.log 2>&1 \
+	    -DTB_NUM_ANT=$(call gate_param,NUM_ANT) \
+	    -DTB_NUM_LAYERS=$(call gate_param,NUM_LAYERS)" \
+	    $(GATE_BLOCKS) $(GATE_CELL_MODELS) $(GATE_NETLIST) $(GATE_MACROS) $(abspath $(HARNESS_SRCS)) \
+	    > $(GATE_DIR)/smoke/build.log 2>&1 \
 	    || { tail -n 40 $(GATE_DIR)/smoke/build.log; echo "FAIL gate-smoke (build)"; exit 1; }
 
 gate-smoke: $(GATE_SIM_BIN)
