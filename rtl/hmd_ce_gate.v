@@ -52,23 +52,20 @@ module hmd_ce_gate #(
 
   reg               gate_open_reg;
   reg  [ SEQ_W-1:0] seq_reg;
-  reg               drop_pending_reg;
-  reg  [ CTX_W-1:0] drop_pending_ctx_reg;
+  reg               out_valid_reg;
+  reg  [ITEM_W-1:0] out_item_reg;
   reg               done_reg;
   reg  [ CTX_W-1:0] done_ctx_reg;
 
   wire [BEAT_W-1:0] masked_data;
   wire [ TOK_W-1:0] token;
   wire [ITEM_W-1:0] item_in;
-  wire [ITEM_W-1:0] item_out;
-  wire              skid_ready;
-  wire              skid_valid;
-  wire              skid_take;
   wire              fire;
   wire              out_last;
   wire [ TOK_W-1:0] out_tok;
   wire [ CTX_W-1:0] out_ctx;
   wire              out_killed;
+  wire              out_leave;
   wire              exit_done;
 
   genvar lane;
@@ -86,6 +83,8 @@ module hmd_ce_gate #(
     end
   end
 
+  assign gate_open = gate_open_reg && gram_idle && !out_valid_reg;
+
   // Zero disabled antennas
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -102,41 +101,6 @@ module hmd_ce_gate #(
   assign token[`HMD_T_LAST_BIT]                  = s_last_group;
   assign token[`HMD_T_SEQ_LSB+:SEQ_W]            = seq_reg;
 
-  // Register towards the Gram stage
-  hmd_skid #(
-      .WIDTH(ITEM_W)
-  ) u_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(fire),
-      .s_ready(skid_ready),
-      .s_data (item_in),
-      .m_valid(skid_valid),
-      .m_ready(skid_take),
-      .m_data (item_out)
-  );
-
-  // Hold new beats while a dropped group waits to be reported, so that at
-  // most one report is ever pending.
-  assign s_ready = skid_ready && !drop_pending_reg;
-  assign fire = s_valid && s_ready;
-  assign item_in = {s_last, s_layer, s_block, token, masked_data};
-
-  // Drop beats of killed contexts
-  assign out_tok    = item_out[BEAT_W+:TOK_W];
-  assign out_ctx    = out_tok[`HMD_T_CTX_LSB+:CTX_W];
-  assign out_last   = item_out[ITEM_W-1];
-  assign out_killed = kill[out_ctx];
-  assign skid_take  = m_ce_ready || out_killed;
-  assign exit_done  = skid_valid && skid_take && out_last;
-
-  assign m_ce_valid = rst_n && skid_valid && !out_killed;
-  assign m_ce_data  = item_out[BEAT_W-1:0];
-  assign m_ce_tok   = out_tok;
-  assign m_ce_block = item_out[BEAT_W+TOK_W+:BLOCK_INDEX_W];
-  assign m_ce_layer = item_out[BEAT_W+TOK_W+BLOCK_INDEX_W+:ROW_INDEX_W];
-  assign m_ce_last  = out_last;
-
   // Number groups
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,38 +110,58 @@ module hmd_ce_gate #(
     end
   end
 
-  // Report groups sent or dropped
-  // A group cut short at the port never reaches the skid end, so it is
-  // reported from the port's drop and waits while a group leaves.
+  // Register towards the Gram stage
+  // One beat is enough, because the port's input buffer already registers the
+  // beat. The register keeps the port's judgment, which reads the job and
+  // queue state, off the path to the Gram stage. Its ready follows the Gram
+  // stage's ready, which that stage forms from its own registers.
+  assign item_in    = {s_last, s_layer, s_block, token, masked_data};
+  assign out_tok    = out_item_reg[BEAT_W+:TOK_W];
+  assign out_ctx    = out_tok[`HMD_T_CTX_LSB+:CTX_W];
+  assign out_last   = out_item_reg[ITEM_W-1];
+  assign out_killed = kill[out_ctx];
+  assign out_leave  = m_ce_ready || out_killed;
+  assign s_ready    = !out_valid_reg || out_leave;
+  assign fire       = s_valid && s_ready;
+  assign exit_done  = out_valid_reg && out_leave && out_last;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_reg             <= 1'b0;
-      done_ctx_reg         <= {CTX_W{1'b0}};
-      drop_pending_reg     <= 1'b0;
-      drop_pending_ctx_reg <= {CTX_W{1'b0}};
-    end else begin
-      done_reg <= exit_done || drop_pending_reg || drop_valid;
-      if (exit_done) begin
-        done_ctx_reg <= out_ctx;
-      end else if (drop_pending_reg) begin
-        done_ctx_reg <= drop_pending_ctx_reg;
-      end else begin
-        done_ctx_reg <= drop_ctx;
-      end
-
-      if (exit_done) begin
-        drop_pending_reg <= drop_pending_reg || drop_valid;
-        if (!drop_pending_reg) begin
-          drop_pending_ctx_reg <= drop_ctx;
-        end
-      end else if (drop_pending_reg) begin
-        drop_pending_reg     <= drop_valid;
-        drop_pending_ctx_reg <= drop_ctx;
-      end
+      out_valid_reg <= 1'b0;
+    end else if (s_ready) begin
+      out_valid_reg <= s_valid;
     end
   end
 
-  assign gate_open     = gate_open_reg && gram_idle && !skid_valid;
+  always @(posedge clk) begin
+    if (fire) begin
+      out_item_reg <= item_in;
+    end
+  end
+
+  // Drop beats of killed contexts
+  assign m_ce_valid = rst_n && out_valid_reg && !out_killed;
+  assign m_ce_data  = out_item_reg[BEAT_W-1:0];
+  assign m_ce_tok   = out_tok;
+  assign m_ce_block = out_item_reg[BEAT_W+TOK_W+:BLOCK_INDEX_W];
+  assign m_ce_layer = out_item_reg[BEAT_W+TOK_W+BLOCK_INDEX_W+:ROW_INDEX_W];
+  assign m_ce_last  = out_last;
+
+  // Report groups sent or dropped
+  // A group cut short at the port is reported from the port's drop. The port
+  // drops a group only while it is open, and the register holds one beat, so
+  // a group's last beat has always left the register before the next group
+  // can be cut short and the two reports never meet.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg     <= 1'b0;
+      done_ctx_reg <= {CTX_W{1'b0}};
+    end else begin
+      done_reg     <= exit_done || drop_valid;
+      done_ctx_reg <= exit_done ? out_ctx : drop_ctx;
+    end
+  end
+
   assign ce_group_done = done_reg;
   assign ce_group_ctx  = done_ctx_reg;
 
