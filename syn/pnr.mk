@@ -12,33 +12,27 @@ PNR_CORES ?= 3
 PNR_DIR    = $(BUILD_DIR)/pnr
 
 # Units and their layout sizes
-# A unit above about 40,000 cells is laid out at a reduced size that keeps
-# its structure: one row of the apply array, one slot of the Gram array, or
-# the smallest antenna and layer counts.
-PNR_UNITS ?= hmd_seq hmd_stats hmd_ce_gate hmd_recip hmd_egress hmd_regs hmd_ingest \
-    hmd_demap_param hmd_demap hmd_jacobi hmd_wbuf hmd_chol hmd_apply_array hmd_gram_array
+# Every unit that hmd_top instantiates, each at the smallest size that keeps
+# its structure where it is above about 40,000 cells at full size.
+PNR_UNITS ?= hmd_seq hmd_stats hmd_recip hmd_egress hmd_regs hmd_ingest hmd_wbuf \
+    hmd_demap hmd_chol hmd_gram hmd_apply
 
-PNR_PARAMS_hmd_ingest      = NUM_ANT=16 NUM_LAYERS=2
-PNR_PARAMS_hmd_demap       = NUM_LAYERS=2
-PNR_PARAMS_hmd_jacobi      = NUM_LAYERS=2
-PNR_PARAMS_hmd_wbuf        = NUM_ANT=16 NUM_LAYERS=2
-PNR_PARAMS_hmd_chol        = NUM_ANT=16 NUM_LAYERS=2
-PNR_PARAMS_hmd_apply_array = NUM_LAYERS=1
-PNR_PARAMS_hmd_gram_array  = SLOTS=1
+PNR_PARAMS_hmd_ingest = NUM_ANT=16 NUM_LAYERS=2
+PNR_PARAMS_hmd_wbuf   = NUM_ANT=16 NUM_LAYERS=2
+PNR_PARAMS_hmd_demap  = NUM_LAYERS=2
+PNR_PARAMS_hmd_chol   = NUM_ANT=16 NUM_LAYERS=2
+PNR_PARAMS_hmd_gram   = NUM_ANT=16 NUM_LAYERS=2
+PNR_PARAMS_hmd_apply  = NUM_ANT=16 NUM_LAYERS=2
 
 # Square dies for units with many port bits, in microns
 # hmd_ingest needs the room of its 15 sample-buffer macros (about
 # 42,000 um2 with their halos) as well as that of its pins.
 PNR_DIE_hmd_seq         = 84
-PNR_DIE_hmd_ce_gate     = 68
 PNR_DIE_hmd_egress      = 130
 PNR_DIE_hmd_ingest      = 300
 PNR_DIE_hmd_demap       = 122
-PNR_DIE_hmd_jacobi      = 72
 PNR_DIE_hmd_wbuf        = 183
 PNR_DIE_hmd_chol        = 710
-PNR_DIE_hmd_apply_array = 94
-PNR_DIE_hmd_gram_array  = 587
 
 PNR_UNIT   ?=
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))

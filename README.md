@@ -185,7 +185,7 @@ the weight-build files were named.
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups, the same against the exact mode, on the RTL before the input buffer. On the RTL of this release the run gave -10.63, -11.18, -11.15 and -10.74 dB at weight 1.0 (which diverges on some groups) and -13.92 dB at weight 0.8 with K = 1, and was stopped before K = 2 at weight 0.8 | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
-| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 369 to 408 idle, 781 to 817 under load | `make test-top_jacobi_throughput` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 817 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
@@ -308,26 +308,47 @@ multiplier kind, each timed alone with half a cycle on its inputs:
 ASAP7 for one unit from `syn/pnr/config.mk` and `syn/hmd.sdc`, at 575 MHz with
 the WC and BC corners, and `syn/pnr/check_pnr.py` then fails the run on a
 negative setup or hold slack at either corner, an unrouted net, a router DRC
-violation, or a missing or unreadable report. `make pnr` runs the unit list
-of `syn/pnr.mk`, with the units above about 40,000 cells at reduced sizes (one
-row of the apply array, one slot of the Gram array, 16 antennas and 2 layers
-for `hmd_chol` and `hmd_wbuf`, 2 layers for `hmd_demap` and `hmd_jacobi`).
+violation, or a missing or unreadable report. `make pnr` runs every unit
+that `hmd_top` instantiates, from the list in `syn/pnr.mk`, with the units
+above about 40,000 cells at the smallest size their RTL supports (16
+antennas and 2 layers, or 2 layers for `hmd_demap`).
 
 | Unit | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
 |---|---|---:|---|---|---|---|
+| `hmd_seq` | full, 84 µm die | 3,995 (5,503 placed) | +129.5 ps, +33.0 ps | +274.0 ps, +51.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
+| `hmd_recip` | full | 17,591 (17,275 placed) | +341.1 ps, +37.9 ps | +650.1 ps, +29.1 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
 | `hmd_stats` | full | 4,024 | +134.2 ps, +28.5 ps | +509.6 ps, +13.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
+| `hmd_regs` | full | 33,746 | -14.3 ps after global routing, hold met after clock-tree synthesis | not reached | stopped in detailed routing | `make pnr PNR_UNIT=hmd_regs` |
+| `hmd_egress` | full, 130 µm die | 12,582 | -153.9 ps, -188.2 ps after clock-tree synthesis | -73.8 ps, -120.5 ps after clock-tree synthesis | stopped in clock-tree synthesis, hold repair at its buffer limit | `make pnr PNR_UNIT=hmd_egress` |
+| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | 26,782 | -3.0 ps, -33.4 ps after clock-tree synthesis and 6,402 hold buffers | not reached | stopped in clock-tree synthesis, hold repair at its buffer limit | `make pnr PNR_UNIT=hmd_wbuf` |
+| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | 43,354 | -518.8 ps, -552.7 ps after clock-tree synthesis and 11,102 hold buffers | not reached | stopped in clock-tree synthesis, hold repair at its buffer limit | `make pnr PNR_UNIT=hmd_ingest` |
+| `hmd_chol` | 16 antennas, 2 layers | 180,201 | not laid out | | | `make pnr-synth PNR_UNIT=hmd_chol` |
+| `hmd_demap` | 2 layers | 152,202 | not laid out | | | `make pnr-synth PNR_UNIT=hmd_demap` |
+| `hmd_gram` | 16 antennas, 2 layers | 212,726 | not laid out | | | `make pnr-synth PNR_UNIT=hmd_gram PNR_PARAMS="NUM_ANT=16 NUM_LAYERS=2"` |
+| `hmd_apply` | 16 antennas, 2 layers | 310,841 | not laid out | | | `make pnr-synth PNR_UNIT=hmd_apply PNR_PARAMS="NUM_ANT=16 NUM_LAYERS=2"` |
 
-That is the only unit laid out so far. See the known issues.
+`hmd_seq` and `hmd_recip` were laid out with their changes of this release,
+`hmd_ingest` before its window-close change, and the other units before
+their widths were named. The last four units are above
+150,000 cells at the smallest size their RTL supports, and a layout of about
+60,000 cells already takes about 18 GB, so they do not fit on a 24 GB machine
+as units. See the known issues.
 
 ## Gate-level checks
 
-`make gate-netlist` synthesizes `hmd_top` at the reduced size (16 antennas, 4
-layers), `make gate-smoke` runs the smoke test on that netlist in Verilator,
-and `make gate-reset` starts the netlist from unknown values in Icarus
-Verilog with the ASAP7 cell models and checks that every TVALID and TREADY,
-AWREADY, WREADY, BVALID, ARREADY, RVALID and `irq` is known when reset ends.
-The reduced netlist has 1,599,550 cells and 37 macros. Neither simulation has
-been run to its end (see the known issues).
+`make gate-netlist` synthesizes `hmd_top` module by module at the size
+`GATE_SIZE` names, `reduced` (16 antennas, 4 layers, the default) or
+`smallest` (16 antennas, 2 layers, the smallest top the datapath supports).
+`make gate-smoke` runs the smoke test on that netlist in Verilator, and
+`make gate-reset` starts it from unknown values in Icarus Verilog with the
+ASAP7 cell models and checks that every TVALID and TREADY, AWREADY, WREADY,
+BVALID, ARREADY, RVALID and `irq` is known when reset ends.
+
+| Check | Size | Result | Make target |
+|---|---|---|---|
+| Reset from unknown values | smallest | every control output known from reset to 16 cycles after it, 6 min, 9.5 GB in Icarus | `make gate-reset GATE_SIZE=smallest` |
+| Reset from unknown values | reduced (1.6 million cells) | not run to its end: Icarus passed 12.4 GB while compiling the netlist and was stopped, because the machine was shared | `make gate-reset` |
+| Smoke test on the netlist | reduced | not run to its end: the netlist is built in Verilator block by block (at most 68,859 cells in one run, 8.6 GB at the most), and the harness build was stopped | `make gate-smoke` |
 
 ## Known issues
 
@@ -358,8 +379,24 @@ reconfiguration target.
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-@@LAYOUT@@
-@@GATE@@
+- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_recip` and
+  `hmd_stats` only. `hmd_regs` was stopped in detailed routing at -14.3 ps
+  (before the port budgets of the queue ports). `hmd_egress`, `hmd_wbuf` and
+  `hmd_ingest` stop in clock-tree synthesis, where hold repair reaches its
+  buffer limit: their clock trees are deeper than the 150 ps minimum input
+  delay that the SDC assumes for a port between units, so every port-fed
+  register fails hold by about the difference. The minimum input delays need
+  to follow each unit's own insertion delay. `hmd_chol`, `hmd_demap`,
+  `hmd_gram` and `hmd_apply` have 152,202 to 310,841 cells at the smallest
+  size their RTL supports and were not laid out, because a layout of about
+  60,000 cells already takes about 18 GB. Laying them out needs a
+  hierarchical flow with their repeated lanes as macros. `hmd_seq`,
+  `hmd_egress` and `hmd_recip` had two attempts, the others one.
+- `make gate-reset` passes at the smallest top size (16 antennas, 2 layers)
+  in 9.5 GB. At the reduced size Icarus Verilog passed 12.4 GB while
+  compiling the 1.6-million-cell netlist and was stopped on a shared
+  machine, so whether it fits in 20 GB is not known. `make gate-smoke`,
+  which needs 4 layers, has not been run to its end.
 - Some units fail alone on paths from one of their parts to another, which
   the SDC leaves half a cycle on each side, and pass in context in
   `make synth`: `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
