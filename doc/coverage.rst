@@ -37,12 +37,11 @@ Results
 ========================  ==========================  ======================
 Result                    Measured                    Make target
 ========================  ==========================  ======================
-Line points of ``rtl/``   99.9% (721 of 722), target  ``make coverage``
-                          90%
-Branch points of          99.8% (1,319 of 1,322),     ``make coverage``
+Line points of ``rtl/``   100.0% (745 of 745),        ``make coverage``
+                          target 90%
+Branch points of          99.9% (1,407 of 1,408),     ``make coverage``
 ``rtl/``                  target 90%
-Units below 90%           ``hmd_ce_gate`` (87.5% of   ``make coverage``
-                          lines, 83.3% of branches)
+Units below 90%           none                        ``make coverage``
 Cover points hit          57 of 57                    ``make coverage``
 Excluded points           16 line and 4 branch        ``make coverage``
                           points

@@ -139,11 +139,11 @@ Longer runs have their own targets: `make top-bitexact-500`,
 Layout), and `make gate-netlist`, `make gate-smoke` and `make gate-reset` run
 the gate-level checks. None of these run in CI.
 
-`.ci/run` on a clean clone took 15 minutes 25 seconds on 8 cores (111
-passed, 0 failed, with four known issues), while two eqy proofs and two
-layouts ran on the same machine. With `SUITE_JOBS=2` an
-earlier state of the suite took 80 minutes on a machine loaded by other
-runs. A quiet 2-core machine has not been measured.
+`.ci/run` on a clean clone took 18 minutes 45 seconds on 8 cores (114
+passed, 0 failed, with two known issues), while other builds and simulations
+ran on the same machine. With `SUITE_JOBS=2` an earlier, smaller state of the
+suite took 80 minutes on a machine loaded by other runs. A quiet 2-core
+machine has not been measured.
 
 ## Measured results
 
@@ -153,7 +153,8 @@ every port and the bound checkers on. The long runs (`make top-bitexact-500`,
 `make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`
 and `make top-jacobi-accuracy-2000`) ran on the RTL of this release before
 the last changes to the input ports' window close and before the widths of
-the weight-build files were named.
+the weight-build files were named, and `make top-bitexact-500` ran again on
+the final RTL with the same result.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -176,7 +177,7 @@ the weight-build files were named.
 | Input buffer review cases I1 to I6 on every port | every case | 52 cases, every outcome as the specification states | `make test-top_inbuf` |
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 48 cases with the last beat judged 2 to 9 cycles after the write, the close acting in the third cycle after it, every count and status exact | `make test-top_winclose` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
-| Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | @@OVERLAP@@ | `make test-top_overlap` |
+| Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 927 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
 | Deliberate one-line RTL faults caught | every row, at most two waived | 35 rows: 32 killed, M04, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
@@ -190,7 +191,7 @@ the weight-build files were named.
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 99.9% of line points (721 of 722) and 99.8% of branch points (1,319 of 1,322) | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (745 of 745) and 99.9% of branch points (1,407 of 1,408), every unit above 90% | `make coverage` |
 | Cover points of the test plan | every point hit | 57 of 57 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
@@ -346,7 +347,7 @@ BVALID, ARREADY, RVALID and `irq` is known when reset ends.
 
 | Check | Size | Result | Make target |
 |---|---|---|---|
-| Reset from unknown values | smallest | every control output known from reset to 16 cycles after it, 6 min, 9.5 GB in Icarus | `make gate-reset GATE_SIZE=smallest` |
+| Reset from unknown values | smallest (1,003,762 cells, 32 macros) | every control output known from reset to 16 cycles after it, 6 min, 9.5 GB in Icarus | `make gate-reset GATE_SIZE=smallest` |
 | Reset from unknown values | reduced (1.6 million cells) | not run to its end: Icarus passed 12.4 GB while compiling the netlist and was stopped, because the machine was shared | `make gate-reset` |
 | Smoke test on the netlist | reduced | not run to its end: the netlist is built in Verilator block by block (at most 68,859 cells in one run, 8.6 GB at the most), and the harness build was stopped | `make gate-smoke` |
 
@@ -423,3 +424,15 @@ reconfiguration target.
 - The Jacobi mode is an approximation whose error is set by the weight and
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups. No pass limit is set for its accuracy.
+  `make top-jacobi-accuracy-2000` was stopped on the RTL of this release
+  after weight 0.8 with K = 1, so its K = 2 to 4 figures at weight 0.8 are
+  from the RTL before the input buffer.
+- `.ci/run` has not been measured on a quiet 2-core machine.
+- The equivalence of the weight-build files before and after their widths
+  were named is proven for `hmd_chol_ctrl`, `hmd_chol_estimate`,
+  `hmd_chol_sched`, `hmd_chol_lscale`, `hmd_chol_wscale`,
+  `hmd_jacobi_pivot`, `hmd_jacobi_rows` and `hmd_precode_norm`. The others
+  (`hmd_chol_fact`, `hmd_chol_store`, `hmd_chol_subst`, `hmd_chol_wout`,
+  `hmd_chol`, `hmd_precode`, `hmd_precode_gain`, `hmd_jacobi_build` and
+  `hmd_wbuf`) did not finish within the time given and rest on the unit and
+  top-level tests.
