@@ -428,6 +428,13 @@ reconfiguration target.
   after weight 0.8 with K = 1, so its K = 2 to 4 figures at weight 0.8 are
   from the RTL before the input buffer.
 - `.ci/run` has not been measured on a quiet 2-core machine.
+- In `hmd_chol`, the Z-row counters of the schedule are cleared at each take
+  rather than by reset, and the build estimate's countdowns are loaded
+  before they are read but not reset. Neither reaches an output before it
+  is written (`make gate-reset` passes), but both are control state that
+  the house style resets.
+- The eqy proofs of M04 and M35 ran on the RTL before the widths of
+  `hmd_seq` and `hmd_jacobi_build` were named.
 - The equivalence of the weight-build files before and after their widths
   were named is proven for `hmd_chol_ctrl`, `hmd_chol_estimate`,
   `hmd_chol_sched`, `hmd_chol_lscale`, `hmd_chol_wscale`,
