@@ -153,8 +153,9 @@ every port and the bound checkers on. The long runs (`make top-bitexact-500`,
 `make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`
 and `make top-jacobi-accuracy-2000`) ran on the RTL of this release before
 the last changes to the input ports' window close and before the widths of
-the weight-build files were named, and `make top-bitexact-500` ran again on
-the final RTL with the same result.
+the weight-build files were named. `make top-bitexact-500`,
+`make top-jacobi-500` and `make top-mix-200` ran again on the final RTL, with
+the same results.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -178,7 +179,7 @@ the final RTL with the same result.
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 48 cases with the last beat judged 2 to 9 cycles after the write, the close acting in the third cycle after it, every count and status exact | `make test-top_winclose` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
-| Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 927 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
+| Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
 | Deliberate one-line RTL faults caught | every row, at most two waived | 35 rows: 32 killed, M04, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
