@@ -434,8 +434,9 @@ reconfiguration target.
   before they are read but not reset. Neither reaches an output before it
   is written (`make gate-reset` passes), but both are control state that
   the house style resets.
-- The eqy proofs of M04 and M35 ran on the RTL before the widths of
-  `hmd_seq` and `hmd_jacobi_build` were named.
+- The eqy proof of M35 ran on the RTL before the widths of
+  `hmd_jacobi_build` were named. M04's proof ran again on the final RTL
+  (`make eqy-M04`, 5 minutes).
 - The equivalence of the weight-build files before and after their widths
   were named is proven for `hmd_chol_ctrl`, `hmd_chol_estimate`,
   `hmd_chol_sched`, `hmd_chol_lscale`, `hmd_chol_wscale`,
