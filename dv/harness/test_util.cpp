@@ -82,6 +82,14 @@ void retag(hmd::Beat* beat, int tag) {
   beat->user = (beat->user & ~0xFFu) | uint32_t(tag & 0xFF);
 }
 
+// Quiet every port
+void quiet_ports(Bench& bench) {
+  bench.axil().set_timing(AxilTiming{0, 1.0});
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+  bench.sink(kLlr).set_ready(1.0);
+  bench.sink(kTx).set_ready(1.0);
+}
+
 // Push a job and make its beats
 Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag) {
   Planned planned;

@@ -88,6 +88,11 @@ struct Planned {
 
 Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
 
+// Sources without gaps, sinks always ready and register accesses accepted in
+// the cycle they are first driven, so that a case's offsets land on exact
+// cycles
+void quiet_ports(Bench& bench);
+
 }  // namespace tb
 
 #endif

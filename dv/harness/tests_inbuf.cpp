@@ -594,12 +594,7 @@ Outcome reset_in_traffic(Bench& bench, Host& host, int length, int round) {
 }  // namespace
 
 std::string test_inbuf(Bench& bench, Host& host) {
-  // Register accesses go out at once and every response is taken at once,
-  // so that a write or read is accepted in the cycle it is first driven
-  bench.axil().set_timing(AxilTiming{0, 1.0});
-  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
-  bench.sink(kLlr).set_ready(1.0);
-  bench.sink(kTx).set_ready(1.0);
+  quiet_ports(bench);
   host.read(hmd::kRegId);
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);

@@ -88,14 +88,6 @@ void run_to(Bench& bench, uint64_t cycle) {
   while (bench.cycle() < cycle && !bench.stopped()) bench.step();
 }
 
-// Deterministic ports, so that a case's offsets land on the same cycles
-void quiet_ports(Bench& bench) {
-  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
-  bench.sink(kLlr).set_ready(1.0);
-  bench.sink(kTx).set_ready(1.0);
-  bench.axil().set_timing(AxilTiming{0, 1.0});
-}
-
 // Writes ABORT and steps until the slave accepts it
 uint64_t abort_now(Bench& bench, int tag) {
   const OpPtr op = bench.axil().write(hmd::kRegAbort, uint32_t(tag & 0xFF));

@@ -305,12 +305,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
 // never pushed, at every offset of the close from one cycle before the
 // earliest to one after the latest
 std::string test_winclose(Bench& bench, Host& host) {
-  // Register accesses go out at once and every response is taken at once,
-  // so that a write is accepted in the cycle it is first driven
-  bench.axil().set_timing(AxilTiming{0, 1.0});
-  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
-  bench.sink(kLlr).set_ready(1.0);
-  bench.sink(kTx).set_ready(1.0);
+  quiet_ports(bench);
   host.read(hmd::kRegId);
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
