@@ -251,20 +251,35 @@ module hmd_chol_group #(
     end
   end
 
+  // Count down the build and the predicted finish
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remaining_reg <= {CYCLES_W{1'b0}};
+      finish_reg    <= {CYCLES_W{1'b0}};
+    end else begin
+      if (estimate_load) begin
+        remaining_reg <= estimate_build;
+      end else if (remaining_reg != {CYCLES_W{1'b0}}) begin
+        remaining_reg <= remaining_reg - 1'b1;
+      end
+
+      if (load_reg) begin
+        finish_reg <= remaining_reg + apply_reg;
+      end else if (finish_reg != {CYCLES_W{1'b0}}) begin
+        finish_reg <= finish_reg - 1'b1;
+      end
+    end
+  end
+
+  // Hold the loaded times
   always @(posedge clk) begin
     if (estimate_load) begin
-      remaining_reg <= estimate_build;
-      build_reg     <= estimate_build;
-      apply_reg     <= estimate_apply;
-    end else if (remaining_reg != {CYCLES_W{1'b0}}) begin
-      remaining_reg <= remaining_reg - 1'b1;
+      build_reg <= estimate_build;
+      apply_reg <= estimate_apply;
     end
 
     if (load_reg) begin
-      finish_reg <= remaining_reg + apply_reg;
       charge_reg <= (apply_reg > build_reg) ? apply_reg : build_reg;
-    end else if (finish_reg != {CYCLES_W{1'b0}}) begin
-      finish_reg <= finish_reg - 1'b1;
     end
   end
 

@@ -154,7 +154,7 @@ module hmd_chol_sched #(
       reg [ZROW_W-1:0] count_reg;
 
       always @(posedge clk) begin
-        if (gh_take) begin
+        if (!rst_n || gh_take) begin
           count_reg <= {ZROW_W{1'b0}};
         end else if (z_we && (z_chunk == CHUNK_ID)) begin
           count_reg <= count_reg + 1'b1;
