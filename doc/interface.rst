@@ -144,7 +144,8 @@ read as zero and ignore writes.
 ======  ==============  ======  ===========================================
 Offset  Name            Access  Content
 ======  ==============  ======  ===========================================
-0x000   ID              RO      0x484D0100
+0x000   ID              RO      0x484D0100: [31:16] 0x484D ("HM"), [15:8]
+                                major version (1), [7:0] minor version (0)
 0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
                                 queue depth (8), [24] uplink exact built
                                 (1), [25] downlink built (1), [26] Jacobi

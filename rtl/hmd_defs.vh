@@ -204,7 +204,12 @@
 `define HMD_R_D_LLR_SCALE   12'h11C
 `define HMD_R_D_POWER0      12'h120
 
-`define HMD_ID_VALUE        32'h484D_0100
+// ID: "HM", major and minor version of the release
+`define HMD_ID_NAME         16'h484D
+`define HMD_VERSION_MAJOR   8'd1
+`define HMD_VERSION_MINOR   8'd0
+`define HMD_ID_VALUE        {`HMD_ID_NAME, `HMD_VERSION_MAJOR, `HMD_VERSION_MINOR}
+
 `define HMD_CMP_DEPTH       8
 
 // Interrupt causes

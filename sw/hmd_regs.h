@@ -35,7 +35,11 @@
 #define HMD_D_LLR_SCALE     0x11Cu
 #define HMD_D_POWER(i)      (0x120u + 4u * (i))
 
-#define HMD_ID_VALUE        0x484D0100u
+/* ID: "HM", then the major and minor version of the release */
+#define HMD_ID_NAME         0x484Du
+#define HMD_VERSION_MAJOR   1u
+#define HMD_VERSION_MINOR   0u
+#define HMD_ID_VALUE        ((HMD_ID_NAME << 16) | (HMD_VERSION_MAJOR << 8) | HMD_VERSION_MINOR)
 
 /* CONFIG */
 #define HMD_CONFIG_NUM_ANT(v)       ((v) & 0xFFu)
