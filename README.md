@@ -149,13 +149,10 @@ machine has not been measured.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. The long runs (`make top-bitexact-500`,
+every port and the bound checkers on. `make top-bitexact-500`,
 `make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`
-and `make top-jacobi-accuracy-2000`) ran on the RTL of this release before
-the last changes to the input ports' window close and before the widths of
-the weight-build files were named. `make top-bitexact-500`,
-`make top-jacobi-500` and `make top-mix-200` ran again on the final RTL, with
-the same results.
+and `make top-jacobi-accuracy-2000` ran on the final RTL, and
+`make top-mix-200` on the RTL before the weight build's counters were reset.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -184,7 +181,7 @@ the same results.
 | Deliberate one-line RTL faults caught | every row, at most two waived | 35 rows: 32 killed, M04, M29 and M35 proven equivalent by eqy, none waived | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
-| Jacobi equalized-symbol error against NumPy double-precision MMSE, weight 0.8, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB over 2,000 groups, the same against the exact mode, on the RTL before the input buffer. On the RTL of this release the run gave -10.63, -11.18, -11.15 and -10.74 dB at weight 1.0 (which diverges on some groups) and -13.92 dB at weight 0.8 with K = 1, and was stopped before K = 2 at weight 0.8 | `make top-jacobi-accuracy-2000` |
+| Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
 | Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 817 under load | `make test-top_jacobi_throughput` |
@@ -425,9 +422,6 @@ reconfiguration target.
 - The Jacobi mode is an approximation whose error is set by the weight and
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups. No pass limit is set for its accuracy.
-  `make top-jacobi-accuracy-2000` was stopped on the RTL of this release
-  after weight 0.8 with K = 1, so its K = 2 to 4 figures at weight 0.8 are
-  from the RTL before the input buffer.
 - `.ci/run` has not been measured on a quiet 2-core machine.
 - In `hmd_chol`, the Z-row counters of the schedule are cleared at each take
   rather than by reset, and the build estimate's countdowns are loaded
