@@ -385,6 +385,85 @@ Outcome rx_stall(Bench& bench, Host& host) {
   return outcome;
 }
 
+// A job's last beat on a port may be held when another port's error ends
+// the job. The ports do not show whether it was held, so the job may have
+// finished on the port or left its window open there. A later beat of the
+// job's tag then either drops as a stray beat of the next job or ends that
+// job with TAG, and WIN_STATUS read before it tells which. On the CE port
+// the last beat is the only estimate of a 48-subcarrier group of one layer,
+// which the CE limits hold while two earlier groups wait for samples that
+// never come. On the RX port the whole group is taken before the CE error.
+Outcome held_last(Bench& bench, Host& host, int port) {
+  Outcome outcome;
+  bool clean = true;
+  outcome.row = format("I7    %-3s held last beat", port_name(port));
+  progress(bench, format("%s: the ended job's last beat may have been held; a late beat of its tag", port_name(port)));
+  Rng& rng = bench.rng();
+  JobSpec spec = port == kCe ? small_job(rng, false, 1, 3) : small_job(rng, false);
+  if (port == kCe) spec.gsize = 2;
+  Planned ended = plan_job(bench, host, spec);
+  if (ended.run == nullptr || !wait_queue_empty(bench, host)) return outcome;
+  const int tag = ended.run->spec.tag;
+  const std::vector<hmd::Beat> ce = beats_of(ended.beats, kCe);
+  const std::vector<hmd::Beat> rx = beats_of(ended.beats, kRx);
+
+  // Send the port's beats in full, then a wrong group index on the other port
+  const int error_port = port == kCe ? kRx : kCe;
+  bench.source(port).push(port == kCe ? ce : rx);
+  if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+  bench.run(200);
+  hmd::Beat wrong = error_port == kCe ? ce[0] : rx[0];
+  wrong.user ^= 1u << hmd::kUserGroupLsb;
+  bench.source(error_port).push(wrong);
+  if (!wait_ended(bench, ended.run)) return outcome;
+
+  // Admit the next job before the late beat, and read the windows
+  Planned next = plan_job(bench, host, small_job(rng, false), unused_tag(host, {tag}));
+  if (next.run == nullptr || !wait_queue_empty(bench, host) || !wait_axil_idle(bench)) return outcome;
+  const uint32_t windows = host.read(hmd::kRegWinStatus);
+  const bool open = window_open(windows, port);
+  if (open && window_tag(windows, port) != tag) {
+    bench.error(format("%s: WIN_STATUS 0x%08x shows a window of another tag than %d", outcome.row.c_str(), windows,
+                       tag));
+    clean = false;
+  }
+
+  // Send the late beat, a copy of the ended job's first beat on the port
+  bench.source(port).push(port == kCe ? ce[0] : rx[0]);
+  if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+  bench.run(200);
+  send_all(bench, next);
+  host.drain(kJobTimeout);
+  clean = expect_status(bench, ended.run, hmd::kStIndex) && clean;
+
+  // Check the next job against the window the read showed
+  const uint32_t stray = next.run->record_errors >> 16;
+  const uint32_t errors = next.run->record_errors & 0xFFFF;
+  if (open) {
+    expect_complete(bench, next.run);
+    clean = clean && next.run->status == hmd::kStOk;
+    if (!next.run->record || stray != 1 || errors != 0) {
+      bench.error(format("%s: the late beat met the open window, but the next job's record reads 0x%08x, expected "
+                         "one stray beat",
+                         outcome.row.c_str(), next.run->record_errors));
+      clean = false;
+    }
+  } else {
+    clean = expect_status(bench, next.run, hmd::kStTag) && clean;
+    if (!next.run->record || stray != 0 || errors != 1) {
+      bench.error(format("%s: the late beat ended the next job, but its record reads 0x%08x, expected one port "
+                         "error",
+                         outcome.row.c_str(), next.run->record_errors));
+      clean = false;
+    }
+  }
+  outcome.ok = clean;
+  outcome.text = format("window %s (WIN_STATUS 0x%08x), next job status %d, record errors 0x%08x",
+                        open ? "open" : "closed", windows, next.run->status, next.run->record_errors);
+  close_all(bench, host);
+  return outcome;
+}
+
 // I5: errors on the CE port and the job's data port, judged at offsets of -3
 // to +3 cycles. The earlier error sets the status, and the CE port's when
 // both are judged in the same cycle.
@@ -599,7 +678,7 @@ std::string test_inbuf(Bench& bench, Host& host) {
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
   host.enable(true);
 
-  // +sequence=leftover,live,limit,stall,errors,reset,traffic picks families,
+  // +sequence=leftover,live,limit,stall,held,errors,reset,traffic picks families,
   // and traffic1 runs one-cycle resets in traffic
   const std::string& chosen = bench.options().sequence;
   auto wanted = [&](const char* family) {
@@ -622,6 +701,9 @@ std::string test_inbuf(Bench& bench, Host& host) {
   }
   if (wanted("limit") && !bench.stopped()) record(ce_limit(bench, host));
   if (wanted("stall") && !bench.stopped()) record(rx_stall(bench, host));
+  for (int port : {kCe, kRx}) {
+    if (wanted("held") && !bench.stopped()) record(held_last(bench, host, port));
+  }
   for (bool downlink : {false, true}) {
     if (!wanted("errors")) break;
     for (int offset = -3; offset <= 3 && !bench.stopped(); ++offset) {

@@ -14,7 +14,8 @@ namespace {
 constexpr uint64_t kJobTimeout = 200000;
 constexpr int kWindowOpenLsb = 24;
 
-// A WIN_CLOSE reaches the port in one of these cycles after its write
+// A WIN_CLOSE closes the window in one of these cycles after its write, and
+// a beat judged in that cycle meets it closed
 constexpr int kCloseEarliest = 3;
 constexpr int kCloseLatest = 8;
 
@@ -25,7 +26,7 @@ constexpr int kLeadBeats = 4;
 constexpr int kBurstBeats = 12;
 
 // Offsets of the last burst beat's judgement from the write, from one that
-// the window surely drops to one that surely comes after the close
+// the window surely drops to one after the latest close
 constexpr int kFirstOffset = kCloseEarliest - 1;
 constexpr int kLastOffset = kCloseLatest + 1;
 
@@ -110,9 +111,9 @@ struct Outcome {
 // job (or, with stranger set, beats of a tag never pushed) stream in across a
 // WIN_CLOSE write, the last of them judged offset cycles after the write is
 // accepted. Each beat judged before the close is dropped as a stray beat of
-// the waiting job. A beat judged after it ends the waiting job with TAG, as a
-// leftover that broke the rule that no beat of the window may follow the
-// write or as a beat of a wrong tag.
+// the waiting job. A beat judged in the close cycle or after it ends the
+// waiting job with TAG, as a leftover that broke the rule that no beat of the
+// window may follow the write or as a beat of a wrong tag.
 Outcome close_across(Bench& bench, Host& host, int port, int offset, bool stranger) {
   Outcome outcome;
   outcome.port = port;
@@ -222,8 +223,9 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
                     row.c_str(), ended.run->record_errors));
   }
 
-  // Check the waiting job. It completes when the close came at or after the
-  // last burst beat's judgement, and ends with TAG on the first beat after it.
+  // Check the waiting job. It completes when the close came after the last
+  // burst beat's judgement, and ends with TAG on the first beat judged in the
+  // close cycle or after it.
   outcome.status = waiting.run->status;
   outcome.stray = waiting.run->record ? stray_of(waiting.run) : 0;
   const bool completed = outcome.status == hmd::kStOk;
@@ -239,7 +241,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
       mismatch(format("%s: burst beat %zu was taken %llu cycles late while the window dropped them", row.c_str(),
                       run, (unsigned long long)(takes[run] - takes[0] - run)));
     }
-    if (placed > kCloseLatest) {
+    if (placed >= kCloseLatest) {
       mismatch(format("%s: the window was still open %d cycles after the write", row.c_str(), placed));
     }
     if (outcome.stray != dropped || port_errors_of(waiting.run) != 0) {
@@ -252,10 +254,9 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
     }
   }
 
-  // Find the close cycle from a TAG end. The beat that ended the job found
-  // the window closed, and the last beat dropped before it was judged in the
-  // close cycle. Behind it the job's own window drops the rest at one beat a
-  // cycle.
+  // Find the close cycle from a TAG end. The beat that ended the job was
+  // judged in the close cycle, one cycle after the last beat dropped before
+  // it. Behind it the job's own window drops the rest at one beat a cycle.
   if (tagged && timed) {
     const int ending = int(outcome.stray) - kLeadBeats;
     if (ending < 1 || ending >= kBurstBeats || port_errors_of(waiting.run) != 1) {
@@ -266,11 +267,11 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
       mismatch(format("%s: burst beat %zu was taken %llu cycles late, before the beat that ended the job",
                       row.c_str(), run, (unsigned long long)(takes[run] - takes[0] - run)));
     } else {
-      outcome.close = int(int64_t(takes[size_t(ending)]) - int64_t(write));
+      outcome.close = int(int64_t(takes[size_t(ending)]) + 1 - int64_t(write));
       if (outcome.close < kCloseEarliest || outcome.close > kCloseLatest) {
-        mismatch(format("%s: the beat judged %d cycles after the write found the window closed, so the close "
-                        "reached the port %d cycles after the write, expected %d to %d",
-                        row.c_str(), outcome.close + 1, outcome.close, kCloseEarliest, kCloseLatest));
+        mismatch(format("%s: the beat judged %d cycles after the write was the first to find the window closed, "
+                        "expected %d to %d",
+                        row.c_str(), outcome.close, kCloseEarliest, kCloseLatest));
       }
       if (run != takes.size()) {
         mismatch(format("%s: burst beat %zu was taken %llu cycles late, after the TAG end opened the job's "
@@ -342,7 +343,7 @@ std::string test_winclose(Bench& bench, Host& host) {
                 outcome.windows, close.c_str(), outcome.ok ? "" : "  FAIL");
   }
   std::printf("  offset: cycles from the write to the last burst beat's judgement; close: the cycle the close "
-              "reached the port, shown by a TAG end\n");
+              "acted on the port, shown by a TAG end\n");
 
   // Fail the test on every mismatch
   for (const Outcome& outcome : outcomes) {

@@ -22,6 +22,10 @@ constexpr uint32_t kDControlMask = 0x001F7FFF;
 constexpr uint64_t kNever = ~uint64_t(0);
 constexpr size_t kGoneKept = 8;
 
+// A WIN_CLOSE write closes its windows in one of these cycles after the write
+constexpr uint64_t kCloseFirst = 3;
+constexpr uint64_t kCloseLast = 8;
+
 int popcount64(uint64_t x) {
     int n = 0;
     while (x != 0) {
@@ -151,6 +155,14 @@ struct Job {
     uint64_t maybe_tag_cycle = kNever;   // a beat after WIN_CLOSE may have ended it with TAG
     int maybe_tag_port = -1;
 
+    // Drops since maybe_tag_cycle that count as its stray beats unless that
+    // TAG end happened, and the part of them before the last beat that may
+    // have been the one to end it. Jobs behind it got the rest as maybes.
+    uint32_t pending_min = 0;
+    uint32_t pending_max = 0;
+    uint32_t pending_before_last = 0;
+    std::vector<std::pair<size_t, uint32_t>> pending_behind;
+
     PortProgress port[kInPorts];
 
     std::map<int, std::unique_ptr<Group>> groups;
@@ -190,7 +202,9 @@ struct Window {
     int closed_tag = -1;       // tag of the window closed by WIN_CLOSE last
     uint64_t closed_at = kNever;
     uint64_t close_write = kNever;   // cycle of the last WIN_CLOSE write
+    bool closing = false;            // the write's close may not have reached the port
     bool doubtful = false;           // opened while a WIN_CLOSE was in flight
+    bool doubtful_late = false;      // it dropped a beat after the write's last close cycle
 
     // Earlier states, each shown until a cycle, for reads that race a change
     struct Past {
@@ -478,6 +492,7 @@ struct Model::State {
             win.tag = job.d.tag;
             win.changed = cycle;
             win.doubtful = recent_at(cycle, win.close_write);
+            win.doubtful_late = false;
         }
     }
 
@@ -584,6 +599,7 @@ struct Model::State {
         if (win.open && by_write) {
             win.closed_tag = win.tag;
             win.closed_at = cycle;
+            win.closing = true;
         }
         if (by_write) {
             win.close_write = cycle;
@@ -595,16 +611,67 @@ struct Model::State {
     }
 
     // A beat that the block may have judged where the model drops it, because
-    // a WIN_CLOSE may have reached the port first. It would end the head with
-    // TAG, which only the head's end-of-job beat can tell.
-    void maybe_tag_end(int p, int tag, uint64_t cycle) {
+    // the window may have been closed. It would end the head with TAG, which
+    // only the head's end-of-job beat can tell. Only the first such beat can
+    // do it, unless the window may still have been open for the earlier ones
+    // (follows set). Returns true while the head may have ended so.
+    bool maybe_tag_end(int p, int tag, uint64_t cycle, bool follows) {
         Job* head = port_head(p);
-        if (head != nullptr && !head->ended && head->d.tag != tag && head->maybe_tag_cycle == kNever) {
+        if (head == nullptr || head->ended || head->d.tag == tag) {
+            return false;
+        }
+        if (head->maybe_tag_cycle == kNever) {
             head->allowed |= 1u << kStTag;
             head->port_errors_max++;
             head->maybe_tag_cycle = cycle;
             head->maybe_tag_port = p;
+            head->pending_min = 0;
+            head->pending_max = 0;
+            head->pending_before_last = 0;
+            head->pending_behind.clear();
+        } else if (follows && head->maybe_tag_port == p) {
+            head->pending_before_last = head->pending_max;
         }
+        return head->maybe_tag_port == p;
+    }
+
+    // The head's end-of-job beat shows whether a beat after a window closed
+    // ended it. Without that end every drop counted for it and none for the
+    // jobs behind it. With it, only the drops before the ending beat counted.
+    // Only a completion or a later error on the same port orders the two
+    // outcomes. After an abort or another port's error either may hold.
+    void settle_tag_race(Job& job, int status, bool ended_before, int status_before) {
+        if (job.maybe_tag_cycle == kNever) {
+            return;
+        }
+        const bool same_port = ended_before && job.end_port == job.maybe_tag_port;
+        const bool untagged = status == kStOk || (status != kStTag && status != kStAbort && same_port);
+        const bool tagged = status == kStTag && !(ended_before && status_before == kStTag);
+        if (untagged) {
+            job.stray_min += job.pending_min;
+            job.stray_max += job.pending_max;
+            job.port_errors_max -= job.port_errors_max > job.port_errors_min ? 1 : 0;
+            for (const auto& behind : job.pending_behind) {
+                Job& next = *jobs[behind.first];
+                if (!next.eoj_seen) {
+                    next.stray_max -= std::min(next.stray_max - next.stray_min, behind.second);
+                }
+            }
+        } else if (tagged) {
+            job.stray_max += job.pending_before_last;
+        } else {
+            job.stray_max += job.pending_max;
+
+            // The model's own TAG end on that port came after the drops, and
+            // only one of the two can have happened
+            if (status == kStTag && same_port) {
+                job.port_errors_max -= job.port_errors_max > job.port_errors_min ? 1 : 0;
+            }
+        }
+        job.pending_min = 0;
+        job.pending_max = 0;
+        job.pending_before_last = 0;
+        job.pending_behind.clear();
     }
 
     // A dead job's tag is never live, and once admitted an ended job is live
@@ -630,6 +697,7 @@ struct Model::State {
     // WIN_CLOSE in flight.
     void count_stray(int p, int tag, bool sure, bool past_dead = false) {
         bool ahead_racing = false;
+        Job* pending = nullptr;
         for (size_t i = first_live; i < jobs.size(); i++) {
             Job& job = *jobs[i];
             const PortProgress& pp = job.port[p];
@@ -644,6 +712,7 @@ struct Model::State {
                 // beat with its own tag is its to judge, never a stray beat.
                 if (racing && !pp.first && tag != job.d.tag) {
                     job.stray_max++;
+                    note_behind(pending, job);
                 }
                 ahead_racing = ahead_racing || racing;
                 continue;
@@ -652,19 +721,24 @@ struct Model::State {
                 return;
             }
             if (!job.ended && job.maybe_tag_cycle != kNever) {
-                // Perhaps ended by a beat after WIN_CLOSE, in which case the
-                // next job holds the port
-                job.stray_max++;
+                // Perhaps ended by a beat after a window closed, in which
+                // case the next job holds the port. Its end-of-job beat
+                // decides.
+                job.pending_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
+                job.pending_max++;
+                pending = pending == nullptr ? &job : pending;
                 ahead_racing = true;
                 continue;
             }
             if (!job.ended) {
                 job.stray_max++;
                 job.stray_min += (sure && !ahead_racing && surely_admitted(job)) ? 1 : 0;
+                note_behind(pending, job);
                 return;
             }
             if (racing && tag != job.d.tag) {
                 job.stray_max++;
+                note_behind(pending, job);
             }
 
             // A dead job may leave the queue, and pass the port on, unseen
@@ -673,6 +747,21 @@ struct Model::State {
             }
             ahead_racing = true;
         }
+    }
+
+    // A stray count behind a job that may have ended by TAG, which holds only
+    // if it did
+    void note_behind(Job* pending, const Job& job) {
+        if (pending == nullptr) {
+            return;
+        }
+        for (auto& behind : pending->pending_behind) {
+            if (behind.first == size_t(job.index)) {
+                behind.second++;
+                return;
+            }
+        }
+        pending->pending_behind.emplace_back(size_t(job.index), 1);
     }
 
     Job* port_head(int p) {
@@ -1593,39 +1682,66 @@ struct Model::State {
                         res.tag = next->d.tag;
                     }
 
+                    // A window that opened while a WIN_CLOSE was in flight may
+                    // have been closed by it, though not before the write's
+                    // first close cycle. Once a beat in or after its last
+                    // close cycle has been dropped, a later one can no longer
+                    // be the first to meet it closed.
+                    const bool closable = win.doubtful && hi >= win.close_write + kCloseFirst;
+                    bool follows = false;
+                    if (closable) {
+                        follows = !win.doubtful_late;
+                        win.doubtful_late = win.doubtful_late || cycle >= win.close_write + kCloseLast;
+                    }
+
                     // The window may never have opened, if the port finished
                     // its job before the job's end reached it. A beat that
                     // the job itself may have taken then is not judged by the
                     // next head.
-                    const bool doubtful = win.doubtful || (maybe_window[p] == win.tag && !shadowed);
-                    if (doubtful) {
-                        maybe_tag_end(p, tag, cycle);
-                    }
-                    count_stray(p, tag, !doubtful && !shadowed && exact);
+                    const bool doubtful = closable || (maybe_window[p] == win.tag && !shadowed);
+                    const bool pending = doubtful && maybe_tag_end(p, tag, cycle, follows);
+                    count_stray(p, tag, (!doubtful || pending) && !shadowed && exact);
                     res.fate = res.ended_tag >= 0 ? InFate::kEnded : InFate::kDropped;
                     return true;
                 }
                 close_window(p, cycle, false);
-            } else if (win.closed_tag >= 0 && entry.taken <= win.closed_at && recent(win.closed_at) &&
-                       pass == 0 && (tag == win.closed_tag || !is_live(p, tag))) {
-                // Taken by the cycle of the WIN_CLOSE write, so judged with the window open
-                Job* next = port_head(p);
-                if (next != nullptr && !next->ended && !next->port[p].first) {
-                    res.tag = next->d.tag;
+            } else if (win.closing && (tag == win.closed_tag || !is_live(p, tag))) {
+                // WIN_CLOSE in flight. A beat taken by the cycle of the write,
+                // or judged before the first close cycle, meets the window
+                // open. One judged in the last close cycle or later meets it
+                // closed.
+                const uint64_t write = win.closed_at;
+                const bool settled = settled_any && write <= settled_cycle;
+                const bool open = entry.taken <= write || hi < write + kCloseFirst;
+                if (!settled && (open || cycle < write + kCloseLast)) {
+                    Job* next = port_head(p);
+                    if (next != nullptr && !next->ended && !next->port[p].first) {
+                        res.tag = next->d.tag;
+                    }
+
+                    // Between the two either may hold. A beat that meets the
+                    // window closed ends the head with TAG and is then
+                    // dropped as a stray beat of the next job.
+                    const bool pending = !open && maybe_tag_end(p, tag, cycle, true);
+                    count_stray(p, tag, (open || pending) && !shadowed && exact);
+                    res.fate = InFate::kDropped;
+                    return true;
                 }
-                count_stray(p, tag, !shadowed && exact);
-                res.fate = InFate::kDropped;
-                return true;
-            } else if (win.closed_tag >= 0 && recent(win.closed_at) &&
-                       (tag == win.closed_tag || !is_live(p, tag))) {
-                // WIN_CLOSE may not have reached the port yet. If it has, the
-                // beat ends the head with TAG and is then dropped as a stray beat
-                // of the next job.
-                maybe_tag_end(p, tag, cycle);
-                count_stray(p, tag, false);
-                res.fate = InFate::kDropped;
-                return true;
+            } else if (maybe_window[p] >= 0 && (tag == maybe_window[p] || !is_live(p, tag))) {
+                // The port may not have finished the job of that tag before
+                // its end came, and then the job's window drops the beat.
+                // Take the window as open, with the head's end by this beat
+                // as the other outcome.
+                win.open = true;
+                win.tag = maybe_window[p];
+                win.doubtful = false;
+                continue;
             }
+
+            // A beat judged against the head leaves the window closed on
+            // every outcome
+            win.closing = false;
+            maybe_window[p] = -1;
 
             // Head of the port. A beat that has left had a head, or a queued
             // dead job left the queue and opened its windows unseen.
@@ -2151,10 +2267,13 @@ bool Model::output(uint64_t cycle, int port, const Beat& beat) {
 
         bool at_boundary = job->consumed == 0 || job->out[job->consumed - 1].element_end;
         s.counts.statuses++;
+        const bool ended_before = job->ended;
+        const int status_before = job->status;
         if (!job->ended && status == kStTag && job->maybe_tag_cycle != kNever) {
             s.end_job(*job, kStTag, job->maybe_tag_cycle, job->maybe_tag_port);
             job->port_errors_max--;
         }
+        s.settle_tag_race(*job, status, ended_before, status_before);
         if (!job->ended) {
             s.counts.status_fixed += job->maybe_tag_cycle == kNever ? 1 : 0;
             if (status != kStOk || !job->output_complete()) {
