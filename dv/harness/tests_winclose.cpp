@@ -300,11 +300,140 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
   return outcome;
 }
 
+// One row of the second table
+struct EarlyOutcome {
+  int port = 0;
+  int opened = 0;
+  int status = -1;
+  uint32_t stray = 0;
+  int close = -1;
+  bool ok = false;
+};
+
+// A WIN_CLOSE is written while no window is open, and a beat of a tag never
+// pushed is judged opened cycles later, before the first close cycle. It ends
+// the waiting job with TAG and opens that job's window, which the write must
+// still close. Further beats of the tag then drop as stray beats of the next
+// job until the close, and the first one judged in the close cycle or after it
+// ends the next job with TAG.
+EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
+  EarlyOutcome outcome;
+  outcome.port = port;
+  outcome.opened = opened;
+  bool clean = true;
+  Rng& rng = bench.rng();
+  const std::string row = format("%-3s opened %+d", port_name(port), opened);
+  auto mismatch = [&](const std::string& text) {
+    std::printf("[%s] MISMATCH cycle %llu: %s\n", bench.options().test.c_str(), (unsigned long long)bench.cycle(),
+                text.c_str());
+    bench.error(text);
+    clean = false;
+  };
+  progress(bench, format("%s: WIN_CLOSE %d cycles before a wrong tag opens the waiting job's window", port_name(port),
+                         opened));
+
+  // Push the waiting job and the next one, and see both admitted
+  const bool downlink = port == kSym;
+  Planned waiting = plan_job(bench, host, small_job(rng, downlink));
+  Planned next = plan_job(bench, host, small_job(rng, downlink));
+  if (waiting.run == nullptr || next.run == nullptr) return outcome;
+  const uint64_t start = bench.cycle();
+  while ((host.read(hmd::kRegQueueLevel) & 0xF) != 0 && !bench.stopped()) {
+    if (bench.cycle() - start > 4000) {
+      bench.error(row + ": the two jobs never left the queue");
+      return outcome;
+    }
+  }
+
+  // On a data port the waiting job finishes on CE first, so that the data
+  // port is where it ends
+  if (port != kCe) {
+    bench.source(kCe).push(beats_of(waiting.beats, kCe));
+    if (!wait_sources_empty(bench)) return outcome;
+  }
+  bench.run(16);
+  if (!wait_axil_idle(bench)) return outcome;
+
+  // Write WIN_CLOSE, then offer the burst so that its first beat is judged
+  // opened cycles after the write
+  const int stranger_tag = unused_tag(host, {waiting.run->spec.tag, next.run->spec.tag});
+  hmd::Beat stranger = beats_of(waiting.beats, port)[0];
+  retag(&stranger, stranger_tag);
+  OpPtr close;
+  std::vector<uint64_t> takes;
+  std::vector<uint64_t> low;
+  for (int step = 0; step < 4 * kBurstBeats && takes.size() < size_t(kBurstBeats) && !bench.stopped(); ++step) {
+    if (step == 0) close = bench.axil().write(hmd::kRegWinClose, 1u << port);
+    if (step == opened - 1) bench.source(port).push(std::vector<hmd::Beat>(kBurstBeats, stranger));
+    const uint64_t before_taken = bench.source(port).taken();
+    const uint64_t now = bench.cycle();
+    bench.step();
+    if (bench.source(port).taken() != before_taken) takes.push_back(now);
+    if (!bench.in_pins(port).tready) low.push_back(now);
+  }
+
+  // Every burst beat is dropped or ends a job, so none is held and the port
+  // takes one a cycle
+  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted &&
+                     takes.size() == size_t(kBurstBeats);
+  const int64_t write = timed ? int64_t(close->accept_cycle) : 0;
+  const int placed = timed ? int(int64_t(takes[0]) + 1 - write) : 0;
+  const int span = timed ? int(takes.back() - takes.front()) : 0;
+  if (!timed || placed != opened || span != kBurstBeats - 1) {
+    std::string taken;
+    for (uint64_t cycle : takes) taken += format(" %+lld", (long long)(int64_t(cycle) - write));
+    std::string stalled;
+    for (uint64_t cycle : low) stalled += format(" %+lld", (long long)(int64_t(cycle) - write));
+    mismatch(format("%s: the first burst beat was judged %d cycles after the write, planned %d, and the burst "
+                    "was taken in %d cycles, planned %d (taken at%s, TREADY low at%s)",
+                    row.c_str(), placed, opened, span + 1, kBurstBeats, taken.c_str(), stalled.c_str()));
+  }
+  bench.run(2 * kCloseLatest);
+  const uint32_t windows = host.read(hmd::kRegWinStatus);
+  host.drain(kJobTimeout);
+
+  // The first beat ended the waiting job, and a later one the next job
+  clean = expect_status(bench, waiting.run, hmd::kStTag) && clean;
+  if (!waiting.run->record || port_errors_of(waiting.run) != 1 || stray_of(waiting.run) != 0) {
+    mismatch(format("%s: record of the waiting job reads 0x%08x, expected one port error and no stray beat",
+                    row.c_str(), waiting.run->record_errors));
+  }
+  outcome.status = next.run->status;
+  outcome.stray = next.run->record ? stray_of(next.run) : 0;
+  clean = expect_status(bench, next.run, hmd::kStTag) && clean;
+  if (!next.run->record || port_errors_of(next.run) != 1) {
+    mismatch(format("%s: record of the next job reads 0x%08x, expected one port error", row.c_str(),
+                    next.run->record_errors));
+  } else {
+    outcome.close = opened + int(outcome.stray);
+    if (outcome.close < kCloseEarliest || outcome.close > kCloseLatest) {
+      mismatch(format("%s: the beat judged %d cycles after the write was the first to find the window closed, "
+                      "expected %d to %d",
+                      row.c_str(), outcome.close, kCloseEarliest, kCloseLatest));
+    }
+  }
+  if (!window_open(windows, port) || window_tag(windows, port) != next.run->spec.tag) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after the burst, expected the %s window of tag %d open", row.c_str(),
+                    windows, port_name(port), next.run->spec.tag));
+  }
+
+  // Close what is left open and see every window closed
+  host.close_windows(7);
+  bench.run(2 * kCloseLatest);
+  const uint32_t after = host.read(hmd::kRegWinStatus);
+  if ((after & 0x07FFFFFF) != 0) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after WIN_CLOSE of every port", row.c_str(), after));
+  }
+  outcome.ok = clean;
+  return outcome;
+}
+
 }  // namespace
 
 // Every input port, with leftovers of the ended job and with beats of a tag
 // never pushed, at every offset of the close from one cycle before the
-// earliest to one after the latest
+// earliest to one after the latest, and windows that open after the write
+// but before its first close cycle
 std::string test_winclose(Bench& bench, Host& host) {
   quiet_ports(bench);
   host.read(hmd::kRegId);
@@ -357,8 +486,25 @@ std::string test_winclose(Bench& bench, Host& host) {
       bench.error(format("no TAG end showed the close cycle on the %s port", port_name(port)));
     }
   }
-  return format("%zu cases, %d failed, the close cycle shown by %d CE, %d RX and %d SYM cases", outcomes.size(),
-                failed, met[kCe], met[kRx], met[kSym]);
+
+  // Open a window after the write, before its first close cycle
+  std::vector<EarlyOutcome> early;
+  for (int port : {kCe, kRx, kSym}) {
+    for (int opened = 1; opened < kCloseEarliest && wanted(port) && !bench.stopped(); ++opened) {
+      early.push_back(close_before_open(bench, host, port, opened));
+    }
+  }
+  std::printf("WIN_CLOSE before the window it closes opens (make test-top_winclose)\n");
+  std::printf("  %-4s %7s %7s %6s %6s\n", "port", "opened", "status", "stray", "close");
+  for (const EarlyOutcome& outcome : early) {
+    failed += outcome.ok ? 0 : 1;
+    const std::string close = outcome.close >= 0 ? format("+%d", outcome.close) : std::string("-");
+    std::printf("  %-4s %+7d %7d %6u %6s%s\n", port_name(outcome.port), outcome.opened, outcome.status, outcome.stray,
+                close.c_str(), outcome.ok ? "" : "  FAIL");
+  }
+  std::printf("  opened: cycles from the write to the judgement of the beat that opens the window\n");
+  return format("%zu cases, %d failed, the close cycle shown by %d CE, %d RX and %d SYM cases",
+                outcomes.size() + early.size(), failed, met[kCe], met[kRx], met[kSym]);
 }
 
 }  // namespace tb

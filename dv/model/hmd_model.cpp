@@ -769,6 +769,23 @@ struct Model::State {
         return job == nullptr ? nullptr : jobs[size_t(job->index)].get();
     }
 
+    // A port error judged before the first close cycle of a WIN_CLOSE write
+    // in flight opens a window that the write surely closes. Where the
+    // handshakes fix that cycle, take the window as one open at the write.
+    void close_early_window(int p, uint64_t cycle, bool exact) {
+        Window& win = window[p];
+        if (!exact || !win.open || !win.doubtful || win.changed != cycle ||
+            cycle >= win.close_write + kCloseFirst) {
+            return;
+        }
+        win.closed_tag = win.tag;
+        win.closed_at = win.close_write;
+        win.closing = true;
+        win.remember(cycle);
+        win.open = false;
+        win.doubtful = false;
+    }
+
     // A port error in a cycle that the handshakes fix shows its job admitted
     // by then, and its end reaches the other ports by race_cycles later
     void fix_error(Job& job, uint64_t cycle, bool exact) {
@@ -1772,6 +1789,7 @@ struct Model::State {
                 entry.ended_job = head->index;
                 end_job(*head, kStTag, cycle, p);
                 fix_error(*head, cycle, exact && !shadowed);
+                close_early_window(p, cycle, exact && !shadowed);
                 res.ended_tag = head->d.tag;
                 res.ended_status = kStTag;
                 continue;
@@ -1781,6 +1799,7 @@ struct Model::State {
                 entry.ended_job = head->index;
                 end_job(*head, status, cycle, p);
                 fix_error(*head, cycle, exact && !shadowed);
+                close_early_window(p, cycle, exact && !shadowed);
                 res.fate = InFate::kEnded;
                 res.ended_tag = head->d.tag;
                 res.ended_status = status;
