@@ -396,7 +396,7 @@ Outcome rx_stall(Bench& bench, Host& host) {
 Outcome held_last(Bench& bench, Host& host, int port) {
   Outcome outcome;
   bool clean = true;
-  outcome.row = format("I7    %-3s held last beat", port_name(port));
+  outcome.row = format("      %-3s held last beat", port_name(port));
   progress(bench, format("%s: the ended job's last beat may have been held; a late beat of its tag", port_name(port)));
   Rng& rng = bench.rng();
   JobSpec spec = port == kCe ? small_job(rng, false, 1, 3) : small_job(rng, false);
