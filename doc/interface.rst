@@ -337,9 +337,13 @@ A beat is judged in this order:
    tag of a queued job that is not dead, or of an admitted job that uses the port and has
    neither finished on it nor ended. A beat with a live tag closes the window,
    and the rules below judge it in the same cycle.
-2. If the port has no head, the beat waits at the front of the buffer until a
-   job that uses the port is admitted. The port goes on taking beats until
-   the buffer is full.
+2. If the port has no head, the beat waits at the front of the buffer. A port
+   has no head until a job that uses it is admitted, and in the two cycles
+   after its head finishes or ends, while the sequencer hands it the next
+   job, which becomes the head in the third cycle. A job in line that has
+   already ended (by an abort or another port's error) takes two cycles of
+   that handover as well and opens its discard window in the first cycle
+   after them. The port goes on taking beats until the buffer is full.
 3. If the beat's tag is not the head's tag, the head ends with status TAG and
    opens a discard window on this port, and the beat is judged again from
    step 1. This holds both before and after the head's first beat, so a job
