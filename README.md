@@ -142,9 +142,7 @@ the gate-level checks. None of these run in CI.
 `.ci/run` on a clean clone took 18 minutes 45 seconds on 8 cores (114
 passed, 0 failed, with two known issues), while other builds and simulations
 ran on the same machine. Held to two cores (`taskset -c 0,1 .ci/run`), it
-took 79 minutes 10 seconds (114 passed, 0 failed): 60.5 minutes of tests,
-66.5 of elaboration, 18.7 of mutants, 4.5 of lint and 2.9 of formal, run side
-by side. The machine was running layouts and simulations at a load average
+took 79 minutes 10 seconds (114 passed, 0 failed). The machine was running layouts and simulations at a load average
 of about 20 on its eight cores at the time, and they shared the two cores, so
 a quiet 2-core machine will take less.
 
