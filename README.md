@@ -128,7 +128,7 @@ known issue without failing the run.
   table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
   of the repository and runs it against the smallest build of its unit, which
   must fail. `make eqy` proves the surviving mutants equivalent with eqy
-  (M04, M29 and M35, 12 to 40 minutes each).
+  (M04, M29 and M35, 5 to 23 minutes each, M04 and M35 on the final RTL).
 
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
@@ -423,19 +423,3 @@ reconfiguration target.
 - The Jacobi mode is an approximation whose error is set by the weight and
   the iteration count, and at weight 1.0 the iteration diverges on some
   64x16 i.i.d. groups. No pass limit is set for its accuracy.
-- In `hmd_chol`, the Z-row counters of the schedule are cleared at each take
-  rather than by reset, and the build estimate's countdowns are loaded
-  before they are read but not reset. Neither reaches an output before it
-  is written (`make gate-reset` passes), but both are control state that
-  the house style resets.
-- The eqy proof of M35 ran on the RTL before the widths of
-  `hmd_jacobi_build` were named. M04's proof ran again on the final RTL
-  (`make eqy-M04`, 5 minutes).
-- The equivalence of the weight-build files before and after their widths
-  were named is proven for `hmd_chol_ctrl`, `hmd_chol_estimate`,
-  `hmd_chol_sched`, `hmd_chol_lscale`, `hmd_chol_wscale`,
-  `hmd_jacobi_pivot`, `hmd_jacobi_rows` and `hmd_precode_norm`. The others
-  (`hmd_chol_fact`, `hmd_chol_store`, `hmd_chol_subst`, `hmd_chol_wout`,
-  `hmd_chol`, `hmd_precode`, `hmd_precode_gain`, `hmd_jacobi_build` and
-  `hmd_wbuf`) did not finish within the time given and rest on the unit and
-  top-level tests.
