@@ -150,10 +150,10 @@ a quiet 2-core machine will take less.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. `make top-bitexact-500`,
-`make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`
-and `make top-jacobi-accuracy-2000` ran on the final RTL, and
-`make top-mix-200` on the RTL before the weight build's counters were reset.
+every port and the bound checkers on. Every long run (`make top-bitexact-500`,
+`make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`,
+`make top-jacobi-accuracy-2000` and `make top-mix-200`) ran on the RTL of
+release 1.0.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
