@@ -104,4 +104,201 @@ Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag) {
   return planned;
 }
 
+// Input port rules
+PortRules::PortRules(uint64_t start, bool head, int window)
+    : start_(start), cycle_(start), slot_(head ? start : kNever), window_open_(window >= 0),
+      window_tag_(window) {}
+
+int PortRules::add_job(int tag, int beats, bool ended, int limit) {
+  Job job;
+  job.tag = tag;
+  job.limit = limit;
+  job.beats = beats;
+  job.ended = ended;
+  job.status = ended ? hmd::kStAbort : hmd::kStOk;
+  jobs_.push_back(job);
+  return int(jobs_.size()) - 1;
+}
+
+void PortRules::offer(int tag, uint64_t from, int error) {
+  Offer beat;
+  beat.tag = tag;
+  beat.from = from;
+  beat.error = error;
+  beats_.push_back(beat);
+}
+
+bool PortRules::ready(uint64_t cycle) const {
+  if (cycle < start_ || cycle - start_ >= ready_.size()) return true;
+  return ready_[size_t(cycle - start_)];
+}
+
+// A tag is live while its job is in line and has neither finished nor ended
+bool PortRules::live(int tag) const {
+  for (const Job& job : jobs_) {
+    if (job.tag == tag && !job.ended && !job.finished) return true;
+  }
+  return false;
+}
+
+// The job that counts stray beats. Completion records and statistics make a
+// job the head for this count as soon as every earlier job has finished or
+// ended, without the two cycles of the handover.
+int PortRules::counting() const {
+  for (size_t i = 0; i < jobs_.size(); ++i) {
+    if (!jobs_[i].ended && !jobs_[i].finished) return int(i);
+  }
+  return -1;
+}
+
+void PortRules::end_head(int status) {
+  Job& head = jobs_[size_t(head_)];
+  head.ended = true;
+  head.status = status;
+  head.end = cycle_;
+  head.errors++;
+  window_open_ = true;
+  window_tag_ = head.tag;
+  head_ = -1;
+  slot_ = cycle_ + 3;
+}
+
+// Steps 1 to 6 for the beat at the front. A beat that waits keeps left at
+// kNever.
+void PortRules::judge(Offer& beat) {
+  for (;;) {
+    // Step 1, the window
+    if (window_open_) {
+      if (beat.tag == window_tag_ || !live(beat.tag)) {
+        const int counter = counting();
+        if (counter >= 0 && jobs_[size_t(counter)].accepted == 0) jobs_[size_t(counter)].stray++;
+        beat.left = cycle_;
+        return;
+      }
+      window_open_ = false;
+    }
+
+    // Step 2, no head
+    if (head_ < 0) return;
+
+    // Steps 3 to 5, port errors
+    Job& head = jobs_[size_t(head_)];
+    if (beat.tag != head.tag) {
+      end_head(hmd::kStTag);
+      continue;
+    }
+    if (beat.error != hmd::kStOk) {
+      end_head(beat.error);
+      beat.left = cycle_;
+      return;
+    }
+
+    // Step 6, accepted unless the CE limits hold the job's first beat
+    if (head.accepted == 0 && cycle_ < finished_ + uint64_t(head.limit)) return;
+    head.accepted++;
+    beat.left = cycle_;
+    if (head.accepted == head.beats) {
+      head.finished = true;
+      head.end = cycle_;
+      finished_ = cycle_;
+      head_ = -1;
+      slot_ = cycle_ + 3;
+    }
+    return;
+  }
+}
+
+void PortRules::run(uint64_t limit) {
+  for (; cycle_ < limit; ++cycle_) {
+    size_t front = 0;
+    while (front < beats_.size() && beats_[front].left != kNever) ++front;
+    if (front == beats_.size()) break;
+
+    // Close by WIN_CLOSE, then the sequencer's handover. A job that ended in
+    // line opens its window and passes the port on two cycles later.
+    if (cycle_ == close_) window_open_ = false;
+    if (cycle_ == slot_) {
+      slot_ = kNever;
+      if (line_ < jobs_.size()) {
+        Job& job = jobs_[line_++];
+        if (job.ended) {
+          window_open_ = true;
+          window_tag_ = job.tag;
+          slot_ = cycle_ + 2;
+        } else {
+          head_ = int(line_) - 1;
+        }
+      }
+    }
+
+    // TREADY from the buffer at the end of the last cycle
+    const bool ready = held_ <= 1;
+    ready_.push_back(ready);
+
+    // Judge the front beat, then take the next
+    Offer& first = beats_[front];
+    if (first.taken < cycle_) {
+      if (first.judged == kNever) first.judged = cycle_;
+      judge(first);
+    }
+    size_t next = front;
+    while (next < beats_.size() && beats_[next].taken != kNever) ++next;
+    if (next < beats_.size() && ready && beats_[next].from <= cycle_ &&
+        (next == 0 || beats_[next - 1].taken < cycle_)) {
+      beats_[next].taken = cycle_;
+    }
+    held_ = 0;
+    for (const Offer& beat : beats_) held_ += (beat.taken != kNever && beat.left == kNever) ? 1 : 0;
+  }
+}
+
+void PortSeen::step(Bench& bench) {
+  if (takes.empty() && ready.empty()) start = bench.cycle();
+  const uint64_t before = bench.source(port).taken();
+  const uint64_t now = bench.cycle();
+  bench.step();
+  if (bench.source(port).taken() != before) takes.push_back(now);
+  ready.push_back(bench.in_pins(port).tready);
+}
+
+std::string cycle_list(const std::vector<uint64_t>& cycles, uint64_t origin) {
+  std::string text;
+  for (uint64_t cycle : cycles) text += format(" %+lld", (long long)(int64_t(cycle) - int64_t(origin)));
+  return text.empty() ? std::string(" none") : text;
+}
+
+std::string port_mismatch(const PortRules& rules, const PortSeen& seen, uint64_t origin) {
+  // Expected takes of the beats the case offered
+  std::vector<uint64_t> expected_takes;
+  for (const PortRules::Offer& beat : rules.beats()) {
+    if (beat.taken != PortRules::kNever) expected_takes.push_back(beat.taken);
+  }
+
+  // TREADY low over the watched cycles
+  std::vector<uint64_t> expected_low;
+  std::vector<uint64_t> seen_low;
+  for (size_t i = 0; i < seen.ready.size(); ++i) {
+    const uint64_t cycle = seen.start + i;
+    if (!rules.ready(cycle)) expected_low.push_back(cycle);
+    if (!seen.ready[i]) seen_low.push_back(cycle);
+  }
+  if (expected_takes == seen.takes && expected_low == seen_low) return std::string();
+
+  // Show the takes from a few beats before the first difference
+  size_t first = 0;
+  while (first < expected_takes.size() && first < seen.takes.size() && expected_takes[first] == seen.takes[first]) {
+    ++first;
+  }
+  const size_t from = first > 3 ? first - 3 : 0;
+  auto part = [&](const std::vector<uint64_t>& cycles, size_t start, size_t count) {
+    const size_t begin = std::min(start, cycles.size());
+    const size_t end = std::min(cycles.size(), begin + count);
+    return cycle_list(std::vector<uint64_t>(cycles.begin() + long(begin), cycles.begin() + long(end)), origin);
+  };
+  return "takes from beat " + std::to_string(from) + " expected at" + part(expected_takes, from, 12) + ", seen at" +
+         part(seen.takes, from, 12) + "; TREADY low expected at" + part(expected_low, 0, 16) + ", seen at" +
+         part(seen_low, 0, 16) + " (" + std::to_string(expected_takes.size()) + " and " +
+         std::to_string(seen.takes.size()) + " beats taken)";
+}
+
 }  // namespace tb

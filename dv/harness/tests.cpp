@@ -1125,6 +1125,7 @@ const TestEntry kTests[] = {
     {"latency_few", test_latency_few, "latency at 8 and 16 antennas in every mode"},
     {"inbuf", test_inbuf, "input buffer review cases on every input port"},
     {"winclose", test_winclose, "WIN_CLOSE across dropped beats on every input port"},
+    {"handover", test_handover, "the two-cycle head handover on every input port"},
     {"downlink", test_downlink, "random downlink jobs, mixed directions, aborts and tag errors"},
     {"dl_accuracy", test_dl_accuracy, "NumPy downlink groups, TX samples written for the RZF reference"},
     {"dl_throughput", test_dl_throughput, "64x16 downlink, TX port ready 95%"},

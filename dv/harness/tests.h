@@ -33,6 +33,7 @@ std::string test_reconfig_sweep(Bench& bench, Host& host);
 std::string test_latency_few(Bench& bench, Host& host);
 std::string test_inbuf(Bench& bench, Host& host);
 std::string test_winclose(Bench& bench, Host& host);
+std::string test_handover(Bench& bench, Host& host);
 std::string test_mix_jacobi(Bench& bench, Host& host);
 std::string test_overlap(Bench& bench, Host& host);
 // Uplink Jacobi scenarios
@@ -87,6 +88,97 @@ struct Planned {
 };
 
 Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
+
+// One input port as the input port rules run it, for the cycle in which
+// each beat of a case is taken, judged and leaves, and TREADY in every cycle.
+// Jobs are added in line order, every one of them admitted. The rules do not
+// time the CE limits or a full sample buffer, so a case must keep clear of
+// them.
+class PortRules {
+ public:
+  static constexpr uint64_t kNever = ~uint64_t(0);
+
+  struct Job {
+    int tag = 0;
+    int beats = 0;            // beats of the job on the port
+    bool ended = false;       // ended before the port reached it
+    int status = hmd::kStOk;
+    uint64_t end = kNever;    // cycle it finished or ended on the port
+    int accepted = 0;
+    int stray = 0;
+    int errors = 0;
+    bool finished = false;
+    // Cycles after the job ahead finished in which the CE limits hold this
+    // job's first beat, where step 6 would accept it. A job that ended
+    // leaves no group accumulating its Gram matrix behind it.
+    int limit = 0;
+  };
+
+  struct Offer {
+    int tag = 0;
+    int error = hmd::kStOk;   // INDEX, SHORT or LONG for a beat that rules 4 and 5 fail
+    uint64_t from = 0;        // first cycle the source offers it
+    uint64_t taken = kNever;
+    uint64_t judged = kNever; // first cycle at the front
+    uint64_t left = kNever;
+  };
+
+  // The port at the start of cycle start, with an empty buffer. With head
+  // set the first job is already the head, and a window tag of -1 leaves the
+  // window closed.
+  explicit PortRules(uint64_t start, bool head = true, int window = -1);
+
+  int add_job(int tag, int beats, bool ended = false, int limit = 0);
+  void offer(int tag, uint64_t from, int error = hmd::kStOk);
+  void close_at(uint64_t cycle) { close_ = cycle; }
+
+  // Runs until every beat has left or the limit
+  void run(uint64_t limit);
+
+  const std::vector<Job>& jobs() const { return jobs_; }
+  const std::vector<Offer>& beats() const { return beats_; }
+  bool ready(uint64_t cycle) const;
+  uint64_t start() const { return start_; }
+  uint64_t last() const { return cycle_; }
+
+ private:
+  bool live(int tag) const;
+  int counting() const;
+  void judge(Offer& beat);
+  void end_head(int status);
+
+  uint64_t start_;
+  uint64_t cycle_;
+  uint64_t close_ = kNever;
+  uint64_t slot_ = kNever;
+  uint64_t finished_ = 0;
+  size_t line_ = 0;
+  int head_ = -1;
+  bool window_open_ = false;
+  int window_tag_ = 0;
+  int held_ = 0;
+  std::vector<Job> jobs_;
+  std::vector<Offer> beats_;
+  std::vector<bool> ready_;
+};
+
+// Takes and TREADY of one input port, watched from the cycle start
+struct PortSeen {
+  int port = 0;
+  uint64_t start = 0;
+  std::vector<uint64_t> takes;
+  std::vector<bool> ready;
+
+  // Steps the bench one cycle and records the port
+  void step(Bench& bench);
+};
+
+// Empty when the port showed what the rules give, otherwise the takes and
+// TREADY low cycles expected and seen, counted from origin
+std::string port_mismatch(const PortRules& rules, const PortSeen& seen, uint64_t origin);
+
+// Cycles counted from origin, as " +3 +4"
+std::string cycle_list(const std::vector<uint64_t>& cycles, uint64_t origin);
 
 // Sources without gaps, sinks always ready and register accesses accepted in
 // the cycle they are first driven, so that a case's offsets land on exact

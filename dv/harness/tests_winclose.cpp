@@ -30,6 +30,10 @@ constexpr int kBurstBeats = 12;
 constexpr int kFirstOffset = kCloseEarliest - 1;
 constexpr int kLastOffset = kCloseLatest + 1;
 
+// Cycles watched from the first burst beat's offer, past the last beat's
+// judgement at every offset and close cycle
+constexpr int kWatchCycles = 3 * kBurstBeats;
+
 const char* port_name(int port) {
   return port == kCe ? "CE" : port == kRx ? "RX" : "SYM";
 }
@@ -93,6 +97,48 @@ bool wait_sources_empty(Bench& bench) {
   return bench.wait_until([&] { return bench.sources_empty(); }, kJobTimeout, "the input beats to be taken");
 }
 
+// Close cycles from the write that fit what a case showed
+struct Fit {
+  int first = -1;
+  int last = -1;
+  std::string text;   // why no close cycle fits, empty when one does
+};
+
+std::string close_column(const Fit& fit) {
+  if (fit.first < 0) return "-";
+  return fit.first == fit.last ? format("+%d", fit.first) : format("+%d..+%d", fit.first, fit.last);
+}
+
+// Runs the rules for every close cycle from the earliest to the latest. A
+// cycle fits when the jobs end as the records show and the port takes every
+// beat and drives TREADY as the rules give for it.
+template <typename Build, typename Records>
+Fit fit_close(uint64_t write, const PortSeen& seen, Build build, Records records) {
+  Fit fit;
+  std::string first_differs;
+  bool any_record = false;
+  for (int close = kCloseEarliest; close <= kCloseLatest; ++close) {
+    PortRules rules = build();
+    rules.close_at(write + uint64_t(close));
+    rules.run(seen.start + 16 * kBurstBeats);
+    if (!records(rules)) continue;
+    any_record = true;
+    const std::string differs = port_mismatch(rules, seen, write);
+    if (!differs.empty()) {
+      if (first_differs.empty()) first_differs = format("close at +%d: ", close) + differs;
+      continue;
+    }
+    if (fit.first < 0) fit.first = close;
+    fit.last = close;
+  }
+  if (!any_record) {
+    fit.text = format("the records fit no close cycle from +%d to +%d", kCloseEarliest, kCloseLatest);
+  } else if (fit.first < 0) {
+    fit.text = first_differs;
+  }
+  return fit;
+}
+
 // One row of the table printed at the end
 struct Outcome {
   int port = 0;
@@ -101,7 +147,7 @@ struct Outcome {
   int status = -1;
   uint32_t stray = 0;
   uint32_t windows = 0;
-  int close = -1;         // close cycle after the write, where the outcome shows it
+  Fit fit;
   std::vector<std::string> notes;
   bool ok = false;
 };
@@ -183,23 +229,16 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
   bench.source(port).push(burst);
   const int write_step = kBurstBeats - offset;
   OpPtr close;
-  std::vector<uint64_t> takes;
-  for (int step = 0; step < 4 * kBurstBeats && takes.size() < size_t(kBurstBeats) && !bench.stopped(); ++step) {
+  PortSeen seen;
+  seen.port = port;
+  for (int step = 0; step < kWatchCycles && !bench.stopped(); ++step) {
     if (step == write_step) close = bench.axil().write(hmd::kRegWinClose, 1u << port);
-    const uint64_t before_taken = bench.source(port).taken();
-    const uint64_t now = bench.cycle();
-    bench.step();
-    if (bench.source(port).taken() != before_taken) takes.push_back(now);
+    seen.step(bench);
   }
-  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted &&
-                     takes.size() == size_t(kBurstBeats);
-  if (!timed) mismatch(row + ": the burst or the WIN_CLOSE write was not taken in time");
-
-  // Find where the run of takes one a cycle breaks
-  size_t run = 0;
-  while (run < takes.size() && takes[run] == takes[0] + run) ++run;
+  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted;
+  if (!timed) mismatch(row + ": the WIN_CLOSE write was not accepted in time");
   const uint64_t write = timed ? close->accept_cycle : 0;
-  const int placed = timed ? int(int64_t(takes[0]) + kBurstBeats - int64_t(write)) : 0;
+  const int placed = timed ? int(int64_t(seen.start) + kBurstBeats - int64_t(write)) : 0;
   if (timed && placed != offset) {
     mismatch(format("%s: last burst beat planned to be judged %d cycles after the write, placed at %d",
                     row.c_str(), offset, placed));
@@ -225,7 +264,7 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
 
   // Check the waiting job. It completes when the close came after the last
   // burst beat's judgement, and ends with TAG on the first beat judged in the
-  // close cycle or after it.
+  // close cycle or after it. The lead leftovers count as its stray beats too.
   outcome.status = waiting.run->status;
   outcome.stray = waiting.run->record ? stray_of(waiting.run) : 0;
   const bool completed = outcome.status == hmd::kStOk;
@@ -234,55 +273,38 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
     mismatch(format("%s: the waiting job ended with status %d, record %s", row.c_str(), outcome.status,
                     waiting.run->record ? "read" : "not read"));
   }
-  const uint32_t dropped = uint32_t(kLeadBeats + kBurstBeats);
-  if (completed && timed) {
-    expect_complete(bench, waiting.run);
-    if (run != takes.size()) {
-      mismatch(format("%s: burst beat %zu was taken %llu cycles late while the window dropped them", row.c_str(),
-                      run, (unsigned long long)(takes[run] - takes[0] - run)));
-    }
-    if (placed >= kCloseLatest) {
-      mismatch(format("%s: the window was still open %d cycles after the write", row.c_str(), placed));
-    }
-    if (outcome.stray != dropped || port_errors_of(waiting.run) != 0) {
-      mismatch(format("%s: record of the waiting job reads 0x%08x, expected %u stray beats and no port error",
-                      row.c_str(), waiting.run->record_errors, dropped));
-    }
-    if (window_open(outcome.windows, port) || window_tag(outcome.windows, port) != 0) {
-      mismatch(format("%s: WIN_STATUS 0x%08x after the close, expected the %s window closed", row.c_str(),
-                      outcome.windows, port_name(port)));
+  if (completed) expect_complete(bench, waiting.run);
+
+  // Find the close cycles that fit the records, and hold every take and
+  // TREADY of the burst to the rules for them
+  if (timed && waiting.run->record && (completed || tagged)) {
+    const int waiting_beats = int(beats_of(waiting.beats, port).size());
+    auto build = [&] {
+      PortRules rules(seen.start, true, ended_tag);
+      rules.add_job(waiting_tag, waiting_beats);
+      for (const hmd::Beat& beat : burst) rules.offer(int(beat.user & 0xFF), seen.start);
+      return rules;
+    };
+    auto records = [&](const PortRules& rules) {
+      const PortRules::Job& job = rules.jobs()[0];
+      return job.status == outcome.status && uint32_t(kLeadBeats + job.stray) == outcome.stray &&
+             uint32_t(job.errors) == port_errors_of(waiting.run);
+    };
+    outcome.fit = fit_close(write, seen, build, records);
+    if (!outcome.fit.text.empty()) {
+      mismatch(format("%s: record of the waiting job reads 0x%08x with status %d, %s", row.c_str(),
+                      waiting.run->record_errors, outcome.status, outcome.fit.text.c_str()));
     }
   }
 
-  // Find the close cycle from a TAG end. The beat that ended the job was
-  // judged in the close cycle, one cycle after the last beat dropped before
-  // it. Behind it the job's own window drops the rest at one beat a cycle.
-  if (tagged && timed) {
-    const int ending = int(outcome.stray) - kLeadBeats;
-    if (ending < 1 || ending >= kBurstBeats || port_errors_of(waiting.run) != 1) {
-      mismatch(format("%s: record of the tagged job reads 0x%08x, expected one port error and from %d to %d "
-                      "stray beats",
-                      row.c_str(), waiting.run->record_errors, kLeadBeats + 1, kLeadBeats + kBurstBeats - 1));
-    } else if (run <= size_t(ending)) {
-      mismatch(format("%s: burst beat %zu was taken %llu cycles late, before the beat that ended the job",
-                      row.c_str(), run, (unsigned long long)(takes[run] - takes[0] - run)));
-    } else {
-      outcome.close = int(int64_t(takes[size_t(ending)]) + 1 - int64_t(write));
-      if (outcome.close < kCloseEarliest || outcome.close > kCloseLatest) {
-        mismatch(format("%s: the beat judged %d cycles after the write was the first to find the window closed, "
-                        "expected %d to %d",
-                        row.c_str(), outcome.close, kCloseEarliest, kCloseLatest));
-      }
-      if (run != takes.size()) {
-        mismatch(format("%s: burst beat %zu was taken %llu cycles late, after the TAG end opened the job's "
-                        "window",
-                        row.c_str(), run, (unsigned long long)(takes[run] - takes[0] - run)));
-      }
-    }
-    if (!window_open(outcome.windows, port) || window_tag(outcome.windows, port) != waiting_tag) {
-      mismatch(format("%s: WIN_STATUS 0x%08x after the TAG end, expected the %s window of tag %d open",
-                      row.c_str(), outcome.windows, port_name(port), waiting_tag));
-    }
+  // The window the close leaves
+  if (completed && (window_open(outcome.windows, port) || window_tag(outcome.windows, port) != 0)) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after the close, expected the %s window closed", row.c_str(),
+                    outcome.windows, port_name(port)));
+  }
+  if (tagged && (!window_open(outcome.windows, port) || window_tag(outcome.windows, port) != waiting_tag)) {
+    mismatch(format("%s: WIN_STATUS 0x%08x after the TAG end, expected the %s window of tag %d open",
+                    row.c_str(), outcome.windows, port_name(port), waiting_tag));
   }
 
   // Check that the job after it is judged as usual
@@ -306,7 +328,7 @@ struct EarlyOutcome {
   int opened = 0;
   int status = -1;
   uint32_t stray = 0;
-  int close = -1;
+  Fit fit;
   bool ok = false;
 };
 
@@ -315,7 +337,9 @@ struct EarlyOutcome {
 // the waiting job with TAG and opens that job's window, which the write must
 // still close. Further beats of the tag then drop as stray beats of the next
 // job until the close, and the first one judged in the close cycle or after it
-// ends the next job with TAG.
+// ends the next job with TAG. The next job is the head only from the third
+// cycle after the waiting job's end, so a beat that finds the window closed
+// before then waits at the front, and the port drops TREADY behind it.
 EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   EarlyOutcome outcome;
   outcome.port = port;
@@ -360,33 +384,20 @@ EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   hmd::Beat stranger = beats_of(waiting.beats, port)[0];
   retag(&stranger, stranger_tag);
   OpPtr close;
-  std::vector<uint64_t> takes;
-  std::vector<uint64_t> low;
-  for (int step = 0; step < 4 * kBurstBeats && takes.size() < size_t(kBurstBeats) && !bench.stopped(); ++step) {
+  PortSeen seen;
+  seen.port = port;
+  for (int step = 0; step < kWatchCycles && !bench.stopped(); ++step) {
     if (step == 0) close = bench.axil().write(hmd::kRegWinClose, 1u << port);
     if (step == opened - 1) bench.source(port).push(std::vector<hmd::Beat>(kBurstBeats, stranger));
-    const uint64_t before_taken = bench.source(port).taken();
-    const uint64_t now = bench.cycle();
-    bench.step();
-    if (bench.source(port).taken() != before_taken) takes.push_back(now);
-    if (!bench.in_pins(port).tready) low.push_back(now);
+    seen.step(bench);
   }
-
-  // Every burst beat is dropped or ends a job, so none is held and the port
-  // takes one a cycle
-  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted &&
-                     takes.size() == size_t(kBurstBeats);
-  const int64_t write = timed ? int64_t(close->accept_cycle) : 0;
-  const int placed = timed ? int(int64_t(takes[0]) + 1 - write) : 0;
-  const int span = timed ? int(takes.back() - takes.front()) : 0;
-  if (!timed || placed != opened || span != kBurstBeats - 1) {
-    std::string taken;
-    for (uint64_t cycle : takes) taken += format(" %+lld", (long long)(int64_t(cycle) - write));
-    std::string stalled;
-    for (uint64_t cycle : low) stalled += format(" %+lld", (long long)(int64_t(cycle) - write));
-    mismatch(format("%s: the first burst beat was judged %d cycles after the write, planned %d, and the burst "
-                    "was taken in %d cycles, planned %d (taken at%s, TREADY low at%s)",
-                    row.c_str(), placed, opened, span + 1, kBurstBeats, taken.c_str(), stalled.c_str()));
+  const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted;
+  if (!timed) mismatch(row + ": the WIN_CLOSE write was not accepted in time");
+  const uint64_t write = timed ? close->accept_cycle : 0;
+  const int placed = timed ? int(int64_t(seen.start) + opened - int64_t(write)) : 0;
+  if (timed && placed != opened) {
+    mismatch(format("%s: the first burst beat planned to be judged %d cycles after the write, placed at %d",
+                    row.c_str(), opened, placed));
   }
   bench.run(2 * kCloseLatest);
   const uint32_t windows = host.read(hmd::kRegWinStatus);
@@ -404,12 +415,28 @@ EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   if (!next.run->record || port_errors_of(next.run) != 1) {
     mismatch(format("%s: record of the next job reads 0x%08x, expected one port error", row.c_str(),
                     next.run->record_errors));
-  } else {
-    outcome.close = opened + int(outcome.stray);
-    if (outcome.close < kCloseEarliest || outcome.close > kCloseLatest) {
-      mismatch(format("%s: the beat judged %d cycles after the write was the first to find the window closed, "
-                      "expected %d to %d",
-                      row.c_str(), outcome.close, kCloseEarliest, kCloseLatest));
+  }
+
+  // Find the close cycles that fit the next job's stray count, and hold
+  // every take and TREADY of the burst to the rules for them
+  if (timed && next.run->record) {
+    auto build = [&] {
+      PortRules rules(seen.start);
+      rules.add_job(waiting.run->spec.tag, int(beats_of(waiting.beats, port).size()));
+      rules.add_job(next.run->spec.tag, int(beats_of(next.beats, port).size()));
+      for (int beat = 0; beat < kBurstBeats; ++beat) rules.offer(stranger_tag, seen.start + uint64_t(opened - 1));
+      return rules;
+    };
+    auto records = [&](const PortRules& rules) {
+      const PortRules::Job& first = rules.jobs()[0];
+      const PortRules::Job& second = rules.jobs()[1];
+      return first.status == waiting.run->status && second.status == next.run->status &&
+             uint32_t(second.stray) == outcome.stray;
+    };
+    outcome.fit = fit_close(write, seen, build, records);
+    if (!outcome.fit.text.empty()) {
+      mismatch(format("%s: record of the next job reads 0x%08x with status %d, %s", row.c_str(),
+                      next.run->record_errors, outcome.status, outcome.fit.text.c_str()));
     }
   }
   if (!window_open(windows, port) || window_tag(windows, port) != next.run->spec.tag) {
@@ -459,20 +486,19 @@ std::string test_winclose(Bench& bench, Host& host) {
 
   // Print the outcome of every case
   std::printf("WIN_CLOSE across a burst of dropped beats (make test-top_winclose)\n");
-  std::printf("  %-4s %-9s %7s %7s %6s %11s %6s\n", "port", "beats", "offset", "status", "stray", "WIN_STATUS",
+  std::printf("  %-4s %-9s %7s %7s %6s %11s %8s\n", "port", "beats", "offset", "status", "stray", "WIN_STATUS",
               "close");
   int failed = 0;
   int met[hmd::kInPorts] = {0, 0, 0};
   for (const Outcome& outcome : outcomes) {
     failed += outcome.ok ? 0 : 1;
-    met[outcome.port] += outcome.status == hmd::kStTag ? 1 : 0;
-    const std::string close = outcome.close >= 0 ? format("+%d", outcome.close) : std::string("-");
-    std::printf("  %-4s %-9s %+7d %7d %6u  0x%08x %6s%s\n", port_name(outcome.port),
+    met[outcome.port] += outcome.status == hmd::kStTag && outcome.fit.first >= 0 ? 1 : 0;
+    std::printf("  %-4s %-9s %+7d %7d %6u  0x%08x %8s%s\n", port_name(outcome.port),
                 outcome.stranger ? "stranger" : "leftover", outcome.offset, outcome.status, outcome.stray,
-                outcome.windows, close.c_str(), outcome.ok ? "" : "  FAIL");
+                outcome.windows, close_column(outcome.fit).c_str(), outcome.ok ? "" : "  FAIL");
   }
-  std::printf("  offset: cycles from the write to the last burst beat's judgement; close: the cycle the close "
-              "acted on the port, shown by a TAG end\n");
+  std::printf("  offset: cycles from the write to the last burst beat's judgement; close: the close cycles that "
+              "fit the records and every take and TREADY of the burst\n");
 
   // Fail the test on every mismatch
   for (const Outcome& outcome : outcomes) {
@@ -495,12 +521,11 @@ std::string test_winclose(Bench& bench, Host& host) {
     }
   }
   std::printf("WIN_CLOSE before the window it closes opens (make test-top_winclose)\n");
-  std::printf("  %-4s %7s %7s %6s %6s\n", "port", "opened", "status", "stray", "close");
+  std::printf("  %-4s %7s %7s %6s %8s\n", "port", "opened", "status", "stray", "close");
   for (const EarlyOutcome& outcome : early) {
     failed += outcome.ok ? 0 : 1;
-    const std::string close = outcome.close >= 0 ? format("+%d", outcome.close) : std::string("-");
-    std::printf("  %-4s %+7d %7d %6u %6s%s\n", port_name(outcome.port), outcome.opened, outcome.status, outcome.stray,
-                close.c_str(), outcome.ok ? "" : "  FAIL");
+    std::printf("  %-4s %+7d %7d %6u %8s%s\n", port_name(outcome.port), outcome.opened, outcome.status, outcome.stray,
+                close_column(outcome.fit).c_str(), outcome.ok ? "" : "  FAIL");
   }
   std::printf("  opened: cycles from the write to the judgement of the beat that opens the window\n");
   return format("%zu cases, %d failed, the close cycle shown by %d CE, %d RX and %d SYM cases",
