@@ -465,10 +465,12 @@ other ports up to 8 cycles later (see Abort and kill), an error that another
 port finds in that time is counted as well. A job therefore counts at most one
 error per port it uses.
 
-A job becomes a port's head once it has been admitted and every earlier job
-that uses the port has finished or ended there. It collects stray beats until
-the port accepts its first beat or until it ends, and it stays the port's head
-until it finishes or ends there. A beat dropped by rules 4 and
+A job collects the stray beats of a port from the cycle after it has been
+admitted and every earlier job that uses the port has finished or ended
+there, which includes the two cycles of the handover before it becomes the
+head (step 2). It collects them until the port accepts its first beat or
+until it ends, and it stays the port's head until it finishes or ends
+there. A beat dropped by rules 4 and
 5 is not a stray beat, and a dead job counts none.
 
 The cycle a job is admitted, and the cycle an abort, another port's error or a
