@@ -115,11 +115,11 @@ JobSpec small_spec(Rng& rng, int groups) {
 // Smoke
 std::string test_smoke(Bench& bench, Host& host) {
   start(bench, host);
-  JobRun* job = run_simple(host, plain_spec(0, 4, kAllAntennas, 0, 0, 1));
+  JobRun* job = run_simple(host, plain_spec(0, std::min(4, kNumLayers), kAllAntennas, 0, 0, 1));
   if (job != nullptr) progress(bench, "pushed " + job->spec.describe());
   host.drain(kJobTimeout);
   expect_complete(bench, job);
-  return format("one %dx4 QPSK group, %llu LLR beats", kNumAnt,
+  return format("one %dx%d QPSK group, %llu LLR beats", kNumAnt, std::min(4, kNumLayers),
                 (unsigned long long)(job ? job->data_beats : 0));
 }
 
