@@ -9,9 +9,9 @@
 # synthesis fits a reduced top in a few GB, where a flat run does not.
 # Neither target is part of `make test`.
 #
-#   GATE_SIZE=reduced    16 antennas, 4 layers (rtl/hmd_reduced.f), the default
 #   GATE_SIZE=smallest   16 antennas, 2 layers, the smallest top the datapath
-#                        supports
+#                        supports, the default
+#   GATE_SIZE=reduced    16 antennas, 4 layers (rtl/hmd_reduced.f)
 
 include dv/harness/harness.mk
 
@@ -19,10 +19,11 @@ IVERILOG ?= iverilog
 VVP      ?= vvp
 
 # Sizes
-# Icarus Verilog needs more than 12 GB to compile the reduced netlist and
-# 9.4 GB for the smallest. The smoke test runs a 4-layer job, so gate-smoke
-# needs the reduced size.
-GATE_SIZE            ?= reduced
+# The smallest top is the default because both checks fit in 10 GB there,
+# while Icarus Verilog alone passes 12 GB compiling the reduced netlist. The
+# smallest netlist has 1,004,107 cells and 32 memory macros, and gate-reset
+# holds 9.5 GB on it for 4 minutes.
+GATE_SIZE            ?= smallest
 GATE_PARAMS_reduced   = $(TOP_PARAMS_reduced)
 GATE_PARAMS_smallest  = -GNUM_ANT=16 -GNUM_LAYERS=2
 GATE_PARAMS           = $(GATE_PARAMS_$(GATE_SIZE))
@@ -32,7 +33,7 @@ GATE_DIR         = $(BUILD_DIR)/gate/$(GATE_SIZE)
 GATE_NETLIST     = $(GATE_DIR)/hmd_top.v
 GATE_SYN_JOBS   ?= 1
 GATE_SYN_GB     ?= 3
-GATE_SIM_JOBS   ?= 2
+GATE_SIM_JOBS   ?= 1
 GATE_CELL_MODELS = $(BUILD_DIR)/gate/cells.v
 GATE_BLOCKS      = $(GATE_DIR)/blocks.vlt
 GATE_MACROS      = dv/gate/hmd_gate_macros.v
@@ -71,10 +72,12 @@ $(GATE_CELL_MODELS): $(SYN_LIBS)
 # Choose the modules that Verilator builds apart
 # The netlist keeps its hierarchy, and every large or repeated module is a
 # hierarchical block of its own. Flattening the reduced top took Yosys past
-# 12 GB, and Verilator needs about 20 kB for each cell it elaborates. With
-# the blocks, the first Verilator run on the reduced top holds 8.7 GB while
-# each block run beside it takes about 4 GB more, so set GATE_SIM_JOBS to
-# what memory allows.
+# 12 GB, and Verilator needs about 20 kB for each cell it elaborates. The
+# first Verilator run stays resident while the blocks are built (6.0 GB on the
+# smallest top, 8.7 GB on the reduced one), and every block run reads the whole
+# netlist again, which takes about 3 GB more for each of GATE_SIM_JOBS. One job
+# keeps the smallest top at 9 GB and builds it in about 90 minutes, and two
+# jobs reach 12 GB.
 $(GATE_BLOCKS): $(GATE_NETLIST) dv/gate/hier_blocks.py
 	@$(PYTHON) dv/gate/hier_blocks.py --netlist $(GATE_NETLIST) --top $(TOP_MODULE) --out $@
 
