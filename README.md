@@ -338,18 +338,25 @@ as units. See the known issues.
 ## Gate-level checks
 
 `make gate-netlist` synthesizes `hmd_top` module by module at the size
-`GATE_SIZE` names, `reduced` (16 antennas, 4 layers, the default) or
-`smallest` (16 antennas, 2 layers, the smallest top the datapath supports).
+`GATE_SIZE` names, `smallest` (16 antennas, 2 layers, the smallest top the
+datapath supports, the default) or `reduced` (16 antennas, 4 layers).
 `make gate-smoke` runs the smoke test on that netlist in Verilator, and
 `make gate-reset` starts it from unknown values in Icarus Verilog with the
 ASAP7 cell models and checks that every TVALID and TREADY, AWREADY, WREADY,
-BVALID, ARREADY, RVALID and `irq` is known when reset ends.
+BVALID, ARREADY, RVALID and `irq` is known when reset ends. Both ran on the
+RTL of release 1.0.
 
 | Check | Size | Result | Make target |
 |---|---|---|---|
-| Reset from unknown values | smallest (1,003,762 cells, 32 macros) | every control output known from reset to 16 cycles after it, 6 min, 9.5 GB in Icarus | `make gate-reset GATE_SIZE=smallest` |
-| Reset from unknown values | reduced (1.6 million cells) | not run to its end: Icarus passed 12.4 GB while compiling the netlist and was stopped, because the machine was shared | `make gate-reset` |
-| Smoke test on the netlist | reduced | not run to its end: the netlist is built in Verilator block by block (at most 68,859 cells in one run, 8.6 GB at the most), and the harness build was stopped | `make gate-smoke` |
+| Netlist | smallest | 1,004,107 cells and 32 memory macros, 12 minutes | `make gate-netlist` |
+| Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 794 cycles | `make gate-smoke` |
+| Reset from unknown values | smallest | every control output known from reset to 16 cycles after it, 4 minutes, 9.5 GB in Icarus | `make gate-reset` |
+
+The Verilator build of the netlist takes about 90 minutes and 9 GB with
+`GATE_SIM_JOBS=1`, and it was interrupted once and resumed from Verilator's
+own hierarchical build step. The reduced size was not run, because Icarus
+Verilog needed more than 12.4 GB to compile that netlist and the shared
+24 GB machine never had the 20 GB free that it may need.
 
 ## Known issues
 
@@ -393,11 +400,9 @@ reconfiguration target.
   60,000 cells already takes about 18 GB. Laying them out needs a
   hierarchical flow with their repeated lanes as macros. `hmd_seq`,
   `hmd_egress` and `hmd_recip` had two attempts, the others one.
-- `make gate-reset` passes at the smallest top size (16 antennas, 2 layers)
-  in 9.5 GB. At the reduced size Icarus Verilog passed 12.4 GB while
-  compiling the 1.6-million-cell netlist and was stopped on a shared
-  machine, so whether it fits in 20 GB is not known. `make gate-smoke`,
-  which needs 4 layers, has not been run to its end.
+- The gate-level checks run at the smallest top size (16 antennas, 2
+  layers), not at the reduced size, because Icarus Verilog needs more than
+  12.4 GB to compile the reduced netlist.
 - Some units fail alone on paths from one of their parts to another, which
   the SDC leaves half a cycle on each side, and pass in context in
   `make synth`: `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
