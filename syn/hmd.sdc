@@ -12,26 +12,56 @@ create_clock -name clk -period $period [get_ports clk]
 # port has a maximum delay for setup and a minimum delay for hold.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
+# Take the ports of a budget that point one way, because a port name that is
+# an input in one unit is an output in another.
+proc budget_ports {direction patterns} {
+    return [get_ports -quiet -filter "direction == $direction" $patterns]
+}
+
+# Reference register
+# Every port delay is counted from the clock pin of the register whose pin
+# name sorts first, because the register at the far end of a port sits on the
+# same balanced clock tree. Before clock-tree synthesis that pin sees the
+# ideal edge, and after it the pin's propagated arrival at each corner, so the
+# far register is modelled at this block's own insertion delay wherever the
+# tree stands. A block without registers counts its delays from the ideal
+# edge.
+proc reference_clock_pin {} {
+    set names {}
+    foreach pin [all_registers -edge_triggered -clock_pins] {
+        lappend names [list [get_full_name $pin] $pin]
+    }
+    if {[llength $names] == 0} {
+        return {}
+    }
+    return [lindex [lsort -index 0 $names] 0 1]
+}
+set reference_pin [reference_clock_pin]
+set port_clock [list -clock clk]
+if {$reference_pin ne {}} {
+    lappend port_clock -reference_pin $reference_pin
+}
+
 # Ports between units, setup
 # A path from a register in one unit to a register in the next must fit in
 # one cycle, and neither side is known to register its ports, so the cycle is
 # split evenly. A combinational path straight through a unit is left no time
 # and fails here, which is correct, because it spans three units at the top.
-set_input_delay -max [expr {0.5 * $period}] -clock clk $data_inputs
-set_output_delay -max [expr {0.5 * $period}] -clock clk [all_outputs]
+set_input_delay -max [expr {0.5 * $period}] {*}$port_clock $data_inputs
+set_output_delay -max [expr {0.5 * $period}] {*}$port_clock [all_outputs]
 
 # Ports between units, hold
-# The driving register sits on the same balanced clock tree as the receiving
-# one, so an input changes no earlier than the tree's insertion delay (about
-# 140 ps in the unit layouts) plus the clock-to-output of the smallest ASAP7
-# flip-flop at the fast corner (about 35 ps), less 25 ps of skew between
-# units. An input at the ideal edge would ask the layout flow to delay every
-# port-fed register by the whole insertion delay. The driving register is
-# late by the same insertion delay, so an output only has to keep its value
-# up to the ideal edge.
-set hold_input_delay 150
-set_input_delay -min $hold_input_delay -clock clk $data_inputs
-set_output_delay -min 0 -clock clk [all_outputs]
+# An input changes no earlier than the clock-to-output of the smallest ASAP7
+# flip-flop at the fast corner (about 35 ps) after the far register's clock,
+# which can lead ours by the 25 ps of skew allowed between units. An output
+# must keep its old value for the far register's hold time (under 10 ps at the
+# fast corner) plus the same skew. The two sides agree, because an output
+# that changes 35 ps after this block's clock changes at least 10 ps after
+# the clock of any receiver within the skew.
+set hold_input_delay 10
+set hold_output_delay -35
+set_input_delay -min $hold_input_delay {*}$port_clock $data_inputs
+set_output_delay -min $hold_output_delay {*}$port_clock [all_outputs]
 
 # Chip-level data and valid inputs
 # The AXI4-Stream and AXI4-Lite sources are taken to launch from registers.
@@ -43,8 +73,8 @@ set chip_data_inputs [get_ports -quiet {
     s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
     s_axil_wvalid s_axil_araddr s_axil_arprot s_axil_arvalid
 }]
-set_input_delay -max [expr {0.3 * $period}] -clock clk $chip_data_inputs
-set_input_delay -min $hold_input_delay -clock clk $chip_data_inputs
+set_input_delay -max [expr {0.3 * $period}] {*}$port_clock $chip_data_inputs
+set_input_delay -min $hold_input_delay {*}$port_clock $chip_data_inputs
 
 # Chip-level ready inputs
 # A consumer can derive TREADY from its own state without a register, so the
@@ -54,20 +84,20 @@ set_input_delay -min $hold_input_delay -clock clk $chip_data_inputs
 set chip_ready_inputs [get_ports -quiet {
     m_axis_*_tready s_axil_bready s_axil_rready
 }]
-set_input_delay -max [expr {0.5 * $period}] -clock clk $chip_ready_inputs
-set_input_delay -min $hold_input_delay -clock clk $chip_ready_inputs
+set_input_delay -max [expr {0.5 * $period}] {*}$port_clock $chip_ready_inputs
+set_input_delay -min $hold_input_delay {*}$port_clock $chip_ready_inputs
 
 # Chip-level data and valid outputs
 # The receivers are taken to register these after a short route, so 30% of
 # the period is left to them. A receiving flip-flop holds its input for under
 # 10 ps at the fast corner, and with 10 ps of skew between its clock and ours
-# every output must keep its old value for 20 ps after the edge.
+# every output must keep its old value for 20 ps after our clock.
 set chip_data_outputs [get_ports -quiet {
     m_axis_*_tvalid m_axis_*_tdata m_axis_*_tkeep m_axis_*_tuser m_axis_*_tlast
     s_axil_bresp s_axil_bvalid s_axil_rdata s_axil_rresp s_axil_rvalid irq
 }]
-set_output_delay -max [expr {0.3 * $period}] -clock clk $chip_data_outputs
-set_output_delay -min -20 -clock clk $chip_data_outputs
+set_output_delay -max [expr {0.3 * $period}] {*}$port_clock $chip_data_outputs
+set_output_delay -min -20 {*}$port_clock $chip_data_outputs
 
 # Chip-level ready outputs
 # A source gates the move to its next beat with TREADY, so half the period is
@@ -75,8 +105,8 @@ set_output_delay -min -20 -clock clk $chip_data_outputs
 set chip_ready_outputs [get_ports -quiet {
     s_axis_*_tready s_axil_awready s_axil_wready s_axil_arready
 }]
-set_output_delay -max [expr {0.5 * $period}] -clock clk $chip_ready_outputs
-set_output_delay -min -20 -clock clk $chip_ready_outputs
+set_output_delay -max [expr {0.5 * $period}] {*}$port_clock $chip_ready_outputs
+set_output_delay -min -20 {*}$port_clock $chip_ready_outputs
 
 # Context kill
 # kill is the output of the kill flags register in hmd_seq, with no logic
@@ -87,8 +117,8 @@ set_output_delay -min -20 -clock clk $chip_ready_outputs
 # split would leave no time. Its earliest change is that of any port between
 # units.
 set kill_budget [expr {0.25 * $period}]
-set_input_delay -max $kill_budget -clock clk [get_ports -quiet kill*]
-set_output_delay -max [expr {$period - $kill_budget}] -clock clk [get_ports -quiet kill*]
+set_input_delay -max $kill_budget {*}$port_clock [budget_ports input kill*]
+set_output_delay -max [expr {$period - $kill_budget}] {*}$port_clock [budget_ports output kill*]
 
 # Admission
 # queue_pop, admit_valid and admit_ctx carry the admission decision of
@@ -102,9 +132,9 @@ set_output_delay -max [expr {$period - $kill_budget}] -clock clk [get_ports -qui
 # admit_valid and admit_ctx select the counters of the admitted context to
 # clear (+190.4 ps alone).
 set admit_budget [expr {0.25 * $period}]
-set admit_ports [get_ports -quiet {queue_pop admit_valid admit_ctx*}]
-set_input_delay -max [expr {$period - $admit_budget}] -clock clk $admit_ports
-set_output_delay -max $admit_budget -clock clk $admit_ports
+set admit_ports {queue_pop admit_valid admit_ctx*}
+set_input_delay -max [expr {$period - $admit_budget}] {*}$port_clock [budget_ports input $admit_ports]
+set_output_delay -max $admit_budget {*}$port_clock [budget_ports output $admit_ports]
 
 # Queue entries
 # queue_tag and queue_dir are bits of the queue's descriptor registers in
@@ -114,15 +144,15 @@ set_output_delay -max $admit_budget -clock clk $admit_ports
 # takes, so a quarter of the period covers the clock-to-output and the route,
 # and hmd_regs must deliver them within the same quarter (+295.4 ps alone).
 set queue_entry_budget [expr {0.25 * $period}]
-set queue_entry_ports [get_ports -quiet {queue_tag* queue_dir* queue_valid*}]
-set_input_delay -max $queue_entry_budget -clock clk $queue_entry_ports
-set_output_delay -max [expr {$period - $queue_entry_budget}] -clock clk $queue_entry_ports
+set queue_entry_ports {queue_tag* queue_dir* queue_valid*}
+set_input_delay -max $queue_entry_budget {*}$port_clock [budget_ports input $queue_entry_ports]
+set_output_delay -max [expr {$period - $queue_entry_budget}] {*}$port_clock [budget_ports output $queue_entry_ports]
 
 # Reset
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.
-set_input_delay -max [expr {0.3 * $period}] -clock clk [get_ports rst_n]
-set_input_delay -min $hold_input_delay -clock clk [get_ports rst_n]
+set_input_delay -max [expr {0.3 * $period}] {*}$port_clock [get_ports rst_n]
+set_input_delay -min $hold_input_delay {*}$port_clock [get_ports rst_n]
 
 # Leave out the setup check of the reset until it is buffered. Synthesis
 # leaves its fanout of many thousand flip-flops on one net, and the layout
