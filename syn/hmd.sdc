@@ -148,6 +148,21 @@ set queue_entry_ports {queue_tag* queue_dir* queue_valid*}
 set_input_delay -max $queue_entry_budget {*}$port_clock [budget_ports input $queue_entry_ports]
 set_output_delay -max [expr {$period - $queue_entry_budget}] {*}$port_clock [budget_ports output $queue_entry_ports]
 
+# End-of-job handshake
+# eoj_sent and eoj_ctx report that an end-of-job beat of hmd_egress is taken,
+# so they follow the consumer's TREADY through an AND and a multiplexer in the
+# same cycle, because hmd_seq moves that port's head in the cycle the beat
+# leaves. The path from the consumer through hmd_egress to the receivers would
+# be left no time by the even split. Each receiver takes them into registers
+# after a few gates (hmd_stats directly, hmd_seq through the context decode
+# and the pop of its order queue, +112.3 ps alone), so a quarter of the period
+# is left to it and hmd_egress must deliver them within the other three. The
+# consumer keeps its half for TREADY, which leaves hmd_egress a quarter.
+set eoj_budget [expr {0.25 * $period}]
+set eoj_ports {eoj_sent eoj_ctx*}
+set_input_delay -max [expr {$period - $eoj_budget}] {*}$port_clock [budget_ports input $eoj_ports]
+set_output_delay -max $eoj_budget {*}$port_clock [budget_ports output $eoj_ports]
+
 # Reset
 # The reset comes from a synchronizer register outside the block, so its
 # delays are those of a chip-level data input.
