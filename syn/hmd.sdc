@@ -26,6 +26,12 @@ proc budget_ports {direction patterns} {
 # far register is modelled at this block's own insertion delay wherever the
 # tree stands. A block without registers counts its delays from the ideal
 # edge.
+#
+# Give the pin only in OpenROAD. Standalone OpenSTA times the synthesized
+# netlist with ideal clocks, where the pin's arrival is zero anyway, and it
+# crashes in the first timing update after unset_input_delay has removed a
+# delay with a reference pin, which the top-level timing does for every unit
+# it replaces by a model.
 proc reference_clock_pin {} {
     set names {}
     foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -36,10 +42,12 @@ proc reference_clock_pin {} {
     }
     return [lindex [lsort -index 0 $names] 0 1]
 }
-set reference_pin [reference_clock_pin]
 set port_clock [list -clock clk]
-if {$reference_pin ne {}} {
-    lappend port_clock -reference_pin $reference_pin
+if {[llength [info commands ::ord::get_db_block]] > 0} {
+    set reference_pin [reference_clock_pin]
+    if {$reference_pin ne {}} {
+        lappend port_clock -reference_pin $reference_pin
+    }
 }
 
 # Ports between units, setup
