@@ -128,6 +128,19 @@ set kill_budget [expr {0.25 * $period}]
 set_input_delay -max $kill_budget {*}$port_clock [budget_ports input kill*]
 set_output_delay -max [expr {$period - $kill_budget}] {*}$port_clock [budget_ports output kill*]
 
+# Context table
+# ctx_valid, ctx_tag, ctx_dir and ctx_status are the context registers of
+# hmd_seq with no logic after them. hmd_regs compares every context tag with
+# the tag of a pushed descriptor, and the result decides whether the
+# descriptor is written into the queue, which the even split left 4.1 ps
+# short at the slow corner after global routing. A quarter of the period
+# covers the clock-to-output and the route, so hmd_seq must deliver them
+# within the same quarter.
+set context_budget [expr {0.25 * $period}]
+set context_ports {ctx_valid* ctx_tag* ctx_dir* ctx_status*}
+set_input_delay -max $context_budget {*}$port_clock [budget_ports input $context_ports]
+set_output_delay -max [expr {$period - $context_budget}] {*}$port_clock [budget_ports output $context_ports]
+
 # Admission
 # queue_pop, admit_valid and admit_ctx carry the admission decision of
 # hmd_seq, made from the queue head, CTRL.ENABLE and the abort strobe, so
