@@ -252,15 +252,14 @@ the slow corner.
 
 ### Results
 
-`make synth` on the full-size `hmd_top`, ASAP7 slow corner, 575 MHz. One run
-of the flow with an empty module cache, on the RTL with the overlapped weight
-build, took 27 minutes 41 seconds on 8 cores and 6.4 GB at the most, with
-setup met in every unit and at the top. The figures below come from the
-run after the last port changes, which took the netlists of unchanged modules
-from that run's cache (14 minutes 13 seconds). Both runs read the RTL before
-the widths of the weight-build files were named, which changed no logic in
-the modules whose equivalence was proven and passes the unit tests in the
-others. Hold with ideal clocks is +47.9 ps.
+`make synth` on the full-size `hmd_top` of release 1.0, ASAP7 slow corner,
+575 MHz. With an empty module cache the flow mapped every module in 38
+minutes 51 seconds on a machine loaded by layouts and simulations (load
+average about 20 on 8 cores), and its final timing of the top was stopped
+there to free memory. The figures below come from the run that followed on
+the same RTL and SDC, which took every netlist from that cache and timed the
+top (7 minutes 23 seconds, 6.4 GB at the most). Setup is met in every unit
+and at the top. Hold with ideal clocks is +11.2 ps.
 
 | Unit | Cells | Area (µm², macros included) | Macros | Worst setup slack |
 |---|---:|---:|---:|---:|
@@ -268,20 +267,20 @@ others. Hold with ideal clocks is +47.9 ps.
 | `hmd_seq` | 3,947 | 647.0 | 0 | +314.3 ps |
 | `hmd_stats` | 3,721 | 526.4 | 0 | +490.1 ps |
 | `hmd_ingest` | 45,688 | 47,544.0 | 15 | +312.4 ps |
-| `hmd_gram` | 1,631,161 | 213,140.0 | 4 | +188.8 ps |
-| `hmd_chol` | 1,517,220 | 209,481.7 | 0 | +32.3 ps |
-| `hmd_recip` | 15,033 | 1,995.1 | 0 | +222.8 ps |
-| `hmd_wbuf` | 430,446 | 64,427.9 | 0 | +378.1 ps |
-| `hmd_apply` | 1,692,908 | 221,777.6 | 17 | +255.7 ps |
-| `hmd_demap` | 351,292 | 45,943.6 | 8 | +98.0 ps |
+| `hmd_gram` | 1,631,144 | 213,140.5 | 4 | +188.8 ps |
+| `hmd_chol` | 1,516,657 | 209,430.3 | 0 | +32.3 ps |
+| `hmd_recip` | 14,879 | 1,982.2 | 0 | +221.5 ps |
+| `hmd_wbuf` | 430,446 | 64,427.9 | 0 | +385.0 ps |
+| `hmd_apply` | 1,694,076 | 221,914.5 | 17 | +255.7 ps |
+| `hmd_demap` | 351,138 | 45,930.7 | 8 | +98.0 ps |
 | `hmd_egress` | 13,780 | 3,934.7 | 9 | +431.7 ps |
 | `hmd_top` logic and output ports | | | | +621.0 ps |
-| `hmd_top` total | 5,735,288 | 813,780.2 | 53 | +32.3 ps |
+| `hmd_top` total | 5,735,568 | 813,840.3 | 53 | +32.3 ps |
 
 The worst path runs inside `hmd_chol`, from the factorization's held pivot
 result into the pivot scaling lane. The second L store, working store and
 group record of the overlapped weight build add about 404,000 cells and
-55,600 µm² to `hmd_chol` (1,113,102 cells and 153,885.3 µm² with one store).
+55,500 µm² to `hmd_chol` (1,113,102 cells and 153,885.3 µm² with one store).
 The estimate gate lost its two-entry buffer, and `hmd_ingest` is about 4,000
 cells smaller.
 
