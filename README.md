@@ -10,6 +10,9 @@ unbiased equalized symbols or precoded antenna samples. Software
 queues jobs of both directions through an AXI4-Lite register file. Everything
 runs on one 575 MHz clock.
 
+This is release 1.0 of the block. The ID register reads 0x484D0100, the name
+"HM" with major version 1 and minor version 0.
+
 The interface is specified in `doc/interface.rst`, the bit-exact arithmetic in
 `doc/arithmetic.rst`, the units, pipelines, stores and flow control in
 `doc/microarchitecture.rst`, and the review of the microarchitecture with the
