@@ -3,6 +3,8 @@
 #   make pnr                    every unit of PNR_UNITS at its layout size
 #   make pnr PNR_UNIT=hmd_seq [PNR_PARAMS="NUM_ANT=16 NUM_LAYERS=2"] [PNR_DIE=84] [PNR_UTIL=40]
 #   make pnr-synth PNR_UNIT=...  the flow's synthesis alone, with its cell count
+#   make pnr PNR_UNIT=... PNR_GOAL=cts [PNR_FROM=floorplan]
+#                               stop after a stage, or resume in the unit's folder
 #
 # Each unit runs the OpenROAD flow scripts of $(FLOW_HOME) on ASAP7 from
 # syn/pnr/config.mk and syn/hmd.sdc in $(BUILD_DIR)/pnr/<unit>/, and then
@@ -34,10 +36,47 @@ PNR_DIE_hmd_demap       = 122
 PNR_DIE_hmd_wbuf        = 183
 PNR_DIE_hmd_chol        = 710
 
+# Stages and effort
+# PNR_GOAL stops the flow after a stage (floorplan, place, cts, grt, route or
+# finish). A run that stops early prints the worst slack of each corner at the
+# last stage and fails, because only a finished layout is checked. PNR_FROM
+# runs the flow again from a stage in the unit's folder with the results of
+# the stages before it. The flow would otherwise redo a synthesis of an hour
+# whenever any RTL file or the SDC is newer than its netlist. Resuming from
+# floorplan copies the current SDC over the one taken with the netlist and
+# rewrites the flow's 1_synth.sdc from it, so that the layout is constrained
+# by the SDC of the checkout while the netlist is kept.
+PNR_GOAL ?= finish
+PNR_FROM ?=
+pnr_stages        = floorplan place cts grt route finish
+pnr_steps_floorplan = do-1_synth do-floorplan
+pnr_steps_place   = do-place
+pnr_steps_cts     = do-cts
+pnr_steps_grt     = do-5_1_grt
+pnr_steps_route   = do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc
+pnr_steps_finish  = do-finish
+pnr_position      = $(strip $(foreach n,1 2 3 4 5 6,$(if $(filter $(1),$(word $(n),$(pnr_stages))),$(n))))
+pnr_resume_steps  = $(foreach stage,$(wordlist $(call pnr_position,$(PNR_FROM)),$(call pnr_position,$(PNR_GOAL)),$(pnr_stages)),$(pnr_steps_$(stage)))
+pnr_flow_goal     = $(if $(filter finish,$(PNR_GOAL)),finish,$(PNR_GOAL))
+
+# Flow settings of the large units
+# Units above 150,000 cells get flow variables that lower the effort where
+# the stage reports still show every miss. Global placement runs without its
+# timing-driven and routability-driven iterations, which resize the whole
+# netlist again and again, and global routing skips its incremental repair
+# of the design and timing. The clock-tree stage keeps its setup and hold
+# repair, and every stage still reports the slack of each corner.
+PNR_FLOW_LARGE = GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_INCREMENTAL_REPAIR=1
+PNR_FLOW_hmd_demap = $(PNR_FLOW_LARGE)
+PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE)
+PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE)
+PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
+
 PNR_UNIT   ?=
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIE    ?= $(PNR_DIE_$(PNR_UNIT))
 PNR_UTIL   ?= $(PNR_UTIL_$(PNR_UNIT))
+PNR_FLOW   ?= $(PNR_FLOW_$(PNR_UNIT))
 pnr_tag     = $(PNR_UNIT)$(subst $(space),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 .PHONY: pnr pnr-unit pnr-synth
@@ -53,25 +92,45 @@ else
 pnr: pnr-unit
 endif
 
-# Run the flow up to FLOW_GOAL in the unit's own folder
+# Run the flow targets $(1) in the unit's own folder, from an empty folder
+# unless $(2) is set, and fail when the flow fails
 define pnr_flow
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f rtl/$(PNR_UNIT).v || { echo "pnr: rtl/$(PNR_UNIT).v not found"; exit 1; }
-	@rm -rf $(PNR_DIR)/$(pnr_tag) && mkdir -p $(PNR_DIR)/$(pnr_tag)
-	@echo "[pnr $(pnr_tag)] flow started $$(date -u +%H:%M:%S), log in $(PNR_DIR)/$(pnr_tag)/flow.log"
+	@$(if $(2),test -d $(PNR_DIR)/$(pnr_tag) || { echo "pnr: no earlier run in $(PNR_DIR)/$(pnr_tag)"; exit 1; },rm -rf $(PNR_DIR)/$(pnr_tag) && mkdir -p $(PNR_DIR)/$(pnr_tag))
+	@echo "[pnr $(pnr_tag)] flow started $$(date -u +%H:%M:%S) for $(strip $(1)), log in $(PNR_DIR)/$(pnr_tag)/flow.log"
 	@start=$$(date +%s); \
 	cd $(PNR_DIR)/$(pnr_tag) && env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(pnr_tag)) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) PNR_UTIL=$(PNR_UTIL) $(1) > flow.log 2>&1; \
-	status=$$?; echo $$(( $$(date +%s) - start )) > runtime.txt; \
-	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; fi
+	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) PNR_UTIL=$(PNR_UTIL) \
+	    $(PNR_FLOW) $(1) $(if $(2),>>,>) flow.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) $(if $(2),>>,>) runtime.txt; \
+	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; \
+	    $(if $(filter finish,$(PNR_GOAL)),,exit 1;) fi
 endef
 
+# Copy the SDC of the checkout into a kept synthesis
+define pnr_sdc_refresh
+	@cp syn/hmd.sdc $(PNR_DIR)/$(pnr_tag)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.sdc
+endef
+
+ifeq ($(PNR_GOAL)$(PNR_FROM),finish)
 pnr-unit:
 	$(call pnr_flow,finish)
 	@$(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag) --unit $(PNR_UNIT) \
 	    --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base
+else
+pnr-unit:
+	@test -n "$(call pnr_position,$(PNR_GOAL))" || { echo "pnr: PNR_GOAL=$(PNR_GOAL) is not one of $(pnr_stages)"; exit 1; }
+	@test -z "$(PNR_FROM)" -o -n "$(call pnr_position,$(PNR_FROM))" || { echo "pnr: PNR_FROM=$(PNR_FROM) is not one of $(pnr_stages)"; exit 1; }
+	$(if $(filter floorplan,$(PNR_FROM)),$(pnr_sdc_refresh))
+	$(if $(PNR_FROM),$(call pnr_flow,$(pnr_resume_steps),keep),$(call pnr_flow,$(pnr_flow_goal)))
+	$(if $(filter finish,$(PNR_GOAL)),@$(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag) --unit $(PNR_UNIT) \
+	    --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base)
+	$(if $(filter finish,$(PNR_GOAL)),,@cat $$(ls -tr $(PNR_DIR)/$(pnr_tag)/reports/asap7/$(PNR_UNIT)/base/*_corners.rpt | tail -n 1) \
+	    | sed -e 's/^/[pnr $(pnr_tag)] /'; echo "FAIL pnr $(pnr_tag): stopped after $(PNR_GOAL), not checked"; exit 1)
+endif
 
 pnr-synth:
 	$(call pnr_flow,synth)

@@ -59,3 +59,11 @@ export PLACE_DENSITY = 0.60
 
 # Worst slack of each corner, after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
+
+# Worst slack of each corner at every stage
+# A run stopped early is measured from these, and they show the misses of a
+# stage before the next one repairs them.
+export POST_FLOORPLAN_TCL    = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
+export POST_DETAIL_PLACE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
+export POST_CTS_TCL          = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
