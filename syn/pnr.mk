@@ -28,13 +28,16 @@ PNR_PARAMS_hmd_apply  = NUM_ANT=16 NUM_LAYERS=2
 
 # Square dies for units with many port bits, in microns
 # hmd_ingest needs the room of its 15 sample-buffer macros (about
-# 42,000 um2 with their halos) as well as that of its pins.
+# 42,000 um2 with their halos) as well as that of its pins. hmd_demap at 2
+# layers (2,251 port bits, 21,400 um2 of cells and macros) and hmd_apply
+# (3,090 port bits, 40,400 um2) are sized by their cells, and hmd_gram
+# (13,656 port bits) and hmd_chol (13,984) by their pins.
 PNR_DIE_hmd_seq         = 84
 PNR_DIE_hmd_egress      = 130
 PNR_DIE_hmd_ingest      = 300
-PNR_DIE_hmd_demap       = 122
 PNR_DIE_hmd_wbuf        = 183
 PNR_DIE_hmd_chol        = 710
+PNR_DIE_hmd_gram        = 694
 
 # Stages and effort
 # PNR_GOAL stops the flow after a stage (floorplan, place, cts, grt, route or
