@@ -75,6 +75,13 @@ PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE)
 PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE)
 PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
 
+# A run that stops early skips the flow's metrics reports, which a finished
+# run needs for its check. At the floorplan of hmd_demap (152,307 cells) they
+# were still in the power report after eight minutes on a loaded machine, and
+# the whole stage took three minutes without them. The stage hook gives the
+# slack of each corner instead.
+pnr_flow_settings = $(PNR_FLOW) $(if $(filter finish,$(PNR_GOAL)),,SKIP_REPORT_METRICS=1)
+
 PNR_UNIT   ?=
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIE    ?= $(PNR_DIE_$(PNR_UNIT))
@@ -107,7 +114,7 @@ define pnr_flow
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(pnr_tag)) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
 	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) PNR_UTIL=$(PNR_UTIL) \
-	    $(PNR_FLOW) $(1) $(if $(2),>>,>) flow.log 2>&1; \
+	    $(pnr_flow_settings) $(1) $(if $(2),>>,>) flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) $(if $(2),>>,>) runtime.txt; \
 	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; \
 	    $(if $(filter finish,$(PNR_GOAL)),,exit 1;) fi

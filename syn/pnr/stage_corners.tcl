@@ -22,8 +22,10 @@ foreach corner $::env(CORNERS) {
     }
 }
 
-# Write the placed area and cell count
+# Write the cell count, cell area, core area and utilization
 set block [ord::get_db_block]
 set core_area [expr {[[$block getCoreArea] area] / pow([$block getDbUnitsPerMicron], 2)}]
-puts $stage_file [format "instances %d core %.0f" [llength [$block getInsts]] $core_area]
+set cell_area [expr {[rsz::design_area] * 1e12}]
+puts $stage_file [format "instances %d area %.0f core %.0f utilization %.1f" \
+    [llength [$block getInsts]] $cell_area $core_area [expr {100.0 * $cell_area / $core_area}]]
 close $stage_file
