@@ -69,7 +69,14 @@ pnr_flow_goal     = $(if $(filter finish,$(PNR_GOAL)),finish,$(PNR_GOAL))
 # netlist again and again, and global routing skips its incremental repair
 # of the design and timing. The clock-tree stage keeps its setup and hold
 # repair, and every stage still reports the slack of each corner.
-PNR_FLOW_LARGE = GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_INCREMENTAL_REPAIR=1
+#
+# The timing-driven placement is also where the flow removes the buffers of
+# synthesis, so the floorplan removes them instead. ABC drives a wide fanout
+# through a chain of BUFx2 with ten loads each, and with the chains kept
+# hmd_demap was 1,107 ps short after placement on a path through 18 of them
+# (the scale operand of the LLR multipliers). The placement's design repair
+# then buffers every such net as a tree.
+PNR_FLOW_LARGE = GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_INCREMENTAL_REPAIR=1 REMOVE_ABC_BUFFERS=1
 PNR_FLOW_hmd_demap = $(PNR_FLOW_LARGE)
 PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE)
 PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE)
