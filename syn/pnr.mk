@@ -77,9 +77,16 @@ pnr_flow_goal     = $(if $(filter finish,$(PNR_GOAL)),finish,$(PNR_GOAL))
 # (the scale operand of the LLR multipliers). The placement's design repair
 # then buffers every such net as a tree.
 PNR_FLOW_LARGE = GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_INCREMENTAL_REPAIR=1 REMOVE_ABC_BUFFERS=1
+
+# The dies sized by their pins are about 6% utilized, and global placement
+# sizes its density grid by the die, 1,024 bins a side on the 694 um die of
+# hmd_gram. Its first pass took 29 minutes there against 6 minutes for the
+# 318 um core of hmd_apply. A grid of 256 bins a side (2.7 um bins, about ten
+# rows each) is fine enough for so sparse a core.
+PNR_FLOW_PIN_BOUND = GLOBAL_PLACEMENT_ARGS="-bin_grid_count 256"
 PNR_FLOW_hmd_demap = $(PNR_FLOW_LARGE)
-PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE)
-PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE)
+PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE) $(PNR_FLOW_PIN_BOUND)
+PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE) $(PNR_FLOW_PIN_BOUND)
 PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
 
 # A run that stops early skips the flow's metrics reports, which a finished
