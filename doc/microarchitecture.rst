@@ -51,9 +51,9 @@ Unit            Submodules                Function
 ==============  ========================  =====================================
 
 The primitives ``hmd_skid``, ``hmd_fifo``, ``hmd_ram_sp``, ``hmd_ram_1r1w``,
-``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Each unit
-has a bound checker of the same name with the suffix ``_chk`` in
-``dv/checkers``.
+``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Every unit
+except ``hmd_stats`` has a bound checker of the same name with the suffix
+``_chk`` in ``dv/checkers``.
 
 The datapath units pass the following between them.
 
@@ -699,8 +699,7 @@ factorization's pivot request, held pivot result and near-singular flag, the
 forward and backward schedules with the backward wait and the drain timer,
 the fallback to the exact path, the W slot claim, record, flag, done and
 abandon states, the W row writer, the precoder, the Jacobi build, the
-parameter step, the estimate load flags and the pending group-done event. The
-store contents, the settings, the copies in the records and the estimate
-countdowns are loaded for each group before they are read. The Z row counts
-of the forward schedule are cleared at every take rather than by reset, and
-they are read only while a forward substitution runs.
+parameter step, the estimate load flags, the estimate countdowns, the Z row
+counts of the forward schedule and the pending group-done event. The store
+contents, the settings, the copies in the records and the loaded build and
+apply estimates are loaded for each group before they are read.
