@@ -1,20 +1,20 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no
-part in it and who worked concrete cases through it by hand. The table keeps
-each fault they could show, the fix that is now part of the design, and the
-test or run that covers it. A case marked "not yet covered" has no test in the
-suite yet. C4 was found failing by its test and the estimate gate was fixed. K1 to K4
-came from a code review of the uplink as built, and J1 to J7 from a review of
-the Jacobi mode's arithmetic and apply loop before it was built. I1 to I6
-came from a review of the input buffer, which registers TREADY and judges a
-beat at the front of a two-beat buffer, made from the specification alone
-before the change was built. O1 to O11 came from a review of the overlapped
-weight build, made from the specification and the description of the change
-before its tests were run.
-For C2, the demapper's parameter step was found to hold a group after the
-Cholesky had let go of it, so it now holds the context too.
+The microarchitecture was reviewed before design work by working concrete
+cases through it. The table keeps each fault that the review could show, the
+fix that is part of the design, and the test or run that covers it. A test
+in the last column runs as ``make test-<name>``, and each measured figure in a
+row comes from a test of that row. C4 was found failing by its test and the
+estimate gate was fixed. K1 to K4 came from a code review of the uplink as
+built, and J1 to J7 from a review of the Jacobi mode's arithmetic and apply
+loop before it was built. I1 to I6 came from a review of the input buffer,
+which registers TREADY and judges a beat at the front of a two-beat buffer,
+made from the specification alone before the change was built. O1 to O11 came
+from a review of the overlapped weight build, made from the specification and
+the description of the change before its tests were run. For C2, the
+demapper's parameter step was found to hold a group after the
+Cholesky had let go of it, so it holds the context too.
 
 .. list-table::
    :header-rows: 1
@@ -166,8 +166,8 @@ Cholesky had let go of it, so it now holds the context too.
        the uplink samples block a single-threaded host for ever.
      - high
      - An open window drains the port's input buffer, even with no head,
-       until a beat with a live tag arrives or software closes it. A job must be pushed
-       before its data is sent.
+       until a beat with a live tag arrives or software closes it. A job
+       must be pushed before its data is sent.
      - ``top_errors`` (corrupted sample tag with no further uplink job)
        and ``ingest``
    * - C4
@@ -419,10 +419,10 @@ Cholesky had let go of it, so it now holds the context too.
        apply array idle above 64 cycles, because its factorization cannot
        start before the outgoing group has left the front stage.
      - medium
-     - None, a limit described in the Microarchitecture under Weight
-       build. The idle at 8 and 16 antennas with 12 subcarriers is 268 cycles on the
-       uplink (275 before the overlap) and 306 on the downlink (355). It is
-       the known issue of R12.
+     - None. This is a limit, described in the Microarchitecture chapter
+       under Taking the next group. The idle at 8 and 16 antennas with 12
+       subcarriers is 268 cycles on the uplink (275 before the overlap) and
+       306 on the downlink (355). It is the known issue of R12.
      - ``top_reconfig_sweep_short`` and ``top_reconfig_r12``, which stay
        listed as known failures, and ``top_reconfig``
    * - O10
@@ -430,9 +430,9 @@ Cholesky had let go of it, so it now holds the context too.
        empty build. Behind two small exact groups a Jacobi group that falls
        back could pass the 900-cycle target.
      - medium
-     - None, a limit, because ``hmd_ce_gate`` cannot see the next group's
-       descriptor. The latency tests stay within 900 cycles, with a worst
-       case of 872 in ``top_latency_few`` and 817 under load in
+     - None. This is a limit, because ``hmd_ce_gate`` cannot see the next
+       group's descriptor. The latency tests stay within 900 cycles, with a
+       worst case of 872 in ``top_latency_few`` and 817 under load in
        ``top_jacobi_throughput``.
      - ``top_latency_few`` and ``top_jacobi_throughput``
    * - O11
