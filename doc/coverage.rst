@@ -67,12 +67,12 @@ around it.
 
 ``make coverage`` fails when any of the following holds:
 
-- a test that simulates RTL wrote no coverage file, or a file cannot be read
-  or parsed;
-- line or branch coverage of ``rtl/`` in total is below 90%;
-- a cover point was never hit, or is in no coverage file;
-- an exclusion matches no point;
-- a cover point is missing from the table below, or the table names a point
+- A test that simulates RTL wrote no coverage file, or a file cannot be read
+  or parsed.
+- Line or branch coverage of ``rtl/`` in total is below 90%.
+- A cover point was never hit, or is in no coverage file.
+- An exclusion matches no point.
+- A cover point is missing from the table below, or the table names a point
   that no checker declares.
 
 A unit below 90% is named in the report but does not fail the run on its own.
@@ -93,8 +93,9 @@ The cover points come from the corner cases of the requirements and from the
 rules of the interface specification. The input port points see only the
 port's own signals. A beat waits at the front of a port when TVALID is high
 and TREADY low, because the input buffer is then full, and a beat that a
-window drops shows as a stray beat in the next cycle. The test named beside each point is one
-that hits it in ``make coverage``. The report lists every test that does.
+window drops shows as a stray beat in the next cycle. The test named beside
+each point is one that hits it in ``make coverage``. The report lists every
+test that does.
 
 .. list-table::
    :header-rows: 1
