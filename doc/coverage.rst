@@ -47,6 +47,11 @@ Excluded points           16 line and 4 branch        ``make coverage``
                           points
 ========================  ==========================  ======================
 
+``make coverage`` has not been run on the RTL of release 1.0. The figures come
+from the run before the weight build's Z row counts and estimate countdowns
+were given a reset (``hmd_chol_group`` and ``hmd_chol_sched``) and before
+``top_handover`` was added to the suite.
+
 Report
 ------
 
