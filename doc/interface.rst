@@ -325,7 +325,13 @@ leaves. Only two things hold a beat: a missing head (step 2), and, for a beat
 that step 6 would accept, the CE limits described below or a data path behind
 the port that is not ready (a full sample buffer, for one). Step 1 comes
 before any hold, so an open window drains the buffer at one beat a cycle, and
-steps 3 to 5 act on a beat at once. Throughout this specification, what
+steps 3 to 5 act on a beat at once. After a head ends with part of a group
+accepted on the port, the data path behind the port closes that group out
+before it takes the next job's beats. It can therefore hold the next head's
+first beat that step 6 would accept up to the sixth cycle after the end on the
+RX and SYM ports, and up to the fourth on the CE port, counting the first
+cycle after the end as the first. The beat may be accepted in any of the
+cycles from the third up to that one. Throughout this specification, what
 happens to an input beat (a drop, an acceptance, a port error, a window close,
 a count) happens in the cycle in which it is judged, not in the cycle in which
 it is taken.

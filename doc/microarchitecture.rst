@@ -610,7 +610,12 @@ alternating when both want it. The write ready comes from a register. The
 reader stops at the published pointer of an open job, which trails the last
 whole resource element, and an element is therefore presented only when all
 of its beats are in. The buffer holds up to four jobs and closes a job's
-entry when the job ends on its writing port. Beats leave through a two-word
+entry when the job ends on its writing port. A job that ends with one beat of
+a resource element's word waiting writes that half word before the entry
+closes, and the write can lose the RAM port to the reader once, so the next
+job's first beat can wait until the fifth or sixth cycle after the end. On the
+CE port the gate opens for the next job one cycle after the Gram stage has
+abandoned a partial group, which is the fourth cycle after a port error. Beats leave through a two-word
 output register into an ``hmd_skid`` at the input of ``hmd_apply``.
 
 Apply starts an element only when the output buffer in egress has room for
