@@ -4,7 +4,7 @@
 #
 # The proofs are tests with rules of their own (make test-formal_seq proves
 # the sequencer and its banks), and make test leaves them out. The eqy proofs
-# of the mutants stay outside, under make eqy, because they take 9 to 12
+# of the mutants stay outside, under make eqy, because they take 4 to 12
 # minutes each.
 
 FORMAL_TESTS       := formal_seq

@@ -8,7 +8,7 @@
 # only when eqy proves every partition. A failed, unknown or unfinished proof
 # fails the target.
 #
-# M04 takes about 12 minutes, M29 about 23 and M35 about 9 on a loaded
+# M04 takes about 12 minutes, M29 about 4 and M35 about 9 on a loaded
 # machine. M35 is proven at 32 antennas and 2 layers under the push rule,
 # which its wrapper applies to the taken mask.
 

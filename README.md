@@ -131,7 +131,8 @@ known issue without failing the run.
   table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
   of the repository and runs it against the smallest build of its unit, which
   must fail. `make eqy` proves the surviving mutants equivalent with eqy
-  (M04, M29 and M35, 5 to 23 minutes each, M04 and M35 on the final RTL).
+  (M04, M29 and M35, 4 to 12 minutes each, every proof on the RTL of
+  release 1.0).
 
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
