@@ -97,7 +97,8 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what the build needs and runs the same command. The goals
+`.ci/run` installs the compiler and Python packages, checks that Verilator,
+slang, Yosys, SymbiYosys and Yices are on the path, and runs the same command. The goals
 run as steps of one test runner, in parallel on the cores present, within a
 memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default). Each step
 prints one line with its result and wall time, each goal its total, and the
@@ -141,7 +142,9 @@ Longer runs have their own targets: `make top-bitexact-500`,
 `make top-mix-200`. `make synth` synthesizes and times the full-size
 `hmd_top` (see Synthesis), `make pnr` runs the layout flow unit by unit (see
 Layout), and `make gate-netlist`, `make gate-smoke` and `make gate-reset` run
-the gate-level checks. None of these run in CI.
+the gate-level checks. None of these run in CI. The synthesis, layout and
+gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
+`FLOW_HOME`.
 
 `.ci/run` on a clean clone took 18 minutes 45 seconds on 8 cores (114
 passed, 0 failed, with two known issues), while other builds and simulations
@@ -174,13 +177,13 @@ release 1.0.
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.216 cycles per element (136.4 M elements/s) | `make test-top_dl_throughput` |
 | Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 749 under load on every group | `make test-top_latency`, `make test-top_throughput` |
 | Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
-| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 872 at the most over 36 cases, and 871 with seeds 96 and 97 | `make test-top_latency_few` |
+| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 872 at the most over 36 cases | `make test-top_latency_few` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 46 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
 | Input buffer review cases I1 to I6 on every port, and a beat after a held last beat | every case | 54 cases, every outcome as the specification states | `make test-top_inbuf` |
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 54 cases with the last beat judged 2 to 9 cycles after the write and windows opened 1 and 2 cycles after it; every take and TREADY cycle as the input port rules give for the close cycles that the records allow (the fourth cycle after the write in every TAG-ended case), every count and status exact | `make test-top_winclose` |
 | Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases; the finished-head, ended-job and wrong-index cases exact on every port; the 27 cases of a port error after an accepted beat are in the known issues | `make test-top_handover` |
-| Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
+| Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
@@ -196,7 +199,7 @@ release 1.0.
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 | Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (745 of 745) and 99.9% of branch points (1,407 of 1,408), every unit above 90% | `make coverage` |
-| Cover points of the test plan | every point hit | 57 of 57 | `make coverage` |
+| Cover points of `doc/coverage.rst` | every point hit | 57 of 57 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
 double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. Over the
@@ -249,6 +252,7 @@ above the limit:
 | Channel-estimate buffers `u_ceb_0` and `u_ceb_1` (`hmd_gram`) | `hmd_ram_sp` | 64 x 512 each | 2 `fakeram7_64x256` each |
 | Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 64 x 557 | 9 `fakeregfile_64x64` |
 | Precoded-sample store (`hmd_demap`) | `hmd_ram_1r1w` | 16 x 512 | 8 `fakeregfile_64x64` |
+| Jacobi result ring (`hmd_jacobi` in `hmd_apply`) | `hmd_ram_1r1w` | 16 x 1,056 | 17 `fakeregfile_64x64` |
 
 Note that the fakeram models have one typical corner, with a flat 218 ps from
 clock to read data and 50 ps of setup, while the standard cells are timed at
@@ -284,9 +288,9 @@ and at the top. Hold with ideal clocks is +11.2 ps.
 The worst path runs inside `hmd_chol`, from the factorization's held pivot
 result into the pivot scaling lane. The second L store, working store and
 group record of the overlapped weight build add about 404,000 cells and
-55,500 µm² to `hmd_chol` (1,113,102 cells and 153,885.3 µm² with one store).
-The estimate gate lost its two-entry buffer, and `hmd_ingest` is about 4,000
-cells smaller.
+55,500 µm² to `hmd_chol` (1,113,102 cells and 153,885.3 µm² with one store),
+and `hmd_ingest` is about 4,000 cells smaller without the estimate gate's
+two-entry buffer (`make synth` on each version).
 
 `hmd_wbuf` has 430,446 cells against 349,864 before the Jacobi mode. The
 difference is the Jacobi matrix R and the inverse diagonal of each W slot,
