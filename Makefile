@@ -1,25 +1,4 @@
 # Hamadan-MIMO build
-#
-#   make lint    Verilator -Wall and slang on every build, Verilator on the checkers
-#   make test    every test in TESTS, one line each, closing with "N passed, N failed"
-#                (VERBOSE=1 shows the output of each test as it runs)
-#   make elab    Yosys elaboration, failing on latches, loops and bad drivers
-#   make coverage  every test on builds with coverage counters, then line, branch
-#                and cover-point coverage of rtl/ (see mk/coverage.mk)
-#   make formal  the SymbiYosys proofs
-#   make mutants every row of the mutant table
-#   make clean
-#
-# `make lint test elab coverage formal mutants` runs every goal as steps of one
-# test runner, so that the closing count covers them all. With coverage among
-# the goals, the tests run once, on the instrumented builds.
-#
-# A test listed in dv/tests/known_failing.txt, one name a line with its reason
-# after a '#', is still built and run. Its failure is reported as a known issue
-# and does not fail the run.
-#
-# To add an RTL file, add its line to rtl/hmd.f. To add a test, put a test.mk
-# in its own folder under dv/tests/ (see mk/verilator_test.mk).
 
 BUILD_DIR ?= build
 
@@ -157,6 +136,9 @@ TESTS :=
 
 include mk/verilator_test.mk
 include mk/coverage.mk
+
+# A new test goes in a test.mk in a folder of its own under dv/tests/ (see
+# mk/verilator_test.mk)
 include $(sort $(wildcard dv/tests/*/test.mk))
 include mk/formal.mk
 include dv/gate/gate.mk
@@ -228,6 +210,10 @@ comma := ,
 test coverage formal: suite
 	@:
 
+# Known failures are listed in dv/tests/known_failing.txt, one test name a
+# line with its reason after a '#'. Such a test is still built and run, and
+# its failure is reported as a known issue without failing the run. Set
+# VERBOSE=1 to see the output of each test as it runs.
 suite:
 	$(if $(filter 1,$(COVERAGE)),@$(COVERAGE_CLEAN))
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \

@@ -1,32 +1,15 @@
 # Coverage
-#
-#   make coverage        every test on builds with coverage counters, then the
-#                        report of rtl/ line and branch coverage and of the cover
-#                        points, written to $(BUILD_DIR)/coverage/report
-#   make coverage-report the report alone, from the coverage files in place
-#
-# Every build of a coverage run has Verilator's line, branch and user
-# coverage. A unit test gets the cover checkers of dv/checkers/cover/ whose
-# module (hmd_<unit>_cov binds to hmd_<unit>) is among its sources, and the
-# top-level build gets them all. The coverage writer in
-# dv/coverage/hmd_cov_dump.sv is bound to the top of every build, and it
-# writes coverage.dat into the test's run folder when the model is deleted or
-# the process exits, so a failing test writes one too.
-#
-# The report needs one coverage file from every test that simulates RTL, and
-# fails on a missing or unreadable file, a total under COVERAGE_MIN percent of
-# lines or of branches, a cover point that no test hit, an exclusion that
-# matches nothing, or a cover point missing from the table in doc/coverage.rst.
 
 VERILATOR_COV    ?= verilator_coverage
 COVERAGE_MIN     ?= 90
 
-# Split the generated functions, because the one that registers the coverage
-# points of the top level has tens of thousands of calls, and gcc takes most
-# of an hour over it in one piece. Waive VARHIDDEN, because with the writer
-# bound into a unit's top Verilator reports the argument names of the unit's
-# bound checker as hiding the unit's own names, which it does not in the
-# plain build, where lint checks them.
+# Build with Verilator's line, branch and user coverage. Split the generated
+# functions, because the one that registers the coverage points of the top
+# level has tens of thousands of calls, and gcc takes most of an hour over it
+# in one piece. Waive VARHIDDEN, because with the writer bound into a unit's
+# top Verilator reports the argument names of the unit's bound checker as
+# hiding the unit's own names, which it does not in the plain build, where
+# lint checks them.
 COVERAGE_FLAGS   := --coverage-line --coverage-user --output-split-cfuncs 1000 -Wno-VARHIDDEN
 COVERAGE_DUMP    := dv/coverage/hmd_cov_dump.sv
 COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
@@ -45,6 +28,9 @@ COVERAGE_DIR_top_dl_accuracy      := top_dl_accuracy_sim
 COVERAGE_DIR_top_dl_accuracy_64x2 := top_dl_accuracy_64x2_sim
 
 # Cover checkers of the units among a test's sources
+# The cover checker hmd_<unit>_cov of dv/checkers/cover/ binds to
+# hmd_<unit>, and a unit test gets it when rtl/hmd_<unit>.v is among its
+# sources. The top-level build gets them all.
 cover_files_for = $(foreach file,$(COVER_FILES),$(if $(filter rtl/$(patsubst %_cov.sv,%,$(notdir $(file))).v,$(1)),$(file)))
 
 ifeq ($(COVERAGE),1)
@@ -59,6 +45,8 @@ coverage_sources =
 endif
 
 # Bind the coverage writer to a build's top
+# The writer puts coverage.dat into the test's run folder when the model is
+# deleted or the process exits, so a failing test writes one too.
 $(COVERAGE_BIND)/%.sv:
 	@mkdir -p $(@D)
 	@echo "bind $* hmd_cov_dump u_cov_dump ();" > $@
@@ -67,6 +55,12 @@ $(COVERAGE_BIND)/%.sv:
 STEP_coverage-report = :cores=1:mem=2:wait=$(subst $(space),$(comma),$(addprefix test-,$(COVERAGE_TESTS)))
 COVERAGE_TESTS ?= $(filter-out $(COVERAGE_NO_RTL),$(SUITE_TESTS))
 
+# Write the report from the coverage files in place (make coverage-report
+# runs it alone). It needs one coverage file from every test that simulates
+# RTL, and fails on a missing or unreadable file, a total under COVERAGE_MIN
+# percent of lines or of branches, a cover point that no test hit, an
+# exclusion that matches nothing, or a cover point missing from the table in
+# doc/coverage.rst.
 .PHONY: coverage-report
 coverage-report:
 	@$(PYTHON) dv/scripts/coverage_report.py --coverage-tool $(VERILATOR_COV) --build-dir $(BUILD_DIR) \

@@ -1,30 +1,9 @@
 # Verilator tests
-#
-# A test.mk registers each of its tests with one line:
-#
-#   $(eval $(call hmd_verilator_test,NAME,TOP,SOURCES,TESTBENCH,FLAGS,ARGS))
-#
-#   NAME       test name, run by `make test-NAME` in $(BUILD_DIR)/NAME
-#   TOP        top module
-#   SOURCES    Verilog files and the checker files to bind
-#   TESTBENCH  C++ files, one of them with main()
-#   FLAGS      more Verilator options, such as -GDEPTH=8 or -CFLAGS -DTB_DEPTH=8
-#   ARGS       run-time arguments, such as +verilator+seed+7 +seed=7
-#
-# The testbench exits non-zero on any mismatch. Assertions are on, and every
-# register starts from a random value. Give testbench macros a prefix such as
-# TB_, because the Verilator headers use short template names (N, T).
-#
-# In a coverage build (COVERAGE=1, see mk/coverage.mk) the test is built with
-# coverage counters, the cover checkers of its RTL and the coverage writer
-# bound to its top, and it writes coverage.dat into its run folder.
-#
-# A build compiles on BUILD_JOBS cores. The test runner books two cores and
-# 2 GB for a build at 64 antennas and one core and 1 GB for any other, which
-# covers the measured peak of about 0.8 GB for each compiler process.
 
+# Compile each build on BUILD_JOBS cores
 BUILD_JOBS ?= 2
 
+# Turn assertions on and start every register from a random value
 VERILATOR_TEST = --cc --exe --build -j $(BUILD_JOBS) -Wall --assert --x-assign unique --x-initial unique \
     $(VERILATOR_LANG) $(LINT_WAIVERS)
 
@@ -57,8 +36,28 @@ runtime: $(RUNTIME_STAMP)
 # W slot build takes 32 s of compile and 3 s of run at -O1, against 57 s and
 # 3 s at Verilator's -Os, and 20 s and 24 s at -O0.
 test_opt = $(if $(findstring OPT_FAST,$(1)),,-MAKEFLAGS OPT_FAST=-O1)
+
+# The test runner books two cores and 2 GB for a build at 64 antennas and one
+# core and 1 GB for any other, which covers the measured peak of about 0.8 GB
+# for each compiler process.
 test_size_full = $(findstring -GNUM_ANT=64,$(1))
 
+# A test.mk registers each of its tests with one line:
+#
+#   $(eval $(call hmd_verilator_test,NAME,TOP,SOURCES,TESTBENCH,FLAGS,ARGS))
+#
+#   NAME       test name, run by `make test-NAME` in $(BUILD_DIR)/NAME
+#   TOP        top module
+#   SOURCES    Verilog files and the checker files to bind
+#   TESTBENCH  C++ files, one of them with main()
+#   FLAGS      more Verilator options, such as -GDEPTH=8 or -CFLAGS -DTB_DEPTH=8
+#   ARGS       run-time arguments, such as +verilator+seed+7 +seed=7
+#
+# The testbench must exit non-zero on any mismatch. Give testbench macros a
+# prefix such as TB_, because the Verilator headers use short template names
+# (N, T). In a coverage build (COVERAGE=1) the test also gets coverage
+# counters, the cover checkers of its RTL and the coverage writer bound to its
+# top, and it writes coverage.dat into its run folder.
 define hmd_verilator_test
 TESTS += $(1)
 SIM_TESTS += $(1)

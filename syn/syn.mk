@@ -1,14 +1,12 @@
 # Unit synthesis and timing
-#
-#   make syn-unit UNIT=hmd_recip [SYN_PARAMS="-GNUM_ANT=16 -GNUM_LAYERS=4"]
-#
-# The netlist and reports go to $(BUILD_DIR)/syn/<unit>/. The unit is read
-# with every file of rtl/hmd.f, so that its submodules are found.
 
+# Unit and parameters of make syn-unit (UNIT=hmd_recip, with SYN_PARAMS such
+# as "-GNUM_ANT=16 -GNUM_LAYERS=4" when needed)
 UNIT       ?=
 SYN_PARAMS ?=
 STA        ?= sta
 
+# Netlist and reports of each unit go to $(SYN_DIR)/<unit>/
 SYN_DIR      = $(BUILD_DIR)/syn
 SYN_LIB_DIR  = $(SYN_DIR)/lib
 SYN_SDC      = syn/hmd.sdc
@@ -33,6 +31,7 @@ SYN_RAM_MAX_BITS ?= 4096
 syn-ram-libs:
 	@test -n "$(SYN_RAM_LIBS)" || { echo "syn: no fakeram Liberty models in $(ASAP7_LIB_DIR)"; exit 1; }
 
+# Read the unit with every file of rtl/hmd.f, so that its submodules are found
 syn-unit: $(SYN_LIBS) syn-ram-libs
 	@test -n "$(UNIT)" || { echo "syn-unit: set UNIT, for example UNIT=hmd_recip"; exit 1; }
 	@test -f rtl/$(UNIT).v || { echo "syn-unit: rtl/$(UNIT).v not found"; exit 1; }
@@ -54,9 +53,6 @@ syn-unit: $(SYN_LIBS) syn-ram-libs
 	    || { echo "FAIL syn $(UNIT) (setup violated, see $(SYN_DIR)/$(UNIT)/timing.rpt)"; exit 1; }
 
 # Top-level synthesis and timing
-#
-#   make synth [SYNTH_TOP=hmd_top] [SYNTH_PARAMS="-GNUM_ANT=64 -GNUM_LAYERS=16"]
-#
 # The top is elaborated with its hierarchy kept and identical modules merged,
 # then every distinct module is synthesized in its own Yosys run, several side
 # by side within SYNTH_MEM_GB, with its submodules as black boxes. The module

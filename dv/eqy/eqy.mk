@@ -1,17 +1,8 @@
 # Equivalence proofs of surviving mutants
-#
-#   make eqy         the proofs of EQY_MUTANTS
-#   make eqy-M04     one mutant, any of dv/eqy/M*.eqy
-#
-# Each proof applies its mutant to a copy of rtl/ and runs eqy with the
-# mutant's configuration, in which @GATE@ stands for the copy. A proof passes
-# only when eqy proves every partition. A failed, unknown or unfinished proof
-# fails the target.
-#
+
 # M04 takes about 12 minutes, M29 about 4 and M35 about 9 on a loaded
 # machine. M35 is proven at 32 antennas and 2 layers under the push rule,
 # which its wrapper applies to the taken mask.
-
 EQY          ?= eqy
 EQY_CONFIGS  := $(basename $(notdir $(wildcard dv/eqy/M*.eqy)))
 EQY_MUTANTS  ?= M04 M35 M29
@@ -20,6 +11,11 @@ EQY_TIMEOUT  ?= 3600
 .PHONY: eqy $(addprefix eqy-,$(EQY_CONFIGS))
 eqy: $(addprefix eqy-,$(EQY_MUTANTS))
 
+# Prove one mutant, any of dv/eqy/M*.eqy (make eqy-M04)
+# The mutant is applied to a copy of rtl/, and eqy runs the mutant's
+# configuration, in which @GATE@ stands for the copy. A proof passes only when
+# eqy proves every partition. A failed, unknown or unfinished proof fails the
+# target.
 $(addprefix eqy-,$(EQY_CONFIGS)): eqy-%:
 	@echo "[eqy $*] proving the mutant equivalent"
 	@rm -rf $(BUILD_DIR)/eqy/$* && mkdir -p $(BUILD_DIR)/eqy/$*

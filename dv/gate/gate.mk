@@ -1,17 +1,4 @@
 # Gate-level checks
-#
-#   make gate-smoke   the smoke test on the synthesized hmd_top in Verilator
-#   make gate-reset   the same netlist in Icarus Verilog from unknown values:
-#                     every control output is known from reset on
-#
-# The netlist is `make synth` of hmd_top at the size GATE_SIZE
-# (`make gate-netlist`), in $(BUILD_DIR)/gate/<size>/. Its module by module
-# synthesis fits a reduced top in a few GB, where a flat run does not.
-# Neither target is part of `make test`.
-#
-#   GATE_SIZE=smallest   16 antennas, 2 layers, the smallest top the datapath
-#                        supports, the default
-#   GATE_SIZE=reduced    16 antennas, 4 layers (rtl/hmd_reduced.f)
 
 include dv/harness/harness.mk
 
@@ -19,8 +6,10 @@ IVERILOG ?= iverilog
 VVP      ?= vvp
 
 # Sizes
-# The smallest top is the default because both checks fit in 10 GB there,
-# while Icarus Verilog alone passes 12 GB compiling the reduced netlist. The
+# GATE_SIZE is smallest (16 antennas, 2 layers, the smallest top the datapath
+# supports) or reduced (16 antennas, 4 layers, as in rtl/hmd_reduced.f). The
+# smallest top is the default because both checks fit in 10 GB there, while
+# Icarus Verilog alone passes 12 GB compiling the reduced netlist. The
 # smallest netlist has 1,004,107 cells and 32 memory macros, and gate-reset
 # holds 9.5 GB on it for 4 minutes.
 GATE_SIZE            ?= smallest
@@ -29,6 +18,7 @@ GATE_PARAMS_smallest  = -GNUM_ANT=16 -GNUM_LAYERS=2
 GATE_PARAMS           = $(GATE_PARAMS_$(GATE_SIZE))
 gate_param            = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(GATE_PARAMS)))
 
+# Netlist and runs of each size
 GATE_DIR         = $(BUILD_DIR)/gate/$(GATE_SIZE)
 GATE_NETLIST     = $(GATE_DIR)/hmd_top.v
 GATE_SYN_JOBS   ?= 1
@@ -42,11 +32,14 @@ GATE_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
 GATE_SIM_OBJ     = $(GATE_DIR)/smoke/obj
 GATE_SIM_BIN     = $(GATE_SIM_OBJ)/hmd_top_gate_tb
 
+# Checks outside make test
 .PHONY: gate-netlist gate-smoke gate-reset
 
 # Synthesize module by module
-# The timing of the top at this size is left to `make synth` itself, so
-# only the synthesis steps decide here.
+# The netlist is made by `make synth`, whose module by module synthesis fits
+# a reduced top in a few GB, where a flat run does not. The timing of the top
+# at this size is left to `make synth` itself, so only the synthesis steps
+# decide here.
 $(GATE_NETLIST): $(RTL_FILES) $(RTL_INCDIR)/hmd_defs.vh rtl/hmd_reduced.f syn/hmd.sdc
 	@test -n "$(GATE_PARAMS)" || { echo "FAIL gate-netlist: GATE_SIZE is reduced or smallest"; exit 1; }
 	@mkdir -p $(GATE_DIR)
@@ -103,7 +96,8 @@ gate-smoke: $(GATE_SIM_BIN)
 	    +test=smoke +seed=1 +verilator+seed+1 && echo "PASS gate_smoke" \
 	    || { echo "FAIL gate_smoke"; exit 1; }
 
-# Simulate from unknown values with the ASAP7 cell models
+# Simulate from unknown values with the ASAP7 cell models, and check that
+# every control output is known from reset on
 gate-reset: $(GATE_NETLIST) $(GATE_MACROS) dv/gate/hmd_gate_reset_tb.v
 	@test -n "$(GATE_CELLS)" || { echo "FAIL gate-reset: no ASAP7 cell models"; exit 1; }
 	@mkdir -p $(GATE_DIR)/reset

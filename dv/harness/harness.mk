@@ -1,21 +1,4 @@
 # Top-level testbench build rules
-#
-# The top-level tests of one size run the same Verilator build of hmd_top, so
-# each size is built once, as a file target that its tests share:
-#
-#   $(eval $(call hmd_top_test,NAME,ARGS,INPUTS[,SIZE]))        test NAME, run by make test
-#   $(eval $(call hmd_top_run,TARGET,NAME,ARGS,INPUTS[,SIZE]))  longer run, own target
-#
-#   ARGS    run-time arguments, such as +test=bitexact +seed=3 +groups=40
-#   INPUTS  files the run reads, made first by the test's own rules, such as
-#           the groups that the NumPy scripts write into $(BUILD_DIR)/NAME
-#   SIZE    full (64 antennas, 16 layers, the default) or reduced (16, 4)
-#
-# `make top-build-SIZE` builds one size alone. The test runner builds each size
-# that a test uses as a step of its own and starts the tests of that size only
-# once it has passed, so that they never build it again. A test that reaches
-# the build through hmd_top_run and rules of its own must be named top_*, so
-# that the runner holds it until the full-size build has passed.
 
 ifndef HMD_HARNESS_MK
 HMD_HARNESS_MK := 1
@@ -53,6 +36,8 @@ HARNESS_BIN := $(call harness_bin,full)
 # Verilator compiles its own files at -Os; keep everything at -O2 or below
 HARNESS_MAKEFLAGS := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
+# Build hmd_top once for each size, as a file target that the tests of that
+# size share. make top-build-SIZE builds one size alone.
 define hmd_harness_build
 $(call harness_bin,$(1)): $(HARNESS_SOURCES) $(HARNESS_SRCS) $(HARNESS_HDRS) $(RTL_INCDIR)/hmd_defs.vh $(RTL_LIST) \
     rtl/hmd_$(1).f
@@ -82,6 +67,18 @@ define hmd_top_body
 	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
 endef
 
+# A test.mk registers a top-level test, run by make test, with:
+#
+#   $(eval $(call hmd_top_test,NAME,ARGS,INPUTS[,SIZE]))
+#
+#   ARGS    run-time arguments, such as +test=bitexact +seed=3 +groups=40
+#   INPUTS  files the run reads, made first by the test's own rules, such as
+#           the groups that the NumPy scripts write into $(BUILD_DIR)/NAME
+#   SIZE    full (64 antennas, 16 layers, the default) or reduced (16, 4)
+#
+# The test runner builds each size that a test uses as a step of its own and
+# starts the tests of that size only once it has passed, so that they never
+# build it again.
 define hmd_top_test
 TESTS += $(1)
 TOP_TESTS_$(or $(strip $(4)),full) += $(1)
@@ -92,6 +89,13 @@ test-$(1): $(call harness_bin,$(or $(strip $(4)),full)) $(3)
 $(call hmd_top_body,$(1),$(2),$(or $(strip $(4)),full))
 endef
 
+# A longer run gets a target of its own, with the arguments of hmd_top_test:
+#
+#   $(eval $(call hmd_top_run,TARGET,NAME,ARGS,INPUTS[,SIZE]))
+#
+# A test that reaches the build through hmd_top_run and rules of its own must
+# be named top_*, so that the runner holds it until the full-size build has
+# passed.
 define hmd_top_run
 .PHONY: $(1)
 $(1): $(call harness_bin,$(or $(strip $(5)),full)) $(4)

@@ -1,6 +1,5 @@
 # Corner cases: a single layer, rank-deficient channels with zero
-# regularization on the uplink and the downlink, saturating LLRs. The test
-# reads rank_downlink.groups from the folder of its +cases file.
+# regularization on the uplink and the downlink, saturating LLRs
 
 include dv/harness/harness.mk
 
@@ -17,5 +16,6 @@ $(top_corner_dir)/rank_downlink.groups: dv/scripts/gen_groups.py
 $(top_corner_dir)/rank.ref: $(top_corner_dir)/rank.groups dv/scripts/mmse_ref.py
 	@$(PYTHON) dv/scripts/mmse_ref.py $< --out $@.part && mv $@.part $@
 
+# The test reads rank_downlink.groups from the folder of its +cases file
 $(eval $(call hmd_top_test,top_corner,+test=corner +seed=31 +verilator+seed+31 +cases=rank.groups +ref=rank.ref,\
     $(top_corner_dir)/rank.groups $(top_corner_dir)/rank_downlink.groups $(top_corner_dir)/rank.ref))
