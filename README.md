@@ -98,18 +98,20 @@ make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs the compiler and Python packages, checks that Verilator,
-slang, Yosys, SymbiYosys and Yices are on the path, and runs the same command. The goals
-run as steps of one test runner, in parallel on the cores present, within a
+slang, Yosys, SymbiYosys and Yices are on the path, and runs the same
+command. The goals run as steps of one test runner, in parallel on the cores present, within a
 memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default). Each step
 prints one line with its result and wall time, each goal its total, and the
 run closes with a line `N passed, N failed`. A test listed in
 `dv/tests/known_failing.txt` still runs, and its failure is reported as a
-known issue without failing the run.
+known issue without failing the run. `VERBOSE=1` shows the output of each
+test as it runs, and `make clean` removes the build folder.
 
 - `make lint` runs Verilator with `-Wall` and slang on every module and on
   `hmd_top` at 64x16 and 16x4, and Verilator on the bound checkers.
 - `make test` runs the unit and top-level tests. The top-level tests of one
-  size share one Verilator build (`make top-build-full`), and the unit tests
+  size share one Verilator build (`make top-build-full` or
+  `make top-build-reduced`), and the unit tests
   link one compiled Verilator run-time library (`make runtime`).
 - `make elab` reads the design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
@@ -119,6 +121,8 @@ known issue without failing the run.
   With `test` among the goals the tests run once, on the instrumented builds.
   `doc/coverage.rst` lists the cover points with the test that hits each, and
   `dv/coverage/exclusions.txt` every exclusion with its reason.
+  `make coverage-report` writes the report again from the coverage files in
+  place.
 - `make formal` proves the sequencer and its shadow banks at 4 antennas and
   2 layers with SymbiYosys: admission, bank ownership, bank descriptors that
   hold while a bank is owned, order queues that hand jobs out in admission
@@ -131,7 +135,8 @@ known issue without failing the run.
 - `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv`, a
   table of one-line test bugs drawn by `dv/scripts/draw_mutants.py`, to a copy
   of the repository and runs it against the smallest build of its unit, which
-  must fail. `make eqy` proves the surviving mutants equivalent with eqy
+  must fail. `make mutant-<id>` runs one row. `make eqy` proves the
+  surviving mutants equivalent with eqy, and `make eqy-<id>` proves one
   (M04, M29 and M35, 4 to 12 minutes each, every proof on the RTL of
   release 1.0).
 
@@ -229,7 +234,8 @@ path between units is timed in context in the top run, where `hmd_chol`,
 `hmd_wbuf`, `hmd_gram` and `hmd_apply` are timed flat (1.41 million cells in
 about 5 GB). Reset paths are not timed for setup before placement.
 `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on one unit
-at its full-size defaults.
+at its full-size defaults, and `make syn-unit UNIT=<unit>` maps one unit flat
+in a single Yosys run and times it alone.
 
 ### Memory macros
 
