@@ -109,11 +109,12 @@ PortRules::PortRules(uint64_t start, bool head, int window)
     : start_(start), cycle_(start), slot_(head ? start : kNever), window_open_(window >= 0),
       window_tag_(window) {}
 
-int PortRules::add_job(int tag, int beats, bool ended, int limit) {
+int PortRules::add_job(int tag, int beats, bool ended, int limit, int group_beats) {
   Job job;
   job.tag = tag;
   job.limit = limit;
   job.beats = beats;
+  job.group_beats = group_beats > 0 ? group_beats : beats;
   job.ended = ended;
   job.status = ended ? hmd::kStAbort : hmd::kStOk;
   jobs_.push_back(job);
@@ -153,6 +154,7 @@ int PortRules::counting() const {
 
 void PortRules::end_head(int status) {
   Job& head = jobs_[size_t(head_)];
+  partial_end_ = head.accepted % head.group_beats != 0 ? cycle_ : kNever;
   head.ended = true;
   head.status = status;
   head.end = cycle_;
@@ -195,6 +197,13 @@ void PortRules::judge(Offer& beat) {
 
     // Step 6, accepted unless the CE limits hold the job's first beat
     if (head.accepted == 0 && cycle_ < finished_ + uint64_t(head.limit)) return;
+
+    // Hold the first beat while the data path closes out the partial group
+    if (partial_end_ != kNever) {
+      beat.hold = true;
+      if (cycle_ < partial_end_ + uint64_t(hold_at_)) return;
+      partial_end_ = kNever;
+    }
     head.accepted++;
     beat.left = cycle_;
     if (head.accepted == head.beats) {

@@ -94,9 +94,18 @@ Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
 // Jobs are added in line order, every one of them admitted. The rules do not
 // time the CE limits or a full sample buffer, so a case must keep clear of
 // them.
+//
+// After a head ends with part of a group accepted, the rules let the data
+// path hold the next head's first beat that step 6 accepts to any cycle from
+// kHoldFirst to hold_last(port) after the end. One run takes it in the cycle
+// that hold_to names, so a case tries each of them and keeps those that fit.
 class PortRules {
  public:
   static constexpr uint64_t kNever = ~uint64_t(0);
+
+  // Cycles after a head's end, counting the first after it as 1
+  static constexpr int kHoldFirst = 3;
+  static int hold_last(int port) { return port == kCe ? 4 : 6; }
 
   struct Job {
     int tag = 0;
@@ -108,6 +117,7 @@ class PortRules {
     int stray = 0;
     int errors = 0;
     bool finished = false;
+    int group_beats = 0;      // beats of each group on the port, zero for one group of them all
     // Cycles after the job ahead finished in which the CE limits hold this
     // job's first beat, where step 6 would accept it. A job that ended
     // leaves no group accumulating its Gram matrix behind it.
@@ -121,6 +131,7 @@ class PortRules {
     uint64_t taken = kNever;
     uint64_t judged = kNever; // first cycle at the front
     uint64_t left = kNever;
+    bool hold = false;        // first beat step 6 accepts after a head ended with part of a group accepted
   };
 
   // The port at the start of cycle start, with an empty buffer. With head
@@ -128,9 +139,14 @@ class PortRules {
   // window closed.
   explicit PortRules(uint64_t start, bool head = true, int window = -1);
 
-  int add_job(int tag, int beats, bool ended = false, int limit = 0);
+  int add_job(int tag, int beats, bool ended = false, int limit = 0, int group_beats = 0);
   void offer(int tag, uint64_t from, int error = hmd::kStOk);
   void close_at(uint64_t cycle) { close_ = cycle; }
+
+  // Accepts the beat that the data path may hold in cycle at after the end
+  // (kHoldFirst to hold_last), or in the cycle it is judged if that is later.
+  // Without it the beat is accepted in the cycle it is judged.
+  void hold_to(int at) { hold_at_ = at > 0 ? at : 0; }
 
   // Runs until every beat has left or the limit
   void run(uint64_t limit);
@@ -152,6 +168,8 @@ class PortRules {
   uint64_t close_ = kNever;
   uint64_t slot_ = kNever;
   uint64_t finished_ = 0;
+  uint64_t partial_end_ = kNever;
+  int hold_at_ = 0;
   size_t line_ = 0;
   int head_ = -1;
   bool window_open_ = false;

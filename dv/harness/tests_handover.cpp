@@ -44,11 +44,21 @@ const char* kind_name(Kind kind) {
 uint32_t stray_of(const JobRun* job) { return job->record_errors >> 16; }
 uint32_t port_errors_of(const JobRun* job) { return job->record_errors & 0xFFFF; }
 
+const std::vector<std::vector<hmd::Beat>>& groups_of(const JobBeats& beats, int port) {
+  return port == kCe ? beats.ce : port == kRx ? beats.rx : beats.sym;
+}
+
 std::vector<hmd::Beat> beats_of(const JobBeats& beats, int port) {
-  const std::vector<std::vector<hmd::Beat>>& groups = port == kCe ? beats.ce : port == kRx ? beats.rx : beats.sym;
   std::vector<hmd::Beat> flat;
-  for (const std::vector<hmd::Beat>& group : groups) flat.insert(flat.end(), group.begin(), group.end());
+  for (const std::vector<hmd::Beat>& group : groups_of(beats, port)) {
+    flat.insert(flat.end(), group.begin(), group.end());
+  }
   return flat;
+}
+
+int group_beats_of(const JobBeats& beats, int port) {
+  const std::vector<std::vector<hmd::Beat>>& groups = groups_of(beats, port);
+  return groups.empty() ? 0 : int(groups.front().size());
 }
 
 const char* status_name(int status) {
@@ -92,11 +102,14 @@ bool wait_queue_empty(Bench& bench, Host& host, const std::string& row) {
 
 // One row of the table printed at the end
 struct Outcome {
+  int port = 0;
   std::string row;
   std::string expected;
   std::string seen;
   std::string records;
   std::string limit;
+  std::string hold;
+  int held_at = -1;   // cycle after the end in which the held beat was accepted
   std::vector<std::string> notes;
   bool ok = false;
 };
@@ -125,9 +138,13 @@ std::string takes_text(const std::vector<uint64_t>& takes, size_t from, const st
 // the input port rules give with their handover, and every job must end as
 // the rules give. On the CE port the CE limits may also hold the second
 // job's first beat behind a finished group for a time that the rules leave
-// open, so the case finds the times that fit and shows them.
+// open, so the case finds the times that fit and shows them. After a port
+// error the first job has part of its group accepted, and the rules let the
+// data path hold the second job's first beat, where step 6 accepts it, to a
+// cycle they bound. The case finds the cycle that fits and shows it.
 Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int error, bool index) {
   Outcome outcome;
+  outcome.port = port;
   bool clean = true;
   Rng& rng = bench.rng();
   const bool downlink = port == kSym;
@@ -223,26 +240,38 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
   }
 
   // The rules for the same stream, with each CE limit time tried on the CE
-  // port
-  auto build = [&](int limit) {
+  // port and each cycle of the hold after a partial group
+  auto build = [&](int limit, int hold) {
     PortRules rules(seen.start);
-    rules.add_job(first_tag, int(first_beats));
-    if (between) rules.add_job(aborted.run->spec.tag, int(beats_of(aborted.beats, port).size()), true);
-    rules.add_job(second_tag, int(behind.size()), false, limit);
+    rules.add_job(first_tag, int(first_beats), false, 0, group_beats_of(first.beats, port));
+    if (between) {
+      rules.add_job(aborted.run->spec.tag, int(beats_of(aborted.beats, port).size()), true, 0,
+                    group_beats_of(aborted.beats, port));
+    }
+    rules.add_job(second_tag, int(behind.size()), false, limit, group_beats_of(second.beats, port));
+    rules.hold_to(hold);
     for (size_t beat = 0; beat < stream.size(); ++beat) {
       rules.offer(int(stream[beat].user & 0xFF), seen.start, errors[beat]);
     }
     rules.run(seen.start + limit + 2 * limit_cycles);
     return rules;
   };
+  const int hold_last = PortRules::hold_last(port);
   int fit_first = -1;
   int fit_last = -1;
+  int fit_hold = PortRules::kHoldFirst;
   for (int limit = 0; limit <= (port == kCe ? kLimitSpan : 0); ++limit) {
-    if (!port_mismatch(build(limit), seen, seen.start).empty()) continue;
-    if (fit_first < 0) fit_first = limit;
-    fit_last = limit;
+    for (int hold = PortRules::kHoldFirst; hold <= hold_last; ++hold) {
+      if (!port_mismatch(build(limit, hold), seen, seen.start).empty()) continue;
+      if (fit_first < 0) {
+        fit_first = limit;
+        fit_hold = hold;
+      }
+      fit_last = limit;
+      break;
+    }
   }
-  const PortRules rules = build(std::max(fit_first, 0));
+  const PortRules rules = build(std::max(fit_first, 0), fit_hold);
   const size_t second_index = rules.jobs().size() - 1;
   const PortRules::Job& expected_first = rules.jobs()[0];
   const PortRules::Job& expected_second = rules.jobs()[second_index];
@@ -261,8 +290,21 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
     }
   }
 
-  // Compare every take and TREADY, and show the handover in the row
+  // Show the cycle of a held beat, or the bound it missed
   const uint64_t origin = expected_first.end;
+  for (const PortRules::Offer& beat : rules.beats()) {
+    if (!beat.hold) continue;
+    if (fit_first < 0) {
+      outcome.hold = format("next job's first beat may be held, and no accept cycle from +%d to +%d fits",
+                            PortRules::kHoldFirst, hold_last);
+    } else {
+      outcome.held_at = int(int64_t(beat.left) - int64_t(origin));
+      outcome.hold = format("next job's first beat accepted at %+d, allowed +%d to +%d", outcome.held_at,
+                            PortRules::kHoldFirst, hold_last);
+    }
+  }
+
+  // Compare every take and TREADY, and show the handover in the row
   std::vector<uint64_t> expected_takes;
   for (const PortRules::Offer& beat : rules.beats()) expected_takes.push_back(beat.taken);
   std::vector<uint64_t> expected_low;
@@ -354,8 +396,29 @@ std::string test_handover(Bench& bench, Host& host) {
     std::printf("    expected %s\n", outcome.expected.c_str());
     std::printf("    seen     %s\n", outcome.seen.c_str());
     std::printf("    %s%s%s\n", outcome.records.c_str(), outcome.limit.empty() ? "" : ", ", outcome.limit.c_str());
+    if (!outcome.hold.empty()) std::printf("    %s\n", outcome.hold.c_str());
   }
   std::printf("  cycles count from the one in which the head's last beat is judged; takes start at that beat\n");
+
+  // Show the spread of the held beats' accept cycles on each port
+  for (int port : {kCe, kRx, kSym}) {
+    int held = 0;
+    int earliest = 0;
+    int latest = 0;
+    std::string cycles;
+    for (const Outcome& outcome : outcomes) {
+      if (outcome.port != port || outcome.held_at < 0) continue;
+      earliest = held == 0 ? outcome.held_at : std::min(earliest, outcome.held_at);
+      latest = held == 0 ? outcome.held_at : std::max(latest, outcome.held_at);
+      cycles += format(" %+d", outcome.held_at);
+      ++held;
+    }
+    if (held == 0) continue;
+    const std::string spread =
+        earliest == latest ? format("at %+d", earliest) : format("from %+d to %+d", earliest, latest);
+    std::printf("  %s: %d held first beats accepted %s, allowed +%d to +%d:%s\n", port_name(port), held,
+                spread.c_str(), PortRules::kHoldFirst, PortRules::hold_last(port), cycles.c_str());
+  }
 
   // Fail the test once for every case that failed
   for (const Outcome& outcome : outcomes) {

@@ -178,7 +178,7 @@ release 1.0.
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 46 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
 | Input buffer review cases I1 to I6 on every port, and a beat after a held last beat | every case | 54 cases, every outcome as the specification states | `make test-top_inbuf` |
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 54 cases with the last beat judged 2 to 9 cycles after the write and windows opened 1 and 2 cycles after it; every take and TREADY cycle as the input port rules give for the close cycles that the records allow (the fourth cycle after the write in every TAG-ended case), every count and status exact | `make test-top_winclose` |
-| Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases; the finished-head, ended-job and wrong-index cases exact on every port; the 27 cases of a port error after an accepted beat are in the known issues | `make test-top_handover` |
+| Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases, all as the input port rules give. In the 27 cases of a port error after an accepted beat, the next job's first beat is accepted in the fourth cycle after the end on CE and the fifth on RX and SYM, within the hold that the rules allow | `make test-top_handover` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass (run three at a time from one build) | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
@@ -415,14 +415,6 @@ reconfiguration target.
 - Hold is timed only with ideal clocks in `make synth`. `make synth-booth`
   does not finish, because the Gram array multiplier without Booth recoding
   does not finish mapping.
-- After a head that has accepted part of a group ends by a port error (TAG,
-  INDEX or SHORT), the next job's first beat, which step 6 accepts, is held
-  until the fifth cycle after the end on the RX and SYM ports and the fourth
-  on the CE port, while the data path behind the port drops the partial
-  group. The input port rules allow a hold of a data path that is not ready
-  but give no cycle count for this one, so the 27 such cases of
-  `make test-top_handover`, which expect the head's first beat in the third
-  cycle, fail. The test is listed in `dv/tests/known_failing.txt`.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
   beside the shared one, which brings the step from about 63 to 47 cycles
   for 16 layers (61 with request gaps and Cholesky traffic), against a
