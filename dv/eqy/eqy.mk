@@ -1,6 +1,6 @@
 # Equivalence proofs of surviving mutants
 
-# M04 takes about 12 minutes, M29 about 4 and M35 about 9 on a loaded
+# M04 takes about 6 minutes, M29 about 4 and M35 about 9 on a loaded
 # machine. M35 is proven at 32 antennas and 2 layers under the push rule,
 # which its wrapper applies to the taken mask.
 EQY          ?= eqy

@@ -137,7 +137,7 @@ test as it runs, and `make clean` removes the build folder.
   of the repository and runs it against the smallest build of its unit, which
   must fail. `make mutant-<id>` runs one row. `make eqy` proves the
   surviving mutants equivalent with eqy, and `make eqy-<id>` proves one
-  (M04, M29 and M35, 4 to 12 minutes each, every proof on the RTL of
+  (M04, M29 and M35, 4 to 9 minutes each, every proof on the RTL of
   release 1.0).
 
 Longer runs have their own targets: `make top-bitexact-500`,
