@@ -162,9 +162,7 @@ a quiet 2-core machine will take less.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. Every long run (`make top-bitexact-500`,
-`make top-jacobi-500`, `make top-accuracy-2000`, `make top-dl-accuracy-2000`,
-`make top-jacobi-accuracy-2000` and `make top-mix-200`) ran on the RTL of
+every port and the bound checkers on. Every long run below ran on the RTL of
 release 1.0.
 
 | Result | Target | Measured | Make target |
@@ -172,13 +170,16 @@ release 1.0.
 | Uplink bit-exact against the reference model | every beat | 150 groups in 56 jobs, 62,552 output beats, 0 mismatches | `make test-top_bitexact` |
 | Uplink bit-exact, 500 groups | every beat | 500 groups in 200 jobs, 224,480 output beats, 0 mismatches | `make top-bitexact-500` |
 | Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 92 jobs, 172,472 output beats and 92 completion records, 0 mismatches | `make test-top_downlink` |
+| The same, 400 downlink groups | every beat | 400 downlink and 200 mixed groups in 316 jobs, 811,801 output beats and 316 completion records, 0 mismatches, layer power within 0.0032 dB | `make top-downlink-400` |
 | Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, no group flagged, and 2,673,761 LLR signs held to NumPy hard decisions with none wrong | `make test-top_accuracy` |
 | The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
 | Precoded-sample error against NumPy double-precision RZF, from the TX port | at most -40 dB | -69.27 dB over 300 groups | `make test-top_dl_accuracy` |
 | The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, delivered power within 0.0029 dB | `make top-dl-accuracy-2000` |
 | The same at 64x2 with the two layer powers 24 dB apart | at most -40 dB | -65.13 dB over 240 groups | `make test-top_dl_accuracy_64x2` |
+| The same, 2,000 groups | at most -40 dB | -65.23 dB, delivered power within 0.0106 dB | `make top-dl-accuracy-64x2-2000` |
 | Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0052 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
+| The same, 200 groups | at most 5.99 cycles per element | 4.000 cycles per element, latency at most 749 cycles | `make top-throughput-200` |
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.216 cycles per element (136.4 M elements/s) | `make test-top_dl_throughput` |
 | Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 749 under load on every group | `make test-top_latency`, `make test-top_throughput` |
 | Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
