@@ -51,9 +51,9 @@ Unit            Submodules                Function
 ==============  ========================  =====================================
 
 The primitives ``hmd_skid``, ``hmd_fifo``, ``hmd_ram_sp``, ``hmd_ram_1r1w``,
-``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Every unit
-except ``hmd_stats`` has a bound checker of the same name with the suffix
-``_chk`` in ``dv/checkers``.
+``hmd_cmul``, ``hmd_add_tree`` and ``hmd_round_sat`` are shared. Each unit
+has a bound checker of the same name with the suffix ``_chk`` in
+``dv/checkers``.
 
 The datapath units pass the following between them.
 
