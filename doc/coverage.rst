@@ -37,9 +37,9 @@ Results
 ========================  ==========================  ======================
 Result                    Measured                    Make target
 ========================  ==========================  ======================
-Line points of ``rtl/``   100.0% (745 of 745),        ``make coverage``
+Line points of ``rtl/``   100.0% (746 of 746),        ``make coverage``
                           target 90%
-Branch points of          99.9% (1,407 of 1,408),     ``make coverage``
+Branch points of          99.9% (1,413 of 1,414),     ``make coverage``
 ``rtl/``                  target 90%
 Units below 90%           none                        ``make coverage``
 Cover points hit          57 of 57                    ``make coverage``
@@ -47,10 +47,8 @@ Excluded points           16 line and 4 branch        ``make coverage``
                           points
 ========================  ==========================  ======================
 
-``make coverage`` has not been run on the RTL of release 1.0. The figures come
-from the run before the weight build's Z row counts and estimate countdowns
-were given a reset (``hmd_chol_group`` and ``hmd_chol_sched``) and before
-``top_handover`` was added to the suite.
+The figures come from ``make coverage`` on the RTL of release 1.0. The one
+missed branch is in ``hmd_precode``.
 
 Report
 ------

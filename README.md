@@ -151,10 +151,12 @@ the gate-level checks. None of these run in CI. The synthesis, layout and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-`.ci/run` on a clean clone took 18 minutes 45 seconds on 8 cores (114
-passed, 0 failed, with two known issues), while other builds and simulations
-ran on the same machine. Held to two cores (`taskset -c 0,1 .ci/run`), it
-took 79 minutes 10 seconds (114 passed, 0 failed). The machine was running layouts and simulations at a load average
+`.ci/run` on a clean clone of release 1.0 took 34 minutes 4 seconds on 8
+cores with `SUITE_MEM_GB=9` (115 passed, 0 failed, with two known issues),
+while three layout flows ran on the same machine. Held to two cores
+(`taskset -c 0,1 .ci/run`) on the same RTL, before the handover test and the
+statistics checker were added, it took 79 minutes 10 seconds (114 passed,
+0 failed). The machine was running layouts and simulations at a load average
 of about 20 on its eight cores at the time, and they shared the two cores, so
 a quiet 2-core machine will take less.
 
@@ -204,7 +206,7 @@ release 1.0.
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (745 of 745) and 99.9% of branch points (1,407 of 1,408), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (746 of 746) and 99.9% of branch points (1,413 of 1,414), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 57 of 57 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
