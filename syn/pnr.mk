@@ -90,9 +90,9 @@ PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE) $(PNR_FLOW_PIN_BOUND)
 PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
 
 # Hold margin of hmd_stats
-# Detailed routing took 2 ps of the hold slack that clock-tree synthesis left
-# on the context registers of hmd_stats, which met hold by 0.3 ps at WC, so
-# its hold repair aims 15 ps above zero.
+# The port-fed registers of hmd_stats (rx_stray_ctx into stray_ctx_reg, for
+# one) met hold by 0.3 ps at WC after clock-tree synthesis, and detailed
+# routing took 2 ps of that, so its hold repair aims 15 ps above zero.
 PNR_FLOW_hmd_stats = HOLD_SLACK_MARGIN=15
 
 # A run that stops early skips the flow's metrics reports, which a finished
