@@ -420,8 +420,8 @@ it should be.
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-- Layout (`make pnr`) meets every check for `hmd_seq` and `hmd_egress` only (see
-  Layout). Each unit that misses had at least two attempts, and the table
+- Layout (`make pnr`) meets every check for `hmd_seq` and `hmd_egress`
+  only (see Layout). Each unit that misses had at least two attempts, and the table
   gives its best figures. `hmd_stats` misses hold by 1.9 ps at WC
   after detailed routing on nine port-fed registers, and `syn/pnr.mk` now
   gives its timing repair a hold margin of 15 ps, with which its layout has
@@ -432,7 +432,7 @@ it should be.
   synthesis: the clock tree drives up to four of its 15 sample-buffer
   macros from one leaf buffer across up to 168 µm, so the macros' clock
   arrives about 170 ps after that of the registers that write them, and
-  2,367 write-data endpoints fail hold by up to 155.2 ps at BC. Hold repair
+  2,367 write-data endpoints fail hold by up to 155.2 ps. Hold repair
   inserts about 7,100 buffers, some of which cannot be placed beside the
   macro pins, and the flow stops (DPL-0036). Limiting the macro clusters to
   40 µm did not help, and a cluster size of one crashes the clock-tree tool.
@@ -442,8 +442,9 @@ it should be.
   in the time and memory of one 8-core, 24 GB machine shared with the other
   layouts. The best figure of `hmd_demap` is -66.8 ps at WC after clock-tree
   synthesis, where setup repair stalled on the partial-product registers
-  of the demapper multipliers (`hmd_demap_mul`), `hmd_apply` is at -547.4 ps after placement (-243.1 ps during
-  the setup repair of clock-tree synthesis, at the output `out_busy_ctx`),
+  of the demapper multipliers (`hmd_demap_mul`). `hmd_apply` is at
+  -547.4 ps after placement (-243.1 ps during the setup repair of
+  clock-tree synthesis, at the output `out_busy_ctx`),
   `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
   global placement. Closing them needs a hierarchical flow with their
   repeated lanes as macros.
@@ -457,7 +458,8 @@ it should be.
   unit times them inside it, but it stopped before clock-tree synthesis
   ended (see above).
 - `make synth` times hold with ideal clocks only. Hold with propagated
-  clocks is met at both corners in every layout that finished.
+  clocks is met at both corners in every layout that finished, except by
+  1.9 ps in that of `hmd_stats` (above).
   `make synth-booth` does not finish, because the Gram array multiplier
   without Booth recoding does not finish mapping.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
