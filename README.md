@@ -349,7 +349,7 @@ end of that stage, where the run stopped.
 |---|---|---|---|---|---|---|
 | `hmd_seq` | full, 84 µm die | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
 | `hmd_egress` | full, 130 µm die | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
-| `hmd_stats` | full | 4,024, 4,040 | +79.1 ps, -1.9 ps | +251.0 ps, +4.9 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
+| `hmd_stats` | full | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
 | `hmd_recip` | full | 17,156, 17,487 | +51.0 ps, +20.5 ps after global routing | +705.7 ps, +7.9 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_recip` |
 | `hmd_regs` | full | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_regs` |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
@@ -420,12 +420,9 @@ it should be.
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-- Layout (`make pnr`) meets every check for `hmd_seq` and `hmd_egress`
-  only (see Layout). Each unit that misses had at least two attempts, and the table
-  gives its best figures. `hmd_stats` misses hold by 1.9 ps at WC
-  after detailed routing on nine port-fed registers, and `syn/pnr.mk` now
-  gives its timing repair a hold margin of 15 ps, with which its layout has
-  not finished. `hmd_recip`, `hmd_regs` and `hmd_wbuf` meet every check up
+- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress` and
+  `hmd_stats` only (see Layout). Each unit that misses had at least two
+  attempts, and the table gives its best figures. `hmd_recip`, `hmd_regs` and `hmd_wbuf` meet every check up
   to global routing, and their detailed routing was stopped for memory:
   each takes 5 to 8.5 GB, `hmd_wbuf` more than 17 GB, and the machine ran
   two or three such layouts at a time. `hmd_ingest` stops in clock-tree
@@ -458,8 +455,7 @@ it should be.
   unit times them inside it, but it stopped before clock-tree synthesis
   ended (see above).
 - `make synth` times hold with ideal clocks only. Hold with propagated
-  clocks is met at both corners in every layout that finished, except by
-  1.9 ps in that of `hmd_stats` (above).
+  clocks is met at both corners in every layout that finished.
   `make synth-booth` does not finish, because the Gram array multiplier
   without Booth recoding does not finish mapping.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
