@@ -350,7 +350,7 @@ end of that stage, where the run stopped.
 | `hmd_seq` | full, 84 µm die | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
 | `hmd_egress` | full, 130 µm die | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
 | `hmd_stats` | full | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
-| `hmd_recip` | full | 17,156, 17,487 | +51.0 ps, +20.5 ps after global routing | +705.7 ps, +7.9 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_recip` |
+| `hmd_recip` | full | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
 | `hmd_regs` | full | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_regs` |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
@@ -420,12 +420,15 @@ it should be.
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress` and
-  `hmd_stats` only (see Layout). Each unit that misses had at least two
-  attempts, and the table gives its best figures. `hmd_recip`, `hmd_regs` and `hmd_wbuf` meet every check up
-  to global routing, and their detailed routing was stopped for memory:
-  each takes 5 to 8.5 GB, `hmd_wbuf` more than 17 GB, and the machine ran
-  two or three such layouts at a time. `hmd_ingest` stops in clock-tree
+- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress`,
+  `hmd_stats` and `hmd_recip` only (see Layout). Each unit that misses had
+  at least two attempts, and the table gives its best figures. `hmd_regs`
+  and `hmd_wbuf` meet every check up to global routing, and their detailed
+  routing did not finish. It takes 5 to 8.5 GB for a small unit and more
+  than 17 GB for `hmd_wbuf`, so it was stopped for memory more than once
+  while two or three layouts shared the machine, and the last run of
+  `hmd_regs` was still in its first optimization pass (5,056 violations
+  after the initial pass) at the end. `hmd_ingest` stops in clock-tree
   synthesis: the clock tree drives up to four of its 15 sample-buffer
   macros from one leaf buffer across up to 168 µm, so the macros' clock
   arrives about 170 ps after that of the registers that write them, and
