@@ -1,5 +1,7 @@
 // Job statistics checker
 
+`include "hmd_defs.vh"
+
 module hmd_stats_chk #(
     parameter int NUM_CTX = 4,
     parameter int CTX_W = 2,
@@ -63,9 +65,9 @@ module hmd_stats_chk #(
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int AGE_W = 4;
   localparam logic [AGE_W-1:0] RECORD_WINDOW = 4'd8;
-  localparam logic [STATUS_W-1:0] STATUS_OK = 4'd0;
-  localparam logic [STATUS_W-1:0] STATUS_TAG = 4'd2;
-  localparam logic [STATUS_W-1:0] STATUS_LONG = 4'd5;
+  localparam logic [STATUS_W-1:0] STATUS_OK = `HMD_ST_OK;
+  localparam logic [STATUS_W-1:0] STATUS_TAG = `HMD_ST_TAG;
+  localparam logic [STATUS_W-1:0] STATUS_LONG = `HMD_ST_LONG;
   localparam logic [NARROW-1:0] ERRORS_PER_JOB = 16'd2;
 
   typedef struct packed {
