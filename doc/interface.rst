@@ -13,9 +13,9 @@ weights for each group, and returns LLRs or equalized symbols on the uplink
 and precoded antenna samples on the downlink. Every job ends with exactly one
 end-of-job beat on its output port, whether it completed or not.
 
-The uplink runs in exact (Cholesky) mode or in weighted Jacobi mode, the
-downlink in exact mode, and jobs of both directions and modes can be queued in
-any mix.
+The uplink runs in exact (Cholesky) mode, in weighted Jacobi mode or in
+K-best mode, the downlink in exact mode, and jobs of both directions and modes
+can be queued in any mix.
 
 Ports
 -----
@@ -149,7 +149,7 @@ Offset  Name            Access  Content
 0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
                                 queue depth (8), [24] uplink exact built
                                 (1), [25] downlink built (1), [26] Jacobi
-                                built (1)
+                                built (1), [27] K-best built
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
 0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
                                 is in use), [7:4] queue level, [9:8] one
@@ -224,6 +224,7 @@ Bits     Field       Meaning
 [11:10]  ITER        Jacobi iterations minus one (1 to 4)
 [13:12]  GSIZE       0: 12, 1: 24, 2: 48 subcarriers per group
 [14]     OUTSEL      0 LLRs, 1 equalized symbols (uplink)
+[15]     KBEST       1 K-best mode (uplink, MODE 0)
 [20:16]  LAYERS      layer count L, 1 to 16
 =======  ==========  =====================================================
 
@@ -236,6 +237,14 @@ power is 1 to 65535.
 An uplink job in Jacobi mode (MODE 1) runs ITER + 1 iterations with the
 weight ω of D_JACOBI, and uses every other uplink field as the exact mode
 does.
+
+An uplink job in K-best mode (KBEST 1, MODE 0) has 1 to 8 layers and LLR
+output. It uses TAG, GSIZE, LAYERS, the group count, the mask, MOD, D_REG
+(σ², which both regularizes the factorization and scales the LLRs) and
+D_LLR_SCALE as the exact mode does, and ignores ITER and D_JACOBI. Each
+resource element gives one LLR beat of ``sum over l < L of Q[l]`` bytes, in
+the layer order and packing of the exact mode, with the list LLRs of the
+arithmetic chapter.
 
 A downlink job uses TAG, DIR, GSIZE, LAYERS, the group count, the mask, D_REG
 (the regularization α) and the layer powers. The layer power P_l is unsigned
@@ -253,11 +262,11 @@ Code  Reason        Condition
 1     QUEUE_FULL    eight jobs are queued
 2     RANGE         GSIZE is 3, the group count is 0, L is 0 or above
                     NUM_LAYERS, a mask bit at or above NUM_ANT is set, the
-                    LLR scale is 0, or, for Jacobi mode, the weight is 0 or
-                    above 32768, or, for the downlink, the power of a layer
-                    below L is 0
+                    LLR scale is 0, KBEST and MODE are both 1, or, for Jacobi
+                    mode, the weight is 0 or above 32768, or, for the
+                    downlink, the power of a layer below L is 0
 3     DL_JACOBI     downlink with Jacobi mode
-4     NOT_BUILT     not used, because every mode is built
+4     NOT_BUILT     K-best mode in a build without it (CONFIG[27] clear)
 5     FEW_ANT       fewer than 8 antennas are enabled
 6     LAYERS        L is above the number of enabled antennas
 7     POWER         downlink, and the largest layer power is above 251 times
@@ -265,6 +274,9 @@ Code  Reason        Condition
 8     TAG_USED      the tag equals that of a queued job or of a job whose
                     context is in use
 9     TAG_WINDOW    the tag equals that of an open discard window on any port
+10    KB_DL         downlink with K-best mode
+11    KB_LAYERS     K-best mode with L above 8
+12    KB_OUTSEL     K-best mode with equalized-symbol output
 ====  ============  ==========================================================
 
 A refused push never becomes a job. It sets ERROR.REFUSED and its reason and
@@ -301,6 +313,13 @@ elements cost. Jacobi elements of one group, and of consecutive
 groups with the same iteration count, overlap on the array. A group whose
 mode or iteration count differs from the group before it starts when the
 earlier group's last iteration has been issued.
+
+A resource element of a K-best job takes the apply array for nb cycles, and
+the search takes a new element every 4 cycles, so a K-best job runs at the
+larger of nb and 4 cycles per element. Its LLRs follow about 160 cycles after
+the element leaves the array. Output beats leave in the order of their
+elements, whatever the mode, so the elements of a job behind a K-best job
+wait for the search to drain.
 
 Input port rules
 ----------------
@@ -461,7 +480,8 @@ appeared, and a group cut short counts in neither group field. A clamp is
 counted as the arithmetic chapter defines it: an LLR whose rounded value lay
 outside ±127, a part (I or Q) of an equalized symbol of a layer below L that
 sat16 clamped, or a part of a precoded sample of an enabled antenna that sat16
-clamped. Clamps inside the weight build and the Jacobi iterations are not
+clamped. An LLR of a K-best job is counted in the same way. Clamps inside
+the weight build, the K-best search and the Jacobi iterations are not
 counted, so a Jacobi job counts its output stage exactly as an exact-mode job
 does.
 

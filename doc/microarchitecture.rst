@@ -708,3 +708,99 @@ parameter step, the estimate load flags, the estimate countdowns, the Z row
 counts of the forward schedule and the pending group-done event. The store
 contents, the settings, the copies in the records and the loaded build and
 apply estimates are loaded for each group before they are read.
+
+K-best path
+-----------
+
+A K-best group is built and applied as an uplink exact group of L layers, and
+its elements then leave apply for ``hmd_kbest`` instead of the demapper. The
+weight build writes G in place of W and a K-best record in place of the
+Jacobi matrix, so no store is added to the W slots.
+
+Weight build
+~~~~~~~~~~~~
+
+In K-best mode ``hmd_chol`` factors with the sorted pivot rule of the
+arithmetic chapter. Before each column it updates the diagonals of every
+layer not yet chosen, compares them, and keeps the choice in a permutation
+vector in the group record, so no data moves in the L store. The forward
+substitution takes the conjugated estimates of layer ``p[l]`` as the right-
+hand side of row l and has no identity columns. The back stage writes the
+rows of Z into the W slot as the exact mode writes W, with the same shifts,
+and writes the K-best record rows, so it has no backward substitution and no
+parameter step. One reciprocal request per group forms ``1/max(s2, 1)`` when
+f is known, and its result goes into the W slot record with s2 and the
+LLR scale.
+
+============  ===========================================================
+Record part   Content
+============  ===========================================================
+W slot        KBEST, s2, the noise reciprocal (kr, mr) and LLRS, after the
+record        fields of the other modes (``HMD_R_KB_*``)
+Block R,      column l of L below the diagonal (18-bit I/Q, F=16), the
+row l < L     clamped pivot d, its inverse square root (ms, k), the layer
+              p[l] and its modulation code (``HMD_KB_ROW_*``)
+============  ===========================================================
+
+A K-best slot has no parameter step, so it is READY once its rows are
+written, as a downlink slot is.
+
+Search unit
+~~~~~~~~~~~
+
+``hmd_kbest`` keeps a record entry for each W slot. While the oldest READY
+slot is offered to apply and is a K-best slot, the record loader
+(``hmd_kbest_rec``) copies its rows from ``hmd_wbuf`` and forms the search
+constants of the arithmetic chapter, stored in level order, so that level
+stage v always reads row v of its entry. It loads an entry only once no
+element of the entry's previous group is left in the search. Apply takes a
+K-best slot only when its entry is loaded, so the first element never waits
+for its constants, and no element reads the record of another group, even
+after apply has released the W slot (K1 in the design review). The search
+reads no configuration bank.
+
+=====================  =====================================================
+Stage                  Work
+=====================  =====================================================
+``hmd_kbest_rec``      record copy and search constants, one entry per slot
+``hmd_kbest_level``    one tree level: targets, estimates, children, PEDs
+                       and the selection (8 instances)
+``hmd_kbest_sel``      the 22-to-10 selection of a level
+``hmd_kbest_llr``      best candidate, bit minima, counter hypotheses, LLR
+                       scaling and saturation, layer order, beat packing
+=====================  =====================================================
+
+Every level stage takes a new element every 4 cycles and has the same fixed
+latency for every layer count. An element of L layers runs levels 0 to L - 1
+on stages 0 to L - 1 and passes the later stages unchanged, so elements leave
+the search in the order they entered it. The search latency from the
+element's ỹ to its LLR beat is at most 160 cycles (``HMD_KB_SEARCH_MAX``).
+Survivors carry their PED and their levels. The LLR stage forms the best
+candidate's estimates again from its levels and ỹ, which gives the same b as
+the level stages formed, instead of carrying ten estimates per level through
+the pipeline.
+
+Output order and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hmd_egress`` has two stores: the output beat buffer, now 128 beats, written
+by the demapper, and the K-best store of 64 beats, written by
+``hmd_kbest``. Apply takes one credit of the store that the element's path
+will write at its start, and every beat that leaves returns one. An order
+record of one bit per element is written as each element's last result
+leaves apply, which is the order of issue for both paths, and egress takes
+the next element from the store that the record names. An exact element
+behind a K-best element therefore waits in the output buffer, and the 128
+beats there let apply run on for about the search latency at one beat a
+cycle before it stalls (K3).
+
+Apply spaces K-best elements 4 cycles apart. A K-best group costs the larger
+of nb and 4 cycles per element in ``queued_apply_cycles``, and while any
+K-best group is queued or in apply, the report adds the tail of
+``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress), because
+later groups leave only after the search has drained (K2).
+
+A kill acts on a K-best group as on an exact group in apply. Elements already
+in the search finish and are sent before the end-of-job beat, and
+``hmd_kbest`` reports its elements per context as busy until they have left
+the K-best store.

@@ -50,6 +50,9 @@
 `define HMD_RSN_POWER       4'd7
 `define HMD_RSN_TAG_USED    4'd8
 `define HMD_RSN_TAG_WINDOW  4'd9
+`define HMD_RSN_KB_DL       4'd10
+`define HMD_RSN_KB_LAYERS   4'd11
+`define HMD_RSN_KB_OUTSEL   4'd12
 
 // Modulation codes
 `define HMD_MOD_QPSK        2'd0
@@ -95,7 +98,8 @@
 `define HMD_D_LLRS_W        16
 `define HMD_D_POWER_LSB     190
 `define HMD_D_POWER_W       256
-`define HMD_DESC_W          446
+`define HMD_D_KBEST_BIT     446
+`define HMD_DESC_W          447
 
 // Job contexts, banks and group tokens
 `define HMD_CTX_W           2
@@ -237,7 +241,16 @@
 `define HMD_R_ITER_W        2
 `define HMD_R_JW_LSB        71
 `define HMD_R_JW_W          16
-`define HMD_REC_W           87
+`define HMD_R_KBEST_BIT     87
+`define HMD_R_KB_S2_LSB     88
+`define HMD_R_KB_S2_W       32
+`define HMD_R_KB_MR_LSB     120
+`define HMD_R_KB_MR_W       24
+`define HMD_R_KB_KR_LSB     144
+`define HMD_R_KB_KR_W       5
+`define HMD_R_KB_LLRS_LSB   149
+`define HMD_R_KB_LLRS_W     16
+`define HMD_REC_W           165
 
 // Demap parameters per layer: 1/mu mantissa and exponent, LLR multiplier and shift
 `define HMD_P_MG_LSB        0
@@ -260,5 +273,82 @@
 
 // Weight build: group records of the Cholesky control, one per store
 `define HMD_CHOL_STORES     2
+
+// K-best mode: the search, and whether this build has it (CONFIG[27])
+`define HMD_KBEST_BUILT     1'b0
+`define HMD_KB_K            10
+`define HMD_KB_CHILDREN     22
+`define HMD_KB_MAX_LAYERS   8
+`define HMD_KB_INTERVAL     4
+`define HMD_KB_LIST_W       4
+
+// K-best record row of position l, in rows 0 to L-1 of block R of the W
+// slot: column l of L below the diagonal, the clamped pivot with its inverse
+// square root, and the layer and modulation of the position
+`define HMD_KB_L_W          36
+`define HMD_KB_ROW_L_LSB    0
+`define HMD_KB_ROW_D_LSB    288
+`define HMD_KB_ROW_D_W      32
+`define HMD_KB_ROW_MS_LSB   320
+`define HMD_KB_ROW_MS_W     24
+`define HMD_KB_ROW_K_LSB    344
+`define HMD_KB_ROW_K_W      5
+`define HMD_KB_ROW_PERM_LSB 349
+`define HMD_KB_ROW_PERM_W   4
+`define HMD_KB_ROW_MOD_LSB  353
+`define HMD_KB_ROW_W        355
+
+// K-best search words
+`define HMD_KB_RS_W         18
+`define HMD_KB_T_W          24
+`define HMD_KB_GI_W         17
+`define HMD_KB_B_W          18
+`define HMD_KB_E_W          18
+`define HMD_KB_Q8_W         22
+`define HMD_KB_M_W          16
+`define HMD_KB_X_W          6
+`define HMD_KB_PED_W        40
+`define HMD_KB_LEVEL_W      5
+`define HMD_KB_CS_W         7
+
+// K-best output store and the estimate gate's search tail (apply drain,
+// search budget and egress)
+`define HMD_KB_STORE_DEPTH  64
+`define HMD_KB_SEARCH_MAX   160
+`define HMD_KB_TAIL_CYCLES  177
+
+// Search constants of one level, in level order: the row of position
+// l = L - 1 - v, with Rs[l][j] of the levels above at entry v' = L - 1 - j
+`define HMD_KB_C_RS_LSB     0
+`define HMD_KB_C_GI_LSB     252
+`define HMD_KB_C_K_LSB      269
+`define HMD_KB_C_MD_LSB     274
+`define HMD_KB_C_ED_LSB     290
+`define HMD_KB_C_MV_LSB     296
+`define HMD_KB_C_EV_LSB     312
+`define HMD_KB_C_MOD_LSB    318
+`define HMD_KB_C_LAYER_LSB  320
+`define HMD_KB_C_W          324
+
+// Group constants of a search entry: layer count, LLR multiplier and shift
+`define HMD_KB_G_L_LSB      0
+`define HMD_KB_G_CM_LSB     4
+`define HMD_KB_G_CS_LSB     20
+`define HMD_KB_G_W          27
+
+// Survivor list between level stages: survivor s holds its PED and the
+// level pair (nI, nQ) it chose at every level v so far
+`define HMD_KB_SV_PED_LSB   0
+`define HMD_KB_SV_LEV_LSB   40
+`define HMD_KB_SV_LEV_W     10
+`define HMD_KB_SV_W         120
+`define HMD_KB_LIST_BUS_W   1200
+
+// Reciprocal of the level spacing, round(2^24 / dK)
+`define HMD_IDK_W           16
+`define HMD_IDK_QPSK        16'd5793
+`define HMD_IDK_QAM16       16'd12955
+`define HMD_IDK_QAM64       16'd26546
+`define HMD_IDK_QAM256      16'd53430
 
 `endif

@@ -39,6 +39,7 @@ module hmd_push_check #(
   wire    [ `HMD_D_POWER_W-1:0] power = desc[`HMD_D_POWER_LSB+:`HMD_D_POWER_W];
   wire                          downlink = desc[`HMD_D_DIR_BIT];
   wire                          jacobi = desc[`HMD_D_MODE_BIT];
+  wire                          kbest = desc[`HMD_D_KBEST_BIT];
 
   reg     [         STAGES-1:0] stage_reg;
 
@@ -223,7 +224,7 @@ module hmd_push_check #(
   always @(posedge clk) begin
     range_reg <= range_flag;
     dl_jacobi_reg <= downlink && jacobi;
-    not_built_reg <= !downlink && jacobi && (JACOBI_BUILT == 0);
+    not_built_reg <= (!downlink && jacobi && (JACOBI_BUILT == 0)) || (kbest && (`HMD_KBEST_BUILT == 1'b0));
     downlink_reg <= downlink;
     layers_reg <= layers;
     chunk_count_reg <= chunk_count;

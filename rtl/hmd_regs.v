@@ -87,14 +87,14 @@ module hmd_regs #(
 
   // Register fields
   // Bit 15 of the staged control word is reserved.
-  localparam [CONTROL_W-1:0] CONTROL_BITS = 'h1F_7FFF;
-  localparam CONTROL_RESERVED_BIT = 15;
+  localparam [CONTROL_W-1:0] CONTROL_BITS = 'h1F_FFFF;
+  localparam CONTROL_KBEST_BIT = 15;
   localparam ERROR_RESERVED_W = 4;
   localparam ERROR_REFUSED_BIT = `HMD_RSN_W + ERROR_RESERVED_W;
   localparam ERROR_LOST_BIT = ERROR_REFUSED_BIT + 1;
   localparam PUSH_SEEN_BIT = `HMD_RSN_W + ERROR_RESERVED_W;
   localparam CONFIG_RESERVED_W = 4;
-  localparam CONFIG_TOP_W = DATA_W - 2 * COUNT_FIELD_W - LEVEL_W - CONFIG_RESERVED_W - 3;
+  localparam CONFIG_TOP_W = DATA_W - 2 * COUNT_FIELD_W - LEVEL_W - CONFIG_RESERVED_W - 4;
   localparam STATUS_LOW_RESERVED_W = 3;
   localparam STATUS_BANK_RESERVED_W = 2;
   localparam STATUS_TOP_W = DATA_W - NUM_CTX - STATUS_BANK_RESERVED_W - `HMD_NUM_BANKS - LEVEL_W -
@@ -322,6 +322,7 @@ module hmd_regs #(
 
   assign staged_tag = control_reg[TAG_WIDTH-1:0];
   assign staged_desc = {
+    control_reg[CONTROL_KBEST_BIT],
     staged_power,
     llr_scale_reg,
     jacobi_weight_reg,
@@ -330,8 +331,8 @@ module hmd_regs #(
     mask_high_reg,
     mask_low_reg,
     groups_reg,
-    control_reg[CONTROL_W-1:CONTROL_RESERVED_BIT+1],
-    control_reg[CONTROL_RESERVED_BIT-1:0]
+    control_reg[CONTROL_W-1:CONTROL_KBEST_BIT+1],
+    control_reg[CONTROL_KBEST_BIT-1:0]
   };
 
   // Push checks on the staged fields
@@ -603,6 +604,7 @@ module hmd_regs #(
 
   assign config_value = {
     {CONFIG_TOP_W{1'b0}},
+    `HMD_KBEST_BUILT,
     (JACOBI_BUILT != 0),
     1'b1,
     1'b1,

@@ -48,6 +48,7 @@
 #define HMD_CONFIG_UL_EXACT         (1u << 24)
 #define HMD_CONFIG_DOWNLINK         (1u << 25)
 #define HMD_CONFIG_JACOBI           (1u << 26)
+#define HMD_CONFIG_KBEST            (1u << 27)
 
 /* CTRL */
 #define HMD_CTRL_ENABLE             (1u << 0)
@@ -78,12 +79,15 @@
 #define HMD_RSN_QUEUE_FULL          1u
 #define HMD_RSN_RANGE               2u
 #define HMD_RSN_DL_JACOBI           3u
-#define HMD_RSN_NOT_BUILT           4u  /* never reported, every mode is built */
+#define HMD_RSN_NOT_BUILT           4u  /* K-best mode, HMD_CONFIG_KBEST clear */
 #define HMD_RSN_FEW_ANT             5u
 #define HMD_RSN_LAYERS              6u
 #define HMD_RSN_POWER               7u
 #define HMD_RSN_TAG_USED            8u
 #define HMD_RSN_TAG_WINDOW          9u
+#define HMD_RSN_KB_DL               10u
+#define HMD_RSN_KB_LAYERS           11u
+#define HMD_RSN_KB_OUTSEL           12u
 
 /* WIN_STATUS and WIN_CLOSE */
 #define HMD_WIN_TAG(v, port)        (((v) >> (8u * (port))) & 0xFFu)
@@ -121,10 +125,14 @@
 #define HMD_DC_ITER(n)              ((((uint32_t)(n) - 1u) & 0x3u) << 10)
 #define HMD_DC_GSIZE(code)          (((uint32_t)(code) & 0x3u) << 12)
 #define HMD_DC_EQ_SYMBOLS           (1u << 14)
+#define HMD_DC_KBEST                (1u << 15)
 #define HMD_DC_LAYERS(n)            (((uint32_t)(n) & 0x1Fu) << 16)
 
 /* Jacobi iterations: an uplink Jacobi job runs 1 to HMD_JACOBI_ITER_MAX */
 #define HMD_JACOBI_ITER_MAX         4u
+
+/* K-best layers: a K-best job has 1 to HMD_KBEST_LAYERS_MAX */
+#define HMD_KBEST_LAYERS_MAX        8u
 
 #define HMD_GSIZE_12                0u
 #define HMD_GSIZE_24                1u
