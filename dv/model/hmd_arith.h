@@ -246,6 +246,88 @@ struct TxOut {
 
 TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s);
 
+// K-best mode
+//
+// kbest_build runs the sorted factorization and the forward substitution of
+// one uplink group. Its w holds G, f and A as in the exact mode, d, piv, L,
+// residue and near_singular by position (the factorization of A[p[i]][p[j]]),
+// Z for the antenna columns, e, Wm and sh (the W slot rows), and the copied
+// input fields. mod[l] is the modulation code of layer l and llr_scale the
+// descriptor's LLRS.
+struct KbestOut {
+    WeightOut w;
+    std::vector<int> perm;        // perm[l], the layer at position l
+    std::vector<int> mod;         // modulation code of position l
+    uint32_t s2;                  // sigma'^2 in the units of A, F=32
+    RecipOut noise;               // reciprocal of max(s2, 1)
+    uint32_t llr_scale;           // LLRS
+};
+
+KbestOut kbest_build(const GroupIn& in, const std::vector<int>& mod, uint32_t llr_scale);
+
+// Row l of the K-best record in block R of the W slot, as 16 words of 32 bits
+// (bit 32 * i + b of the row is bit b of word i), laid out as HMD_KB_ROW_*
+std::vector<std::vector<uint32_t>> kbest_record_rows(const KbestOut& k);
+
+// Search constants of level v, which is position L - 1 - v
+//   rs[u]   Rs[l][L - 1 - u] for the levels u < v above it, 18-bit I/Q at F=16
+struct KbestLevelConst {
+    std::vector<Cx> rs;
+    uint32_t gi;
+    int k;
+    uint32_t md;
+    int ed;
+    uint32_t mv;
+    int ev;
+    int mod;
+    int layer;
+};
+
+struct KbestConst {
+    int layers;
+    std::vector<KbestLevelConst> level;
+    uint32_t cm;
+    int cs;
+};
+
+KbestConst kbest_constants(const KbestOut& k);
+
+// A survivor or candidate: its signed PED (40 bits, F=24) and the level pair
+// (nI, nQ) it chose at each level so far
+struct KbestPath {
+    int64_t ped;
+    std::vector<std::array<int, 2>> lev;
+};
+
+// Survivors after each level, in list order, and the final list with the
+// index of its best candidate
+struct KbestTrace {
+    std::vector<std::vector<KbestPath>> survivors;
+    std::vector<KbestPath> final_list;
+    int best;
+};
+
+// One element: yt[l] is the apply output of position l (16-bit I/Q, F=12),
+// llr the LLRs numbered as in LLR packing in the job's layer order, and
+// saturated the count of saturated LLRs
+struct KbestReOut {
+    std::vector<Cx> yt;
+    std::vector<int> llr;
+    int saturated;
+};
+
+// One level of the search: the children of the survivors in, and the next
+// survivors (or, at the last level, the final list in survivor order)
+std::vector<KbestPath> kbest_level(const KbestConst& c, int v, const Cx& yt_level,
+                                   const std::vector<KbestPath>& in);
+
+// The search and the list LLRs of one element from its apply output
+KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTrace* trace = nullptr);
+
+// Apply, search and LLRs of one element from its samples
+KbestReOut kbest_apply_re(const KbestOut& k, const KbestConst& c, const std::vector<Cx>& y,
+                          KbestTrace* trace = nullptr);
+
 }  // namespace hmd
 
 #endif

@@ -141,6 +141,7 @@ struct Descriptor {
     uint8_t tag = 0;
     bool downlink = false;
     bool jacobi = false;
+    bool kbest = false;
     int iterations = 1;
     int gsize_code = 0;
     bool symbols_out = false;
@@ -218,6 +219,9 @@ struct ModelConfig {
     // must cover the block's latency from a register write or an input beat
     // to its effect (an abort reaching ingest, a window closing).
     int race_cycles = 8;
+    // The build has the K-best mode (CONFIG[27]); without it a K-best push
+    // is refused with NOT_BUILT
+    bool kbest_built = false;
     // Print every judged input beat
     bool trace = false;
 };
