@@ -187,6 +187,41 @@ std::vector<std::vector<Cx>> masked_estimates(const GroupIn& in) {
     return h;
 }
 
+// One entry of the forward substitution from its right-hand side (F=31),
+// with the rows of Z above l already formed
+Cx forward_entry(const WeightOut& w, int l, int c, Wide sre, Wide sim) {
+    for (int j = 0; j < l; j++) {
+        Cx p = cmul(w.L[l][j], w.Z[j][c]);
+        sre -= p.re;
+        sim -= p.im;
+    }
+    Cx sr{sat(rnd_wide(sre, 9), 32), sat(rnd_wide(sim, 9), 32)};
+    return scale_sat(sr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+}
+
+// Row exponents, mantissas and apply shifts of the W slot from 24-bit rows
+void weight_rows(WeightOut& w, const std::vector<std::vector<Cx>>& rows) {
+    const int layers = w.layers;
+    const int ants = w.num_ant;
+    w.e.assign(layers, 0);
+    w.sh.assign(layers, 0);
+    w.Wm.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int l = 0; l < layers; l++) {
+        uint64_t peak_row = 0;
+        for (int k = 0; k < ants; k++) {
+            if ((w.mask >> k) & 1) {
+                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(rows[l][k].re)));
+                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(rows[l][k].im)));
+            }
+        }
+        w.e[l] = std::max(0, bitlen(peak_row) - 15);
+        for (int k = 0; k < ants; k++) {
+            w.Wm[l][k] = rnd_sat(rows[l][k], w.e[l], kWeightBits);
+        }
+        w.sh[l] = w.f + 11 - w.e[l];
+    }
+}
+
 }  // namespace
 
 WeightOut gram_stage(const GroupIn& in) {
@@ -297,13 +332,7 @@ void substitution_stage(const GroupIn& in, WeightOut& w) {
                 sre = (c - ants == l) ? (Wide(1) << 31) : 0;
                 sim = 0;
             }
-            for (int j = 0; j < l; j++) {
-                Cx p = cmul(w.L[l][j], w.Z[j][c]);
-                sre -= p.re;
-                sim -= p.im;
-            }
-            Cx sr{sat(rnd_wide(sre, 9), 32), sat(rnd_wide(sim, 9), 32)};
-            w.Z[l][c] = scale_sat(sr, w.piv[l].ms, 13 + w.piv[l].k, kWorkBits);
+            w.Z[l][c] = forward_entry(w, l, c, sre, sim);
         }
     }
 
@@ -334,24 +363,7 @@ void substitution_stage(const GroupIn& in, WeightOut& w) {
         }
     }
 
-    // Row exponents and mantissas
-    w.e.assign(layers, 0);
-    w.sh.assign(layers, 0);
-    w.Wm.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
-    for (int l = 0; l < layers; l++) {
-        uint64_t peak_row = 0;
-        for (int k = 0; k < ants; k++) {
-            if ((w.mask >> k) & 1) {
-                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(w.Wf[l][k].re)));
-                peak_row = std::max<uint64_t>(peak_row, uint64_t(std::llabs(w.Wf[l][k].im)));
-            }
-        }
-        w.e[l] = std::max(0, bitlen(peak_row) - 15);
-        for (int k = 0; k < ants; k++) {
-            w.Wm[l][k] = rnd_sat(w.Wf[l][k], w.e[l], kWeightBits);
-        }
-        w.sh[l] = w.f + 11 - w.e[l];
-    }
+    weight_rows(w, w.Wf);
 }
 
 WeightOut weight_build(const GroupIn& in) {
@@ -487,15 +499,10 @@ void demap_element(ReOut& out, const std::vector<LayerParams>& params, const std
     }
 }
 
-}  // namespace
-
-ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
-               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y) {
-    ReOut out{};
+// Exact-mode apply of the W slot rows to one element
+std::vector<Cx> apply_rows(const WeightOut& w, const std::vector<Cx>& y) {
     const int layers = w.layers;
-    out.xa.assign(layers, Cx{0, 0});
-
-    // Apply the rows
+    std::vector<Cx> xa(layers, Cx{0, 0});
     for (int l = 0; l < layers; l++) {
         Cx acc{0, 0};
         for (int k = 0; k < w.num_ant; k++) {
@@ -506,9 +513,17 @@ ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
             }
         }
         check_acc(acc, kAccBits);
-        out.xa[l] = rnd_sat(acc, w.sh[l], kSymbolBits);
+        xa[l] = rnd_sat(acc, w.sh[l], kSymbolBits);
     }
+    return xa;
+}
 
+}  // namespace
+
+ReOut apply_re(const WeightOut& w, const std::vector<LayerParams>& params,
+               const std::vector<int>& mod, bool symbol_out, const std::vector<Cx>& y) {
+    ReOut out{};
+    out.xa = apply_rows(w, y);
     demap_element(out, params, mod, symbol_out);
     return out;
 }
@@ -830,6 +845,423 @@ TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s) {
         out.saturated += (out.tx[k].re != re) + (out.tx[k].im != im);
     }
     return out;
+}
+
+namespace {
+
+constexpr int kKbestMaxLayers = 8;
+constexpr int kKbestKeep = 10;
+constexpr int kKbestRowWords = 16;
+constexpr int kKbestLWidth = 36;
+constexpr int kKbestDLsb = 288;
+constexpr int kKbestMsLsb = 320;
+constexpr int kKbestKLsb = 344;
+constexpr int kKbestPermLsb = 349;
+constexpr int kKbestModLsb = 353;
+constexpr int kKbestTargetBits = 24;
+constexpr int kKbestPedBits = 40;
+constexpr int64_t kKbestEstimateMax = int64_t(1) << 16;
+constexpr int kLevelShift = 10;
+
+// Reciprocal of the level spacing (truncated, as the RTL constants are)
+int64_t inverse_spacing(int mod_code) {
+    static const int64_t kInverse[4] = {5793, 12955, 26546, 53430};
+    return kInverse[mod_code & 3];
+}
+
+// A with rows and columns in position order, upper triangle
+std::vector<std::vector<Cx>> permuted_gram(const WeightOut& w, const std::vector<int>& perm) {
+    const int layers = int(perm.size());
+    std::vector<std::vector<Cx>> ap(layers, std::vector<Cx>(layers, Cx{0, 0}));
+    for (int i = 0; i < layers; i++) {
+        for (int j = i; j < layers; j++) {
+            int u = perm[i];
+            int v = perm[j];
+            ap[i][j] = u <= v ? w.A[u][v] : conj(w.A[v][u]);
+        }
+    }
+    return ap;
+}
+
+// Exact-mode factorization of A in the order perm
+WeightOut factor_permuted(const WeightOut& w, const std::vector<int>& perm) {
+    WeightOut wp = w;
+    wp.A = permuted_gram(w, perm);
+    cholesky_stage(wp);
+    return wp;
+}
+
+// Unsigned field of a record row, LSB first
+void put_field(std::vector<uint32_t>& row, int lsb, int width, uint64_t value) {
+    for (int b = 0; b < width; b++) {
+        if ((value >> b) & 1) {
+            row[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
+        }
+    }
+}
+
+// 16-bit mantissa and exponent of an unsigned product
+uint32_t mantissa16(Wide value, int& exponent) {
+    exponent = std::max(0, bitlen_wide(value) - 16);
+    return uint32_t(std::min<int64_t>(0xFFFF, rnd(value, exponent)));
+}
+
+int levels_of(int mod_code) {
+    return 1 << (bits_per_symbol(mod_code) / 2);
+}
+
+// Estimate (bI, bQ) of a path at level v, F=10
+std::array<int64_t, 2> level_estimate(const KbestLevelConst& lc, int v, const Cx& yt,
+                                      const std::vector<std::array<int, 2>>& lev) {
+    Wide tre = shift_left(yt.re, 4);
+    Wide tim = shift_left(yt.im, 4);
+    for (int u = 0; u < v; u++) {
+        const Cx& r = lc.rs[u];
+        const int ni = lev[u][0];
+        const int nq = lev[u][1];
+        tre -= Wide(r.re) * ni - Wide(r.im) * nq;
+        tim -= Wide(r.re) * nq + Wide(r.im) * ni;
+    }
+    const int64_t t[2] = {sat(tre, kKbestTargetBits), sat(tim, kKbestTargetBits)};
+    std::array<int64_t, 2> b{};
+    for (int axis = 0; axis < 2; axis++) {
+        int64_t x = rnd(Wide(t[axis]) * lc.gi, lc.k);
+        b[axis] = std::min(kKbestEstimateMax, std::max(-kKbestEstimateMax, x));
+    }
+    return b;
+}
+
+// PED increment of the level pair (ni, nq) against the estimate, F=24
+int64_t level_increment(const KbestLevelConst& lc, const std::array<int64_t, 2>& b, int ni, int nq) {
+    const int64_t ei = b[0] - int64_t(ni) * (1 << kLevelShift);
+    const int64_t eq = b[1] - int64_t(nq) * (1 << kLevelShift);
+    const int64_t q8 = rnd(Wide(ei) * ei + Wide(eq) * eq, 12);
+    const int64_t dist = rnd(Wide(lc.md) * q8, 40 - lc.ed);
+    const int64_t noise = rnd(Wide(lc.mv) * (int64_t(ni) * ni + int64_t(nq) * nq), 32 - lc.ev);
+    return dist - noise;
+}
+
+// Nearest level c and its neighbour c' on one axis
+std::array<int, 2> nearest_levels(int64_t b, int levels) {
+    const int top = levels - 1;
+    int64_t c = 2 * int64_t(floor_shift(b, kLevelShift + 1)) + 1;
+    c = std::min<int64_t>(top, std::max<int64_t>(-top, c));
+    int64_t other = b >= c * (1 << kLevelShift) ? c + 2 : c - 2;
+    if (other > top) {
+        other = c - 2;
+    } else if (other < -top) {
+        other = c + 2;
+    }
+    return {int(c), int(other)};
+}
+
+// Label bits of a level on one axis, c0 in bit 0
+unsigned level_code(int levels_bits, int level) {
+    for (unsigned code = 0; code < (1u << levels_bits); code++) {
+        if (gray_level(levels_bits, code) == level) {
+            return code;
+        }
+    }
+    throw std::logic_error("level_code: not a level of the modulation");
+}
+
+}  // namespace
+
+KbestOut kbest_build(const GroupIn& in, const std::vector<int>& mod, uint32_t llr_scale) {
+    if (in.layers < 1 || in.layers > kKbestMaxLayers || int(mod.size()) < in.layers) {
+        throw std::invalid_argument("kbest_build: bad layer count or modulation list");
+    }
+    KbestOut k{};
+    k.w = gram_stage(in);
+    const int layers = k.w.layers;
+    const int ants = k.w.num_ant;
+
+    // Choose the positions one column at a time
+    std::vector<int> order;
+    std::vector<bool> chosen(layers, false);
+    for (int j = 0; j < layers; j++) {
+        std::vector<int> trial = order;
+        for (int u = 0; u < layers; u++) {
+            if (!chosen[u]) {
+                trial.push_back(u);
+            }
+        }
+        WeightOut wp = factor_permuted(k.w, trial);
+
+        // Updated diagonal of every layer left, from the columns before j
+        int best = -1;
+        Wide best_diag = 0;
+        for (int i = j; i < layers; i++) {
+            const int u = trial[i];
+            Wide diag = Wide(k.w.A[u][u].re) << 16;
+            for (int c = 0; c < j; c++) {
+                diag -= Wide(wp.L[i][c].re) * wp.L[i][c].re + Wide(wp.L[i][c].im) * wp.L[i][c].im;
+            }
+            if (best < 0 || diag < best_diag) {
+                best = u;
+                best_diag = diag;
+            }
+        }
+        order.push_back(best);
+        chosen[best] = true;
+    }
+    k.perm = order;
+
+    // Factor in the chosen order
+    WeightOut wp = factor_permuted(k.w, order);
+    k.w.d = wp.d;
+    k.w.piv = wp.piv;
+    k.w.L = wp.L;
+    k.w.residue = wp.residue;
+    k.w.near_singular = wp.near_singular;
+
+    // Forward substitution of the permuted channel, antenna columns only
+    std::vector<std::vector<Cx>> h = masked_estimates(in);
+    k.w.Z.assign(layers, std::vector<Cx>(ants, Cx{0, 0}));
+    for (int c = 0; c < ants; c++) {
+        for (int l = 0; l < layers; l++) {
+            Cx b = conj(h[c][order[l]]);
+            k.w.Z[l][c] = forward_entry(k.w, l, c, shift_left(b.re, 23 - k.w.f),
+                                        shift_left(b.im, 23 - k.w.f));
+        }
+    }
+    k.w.dd.clear();
+    k.w.Wf.clear();
+    weight_rows(k.w, k.w.Z);
+
+    // Modulations by position and the noise term
+    k.mod.assign(layers, 0);
+    for (int l = 0; l < layers; l++) {
+        k.mod[l] = mod[order[l]] & 3;
+    }
+    k.s2 = uint32_t(usat(rnd_wide(in.reg, 2 * k.w.f - 16), 32));
+    k.noise = recip(std::max<uint32_t>(k.s2, 1));
+    k.llr_scale = llr_scale;
+    return k;
+}
+
+std::vector<std::vector<uint32_t>> kbest_record_rows(const KbestOut& k) {
+    const int layers = k.w.layers;
+    std::vector<std::vector<uint32_t>> rows(layers, std::vector<uint32_t>(kKbestRowWords, 0));
+    const uint64_t half = (uint64_t(1) << (kKbestLWidth / 2)) - 1;
+    for (int l = 0; l < layers; l++) {
+        std::vector<uint32_t>& row = rows[l];
+        for (int j = l + 1; j < layers; j++) {
+            const Cx& v = k.w.L[j][l];
+            put_field(row, kKbestLWidth * j, kKbestLWidth / 2, uint64_t(v.re) & half);
+            put_field(row, kKbestLWidth * j + kKbestLWidth / 2, kKbestLWidth / 2, uint64_t(v.im) & half);
+        }
+        put_field(row, kKbestDLsb, 32, uint64_t(k.w.d[l]));
+        put_field(row, kKbestMsLsb, 24, k.w.piv[l].ms);
+        put_field(row, kKbestKLsb, 5, uint64_t(k.w.piv[l].k));
+        put_field(row, kKbestPermLsb, 4, uint64_t(k.perm[l]));
+        put_field(row, kKbestModLsb, 2, uint64_t(k.mod[l]));
+    }
+    return rows;
+}
+
+KbestConst kbest_constants(const KbestOut& k) {
+    KbestConst c{};
+    const int layers = k.w.layers;
+    c.layers = layers;
+    c.level.assign(layers, KbestLevelConst{});
+    for (int v = 0; v < layers; v++) {
+        const int l = layers - 1 - v;
+        KbestLevelConst& lc = c.level[v];
+        const int64_t spacing = level_spacing(k.mod[l]);
+
+        // Off-diagonal row of R times the spacing of each position above
+        lc.rs.assign(v, Cx{0, 0});
+        for (int u = 0; u < v; u++) {
+            const int j = layers - 1 - u;
+            const Cx r = conj(k.w.L[j][l]);
+            const int64_t dk = level_spacing(k.mod[j]);
+            lc.rs[u] = Cx{sat(rnd_wide(Wide(r.re) * dk, 12), kCholBits),
+                          sat(rnd_wide(Wide(r.im) * dk, 12), kCholBits)};
+        }
+
+        // Estimate gain and the two metric weights
+        lc.gi = uint32_t(rnd(Wide(k.w.piv[l].ms) * inverse_spacing(k.mod[l]), 24));
+        lc.k = k.w.piv[l].k;
+        lc.md = mantissa16(Wide(k.w.d[l]) * spacing * spacing, lc.ed);
+        lc.mv = mantissa16(Wide(k.s2) * spacing * spacing, lc.ev);
+        lc.mod = k.mod[l];
+        lc.layer = k.perm[l];
+    }
+
+    // LLR multiplier from the noise reciprocal
+    int ce = 0;
+    c.cm = mantissa16(Wide(k.llr_scale) * k.noise.mr, ce);
+    c.cs = 22 + 2 * k.noise.k - ce;
+    return c;
+}
+
+std::vector<KbestPath> kbest_level(const KbestConst& c, int v, const Cx& yt_level,
+                                   const std::vector<KbestPath>& in) {
+    const int layers = c.layers;
+    if (v < 0 || v >= layers) {
+        throw std::invalid_argument("kbest_level: level out of range");
+    }
+    const KbestLevelConst& lc = c.level[v];
+    const int levels = levels_of(lc.mod);
+    const bool last = v == layers - 1;
+    std::vector<KbestPath> parents = in;
+    if (v == 0) {
+        parents.assign(1, KbestPath{0, {}});
+    }
+
+    // Expand every survivor in list order
+    std::vector<KbestPath> children;
+    for (size_t s = 0; s < parents.size(); s++) {
+        const KbestPath& parent = parents[s];
+        const std::array<int64_t, 2> b = level_estimate(lc, v, yt_level, parent.lev);
+        const std::array<int, 2> ci = nearest_levels(b[0], levels);
+        const std::array<int, 2> cq = nearest_levels(b[1], levels);
+
+        std::vector<std::array<int, 2>> pairs;
+        const int count = v == 0 ? 4 : (last ? 1 : (s == 0 ? 4 : 2));
+        if (count == 4) {
+            pairs = {{ci[0], cq[0]}, {ci[1], cq[0]}, {ci[0], cq[1]}, {ci[1], cq[1]}};
+        } else if (count == 2) {
+            const int64_t unit = int64_t(1) << kLevelShift;
+            const int64_t di = b[0] - ci[1] * unit;
+            const int64_t dci = b[0] - ci[0] * unit;
+            const int64_t dq = b[1] - cq[1] * unit;
+            const int64_t dcq = b[1] - cq[0] * unit;
+            const bool take_i = di * di - dci * dci <= dq * dq - dcq * dcq;
+            pairs = {{ci[0], cq[0]}, take_i ? std::array<int, 2>{ci[1], cq[0]}
+                                            : std::array<int, 2>{ci[0], cq[1]}};
+        } else {
+            pairs = {{ci[0], cq[0]}};
+        }
+
+        for (const std::array<int, 2>& pair : pairs) {
+            KbestPath child = parent;
+            child.lev.resize(v);
+            child.lev.push_back(pair);
+            child.ped = sat(Wide(parent.ped) + level_increment(lc, b, pair[0], pair[1]), kKbestPedBits);
+            children.push_back(child);
+        }
+    }
+    if (last && v > 0) {
+        return children;
+    }
+
+    // Keep the smallest metrics, the lower child number on a tie
+    std::vector<int> index(children.size());
+    for (size_t i = 0; i < index.size(); i++) {
+        index[i] = int(i);
+    }
+    std::stable_sort(index.begin(), index.end(),
+                     [&](int a, int b) { return children[a].ped < children[b].ped; });
+    std::vector<KbestPath> kept;
+    for (size_t i = 0; i < index.size() && int(i) < kKbestKeep; i++) {
+        kept.push_back(children[index[i]]);
+    }
+    return kept;
+}
+
+KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTrace* trace) {
+    const int layers = c.layers;
+    if (int(yt.size()) < layers) {
+        throw std::invalid_argument("kbest_search: missing position");
+    }
+    KbestReOut out{};
+    out.yt.assign(yt.begin(), yt.begin() + layers);
+
+    // Search the levels from the last position down
+    std::vector<std::vector<KbestPath>> lists;
+    std::vector<KbestPath> list;
+    for (int v = 0; v < layers; v++) {
+        list = kbest_level(c, v, yt[layers - 1 - v], list);
+        lists.push_back(list);
+    }
+
+    // Best candidate, the first of the smallest metric
+    int best = 0;
+    for (size_t i = 1; i < list.size(); i++) {
+        if (list[i].ped < list[best].ped) {
+            best = int(i);
+        }
+    }
+    const KbestPath& top = list[best];
+
+    // List LLRs per position, placed at the bit numbers of the job's layers
+    std::vector<int> first_bit(layers + 1, 0);
+    std::vector<int> mod_of_layer(layers, 0);
+    for (int v = 0; v < layers; v++) {
+        mod_of_layer[c.level[v].layer] = c.level[v].mod;
+    }
+    for (int l = 0; l < layers; l++) {
+        first_bit[l + 1] = first_bit[l] + bits_per_symbol(mod_of_layer[l]);
+    }
+    out.llr.assign(first_bit[layers], 0);
+    out.saturated = 0;
+    for (int v = 0; v < layers; v++) {
+        const KbestLevelConst& lc = c.level[v];
+        const int m = bits_per_symbol(lc.mod) / 2;
+        const int levels = 1 << m;
+        const std::array<int64_t, 2> b = level_estimate(lc, v, yt[layers - 1 - v], top.lev);
+        for (int i = 0; i < 2 * m; i++) {
+            const int axis = i % 2;
+            const int ci = i / 2;
+            const int x = int((level_code(m, top.lev[v][axis]) >> ci) & 1);
+
+            // Smallest metric of the list with the bit flipped
+            bool found = false;
+            int64_t other = 0;
+            for (const KbestPath& cand : list) {
+                const int bit = int((level_code(m, cand.lev[v][axis]) >> ci) & 1);
+                if (bit != x && (!found || cand.ped < other)) {
+                    other = cand.ped;
+                    found = true;
+                }
+            }
+
+            // Otherwise move the best candidate to the nearest level with the bit flipped
+            if (!found) {
+                const int n = top.lev[v][axis];
+                const int o = top.lev[v][1 - axis];
+                int flip = 0;
+                int64_t flip_dist = -1;
+                for (int level = -(levels - 1); level <= levels - 1; level += 2) {
+                    if (int((level_code(m, level) >> ci) & 1) == x) {
+                        continue;
+                    }
+                    const int64_t dist = std::llabs(b[axis] - int64_t(level) * (1 << kLevelShift));
+                    if (flip_dist < 0 || dist < flip_dist ||
+                        (dist == flip_dist && std::abs(level) < std::abs(flip))) {
+                        flip = level;
+                        flip_dist = dist;
+                    }
+                }
+                const int64_t now = axis == 0 ? level_increment(lc, b, n, o) : level_increment(lc, b, o, n);
+                const int64_t moved = axis == 0 ? level_increment(lc, b, flip, o) : level_increment(lc, b, o, flip);
+                other = sat(Wide(top.ped) - now + moved, kKbestPedBits);
+            }
+
+            const int64_t m0 = x == 0 ? top.ped : other;
+            const int64_t m1 = x == 0 ? other : top.ped;
+            int64_t value = rnd(Wide(m1 - m0) * c.cm, c.cs);
+            if (value > kLlrMax || value < -kLlrMax) {
+                out.saturated++;
+                value = value > 0 ? kLlrMax : -kLlrMax;
+            }
+            out.llr[first_bit[lc.layer] + i] = int(value);
+        }
+    }
+
+    if (trace != nullptr) {
+        trace->survivors = lists;
+        trace->final_list = list;
+        trace->best = best;
+    }
+    return out;
+}
+
+KbestReOut kbest_apply_re(const KbestOut& k, const KbestConst& c, const std::vector<Cx>& y,
+                          KbestTrace* trace) {
+    return kbest_search(c, apply_rows(k.w, y), trace);
 }
 
 }  // namespace hmd
