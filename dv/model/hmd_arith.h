@@ -300,7 +300,10 @@ struct KbestPath {
 };
 
 // Survivors after each level, in list order, and the final list with the
-// index of its best candidate
+// index of its best candidate. survivors[v] is the list that level v passes
+// on, so survivors[L - 1] equals final_list. A candidate is numbered by its
+// index in final_list, and lev[v] of a path is its pair at level v, which is
+// position L - 1 - v.
 struct KbestTrace {
     std::vector<std::vector<KbestPath>> survivors;
     std::vector<KbestPath> final_list;
@@ -317,7 +320,9 @@ struct KbestReOut {
 };
 
 // One level of the search: the children of the survivors in, and the next
-// survivors (or, at the last level, the final list in survivor order)
+// survivors (or, at the last level, the final list in survivor order). Level
+// 0 expands the root and ignores in. yt_level is the apply output of position
+// L - 1 - v.
 std::vector<KbestPath> kbest_level(const KbestConst& c, int v, const Cx& yt_level,
                                    const std::vector<KbestPath>& in);
 
