@@ -849,7 +849,6 @@ TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s) {
 
 namespace {
 
-constexpr int kKbestMaxLayers = 8;
 constexpr int kKbestKeep = 10;
 constexpr int kKbestRowWords = 16;
 constexpr int kKbestLWidth = 36;

@@ -247,7 +247,10 @@ struct TxOut {
 TxOut apply_tx(const PrecodeOut& p, const std::vector<Cx>& s);
 
 // K-best mode
-//
+
+// Layers of a K-best group, 1 to kKbestMaxLayers
+constexpr int kKbestMaxLayers = 8;
+
 // kbest_build runs the sorted factorization and the forward substitution of
 // one uplink group. Its w holds G, f and A as in the exact mode, d, piv, L,
 // residue and near_singular by position (the factorization of A[p[i]][p[j]]),

@@ -18,7 +18,7 @@ constexpr int kCmpDepth = 8;
 constexpr int kSymbols = 14;
 constexpr int kLanes = 16;
 constexpr int kBeatBytes = 64;
-constexpr uint32_t kDControlMask = 0x001F7FFF;
+constexpr uint32_t kDControlMask = 0x001FFFFF;
 constexpr uint64_t kNever = ~uint64_t(0);
 constexpr size_t kGoneKept = 8;
 
@@ -109,6 +109,8 @@ struct Group {
     WeightOut weights;
     JacobiOut jacobi;
     bool use_jacobi = false;
+    KbestOut kbest;
+    KbestConst kbest_const;
     std::vector<LayerParams> params;
     std::vector<std::vector<Cx>> y;
     int rx_beats = 0;
@@ -920,6 +922,18 @@ struct Model::State {
             grp.h.clear();
             return;
         }
+        if (job.d.kbest) {
+            std::vector<int> mods(job.d.layers);
+            for (int l = 0; l < job.d.layers; l++) {
+                mods[l] = job.d.mod_of(l);
+            }
+            grp.kbest = kbest_build(in, mods, job.d.llr_scale);
+            grp.kbest_const = kbest_constants(grp.kbest);
+            grp.near_singular = grp.kbest.w.near_singular;
+            grp.built = true;
+            grp.h.clear();
+            return;
+        }
         std::vector<uint32_t> dd;
         int f = 0;
         grp.weights = weight_build(in);
@@ -975,9 +989,17 @@ struct Model::State {
         for (int l = 0; l < d.layers; l++) {
             mods[l] = d.mod_of(l);
         }
-        ReOut res = grp.use_jacobi ? jacobi_apply_re(grp.jacobi, d.iterations, d.jacobi_weight, grp.params, mods,
-                                               d.symbols_out, grp.y[element])
-                             : apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
+        ReOut res;
+        if (d.kbest) {
+            KbestReOut kb = kbest_apply_re(grp.kbest, grp.kbest_const, grp.y[element]);
+            res.llr = kb.llr;
+            res.saturated = kb.saturated;
+        } else if (grp.use_jacobi) {
+            res = jacobi_apply_re(grp.jacobi, d.iterations, d.jacobi_weight, grp.params, mods, d.symbols_out,
+                                  grp.y[element]);
+        } else {
+            res = apply_re(grp.weights, grp.params, mods, d.symbols_out, grp.y[element]);
+        }
 
         const int symbol = element / d.subcarriers();
         const bool group_end = element == kSymbols * d.subcarriers() - 1;
@@ -1212,6 +1234,7 @@ struct Model::State {
         d.iterations = int((staging_control >> 10) & 3) + 1;
         d.gsize_code = int((staging_control >> 12) & 3);
         d.symbols_out = (staging_control >> 14) & 1;
+        d.kbest = (staging_control >> 15) & 1;
         d.layers = int((staging_control >> 16) & 0x1F);
         d.groups = int(staging_groups & 0x3FF);
         d.mask = (uint64_t(staging_mask_hi) << 32) | staging_mask_lo;
@@ -1234,6 +1257,7 @@ struct Model::State {
         if (d.jacobi && (d.jacobi_weight == 0 || d.jacobi_weight > 32768)) {
             range = true;
         }
+        range = range || (d.kbest && d.jacobi);
         if (d.downlink) {
             for (int l = 0; l < d.layers && l < 16; l++) {
                 range = range || d.power[l] == 0;
@@ -1244,6 +1268,9 @@ struct Model::State {
         }
         if (d.downlink && d.jacobi) {
             return kRsnDlJacobi;
+        }
+        if (d.kbest && !config.kbest_built) {
+            return kRsnNotBuilt;
         }
         int enabled = popcount64(d.mask);
         if (enabled < 8) {
@@ -1262,6 +1289,23 @@ struct Model::State {
             if (hi > 251 * lo) {
                 return kRsnPower;
             }
+        }
+        return kRsnNone;
+    }
+
+    // K-best checks, which rank below the tag checks
+    int kbest_reason(const Descriptor& d) const {
+        if (!d.kbest) {
+            return kRsnNone;
+        }
+        if (d.downlink) {
+            return kRsnKbDl;
+        }
+        if (d.layers > kKbestMaxLayers) {
+            return kRsnKbLayers;
+        }
+        if (d.symbols_out) {
+            return kRsnKbOutsel;
         }
         return kRsnNone;
     }
@@ -1331,6 +1375,8 @@ struct Model::State {
             window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
+        const int late = kbest_reason(d);
+        consider(late != kRsnNone, true, late);
         consider(true, true, kRsnNone);
 
         int reason = observed;
@@ -1983,7 +2029,8 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
         break;
     case kRegConfig:
         exact("CONFIG", uint32_t(s.config.num_ant) | (uint32_t(s.config.num_layers) << 8) |
-                            (uint32_t(kQueueDepth) << 16) | (1u << 24) | (1u << 25) | (1u << 26));
+                            (uint32_t(kQueueDepth) << 16) | (1u << 24) | (1u << 25) | (1u << 26) |
+                            (uint32_t(s.config.kbest_built) << 27));
         break;
     case kRegCtrl:
         exact("CTRL", s.ctrl);

@@ -75,6 +75,9 @@ constexpr int kRsnLayers = 6;
 constexpr int kRsnPower = 7;
 constexpr int kRsnTagUsed = 8;
 constexpr int kRsnTagWindow = 9;
+constexpr int kRsnKbDl = 10;
+constexpr int kRsnKbLayers = 11;
+constexpr int kRsnKbOutsel = 12;
 
 // Register map
 constexpr uint32_t kRegId = 0x000;
