@@ -26,4 +26,17 @@ test-$(1):
 	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
 endef
 
+# Bit-exact K-best run of an uplink groups file, for the accuracy scripts
+#
+#   make kbest-run, then $(BUILD_DIR)/kbest_run/kbest_run GROUPS LLRS
+KBEST_RUN := $(BUILD_DIR)/kbest_run/kbest_run
+
+$(KBEST_RUN): $(HMD_MODEL_DIR)/kbest_run.cpp $(HMD_MODEL_DIR)/hmd_arith.cpp $(HMD_MODEL_DIR)/hmd_arith.h
+	@mkdir -p $(@D)
+	@$(CXX) $(HMD_MODEL_CXXFLAGS) -o $@ $(HMD_MODEL_DIR)/kbest_run.cpp $(HMD_MODEL_DIR)/hmd_arith.cpp
+
+.PHONY: kbest-run
+kbest-run: $(KBEST_RUN)
+	@echo "PASS kbest-run"
+
 endif
