@@ -283,8 +283,9 @@
 `define HMD_KB_LIST_W       4
 
 // K-best record row of position l, in rows 0 to L-1 of block R of the W
-// slot: column l of L below the diagonal, the clamped pivot with its inverse
-// square root, and the layer and modulation of the position
+// slot: column l of L below the diagonal (entry j holds L[j][l], I in the low
+// half), the clamped pivot with its inverse square root, and the layer and
+// modulation of the position
 `define HMD_KB_L_W          36
 `define HMD_KB_ROW_L_LSB    0
 `define HMD_KB_ROW_D_LSB    288

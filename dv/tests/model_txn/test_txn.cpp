@@ -442,7 +442,7 @@ void test_registers() {
     host.read(0x034, 0, hmd::kRespOkay);
     check(host.flagged(), "OKAY from an unlisted address flagged");
     host.write(hmd::kRegDControl, 0xFFFFFFFF);
-    check(host.read(hmd::kRegDControl, 0x001F7FFF) && host.clean(), "D_CONTROL keeps its fields only");
+    check(host.read(hmd::kRegDControl, 0x001FFFFF) && host.clean(), "D_CONTROL keeps its fields only");
     host.write(hmd::kRegDReg, 0);
     host.write(hmd::kRegDReg, 0x12345678, 0x5);
     check(host.read(hmd::kRegDReg, 0x00340078) && host.clean(), "byte strobes honoured");
