@@ -189,8 +189,11 @@ W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
                                                                each pass
 TX store              ``hmd_demap``         16 x 512 (1r1w)    downlink blocks
-Output beat buffer    ``hmd_egress``        64 x 557 (1r1w)    output beats and
+Output beat buffer    ``hmd_egress``        128 x 557 (1r1w)   output beats and
                                                                their sideband
+K-best store          ``hmd_egress``        64 x 555 (1r1w)    K-best LLR beats
+                                                               and their
+                                                               sideband
 ====================  ====================  =================  ================
 
 The Gram accumulators are eight rings of 17 complex 40-bit sums. A working
@@ -619,7 +622,7 @@ abandoned a partial group, which is the fourth cycle after a port error. Beats l
 output register into an ``hmd_skid`` at the input of ``hmd_apply``.
 
 Apply starts an element only when the output buffer in egress has room for
-all of the element's beats. It counts 64 credits, one per beat of that
+all of the element's beats. It counts 128 credits, one per beat of that
 buffer, takes an element's beats at its start and gets one back for every
 beat that leaves. The demapper has no ready. Apply spaces the last step of
 each element by the demapper's passes, ceil(L/4) on the uplink and one on

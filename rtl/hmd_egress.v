@@ -3,10 +3,11 @@
 `include "hmd_defs.vh"
 
 module hmd_egress #(
-    parameter DEPTH   = 64,
+    parameter DEPTH    = 128,
+    parameter KB_DEPTH = `HMD_KB_STORE_DEPTH,
     // Derived, leave at default
-    parameter BYTES_W = $clog2(`HMD_KEEP_W + 1),
-    parameter SAT_W   = 8
+    parameter BYTES_W  = $clog2(`HMD_KEEP_W + 1),
+    parameter SAT_W    = 8
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -25,8 +26,24 @@ module hmd_egress #(
     input  wire                                    s_beat_group_last,
     input  wire                                    s_beat_job_last,
     input  wire [                       SAT_W-1:0] s_beat_sat,
+    input  wire                                    s_kb_valid,
+    input  wire [                 `HMD_BEAT_W-1:0] s_kb_data,
+    input  wire [                     BYTES_W-1:0] s_kb_bytes,
+    input  wire [                  `HMD_CTX_W-1:0] s_kb_ctx,
+    input  wire                                    s_kb_entry,
+    input  wire [                `HMD_U_TAG_W-1:0] s_kb_tag,
+    input  wire [              `HMD_U_GROUP_W-1:0] s_kb_group,
+    input  wire [             `HMD_U_SYMBOL_W-1:0] s_kb_symbol,
+    input  wire                                    s_kb_ns,
+    input  wire                                    s_kb_group_last,
+    input  wire                                    s_kb_job_last,
+    input  wire [                       SAT_W-1:0] s_kb_sat,
+    input  wire                                    s_xa_valid,
+    input  wire                                    s_xa_elem_last,
+    input  wire                                    s_xa_kbest,
     input  wire [                `HMD_NUM_CTX-1:0] out_busy_ctx,
     output wire                                    out_credit,
+    output wire                                    kb_credit,
     output wire                                    out_elem_done,
     output wire [                  `HMD_CTX_W-1:0] out_elem_ctx,
     output wire                                    out_elem_entry,
@@ -71,6 +88,12 @@ module hmd_egress #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam LEVEL_W = $clog2(DEPTH + 1);
   localparam ENTRY_W = BEAT_W + 1 + BYTES_W + CTX_W + 1 + TAG_W + `HMD_U_GROUP_W + `HMD_U_SYMBOL_W + 4 + SAT_W;
+  localparam KB_ENTRY_W = ENTRY_W - 2;
+  localparam KB_ADDR_W = $clog2(KB_DEPTH);
+  localparam KB_LEVEL_W = $clog2(KB_DEPTH + 1);
+  localparam ORDER_DEPTH = DEPTH + KB_DEPTH;
+  localparam ORDER_ADDR_W = $clog2(ORDER_DEPTH);
+  localparam ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
   localparam PORT_W = BEAT_W + KEEP_W + USER_W + 1 + CTX_W;
   localparam PORTS = 2;
   localparam PORT_LLR = 0;
@@ -78,6 +101,10 @@ module hmd_egress #(
 
   localparam integer LAST = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
+  localparam integer KB_LAST = KB_DEPTH - 1;
+  localparam [KB_ADDR_W-1:0] KB_LAST_ADDR = KB_LAST[KB_ADDR_W-1:0];
+  localparam integer ORDER_LAST = ORDER_DEPTH - 1;
+  localparam [ORDER_ADDR_W-1:0] ORDER_LAST_ADDR = ORDER_LAST[ORDER_ADDR_W-1:0];
 
   // Buffer the beats
   // hmd_apply reserves a beat here for every beat it issues, so a write
@@ -87,10 +114,11 @@ module hmd_egress #(
   reg  [LEVEL_W-1:0] unread_reg;
   reg                head_valid_reg;
   wire               read;
+  wire               exact_pop;
   wire               head_pop;
-  wire [ENTRY_W-1:0] head;
+  wire [ENTRY_W-1:0] exact_head;
 
-  assign read = (unread_reg != {LEVEL_W{1'b0}}) && (!head_valid_reg || head_pop);
+  assign read = (unread_reg != {LEVEL_W{1'b0}}) && (!head_valid_reg || exact_pop);
 
   hmd_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -116,7 +144,7 @@ module hmd_egress #(
       }),
       .re(read),
       .raddr(read_addr_reg),
-      .rdata(head)
+      .rdata(exact_head)
   );
 
   always @(posedge clk) begin
@@ -139,9 +167,143 @@ module hmd_egress #(
         2'b01:   unread_reg <= unread_reg - 1'b1;
         default: unread_reg <= unread_reg;
       endcase
-      head_valid_reg <= read || (head_valid_reg && !head_pop);
+      head_valid_reg <= read || (head_valid_reg && !exact_pop);
     end
   end
+
+  // Buffer the K-best beats
+  // hmd_apply holds a K-best credit for every K-best element it starts, so
+  // this store never fills either. Each beat is a whole LLR element.
+  reg  [   KB_ADDR_W-1:0] kb_write_addr_reg;
+  reg  [   KB_ADDR_W-1:0] kb_read_addr_reg;
+  reg  [  KB_LEVEL_W-1:0] kb_unread_reg;
+  reg                     kb_head_valid_reg;
+  wire                    kb_read;
+  wire                    kb_pop;
+  wire [  KB_ENTRY_W-1:0] kb_head;
+
+  assign kb_read = (kb_unread_reg != {KB_LEVEL_W{1'b0}}) && (!kb_head_valid_reg || kb_pop);
+
+  hmd_ram_1r1w #(
+      .DEPTH(KB_DEPTH),
+      .WIDTH(KB_ENTRY_W)
+  ) u_kb_store (
+      .clk(clk),
+      .we(s_kb_valid),
+      .waddr(kb_write_addr_reg),
+      .wdata({
+        s_kb_data,
+        s_kb_bytes,
+        s_kb_ctx,
+        s_kb_entry,
+        s_kb_tag,
+        s_kb_group,
+        s_kb_symbol,
+        s_kb_ns,
+        s_kb_group_last,
+        s_kb_job_last,
+        s_kb_sat
+      }),
+      .re(kb_read),
+      .raddr(kb_read_addr_reg),
+      .rdata(kb_head)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kb_write_addr_reg <= {KB_ADDR_W{1'b0}};
+      kb_read_addr_reg  <= {KB_ADDR_W{1'b0}};
+      kb_unread_reg     <= {KB_LEVEL_W{1'b0}};
+      kb_head_valid_reg <= 1'b0;
+    end else begin
+      if (s_kb_valid) begin
+        kb_write_addr_reg <= (kb_write_addr_reg == KB_LAST_ADDR) ? {KB_ADDR_W{1'b0}} :
+            kb_write_addr_reg + 1'b1;
+      end
+      if (kb_read) begin
+        kb_read_addr_reg <= (kb_read_addr_reg == KB_LAST_ADDR) ? {KB_ADDR_W{1'b0}} :
+            kb_read_addr_reg + 1'b1;
+      end
+      case ({
+        s_kb_valid, kb_read
+      })
+        2'b10:   kb_unread_reg <= kb_unread_reg + 1'b1;
+        2'b01:   kb_unread_reg <= kb_unread_reg - 1'b1;
+        default: kb_unread_reg <= kb_unread_reg;
+      endcase
+      kb_head_valid_reg <= kb_read || (kb_head_valid_reg && !kb_pop);
+    end
+  end
+
+  // Record the order of the elements
+  // Each element's last result leaves apply in issue order, whichever path
+  // it takes, so one bit per element names the store that holds the next
+  // element. Every element in the record holds a credit of one of the two
+  // stores, so the record never overflows. The front bit is registered
+  // because it selects the whole head beat.
+  reg  [  ORDER_DEPTH-1:0] order_bits_reg;
+  reg  [ ORDER_ADDR_W-1:0] order_write_addr_reg;
+  reg  [ ORDER_ADDR_W-1:0] order_read_addr_reg;
+  reg  [ORDER_LEVEL_W-1:0] order_stored_reg;
+  reg                      order_valid_reg;
+  reg                      order_kbest_reg;
+  wire                     order_push;
+  wire                     order_load;
+  wire                     order_pop;
+
+  assign order_push = s_xa_valid && s_xa_elem_last;
+  assign order_load = (order_stored_reg != {ORDER_LEVEL_W{1'b0}}) && (!order_valid_reg || order_pop);
+
+  always @(posedge clk) begin
+    if (order_push) begin
+      order_bits_reg[order_write_addr_reg] <= s_xa_kbest;
+    end
+    if (order_load) begin
+      order_kbest_reg <= order_bits_reg[order_read_addr_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_write_addr_reg <= {ORDER_ADDR_W{1'b0}};
+      order_read_addr_reg  <= {ORDER_ADDR_W{1'b0}};
+      order_stored_reg     <= {ORDER_LEVEL_W{1'b0}};
+      order_valid_reg      <= 1'b0;
+    end else begin
+      if (order_push) begin
+        order_write_addr_reg <= (order_write_addr_reg == ORDER_LAST_ADDR) ? {ORDER_ADDR_W{1'b0}} :
+            order_write_addr_reg + 1'b1;
+      end
+      if (order_load) begin
+        order_read_addr_reg <= (order_read_addr_reg == ORDER_LAST_ADDR) ? {ORDER_ADDR_W{1'b0}} :
+            order_read_addr_reg + 1'b1;
+      end
+      case ({
+        order_push, order_load
+      })
+        2'b10:   order_stored_reg <= order_stored_reg + 1'b1;
+        2'b01:   order_stored_reg <= order_stored_reg - 1'b1;
+        default: order_stored_reg <= order_stored_reg;
+      endcase
+      order_valid_reg <= order_load || (order_valid_reg && !order_pop);
+    end
+  end
+
+  // Take the head from the store the record names
+  // A beat waits in its store until the record reaches its element, so an
+  // exact element issued behind a K-best element waits for the search.
+  wire               head_valid;
+  wire [ENTRY_W-1:0] head;
+
+  assign head_valid = order_valid_reg && (order_kbest_reg ? kb_head_valid_reg : head_valid_reg);
+  assign head = order_kbest_reg ? {
+    1'b0,
+    kb_head[KB_ENTRY_W-1:SAT_W+2],
+    1'b1,
+    kb_head[SAT_W+1:0]
+  } : exact_head;
+  assign exact_pop = head_pop && !order_kbest_reg;
+  assign kb_pop = head_pop && order_kbest_reg;
 
   wire                       head_tx;
   wire [         BEAT_W-1:0] head_data;
@@ -164,6 +326,7 @@ module hmd_egress #(
 
   assign head_group_end = head_elem_last && head_group_last;
   assign head_job_end = head_elem_last && head_job_last;
+  assign order_pop = head_pop && head_elem_last;
 
   // Route the head beat
   // Both ports drain the one buffer in job order, because jobs leave apply
@@ -201,7 +364,7 @@ module hmd_egress #(
       assign job_ctx = order_ctx[port*CTX_W+:CTX_W];
       assign eoj_due[port] = order_valid[port] && !eoj_done_reg[job_ctx] &&
           (inband_reg[job_ctx] || (kill[job_ctx] && !out_busy_ctx[job_ctx]));
-      assign data_push[port] = head_valid_reg && (head_tx == (port == PORT_TX)) &&
+      assign data_push[port] = head_valid && (head_tx == (port == PORT_TX)) &&
           order_valid[port] && (head_ctx == job_ctx) && !eoj_due[port] && slot_ready[port];
     end
   endgenerate
@@ -375,6 +538,7 @@ module hmd_egress #(
   // An LLR element reports its saturations on its last beat, and every TX
   // beat reports its own.
   reg             credit_reg;
+  reg             kb_credit_reg;
   reg             elem_done_reg;
   reg [CTX_W-1:0] elem_ctx_reg;
   reg             elem_entry_reg;
@@ -386,12 +550,14 @@ module hmd_egress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg    <= 1'b0;
+      kb_credit_reg <= 1'b0;
       elem_done_reg <= 1'b0;
       sat_valid_reg <= 1'b0;
       ns_group_reg  <= 1'b0;
       group_out_reg <= 1'b0;
     end else begin
-      credit_reg    <= head_pop;
+      credit_reg    <= exact_pop;
+      kb_credit_reg <= kb_pop;
       elem_done_reg <= head_pop && head_elem_last;
       sat_valid_reg <= head_pop && (head_elem_last || head_tx);
       ns_group_reg  <= head_pop && head_group_end && head_ns;
@@ -406,6 +572,7 @@ module hmd_egress #(
   end
 
   assign out_credit     = credit_reg;
+  assign kb_credit      = kb_credit_reg;
   assign out_elem_done  = elem_done_reg;
   assign out_elem_ctx   = elem_ctx_reg;
   assign out_elem_entry = elem_entry_reg;

@@ -5,14 +5,16 @@
 module hmd_push_check #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter JACOBI_BUILT = 1
+    parameter JACOBI_BUILT = 1,
+    parameter KBEST_BUILT = (`HMD_KBEST_BUILT == 1'b1) ? 1 : 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   start,
     input  wire [`HMD_DESC_W-1:0] desc,
     output wire                   done,
-    output wire [ `HMD_RSN_W-1:0] reason
+    output wire [ `HMD_RSN_W-1:0] reason,
+    output wire [ `HMD_RSN_W-1:0] late_reason
 );
 
   localparam LAYER_COUNT = `HMD_MAX_LAYERS;
@@ -27,7 +29,9 @@ module hmd_push_check #(
   localparam [`HMD_D_LAYERS_W-1:0] LAYER_LIMIT = NUM_LAYERS[`HMD_D_LAYERS_W-1:0];
   localparam [`HMD_D_MASK_W-1:0] MASK_OUTSIDE = (NUM_ANT >= `HMD_MAX_ANT) ? {`HMD_D_MASK_W{1'b0}} :
       ~((64'd1 << NUM_ANT) - 64'd1);
+  localparam [`HMD_D_LAYERS_W-1:0] KBEST_LAYER_LIMIT = `HMD_KB_MAX_LAYERS;
   localparam STAGES = 6;
+  localparam KB_FLAGS_W = 3;
 
   // Descriptor fields
   wire    [ `HMD_D_GSIZE_W-1:0] gsize = desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W];
@@ -40,6 +44,7 @@ module hmd_push_check #(
   wire                          downlink = desc[`HMD_D_DIR_BIT];
   wire                          jacobi = desc[`HMD_D_MODE_BIT];
   wire                          kbest = desc[`HMD_D_KBEST_BIT];
+  wire                          outsel = desc[`HMD_D_OUTSEL_BIT];
 
   reg     [         STAGES-1:0] stage_reg;
 
@@ -52,6 +57,7 @@ module hmd_push_check #(
   reg     [  4*CHUNK_WIDTH-1:0] chunk_count_reg;
   reg     [  8*POWER_WIDTH-1:0] max1_reg;
   reg     [  8*POWER_WIDTH-1:0] min1_reg;
+  reg     [     KB_FLAGS_W-1:0] kbest_reg;
 
   // Stage 2
   reg                           range2_reg;
@@ -62,6 +68,7 @@ module hmd_push_check #(
   reg     [    COUNT_WIDTH-1:0] antenna_count_reg;
   reg     [  4*POWER_WIDTH-1:0] max2_reg;
   reg     [  4*POWER_WIDTH-1:0] min2_reg;
+  reg     [     KB_FLAGS_W-1:0] kbest2_reg;
 
   // Stage 3
   reg     [                2:0] early3_reg;
@@ -70,21 +77,25 @@ module hmd_push_check #(
   reg                           downlink3_reg;
   reg     [  2*POWER_WIDTH-1:0] max3_reg;
   reg     [  2*POWER_WIDTH-1:0] min3_reg;
+  reg     [     KB_FLAGS_W-1:0] kbest3_reg;
 
   // Stage 4
   reg     [                4:0] early4_reg;
   reg                           downlink4_reg;
   reg     [    POWER_WIDTH-1:0] max4_reg;
   reg     [    POWER_WIDTH-1:0] min4_reg;
+  reg     [     KB_FLAGS_W-1:0] kbest4_reg;
 
   // Stage 5
   reg     [                4:0] early5_reg;
   reg                           downlink5_reg;
   reg     [    POWER_WIDTH-1:0] max5_reg;
   reg     [  PRODUCT_WIDTH-1:0] limit5_reg;
+  reg     [     KB_FLAGS_W-1:0] kbest5_reg;
 
   // Stage 6
   reg     [     `HMD_RSN_W-1:0] reason_reg;
+  reg     [     `HMD_RSN_W-1:0] late_reason_reg;
 
   reg                           range_flag;
   reg     [  4*CHUNK_WIDTH-1:0] chunk_count;
@@ -101,6 +112,7 @@ module hmd_push_check #(
   reg     [    POWER_WIDTH-1:0] min4;
   reg     [  PRODUCT_WIDTH-1:0] limit5;
   reg     [     `HMD_RSN_W-1:0] reason_next;
+  reg     [     `HMD_RSN_W-1:0] late_reason_next;
 
   integer                       i;
   integer                       k;
@@ -132,7 +144,7 @@ module hmd_push_check #(
     range_flag = (gsize == 2'd3) || (groups == {`HMD_D_GROUPS_W{1'b0}}) ||
         (layers == {`HMD_D_LAYERS_W{1'b0}}) || (layers > LAYER_LIMIT) ||
         ((mask & MASK_OUTSIDE) != {`HMD_D_MASK_W{1'b0}}) ||
-        (llr_scale == {`HMD_D_LLRS_W{1'b0}}) ||
+        (llr_scale == {`HMD_D_LLRS_W{1'b0}}) || (kbest && jacobi) ||
         (jacobi && ((weight == {`HMD_D_JW_W{1'b0}}) || ({1'b0, weight} > WEIGHT_MAX)));
 
     for (i = 0; i < LAYER_COUNT; i = i + 1) begin
@@ -211,6 +223,19 @@ module hmd_push_check #(
     end
   end
 
+  // The K-best reasons rank below the tag checks of hmd_regs, so they leave
+  // on an output of their own.
+  always @(*) begin
+    late_reason_next = `HMD_RSN_NONE;
+    if (kbest5_reg[0]) begin
+      late_reason_next = `HMD_RSN_KB_DL;
+    end else if (kbest5_reg[1]) begin
+      late_reason_next = `HMD_RSN_KB_LAYERS;
+    end else if (kbest5_reg[2]) begin
+      late_reason_next = `HMD_RSN_KB_OUTSEL;
+    end
+  end
+
   // Stage valid bits
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,12 +249,13 @@ module hmd_push_check #(
   always @(posedge clk) begin
     range_reg <= range_flag;
     dl_jacobi_reg <= downlink && jacobi;
-    not_built_reg <= (!downlink && jacobi && (JACOBI_BUILT == 0)) || (kbest && (`HMD_KBEST_BUILT == 1'b0));
+    not_built_reg <= (!downlink && jacobi && (JACOBI_BUILT == 0)) || (kbest && (KBEST_BUILT == 0));
     downlink_reg <= downlink;
     layers_reg <= layers;
     chunk_count_reg <= chunk_count;
     max1_reg <= max1;
     min1_reg <= min1;
+    kbest_reg <= {kbest && outsel, kbest && (layers > KBEST_LAYER_LIMIT), kbest && downlink};
 
     range2_reg <= range_reg;
     dl_jacobi2_reg <= dl_jacobi_reg;
@@ -239,6 +265,7 @@ module hmd_push_check #(
     antenna_count_reg <= antenna_count;
     max2_reg <= max2;
     min2_reg <= min2;
+    kbest2_reg <= kbest_reg;
 
     early3_reg <= {not_built2_reg, dl_jacobi2_reg, range2_reg};
     few_ant3_reg <= antenna_count_reg < MIN_ANTENNAS;
@@ -246,28 +273,32 @@ module hmd_push_check #(
     downlink3_reg <= downlink2_reg;
     max3_reg <= max3;
     min3_reg <= min3;
+    kbest3_reg <= kbest2_reg;
 
     early4_reg <= {layers3_reg, few_ant3_reg, early3_reg};
     downlink4_reg <= downlink3_reg;
     max4_reg <= max4;
     min4_reg <= min4;
+    kbest4_reg <= kbest3_reg;
 
     early5_reg <= early4_reg;
     downlink5_reg <= downlink4_reg;
     max5_reg <= max4_reg;
     limit5_reg <= limit5;
+    kbest5_reg <= kbest4_reg;
 
     reason_reg <= reason_next;
+    late_reason_reg <= late_reason_next;
   end
 
   assign done = stage_reg[STAGES-1];
   assign unused_fields = ^{
     desc[`HMD_D_TAG_LSB+:`HMD_D_TAG_W],
     desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W],
-    desc[`HMD_D_OUTSEL_BIT],
     desc[`HMD_D_MOD_LSB+:`HMD_D_MOD_W],
     desc[`HMD_D_REG_LSB+:`HMD_D_REG_W]
   };
   assign reason = reason_reg;
+  assign late_reason = late_reason_reg;
 
 endmodule

@@ -5,7 +5,8 @@
 module hmd_regs #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter JACOBI_BUILT = 1
+    parameter JACOBI_BUILT = 1,
+    parameter KBEST_BUILT = (`HMD_KBEST_BUILT == 1'b1) ? 1 : 0
 ) (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -86,7 +87,6 @@ module hmd_regs #(
   localparam [ADDR_WIDTH-1:0] POWER_LAST = `HMD_R_D_POWER0 + (POWER_WORDS - 1) * STRB_W;
 
   // Register fields
-  // Bit 15 of the staged control word is reserved.
   localparam [CONTROL_W-1:0] CONTROL_BITS = 'h1F_FFFF;
   localparam CONTROL_KBEST_BIT = 15;
   localparam ERROR_RESERVED_W = 4;
@@ -182,6 +182,7 @@ module hmd_regs #(
   wire                          push_start;
   wire                          push_done;
   wire [        `HMD_RSN_W-1:0] static_reason;
+  wire [        `HMD_RSN_W-1:0] kbest_reason;
   reg  [        `HMD_RSN_W-1:0] push_reason;
   wire                          push_accept;
   wire                          push_refuse;
@@ -339,14 +340,16 @@ module hmd_regs #(
   hmd_push_check #(
       .NUM_ANT     (NUM_ANT),
       .NUM_LAYERS  (NUM_LAYERS),
-      .JACOBI_BUILT(JACOBI_BUILT)
+      .JACOBI_BUILT(JACOBI_BUILT),
+      .KBEST_BUILT (KBEST_BUILT)
   ) u_push_check (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (push_start),
-      .desc  (staged_desc),
-      .done  (push_done),
-      .reason(static_reason)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (push_start),
+      .desc       (staged_desc),
+      .done       (push_done),
+      .reason     (static_reason),
+      .late_reason(kbest_reason)
   );
 
   // Push decision
@@ -380,6 +383,8 @@ module hmd_regs #(
       push_reason = `HMD_RSN_TAG_USED;
     end else if (tag_window) begin
       push_reason = `HMD_RSN_TAG_WINDOW;
+    end else if (kbest_reason != `HMD_RSN_NONE) begin
+      push_reason = kbest_reason;
     end else begin
       push_reason = `HMD_RSN_NONE;
     end
@@ -604,7 +609,7 @@ module hmd_regs #(
 
   assign config_value = {
     {CONFIG_TOP_W{1'b0}},
-    `HMD_KBEST_BUILT,
+    (KBEST_BUILT != 0),
     (JACOBI_BUILT != 0),
     1'b1,
     1'b1,

@@ -79,7 +79,7 @@ module hmd_top #(
   localparam ARR_SUM_W = 8 * 2 * 48;
 
   // Output beats that apply may reserve ahead of the ports
-  localparam OUT_DEPTH = 64;
+  localparam OUT_DEPTH = 128;
 
   // Registers to sequencer
   wire                              ctrl_enable;
@@ -316,6 +316,7 @@ module hmd_top #(
 
   // Apply to demap
   wire                              out_credit;
+  wire                              kb_credit;
   wire                              out_elem_done;
   wire [                 CTX_W-1:0] out_elem_ctx;
   wire                              out_elem_entry;
@@ -351,6 +352,9 @@ module hmd_top #(
   wire [                       7:0] beat_sat;
 
   assign bld_busy_ctx = gram_busy_ctx | chol_busy_ctx | prm_busy_ctx;
+
+  wire unused_kb_credit;
+  assign unused_kb_credit = kb_credit;
   assign gram_idle = ~|gram_busy_ctx;
 
   // Control
@@ -920,8 +924,24 @@ module hmd_top #(
       .s_beat_group_last (beat_group_last),
       .s_beat_job_last   (beat_job_last),
       .s_beat_sat        (beat_sat),
+      .s_kb_valid        (1'b0),
+      .s_kb_data         ({`HMD_BEAT_W{1'b0}}),
+      .s_kb_bytes        (7'd0),
+      .s_kb_ctx          ({CTX_W{1'b0}}),
+      .s_kb_entry        (1'b0),
+      .s_kb_tag          ({TAG_W{1'b0}}),
+      .s_kb_group        ({`HMD_U_GROUP_W{1'b0}}),
+      .s_kb_symbol       ({`HMD_U_SYMBOL_W{1'b0}}),
+      .s_kb_ns           (1'b0),
+      .s_kb_group_last   (1'b0),
+      .s_kb_job_last     (1'b0),
+      .s_kb_sat          (8'd0),
+      .s_xa_valid        (xa_valid),
+      .s_xa_elem_last    (xa_elem_last),
+      .s_xa_kbest        (1'b0),
       .out_busy_ctx      (out_busy_ctx),
       .out_credit        (out_credit),
+      .kb_credit         (kb_credit),
       .out_elem_done     (out_elem_done),
       .out_elem_ctx      (out_elem_ctx),
       .out_elem_entry    (out_elem_entry),

@@ -1,14 +1,47 @@
 // Egress checker
 
 module hmd_egress_chk #(
-    parameter int DEPTH   = 64,
-    parameter int LEVEL_W = 7
+    parameter int DEPTH         = 128,
+    parameter int LEVEL_W       = 8,
+    parameter int KB_DEPTH      = 64,
+    parameter int KB_LEVEL_W    = 7,
+    parameter int ORDER_DEPTH   = 192,
+    parameter int ORDER_LEVEL_W = 8
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               s_beat_valid,
-    input logic [LEVEL_W-1:0] unread_reg,
-    input logic               read,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              3:0] kill,
+    input logic                     s_beat_valid,
+    input logic [              1:0] s_beat_ctx,
+    input logic [              7:0] s_beat_tag,
+    input logic [              9:0] s_beat_group,
+    input logic [              3:0] s_beat_symbol,
+    input logic                     s_beat_elem_last,
+    input logic [      LEVEL_W-1:0] unread_reg,
+    input logic                     read,
+    input logic                     s_kb_valid,
+    input logic [              1:0] s_kb_ctx,
+    input logic [              7:0] s_kb_tag,
+    input logic [              9:0] s_kb_group,
+    input logic [              3:0] s_kb_symbol,
+    input logic [   KB_LEVEL_W-1:0] kb_unread_reg,
+    input logic                     kb_read,
+    input logic                     s_xa_kbest,
+    input logic                     order_push,
+    input logic                     order_load,
+    input logic                     order_valid_reg,
+    input logic [ORDER_LEVEL_W-1:0] order_stored_reg,
+    input logic                     head_pop,
+    input logic                     exact_pop,
+    input logic                     kb_pop,
+    input logic [              1:0] head_ctx,
+    input logic [              7:0] head_tag,
+    input logic [              9:0] head_group,
+    input logic [              3:0] head_symbol,
+    input logic                     head_elem_last,
+    input logic                     head_job_end,
+    input logic [              1:0] eoj_push,
+    input logic [              3:0] order_ctx,
     input logic               m_axis_llr_tvalid,
     input logic               m_axis_llr_tready,
     input logic [      511:0] m_axis_llr_tdata,
@@ -34,6 +67,135 @@ module hmd_egress_chk #(
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_beat_valid |-> unread_reg < LEVEL_W'(DEPTH) || read);
+
+  // No K-best beat is written into a full store
+  a_kb_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_kb_valid |-> kb_unread_reg < KB_LEVEL_W'(KB_DEPTH) || kb_read);
+
+  // The order record never overflows
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_push |-> order_stored_reg < ORDER_LEVEL_W'(ORDER_DEPTH) || order_load);
+
+  a_order_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(order_stored_reg) + int'(order_valid_reg) <= ORDER_DEPTH);
+
+  // Elements leave in issue order
+  // A model of the two stores and of the issue order names the element
+  // that must leave next, by its tag, group and symbol.
+  typedef logic [21:0] sign_t;
+
+  logic  issue_q[$];
+  sign_t exact_q[$];
+  sign_t kb_q   [$];
+  logic  order_known;
+  logic  order_match;
+  sign_t head_sign;
+
+  assign head_sign = {head_tag, head_group, head_symbol};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_q.delete();
+      exact_q.delete();
+      kb_q.delete();
+    end else begin
+      if (order_push) issue_q.push_back(s_xa_kbest);
+      if (s_beat_valid && s_beat_elem_last) exact_q.push_back({s_beat_tag, s_beat_group, s_beat_symbol});
+      if (s_kb_valid) kb_q.push_back({s_kb_tag, s_kb_group, s_kb_symbol});
+      if (head_pop && head_elem_last && issue_q.size() > 0) begin
+        if (issue_q[0]) begin
+          if (kb_q.size() > 0) void'(kb_q.pop_front());
+        end else begin
+          if (exact_q.size() > 0) void'(exact_q.pop_front());
+        end
+        void'(issue_q.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    order_known = issue_q.size() > 0;
+    order_match = 1'b0;
+    if (order_known) begin
+      if (issue_q[0]) begin
+        order_match = kb_pop && kb_q.size() > 0 && kb_q[0] == head_sign;
+      end else begin
+        order_match = exact_pop && (!head_elem_last || (exact_q.size() > 0 && exact_q[0] == head_sign));
+      end
+    end
+  end
+
+  a_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> order_known && order_match);
+
+  // One end-of-job beat after the job's last data beat
+  // A context's flags clear once it is no port's job, because the sequencer
+  // may then give it to another job.
+  logic [3:0] is_job;
+  logic [3:0] eoj_pushed_reg;
+  logic [3:0] job_end_reg;
+  logic [7:0] stored_reg [4];
+  logic [1:0] eoj_ctx_of[2];
+  logic       written_ctx_ok;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      is_job[c] = (llr_head_valid && llr_head_ctx == 2'(c)) ||
+                  (tx_head_valid && tx_head_ctx == 2'(c));
+    end
+    eoj_ctx_of[0] = order_ctx[1:0];
+    eoj_ctx_of[1] = order_ctx[3:2];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eoj_pushed_reg <= '0;
+      job_end_reg    <= '0;
+      for (int c = 0; c < 4; c++) stored_reg[c] <= '0;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (!is_job[c]) begin
+          eoj_pushed_reg[c] <= 1'b0;
+          job_end_reg[c]    <= 1'b0;
+        end else begin
+          if ((eoj_push[0] && eoj_ctx_of[0] == 2'(c)) || (eoj_push[1] && eoj_ctx_of[1] == 2'(c))) begin
+            eoj_pushed_reg[c] <= 1'b1;
+          end
+          if (head_pop && head_job_end && head_ctx == 2'(c)) job_end_reg[c] <= 1'b1;
+        end
+        stored_reg[c] <= stored_reg[c]
+            + 8'(s_beat_valid && s_beat_elem_last && s_beat_ctx == 2'(c))
+            + 8'(s_kb_valid && s_kb_ctx == 2'(c))
+            - 8'(head_pop && head_elem_last && head_ctx == 2'(c));
+      end
+    end
+  end
+
+  generate
+    for (genvar port = 0; port < 2; port++) begin : g_eoj
+      // A job that was not killed ends in band, after its last element
+      a_eoj_after_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          eoj_push[port] && !kill[eoj_ctx_of[port]] |-> job_end_reg[eoj_ctx_of[port]]);
+
+      // Neither store holds an element of the job
+      a_eoj_stores_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          eoj_push[port] |-> stored_reg[eoj_ctx_of[port]] == '0);
+    end
+  endgenerate
+
+  assign written_ctx_ok = !(s_beat_valid && is_job[s_beat_ctx] && eoj_pushed_reg[s_beat_ctx]) &&
+                          !(s_kb_valid && is_job[s_kb_ctx] && eoj_pushed_reg[s_kb_ctx]);
+
+  a_no_data_after_eoj :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> !eoj_pushed_reg[head_ctx]);
+
+  a_no_write_after_eoj :
+  assert property (@(posedge clk) disable iff (!rst_n) written_ctx_ok);
 
   // Beat formats
   a_eoj_format :
@@ -122,8 +284,12 @@ module hmd_egress_chk #(
 endmodule
 
 bind hmd_egress hmd_egress_chk #(
-    .DEPTH  (DEPTH),
-    .LEVEL_W(LEVEL_W)
+    .DEPTH        (DEPTH),
+    .LEVEL_W      (LEVEL_W),
+    .KB_DEPTH     (KB_DEPTH),
+    .KB_LEVEL_W   (KB_LEVEL_W),
+    .ORDER_DEPTH  (ORDER_DEPTH),
+    .ORDER_LEVEL_W(ORDER_LEVEL_W)
 ) u_egress_chk (.*);
 
 bind hmd_egress hmd_axis_chk #(

@@ -1,9 +1,13 @@
 // Register file checker
 
+`include "hmd_defs.vh"
+
 module hmd_regs_chk #(
     parameter int DEPTH = 8,
     parameter int TAG_W = 8,
-    parameter int RSN_W = 4
+    parameter int RSN_W = 4,
+    parameter int DESC_W = 447,
+    parameter int KBEST_BUILT = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -27,6 +31,11 @@ module hmd_regs_chk #(
     input logic                   push_done,
     input logic                   push_accept,
     input logic [      RSN_W-1:0] push_reason,
+    input logic [      RSN_W-1:0] static_reason,
+    input logic [      RSN_W-1:0] kbest_reason,
+    input logic                   tag_used,
+    input logic                   tag_window,
+    input logic [     DESC_W-1:0] staged_desc,
     input logic                   wr_valid,
     input logic                   wr_ready
 );
@@ -91,7 +100,55 @@ module hmd_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> push_reason == '0);
 
   a_push_reason_range :
-  assert property (@(posedge clk) disable iff (!rst_n) push_done |-> push_reason <= RSN_W'(9));
+  assert property (@(posedge clk) disable iff (!rst_n) push_done |-> push_reason <= RSN_W'(12));
+
+  // K-best refusals
+  // The checked descriptor holds still, because the slave holds the PUSH
+  // write until the decision.
+  logic       kbest;
+  logic       kbest_refusal;
+  logic [4:0] layers;
+
+  assign kbest = staged_desc[`HMD_D_KBEST_BIT];
+  assign layers = staged_desc[`HMD_D_LAYERS_LSB+:`HMD_D_LAYERS_W];
+  assign kbest_refusal = push_reason >= `HMD_RSN_KB_DL;
+
+  logic unused_desc;
+  assign unused_desc = ^{staged_desc[DESC_W-2:`HMD_D_LAYERS_LSB+`HMD_D_LAYERS_W],
+                         staged_desc[`HMD_D_OUTSEL_BIT-1:`HMD_D_MODE_BIT+1],
+                         staged_desc[`HMD_D_DIR_BIT-1:0]};
+
+  a_kbest_reason_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done |-> static_reason < `HMD_RSN_TAG_USED);
+
+  a_kbest_reason_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done |-> kbest_reason == '0 || kbest_reason >= `HMD_RSN_KB_DL);
+
+  a_kbest_reason_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done && kbest_refusal |-> static_reason == '0 && !tag_used && !tag_window
+                                     && queue_level < 4'(DEPTH));
+
+  a_kbest_reason_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done && kbest_refusal |-> kbest && KBEST_BUILT != 0);
+
+  a_kbest_mode_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done && kbest && staged_desc[`HMD_D_MODE_BIT]
+      |-> push_reason == `HMD_RSN_QUEUE_FULL || push_reason == `HMD_RSN_RANGE);
+
+  a_kbest_not_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_done && kbest && KBEST_BUILT == 0 |-> !push_accept
+                                                 && push_reason <= `HMD_RSN_NOT_BUILT);
+
+  a_kbest_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_accept && kbest |-> !staged_desc[`HMD_D_DIR_BIT] && !staged_desc[`HMD_D_OUTSEL_BIT]
+                               && layers <= 5'(`HMD_KB_MAX_LAYERS));
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid);
@@ -102,7 +159,10 @@ module hmd_regs_chk #(
 
 endmodule
 
-bind hmd_regs hmd_regs_chk u_regs_chk (
+bind hmd_regs hmd_regs_chk #(
+    .DESC_W     (`HMD_DESC_W),
+    .KBEST_BUILT(KBEST_BUILT)
+) u_regs_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_axil_awready  (s_axil_awready),
@@ -125,6 +185,11 @@ bind hmd_regs hmd_regs_chk u_regs_chk (
     .push_done       (push_done),
     .push_accept     (push_accept),
     .push_reason     (push_reason),
+    .static_reason   (static_reason),
+    .kbest_reason    (kbest_reason),
+    .tag_used        (tag_used),
+    .tag_window      (tag_window),
+    .staged_desc     (staged_desc),
     .wr_valid        (wr_valid),
     .wr_ready        (wr_ready)
 );

@@ -5,7 +5,7 @@ module hmd_seq_chk #(
     parameter int NUM_BANKS = 2,
     parameter int CTX_W = 2,
     parameter int NUM_PORTS = 3,
-    parameter int DESC_W = 446
+    parameter int DESC_W = 447
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -312,7 +312,9 @@ module hmd_seq_chk #(
 
 endmodule
 
-bind hmd_seq hmd_seq_chk u_seq_chk (
+bind hmd_seq hmd_seq_chk #(
+    .DESC_W(`HMD_DESC_W)
+) u_seq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .ctrl_enable     (ctrl_enable),

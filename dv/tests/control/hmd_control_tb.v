@@ -5,7 +5,8 @@
 module hmd_control_tb #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter JACOBI_BUILT = 0
+    parameter JACOBI_BUILT = 0,
+    parameter KBEST_BUILT = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -115,7 +116,8 @@ module hmd_control_tb #(
   hmd_regs #(
       .NUM_ANT     (NUM_ANT),
       .NUM_LAYERS  (NUM_LAYERS),
-      .JACOBI_BUILT(JACOBI_BUILT)
+      .JACOBI_BUILT(JACOBI_BUILT),
+      .KBEST_BUILT (KBEST_BUILT)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -27,6 +27,9 @@
 #ifndef JACOBI_BUILT
 #define JACOBI_BUILT 0
 #endif
+#ifndef KBEST_BUILT
+#define KBEST_BUILT 0
+#endif
 
 namespace {
 
@@ -68,7 +71,10 @@ enum Reason {
   kLayers = 6,
   kPower = 7,
   kTagUsed = 8,
-  kTagWindow = 9
+  kTagWindow = 9,
+  kKbDl = 10,
+  kKbLayers = 11,
+  kKbOutsel = 12
 };
 enum Port { kCe = 0, kRx = 1, kSym = 2 };
 enum IrqBit { kDoneBit = 0, kRefusedBit = 1, kJobErrorBit = 2, kLostBit = 3 };
@@ -94,6 +100,8 @@ struct Desc {
   bool downlink() const { return (word[0] >> 8) & 1; }
   bool jacobi() const { return (word[0] >> 9) & 1; }
   int gsize() const { return (word[0] >> 12) & 3; }
+  bool outsel() const { return (word[0] >> 14) & 1; }
+  bool kbest() const { return (word[0] >> 15) & 1; }
   int layers() const { return (word[0] >> 16) & 31; }
   int groups() const { return word[1] & 0x3FF; }
   uint64_t mask() const { return uint64_t{word[2]} | (uint64_t{word[3]} << 32); }
@@ -106,7 +114,7 @@ struct Desc {
   // The descriptor as the banks hold it, 32 bits a word
   std::array<uint32_t, 14> packed() const {
     std::array<uint32_t, 14> out{};
-    for (int bit = 0; bit < 446; ++bit) {
+    for (int bit = 0; bit < 447; ++bit) {
       if (packed_bit(bit)) out[bit / 32] |= 1u << (bit % 32);
     }
     return out;
@@ -123,6 +131,7 @@ struct Desc {
     if (bit < 158) return (word[5] >> (bit - 126)) & 1;
     if (bit < 174) return (word[6] >> (bit - 158)) & 1;
     if (bit < 190) return (word[7] >> (bit - 174)) & 1;
+    if (bit == 446) return kbest();
     const int power_bit = bit - 190;
     return (word[8 + power_bit / 32] >> (power_bit % 32)) & 1;
   }
@@ -132,7 +141,7 @@ struct Desc {
 uint32_t staging_bits(int index) {
   switch (index) {
     case 0:
-      return 0x1F7FFF;
+      return 0x1FFFFF;
     case 1:
       return 0x3FF;
     case 6:
@@ -173,13 +182,14 @@ int reference_reason(const Desc& d, bool queue_full, bool tag_used, bool tag_win
   const int layers = d.layers();
   bool range = d.gsize() == 3 || d.groups() == 0 || layers == 0 || layers > NUM_LAYERS ||
                (NUM_ANT < 64 && (d.mask() >> NUM_ANT) != 0) || d.llr_scale() == 0 ||
-               (d.jacobi() && (d.weight() == 0 || d.weight() > 32768));
+               (d.kbest() && d.jacobi()) || (d.jacobi() && (d.weight() == 0 || d.weight() > 32768));
   if (d.downlink()) {
     for (int l = 0; l < std::min(layers, 16); ++l) range = range || d.power(l) == 0;
   }
   if (range) return kRange;
   if (d.downlink() && d.jacobi()) return kDlJacobi;
   if (!d.downlink() && d.jacobi() && !JACOBI_BUILT) return kNotBuilt;
+  if (d.kbest() && !KBEST_BUILT) return kNotBuilt;
   const int antennas = __builtin_popcountll(d.mask());
   if (antennas < 8) return kFewAnt;
   if (layers > antennas) return kLayers;
@@ -194,6 +204,9 @@ int reference_reason(const Desc& d, bool queue_full, bool tag_used, bool tag_win
   }
   if (tag_used) return kTagUsed;
   if (tag_window) return kTagWindow;
+  if (d.kbest() && d.downlink()) return kKbDl;
+  if (d.kbest() && layers > 8) return kKbLayers;
+  if (d.kbest() && d.outsel()) return kKbOutsel;
   return kAccepted;
 }
 
@@ -377,9 +390,9 @@ class Bench {
     seed_ = (match && *match) ? std::strtoull(match + 6, nullptr, 10) : 1;
     rng_.seed(seed_);
     top_ = std::make_unique<Vhmd_control_tb>(context_.get());
-    std::printf("[control] seed %llu, %d antennas, %d layers, Jacobi %s\n",
+    std::printf("[control] seed %llu, %d antennas, %d layers, Jacobi %s, K-best %s\n",
                 static_cast<unsigned long long>(seed_), NUM_ANT, NUM_LAYERS,
-                JACOBI_BUILT ? "built" : "not built");
+                JACOBI_BUILT ? "built" : "not built", KBEST_BUILT ? "built" : "not built");
   }
 
   ~Bench() { top_->final(); }
@@ -1088,9 +1101,9 @@ std::pair<uint32_t, uint32_t> Bench::expect_read(uint32_t addr_in, uint64_t t) {
       value = kIdValue;
       break;
     case kConfig:
-      // Uplink exact and downlink are built, Jacobi only where lifted
+      // Uplink exact and downlink are built, Jacobi and K-best only where lifted
       value = NUM_ANT | (NUM_LAYERS << 8) | (8u << 16) | (1u << 24) | (1u << 25) |
-              (JACOBI_BUILT << 26);
+              (JACOBI_BUILT << 26) | (KBEST_BUILT << 27);
       break;
     case kCtrl:
       value = enable_ ? 1 : 0;
@@ -1768,11 +1781,15 @@ Desc base_desc(Bench& b, uint8_t tag, bool downlink = false) {
   return d;
 }
 
+void set_layers(Desc& d, int layers) {
+  d.word[0] = (d.word[0] & ~(31u << 16)) | (static_cast<uint32_t>(layers) << 16);
+}
+
 // Break one rule, chosen at random
 Desc broken_desc(Bench& b, uint8_t tag) {
   const bool downlink = b.chance(0.5);
   Desc d = base_desc(b, tag, downlink);
-  switch (b.uniform(0, 11)) {
+  switch (b.uniform(0, 15)) {
     case 0:
       d.word[0] |= 3u << 12;
       break;
@@ -1834,6 +1851,19 @@ Desc broken_desc(Bench& b, uint8_t tag) {
       d.word[8] = low | (high << 16);
       break;
     }
+    case 12:
+      d.word[0] |= (1u << 15) | (1u << 9);
+      break;
+    case 13:
+      d.word[0] |= (1u << 15) | (1u << 8);
+      break;
+    case 14:
+      d.word[0] = (d.word[0] & ~(1u << 8)) | (1u << 15);
+      set_layers(d, b.uniform(9, 31));
+      break;
+    case 15:
+      d.word[0] = (d.word[0] & ~(1u << 8)) | (1u << 15) | (1u << 14);
+      break;
     default:
       d.word[0] |= b.uniform(1, 3) << 8;
       break;
@@ -2006,13 +2036,24 @@ Desc good_desc(Bench& b, uint8_t tag, bool downlink = false) {
   return d;
 }
 
-void set_layers(Desc& d, int layers) {
-  d.word[0] = (d.word[0] & ~(31u << 16)) | (static_cast<uint32_t>(layers) << 16);
-}
-
 void set_power(Desc& d, int layer, uint32_t power) {
   const int shift = 16 * (layer & 1);
   d.word[8 + layer / 2] = (d.word[8 + layer / 2] & ~(0xFFFFu << shift)) | (power << shift);
+}
+
+// An uplink K-best job of 1 to 8 layers with LLR output
+Desc kbest_desc(Bench& b, uint8_t tag) {
+  Desc d = good_desc(b, tag);
+  d.word[0] = (d.word[0] & ~(1u << 14)) | (1u << 15);
+  if (d.layers() > 8) set_layers(d, b.uniform(1, 8));
+  return d;
+}
+
+// Set the first n antennas of the mask
+void set_antennas(Desc& d, int antennas) {
+  const uint64_t mask = antennas >= 64 ? ~uint64_t{0} : (uint64_t{1} << antennas) - 1;
+  d.word[2] = static_cast<uint32_t>(mask);
+  d.word[3] = static_cast<uint32_t>(mask >> 32);
 }
 
 void expect_reason(Bench& b, const Desc& d, int reason, const char* what) {
@@ -2205,6 +2246,59 @@ void test_refusals(Bench& b) {
   b.write(kIrqStatus, 0x2, 0x1);
   b.read(kIrqStatus);
   b.check(b.top()->irq == 0, "irq high after clearing REFUSED");
+
+  // K-best mode, each reason and its neighbours in the table
+  b.reset(4);
+  b.write(kIrqEnable, 0xF);
+  const int kb_refused = KBEST_BUILT ? kAccepted : kNotBuilt;
+  d = kbest_desc(b, 0x30);
+  expect_reason(b, d, kb_refused, "K-best");
+  d = kbest_desc(b, 0x31);
+  d.word[0] |= 1u << 9;
+  d.word[6] = 100;
+  expect_reason(b, d, kRange, "K-best with MODE 1");
+  d.word[0] |= 1u << 8;
+  expect_reason(b, d, kRange, "K-best with MODE 1 on the downlink, RANGE before DL_JACOBI");
+  d = kbest_desc(b, 0x32);
+  d.word[0] |= 1u << 8;
+  expect_reason(b, d, KBEST_BUILT ? kKbDl : kNotBuilt, "K-best downlink");
+  d = kbest_desc(b, 0x33);
+  d.word[0] |= 1u << 14;
+  expect_reason(b, d, KBEST_BUILT ? kKbOutsel : kNotBuilt, "K-best with equalized symbols");
+  d.word[0] |= 1u << 8;
+  expect_reason(b, d, KBEST_BUILT ? kKbDl : kNotBuilt, "KB_DL before KB_OUTSEL");
+  d = kbest_desc(b, 0x34);
+  set_antennas(d, std::min(NUM_ANT, 16));
+  set_layers(d, 9);
+  expect_reason(b, d, NUM_LAYERS < 9 ? kRange : KBEST_BUILT ? kKbLayers : kNotBuilt, "K-best with 9 layers");
+  d.word[0] |= 1u << 14;
+  expect_reason(b, d, NUM_LAYERS < 9 ? kRange : KBEST_BUILT ? kKbLayers : kNotBuilt, "KB_LAYERS before KB_OUTSEL");
+  d.word[0] |= 1u << 8;
+  expect_reason(b, d, NUM_LAYERS < 9 ? kRange : KBEST_BUILT ? kKbDl : kNotBuilt, "KB_DL before KB_LAYERS");
+  d = kbest_desc(b, 0x35);
+  set_antennas(d, std::min(NUM_ANT, 16));
+  set_layers(d, 8);
+  expect_reason(b, d, kb_refused, "K-best with 8 layers");
+  set_antennas(d, 8);
+  set_layers(d, std::min(NUM_LAYERS, 9));
+  d.set_tag(0x36);
+  expect_reason(b, d, NUM_LAYERS < 9 ? kb_refused : KBEST_BUILT ? kLayers : kNotBuilt,
+                "LAYERS before KB_LAYERS");
+  d = kbest_desc(b, 0x37);
+  set_antennas(d, 5);
+  set_layers(d, 2);
+  expect_reason(b, d, KBEST_BUILT ? kFewAnt : kNotBuilt, "NOT_BUILT before FEW_ANT");
+  d = kbest_desc(b, 0x30);
+  d.word[0] |= (1u << 8) | (1u << 14);
+  expect_reason(b, d, KBEST_BUILT ? kTagUsed : kNotBuilt, "TAG_USED before KB_DL");
+  b.window_close_chance = 0.0;
+  b.open_window(kCe, 0x67);
+  b.run(2);
+  b.read(kWinStatus);
+  d = kbest_desc(b, 0x67);
+  d.word[0] |= 1u << 14;
+  expect_reason(b, d, KBEST_BUILT ? kTagWindow : kNotBuilt, "TAG_WINDOW before KB_OUTSEL");
+  b.window_close_chance = 0.01;
 }
 
 // Random descriptors against the rule table
@@ -2228,6 +2322,7 @@ void test_queue_order(Bench& b) {
   b.write(kIrqEnable, 0xF);
   for (int i = 0; i < 6; ++i) {
     Desc d = good_desc(b, static_cast<uint8_t>(0x40 + i), i % 3 == 2);
+    if (KBEST_BUILT && i % 3 == 1) d = kbest_desc(b, static_cast<uint8_t>(0x40 + i));
     Script s = quiet_script();
     s.strays[kCe] = i % 2;
     b.push(d, s);
@@ -2747,6 +2842,7 @@ void test_random(Bench& b, int steps, bool reset_midway) {
       if (!recent.empty() && b.chance(0.3)) tag = recent[b.uniform(0, static_cast<int>(recent.size()) - 1)];
       const bool downlink = b.chance(0.4);
       Desc d = b.chance(0.85) ? good_desc(b, tag, downlink) : broken_desc(b, tag);
+      if (KBEST_BUILT && !downlink && b.chance(0.3)) d = kbest_desc(b, tag);
       b.push(d, random_script(b, d));
       recent.push_back(tag);
       if (recent.size() > 16) recent.erase(recent.begin());

@@ -7,12 +7,15 @@ control_files = rtl/hmd_fifo.v rtl/hmd_axil.v rtl/hmd_push_check.v rtl/hmd_queue
     dv/checkers/hmd_seq_chk.sv
 control_bench = dv/tests/control/tb_control.cpp
 control_flags = -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -GNUM_ANT=$(1) -GNUM_LAYERS=$(2) -GJACOBI_BUILT=$(3) \
-    -CFLAGS "-DNUM_ANT=$(1) -DNUM_LAYERS=$(2) -DJACOBI_BUILT=$(3)"
+    -GKBEST_BUILT=$(4) -CFLAGS "-DNUM_ANT=$(1) -DNUM_LAYERS=$(2) -DJACOBI_BUILT=$(3) -DKBEST_BUILT=$(4)"
 
 # control_built lifts the Jacobi refusal at 32 antennas and 8 layers, so that
-# the mask range and the priorities behind NOT_BUILT run as well.
-$(eval $(call hmd_verilator_test,control,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,64,16,0),+verilator+seed+21 +seed=21))
-$(eval $(call hmd_verilator_test,control_built,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,32,8,1),+verilator+seed+22 +seed=22))
+# the mask range and the priorities behind NOT_BUILT run as well, and
+# control_kbest lifts both refusals at 64 antennas and 16 layers, so that the
+# K-best reasons run and K-best jobs pass through the sequencer.
+$(eval $(call hmd_verilator_test,control,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,64,16,0,0),+verilator+seed+21 +seed=21))
+$(eval $(call hmd_verilator_test,control_built,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,32,8,1,0),+verilator+seed+22 +seed=22))
+$(eval $(call hmd_verilator_test,control_kbest,hmd_control_tb,$(control_files),$(control_bench),$(call control_flags,64,16,1,1),+verilator+seed+23 +seed=23))
 
 # Proof of the sequencer with the banks at 4 antennas and 2 layers, its tasks
 # in parallel. Every task of the .sby file must end in PASS.
