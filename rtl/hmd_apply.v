@@ -20,6 +20,7 @@ module hmd_apply #(
     input  wire                                         app_slot,
     input  wire [                       `HMD_REC_W-1:0] app_rec,
     output wire                                         app_take,
+    input  wire                                         kb_rec_ready,
     output wire                                         app_rd_slot,
     output wire [                      `HMD_WBLK_W-1:0] app_rd_block,
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] app_rd_coef,
@@ -42,11 +43,13 @@ module hmd_apply #(
     output wire [                       `HMD_CTX_W-1:0] app_group_ctx,
     output wire [                     `HMD_NUM_CTX-1:0] out_busy_ctx,
     input  wire                                         out_credit,
+    input  wire                                         kb_credit,
     input  wire                                         out_elem_done,
     input  wire [                       `HMD_CTX_W-1:0] out_elem_ctx,
     input  wire                                         out_elem_entry,
     output wire                                         m_xa_valid,
     output wire                                         m_xa_tx,
+    output wire                                         m_xa_kbest,
     output wire [                      `HMD_BEAT_W-1:0] m_xa_data,
     output wire [                            SAT_W-1:0] m_xa_sat,
     output wire                                         m_xa_entry,
@@ -70,8 +73,11 @@ module hmd_apply #(
   localparam SYMBOL_W = `HMD_U_SYMBOL_W;
   localparam LAYERS_W = `HMD_D_LAYERS_W;
   localparam ITER_W = `HMD_R_ITER_W;
-  localparam COUNT_W = $clog2(OUT_DEPTH + 1) + 1;
+  localparam KB_DEPTH = `HMD_KB_STORE_DEPTH;
+  localparam COUNT_W = $clog2(OUT_DEPTH + KB_DEPTH + 1) + 1;
   localparam CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam KB_CREDIT_W = $clog2(KB_DEPTH + 1);
+  localparam KB_WAIT_W = $clog2(`HMD_KB_INTERVAL);
   localparam REMAINING_W = 13;
   localparam LOOP_W = 7;
   localparam DRAIN_W = 7;
@@ -107,7 +113,8 @@ module hmd_apply #(
   localparam C_PASS = C_FIRST + 1;
   localparam C_FILTER = C_PASS + 1;
   localparam C_STEP = C_FILTER + 1;
-  localparam CTL_W = C_STEP + PASS_W;
+  localparam C_KBEST = C_STEP + PASS_W;
+  localparam CTL_W = C_KBEST + 1;
 
   // Element fields that travel with a Jacobi element through its passes
   localparam T_JOB_LAST = 0;
@@ -117,7 +124,11 @@ module hmd_apply #(
   localparam T_TX = T_ELEM_LAST + 1;
   localparam TAG_W = T_TX + 1;
 
-  localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
+  localparam integer OUT_CREDITS = OUT_DEPTH;
+  localparam [CREDIT_W-1:0] CREDITS = OUT_CREDITS[CREDIT_W-1:0];
+  localparam [KB_CREDIT_W-1:0] KB_CREDITS = KB_DEPTH;
+  localparam integer KB_WAIT_LAST = `HMD_KB_INTERVAL - 1;
+  localparam [KB_WAIT_W-1:0] KB_WAIT_START = KB_WAIT_LAST[KB_WAIT_W-1:0];
 
   // Take the sample beats into a skid buffer
   // The take decision compares the head beat with the slot record, so the
@@ -175,6 +186,7 @@ module hmd_apply #(
   wire [         GROUP_W-1:0] info_group;
   wire                        info_tx;
   wire                        info_jacobi;
+  wire                        info_kbest;
   wire [          ITER_W-1:0] info_iter;
   wire [        LAYERS_W-1:0] info_layers;
   wire [NUM_LAYERS*LEN_W-1:0] info_len;
@@ -212,6 +224,7 @@ module hmd_apply #(
       .info_group (info_group),
       .info_tx    (info_tx),
       .info_jacobi(info_jacobi),
+      .info_kbest (info_kbest),
       .info_iter  (info_iter),
       .info_layers(info_layers),
       .info_len   (info_len),
@@ -231,6 +244,7 @@ module hmd_apply #(
   reg  [        GROUP_W-1:0] cur_group_reg;
   reg                        cur_tx_reg;
   reg                        cur_jacobi_reg;
+  reg                        cur_kbest_reg;
   reg  [       LAYERS_W-1:0] cur_layers_reg;
   reg  [         NEED_W-1:0] cur_need_reg;
   reg  [         COST_W-1:0] cur_cost_reg;
@@ -240,9 +254,11 @@ module hmd_apply #(
   reg  [    REMAINING_W-1:0] remaining_reg;
   reg                        boundary_reg;
   reg  [       CREDIT_W-1:0] credit_reg;
+  reg  [    KB_CREDIT_W-1:0] kb_credit_reg;
   reg  [NUM_CTX*COUNT_W-1:0] ctx_count_reg;
   reg  [  SLOTS*COUNT_W-1:0] entry_count_reg;
   reg  [   DEMAP_WAIT_W-1:0] demap_wait_reg;
+  reg  [      KB_WAIT_W-1:0] kb_wait_reg;
 
   // Downlink element in progress
   reg                        stepping_reg;
@@ -257,6 +273,7 @@ module hmd_apply #(
   wire                       take_credit;
   wire                       cur_credit;
   wire                       demap_free;
+  wire                       kb_free;
   wire                       final_free;
   wire                       last_free;
   wire                       class_free;
@@ -277,6 +294,7 @@ module hmd_apply #(
   wire                       loop_start;
   wire                       beat_slot;
   wire                       beat_jacobi;
+  wire                       beat_kbest;
   wire [          CTX_W-1:0] beat_ctx;
   wire [         NEED_W-1:0] beat_need;
   wire [       PASSES_W-1:0] beat_passes;
@@ -299,8 +317,13 @@ module hmd_apply #(
   assign rec_match   = (samp_ctx == info_ctx) && (samp_group == info_group);
   assign cur_match   = (samp_ctx == cur_ctx_reg) && (samp_group == cur_group_reg);
   assign entry_free  = entry_count_reg[info_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
-  assign take_credit = credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, info_need};
-  assign cur_credit  = credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg};
+  // Check the credits of the element's store
+  // A K-best element leaves apply for the search and takes one credit of
+  // the K-best store instead of room in the output buffer.
+  assign take_credit = info_kbest ? (kb_credit_reg != {KB_CREDIT_W{1'b0}})
+                                  : (credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, info_need});
+  assign cur_credit  = cur_kbest_reg ? (kb_credit_reg != {KB_CREDIT_W{1'b0}})
+                                     : (credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg});
 
   // Pace the demapper
   // An element leaves the array in its last step and reaches the demapper
@@ -310,20 +333,24 @@ module hmd_apply #(
   // there. Its result comes out of the update four cycles after those of
   // exact and downlink steps, so the last step of an exact or downlink
   // group after a Jacobi group also waits those four cycles from the final
-  // pass. That keeps the results in issue order on the xa bus.
+  // pass. That keeps the results in issue order on the xa bus. A K-best
+  // element bypasses the demapper, and its last step waits for the search
+  // interval since the previous K-best element instead.
   assign demap_free  = demap_wait_reg == {DEMAP_WAIT_W{1'b0}};
-  assign last_free   = demap_free && (beat_jacobi || final_free);
+  assign kb_free     = kb_wait_reg == {KB_WAIT_W{1'b0}};
+  assign last_free   = beat_kbest ? (kb_free && final_free) : (demap_free && (beat_jacobi || final_free));
 
   // Take the oldest ready slot when its group's first beat is at the head
   // Returning Jacobi passes own the array in their cycle, and a return is
   // known from its reservation. The record comes from the registers of the
   // decode. The slot buffer frees a slot killed in the cycle of the take
   // instead of handing it over, so app_take leaves out the kill, which keeps
-  // the kill level off the port.
+  // the kill level off the port. A K-best slot also waits until the search
+  // has loaded its record, so that its first element never waits there.
   wire take_offer;
 
   assign take_offer = !active_reg && info_valid && entry_free && samp_valid && rec_match && take_credit
-                   && (last_free || !samp_re_last) && class_free && !ret_issue;
+                   && (last_free || !samp_re_last) && class_free && !ret_issue && (!info_kbest || kb_rec_ready);
   assign take = take_offer && !kill[info_ctx];
 
   // Issue beats of the group in use
@@ -348,6 +375,7 @@ module hmd_apply #(
   assign beat_passes = active_reg ? cur_passes_reg : info_passes;
   assign beat_steps = active_reg ? cur_steps_reg : info_steps;
   assign beat_jacobi = active_reg ? cur_jacobi_reg : info_jacobi;
+  assign beat_kbest = active_reg ? cur_kbest_reg : info_kbest;
   assign beat_layers = active_reg ? cur_layers_reg : info_layers;
 
   // Steps of the array
@@ -381,6 +409,7 @@ module hmd_apply #(
       stepping_reg   <= 1'b0;
       step_reg       <= {STEPS_W{1'b0}};
       demap_wait_reg <= {DEMAP_WAIT_W{1'b0}};
+      kb_wait_reg    <= {KB_WAIT_W{1'b0}};
       remaining_reg  <= {REMAINING_W{1'b0}};
     end else begin
       active_reg <= (take || active_reg) && !group_stop;
@@ -399,10 +428,16 @@ module hmd_apply #(
         step_reg     <= {STEPS_W{1'b0}};
       end
 
-      if (issue_done) begin
+      if (issue_done && !beat_kbest) begin
         demap_wait_reg <= beat_passes[DEMAP_WAIT_W-1:0] - 1'b1;
       end else if (!demap_free) begin
         demap_wait_reg <= demap_wait_reg - 1'b1;
+      end
+
+      if (issue_done && beat_kbest) begin
+        kb_wait_reg <= KB_WAIT_START;
+      end else if (!kb_free) begin
+        kb_wait_reg <= kb_wait_reg - 1'b1;
       end
 
       if (group_stop) begin
@@ -423,6 +458,7 @@ module hmd_apply #(
       cur_group_reg  <= info_group;
       cur_tx_reg     <= info_tx;
       cur_jacobi_reg <= info_jacobi;
+      cur_kbest_reg  <= info_kbest;
       cur_layers_reg <= info_layers;
       cur_need_reg   <= info_need;
       cur_cost_reg   <= info_cost;
@@ -500,14 +536,30 @@ module hmd_apply #(
   wire [CREDIT_W-1:0] start_beats;
   wire [CREDIT_W-1:0] cancel_beats;
 
-  assign start_beats  = start ? {{(CREDIT_W - NEED_W) {1'b0}}, beat_need} : {CREDIT_W{1'b0}};
-  assign cancel_beats = cancel ? {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg} : {CREDIT_W{1'b0}};
+  assign start_beats  = (start && !beat_kbest) ? {{(CREDIT_W - NEED_W) {1'b0}}, beat_need} : {CREDIT_W{1'b0}};
+  assign cancel_beats = (cancel && !cur_kbest_reg) ? {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg} : {CREDIT_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg <= CREDITS;
     end else begin
       credit_reg <= credit_reg - start_beats + cancel_beats + {{(CREDIT_W - 1) {1'b0}}, out_credit};
+    end
+  end
+
+  // Count K-best store credits in elements
+  wire kb_start;
+  wire kb_cancel;
+
+  assign kb_start  = start && beat_kbest;
+  assign kb_cancel = cancel && cur_kbest_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kb_credit_reg <= KB_CREDITS;
+    end else begin
+      kb_credit_reg <= kb_credit_reg - {{(KB_CREDIT_W - 1) {1'b0}}, kb_start}
+          + {{(KB_CREDIT_W - 1) {1'b0}}, kb_cancel} + {{(KB_CREDIT_W - 1) {1'b0}}, kb_credit};
     end
   end
 
@@ -651,6 +703,7 @@ module hmd_apply #(
   assign ctl_issue[C_SYMBOL+:SYMBOL_W] = step_symbol;
   assign ctl_issue[C_GROUP_LAST] = step_group_last;
   assign ctl_issue[C_JOB_LAST] = step_job_last;
+  assign ctl_issue[C_KBEST] = !ret_issue && beat_kbest;
 
   always @(posedge clk) begin
     ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
@@ -837,6 +890,7 @@ module hmd_apply #(
   reg  [      TAG_W-1:0] xa_tag_reg;
   reg  [`HMD_BEAT_W-1:0] xa_data_reg;
   reg  [      SAT_W-1:0] xa_sat_reg;
+  reg                    xa_kbest_reg;
 
   assign xa_valid     = jacobi_valid || (res_valid_reg && !res_jacobi);
   assign xa_done_slot = {jacobi_valid && jacobi_entry, jacobi_valid && !jacobi_entry};
@@ -854,12 +908,14 @@ module hmd_apply #(
     xa_tag_reg   <= jacobi_valid ? jacobi_tag : res_tag;
     xa_data_reg  <= jacobi_valid ? jacobi_data : results;
     xa_sat_reg   <= (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : {SAT_W{1'b0}};
+    xa_kbest_reg <= !jacobi_valid && ctl_res_reg[C_KBEST];
   end
 
   assign m_xa_valid      = xa_valid_reg;
   assign m_xa_data       = xa_data_reg;
   assign m_xa_sat        = xa_sat_reg;
   assign m_xa_tx         = xa_tag_reg[T_TX];
+  assign m_xa_kbest      = xa_kbest_reg;
   assign m_xa_entry      = xa_entry_reg;
   assign m_xa_symbol     = xa_tag_reg[T_SYMBOL+:SYMBOL_W];
   assign m_xa_elem_last  = xa_tag_reg[T_ELEM_LAST];

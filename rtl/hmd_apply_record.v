@@ -29,6 +29,7 @@ module hmd_apply_record #(
     output wire [  `HMD_U_GROUP_W-1:0] info_group,
     output wire                        info_tx,
     output wire                        info_jacobi,
+    output wire                        info_kbest,
     output wire [   `HMD_R_ITER_W-1:0] info_iter,
     output wire [ `HMD_D_LAYERS_W-1:0] info_layers,
     output wire [NUM_LAYERS*LEN_W-1:0] info_len,
@@ -57,6 +58,7 @@ module hmd_apply_record #(
   localparam [NEED_W-1:0] NEED_ONE = 1;
   localparam [NEED_W-1:0] NEED_TWO = 2;
   localparam [COST_W-1:0] ESTIMATE_COST = 2;
+  localparam [COST_W-1:0] KB_INTERVAL = `HMD_KB_INTERVAL;
 
   // Apply cycles of one element cost unit over a group of 14 x 12 elements
   localparam [CYCLES_W-1:0] GROUP_ELEMENTS_12 = `HMD_SYMBOLS * 12;
@@ -75,13 +77,15 @@ module hmd_apply_record #(
   wire [ `HMD_R_GSIZE_W-1:0] rec_gsize;
   wire                       rec_tx;
   wire                       rec_jacobi;
+  wire                       rec_kbest;
   wire [         ITER_W-1:0] rec_iter;
 
   assign rec_layers     = app_rec[`HMD_R_LAYERS_LSB+:LAYERS_W];
   assign rec_block_bits = app_rec[`HMD_R_BLOCKS_LSB+:`HMD_MAX_BLOCKS] & BLOCK_MASK;
   assign rec_gsize      = app_rec[`HMD_R_GSIZE_LSB+:`HMD_R_GSIZE_W];
   assign rec_tx         = app_rec[`HMD_R_DIR_BIT];
-  assign rec_jacobi     = app_rec[`HMD_R_MODE_BIT] && !rec_tx && !app_rec[`HMD_R_NS_BIT];
+  assign rec_kbest      = app_rec[`HMD_R_KBEST_BIT] && !rec_tx;
+  assign rec_jacobi     = app_rec[`HMD_R_MODE_BIT] && !rec_tx && !app_rec[`HMD_R_NS_BIT] && !rec_kbest;
   assign rec_iter       = app_rec[`HMD_R_ITER_LSB+:ITER_W];
 
   // Size the element and list the active blocks in ascending order
@@ -121,11 +125,13 @@ module hmd_apply_record #(
   // The demapper spends one cycle per group of layers on an uplink element
   // and one per block of a downlink element. An element holds the array for
   // the larger of its array issues and its demapper cycles. A Jacobi element
-  // issues its blocks, the initial estimate and K iterations.
+  // issues its blocks, the initial estimate and K iterations. A K-best
+  // element skips the demapper and is paced by the search interval instead.
   wire [PASSES_WIDE_W-1:0] rec_passes_wide;
   wire [     PASSES_W-1:0] rec_passes;
   wire [       COST_W-1:0] rec_block_cost;
   wire [       COST_W-1:0] rec_loop_cost;
+  wire [       COST_W-1:0] rec_exact_cost;
   wire [       COST_W-1:0] rec_cost;
   wire [       NEED_W-1:0] rec_need;
   wire [     CYCLES_W-1:0] rec_cycles;
@@ -136,8 +142,10 @@ module hmd_apply_record #(
   assign rec_loop_cost   = rec_jacobi
       ? rec_block_cost + {{(COST_W - ITER_W) {1'b0}}, rec_iter} + ESTIMATE_COST
       : rec_block_cost;
-  assign rec_cost = rec_tx ? rec_block_cost
-                  : ({1'b0, rec_passes} > rec_loop_cost) ? {1'b0, rec_passes} : rec_loop_cost;
+  assign rec_exact_cost = rec_tx ? rec_block_cost
+                        : ({1'b0, rec_passes} > rec_loop_cost) ? {1'b0, rec_passes} : rec_loop_cost;
+  assign rec_cost = !rec_kbest ? rec_exact_cost
+                  : (rec_block_cost > KB_INTERVAL) ? rec_block_cost : KB_INTERVAL;
   assign rec_need = rec_tx ? rec_blocks : (rec_bytes > BEAT_BYTES) ? NEED_TWO : NEED_ONE;
 
   // Count 14 x S elements at their cost
@@ -153,6 +161,7 @@ module hmd_apply_record #(
   reg [  `HMD_U_GROUP_W-1:0] group_reg;
   reg                        tx_reg;
   reg                        jacobi_reg;
+  reg                        kbest_reg;
   reg [          ITER_W-1:0] iter_reg;
   reg [        LAYERS_W-1:0] layers_reg;
   reg [NUM_LAYERS*LEN_W-1:0] len_reg;
@@ -178,6 +187,7 @@ module hmd_apply_record #(
     group_reg  <= app_rec[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W];
     tx_reg     <= rec_tx;
     jacobi_reg <= rec_jacobi;
+    kbest_reg  <= rec_kbest;
     iter_reg   <= rec_iter;
     layers_reg <= rec_layers;
     len_reg    <= rec_len;
@@ -196,6 +206,7 @@ module hmd_apply_record #(
   assign info_group  = group_reg;
   assign info_tx     = tx_reg;
   assign info_jacobi = jacobi_reg;
+  assign info_kbest  = kbest_reg;
   assign info_iter   = iter_reg;
   assign info_layers = layers_reg;
   assign info_len    = len_reg;

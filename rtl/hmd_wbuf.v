@@ -8,7 +8,8 @@ module hmd_wbuf #(
     // Derived, leave at default
     parameter LAYER_W = $clog2(`HMD_MAX_LAYERS),
     parameter ENTRY_W = $clog2(`HMD_MAX_ANT),
-    parameter CYCLES_W = 16
+    parameter CYCLES_W = 16,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -42,6 +43,7 @@ module hmd_wbuf #(
     output wire                                  app_valid,
     output wire                                  app_slot,
     output wire [                `HMD_REC_W-1:0] app_rec,
+    output wire [     KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows,
     input  wire                                  app_take,
     input  wire                                  app_rd_slot,
     input  wire [               `HMD_WBLK_W-1:0] app_rd_block,
@@ -76,6 +78,9 @@ module hmd_wbuf #(
   localparam GSIZE_W = `HMD_R_GSIZE_W;
   localparam GROUP_CYCLES_W = 13;
   localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};
+  localparam KB_ROW_W = `HMD_KB_ROW_W;
+  localparam ROW_W = ROW_GRANULES * GRANULE_W;
+  localparam [CYCLES_W:0] KB_TAIL = `HMD_KB_TAIL_CYCLES;
 
   // Slot states
   localparam STATE_W = 2;
@@ -137,6 +142,8 @@ module hmd_wbuf #(
   wire    [               SLOTS-1:0] not_free_next;
   wire    [               SLOTS-1:0] slot_dl;
   wire    [               SLOTS-1:0] slot_jacobi;
+  wire    [               SLOTS-1:0] slot_kbest;
+  wire    [               SLOTS-1:0] is_in_use;
 
   wire                               candidate;
 
@@ -151,9 +158,12 @@ module hmd_wbuf #(
       assign slot_dl[slot_index] = rec_valid_reg[slot_index] && rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT];
       assign slot_jacobi[slot_index] = rec_valid_reg[slot_index] && !rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT]
           && rec_reg[slot_index*REC_W+`HMD_R_MODE_BIT];
+      assign slot_kbest[slot_index] = rec_valid_reg[slot_index] && !rec_reg[slot_index*REC_W+`HMD_R_DIR_BIT]
+          && rec_reg[slot_index*REC_W+`HMD_R_KBEST_BIT];
       assign is_free[slot_index] = (state == SLOT_FREE);
       assign is_building[slot_index] = (state == SLOT_BUILDING);
       assign is_ready[slot_index] = (state == SLOT_READY);
+      assign is_in_use[slot_index] = (state == SLOT_IN_USE);
       assign is_pending[slot_index] = is_building[slot_index] || is_ready[slot_index];
       assign killed[slot_index] = rec_valid_reg[slot_index] && kill[ctx];
 
@@ -180,7 +190,7 @@ module hmd_wbuf #(
   // A READY slot of a killed context is freed at once. A BUILDING slot of a
   // killed context is freed by bld_abandon, or when bld_done has been seen,
   // because the parameter step of a dropped group may never finish. A
-  // downlink slot has no parameter step.
+  // downlink or K-best slot has no parameter step.
   always @(*) begin
     slot_state_next = slot_state_reg;
     w_done_next     = w_done_reg;
@@ -210,7 +220,7 @@ module hmd_wbuf #(
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
           end else if (killed[slot] && w_done_next[slot]) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
-          end else if (w_done_next[slot] && (prm_done_next[slot] || slot_dl[slot])) begin
+          end else if (w_done_next[slot] && (prm_done_next[slot] || slot_dl[slot] || slot_kbest[slot])) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_READY;
           end
         end
@@ -287,7 +297,8 @@ module hmd_wbuf #(
   // its blocks and its demapper cycles on the uplink, and in Jacobi mode
   // the blocks, the initial estimate and the K iterations in place of the
   // blocks. A Jacobi group found near-singular later is applied as an
-  // exact group, so its exact cost is kept as well.
+  // exact group, so its exact cost is kept as well. A K-best group costs
+  // the larger of its blocks and the search interval.
   localparam DEMAP_WAYS = (NUM_LAYERS < 4) ? NUM_LAYERS : 4;
   localparam WAYS_LOG2 = $clog2(DEMAP_WAYS);
   localparam integer WAYS_LESS_ONE = DEMAP_WAYS - 1;
@@ -299,6 +310,7 @@ module hmd_wbuf #(
 
   // The initial estimate, and one more because the field holds K - 1
   localparam [COST_W-1:0] ESTIMATE_COST = 2;
+  localparam [COST_W-1:0] KB_INTERVAL = `HMD_KB_INTERVAL;
 
   wire [      BLOCKS_W-1:0] rec_blocks;
   wire [       COUNT_W-1:0] rec_block_count;
@@ -307,8 +319,10 @@ module hmd_wbuf #(
   wire [        COST_W-1:0] rec_loop_cost;
   wire [        COST_W-1:0] rec_cost;
   wire [        COST_W-1:0] rec_exact_cost;
+  wire [        COST_W-1:0] rec_kb_cost;
   wire                      rec_dl;
   wire                      rec_jacobi;
+  wire                      rec_kbest;
 
   reg  [  SIZE_SHIFT_W-1:0] rec_size_shift;
   wire [GROUP_CYCLES_W-1:0] rec_group_cycles;
@@ -317,15 +331,19 @@ module hmd_wbuf #(
   assign rec_blocks = bld_rec[`HMD_R_BLOCKS_LSB+:BLOCKS_W];
   assign rec_dl = bld_rec[`HMD_R_DIR_BIT];
   assign rec_jacobi = bld_rec[`HMD_R_MODE_BIT] && !rec_dl;
+  assign rec_kbest = bld_rec[`HMD_R_KBEST_BIT] && !rec_dl;
   assign rec_passes = ({1'b0, bld_rec[`HMD_R_LAYERS_LSB+:LAYERS_W]} + WAYS_ROUND) >> WAYS_LOG2;
   assign rec_block_cost = {{(COST_W - COUNT_W) {1'b0}}, rec_block_count};
   assign rec_loop_cost = rec_jacobi
       ? rec_block_cost + {{(COST_W - `HMD_R_ITER_W) {1'b0}}, bld_rec[`HMD_R_ITER_LSB+:`HMD_R_ITER_W]} + ESTIMATE_COST
       : rec_block_cost;
-  assign rec_cost = rec_dl ? rec_block_cost
+  assign rec_kb_cost = (rec_block_cost > KB_INTERVAL) ? rec_block_cost : KB_INTERVAL;
+  assign rec_cost = rec_kbest ? rec_kb_cost
+                  : rec_dl ? rec_block_cost
                   : ({{(PASSES_W - COST_W) {1'b0}}, rec_loop_cost} < rec_passes) ? rec_passes[COST_W-1:0]
                   : rec_loop_cost;
-  assign rec_exact_cost = (rec_dl || {{(PASSES_W - COUNT_W) {1'b0}}, rec_block_count} >= rec_passes)
+  assign rec_exact_cost = rec_kbest ? rec_kb_cost
+                        : (rec_dl || {{(PASSES_W - COUNT_W) {1'b0}}, rec_block_count} >= rec_passes)
                         ? rec_block_cost : rec_passes[COST_W-1:0];
 
   // Count the active blocks
@@ -374,8 +392,13 @@ module hmd_wbuf #(
   // counting its group when the last parameter request is taken, several
   // cycles before prm_done, so a slot waiting for its parameters is counted
   // here to leave no gap for a group to slip through the estimate gate.
+  // While a K-best group is counted, queued or with cycles left in apply,
+  // the search tail is added once, because later groups leave only after
+  // the search has drained.
   reg [CYCLES_W:0] queued_sum;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
+  reg [SLOTS-1:0] slot_counted;
+  reg kb_counted;
 
   always @(*) begin : b_slot_cycles
     integer index;
@@ -390,12 +413,19 @@ module hmd_wbuf #(
 
   always @(*) begin
     queued_sum = {1'b0, app_remaining};
+    kb_counted = 1'b0;
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
-      if ((is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
-          && !killed[queued_slot]) begin
+      slot_counted[queued_slot] = (is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
+          && !killed[queued_slot];
+      if (slot_counted[queued_slot]) begin
         queued_sum = queued_sum
             + {{(CYCLES_W + 1 - GROUP_CYCLES_W) {1'b0}}, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
+      kb_counted = kb_counted || (slot_kbest[queued_slot] && (slot_counted[queued_slot]
+          || (is_in_use[queued_slot] && (app_remaining != {CYCLES_W{1'b0}}))));
+    end
+    if (kb_counted) begin
+      queued_sum = queued_sum + KB_TAIL;
     end
   end
 
@@ -417,8 +447,12 @@ module hmd_wbuf #(
   // granules of one layer row. The Jacobi matrix is a fifth block of layer
   // rows. The read port registers the block of app_rd_slot for every
   // granule.
-  wire              write_dl;
-  wire [WORD_W-1:0] rd_word;
+  localparam BLOCK_BITS = GRANULES * GRANULE_W;
+  localparam integer R_WORD = {29'd0, BLOCK_R};
+
+  wire                        write_dl;
+  wire [        WORD_W-1:0] rd_word;
+  wire [SLOTS*BLOCK_BITS-1:0] r_blocks;
 
   assign write_dl = slot_dl[bld_slot];
   assign rd_word  = app_rd_slot ? SLOT_STRIDE + {1'b0, app_rd_block} : {1'b0, app_rd_block};
@@ -462,7 +496,21 @@ module hmd_wbuf #(
         rd_coef_reg <= words[rd_word*GRANULE_W+:GRANULE_W];
       end
 
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_r_block
+        assign r_blocks[slot_index*BLOCK_BITS+row*GRANULE_W+:GRANULE_W] =
+            words[(slot_index*BLOCK_SLOTS+R_WORD)*GRANULE_W+:GRANULE_W];
+      end
+
       assign app_rd_coef[row*GRANULE_W+:GRANULE_W] = rd_coef_reg;
+    end
+  endgenerate
+
+  // Offer the K-best record rows of the offered slot
+  // The search loads them while the slot is offered. They sit in the rows
+  // of block R and do not change while the slot is READY.
+  generate
+    for (row = 0; row < KB_ROWS; row = row + 1) begin : g_kb_row
+      assign app_kb_rows[row*KB_ROW_W+:KB_ROW_W] = r_blocks[candidate*BLOCK_BITS+row*ROW_W+:KB_ROW_W];
     end
   endgenerate
 

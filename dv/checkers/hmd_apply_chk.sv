@@ -5,7 +5,9 @@ module hmd_apply_chk #(
     parameter int COUNT_W   = 8,
     parameter int CREDIT_W  = 7,
     parameter int LOOP_DELAY = 13,
-    parameter int LOOP_W    = 7
+    parameter int LOOP_W    = 7,
+    parameter int KB_DEPTH  = 64,
+    parameter int KB_CREDIT_W = 7
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -51,7 +53,18 @@ module hmd_apply_chk #(
     input logic                  jacobi_valid,
     input logic                  jacobi_entry,
     input logic                  res_valid_reg,
-    input logic                  res_jacobi
+    input logic                  res_jacobi,
+    input logic                  kb_rec_ready,
+    input logic                  kb_credit,
+    input logic [KB_CREDIT_W-1:0] kb_credit_reg,
+    input logic                  info_kbest,
+    input logic                  beat_kbest,
+    input logic                  kb_free,
+    input logic                  m_xa_valid,
+    input logic                  m_xa_kbest,
+    input logic                  m_xa_tx,
+    input logic                  m_xa_entry,
+    input logic                  m_xa_elem_last
 );
 
   // Slot hand-over
@@ -89,7 +102,7 @@ module hmd_apply_chk #(
 
   // An element reaches the demapper only once it is free
   a_demap_paced :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_done |-> demap_free);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_done && !beat_kbest |-> demap_free);
 
   // Output buffer credits never exceed the buffer
   a_credit_range :
@@ -145,6 +158,52 @@ module hmd_apply_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_done && !beat_jacobi |-> final_free);
 
+  // K-best slots
+  // A K-best slot is taken only once the search holds its record.
+  a_kb_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) app_take && info_kbest |-> kb_rec_ready);
+
+  // K-best store credits never go below zero or above the store
+  a_kb_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_credit_reg <= KB_CREDIT_W'(KB_DEPTH));
+
+  a_kb_credit_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start && beat_kbest |-> kb_credit_reg != '0);
+
+  a_kb_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_credit |-> kb_credit_reg < KB_CREDIT_W'(KB_DEPTH));
+
+  // K-best elements issue and leave at least four cycles apart
+  a_kb_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_done && beat_kbest |-> kb_free);
+
+  logic xa_kbest;
+
+  assign xa_kbest = m_xa_valid && m_xa_kbest;
+
+  a_kb_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xa_kbest |-> !$past(xa_kbest, 1) && !$past(xa_kbest, 2) && !$past(xa_kbest, 3));
+
+  // The K-best flag marks exactly the elements of K-best slots, one beat
+  // each. An entry is taken again only after its elements have left, so the
+  // flag of its last take names the group of every element on the bus.
+  logic [1:0] entry_kbest_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_kbest_reg <= '0;
+    end else if (take) begin
+      entry_kbest_reg[info_slot] <= info_kbest;
+    end
+  end
+
+  a_xa_kbest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) m_xa_valid |-> m_xa_kbest == entry_kbest_reg[m_xa_entry]);
+
+  a_xa_kbest_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) xa_kbest |-> m_xa_elem_last && !m_xa_tx);
+
   logic unused_inputs;
   assign unused_inputs = ^{take, boundary_reg, ret_final, reservations[LOOP_DELAY-1:1]};
 
@@ -155,5 +214,7 @@ bind hmd_apply hmd_apply_chk #(
     .COUNT_W  (COUNT_W),
     .CREDIT_W (CREDIT_W),
     .LOOP_DELAY(LOOP_DELAY),
-    .LOOP_W   (LOOP_W)
+    .LOOP_W   (LOOP_W),
+    .KB_DEPTH (KB_DEPTH),
+    .KB_CREDIT_W(KB_CREDIT_W)
 ) u_apply_chk (.*);

@@ -35,7 +35,7 @@ module hmd_apply_mon (
   logic [          63:0] issues_now;
   logic [          63:0] first_now;
   logic [          63:0] last_now;
-  logic [           5:0] flags;
+  logic [           6:0] flags;
   logic                  unused_jacobi_fields;
 
   assign unused_jacobi_fields = ^rec_reg[`HMD_REC_W-1:`HMD_R_ITER_LSB];
@@ -56,6 +56,7 @@ module hmd_apply_mon (
   assign first_now  = array_issue && issues_reg == '0 ? cycle_reg : first_reg;
   assign last_now   = array_issue ? cycle_reg : last_reg;
   assign flags = {
+    rec_reg[`HMD_R_KBEST_BIT],
     rec_reg[`HMD_R_NS_BIT],
     rec_reg[`HMD_R_OUTSEL_BIT],
     rec_reg[`HMD_R_MODE_BIT],

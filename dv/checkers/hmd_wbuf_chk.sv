@@ -1,8 +1,11 @@
 // W slot buffer checker
 
+`include "hmd_defs.vh"
+
 module hmd_wbuf_chk #(
     parameter int NUM_ANT = 64,
-    parameter int NUM_LAYERS = 16
+    parameter int NUM_LAYERS = 16,
+    parameter int KB_ROWS = 8
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -28,6 +31,7 @@ module hmd_wbuf_chk #(
     input logic       prm_done,
     input logic       app_valid,
     input logic       app_slot,
+    input logic [KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows,
     input logic       app_take,
     input logic       app_release,
     input logic       app_release_slot,
@@ -37,6 +41,7 @@ module hmd_wbuf_chk #(
     input logic       oldest_reg,
     input logic [1:0] slot_dl,
     input logic [1:0] slot_jacobi,
+    input logic [1:0] slot_kbest,
     input logic [1:0] w_done_reg
 );
 
@@ -86,12 +91,13 @@ module hmd_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prm_done |-> open_slot(prm_slot));
 
   // Uplink rows are layers, downlink rows are antennas. Only a Jacobi slot
-  // has the R block, the shifts of its rows from entry 16 and the inverse
-  // diagonal.
+  // has the R matrix in block R, the shifts of its rows from entry 16 and
+  // the inverse diagonal. A K-best slot holds its record rows in block R.
   a_coef_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       bld_we |-> 32'(bld_row) < (slot_dl[bld_slot] ? 16 : NUM_LAYERS)
-          && (32'(bld_block) < NUM_BLOCKS || (bld_block == 3'd4 && slot_jacobi[bld_slot])));
+          && (32'(bld_block) < NUM_BLOCKS || (bld_block == 3'd4 && slot_jacobi[bld_slot])
+              || (bld_block == 3'd4 && slot_kbest[bld_slot] && 32'(bld_row) < KB_ROWS)));
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,9 +113,21 @@ module hmd_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bld_we || bld_shift_we || bld_done |-> rec_valid_reg[bld_slot]);
 
-  // A downlink slot has no parameter step
+  // A downlink or K-best slot has no parameter step
   a_dl_no_prm :
   assert property (@(posedge clk) disable iff (!rst_n) prm_we || prm_done |-> !slot_dl[prm_slot]);
+
+  a_kb_no_prm :
+  assert property (@(posedge clk) disable iff (!rst_n) prm_we || prm_done |-> !slot_kbest[prm_slot]);
+
+  a_kb_no_jr :
+  assert property (@(posedge clk) disable iff (!rst_n) jr_we |-> !slot_kbest[jr_slot]);
+
+  // The record rows hold still while a K-best slot is offered
+  a_kb_rows_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      app_valid && slot_kbest[app_slot] && $past(app_valid) && app_slot == $past(app_slot)
+      |-> $stable(app_kb_rows));
 
   a_prm_range :
   assert property (@(posedge clk) disable iff (!rst_n) prm_we |-> 32'(prm_layer) < NUM_LAYERS);
@@ -171,6 +189,10 @@ module hmd_wbuf_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(state_of(SLOT) == BUILDING && slot_dl[slot] && w_done_reg[slot]));
 
+    a_kb_ready_on_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(state_of(SLOT) == BUILDING && slot_kbest[slot] && w_done_reg[slot]));
+
     a_ready_has_record :
     assert property (@(posedge clk) disable iff (!rst_n) state_of(
         SLOT
@@ -195,5 +217,6 @@ endmodule
 
 bind hmd_wbuf hmd_wbuf_chk #(
     .NUM_ANT(NUM_ANT),
-    .NUM_LAYERS(NUM_LAYERS)
+    .NUM_LAYERS(NUM_LAYERS),
+    .KB_ROWS(KB_ROWS)
 ) u_wbuf_chk (.*);

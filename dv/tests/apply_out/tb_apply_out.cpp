@@ -47,6 +47,16 @@ constexpr int kRecOutsel = 65;
 constexpr int kRecGsize = 67;
 constexpr int kRecIter = 69;
 constexpr int kRecWeight = 71;
+constexpr int kRecKbest = 87;
+
+// K-best path: record rows in block R, the store behind the search and the
+// search interval
+constexpr int kKbRowWidth = 355;
+constexpr int kKbRows = kNumLayers < 8 ? kNumLayers : 8;
+constexpr int kKbRowWords = (kKbRowWidth + 31) / 32;
+constexpr int kKbDepth = 64;
+constexpr int kKbInterval = 4;
+constexpr int kKbSearchMax = 160;
 
 // Jacobi block of the W slot and the shift entry of row 0 of R
 constexpr int kBlockR = 4;
@@ -134,6 +144,10 @@ struct Group {
     // Uplink Jacobi: a group of a Jacobi job that is not near-singular
     bool use_jacobi = false;
     hmd::JacobiOut j;
+
+    // K-best: the record rows of block R, and the W slot of the group
+    std::vector<std::vector<uint32_t>> kb_rows;
+    int slot = -1;
 };
 
 struct KillPlan {
@@ -165,6 +179,7 @@ struct Job {
     bool jacobi = false;
     int iterations = 1;
     uint32_t weight = 32768;
+    bool kbest = false;
 
     // Progress
     bool admitted = false;
@@ -186,6 +201,10 @@ struct Job {
     int group_done_seen = 0;
     long first_out_cycle = -1;
     long last_out_cycle = -1;
+    long kb_out = 0;
+    long first_xa_cycle = -1;
+    long last_xa_cycle = -1;
+    long xa_count = 0;
     long ready_cycles = 0;
     long idle_ready_cycles = 0;
 };
@@ -483,6 +502,15 @@ Group make_group(const Job& job, int index, bool realistic, bool rank_deficient)
     for (int l = 0; l < L; l++) {
         g.params.push_back(hmd::layer_params(g.dd[l], g.f, g.reg, job.llrs));
     }
+
+    // K-best record rows are opaque to apply and the W slots
+    if (job.kbest) {
+        for (int l = 0; l < L; l++) {
+            std::vector<uint32_t> row(16);
+            for (uint32_t& word : row) word = uint32_t(rng());
+            g.kb_rows.push_back(row);
+        }
+    }
     for (std::size_t e = 0; e < g.elements.size(); e++) {
         Element& el = g.elements[e];
         el.out = g.use_jacobi ? hmd::jacobi_apply_re(g.j, job.iterations, job.weight, g.params, job.mod,
@@ -508,6 +536,7 @@ struct JobSpec {
     bool jacobi = false;
     int iterations = 0;  // 0: random
     int weight = -1;     // -1: random
+    bool kbest = false;
 };
 
 Job make_job(int id, const JobSpec& spec) {
@@ -516,13 +545,14 @@ Job make_job(int id, const JobSpec& spec) {
     job.name = spec.name;
     job.tx = spec.tx;
     job.jacobi = spec.jacobi && !spec.tx;
+    job.kbest = spec.kbest && !spec.tx && !spec.jacobi;
     job.iterations = spec.iterations > 0 ? spec.iterations : rand_int(1, 4);
     job.weight = spec.weight > 0 ? uint32_t(spec.weight) : uint32_t(rand_int(1, 32768));
     job.tag = uint8_t(0x30 + id * 7);
     job.ctx = id % kNumCtx;
     job.layers = spec.layers;
     for (int l = 0; l < 16; l++) job.mod.push_back(spec.mod >= 0 ? spec.mod : rand_int(0, 3));
-    job.outsel = spec.outsel;
+    job.outsel = spec.outsel && !job.kbest;
     if (spec.ant_blocks > 0) {
         job.mask = 0;
         for (int b = 0; b < spec.ant_blocks; b++) job.mask |= uint64_t(0xFFFF) << (16 * b);
@@ -622,7 +652,7 @@ PortWalk tx_walk{true};
 
 // The walk's job, skipping the other direction's jobs
 Job* walk_job(PortWalk& walk) {
-    while (walk.job < int(jobs.size()) && jobs[walk.job].tx != walk.tx) walk.job++;
+    while (walk.job < int(jobs.size()) && (jobs[walk.job].tx != walk.tx || jobs[walk.job].kbest)) walk.job++;
     return walk.job < int(jobs.size()) ? &jobs[walk.job] : nullptr;
 }
 
@@ -655,6 +685,42 @@ int xa_job = 0;
 int xa_group = 0;
 int xa_element = 0;
 
+// K-best path, as hmd_kbest and the K-best store of hmd_egress would run
+// it: a search of fixed latency, a store of kKbDepth beats that a port
+// drains in order, and one element done event per beat that leaves
+struct KbElement {
+    int job;
+    int ctx;
+    int entry;
+    long ready_cycle;  // the beat leaves the search
+};
+std::deque<KbElement> kb_search;
+std::deque<KbElement> kb_store;
+std::deque<KbElement> kb_done;
+double kb_ready_probability = 1.0;
+int kb_latency = kKbSearchMax;
+int kb_load_max = 0;  // longest record load of the search, in cycles
+bool kb_offer_prev = false;
+int kb_offer_slot = -1;
+long kb_offer_since = 0;
+int kb_load_delay = 0;
+bool kb_rows_checked = false;
+long kb_last_xa = -1000000;
+long kb_xa_total = 0;
+long kb_held_cycles = 0;
+long kb_row_checks = 0;
+long kb_min_gap = -1;
+
+void clear_kbest() {
+    kb_search.clear();
+    kb_store.clear();
+    kb_done.clear();
+    kb_offer_prev = false;
+    kb_offer_slot = -1;
+    kb_rows_checked = false;
+    kb_last_xa = -1000000;
+}
+
 const Element& element_at(const Job& job, int group, int element) {
     return job.groups[group].elements[element];
 }
@@ -680,8 +746,8 @@ void admit() {
     }
 }
 
-uint64_t record_word(const Job& job, const Group& g, int part) {
-    VlWide<3> rec;
+template <std::size_t N>
+void record_fill(VlWide<N>& rec, const Job& job, const Group& g) {
     wide_clear(rec);
     wide_put(rec, kRecCtx, 2, job.ctx);
     wide_put(rec, kRecTag, 8, job.tag);
@@ -699,7 +765,7 @@ uint64_t record_word(const Job& job, const Group& g, int part) {
     wide_put(rec, kRecMode, 1, job.jacobi);
     wide_put(rec, kRecIter, 2, job.iterations - 1);
     wide_put(rec, kRecWeight, 16, job.weight);
-    return part == 0 ? (uint64_t(rec[1]) << 32 | rec[0]) : rec[2];
+    wide_put(rec, kRecKbest, 1, job.kbest);
 }
 
 // One output port: data beats against the model, then the end-of-job beat
@@ -874,6 +940,28 @@ void sample() {
         }
     }
 
+    // A K-best slot is taken only once the search holds its record
+    if (top->offer_valid && top->offer_kbest) {
+        if (top->app_take) CHECK(top->kb_rec_ready, "K-best slot %d taken before its record is loaded", int(top->offer_slot));
+        if (!top->kb_rec_ready) kb_held_cycles++;
+    }
+
+    // Every K-best element keeps its context busy until its done event
+    for (const std::deque<KbElement>* queue : {&kb_search, &kb_store, &kb_done}) {
+        for (const KbElement& e : *queue) {
+            CHECK((top->out_busy_ctx >> e.ctx) & 1, "context %d of job %d not busy with a K-best element in flight",
+                  e.ctx, e.job);
+        }
+    }
+    if (top->kb_done_taken) {
+        CHECK(!kb_done.empty(), "K-best done taken with none waiting");
+        if (!kb_done.empty()) kb_done.pop_front();
+    }
+    while (!kb_search.empty() && kb_search.front().ready_cycle <= cycle) {
+        kb_store.push_back(kb_search.front());
+        kb_search.pop_front();
+    }
+
     // Samples
     if (top->samp_valid && top->samp_ready) {
         Job& job = jobs[samp_job];
@@ -948,6 +1036,30 @@ void sample() {
             matched = true;
             job.xa_matched++;
             const Group& xg = job.groups[xa_group];
+            const bool group_last = xa_element + 1 == int(xg.elements.size());
+            const bool job_last = group_last && xa_group + 1 == int(job.groups.size());
+            CHECK(bool(top->xa_kbest) == job.kbest, "job %d element %d K-best flag %d", job.id, xa_element,
+                  int(top->xa_kbest));
+            CHECK(int(top->xa_entry) == xg.slot, "job %d group %d element %d entry %d, slot %d", job.id, xa_group,
+                  xa_element, int(top->xa_entry), xg.slot);
+            CHECK(int(top->xa_symbol) == e.symbol && bool(top->xa_group_last) == group_last &&
+                      bool(top->xa_job_last) == job_last,
+                  "job %d group %d element %d symbol %d, group and job last %d %d", job.id, xa_group, xa_element,
+                  int(top->xa_symbol), int(top->xa_group_last), int(top->xa_job_last));
+            if (job.first_xa_cycle < 0) job.first_xa_cycle = cycle;
+            job.last_xa_cycle = cycle;
+            job.xa_count++;
+            if (job.kbest) {
+                CHECK(top->xa_elem_last, "K-best element without its last flag");
+                const long gap = cycle - kb_last_xa;
+                CHECK(gap >= kKbInterval, "K-best elements %ld cycles apart", gap);
+                kb_min_gap = (kb_min_gap < 0) ? gap : std::min(kb_min_gap, gap);
+                kb_last_xa = cycle;
+                kb_xa_total++;
+                kb_search.push_back(KbElement{xa_job, job.ctx, int(top->xa_entry), cycle + kb_latency});
+                CHECK(kb_search.size() + kb_store.size() <= std::size_t(kKbDepth),
+                      "%zu K-best elements held behind apply, above the store", kb_search.size() + kb_store.size());
+            }
             if (xg.use_jacobi && !job.killed && xa_element + 1 == int(xg.elements.size())) {
                 check_drain(job, xg, e);
             }
@@ -967,6 +1079,7 @@ void sample() {
         CHECK(j >= 0, "beat for free context %d", int(top->beat_ctx));
         if (j >= 0) {
             CHECK(bool(top->beat_tx) == jobs[j].tx, "job %d beat with TX flag %d", j, int(top->beat_tx));
+            CHECK(!jobs[j].kbest, "K-best job %d reached the demapper", j);
             if (top->beat_tx) jobs[j].tx_sat_seen += top->beat_sat;
         }
     }
@@ -978,6 +1091,72 @@ void sample() {
         const int j = ctx_job[top->eoj_ctx];
         CHECK(j >= 0 && jobs[j].eoj_seen, "eoj_sent for context %d", int(top->eoj_ctx));
     }
+
+    // The K-best head job ends after its last beat, or once killed with
+    // nothing of it left anywhere
+    for (Job& job : jobs) {
+        if (!job.kbest || !job.admitted || job.eoj_seen) continue;
+        bool held = false;
+        for (const std::deque<KbElement>* queue : {&kb_search, &kb_store, &kb_done}) {
+            for (const KbElement& e : *queue) held = held || &jobs[e.job] == &job;
+        }
+        const bool idle = !((top->out_busy_ctx >> job.ctx) & 1);
+        if (job.kb_out == job.elements_total || (job.killed && idle && !held)) {
+            job.eoj_seen = true;
+            job.eoj_cycle = cycle;
+            job.elements_out = job.kb_out;
+        }
+        break;
+    }
+}
+
+// K-best search, store and record loader after the clock edge
+void drive_kbest() {
+    // The store's port takes the oldest beat
+    top->kb_credit = 0;
+    if (!kb_store.empty() && rand_unit() < kb_ready_probability) {
+        const KbElement e = kb_store.front();
+        kb_store.pop_front();
+        top->kb_credit = 1;
+        jobs[e.job].kb_out++;
+        kb_done.push_back(e);
+    }
+    top->kb_done_valid = !kb_done.empty();
+    top->kb_done_ctx = kb_done.empty() ? 0 : kb_done.front().ctx;
+    top->kb_done_entry = kb_done.empty() ? 0 : kb_done.front().entry;
+
+    // The record of an offered K-best slot loads after a random time, and
+    // only once no element of the entry's previous group is in the search
+    const bool offer = top->offer_valid && top->offer_kbest;
+    const int slot = top->offer_slot;
+    if (offer && !(kb_offer_prev && kb_offer_slot == slot)) {
+        kb_offer_slot = slot;
+        kb_offer_since = cycle;
+        kb_load_delay = rand_int(0, kb_load_max);
+        kb_rows_checked = false;
+    }
+    kb_offer_prev = offer;
+    bool ready = false;
+    if (offer) {
+        bool in_search = false;
+        for (const KbElement& e : kb_search) in_search = in_search || e.entry == slot;
+        ready = !in_search && cycle - kb_offer_since >= kb_load_delay;
+        if (ready && !kb_rows_checked && slot_use[slot].job >= 0) {
+            const Job& job = jobs[slot_use[slot].job];
+            const Group& g = job.groups[slot_use[slot].group];
+            for (int row = 0; row < job.layers && row < kKbRows; row++) {
+                bool same = true;
+                for (int bit = 0; bit < kKbRowWidth; bit++) {
+                    const uint32_t want = (g.kb_rows[row][bit / 32] >> (bit % 32)) & 1;
+                    if (wide_get(top->kb_rows, kKbRowWidth * row + bit, 1) != want) same = false;
+                }
+                CHECK(same, "K-best record row %d of job %d group %d differs on app_kb_rows", row, job.id, g.index);
+                kb_row_checks++;
+            }
+            kb_rows_checked = true;
+        }
+    }
+    top->kb_rec_ready = ready;
 }
 
 // Build side state after the clock edge
@@ -1020,6 +1199,16 @@ void step_build() {
             top->bld_shift_we = 1;
             top->bld_shift_row = antenna;
             top->bld_shift = uint8_t(g.ant_sh[antenna]) & 0x3F;
+            build_step++;
+        } else if (build_step < build_steps && job.kbest && build_step >= job.layers * int(job.active_blocks.size())) {
+            // K-best record row in the low bits of block R, above them bits
+            // that the search must not see
+            const int row = build_step - job.layers * int(job.active_blocks.size());
+            top->bld_we = 1;
+            top->bld_slot = build_slot;
+            top->bld_row = row;
+            top->bld_block = kBlockR;
+            for (int w = 0; w < 16; w++) top->bld_wdata[w] = g.kb_rows[row][w];
             build_step++;
         } else if (build_step < build_steps && build_step >= job.layers * int(job.active_blocks.size())) {
             // Jacobi matrix row, with its shift and the layer's inverse
@@ -1092,27 +1281,25 @@ void step_build() {
     top->bld_claim = 1;
     top->bld_rec_we = 1;
     top->bld_rec_slot = slot;
-    const Group& g = job.groups[build_group];
-    const uint64_t low = record_word(job, g, 0);
-    const uint64_t high = record_word(job, g, 1);
-    top->bld_rec[0] = uint32_t(low);
-    top->bld_rec[1] = uint32_t(low >> 32);
-    top->bld_rec[2] = uint32_t(high);
+    Group& g = job.groups[build_group];
+    record_fill(top->bld_rec, job, g);
+    g.slot = slot;
     slot_use[slot] = SlotUse();
     slot_use[slot].job = build_job;
     slot_use[slot].group = build_group;
     slot_use[slot].building = true;
     slot_use[slot].prm_written.assign(16, false);
 
-    // A downlink slot has no parameter step
-    slot_use[slot].prm_done = job.tx;
-    for (int l = 0; l < job.layers && !job.tx; l++) {
+    // A downlink or K-best slot has no parameter step
+    slot_use[slot].prm_done = job.tx || job.kbest;
+    for (int l = 0; l < job.layers && !job.tx && !job.kbest; l++) {
         requests.push_back(ParamRequest{build_job, build_group, slot, l, l + 1 == job.layers});
     }
     build_active = true;
     build_slot = slot;
     build_step = 0;
-    build_steps = (job.tx ? 16 : job.layers) * int(job.active_blocks.size()) + (g.use_jacobi ? job.layers : 0);
+    build_steps = (job.tx ? 16 : job.layers) * int(job.active_blocks.size()) +
+                  (g.use_jacobi || job.kbest ? job.layers : 0);
 }
 
 void drive_requests() {
@@ -1217,7 +1404,7 @@ void step_contexts() {
     int head = -1;
     int tx_head = -1;
     for (int j = int(jobs.size()) - 1; j >= 0; j--) {
-        if (jobs[j].admitted && !jobs[j].eoj_seen) {
+        if (jobs[j].admitted && !jobs[j].eoj_seen && !jobs[j].kbest) {
             if (jobs[j].tx) {
                 tx_head = j;
             } else {
@@ -1244,6 +1431,7 @@ void step_contexts() {
 
 void drive() {
     drive_samples();
+    drive_kbest();
     step_contexts();
     step_build();
     drive_requests();
@@ -1291,6 +1479,7 @@ void clear_bench() {
     xa_job = 0;
     xa_group = 0;
     xa_element = 0;
+    clear_kbest();
 }
 
 // Synchronous reset. Nothing may leave the block after the first edge.
@@ -1311,6 +1500,9 @@ void reset(int length = 8) {
     top->llr_head_valid = 0;
     top->tx_head_valid = 0;
     top->kill = 0;
+    top->kb_rec_ready = 0;
+    top->kb_credit = 0;
+    top->kb_done_valid = 0;
     for (int i = 0; i < length; i++) {
         top->llr_tready = rand_unit() < 0.5;
         top->clk = 0;
@@ -1352,7 +1544,8 @@ void report_jobs(int first) {
                     job.name.c_str(), job.layers, int(job.active_blocks.size()),
                     job.jacobi ? ("Jacobi K=" + std::to_string(job.iterations) + " w=" +
                                   std::to_string(job.weight) + " ").c_str() : "",
-                    job.tx ? "TX" : job.outsel ? "symbols" : "LLRs", job.killed ? " killed" : "", job.elements_out,
+                    job.tx ? "TX" : job.kbest ? "K-best" : job.outsel ? "symbols" : "LLRs", job.killed ? " killed" : "",
+                    job.elements_out,
                     job.elements_total, job.beats_out, job.tx ? job.tx_sat_seen : job.sat_seen);
         CHECK(job.eoj_seen, "job %d has no end-of-job beat", job.id);
         // Egress counts the saturation of an LLR element on its last beat,
@@ -1375,7 +1568,23 @@ void report_jobs(int first) {
             CHECK(job.group_done_seen <= int(job.groups.size()), "job %d app_group_done %d", job.id,
                   job.group_done_seen);
         }
-        if (job.measure && job.elements_out > 1) {
+        if (job.kbest) {
+            CHECK(job.killed || job.kb_out == job.elements_total, "K-best job %d sent %ld of %ld elements", job.id,
+                  job.kb_out, job.elements_total);
+            CHECK(job.kb_out == job.xa_count, "K-best job %d: %ld elements left the store, %ld left apply", job.id,
+                  job.kb_out, job.xa_count);
+        }
+        if (job.kbest && job.measure && job.xa_count > 1) {
+            // The search takes an element every kKbInterval cycles, and the
+            // array one every nb cycles
+            const int nb = int(job.active_blocks.size());
+            const double per_element = double(job.last_xa_cycle - job.first_xa_cycle) / double(job.xa_count - 1);
+            const double limit = double(std::max(nb, kKbInterval)) + 0.03;
+            std::printf("[apply_out]   job %2d K-best throughput: %.3f cycles per element (limit %.3f)\n", job.id,
+                        per_element, limit);
+            CHECK(per_element <= limit, "K-best job %d takes %.3f cycles per element", job.id, per_element);
+        }
+        if (job.measure && job.elements_out > 1 && !job.kbest) {
             // The port was ready in ready_cycles of the window. A job that is
             // limited by the port may lose none of them, and one that is
             // limited by the array or the demapper must keep to one element
@@ -1456,6 +1665,172 @@ JobSpec random_spec() {
     spec.jacobi = !spec.tx && rand_unit() < 0.35;
     if (spec.jacobi) spec.name = spec.rank_deficient ? "Jacobi rank deficient" : "Jacobi";
     return spec;
+}
+
+JobSpec kbest_spec(const char* name, int layers, int blocks, int groups, bool measure) {
+    JobSpec spec{name, std::min(layers, kKbRows), -1, false, blocks, 0, groups, true, false, measure};
+    spec.kbest = true;
+    return spec;
+}
+
+// Hold the K-best store and count the elements that apply still sends,
+// which must be exactly the store's depth
+void kbest_stall(const char* phase) {
+    jobs.clear();
+    clear_bench();
+    jobs.push_back(make_job(0, kbest_spec("K-best held", kKbRows, 1, 2, false)));
+    jobs.push_back(make_job(1, JobSpec{"exact behind held", std::min(4, kNumLayers), -1, false, -1, 0, 1, true}));
+    kb_ready_probability = 0.0;
+    kb_latency = rand_int(20, kKbSearchMax);
+    const long start_total = kb_xa_total;
+    const long until = cycle + 3000;
+    while (cycle < until) tick();
+    const long sent = kb_xa_total - start_total;
+    std::printf("[apply_out] %s: %ld K-best elements sent with the store held, depth %d\n", phase, sent, kKbDepth);
+    CHECK(sent == kKbDepth, "%s: %ld K-best elements sent with the store held, expected %d", phase, sent, kKbDepth);
+    kb_ready_probability = 1.0;
+    run(phase);
+    report_jobs(0);
+}
+
+void kbest_phases() {
+    const int full_blocks = kNumBlocks;
+
+    // Spacing and throughput, and K-best groups next to exact, Jacobi and
+    // downlink groups in both orders
+    std::printf("[apply_out] building K-best mix jobs\n");
+    jobs.clear();
+    clear_bench();
+    reset();
+    {
+        jobs.push_back(make_job(0, kbest_spec("K-best full", 8, full_blocks, 2, true)));
+        jobs.push_back(make_job(1, kbest_spec("K-best one block", 4, 1, 2, true)));
+        jobs.push_back(make_job(2, JobSpec{"exact after K-best", kNumLayers, 3, false, full_blocks, 0, 1, true}));
+        jobs.push_back(make_job(3, kbest_spec("K-best after exact", 8, -1, 1, false)));
+        JobSpec jacobi{"Jacobi after K-best", kNumLayers, -1, false, full_blocks, 0, 1, true};
+        jacobi.jacobi = true;
+        jacobi.iterations = 2;
+        jobs.push_back(make_job(4, jacobi));
+        jobs.push_back(make_job(5, kbest_spec("K-best after Jacobi", 8, full_blocks, 2, false)));
+        jacobi.name = "Jacobi after K-best";
+        jacobi.iterations = 4;
+        jobs.push_back(make_job(6, jacobi));
+        jobs.push_back(make_job(7, kbest_spec("K-best after Jacobi", 3, 1, 1, false)));
+        jobs.push_back(make_job(8, JobSpec{"downlink after K-best", kNumLayers, -1, false, full_blocks, 0, 1, true,
+                                           false, false, true}));
+        jobs.push_back(make_job(9, kbest_spec("K-best after downlink", 8, full_blocks, 1, false)));
+        jobs.push_back(make_job(10, JobSpec{"symbols after K-best", kNumLayers, -1, true, -1, 0, 1, true}));
+    }
+    ready_probability = 1.0;
+    sample_probability = 1.0;
+    request_probability = 1.0;
+    chol_probability = 0.0;
+    kb_ready_probability = 1.0;
+    kb_latency = kKbSearchMax;
+    kb_load_max = 0;
+    kb_min_gap = -1;
+    run("K-best mix");
+    report_jobs(0);
+    std::printf("[apply_out] K-best elements at least %ld cycles apart, %ld record rows compared\n", kb_min_gap,
+                kb_row_checks);
+    CHECK(kb_min_gap == kKbInterval, "closest K-best elements %ld cycles apart, expected %d", kb_min_gap, kKbInterval);
+
+    // Slow record loads, a slow store and backpressure
+    std::printf("[apply_out] building K-best gating jobs\n");
+    jobs.clear();
+    clear_bench();
+    for (int i = 0; i < 6; i++) {
+        if (i % 2 == 0) {
+            jobs.push_back(make_job(i, kbest_spec("K-best slow store", rand_int(1, 8), -1, 2, false)));
+        } else {
+            jobs.push_back(make_job(i, JobSpec{"exact between", rand_int(1, kNumLayers), -1, false, -1, 0, 1, true}));
+        }
+    }
+    ready_probability = 0.8;
+    sample_probability = 0.9;
+    kb_ready_probability = 0.15;
+    kb_latency = rand_int(20, kKbSearchMax);
+    kb_load_max = 300;
+    kb_held_cycles = 0;
+    run("K-best gating");
+    report_jobs(0);
+    std::printf("[apply_out] K-best slots offered without their record for %ld cycles\n", kb_held_cycles);
+    CHECK(kb_held_cycles > 300, "K-best slots offered without their record for only %ld cycles", kb_held_cycles);
+    kb_load_max = 20;
+
+    // Kills of K-best groups in apply, each followed by a job that must come
+    // out bit-exact
+    std::printf("[apply_out] building K-best kill jobs\n");
+    jobs.clear();
+    clear_bench();
+    {
+        Job mid = make_job(0, kbest_spec("K-best killed mid element", 8, full_blocks, 2, false));
+        mid.kill.enabled = true;
+        mid.kill.element = 90;
+        mid.kill.mid = full_blocks > 1;
+        mid.kill.drain = true;
+        jobs.push_back(mid);
+        jobs.push_back(make_job(1, kbest_spec("K-best after kill", 8, full_blocks, 1, false)));
+        Job second = make_job(2, kbest_spec("K-best killed in group 2", 5, -1, 2, false));
+        second.kill.enabled = true;
+        second.kill.element = int(second.groups[0].elements.size()) + 7;
+        second.kill.mid = second.active_blocks.size() > 1;
+        jobs.push_back(second);
+        jobs.push_back(make_job(3, JobSpec{"exact after kill", kNumLayers, -1, false, full_blocks, 0, 1, true}));
+        Job after_last = make_job(4, kbest_spec("K-best killed after a beat", 8, 1, 2, false));
+        after_last.kill.enabled = true;
+        after_last.kill.after_last = true;
+        after_last.kill.element = int(after_last.groups[0].elements.size());
+        jobs.push_back(after_last);
+        jobs.push_back(make_job(5, kbest_spec("K-best after kill", 2, 1, 1, false)));
+        Job dead = make_job(6, kbest_spec("K-best killed at admission", 4, 1, 1, false));
+        dead.kill.enabled = true;
+        dead.kill.element = -1;
+        jobs.push_back(dead);
+        JobSpec jacobi{"Jacobi after kill", kNumLayers, -1, false, full_blocks, 0, 1, true};
+        jacobi.jacobi = true;
+        jobs.push_back(make_job(7, jacobi));
+    }
+    ready_probability = 0.9;
+    sample_probability = 0.95;
+    kb_ready_probability = 0.6;
+    run("K-best kills");
+    report_jobs(0);
+
+    // Every credit of a killed element has come back
+    kbest_stall("K-best store held after kills");
+
+    // Random mix with kills
+    std::printf("[apply_out] building K-best random jobs\n");
+    jobs.clear();
+    clear_bench();
+    for (int i = 0; i < 12; i++) {
+        JobSpec spec = random_spec();
+        if (rand_unit() < 0.45) {
+            spec = kbest_spec("K-best random", rand_int(1, 8), -1, rand_int(1, 3), false);
+        }
+        Job job = make_job(i, spec);
+        if (i % 3 == 1) {
+            job.kill.enabled = true;
+            job.kill.element = rand_int(0, int(job.elements_total) - 1);
+            job.kill.mid = !job.tx && job.active_blocks.size() > 1 && rand_unit() < 0.5;
+            job.kill.drain = rand_unit() < 0.5;
+            job.name += job.kill.mid ? ", killed mid element" : ", killed";
+        }
+        jobs.push_back(job);
+    }
+    ready_probability = 0.6;
+    sample_probability = 0.8;
+    request_probability = 0.7;
+    chol_probability = 0.3;
+    kb_ready_probability = 0.5;
+    kb_latency = rand_int(20, kKbSearchMax);
+    run("K-best random");
+    report_jobs(0);
+    ready_probability = 1.0;
+    sample_probability = 1.0;
+    request_probability = 1.0;
+    chol_probability = 0.0;
 }
 
 }  // namespace
@@ -1717,6 +2092,8 @@ int main(int argc, char** argv) {
         run("after a short reset");
         report_jobs(0);
     }
+
+    kbest_phases();
 
     top->final();
     delete top;

@@ -4,7 +4,9 @@
 
 module tb_apply_out #(
     parameter NUM_ANT = 64,
-    parameter NUM_LAYERS = 16
+    parameter NUM_LAYERS = 16,
+    parameter OUT_DEPTH = 64,
+    parameter KB_ROWS = (NUM_LAYERS < 8) ? NUM_LAYERS : 8
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -63,6 +65,17 @@ module tb_apply_out #(
     input  logic                                           samp_re_last,
     input  logic                                           samp_group_last,
     input  logic                                           samp_job_last,
+    // K-best search and store, driven as hmd_kbest and hmd_egress would
+    output logic                                           offer_valid,
+    output logic                                           offer_slot,
+    output logic                                           offer_kbest,
+    output logic        [       KB_ROWS*`HMD_KB_ROW_W-1:0] kb_rows,
+    input  logic                                           kb_rec_ready,
+    input  logic                                           kb_credit,
+    input  logic                                           kb_done_valid,
+    input  logic        [                  `HMD_CTX_W-1:0] kb_done_ctx,
+    input  logic                                           kb_done_entry,
+    output logic                                           kb_done_taken,
     // Sequencer
     output logic                                           app_take,
     output logic                                           app_release,
@@ -90,6 +103,12 @@ module tb_apply_out #(
     output logic                                           xa_valid,
     output logic                                           xa_tx,
     output logic        [                 `HMD_BEAT_W-1:0] xa_data,
+    output logic                                           xa_kbest,
+    output logic                                           xa_entry,
+    output logic        [             `HMD_U_SYMBOL_W-1:0] xa_symbol,
+    output logic                                           xa_elem_last,
+    output logic                                           xa_group_last,
+    output logic                                           xa_job_last,
     // Beats between the demapper and egress
     output logic                                           beat_valid,
     output logic                                           beat_tx,
@@ -159,6 +178,7 @@ module tb_apply_out #(
       .app_valid          (app_valid),
       .app_slot           (app_slot),
       .app_rec            (app_rec),
+      .app_kb_rows        (kb_rows),
       .app_take           (app_take),
       .app_rd_slot        (app_rd_slot),
       .app_rd_block       (app_rd_block),
@@ -211,21 +231,31 @@ module tb_apply_out #(
   logic                                  out_elem_done;
   logic [                `HMD_CTX_W-1:0] out_elem_ctx;
   logic                                  out_elem_entry;
+  logic                                  egress_elem_done;
+  logic [                `HMD_CTX_W-1:0] egress_elem_ctx;
+  logic                                  egress_elem_entry;
   logic [                           5:0] xa_sat;
-  logic                                  xa_entry;
-  logic [           `HMD_U_SYMBOL_W-1:0] xa_symbol;
-  logic                                  xa_elem_last;
-  logic                                  xa_group_last;
-  logic                                  xa_job_last;
   logic                                  grp_load;
   logic                                  grp_entry;
   logic [                `HMD_REC_W-1:0] grp_rec;
   logic [              NUM_LAYERS*4-1:0] grp_len;
   logic [                           7:0] grp_bytes;
 
+  // Offer and element done events of the K-best path
+  // Egress reports at most one element a cycle, so a K-best element done
+  // waits for a cycle that egress leaves free.
+  assign offer_valid    = app_valid;
+  assign offer_slot     = app_slot;
+  assign offer_kbest    = app_rec[`HMD_R_KBEST_BIT];
+  assign kb_done_taken  = kb_done_valid && !egress_elem_done;
+  assign out_elem_done  = egress_elem_done || kb_done_valid;
+  assign out_elem_ctx   = egress_elem_done ? egress_elem_ctx : kb_done_ctx;
+  assign out_elem_entry = egress_elem_done ? egress_elem_entry : kb_done_entry;
+
   hmd_apply #(
       .NUM_ANT   (NUM_ANT),
-      .NUM_LAYERS(NUM_LAYERS)
+      .NUM_LAYERS(NUM_LAYERS),
+      .OUT_DEPTH (OUT_DEPTH)
   ) u_apply (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -234,6 +264,7 @@ module tb_apply_out #(
       .app_slot         (app_slot),
       .app_rec          (app_rec),
       .app_take         (app_take),
+      .kb_rec_ready     (kb_rec_ready),
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
@@ -256,11 +287,13 @@ module tb_apply_out #(
       .app_group_ctx    (app_group_ctx),
       .out_busy_ctx     (out_busy_ctx),
       .out_credit       (out_credit),
+      .kb_credit        (kb_credit),
       .out_elem_done    (out_elem_done),
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .m_xa_valid       (xa_valid),
       .m_xa_tx          (xa_tx),
+      .m_xa_kbest       (xa_kbest),
       .m_xa_data        (xa_data),
       .m_xa_sat         (xa_sat),
       .m_xa_entry       (xa_entry),
@@ -321,7 +354,7 @@ module tb_apply_out #(
       .prm_data         (prm_data),
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
-      .s_xa_valid       (xa_valid),
+      .s_xa_valid       (xa_valid && !xa_kbest),
       .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
       .s_xa_sat         (xa_sat),
@@ -353,7 +386,9 @@ module tb_apply_out #(
   );
 
   // Egress
-  hmd_egress u_egress (
+  hmd_egress #(
+      .DEPTH(OUT_DEPTH)
+  ) u_egress (
       .clk              (clk),
       .rst_n            (rst_n),
       .kill             (kill),
@@ -373,9 +408,9 @@ module tb_apply_out #(
       .s_beat_sat       (beat_sat),
       .out_busy_ctx     (out_busy_ctx),
       .out_credit       (out_credit),
-      .out_elem_done    (out_elem_done),
-      .out_elem_ctx     (out_elem_ctx),
-      .out_elem_entry   (out_elem_entry),
+      .out_elem_done    (egress_elem_done),
+      .out_elem_ctx     (egress_elem_ctx),
+      .out_elem_entry   (egress_elem_entry),
       .m_axis_llr_tvalid(llr_tvalid),
       .m_axis_llr_tready(llr_tready),
       .m_axis_llr_tdata (llr_tdata),

@@ -14,3 +14,4 @@ apply_out_flags = -GNUM_ANT=$(1) -GNUM_LAYERS=$(2) \
 $(eval $(call hmd_verilator_test,apply_out,tb_apply_out,$(apply_out_files),$(apply_out_bench),$(call apply_out_flags,64,16),+verilator+seed+51 +seed=51))
 $(eval $(call hmd_verilator_test,apply_out_16x4,tb_apply_out,$(apply_out_files),$(apply_out_bench),$(call apply_out_flags,16,4),+verilator+seed+52 +seed=52))
 $(eval $(call hmd_verilator_test,apply_out_cost,tb_apply_out,$(apply_out_files),$(apply_out_bench),$(call apply_out_flags,64,16),+verilator+seed+53 +seed=53 +cost))
+$(eval $(call hmd_verilator_test,apply_out_deep,tb_apply_out,$(apply_out_files),$(apply_out_bench),$(call apply_out_flags,16,4) -GOUT_DEPTH=128,+verilator+seed+54 +seed=54))
