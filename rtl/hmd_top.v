@@ -77,6 +77,7 @@ module hmd_top #(
   localparam ARR_A_W = 8 * 16 * 2 * `HMD_CHOL_W;
   localparam ARR_B_W = 8 * 16 * 2 * `HMD_WORK_W;
   localparam ARR_SUM_W = 8 * 2 * 48;
+  localparam KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS;
 
   // Output beats that apply may reserve ahead of the ports
   localparam OUT_DEPTH = 128;
@@ -313,6 +314,7 @@ module hmd_top #(
   wire                              app_release;
   wire                              app_release_slot;
   wire [                      15:0] app_remaining;
+  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows;
 
   // Apply to demap
   wire                              out_credit;
@@ -329,6 +331,7 @@ module hmd_top #(
   wire                              xa_elem_last;
   wire                              xa_group_last;
   wire                              xa_job_last;
+  wire                              xa_kbest;
   wire                              grp_load;
   wire                              grp_entry;
   wire [            `HMD_REC_W-1:0] grp_rec;
@@ -351,10 +354,23 @@ module hmd_top #(
   wire                              beat_job_last;
   wire [                       7:0] beat_sat;
 
+  // Search to egress
+  wire                              kb_rec_ready;
+  wire                              kb_beat_valid;
+  wire [           `HMD_BEAT_W-1:0] kb_beat_data;
+  wire [                       6:0] kb_beat_bytes;
+  wire [                 CTX_W-1:0] kb_beat_ctx;
+  wire                              kb_beat_entry;
+  wire [                 TAG_W-1:0] kb_beat_tag;
+  wire [       `HMD_U_GROUP_W-1:0] kb_beat_group;
+  wire [      `HMD_U_SYMBOL_W-1:0] kb_beat_symbol;
+  wire                              kb_beat_ns;
+  wire                              kb_beat_group_last;
+  wire                              kb_beat_job_last;
+  wire [                       7:0] kb_beat_sat;
+
   assign bld_busy_ctx = gram_busy_ctx | chol_busy_ctx | prm_busy_ctx;
 
-  wire unused_kb_credit;
-  assign unused_kb_credit = kb_credit;
   assign gram_idle = ~|gram_busy_ctx;
 
   // Control
@@ -785,6 +801,7 @@ module hmd_top #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
+      .app_kb_rows        (app_kb_rows),
       .queued_apply_cycles(queued_apply_cycles)
   );
 
@@ -826,6 +843,8 @@ module hmd_top #(
       .out_elem_done    (out_elem_done),
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
+      .kb_rec_ready     (kb_rec_ready),
+      .kb_credit        (kb_credit),
       .m_xa_valid       (xa_valid),
       .m_xa_tx          (xa_tx),
       .m_xa_data        (xa_data),
@@ -835,6 +854,7 @@ module hmd_top #(
       .m_xa_elem_last   (xa_elem_last),
       .m_xa_group_last  (xa_group_last),
       .m_xa_job_last    (xa_job_last),
+      .m_xa_kbest       (xa_kbest),
       .m_grp_load       (grp_load),
       .m_grp_entry      (grp_entry),
       .m_grp_rec        (grp_rec),
@@ -873,7 +893,7 @@ module hmd_top #(
       .prm_data         (prm_data),
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
-      .s_xa_valid       (xa_valid),
+      .s_xa_valid       (xa_valid && !xa_kbest),
       .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
       .s_xa_sat         (xa_sat),
@@ -904,6 +924,25 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
+  // The search is not in this build yet, so no K-best slot is taken and the
+  // K-best store stays empty
+  assign kb_rec_ready       = 1'b0;
+  assign kb_beat_valid      = 1'b0;
+  assign kb_beat_data       = {`HMD_BEAT_W{1'b0}};
+  assign kb_beat_bytes      = 7'd0;
+  assign kb_beat_ctx        = {CTX_W{1'b0}};
+  assign kb_beat_entry      = 1'b0;
+  assign kb_beat_tag        = {TAG_W{1'b0}};
+  assign kb_beat_group      = {`HMD_U_GROUP_W{1'b0}};
+  assign kb_beat_symbol     = {`HMD_U_SYMBOL_W{1'b0}};
+  assign kb_beat_ns         = 1'b0;
+  assign kb_beat_group_last = 1'b0;
+  assign kb_beat_job_last   = 1'b0;
+  assign kb_beat_sat        = 8'd0;
+
+  wire unused_kb_rows;
+  assign unused_kb_rows = ^app_kb_rows;
+
   hmd_egress #(
       .DEPTH(OUT_DEPTH)
   ) u_egress (
@@ -924,21 +963,21 @@ module hmd_top #(
       .s_beat_group_last (beat_group_last),
       .s_beat_job_last   (beat_job_last),
       .s_beat_sat        (beat_sat),
-      .s_kb_valid        (1'b0),
-      .s_kb_data         ({`HMD_BEAT_W{1'b0}}),
-      .s_kb_bytes        (7'd0),
-      .s_kb_ctx          ({CTX_W{1'b0}}),
-      .s_kb_entry        (1'b0),
-      .s_kb_tag          ({TAG_W{1'b0}}),
-      .s_kb_group        ({`HMD_U_GROUP_W{1'b0}}),
-      .s_kb_symbol       ({`HMD_U_SYMBOL_W{1'b0}}),
-      .s_kb_ns           (1'b0),
-      .s_kb_group_last   (1'b0),
-      .s_kb_job_last     (1'b0),
-      .s_kb_sat          (8'd0),
+      .s_kb_valid        (kb_beat_valid),
+      .s_kb_data         (kb_beat_data),
+      .s_kb_bytes        (kb_beat_bytes),
+      .s_kb_ctx          (kb_beat_ctx),
+      .s_kb_entry        (kb_beat_entry),
+      .s_kb_tag          (kb_beat_tag),
+      .s_kb_group        (kb_beat_group),
+      .s_kb_symbol       (kb_beat_symbol),
+      .s_kb_ns           (kb_beat_ns),
+      .s_kb_group_last   (kb_beat_group_last),
+      .s_kb_job_last     (kb_beat_job_last),
+      .s_kb_sat          (kb_beat_sat),
       .s_xa_valid        (xa_valid),
       .s_xa_elem_last    (xa_elem_last),
-      .s_xa_kbest        (1'b0),
+      .s_xa_kbest        (xa_kbest),
       .out_busy_ctx      (out_busy_ctx),
       .out_credit        (out_credit),
       .kb_credit         (kb_credit),

@@ -16,6 +16,11 @@ module hmd_top_chk #(
     input logic               beat_valid,
     input logic               beat_tx,
     input logic [  CTX_W-1:0] beat_ctx,
+    input logic               kb_beat_valid,
+    input logic [  CTX_W-1:0] kb_beat_ctx,
+    input logic               xa_valid,
+    input logic               xa_kbest,
+    input logic               xa_tx,
     input logic               llr_eoj_taken,
     input logic               tx_eoj_taken,
     input logic [  CTX_W-1:0] ce_job_ctx,
@@ -123,6 +128,13 @@ module hmd_top_chk #(
   a_beat_direction :
   assert property (beat_valid |-> ctx_valid[beat_ctx] && beat_tx == ctx_dir[beat_ctx]);
 
+  // K-best beats belong to uplink jobs, and a K-best element is no TX block
+  a_kb_beat_direction :
+  assert property (kb_beat_valid |-> ctx_valid[kb_beat_ctx] && !ctx_dir[kb_beat_ctx]);
+
+  a_kb_element_uplink :
+  assert property (xa_valid && xa_kbest |-> !xa_tx);
+
   a_llr_eoj_uplink :
   assert property (llr_eoj_taken |-> eoj_sent && !ctx_dir[eoj_ctx]);
 
@@ -147,6 +159,11 @@ bind hmd_top hmd_top_chk #(
     .beat_valid      (beat_valid),
     .beat_tx         (beat_tx),
     .beat_ctx        (beat_ctx),
+    .kb_beat_valid   (kb_beat_valid),
+    .kb_beat_ctx     (kb_beat_ctx),
+    .xa_valid        (xa_valid),
+    .xa_kbest        (xa_kbest),
+    .xa_tx           (xa_tx),
     .llr_eoj_taken   (m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tuser[`HMD_U_EOJ_BIT]),
     .tx_eoj_taken    (m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tuser[`HMD_U_EOJ_BIT]),
     .ce_job_ctx      (ce_job_ctx),
