@@ -71,3 +71,9 @@ rtl/hmd_egress.v
 
 // Top level
 rtl/hmd_top.v
+
+// K-best search
+rtl/hmd_kbest_child_target.v
+rtl/hmd_kbest_child.v
+rtl/hmd_kbest_sel.v
+rtl/hmd_kbest_level.v
