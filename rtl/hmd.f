@@ -69,11 +69,15 @@ rtl/hmd_apply_issue.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 
-// Top level
-rtl/hmd_top.v
-
 // K-best search
 rtl/hmd_kbest_child_target.v
 rtl/hmd_kbest_child.v
 rtl/hmd_kbest_sel.v
 rtl/hmd_kbest_level.v
+rtl/hmd_kbest_rec.v
+rtl/hmd_kbest_llr_lane.v
+rtl/hmd_kbest_llr.v
+rtl/hmd_kbest.v
+
+// Top level
+rtl/hmd_top.v

@@ -924,24 +924,37 @@ module hmd_top #(
       .m_beat_sat       (beat_sat)
   );
 
-  // The search is not in this build yet, so no K-best slot is taken and the
-  // K-best store stays empty
-  assign kb_rec_ready       = 1'b0;
-  assign kb_beat_valid      = 1'b0;
-  assign kb_beat_data       = {`HMD_BEAT_W{1'b0}};
-  assign kb_beat_bytes      = 7'd0;
-  assign kb_beat_ctx        = {CTX_W{1'b0}};
-  assign kb_beat_entry      = 1'b0;
-  assign kb_beat_tag        = {TAG_W{1'b0}};
-  assign kb_beat_group      = {`HMD_U_GROUP_W{1'b0}};
-  assign kb_beat_symbol     = {`HMD_U_SYMBOL_W{1'b0}};
-  assign kb_beat_ns         = 1'b0;
-  assign kb_beat_group_last = 1'b0;
-  assign kb_beat_job_last   = 1'b0;
-  assign kb_beat_sat        = 8'd0;
-
-  wire unused_kb_rows;
-  assign unused_kb_rows = ^app_kb_rows;
+  // The search takes the K-best elements, which the demapper ignores
+  hmd_kbest #(
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_kbest (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_offer_valid  (app_valid),
+      .rec_offer_slot   (app_slot),
+      .rec_offer_rec    (app_rec),
+      .rec_offer_rows   (app_kb_rows),
+      .rec_ready        (kb_rec_ready),
+      .rec_take         (app_take && app_valid),
+      .s_elem_valid     (xa_valid && xa_kbest),
+      .s_elem_entry     (xa_entry),
+      .s_elem_data      (xa_data),
+      .s_elem_symbol    (xa_symbol),
+      .s_elem_group_last(xa_group_last),
+      .s_elem_job_last  (xa_job_last),
+      .m_beat_valid     (kb_beat_valid),
+      .m_beat_data      (kb_beat_data),
+      .m_beat_bytes     (kb_beat_bytes),
+      .m_beat_ctx       (kb_beat_ctx),
+      .m_beat_entry     (kb_beat_entry),
+      .m_beat_tag       (kb_beat_tag),
+      .m_beat_group     (kb_beat_group),
+      .m_beat_symbol    (kb_beat_symbol),
+      .m_beat_ns        (kb_beat_ns),
+      .m_beat_group_last(kb_beat_group_last),
+      .m_beat_job_last  (kb_beat_job_last),
+      .m_beat_sat       (kb_beat_sat)
+  );
 
   hmd_egress #(
       .DEPTH(OUT_DEPTH)
