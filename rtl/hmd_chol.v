@@ -107,6 +107,7 @@ module hmd_chol #(
   localparam CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS;
   localparam CHUNK_W = $clog2(CHUNKS);
   localparam ANT_W = $clog2(NUM_ANT);
+  localparam KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS;
 
   wire take;
   wire take_store;
@@ -141,6 +142,30 @@ module hmd_chol #(
   wire near_singular;
   wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec;
   wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec;
+
+  wire take_kbest;
+  wire fwd_kbest;
+  wire bwd_kbest;
+  wire kb_read_clear;
+  wire [ROW_INDEX_W-1:0] fact_layer;
+  wire [KB_ROWS*ROW_INDEX_W-1:0] perm_vec;
+  wire [KB_ROWS*`HMD_RCP_IN_W-1:0] pivot_vec;
+  wire [KB_ROWS*ROW_INDEX_W-1:0] bwd_perm_vec;
+  wire [KB_ROWS*`HMD_RCP_IN_W-1:0] bwd_pivot_vec;
+  wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_kb_ms_vec;
+  wire [NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_kb_k_vec;
+  wire [`HMD_D_MOD_W-1:0] bwd_mod;
+  wire noise_req_valid;
+  wire noise_req_ready;
+  wire [`HMD_RCP_IN_W-1:0] noise_req_value;
+  wire [`HMD_RCP_TAG_W-1:0] noise_req_tag;
+  wire [ROW_INDEX_W-1:0] kb_col_index;
+  wire [KB_ROWS*A_WORD_W-1:0] kb_col_data;
+  wire kb_we;
+  wire [ROW_INDEX_W-1:0] kb_row;
+  wire [`HMD_KB_ROW_W-1:0] kb_wdata;
+  wire op_kbest;
+  wire [ROW_INDEX_W-1:0] op_layer;
 
   wire op_read;
   wire [OP_TYPE_W-1:0] op_type;
@@ -249,6 +274,7 @@ module hmd_chol #(
       .take                (take),
       .take_store          (take_store),
       .take_jacobi         (take_jacobi),
+      .take_kbest          (take_kbest),
       .take_mask           (take_mask),
       .front_flush         (front_flush),
       .back_flush          (back_flush),
@@ -258,6 +284,7 @@ module hmd_chol #(
       .fwd_layers          (fwd_layers),
       .fwd_f               (fwd_f),
       .fwd_dl              (fwd_dl),
+      .fwd_kbest           (fwd_kbest),
       .head_store          (head_store),
       .bwd_start           (bwd_start),
       .bwd_gen             (bwd_gen),
@@ -268,8 +295,17 @@ module hmd_chol #(
       .bwd_power           (bwd_power),
       .bwd_ms_vec          (bwd_ms_vec),
       .bwd_k_vec           (bwd_k_vec),
+      .bwd_kbest           (bwd_kbest),
+      .bwd_perm_vec        (bwd_perm_vec),
+      .bwd_pivot_vec       (bwd_pivot_vec),
+      .bwd_kb_ms_vec       (bwd_kb_ms_vec),
+      .bwd_kb_k_vec        (bwd_kb_k_vec),
+      .bwd_mod             (bwd_mod),
       .fact_read           (fact_read),
       .fact_col            (fact_col),
+      .fact_layer          (fact_layer),
+      .fact_perm_vec       (perm_vec),
+      .fact_pivot_vec      (pivot_vec),
       .fact_pass           (fact_pass),
       .ms_valid            (ms_valid),
       .near_singular       (near_singular),
@@ -277,6 +313,7 @@ module hmd_chol #(
       .fact_k_vec          (k_vec),
       .reads_pending       (reads_pending),
       .read_clear          (read_clear),
+      .kb_read_clear       (kb_read_clear),
       .op_read             (op_read),
       .op_type             (op_type),
       .op_row              (op_row),
@@ -284,6 +321,8 @@ module hmd_chol #(
       .op_chunk            (op_chunk),
       .op_tag              (op_tag),
       .op_store            (op_store),
+      .op_kbest            (op_kbest),
+      .op_layer            (op_layer),
       .op_sub              (op_sub),
       .op_bwd              (op_bwd),
       .op_row_last         (op_row_last),
@@ -299,6 +338,14 @@ module hmd_chol #(
       .jacobi_dd_ready     (jac_dd_ready),
       .jacobi_dd_vec       (jac_dd_vec),
       .jacobi_written      (jac_written),
+      .noise_req_valid     (noise_req_valid),
+      .noise_req_ready     (noise_req_ready),
+      .noise_req_value     (noise_req_value),
+      .noise_req_tag       (noise_req_tag),
+      .chol_rsp_valid      (chol_rsp_valid),
+      .rsp_tag             (rsp_tag),
+      .rsp_exp             (rsp_exp),
+      .rsp_recip           (rsp_recip),
       .ceb_rd_slot         (ceb_rd_slot),
       .ceb_release         (ceb_release),
       .bld_claim           (bld_claim),
@@ -341,6 +388,8 @@ module hmd_chol #(
       .bwd_layers   (bwd_layers),
       .fwd_store    (fwd_store),
       .head_store   (head_store),
+      .fwd_kbest    (fwd_kbest),
+      .head_kbest   (bwd_kbest),
       .take         (take),
       .take_store   (take_store),
       .take_a       (gh_a),
@@ -361,6 +410,8 @@ module hmd_chol #(
       .op_chunk     (op_chunk),
       .op_tag       (op_tag),
       .op_store     (op_store),
+      .op_kbest     (op_kbest),
+      .op_layer     (op_layer),
       .arr_op_valid (arr_op_valid),
       .arr_op_conj_a(arr_op_conj_a),
       .arr_op_a     (arr_op_a),
@@ -369,7 +420,9 @@ module hmd_chol #(
       .bc_row       (bc_row),
       .bc_value     (bc_value),
       .col_index    (col_index),
-      .col_data     (col_data)
+      .col_data     (col_data),
+      .kb_col_index (kb_col_index),
+      .kb_col_data  (kb_col_data)
   );
 
   // Factorization
@@ -381,6 +434,7 @@ module hmd_chol #(
       .flush         (front_flush),
       .take          (take),
       .take_a        (gh_a),
+      .take_kbest    (take_kbest),
       .gen           (fwd_gen),
       .layers        (fwd_layers),
       .chol_req_valid(fact_req_valid),
@@ -392,9 +446,11 @@ module hmd_chol #(
       .rsp_exp       (rsp_exp),
       .rsp_isqrt     (rsp_isqrt),
       .read_clear    (read_clear),
+      .kb_read_clear (kb_read_clear),
       .reads_pending (reads_pending),
       .fact_read     (fact_read),
       .fact_col      (fact_col),
+      .fact_layer    (fact_layer),
       .fact_pass     (fact_pass),
       .arr_res_sum   (arr_res_sum),
       .lcol_we       (lcol_we),
@@ -405,7 +461,9 @@ module hmd_chol #(
       .ms_vec        (ms_vec),
       .k_vec         (k_vec),
       .ms_valid      (ms_valid),
-      .near_singular (near_singular)
+      .near_singular (near_singular),
+      .perm_vec      (perm_vec),
+      .pivot_vec     (pivot_vec)
   );
 
   // Substitution
@@ -463,7 +521,18 @@ module hmd_chol #(
       .wf_valid     (wf_valid),
       .wf_row       (wf_row),
       .wf_last      (wf_last),
-      .wf_data      (wf_data)
+      .wf_data      (wf_data),
+      .bwd_kbest    (bwd_kbest),
+      .kb_perm_vec  (bwd_perm_vec),
+      .kb_pivot_vec (bwd_pivot_vec),
+      .kb_ms_vec    (bwd_kb_ms_vec),
+      .kb_k_vec     (bwd_kb_k_vec),
+      .kb_mod       (bwd_mod),
+      .kb_col_index (kb_col_index),
+      .kb_col_data  (kb_col_data),
+      .kb_we        (kb_we),
+      .kb_row       (kb_row),
+      .kb_wdata     (kb_wdata)
   );
 
   // Downlink precoder
@@ -549,26 +618,46 @@ module hmd_chol #(
   // Share the reciprocal port
   // The precoder of the head comes first and is never held. The
   // factorization of the newest group holds its request while the precoder
-  // asks, and the Jacobi build, alone in the build, waits for a free cycle.
-  assign fact_req_ready = !pc_req_valid;
-  assign jac_req_ready  = !fact_req_valid && !pc_req_valid;
-  assign chol_req_valid = fact_req_valid || pc_req_valid || jac_req_valid;
-  assign chol_req_value = pc_req_valid ? pc_req_value : fact_req_valid ? fact_req_value : jac_req_value;
-  assign chol_req_tag   = pc_req_valid ? pc_req_tag : fact_req_valid ? fact_req_tag : jac_req_tag;
+  // asks, and the noise request of a K-best group and the Jacobi build,
+  // which is alone in the build, wait for a free cycle.
+  assign fact_req_ready  = !pc_req_valid;
+  assign noise_req_ready = !fact_req_valid && !pc_req_valid;
+  assign jac_req_ready   = !fact_req_valid && !pc_req_valid && !noise_req_valid;
+  assign chol_req_valid  = fact_req_valid || pc_req_valid || noise_req_valid || jac_req_valid;
+  assign chol_req_value  = pc_req_valid ? pc_req_value : fact_req_valid ? fact_req_value
+      : noise_req_valid ? noise_req_value : jac_req_value;
+  assign chol_req_tag    = pc_req_valid ? pc_req_tag : fact_req_valid ? fact_req_tag
+      : noise_req_valid ? noise_req_tag : jac_req_tag;
+
+  // Row l of a K-best group takes the estimates of layer p[l]
+  reg [ROW_INDEX_W-1:0] kb_rd_layer;
+
+  integer perm_index;
+
+  always @(*) begin
+    kb_rd_layer = {ROW_INDEX_W{1'b0}};
+    for (perm_index = 0; perm_index < KB_ROWS; perm_index = perm_index + 1) begin
+      if (ul_rd_layer == perm_index[ROW_INDEX_W-1:0]) begin
+        kb_rd_layer = perm_vec[perm_index*ROW_INDEX_W+:ROW_INDEX_W];
+      end
+    end
+  end
 
   // Estimate reads
   // A Jacobi group that falls back to the exact path starts its forward
   // substitution after its own reads, so at most one side reads.
   assign ceb_rd_en      = ul_rd_en || jac_rd_en;
   assign ceb_rd_block   = jac_rd_en ? jac_rd_block : ul_rd_block;
-  assign ceb_rd_layer   = jac_rd_en ? jac_rd_layer : ul_rd_layer;
+  assign ceb_rd_layer   = jac_rd_en ? jac_rd_layer : fwd_kbest ? kb_rd_layer : ul_rd_layer;
 
   // W slot writes of the direction and mode, the Jacobi build finishing
   // before a fallback writes
-  assign bld_we         = dl ? pc_we : (jac_we || ul_we);
-  assign bld_row        = dl ? pc_row : jac_we ? jac_row : ul_row;
-  assign bld_block      = dl ? {1'b0, pc_block} : jac_we ? jac_block : {1'b0, ul_block};
-  assign bld_wdata      = dl ? pc_wdata : jac_we ? jac_wdata : ul_wdata;
+  // A K-best head writes its record rows into block R after its W rows
+  assign bld_we         = dl ? pc_we : (jac_we || ul_we || kb_we);
+  assign bld_row        = dl ? pc_row : jac_we ? jac_row : kb_we ? kb_row : ul_row;
+  assign bld_block      = dl ? {1'b0, pc_block} : jac_we ? jac_block : kb_we ? `HMD_WBLK_R : {1'b0, ul_block};
+  assign bld_wdata      = dl ? pc_wdata : jac_we ? jac_wdata
+      : kb_we ? {{(`HMD_BEAT_W - `HMD_KB_ROW_W) {1'b0}}, kb_wdata} : ul_wdata;
   assign bld_shift_we   = dl ? pc_shift_we : (jac_shift_we || ul_shift_we);
   assign bld_shift_row  = dl ? pc_shift_row : jac_shift_we ? jac_shift_row
       : {{(ANT_INDEX_W - ROW_INDEX_W) {1'b0}}, ul_shift_row};

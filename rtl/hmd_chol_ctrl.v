@@ -15,7 +15,8 @@ module hmd_chol_ctrl #(
     parameter OP_TYPE_W = 2,
     parameter OP_TAG_W = 8,
     parameter DD_W = 32,
-    parameter CYCLES_W = 16
+    parameter CYCLES_W = 16,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -32,6 +33,7 @@ module hmd_chol_ctrl #(
     output wire                                         take,
     output wire                                         take_store,
     output wire                                         take_jacobi,
+    output wire                                         take_kbest,
     output wire        [                   NUM_ANT-1:0] take_mask,
     output wire                                         front_flush,
     output wire                                         back_flush,
@@ -42,6 +44,7 @@ module hmd_chol_ctrl #(
     output wire        [           `HMD_D_LAYERS_W-1:0] fwd_layers,
     output wire signed [            `HMD_BFP_EXP_W-1:0] fwd_f,
     output wire                                         fwd_dl,
+    output wire                                         fwd_kbest,
     // Head group, in the back stage
     output wire                                         head_store,
     output wire                                         bwd_start,
@@ -53,9 +56,19 @@ module hmd_chol_ctrl #(
     output wire        [   NUM_LAYERS*`HMD_POWER_W-1:0] bwd_power,
     output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_ms_vec,
     output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_k_vec,
+    output wire                                         bwd_kbest,
+    // K-best record of the head
+    output wire        [       KB_ROWS*ROW_INDEX_W-1:0] bwd_perm_vec,
+    output wire        [     KB_ROWS*`HMD_RCP_IN_W-1:0] bwd_pivot_vec,
+    output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] bwd_kb_ms_vec,
+    output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] bwd_kb_k_vec,
+    output wire        [              `HMD_D_MOD_W-1:0] bwd_mod,
     // Factorization status
     input  wire                                         fact_read,
     input  wire        [               ROW_INDEX_W-1:0] fact_col,
+    input  wire        [               ROW_INDEX_W-1:0] fact_layer,
+    input  wire        [       KB_ROWS*ROW_INDEX_W-1:0] fact_perm_vec,
+    input  wire        [     KB_ROWS*`HMD_RCP_IN_W-1:0] fact_pivot_vec,
     input  wire                                         fact_pass,
     input  wire        [                NUM_LAYERS-1:0] ms_valid,
     input  wire                                         near_singular,
@@ -63,6 +76,7 @@ module hmd_chol_ctrl #(
     input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] fact_k_vec,
     input  wire                                         reads_pending,
     output wire                                         read_clear,
+    output wire                                         kb_read_clear,
     // Ops, registered
     output wire                                         op_read,
     output wire        [                 OP_TYPE_W-1:0] op_type,
@@ -71,6 +85,8 @@ module hmd_chol_ctrl #(
     output wire        [                   CHUNK_W-1:0] op_chunk,
     output wire        [                  OP_TAG_W-1:0] op_tag,
     output wire                                         op_store,
+    output wire                                         op_kbest,
+    output wire        [               ROW_INDEX_W-1:0] op_layer,
     output wire                                         op_sub,
     output wire                                         op_bwd,
     output wire                                         op_row_last,
@@ -88,6 +104,15 @@ module hmd_chol_ctrl #(
     input  wire                                         jacobi_dd_ready,
     input  wire        [           NUM_LAYERS*DD_W-1:0] jacobi_dd_vec,
     input  wire                                         jacobi_written,
+    // Noise reciprocal of a K-best group
+    output wire                                         noise_req_valid,
+    input  wire                                         noise_req_ready,
+    output wire        [             `HMD_RCP_IN_W-1:0] noise_req_value,
+    output wire        [            `HMD_RCP_TAG_W-1:0] noise_req_tag,
+    input  wire                                         chol_rsp_valid,
+    input  wire        [            `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire        [            `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire        [           `HMD_RCP_MANT_W-1:0] rsp_recip,
     // Channel-estimate slot
     output wire                                         ceb_rd_slot,
     output wire                                         ceb_release,
@@ -129,8 +154,12 @@ module hmd_chol_ctrl #(
   localparam EXP_W = `HMD_BFP_EXP_W;
   localparam POWER_BITS = NUM_LAYERS * `HMD_POWER_W;
   localparam MS_BITS = NUM_LAYERS * `HMD_RCP_MANT_W;
+  localparam MANT_BITS_W = `HMD_RCP_MANT_W;
   localparam K_BITS = NUM_LAYERS * `HMD_RCP_EXP_W;
   localparam DD_BITS = NUM_LAYERS * DD_W;
+  localparam PERM_BITS = KB_ROWS * ROW_INDEX_W;
+  localparam PIVOT_BITS = KB_ROWS * `HMD_RCP_IN_W;
+  localparam [MANT_BITS_W-1:0] KB_COPY_MS = 64;
   localparam STORES = `HMD_CHOL_STORES;
   localparam [STORES-1:0] NO_STORE = 0;
   localparam [STORES-1:0] STORE0_HOT = 1;
@@ -176,6 +205,15 @@ module hmd_chol_ctrl #(
   wire [STORES*CYCLES_W-1:0] g_remaining;
   wire [STORES*CYCLES_W-1:0] g_finish;
   wire [STORES*CYCLES_W-1:0] g_charge;
+  wire [STORES-1:0] g_kbest;
+  wire [STORES*KB_ROWS*ROW_INDEX_W-1:0] g_perm;
+  wire [STORES*KB_ROWS*`HMD_RCP_IN_W-1:0] g_pivot;
+  wire [STORES*`HMD_R_KB_S2_W-1:0] g_s2;
+  wire [STORES-1:0] g_noise_req;
+  wire [STORES-1:0] g_noise_grant;
+  wire [STORES-1:0] g_noise_ready;
+  wire [STORES*`HMD_RCP_EXP_W-1:0] g_noise_kr;
+  wire [STORES*`HMD_RCP_MANT_W-1:0] g_noise_mr;
 
   wire [`HMD_DESC_W-1:0] desc;
   wire [GEN_W-1:0] next_gen;
@@ -201,6 +239,7 @@ module hmd_chol_ctrl #(
           .take_f        (gh_f),
           .take_ce_slot  (gh_ce_slot),
           .take_jacobi   (take_jacobi),
+          .take_kbest    (take_kbest),
           .take_gen      (next_gen),
           .complete      (g_complete[store]),
           .busy          (g_busy[store]),
@@ -215,6 +254,7 @@ module hmd_chol_ctrl #(
           .dir           (g_dir[store]),
           .mode          (g_mode[store]),
           .jacobi        (g_jacobi[store]),
+          .kbest         (g_kbest[store]),
           .iter          (g_iter[store*`HMD_D_ITER_W+:`HMD_D_ITER_W]),
           .weight        (g_weight[store*`HMD_D_JW_W+:`HMD_D_JW_W]),
           .outsel        (g_outsel[store]),
@@ -231,6 +271,20 @@ module hmd_chol_ctrl #(
           .near_singular (g_ns[store]),
           .ms_vec        (g_ms[store*MS_BITS+:MS_BITS]),
           .k_vec         (g_k[store*K_BITS+:K_BITS]),
+          .fact_perm_vec (fact_perm_vec),
+          .fact_pivot_vec(fact_pivot_vec),
+          .perm_vec      (g_perm[store*PERM_BITS+:PERM_BITS]),
+          .pivot_vec     (g_pivot[store*PIVOT_BITS+:PIVOT_BITS]),
+          .s2            (g_s2[store*`HMD_R_KB_S2_W+:`HMD_R_KB_S2_W]),
+          .noise_req     (g_noise_req[store]),
+          .noise_grant   (g_noise_grant[store]),
+          .rsp_valid     (chol_rsp_valid),
+          .rsp_tag       (rsp_tag),
+          .rsp_exp       (rsp_exp),
+          .rsp_recip     (rsp_recip),
+          .noise_ready   (g_noise_ready[store]),
+          .noise_kr      (g_noise_kr[store*`HMD_RCP_EXP_W+:`HMD_RCP_EXP_W]),
+          .noise_mr      (g_noise_mr[store*`HMD_RCP_MANT_W+:`HMD_RCP_MANT_W]),
           .dd_done       (g_dd_done[store]),
           .dd_in         (dd_vec),
           .dd_ready      (g_dd_ready[store]),
@@ -267,6 +321,7 @@ module hmd_chol_ctrl #(
 
   assign desc        = gh_tok[`HMD_T_BANK_BIT] ? bank1_desc : bank0_desc;
   assign take_jacobi = desc[`HMD_D_MODE_BIT] && !desc[`HMD_D_DIR_BIT];
+  assign take_kbest  = desc[`HMD_D_KBEST_BIT] && !desc[`HMD_D_DIR_BIT];
   assign take_mask   = desc[`HMD_D_MASK_LSB+:NUM_ANT];
   assign next_gen    = gen_reg + 1'b1;
 
@@ -321,6 +376,7 @@ module hmd_chol_ctrl #(
   assign fwd_layers  = n_layers;
   assign fwd_f       = g_f[newest*EXP_W+:EXP_W];
   assign fwd_dl      = g_dir[newest];
+  assign fwd_kbest   = g_kbest[newest];
 
   assign head_store  = head;
   assign bwd_gen     = g_gen[head*GEN_W+:GEN_W];
@@ -329,8 +385,29 @@ module hmd_chol_ctrl #(
   assign bwd_dl      = g_dir[head];
   assign bwd_blocks  = g_blocks[head*NUM_BLOCKS+:NUM_BLOCKS];
   assign bwd_power   = g_power[head*POWER_BITS+:POWER_BITS];
-  assign bwd_ms_vec  = g_ms[head*MS_BITS+:MS_BITS];
-  assign bwd_k_vec   = g_k[head*K_BITS+:K_BITS];
+  assign bwd_kbest   = g_kbest[head];
+
+  // A K-best head copies Z into W through the backward lanes, which scale
+  // by 64 * 2^-13 to undo the 2^7 of the row step
+  assign bwd_ms_vec  = bwd_kbest ? {NUM_LAYERS{KB_COPY_MS}} : g_ms[head*MS_BITS+:MS_BITS];
+  assign bwd_k_vec   = bwd_kbest ? {K_BITS{1'b0}} : g_k[head*K_BITS+:K_BITS];
+
+  assign bwd_perm_vec  = g_perm[head*PERM_BITS+:PERM_BITS];
+  assign bwd_pivot_vec = g_pivot[head*PIVOT_BITS+:PIVOT_BITS];
+  assign bwd_kb_ms_vec = g_ms[head*MS_BITS+:MS_BITS];
+  assign bwd_kb_k_vec  = g_k[head*K_BITS+:K_BITS];
+  assign bwd_mod       = g_mod[head*`HMD_D_MOD_W+:`HMD_D_MOD_W];
+
+  // Noise reciprocal requests, the head's first
+  wire noise_store;
+  wire [`HMD_R_KB_S2_W-1:0] noise_s2;
+
+  assign noise_store     = g_noise_req[head] ? head : other;
+  assign noise_s2        = g_s2[noise_store*`HMD_R_KB_S2_W+:`HMD_R_KB_S2_W];
+  assign noise_req_valid = |g_noise_req;
+  assign noise_req_value = (noise_s2 == {`HMD_R_KB_S2_W{1'b0}}) ? {{(`HMD_RCP_IN_W - 1) {1'b0}}, 1'b1} : noise_s2;
+  assign noise_req_tag   = {g_gen[noise_store*GEN_W+:GEN_W], {(`HMD_RCP_TAG_W - GEN_W) {1'b1}}};
+  assign g_noise_grant   = (noise_req_valid && noise_req_ready) ? (noise_store ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Flushes by store, by stage
   assign store_flush = g_abort;
@@ -386,13 +463,17 @@ module hmd_chol_ctrl #(
       .fwd_layers    (n_layers),
       .fwd_dir       (fwd_dl),
       .fwd_blocks    (g_blocks[newest*NUM_BLOCKS+:NUM_BLOCKS]),
+      .fwd_kbest     (fwd_kbest),
+      .fwd_perm      (fact_perm_vec),
       .bwd_start     (bwd_start),
       .bwd_gen       (bwd_gen),
       .bwd_store     (head),
       .bwd_layers    (h_layers),
       .bwd_blocks    (bwd_blocks),
+      .bwd_kbest     (bwd_kbest),
       .fact_read     (fact_read),
       .fact_col      (fact_col),
+      .fact_layer    (fact_layer),
       .fact_pass     (fact_pass),
       .ms_valid      (ms_valid),
       .z_we          (z_we),
@@ -404,6 +485,8 @@ module hmd_chol_ctrl #(
       .op_chunk      (op_chunk),
       .op_tag        (op_tag),
       .op_store      (op_store),
+      .op_kbest      (op_kbest),
+      .op_layer      (op_layer),
       .op_sub        (op_sub),
       .op_bwd        (op_bwd),
       .op_row_last   (op_row_last),
@@ -414,6 +497,7 @@ module hmd_chol_ctrl #(
       .bwd_busy      (bwd_busy),
       .take_clear    (take_clear),
       .pivot_clear   (pivot_clear),
+      .kb_read_clear (kb_read_clear),
       .active_blocks (block_count),
       .row_cycles    (row_period)
   );
@@ -479,7 +563,8 @@ module hmd_chol_ctrl #(
 
   // A Jacobi group claims at once, and a clamped pivot raises its flag after
   // the record. A claim waits for the abandon of a killed head's slot.
-  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done) && bld_slot_free;
+  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done) && bld_slot_free
+      && (!bwd_kbest || g_noise_ready[head]);
 
   // The W rows are done when the exact path or the kept Jacobi build is
   wire written;
@@ -563,6 +648,13 @@ module hmd_chol_ctrl #(
       record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = g_iter[head*`HMD_D_ITER_W+:`HMD_D_ITER_W];
       record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = g_weight[head*`HMD_D_JW_W+:`HMD_D_JW_W];
     end
+    if (bwd_kbest) begin
+      record[`HMD_R_KBEST_BIT] = 1'b1;
+      record[`HMD_R_KB_S2_LSB+:`HMD_R_KB_S2_W] = g_s2[head*`HMD_R_KB_S2_W+:`HMD_R_KB_S2_W];
+      record[`HMD_R_KB_MR_LSB+:`HMD_R_KB_MR_W] = g_noise_mr[head*`HMD_RCP_MANT_W+:`HMD_RCP_MANT_W];
+      record[`HMD_R_KB_KR_LSB+:`HMD_R_KB_KR_W] = g_noise_kr[head*`HMD_RCP_EXP_W+:`HMD_RCP_EXP_W];
+      record[`HMD_R_KB_LLRS_LSB+:`HMD_R_KB_LLRS_W] = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
+    end
   end
 
   assign bld_claim    = claim;
@@ -591,7 +683,7 @@ module hmd_chol_ctrl #(
   assign h_dd_ready = g_dd_ready[head] || (h_jacobi && jacobi_kept && jacobi_dd_ready);
   assign h_dd = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
   assign prm_accept = prm_valid_reg && prm_req_ready;
-  assign prm_load   = h_busy && !h_abort && !g_dir[head] && h_dd_ready && claimed_reg && (prm_next_reg < h_layers)
+  assign prm_load   = h_busy && !h_abort && !g_dir[head] && !bwd_kbest && h_dd_ready && claimed_reg && (prm_next_reg < h_layers)
       && (!prm_valid_reg || prm_req_ready);
 
   always @(posedge clk) begin
@@ -632,8 +724,9 @@ module hmd_chol_ctrl #(
   assign prm_req_ctx = h_ctx;
 
   // Group completion, by the head only
-  // A downlink group has no parameter step.
-  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head]) && g_ce_released[head];
+  // A downlink or K-best group has no parameter step.
+  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head] || bwd_kbest)
+      && g_ce_released[head];
   assign g_complete = h_complete ? (head ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
   // Group-done events
@@ -699,6 +792,7 @@ module hmd_chol_ctrl #(
       .layers              (n_layers),
       .dir                 (g_dir[newest]),
       .jacobi              (n_jacobi),
+      .kbest               (fwd_kbest),
       .iter                (g_iter[newest*`HMD_D_ITER_W+:`HMD_D_ITER_W]),
       .gsize               (g_gsize[newest*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W]),
       .active_blocks       (block_count),

@@ -16,6 +16,7 @@ module hmd_chol_estimate #(
     input  wire [          `HMD_D_LAYERS_W-1:0] layers,
     input  wire                                 dir,
     input  wire                                 jacobi,
+    input  wire                                 kbest,
     input  wire [            `HMD_D_ITER_W-1:0] iter,
     input  wire [           `HMD_D_GSIZE_W-1:0] gsize,
     input  wire [            BLOCK_COUNT_W-1:0] active_blocks,
@@ -55,6 +56,11 @@ module hmd_chol_estimate #(
   // waits for the pivots before the parameter step.
   localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 30;
   localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
+
+  // A K-best build sorts before every column, copies Z into W a row at a
+  // time and writes one record row a layer
+  localparam [CYCLES_W-1:0] KB_PIVOT_CYCLES = 26;
+  localparam [CYCLES_W-1:0] KB_TAIL_CYCLES = 50;
 
   // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
@@ -102,11 +108,13 @@ module hmd_chol_estimate #(
   // Estimate the build of the group
   wire [CYCLES_W-1:0] exact_build;
   wire [CYCLES_W-1:0] jacobi_build;
+  wire [CYCLES_W-1:0] kbest_build;
 
   assign exact_build = PIVOT_CYCLES * layer_count + row_total * layer_count + TAIL_CYCLES
       + (dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
   assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
-  assign estimate_build = jacobi ? jacobi_build : exact_build;
+  assign kbest_build = (KB_PIVOT_CYCLES + 1'b1) * layer_count + row_total * layer_count + KB_TAIL_CYCLES;
+  assign estimate_build = jacobi ? jacobi_build : kbest ? kbest_build : exact_build;
   assign estimate_apply = (APPLY_UNIT * element_total) << gsize;
 
   // Pending cycles for the estimate gate

@@ -12,7 +12,8 @@ module hmd_chol_fact #(
     parameter ARR_SLOTS = `HMD_MAX_LAYERS / 2,
     parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
     parameter ROW_INDEX_W = 4,
-    parameter GEN_W = 4
+    parameter GEN_W = 4,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -20,6 +21,7 @@ module hmd_chol_fact #(
     // Group start
     input  wire                                  take,
     input  wire [            UPPER*A_WORD_W-1:0] take_a,
+    input  wire                                  take_kbest,
     input  wire [                     GEN_W-1:0] gen,
     input  wire [           `HMD_D_LAYERS_W-1:0] layers,
     // Pivot requests
@@ -33,9 +35,11 @@ module hmd_chol_fact #(
     input  wire [           `HMD_RCP_MANT_W-1:0] rsp_isqrt,
     // Partial-sum ops on the matrix array
     input  wire                                  read_clear,
+    input  wire                                  kb_read_clear,
     output wire                                  reads_pending,
     output wire                                  fact_read,
     output wire [               ROW_INDEX_W-1:0] fact_col,
+    output wire [               ROW_INDEX_W-1:0] fact_layer,
     output wire                                  fact_pass,
     input  wire [                 ARR_SUM_W-1:0] arr_res_sum,
     // Column writes to the L store
@@ -48,7 +52,10 @@ module hmd_chol_fact #(
     output wire [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     output wire [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
     output wire [                NUM_LAYERS-1:0] ms_valid,
-    output wire                                  near_singular
+    output wire                                  near_singular,
+    // Sorted order of a K-best group and its clamped pivots, by position
+    output wire [       KB_ROWS*ROW_INDEX_W-1:0] perm_vec,
+    output wire [     KB_ROWS*`HMD_RCP_IN_W-1:0] pivot_vec
 );
 
   localparam C_W = `HMD_CHOL_W;
@@ -57,6 +64,7 @@ module hmd_chol_fact #(
   localparam EXP_W = `HMD_RCP_EXP_W;
   localparam IN_W = `HMD_RCP_IN_W;
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
+  localparam KB_ROW_W = (KB_ROWS > 1) ? $clog2(KB_ROWS) : 1;
   localparam SUM_W = 48;
   localparam PART_W = 42;
   localparam SQUARE_W = 2 * C_W;
@@ -89,6 +97,17 @@ module hmd_chol_fact #(
   localparam EV_AR1 = 8;
   localparam EV_PIVOT_AR = 9;
   localparam EV_STAGES = 9;
+
+  // A K-best column updates the open diagonals from its own L column and
+  // compares them once the last pass is in
+  localparam EV_KB_COMPARE = 8;
+  localparam KB_WAYS = 8;
+  localparam KB_SQUARE_W = 2 * C_W;
+  localparam KB_SQUARE_SPLIT = 9;
+  localparam KB_HIGH_W = C_W + C_W - KB_SQUARE_SPLIT;
+  localparam KB_LOW_W = C_W + KB_SQUARE_SPLIT + 1;
+  localparam KB_ROUND_W = PART_W + 1 - AR_SHIFT;
+  localparam [PART_W:0] KB_AR_BIAS = 'h800;
 
   localparam [AR_SHIFT-1:0] AR_BIAS = 'h800;
 
@@ -131,6 +150,34 @@ module hmd_chol_fact #(
     end
   endfunction
 
+  // Mode of the group, taken with it
+  reg kb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kb_reg <= 1'b0;
+    end else if (take) begin
+      kb_reg <= take_kbest;
+    end
+  end
+
+  // K-best pivot choice, column reads and ar loads
+  reg kb_read_reg;
+  reg kb_second_reg;
+  reg kb_ar_load_reg;
+  reg kb_ar_pass_reg;
+  reg kb_ar_last_reg;
+  reg kb_ar_ready_reg;
+  reg [ROW_INDEX_W-1:0] kb_layer_reg;
+  reg [KB_ROWS-1:0] kb_chosen_reg;
+
+  wire [NUM_LAYERS-1:0] kb_open;
+  wire kb_issue;
+  wire kb_pick;
+  wire [ROW_INDEX_W-1:0] kb_pick_layer;
+  wire signed [PART_W-1:0] kb_pick_pivot;
+  wire [TH_W-1:0] kb_pick_th;
+
   // Pivot sequence
   reg [ROW_INDEX_W-1:0] col_reg;
   reg [ROW_INDEX_W-1:0] work_col_reg;
@@ -170,7 +217,7 @@ module hmd_chol_fact #(
 
   assign last_col    = ({1'b0, col_reg} == layers - ONE_LAYER);
   assign hit         = wait_reg && !held_reg && chol_rsp_valid && (rsp_tag == {gen, col_reg});
-  assign accept      = (hit || held_reg) && (read_clear || last_col);
+  assign accept      = (hit || held_reg) && ((kb_reg ? kb_ar_ready_reg : read_clear) || last_col);
   assign run         = accept && !last_col;
   assign grant       = request_reg && chol_req_ready;
   assign pivot_isqrt = held_reg ? held_isqrt_reg : rsp_isqrt;
@@ -222,11 +269,11 @@ module hmd_chol_fact #(
       // Keep the request until the reciprocal port takes it
       if (take) begin
         col_reg           <= {ROW_INDEX_W{1'b0}};
-        request_reg       <= 1'b1;
+        request_reg       <= !take_kbest;
         ms_valid_reg      <= {NUM_LAYERS{1'b0}};
         near_singular_reg <= 1'b0;
       end else begin
-        request_reg <= event_reg[EV_PIVOT_D-1] || (request_reg && !chol_req_ready);
+        request_reg <= (event_reg[EV_PIVOT_D-1] && !kb_reg) || kb_pick || (request_reg && !chol_req_ready);
       end
 
       if (grant) begin
@@ -275,14 +322,20 @@ module hmd_chol_fact #(
   wire result_pass;
 
   assign read_col = (take_delay_reg[1] || take_delay_reg[2]) ? FIRST_READ_COL : {1'b0, pivot_row};
-  assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT);
-  assign read_pass1 = (take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT);
+  assign read_pass0 = (take_delay_reg[1] || event_reg[EV_OUT0-1]) && (read_col < layers) && (read_col < SLOTS_COUNT)
+      && !kb_reg;
+  assign read_pass1 = ((take_delay_reg[2] || event_reg[EV_OUT1-1]) && (read_col < layers) && (layers > SLOTS_COUNT)
+      && !kb_reg) || kb_second_reg;
 
-  assign fact_read = read_pass0 || read_pass1;
+  assign fact_read = read_pass0 || read_pass1 || kb_issue;
 
   // Reads already due in the next cycles
-  assign reads_pending = take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}});
-  assign fact_col = read_col[ROW_INDEX_W-1:0];
+  // A K-best read waits for two cycles free of backward ops, and holds off
+  // a backward start while it waits.
+  assign reads_pending = kb_reg ? (kb_read_reg || kb_second_reg)
+      : (take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}}));
+  assign fact_col = kb_reg ? col_reg : read_col[ROW_INDEX_W-1:0];
+  assign fact_layer = kb_layer_reg;
   assign fact_pass = read_pass1;
 
   always @(posedge clk) begin
@@ -323,7 +376,7 @@ module hmd_chol_fact #(
   assign pass1_in   = event_reg[EV_PASS1-1];
   assign pass1_out  = event_reg[EV_OUT1-1];
   assign sum_pass1  = event_reg[EV_SUM1-1];
-  assign ar_event   = event_reg[EV_AR0-1] || event_reg[EV_AR1-1];
+  assign ar_event   = (event_reg[EV_AR0-1] || event_reg[EV_AR1-1]) && !kb_reg;
   assign last_valid = event_reg[EV_OUT0-1] || event_reg[EV_OUT1-1];
 
   always @(posedge clk) begin
@@ -370,7 +423,7 @@ module hmd_chol_fact #(
 
       // Column below the diagonal
       assign out_row = pass1_out ? HIGH_ROW : LOW_ROW;
-      assign lcol_mask[lane] = (out_row > work_col_reg) && ({1'b0, out_row} < layers);
+      assign lcol_mask[lane] = kb_reg ? kb_open[out_row[ROW_W-1:0]] : (out_row > work_col_reg) && ({1'b0, out_row} < layers);
       assign lcol_data[lane*A_WORD_W+:A_WORD_W] = {l_im, l_re};
 
       // Last term, 2^11 - conj(L[j+1][j]) * L[i][j]
@@ -456,15 +509,49 @@ module hmd_chol_fact #(
           .result(round_im)
       );
 
-      // Row 0 is never below a pivot
+      // ar = sat24(rnd(P, 12)) of a K-best read, which holds every term
+      wire [PART_W:0] kb_biased_re;
+      wire [PART_W:0] kb_biased_im;
+      wire signed [X_W-1:0] kb_round_re;
+      wire signed [X_W-1:0] kb_round_im;
+
+      assign kb_biased_re = {part_re_reg[PART_W-1], part_re_reg} + KB_AR_BIAS;
+      assign kb_biased_im = {part_im_reg[PART_W-1], part_im_reg} + KB_AR_BIAS;
+
+      hmd_chol_sat #(
+          .IN_W (KB_ROUND_W),
+          .OUT_W(X_W)
+      ) u_kb_round_re (
+          .value (kb_biased_re[PART_W:AR_SHIFT]),
+          .result(kb_round_re)
+      );
+
+      hmd_chol_sat #(
+          .IN_W (KB_ROUND_W),
+          .OUT_W(X_W)
+      ) u_kb_round_im (
+          .value (kb_biased_im[PART_W:AR_SHIFT]),
+          .result(kb_round_im)
+      );
+
+      wire unused_kb_round;
+
+      assign unused_kb_round = &{1'b0, kb_biased_re[AR_SHIFT-1:0], kb_biased_im[AR_SHIFT-1:0]};
+
+      // Row 0 is never below a pivot of the exact mode
       if (row == 0) begin : g_first
         wire unused_first;
 
         assign unused_first = &{1'b0, round_re, round_im};
 
         always @(posedge clk) begin
-          ar_re_reg <= {X_W{1'b0}};
-          ar_im_reg <= {X_W{1'b0}};
+          if (kb_ar_load_reg && (kb_ar_pass_reg == PASS)) begin
+            ar_re_reg <= kb_round_re;
+            ar_im_reg <= kb_round_im;
+          end else if (take) begin
+            ar_re_reg <= {X_W{1'b0}};
+            ar_im_reg <= {X_W{1'b0}};
+          end
         end
       end else begin : g_below
         wire [2*X_W-1:0] take_ar;
@@ -475,6 +562,9 @@ module hmd_chol_fact #(
           if (take) begin
             ar_re_reg <= take_ar[0+:X_W];
             ar_im_reg <= take_ar[X_W+:X_W];
+          end else if (kb_ar_load_reg && (kb_ar_pass_reg == PASS)) begin
+            ar_re_reg <= kb_round_re;
+            ar_im_reg <= kb_round_im;
           end else if (ar_event && (ar_pass1_reg == PASS) && (ROW_ID > next_col)) begin
             ar_re_reg <= round_re;
             ar_im_reg <= round_im;
@@ -583,6 +673,12 @@ module hmd_chol_fact #(
       pivot_reg     <= take_pivot;
       pivot_low_reg <= (take_pivot < $signed({{(PART_W - TH_W) {1'b0}}, take_th}));
       th_reg        <= take_th;
+    end else if (kb_pick) begin
+      pivot_reg     <= kb_pick_pivot;
+      pivot_low_reg <= (kb_pick_pivot < $signed({{(PART_W - TH_W) {1'b0}}, kb_pick_th}));
+      th_reg        <= kb_pick_th;
+    end else if (kb_reg) begin
+      pivot_reg <= pivot_reg;
     end else if (event_reg[EV_PIVOT_D-1]) begin
       pivot_reg <= pivot_part_reg - {{(PART_W - SQUARE_W) {1'b0}}, square_re_reg}
           - {{(PART_W - SQUARE_W) {1'b0}}, square_im_reg};
@@ -591,6 +687,215 @@ module hmd_chol_fact #(
       th_reg <= th_vec[next_col[ROW_W-1:0]*TH_W+:TH_W];
     end
   end
+
+  // K-best diagonals a[u] = A[u][u] * 2^16 - sum of |Lc[u][k]|^2
+  // Each lane squares its L column word over two stages, and the open
+  // diagonals are final one cycle after the last pass.
+  reg [1:0] kb_square_valid_reg;
+  reg [1:0] kb_square_pass_reg;
+  reg [SLOTS*2*KB_SQUARE_W-1:0] kb_square_reg;
+  reg [SLOTS*2*(KB_HIGH_W+KB_LOW_W)-1:0] kb_piece_reg;
+  wire [KB_WAYS*PART_W-1:0] kb_diag;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kb_square_valid_reg <= 2'b00;
+    end else begin
+      kb_square_valid_reg <= {kb_square_valid_reg[0], last_valid && kb_reg};
+    end
+    kb_square_pass_reg <= {kb_square_pass_reg[0], pass1_out};
+  end
+
+  generate
+    for (lane = 0; lane < 2 * SLOTS; lane = lane + 1) begin : g_kb_square
+      localparam PIECE_BASE = lane * (KB_HIGH_W + KB_LOW_W);
+
+      wire signed [C_W-1:0] value;
+      wire signed [KB_HIGH_W-1:0] high;
+      wire signed [KB_LOW_W-1:0] low;
+
+      assign value = lcol_data[lane*C_W+:C_W];
+      assign high  = kb_piece_reg[PIECE_BASE+:KB_HIGH_W];
+      assign low   = kb_piece_reg[PIECE_BASE+KB_HIGH_W+:KB_LOW_W];
+
+      always @(posedge clk) begin
+        kb_piece_reg[PIECE_BASE+:KB_HIGH_W] <= value * $signed(value[C_W-1:KB_SQUARE_SPLIT]);
+        kb_piece_reg[PIECE_BASE+KB_HIGH_W+:KB_LOW_W] <= value * $signed({1'b0, value[KB_SQUARE_SPLIT-1:0]});
+        kb_square_reg[lane*KB_SQUARE_W+:KB_SQUARE_W] <= {high[KB_SQUARE_W-KB_SQUARE_SPLIT-1:0], {KB_SQUARE_SPLIT{1'b0}}}
+            + {{(KB_SQUARE_W - KB_LOW_W) {low[KB_LOW_W-1]}}, low};
+      end
+    end
+
+    for (row = 0; row < KB_WAYS; row = row + 1) begin : g_kb_diag
+      if (row < KB_ROWS) begin : g_used
+        localparam LANE = row % SLOTS;
+        localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
+        localparam [0:0] PASS = PASS_ID;
+
+        reg signed [PART_W-1:0] diag_reg;
+
+        wire [C_W-1:0] take_diag;
+
+        assign take_diag = take_a[diagonal_index(row)*A_WORD_W+:C_W];
+
+        always @(posedge clk) begin
+          if (take) begin
+            diag_reg <= {{(PART_W - C_W - PIVOT_SHIFT) {take_diag[C_W-1]}}, take_diag, {PIVOT_SHIFT{1'b0}}};
+          end else if (kb_square_valid_reg[1] && (kb_square_pass_reg[1] == PASS)) begin
+            diag_reg <= diag_reg - {{(PART_W - KB_SQUARE_W) {1'b0}}, kb_square_reg[(2*LANE)*KB_SQUARE_W+:KB_SQUARE_W]}
+                - {{(PART_W - KB_SQUARE_W) {1'b0}}, kb_square_reg[(2*LANE+1)*KB_SQUARE_W+:KB_SQUARE_W]};
+          end
+        end
+
+        assign kb_diag[row*PART_W+:PART_W] = diag_reg;
+      end else begin : g_pad
+        assign kb_diag[row*PART_W+:PART_W] = {PART_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Open layers: below L and not chosen yet
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_kb_open
+      if (row < KB_ROWS) begin : g_used
+        assign kb_open[row] = !kb_chosen_reg[row] && (row < layers);
+      end else begin : g_none
+        assign kb_open[row] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Smallest open diagonal, the lowest layer on a tie, one level a stage
+  localparam KB_ENTRY_W = 1 + ROW_INDEX_W + PART_W + TH_W;
+  localparam KB_E_TH = 0;
+  localparam KB_E_KEY = TH_W;
+  localparam KB_E_INDEX = TH_W + PART_W;
+  localparam KB_E_VALID = TH_W + PART_W + ROW_INDEX_W;
+
+  function [KB_ENTRY_W-1:0] kb_smaller;
+    input [KB_ENTRY_W-1:0] low_entry;
+    input [KB_ENTRY_W-1:0] high_entry;
+    begin
+      if (low_entry[KB_E_VALID] && (!high_entry[KB_E_VALID]
+          || ($signed(low_entry[KB_E_KEY+:PART_W]) <= $signed(high_entry[KB_E_KEY+:PART_W])))) begin
+        kb_smaller = low_entry;
+      end else begin
+        kb_smaller = high_entry;
+      end
+    end
+  endfunction
+
+  reg [2:0] kb_level_valid_reg;
+  reg [4*KB_ENTRY_W-1:0] kb_level1_reg;
+  reg [2*KB_ENTRY_W-1:0] kb_level2_reg;
+  reg [KB_ENTRY_W-1:0] kb_level3_reg;
+  reg [KB_WAYS*KB_ENTRY_W-1:0] kb_entries;
+
+  wire kb_compare;
+
+  integer way;
+
+  assign kb_compare = kb_reg && (take_delay_reg[1] || event_reg[EV_KB_COMPARE-1]);
+
+  always @(*) begin
+    kb_entries = {KB_WAYS * KB_ENTRY_W{1'b0}};
+    for (way = 0; way < KB_ROWS; way = way + 1) begin
+      kb_entries[way*KB_ENTRY_W+KB_E_VALID] = kb_open[way];
+      kb_entries[way*KB_ENTRY_W+KB_E_INDEX+:ROW_INDEX_W] = way[ROW_INDEX_W-1:0];
+      kb_entries[way*KB_ENTRY_W+KB_E_KEY+:PART_W] = kb_diag[way*PART_W+:PART_W];
+      kb_entries[way*KB_ENTRY_W+KB_E_TH+:TH_W] = th_vec[way*TH_W+:TH_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kb_level_valid_reg <= 3'b000;
+    end else begin
+      kb_level_valid_reg <= {kb_level_valid_reg[1:0], kb_compare};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (way = 0; way < 4; way = way + 1) begin
+      kb_level1_reg[way*KB_ENTRY_W+:KB_ENTRY_W] <= kb_smaller(
+          kb_entries[(2*way)*KB_ENTRY_W+:KB_ENTRY_W], kb_entries[(2*way+1)*KB_ENTRY_W+:KB_ENTRY_W]
+      );
+    end
+    for (way = 0; way < 2; way = way + 1) begin
+      kb_level2_reg[way*KB_ENTRY_W+:KB_ENTRY_W] <= kb_smaller(
+          kb_level1_reg[(2*way)*KB_ENTRY_W+:KB_ENTRY_W], kb_level1_reg[(2*way+1)*KB_ENTRY_W+:KB_ENTRY_W]
+      );
+    end
+    kb_level3_reg <= kb_smaller(kb_level2_reg[0+:KB_ENTRY_W], kb_level2_reg[KB_ENTRY_W+:KB_ENTRY_W]);
+  end
+
+  assign kb_pick       = kb_level_valid_reg[2];
+  assign kb_pick_layer = kb_level3_reg[KB_E_INDEX+:ROW_INDEX_W];
+  assign kb_pick_pivot = kb_level3_reg[KB_E_KEY+:PART_W];
+  assign kb_pick_th    = kb_level3_reg[KB_E_TH+:TH_W];
+
+  // Column reads of a K-best group, every term at once, after its pivot
+  // layer is chosen
+  assign kb_issue = kb_read_reg && kb_read_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || take) begin
+      kb_read_reg     <= 1'b0;
+      kb_second_reg   <= 1'b0;
+      kb_ar_load_reg  <= 1'b0;
+      kb_ar_last_reg  <= 1'b0;
+      kb_ar_ready_reg <= 1'b0;
+      kb_chosen_reg   <= {KB_ROWS{1'b0}};
+    end else begin
+      kb_second_reg  <= kb_issue && (layers > SLOTS_COUNT);
+      kb_ar_load_reg <= result_valid && kb_reg;
+      kb_ar_last_reg <= result_valid && kb_reg && (result_pass || (layers <= SLOTS_COUNT));
+
+      if (kb_pick) begin
+        kb_read_reg <= !last_col;
+        kb_chosen_reg[kb_pick_layer[KB_ROW_W-1:0]] <= 1'b1;
+      end else if (kb_issue) begin
+        kb_read_reg <= 1'b0;
+      end
+
+      if (accept) begin
+        kb_ar_ready_reg <= 1'b0;
+      end else if (kb_ar_last_reg) begin
+        kb_ar_ready_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    kb_ar_pass_reg <= result_pass;
+    if (kb_pick) begin
+      kb_layer_reg <= kb_pick_layer;
+    end
+  end
+
+  // Layer and clamped pivot of each position
+  generate
+    for (row = 0; row < KB_ROWS; row = row + 1) begin : g_kb_position
+      reg [ROW_INDEX_W-1:0] layer_reg;
+      reg [IN_W-1:0] pivot_value_reg;
+
+      always @(posedge clk) begin
+        if (kb_pick && (col_reg == row)) begin
+          layer_reg <= kb_pick_layer;
+        end
+        if (grant && kb_reg && (col_reg == row)) begin
+          pivot_value_reg <= chol_req_value;
+        end
+      end
+
+      assign perm_vec[row*ROW_INDEX_W+:ROW_INDEX_W] = layer_reg;
+      assign pivot_vec[row*IN_W+:IN_W] = pivot_value_reg;
+    end
+  endgenerate
+
+  wire unused_kb;
+
+  assign unused_kb = &{1'b0, kb_level3_reg[KB_E_VALID]};
 
   assign lcol_we   = last_valid;
   assign lcol_col  = work_col_reg;

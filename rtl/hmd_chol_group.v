@@ -9,7 +9,9 @@ module hmd_chol_group #(
     parameter NUM_BLOCKS = NUM_ANT / `HMD_LANES,
     parameter GEN_W = 4,
     parameter DD_W = 32,
-    parameter CYCLES_W = 16
+    parameter CYCLES_W = 16,
+    parameter ROW_INDEX_W = 4,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -21,6 +23,7 @@ module hmd_chol_group #(
     input  wire signed [            `HMD_BFP_EXP_W-1:0] take_f,
     input  wire                                         take_ce_slot,
     input  wire                                         take_jacobi,
+    input  wire                                         take_kbest,
     input  wire        [                     GEN_W-1:0] take_gen,
     // Group state
     input  wire                                         complete,
@@ -37,6 +40,7 @@ module hmd_chol_group #(
     output wire                                         dir,
     output wire                                         mode,
     output wire                                         jacobi,
+    output wire                                         kbest,
     output wire        [             `HMD_D_ITER_W-1:0] iter,
     output wire        [               `HMD_D_JW_W-1:0] weight,
     output wire                                         outsel,
@@ -54,6 +58,22 @@ module hmd_chol_group #(
     output wire                                         near_singular,
     output wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
     output wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
+    // Sorted order and clamped pivots of a K-best group
+    input  wire        [       KB_ROWS*ROW_INDEX_W-1:0] fact_perm_vec,
+    input  wire        [     KB_ROWS*`HMD_RCP_IN_W-1:0] fact_pivot_vec,
+    output wire        [       KB_ROWS*ROW_INDEX_W-1:0] perm_vec,
+    output wire        [     KB_ROWS*`HMD_RCP_IN_W-1:0] pivot_vec,
+    // Noise term of a K-best group and its reciprocal
+    output wire        [          `HMD_R_KB_S2_W-1:0] s2,
+    output wire                                         noise_req,
+    input  wire                                         noise_grant,
+    input  wire                                         rsp_valid,
+    input  wire        [            `HMD_RCP_TAG_W-1:0] rsp_tag,
+    input  wire        [            `HMD_RCP_EXP_W-1:0] rsp_exp,
+    input  wire        [           `HMD_RCP_MANT_W-1:0] rsp_recip,
+    output wire                                         noise_ready,
+    output wire        [            `HMD_RCP_EXP_W-1:0] noise_kr,
+    output wire        [           `HMD_RCP_MANT_W-1:0] noise_mr,
     // dd values of the forward substitution
     input  wire                                         dd_done,
     input  wire        [           NUM_LAYERS*DD_W-1:0] dd_in,
@@ -87,6 +107,7 @@ module hmd_chol_group #(
   reg dir_reg;
   reg mode_reg;
   reg jacobi_reg;
+  reg kbest_reg;
   reg [`HMD_D_ITER_W-1:0] iter_reg;
   reg [`HMD_D_JW_W-1:0] weight_reg;
   reg outsel_reg;
@@ -106,6 +127,7 @@ module hmd_chol_group #(
       dir_reg       <= take_desc[`HMD_D_DIR_BIT];
       mode_reg      <= take_desc[`HMD_D_MODE_BIT];
       jacobi_reg    <= take_jacobi;
+      kbest_reg     <= take_kbest;
       iter_reg      <= take_desc[`HMD_D_ITER_LSB+:`HMD_D_ITER_W];
       weight_reg    <= take_desc[`HMD_D_JW_LSB+:`HMD_D_JW_W];
       outsel_reg    <= take_desc[`HMD_D_OUTSEL_BIT];
@@ -137,6 +159,7 @@ module hmd_chol_group #(
   assign dir       = dir_reg;
   assign mode      = mode_reg;
   assign jacobi    = jacobi_reg;
+  assign kbest     = kbest_reg;
   assign iter      = iter_reg;
   assign weight    = weight_reg;
   assign outsel    = outsel_reg;
@@ -189,6 +212,94 @@ module hmd_chol_group #(
   assign near_singular = front_reg ? fact_ns : ns_reg;
   assign ms_vec        = ms_reg;
   assign k_vec         = k_reg;
+
+  // Copy the sorted order and the clamped pivots with them
+  reg [KB_ROWS*ROW_INDEX_W-1:0] perm_reg;
+  reg [KB_ROWS*`HMD_RCP_IN_W-1:0] pivot_reg;
+
+  always @(posedge clk) begin
+    if (front_reg && leave_front) begin
+      perm_reg  <= fact_perm_vec;
+      pivot_reg <= fact_pivot_vec;
+    end
+  end
+
+  assign perm_vec  = perm_reg;
+  assign pivot_vec = pivot_reg;
+
+  // Noise term s2 = usat32(rnd(reg, 2f - 16)), formed the cycle after the take
+  localparam S2_W = `HMD_R_KB_S2_W;
+  localparam SHIFT_W = 7;
+  localparam [SHIFT_W-1:0] S2_OFFSET = 16;
+  localparam RCP_TAG_ROW_W = `HMD_RCP_TAG_W - GEN_W;
+
+  reg settle_reg;
+  reg noise_req_reg;
+  reg noise_ready_reg;
+  reg [S2_W-1:0] s2_reg;
+  reg [`HMD_RCP_EXP_W-1:0] noise_kr_reg;
+  reg [`HMD_RCP_MANT_W-1:0] noise_mr_reg;
+
+  wire signed [SHIFT_W-1:0] s2_shift;
+  wire [SHIFT_W-1:0] s2_left;
+  wire [SHIFT_W-1:0] s2_right;
+  wire [2*S2_W-1:0] s2_wide;
+  wire [S2_W:0] s2_biased;
+  wire [S2_W:0] s2_rounded;
+  wire [S2_W-1:0] s2_value;
+  wire noise_hit;
+
+  assign s2_shift  = {{(SHIFT_W - `HMD_BFP_EXP_W - 1) {f_reg[`HMD_BFP_EXP_W-1]}}, f_reg, 1'b0} - S2_OFFSET;
+  assign s2_left   = -s2_shift;
+  assign s2_right  = s2_shift - 1'b1;
+  assign s2_wide   = {{S2_W{1'b0}}, reg_value_reg} << s2_left;
+  assign s2_biased = {1'b0, reg_value_reg} + ({{S2_W{1'b0}}, 1'b1} << s2_right);
+  assign s2_rounded = s2_biased >> s2_shift;
+  assign s2_value  = (s2_shift > 0) ? s2_rounded[S2_W-1:0]
+      : ((s2_wide[2*S2_W-1:S2_W] != {S2_W{1'b0}}) ? {S2_W{1'b1}} : s2_wide[S2_W-1:0]);
+
+  // One reciprocal request per group, tagged with the row above every pivot
+  assign noise_hit = busy_reg && kbest_reg && !noise_ready_reg && rsp_valid
+      && (rsp_tag == {gen_reg, {RCP_TAG_ROW_W{1'b1}}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg      <= 1'b0;
+      noise_req_reg   <= 1'b0;
+      noise_ready_reg <= 1'b0;
+    end else begin
+      settle_reg <= take;
+      if (take) begin
+        noise_req_reg   <= 1'b0;
+        noise_ready_reg <= 1'b0;
+      end else begin
+        if (settle_reg) begin
+          noise_req_reg <= kbest_reg && busy_reg && !killed;
+        end else if (noise_grant || killed) begin
+          noise_req_reg <= 1'b0;
+        end
+        if (noise_hit) begin
+          noise_ready_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (settle_reg) begin
+      s2_reg <= s2_value;
+    end
+    if (noise_hit) begin
+      noise_kr_reg <= rsp_exp;
+      noise_mr_reg <= rsp_recip;
+    end
+  end
+
+  assign s2          = s2_reg;
+  assign noise_req   = noise_req_reg;
+  assign noise_ready = noise_ready_reg;
+  assign noise_kr    = noise_kr_reg;
+  assign noise_mr    = noise_mr_reg;
 
   // Copy dd as the forward substitution completes it
   reg dd_ready_reg;
@@ -290,6 +401,6 @@ module hmd_chol_group #(
   // Descriptor fields used elsewhere
   wire unused_group;
 
-  assign unused_group = &{1'b0, take_desc};
+  assign unused_group = &{1'b0, take_desc, s2_rounded[S2_W]};
 
 endmodule

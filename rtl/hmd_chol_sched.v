@@ -15,7 +15,8 @@ module hmd_chol_sched #(
     parameter OP_TAG_W = 8,
     parameter BLOCK_COUNT_W = 3,
     parameter POS_W = 7,
-    parameter OP_TYPE_W = 2
+    parameter OP_TYPE_W = 2,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -30,15 +31,19 @@ module hmd_chol_sched #(
     input  wire [`HMD_D_LAYERS_W-1:0] fwd_layers,
     input  wire                       fwd_dir,
     input  wire [     NUM_BLOCKS-1:0] fwd_blocks,
+    input  wire                       fwd_kbest,
+    input  wire [KB_ROWS*ROW_INDEX_W-1:0] fwd_perm,
     // Head group, in the backward substitution
     input  wire                       bwd_start,
     input  wire [          GEN_W-1:0] bwd_gen,
     input  wire                       bwd_store,
     input  wire [`HMD_D_LAYERS_W-1:0] bwd_layers,
     input  wire [     NUM_BLOCKS-1:0] bwd_blocks,
+    input  wire                       bwd_kbest,
     // Factorization
     input  wire                       fact_read,
     input  wire [    ROW_INDEX_W-1:0] fact_col,
+    input  wire [    ROW_INDEX_W-1:0] fact_layer,
     input  wire                       fact_pass,
     input  wire [     NUM_LAYERS-1:0] ms_valid,
     // Rows of Z written
@@ -52,6 +57,8 @@ module hmd_chol_sched #(
     output wire [        CHUNK_W-1:0] op_chunk,
     output wire [       OP_TAG_W-1:0] op_tag,
     output wire                       op_store,
+    output wire                       op_kbest,
+    output wire [    ROW_INDEX_W-1:0] op_layer,
     output wire                       op_sub,
     output wire                       op_bwd,
     output wire                       op_row_last,
@@ -63,6 +70,7 @@ module hmd_chol_sched #(
     output wire                       bwd_busy,
     output wire                       take_clear,
     output wire                       pivot_clear,
+    output wire                       kb_read_clear,
     // Group size for the build estimate
     output wire [  BLOCK_COUNT_W-1:0] active_blocks,
     output wire [          POS_W-1:0] row_cycles
@@ -122,7 +130,7 @@ module hmd_chol_sched #(
   wire [POS_W-1:0] bwd_period;
 
   assign antenna_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, fwd_count} << BLOCK_CHUNK_W;
-  assign id_chunks      = fwd_dir ? {POS_W{1'b0}} : (fwd_layers > SLOTS_COUNT) ? TWO_ID_CHUNKS : ONE_ID_CHUNK;
+  assign id_chunks      = (fwd_dir || fwd_kbest) ? {POS_W{1'b0}} : (fwd_layers > SLOTS_COUNT) ? TWO_ID_CHUNKS : ONE_ID_CHUNK;
   assign fwd_chunks = id_chunks + antenna_chunks;
   assign row_period = (antenna_chunks > ROW_MIN) ? antenna_chunks : ROW_MIN;
   assign bwd_chunks = {{(POS_W - BLOCK_COUNT_W) {1'b0}}, bwd_count} << BLOCK_CHUNK_W;
@@ -175,6 +183,23 @@ module hmd_chol_sched #(
   reg fwd_issued_reg;
   reg [ROW_INDEX_W-1:0] fwd_row_reg;
   reg [POS_W-1:0] fwd_pos_reg;
+
+  // Layer of the forward row, the sorted order of a K-best group
+  reg [ROW_INDEX_W-1:0] fwd_layer;
+
+  integer perm_index;
+
+  always @(*) begin
+    fwd_layer = fwd_row_reg;
+    if (fwd_kbest) begin
+      fwd_layer = {ROW_INDEX_W{1'b0}};
+      for (perm_index = 0; perm_index < KB_ROWS; perm_index = perm_index + 1) begin
+        if (fwd_row_reg == perm_index[ROW_INDEX_W-1:0]) begin
+          fwd_layer = fwd_perm[perm_index*ROW_INDEX_W+:ROW_INDEX_W];
+        end
+      end
+    end
+  end
 
   wire [CHUNK_W-1:0] fwd_chunk;
   wire [POS_W-1:0] fwd_antenna;
@@ -331,6 +356,10 @@ module hmd_chol_sched #(
 
   assign take_clear  = !bwd_start && !bwd_later[1] && !bwd_later[2];
   assign pivot_clear = !bwd_start && !bwd_later[4] && !bwd_later[5];
+
+  // A K-best read takes this cycle and the next, and holds off a backward
+  // start while it waits
+  assign kb_read_clear = !bwd_issue && !bwd_later[1];
   assign bwd_busy    = bwd_active_reg;
 
   // Op registers
@@ -343,6 +372,8 @@ module hmd_chol_sched #(
   reg [CHUNK_W-1:0] op_chunk_reg;
   reg [GEN_W-1:0] op_gen_reg;
   reg op_store_reg;
+  reg op_kbest_reg;
+  reg [ROW_INDEX_W-1:0] op_layer_reg;
   reg op_row_last_reg;
   reg op_dd_last_reg;
   reg op_ceb_last_reg;
@@ -366,7 +397,7 @@ module hmd_chol_sched #(
   always @(posedge clk) begin
     op_pass_reg     <= fact_pass;
     op_row_last_reg <= bwd_issue && (bwd_pos_reg == bwd_chunks - POS_STEP);
-    op_dd_last_reg  <= fwd_go && fwd_row_last && !fwd_dir && (fwd_pos_reg == id_chunks - POS_STEP);
+    op_dd_last_reg  <= fwd_go && fwd_row_last && !fwd_dir && !fwd_kbest && (fwd_pos_reg == id_chunks - POS_STEP);
     op_ceb_last_reg <= fwd_last_op;
     if (fact_read) begin
       op_type_reg  <= OP_FACT;
@@ -374,18 +405,24 @@ module hmd_chol_sched #(
       op_chunk_reg <= {CHUNK_W{1'b0}};
       op_gen_reg   <= fwd_gen;
       op_store_reg <= fwd_store;
+      op_kbest_reg <= fwd_kbest;
+      op_layer_reg <= fact_layer;
     end else if (bwd_issue) begin
       op_type_reg  <= OP_BWD;
       op_row_reg   <= bwd_row_reg;
       op_chunk_reg <= bwd_chunk;
       op_gen_reg   <= bwd_gen;
       op_store_reg <= bwd_store;
+      op_kbest_reg <= bwd_kbest;
+      op_layer_reg <= bwd_row_reg;
     end else begin
       op_type_reg  <= OP_FWD;
       op_row_reg   <= fwd_row_reg;
       op_chunk_reg <= fwd_chunk;
       op_gen_reg   <= fwd_gen;
       op_store_reg <= fwd_store;
+      op_kbest_reg <= fwd_kbest;
+      op_layer_reg <= fwd_layer;
     end
   end
 
@@ -396,6 +433,8 @@ module hmd_chol_sched #(
   assign op_chunk      = op_chunk_reg;
   assign op_tag        = {op_gen_reg, op_type_reg, op_row_reg[TAG_ROW_W-1:0]};
   assign op_store      = op_store_reg;
+  assign op_kbest      = op_kbest_reg;
+  assign op_layer      = op_layer_reg;
   assign op_sub        = op_sub_reg;
   assign op_bwd        = (op_type_reg == OP_BWD);
   assign op_row_last   = op_row_last_reg;

@@ -18,7 +18,8 @@ module hmd_chol_store #(
     parameter ARR_B_W = ARR_SLOTS * `HMD_LANES * WORD_W,
     parameter ROW_INDEX_W = 4,
     parameter OP_TAG_W = 8,
-    parameter OP_TYPE_W = 2
+    parameter OP_TYPE_W = 2,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -27,6 +28,8 @@ module hmd_chol_store #(
     input  wire [  `HMD_D_LAYERS_W-1:0] bwd_layers,
     input  wire                         fwd_store,
     input  wire                         head_store,
+    input  wire                         fwd_kbest,
+    input  wire                         head_kbest,
     // Group start
     input  wire                         take,
     input  wire                         take_store,
@@ -51,6 +54,8 @@ module hmd_chol_store #(
     input  wire [          CHUNK_W-1:0] op_chunk,
     input  wire [         OP_TAG_W-1:0] op_tag,
     input  wire                         op_store,
+    input  wire                         op_kbest,
+    input  wire [      ROW_INDEX_W-1:0] op_layer,
     // Matrix array op
     output wire                         arr_op_valid,
     output wire                         arr_op_conj_a,
@@ -62,7 +67,10 @@ module hmd_chol_store #(
     output wire [         A_WORD_W-1:0] bc_value,
     // Antenna column of the head's working store, every row
     input  wire [            ANT_W-1:0] col_index,
-    output wire [NUM_LAYERS*WORD_W-1:0] col_data
+    output wire [NUM_LAYERS*WORD_W-1:0] col_data,
+    // Column of the head's K-best L store, every layer
+    input  wire [      ROW_INDEX_W-1:0] kb_col_index,
+    output wire [ KB_ROWS*A_WORD_W-1:0] kb_col_data
 );
 
   localparam N = NUM_LAYERS;
@@ -118,7 +126,7 @@ module hmd_chol_store #(
             always @(posedge clk) begin
               if (take && (take_store == BANK_ID)) begin
                 value_reg <= take_a[upper_index(col, row)*A_WORD_W+:A_WORD_W];
-              end else if (lcol_we && (fwd_store == BANK_ID) && (col < row) && (lcol_col == COL_ID)
+              end else if (lcol_we && !fwd_kbest && (fwd_store == BANK_ID) && (col < row) && (lcol_col == COL_ID)
                            && (lcol_pass == PASS_BIT) && lcol_mask[row%SLOTS]) begin
                 value_reg <= lcol_data[(row%SLOTS)*A_WORD_W+:A_WORD_W];
               end
@@ -128,6 +136,40 @@ module hmd_chol_store #(
           end else begin : g_zero
             assign lstores[BASE+:A_WORD_W] = {A_WORD_W{1'b0}};
           end
+        end
+      end
+    end
+  endgenerate
+
+  // K-best L stores
+  // Entry (u, t) holds Lc[u][t], layer u at position t. A stays in the L
+  // store, which a K-best column never writes.
+  localparam KB_COLS = (KB_ROWS > 1) ? KB_ROWS - 1 : 1;
+  localparam KB_BANK_W = KB_ROWS * KB_COLS * A_WORD_W;
+
+  wire [2*KB_BANK_W-1:0] kstores;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_kbank
+      localparam [0:0] BANK_ID = bank;
+
+      for (row = 0; row < KB_ROWS; row = row + 1) begin : g_krow
+        localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
+        localparam [0:0] PASS_BIT = PASS_ID;
+
+        for (col = 0; col < KB_COLS; col = col + 1) begin : g_kcol
+          localparam [ROW_INDEX_W-1:0] COL_ID = col;
+
+          reg [A_WORD_W-1:0] value_reg;
+
+          always @(posedge clk) begin
+            if (lcol_we && fwd_kbest && (fwd_store == BANK_ID) && (lcol_col == COL_ID) && (lcol_pass == PASS_BIT)
+                && lcol_mask[row%SLOTS]) begin
+              value_reg <= lcol_data[(row%SLOTS)*A_WORD_W+:A_WORD_W];
+            end
+          end
+
+          assign kstores[bank*KB_BANK_W+(row*KB_COLS+col)*A_WORD_W+:A_WORD_W] = value_reg;
         end
       end
     end
@@ -172,6 +214,23 @@ module hmd_chol_store #(
   assign head_lstore = head_store ? lstores[N*N*A_WORD_W+:N*N*A_WORD_W] : lstores[0+:N*N*A_WORD_W];
   assign head_wstore = head_store ? wstores[N*COLS*WORD_W+:N*COLS*WORD_W] : wstores[0+:N*COLS*WORD_W];
 
+  wire [KB_BANK_W-1:0] kstore;
+  wire [KB_BANK_W-1:0] head_kstore;
+
+  assign kstore = op_store ? kstores[KB_BANK_W+:KB_BANK_W] : kstores[0+:KB_BANK_W];
+  assign head_kstore = head_store ? kstores[KB_BANK_W+:KB_BANK_W] : kstores[0+:KB_BANK_W];
+
+  // Sign-extend an L word to the working width, conjugated on request
+  function [WORD_W-1:0] widen;
+    input [A_WORD_W-1:0] word;
+    input conjugate;
+    reg [X_W-1:0] widened_im;
+    begin
+      widened_im = {{(X_W - C_W) {word[A_WORD_W-1]}}, word[A_WORD_W-1:C_W]};
+      widen = {conjugate ? -widened_im : widened_im, {(X_W - C_W) {word[C_W-1]}}, word[C_W-1:0]};
+    end
+  endfunction
+
   // Operand selects
   reg [N-1:0] row_hot;
   reg [CHUNKS-1:0] chunk_hot;
@@ -184,6 +243,9 @@ module hmd_chol_store #(
   reg [WORD_W-1:0] b_word;
   reg [WORD_W-1:0] fact_word;
   reg [A_WORD_W-1:0] l_word;
+  reg [A_WORD_W-1:0] kb_a_word;
+  reg [WORD_W-1:0] kb_b_word;
+  reg [N-1:0] layer_hot;
 
   integer index;
   integer term;
@@ -202,12 +264,20 @@ module hmd_chol_store #(
     for (index = 0; index < CHUNKS; index = index + 1) begin
       chunk_hot[index] = (op_chunk == index[CHUNK_W-1:0]);
     end
+
+    for (index = 0; index < N; index = index + 1) begin
+      layer_hot[index] = (op_layer == index[ROW_INDEX_W-1:0]);
+    end
   end
 
   // Term operands, common to every slot
   //   FACT(j)  t < j-1: conj(L[j][t]) against L[i][t], t = j: -2^16 against A[i][j]
   //   FWD(l)   t < l: L[l][t] against Z[t][c]
   //   BWD(m)   t > m+1: conj(L[t][m]) against W[t][c], t = m: -2^16 against Z[m][c]
+  // A K-best op of row l and layer q = p[l] reads Lc[q][t] for t < l
+  //   FACT(l)  t < l: conj(Lc[q][t]) against Lc[u][t], t = l: -2^16 against A[u][q]
+  //   FWD(l)   t < l: Lc[q][t] against Z[t][c]
+  //   BWD(m)   t = m: -2^16 against Z[m][c], which copies Z into W
   always @(*) begin
     a_next = {TERMS * A_WORD_W{1'b0}};
     b_term = {TERMS{1'b0}};
@@ -223,7 +293,22 @@ module hmd_chol_store #(
         end
       end
 
-      case (op_type)
+      kb_a_word = {A_WORD_W{1'b0}};
+      if (term < KB_COLS) begin
+        for (source = 0; source < KB_ROWS; source = source + 1) begin
+          kb_a_word = kb_a_word | ({A_WORD_W{layer_hot[source]}} & kstore[(source*KB_COLS+term)*A_WORD_W+:A_WORD_W]);
+        end
+      end
+
+      if (op_kbest) begin
+        if (term < {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) begin
+          a_next[term*A_WORD_W+:A_WORD_W] = (op_type == OP_BWD) ? {A_WORD_W{1'b0}} : kb_a_word;
+          b_term[term] = (op_type != OP_BWD);
+        end else if (term[ROW_INDEX_W-1:0] == op_row) begin
+          a_next[term*A_WORD_W+:A_WORD_W] = (op_type == OP_FWD) ? {A_WORD_W{1'b0}} : MINUS_ONE;
+          b_term[term] = (op_type != OP_FWD);
+        end
+      end else case (op_type)
         OP_FACT: begin
           if (term + 1 < {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) begin
             a_next[term*A_WORD_W+:A_WORD_W] = a_word;
@@ -260,7 +345,9 @@ module hmd_chol_store #(
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_row = op_pass ? SLOTS + slot : slot;
-      if (op_type == OP_FACT) begin
+      if ((op_type == OP_FACT) && op_kbest) begin
+        slot_next[slot] = (slot_row < {{(INTEGER_W - LAYERS_W) {1'b0}}, fwd_layers});
+      end else if (op_type == OP_FACT) begin
         slot_next[slot] = (slot_row >= {{(INTEGER_W - ROW_INDEX_W) {1'b0}}, op_row}) && (slot_row < {{(INTEGER_W - LAYERS_W) {1'b0}}, fwd_layers});
       end else if ((op_type == OP_FWD) && (op_chunk < 2)) begin
         slot_next[slot] = ({{(INTEGER_W - CHUNK_W) {1'b0}}, op_chunk} * SLOTS + slot < {{(INTEGER_W - LAYERS_W) {1'b0}}, fwd_layers});
@@ -285,7 +372,24 @@ module hmd_chol_store #(
           b_word = b_word | ({WORD_W{chunk_hot[slot_source]}} & wstore[(slot_term*COLS+slot_source*SLOTS+slot)*WORD_W+:WORD_W]);
         end
 
-        if (op_type == OP_FACT) begin
+        // A[u][q] sits in entry (u, q) conjugated when u >= q, else in (q, u)
+        kb_b_word = {WORD_W{1'b0}};
+        if ((slot_row < KB_ROWS) && (slot_term < KB_COLS)) begin
+          kb_b_word = widen(kstore[(slot_row*KB_COLS+slot_term)*A_WORD_W+:A_WORD_W], 1'b0);
+        end
+        if ((slot_row < KB_ROWS) && (slot_term[ROW_INDEX_W-1:0] == op_row)) begin
+          kb_b_word = {WORD_W{1'b0}};
+          for (source = 0; source < KB_ROWS; source = source + 1) begin
+            if (layer_hot[source]) begin
+              kb_b_word = (slot_row >= source) ? widen(lstore[(slot_row*N+source)*A_WORD_W+:A_WORD_W], 1'b1)
+                  : widen(lstore[(source*N+slot_row)*A_WORD_W+:A_WORD_W], 1'b0);
+            end
+          end
+        end
+
+        if ((op_type == OP_FACT) && op_kbest) begin
+          b_word = kb_b_word;
+        end else if (op_type == OP_FACT) begin
           b_word = fact_word;
         end
 
@@ -360,7 +464,26 @@ module hmd_chol_store #(
     end
   end
 
-  assign bc_value = bc_word;
+  assign bc_value = head_kbest ? {A_WORD_W{1'b0}} : bc_word;
+
+  // K-best column read for the record rows
+  reg [KB_ROWS*A_WORD_W-1:0] kb_col_word;
+
+  integer kb_row;
+  integer kb_col;
+
+  always @(*) begin
+    kb_col_word = {KB_ROWS * A_WORD_W{1'b0}};
+    for (kb_row = 0; kb_row < KB_ROWS; kb_row = kb_row + 1) begin
+      for (kb_col = 0; kb_col < KB_COLS; kb_col = kb_col + 1) begin
+        if (kb_col_index == kb_col[ROW_INDEX_W-1:0]) begin
+          kb_col_word[kb_row*A_WORD_W+:A_WORD_W] = head_kstore[(kb_row*KB_COLS+kb_col)*A_WORD_W+:A_WORD_W];
+        end
+      end
+    end
+  end
+
+  assign kb_col_data = kb_col_word;
 
   // Antenna column read
   // Antenna k sits in column NUM_LAYERS + k, behind the identity columns.

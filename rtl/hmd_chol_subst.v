@@ -16,7 +16,8 @@ module hmd_chol_subst #(
     parameter ARR_SUM_W = ARR_SLOTS * 2 * WORD_W,
     parameter ROW_INDEX_W = 4,
     parameter BLOCK_INDEX_W = 2,
-    parameter DD_W = 32
+    parameter DD_W = 32,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -78,7 +79,19 @@ module hmd_chol_subst #(
     output wire                                         wf_valid,
     output wire        [               ROW_INDEX_W-1:0] wf_row,
     output wire                                         wf_last,
-    output wire        [              SLOTS*WORD_W-1:0] wf_data
+    output wire        [              SLOTS*WORD_W-1:0] wf_data,
+    // K-best record rows of the head
+    input  wire                                         bwd_kbest,
+    input  wire        [       KB_ROWS*ROW_INDEX_W-1:0] kb_perm_vec,
+    input  wire        [     KB_ROWS*`HMD_RCP_IN_W-1:0] kb_pivot_vec,
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] kb_ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] kb_k_vec,
+    input  wire        [              `HMD_D_MOD_W-1:0] kb_mod,
+    output wire        [               ROW_INDEX_W-1:0] kb_col_index,
+    input  wire        [          KB_ROWS*A_WORD_W-1:0] kb_col_data,
+    output wire                                         kb_we,
+    output wire        [               ROW_INDEX_W-1:0] kb_row,
+    output wire        [             `HMD_KB_ROW_W-1:0] kb_wdata
 );
 
   localparam X_W = `HMD_WORK_W;
@@ -567,7 +580,19 @@ module hmd_chol_subst #(
       .bld_shift_we (bld_shift_we),
       .bld_shift_row(bld_shift_row),
       .bld_shift    (bld_shift),
-      .done         (w_done)
+      .done         (w_done),
+      .kbest        (bwd_kbest),
+      .layers       (bwd_layers),
+      .perm_vec     (kb_perm_vec),
+      .pivot_vec    (kb_pivot_vec),
+      .ms_vec       (kb_ms_vec),
+      .k_vec        (kb_k_vec),
+      .mod          (kb_mod),
+      .kb_col_index (kb_col_index),
+      .kb_col_data  (kb_col_data),
+      .kb_we        (kb_we),
+      .kb_row       (kb_row),
+      .kb_wdata     (kb_wdata)
   );
 
   assign wf_valid = out_valid && out_bwd && bwd_dl;

@@ -12,7 +12,9 @@ module hmd_chol_wout #(
     parameter ANT_CHUNK_W = (ANT_CHUNKS > 1) ? $clog2(ANT_CHUNKS) : 1,
     parameter WORD_W = 2 * `HMD_WORK_W,
     parameter ROW_INDEX_W = 4,
-    parameter BLOCK_INDEX_W = 2
+    parameter BLOCK_INDEX_W = 2,
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS,
+    parameter A_WORD_W = 2 * `HMD_CHOL_W
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -33,7 +35,20 @@ module hmd_chol_wout #(
     output wire                             bld_shift_we,
     output wire        [   ROW_INDEX_W-1:0] bld_shift_row,
     output wire        [  `HMD_SHIFT_W-1:0] bld_shift,
-    output wire                             done
+    output wire                             done,
+    // K-best record rows, after the W rows
+    input  wire                                      kbest,
+    input  wire        [         `HMD_D_LAYERS_W-1:0] layers,
+    input  wire        [     KB_ROWS*ROW_INDEX_W-1:0] perm_vec,
+    input  wire        [   KB_ROWS*`HMD_RCP_IN_W-1:0] pivot_vec,
+    input  wire        [NUM_LAYERS*`HMD_RCP_MANT_W-1:0] ms_vec,
+    input  wire        [ NUM_LAYERS*`HMD_RCP_EXP_W-1:0] k_vec,
+    input  wire        [            `HMD_D_MOD_W-1:0] mod,
+    output wire        [             ROW_INDEX_W-1:0] kb_col_index,
+    input  wire        [        KB_ROWS*A_WORD_W-1:0] kb_col_data,
+    output wire                                      kb_we,
+    output wire        [             ROW_INDEX_W-1:0] kb_row,
+    output wire        [           `HMD_KB_ROW_W-1:0] kb_wdata
 );
 
   localparam X_W = `HMD_WORK_W;
@@ -287,6 +302,88 @@ module hmd_chol_wout #(
   assign bld_shift_we  = shift_valid_reg;
   assign bld_shift_row = block_row_reg;
   assign bld_shift     = shift_reg;
-  assign done          = done_reg;
+  // K-best record rows, one a cycle: the column of L is read from the store,
+  // then placed by position with the pivot fields
+  localparam KB_MOD_W = 2;
+  localparam [ROW_INDEX_W-1:0] KB_ROW_STEP = 1;
+
+  reg kb_active_reg;
+  reg kb_column_valid_reg;
+  reg kb_column_last_reg;
+  reg kb_write_reg;
+  reg kb_done_reg;
+  reg [ROW_INDEX_W-1:0] kb_index_reg;
+  reg [ROW_INDEX_W-1:0] kb_column_row_reg;
+  reg [KB_ROWS*A_WORD_W-1:0] kb_column_reg;
+  reg [ROW_INDEX_W-1:0] kb_write_row_reg;
+  reg [`HMD_KB_ROW_W-1:0] kb_wdata_reg;
+  reg [`HMD_KB_ROW_W-1:0] kb_row_value;
+
+  wire kb_start;
+  wire kb_last;
+
+  integer kb_entry;
+  integer kb_position;
+
+  assign kb_start = done_reg && kbest;
+  assign kb_last  = ({1'b0, kb_index_reg} == layers - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kb_active_reg       <= 1'b0;
+      kb_column_valid_reg <= 1'b0;
+      kb_write_reg        <= 1'b0;
+      kb_done_reg         <= 1'b0;
+    end else begin
+      if (kb_start) begin
+        kb_active_reg <= 1'b1;
+        kb_index_reg  <= {ROW_INDEX_W{1'b0}};
+      end else if (kb_active_reg) begin
+        kb_index_reg <= kb_index_reg + KB_ROW_STEP;
+        if (kb_last) begin
+          kb_active_reg <= 1'b0;
+        end
+      end
+      kb_column_valid_reg <= kb_active_reg;
+      kb_write_reg        <= kb_column_valid_reg;
+      kb_done_reg         <= kb_column_valid_reg && kb_column_last_reg;
+    end
+  end
+
+  always @(*) begin
+    kb_row_value = {`HMD_KB_ROW_W{1'b0}};
+    for (kb_entry = 0; kb_entry < KB_ROWS; kb_entry = kb_entry + 1) begin
+      if ((kb_entry > kb_column_row_reg) && (kb_entry < layers)) begin
+        for (kb_position = 0; kb_position < KB_ROWS; kb_position = kb_position + 1) begin
+          if (perm_vec[kb_entry*ROW_INDEX_W+:ROW_INDEX_W] == kb_position[ROW_INDEX_W-1:0]) begin
+            kb_row_value[`HMD_KB_ROW_L_LSB+kb_entry*`HMD_KB_L_W+:`HMD_KB_L_W] = kb_column_reg[kb_position*A_WORD_W+:A_WORD_W];
+          end
+        end
+      end
+    end
+    for (kb_position = 0; kb_position < KB_ROWS; kb_position = kb_position + 1) begin
+      if (kb_column_row_reg == kb_position[ROW_INDEX_W-1:0]) begin
+        kb_row_value[`HMD_KB_ROW_D_LSB+:`HMD_KB_ROW_D_W] = pivot_vec[kb_position*`HMD_RCP_IN_W+:`HMD_RCP_IN_W];
+        kb_row_value[`HMD_KB_ROW_MS_LSB+:`HMD_KB_ROW_MS_W] = ms_vec[kb_position*`HMD_RCP_MANT_W+:`HMD_RCP_MANT_W];
+        kb_row_value[`HMD_KB_ROW_K_LSB+:`HMD_KB_ROW_K_W] = k_vec[kb_position*`HMD_RCP_EXP_W+:`HMD_RCP_EXP_W];
+        kb_row_value[`HMD_KB_ROW_PERM_LSB+:`HMD_KB_ROW_PERM_W] = perm_vec[kb_position*ROW_INDEX_W+:ROW_INDEX_W];
+        kb_row_value[`HMD_KB_ROW_MOD_LSB+:KB_MOD_W] = mod[perm_vec[kb_position*ROW_INDEX_W+:ROW_INDEX_W]*KB_MOD_W+:KB_MOD_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    kb_column_reg      <= kb_col_data;
+    kb_column_row_reg  <= kb_index_reg;
+    kb_column_last_reg <= kb_last;
+    kb_write_row_reg   <= kb_column_row_reg;
+    kb_wdata_reg       <= kb_row_value;
+  end
+
+  assign kb_col_index  = kb_index_reg;
+  assign kb_we         = kb_write_reg;
+  assign kb_row        = kb_write_row_reg;
+  assign kb_wdata      = kb_wdata_reg;
+  assign done          = kbest ? kb_done_reg : done_reg;
 
 endmodule

@@ -5,7 +5,7 @@ module hmd_chol_chk #(
     parameter int SLOTS = NUM_LAYERS / 2,
     parameter int CHUNKS = (NUM_ANT + NUM_LAYERS) / SLOTS,
     parameter int CHUNK_W = $clog2(CHUNKS),
-    parameter int REC_W = 87,
+    parameter int REC_W = 165,
     parameter int NS_BIT = 66,
     parameter longint PIVOT_FLOOR = 2097152
 ) (

@@ -45,6 +45,8 @@ constexpr int kDescReg = 126;
 constexpr int kDescJw = 158;
 constexpr int kDescLlrs = 174;
 constexpr int kDescPower = 190;
+constexpr int kDescKbest = 446;
+constexpr int kDescWidth = 447;
 constexpr int kTokBank = 0;
 constexpr int kTokCtx = 1;
 constexpr int kTokTag = 3;
@@ -67,6 +69,12 @@ constexpr int kRecNs = 66;
 constexpr int kRecGsize = 67;
 constexpr int kRecIter = 69;
 constexpr int kRecJw = 71;
+constexpr int kRecKbest = 87;
+constexpr int kRecKbS2 = 88;
+constexpr int kRecKbMr = 120;
+constexpr int kRecKbKr = 144;
+constexpr int kRecKbLlrs = 149;
+constexpr int kKbRowBits = 355;
 constexpr int kShiftW = 6;
 constexpr int kJacobiBlock = 4;
 constexpr int kJacobiShiftRow = 16;
@@ -123,6 +131,7 @@ struct Job {
     bool killed = false;
     bool downlink = false;
     bool jacobi = false;
+    bool kbest = false;
     int iter = 1;
     uint32_t weight = 32768;
     bool must_flag = false;
@@ -140,7 +149,10 @@ struct Group {
     hmd::WeightOut expect;
     hmd::PrecodeOut precode;
     hmd::JacobiOut jac;
+    hmd::KbestOut kb;
+    std::vector<std::vector<uint32_t>> kb_rows;
     bool use_jacobi = false;
+    bool kb_checked = false;
     int seq = 0;
 
     int beats_sent = 0;
@@ -165,6 +177,7 @@ struct Group {
 struct SlotImage {
     uint32_t rows[5][16][16] = {};
     bool row_written[5][16] = {};
+    int row_count[5][16] = {};
     int shift[64] = {};
     bool shift_written[64] = {};
     uint32_t jr[16] = {};
@@ -187,6 +200,12 @@ private:
     int errors_ = 0;
     std::vector<Job> jobs_;
     std::vector<Group> groups_;
+
+    // K-best cases are drawn from their own generator, so that the cases
+    // before them see the same draws as without them
+    std::mt19937_64 kb_rng_{7};
+    int kb_slots_checked_ = 0;
+    int kb_rows_checked_ = 0;
 
     // Channel-estimate driver
     size_t next_group_ = 0;
@@ -230,7 +249,14 @@ private:
 
     Channel gaussian(int layers, double rms);
     int add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                const std::vector<Channel>& channels, bool downlink = false, bool jacobi = false);
+                const std::vector<Channel>& channels, bool downlink = false, bool jacobi = false,
+                bool kbest = false);
+    int add_kbest(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
+                  const std::vector<Channel>& channels);
+    Channel kb_gaussian(int layers, double rms);
+    uint64_t kb_mask(int min_antennas);
+    void build_kbest_cases();
+    void check_kbest_slot(const Group& g, int slot);
     Channel copied(int layers, int source, int target, int how);
     void build_cases();
     bool job_alive(const Job& job) const;
@@ -269,7 +295,7 @@ Channel Bench::gaussian(int layers, double rms) {
 
 // Channels are given for the first groups, and drawn at 2^11 rms for the rest
 int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
-                   const std::vector<Channel>& channels, bool downlink, bool jacobi) {
+                   const std::vector<Channel>& channels, bool downlink, bool jacobi, bool kbest) {
     const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
     Job job;
     job.id = int(jobs_.size());
@@ -285,6 +311,7 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
     job.bank = job.id % 2;
     job.downlink = downlink;
     job.jacobi = jacobi;
+    job.kbest = kbest;
     job.iter = 1 + int(rng_() % 4);
     job.weight = (rng_() % 4) == 0 ? 32768u : uint32_t(1 + rng_() % 32768);
 
@@ -313,7 +340,15 @@ int Bench::add_job(const std::string& kind, int layers, uint64_t mask, uint32_t 
         for (auto& row : g.in.h) {
             row.resize(job.layers);
         }
-        if (downlink) {
+        if (kbest) {
+            std::vector<int> mod(job.layers);
+            for (int l = 0; l < job.layers; l++) {
+                mod[l] = int((job.mod >> (2 * l)) & 3);
+            }
+            g.kb = hmd::kbest_build(g.in, mod, job.llrs);
+            g.kb_rows = hmd::kbest_record_rows(g.kb);
+            g.expect = g.kb.w;
+        } else if (downlink) {
             g.precode = hmd::precode_build(g.in, job.power);
             g.expect = g.precode.w;
         } else {
@@ -617,6 +652,8 @@ void Bench::build_cases() {
         jobs_[job].timed = true;
     }
 
+    build_kbest_cases();
+
     // The flag of every rank-deficient case comes from the model, which must
     // raise it
     for (const Job& job : jobs_) {
@@ -624,6 +661,146 @@ void Bench::build_cases() {
             fail("model does not flag the " + job.kind + " case", job.groups[0]);
         }
     }
+}
+
+// A K-best job, drawn from the K-best generator
+int Bench::add_kbest(const std::string& kind, int layers, uint64_t mask, uint32_t reg, int count,
+                     const std::vector<Channel>& channels) {
+    std::swap(rng_, kb_rng_);
+    const int job = add_job(kind, std::min(layers, hmd::kKbestMaxLayers), mask, reg, count, channels, false, false,
+                            true);
+    std::swap(rng_, kb_rng_);
+    jobs_[job].outsel = false;
+    return job;
+}
+
+Channel Bench::kb_gaussian(int layers, double rms) {
+    std::swap(rng_, kb_rng_);
+    Channel h = gaussian(layers, rms);
+    std::swap(rng_, kb_rng_);
+    return h;
+}
+
+// A mask of at least min_antennas antennas over random blocks
+uint64_t Bench::kb_mask(int min_antennas) {
+    const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
+    uint64_t mask = 0;
+    while (__builtin_popcountll(mask & all) < std::min(min_antennas, kNumAnt)) {
+        mask = 0;
+        for (int b = 0; b < kNumBlocks; b++) {
+            if (kb_rng_() & 1) {
+                mask |= (kb_rng_() | kb_rng_()) << (16 * b) & (uint64_t(0xFFFF) << (16 * b));
+            }
+        }
+    }
+    return mask & all;
+}
+
+// K-best groups: every layer count on idle and busy pipelines, ragged masks,
+// regularization from zero up, rank-deficient channels, the other modes on
+// both sides, and kills while a group is half built
+void Bench::build_kbest_cases() {
+    const uint64_t all = kNumAnt == 64 ? ~uint64_t(0) : ((uint64_t(1) << kNumAnt) - 1);
+    const int most = std::min(kNumLayers, hmd::kKbestMaxLayers);
+
+    // Idle pipeline, all antennas, for the build time
+    for (int i = 0; i < 2; i++) {
+        int job = add_kbest("kb-timed", most, all, 42000, 1, {kb_gaussian(most, 2048.0)});
+        jobs_[job].timed = true;
+    }
+
+    // Every layer count, each at zero and at a drawn regularization
+    for (int layers = 1; layers <= most; layers++) {
+        add_kbest("kb-layers", layers, kb_mask(8), 0, 1, {kb_gaussian(layers, 2048.0)});
+        add_kbest("kb-layers", layers, kb_mask(8 + int(kb_rng_() % 56)), uint32_t(kb_rng_() % 200000), 2, {});
+    }
+    add_kbest("kb-8-antennas", most, 0xFFull, 30000, 1, {});
+    add_kbest("kb-one-block", most, uint64_t(0xFFFF) << (16 * (kNumBlocks - 1)), 60000, 1, {});
+    add_kbest("kb-strong-reg", most, all, 0xFFFFFFFFu, 1, {});
+    add_kbest("kb-zero", most, all, 0, 1, {kb_gaussian(most, 0.0)});
+    add_kbest("kb-tiny", most, all, 3, 1, {kb_gaussian(most, 3.0)});
+
+    // Unequal layer powers, so that the sorted order moves
+    {
+        Channel h = kb_gaussian(most, 2048.0);
+        for (int l = 0; l < most; l++) {
+            const int64_t scale = 1 + int64_t(kb_rng_() % 8);
+            for (auto& row : h) {
+                row[l].re = std::max<int64_t>(-32768, std::min<int64_t>(32767, row[l].re * scale / 4));
+                row[l].im = std::max<int64_t>(-32768, std::min<int64_t>(32767, row[l].im * scale / 4));
+            }
+        }
+        add_kbest("kb-unequal", most, all, 1000, 1, {h});
+    }
+
+    // Rank-deficient channels at zero regularization, and a weak layer
+    if (most >= 2) {
+        const char* names[4] = {"kb-exact-copy", "kb-scaled-copy", "kb-rotated-copy", "kb-zero-column"};
+        for (int how = 0; how < 4; how++) {
+            std::swap(rng_, kb_rng_);
+            const int target = (how == 3) ? int(rng_() % most) : most - 1;
+            const int source = (how == 3) ? 0 : int(rng_() % (most - 1));
+            Channel h = copied(most, source, target, how);
+            std::swap(rng_, kb_rng_);
+            int job = add_kbest(names[how], most, all, 0, 1, {h});
+            jobs_[job].must_flag = true;
+        }
+        Channel h = kb_gaussian(most, 2048.0);
+        Channel weak = kb_gaussian(1, 16.0);
+        const int layer = int(kb_rng_() % most);
+        for (int k = 0; k < kNumAnt; k++) {
+            h[k][layer] = weak[k][0];
+        }
+        int job = add_kbest("kb-weak-layer", most, all, 0, 1, {h});
+        jobs_[job].must_flag = true;
+        Channel base = kb_gaussian(1, 2048.0);
+        Channel noise = kb_gaussian(most, 8.0);
+        Channel near(kNumAnt, std::vector<hmd::Cx>(most));
+        for (int k = 0; k < kNumAnt; k++) {
+            for (int l = 0; l < most; l++) {
+                near[k][l] = hmd::Cx{base[k][0].re + noise[k][l].re, base[k][0].im + noise[k][l].im};
+            }
+        }
+        add_kbest("kb-ill-conditioned", most, all, 16, 1, {near});
+    }
+
+    // Next to the other modes, in both orders
+    std::swap(rng_, kb_rng_);
+    add_job("exact-before-kb", kNumLayers, all, 20000, 1, {});
+    std::swap(rng_, kb_rng_);
+    add_kbest("kb-after-exact", most, all, 20000, 2, {});
+    std::swap(rng_, kb_rng_);
+    add_job("exact-after-kb", kNumLayers, all, 20000, 1, {});
+    add_job("jac-before-kb", kNumLayers, all, 20000, 1, {}, false, true);
+    std::swap(rng_, kb_rng_);
+    add_kbest("kb-after-jac", most, all, 20000, 1, {});
+    std::swap(rng_, kb_rng_);
+    add_job("jac-after-kb", kNumLayers, all, 20000, 1, {}, false, true);
+    add_job("dl-before-kb", kNumLayers, all, 20000, 1, {}, true);
+    std::swap(rng_, kb_rng_);
+    add_kbest("kb-after-dl", most, all, 20000, 1, {});
+    std::swap(rng_, kb_rng_);
+    add_job("dl-after-kb", kNumLayers, all, 20000, 1, {}, true);
+    std::swap(rng_, kb_rng_);
+    add_kbest("kb-back-to-back", most, kb_mask(32), 20000, 4, {});
+
+    // Kills while the second group is factored, while its W rows are
+    // written, and right at the take, each followed by a checked group
+    int job = add_kbest("kb-killed-fact", most, all, 42000, 2, {});
+    jobs_[job].kill_group = 1;
+    jobs_[job].kill_after_take = 13 * most;
+    add_kbest("kb-after-kill", most, all, 42000, 1, {});
+
+    job = add_kbest("kb-killed-rows", most, all, 42000, 2, {});
+    jobs_[job].kill_group = 1;
+    jobs_[job].kill_after_write = 1 + int(kb_rng_() % (most * kNumBlocks));
+    add_kbest("kb-after-kill", most, all, 42000, 1, {});
+
+    job = add_kbest("kb-killed-take", most, all, 42000, 2, {});
+    jobs_[job].kill_group = 0;
+    jobs_[job].kill_after_take = 0;
+    job = add_kbest("kb-after-kill", most, all, 42000, 1, {});
+    jobs_[job].timed = true;
 }
 
 bool Bench::job_alive(const Job& job) const {
@@ -841,8 +1018,8 @@ void Bench::drive_ce() {
         job.ctx = ctx;
         bank_job_[job.bank] = job.id;
         auto& desc = job.bank ? top_->bank1_desc : top_->bank0_desc;
-        for (int bit = 0; bit < 446; bit += 32) {
-            put_bits(desc, bit, std::min(32, 446 - bit), 0);
+        for (int bit = 0; bit < kDescWidth; bit += 32) {
+            put_bits(desc, bit, std::min(32, kDescWidth - bit), 0);
         }
         put_bits(desc, kDescTag, 8, job.tag);
         put_bits(desc, kDescDir, 1, job.downlink);
@@ -861,6 +1038,7 @@ void Bench::drive_ce() {
         put_bits(desc, kDescMod, 32, job.mod);
         put_bits(desc, kDescReg, 32, job.reg);
         put_bits(desc, kDescLlrs, 16, job.llrs);
+        put_bits(desc, kDescKbest, 1, job.kbest);
     }
     if (job.ctx < 0 || g.killed) {
         if (g.killed) {
@@ -926,7 +1104,10 @@ void Bench::drive_prm() {
     if (prm_layer_ < 0 && !prm_pending_.empty() && cycle_ >= prm_pending_.front().due) {
         prm_active_ = prm_pending_.front();
         prm_pending_.pop_front();
-        prm_layer_ = 0;
+        // A K-best slot has no parameter step. The bench raises prm_done for
+        // it in place of hmd_wbuf, whose slot waits for prm_done until it
+        // marks a K-best slot READY once its rows are written.
+        prm_layer_ = jobs_[groups_[prm_active_.group].job].kbest ? groups_[prm_active_.group].in.layers : 0;
     }
     if (prm_layer_ >= 0) {
         const Group& g = groups_[prm_active_.group];
@@ -971,6 +1152,23 @@ void Bench::check_slot() {
         || uint32_t(rec(kRecJw, 16)) != (job.jacobi ? job.weight : 0)) {
         fail("record iteration count or weight differs", g.id);
     }
+    if (rec(kRecKbest, 1) != uint64_t(job.kbest)) {
+        fail("record K-best bit differs", g.id);
+    }
+    const uint64_t want_s2 = job.kbest ? g.kb.s2 : 0;
+    const uint64_t want_mr = job.kbest ? g.kb.noise.mr : 0;
+    const uint64_t want_kr = job.kbest ? uint64_t(g.kb.noise.k) : 0;
+    const uint64_t want_llrs = job.kbest ? job.llrs : 0;
+    if (rec(kRecKbS2, 32) != want_s2 || rec(kRecKbMr, 24) != want_mr || rec(kRecKbKr, 5) != want_kr
+        || rec(kRecKbLlrs, 16) != want_llrs) {
+        char text[200];
+        std::snprintf(text, sizeof(text), "record K-best fields s2 %llu mr %llu kr %llu llrs %llu, want %llu %llu %llu %llu",
+                      (unsigned long long)rec(kRecKbS2, 32), (unsigned long long)rec(kRecKbMr, 24),
+                      (unsigned long long)rec(kRecKbKr, 5), (unsigned long long)rec(kRecKbLlrs, 16),
+                      (unsigned long long)want_s2, (unsigned long long)want_mr, (unsigned long long)want_kr,
+                      (unsigned long long)want_llrs);
+        fail(text, g.id);
+    }
     uint64_t blocks = rec(kRecBlocks, 4);
     app_blocks_.clear();
     for (int b = 0; b < kNumBlocks; b++) {
@@ -994,6 +1192,84 @@ void Bench::check_slot() {
         check_jacobi_slot(g, top_->app_slot);
         app_blocks_.push_back(kJacobiBlock);
     }
+
+    // A K-best slot was checked as written at bld_done, and its record rows
+    // are read back from block R
+    if (job.kbest) {
+        if (!g.kb_checked) {
+            fail("K-best slot offered before its contents were checked", g.id);
+        }
+        app_blocks_.push_back(kJacobiBlock);
+    }
+}
+
+// Every W row, shift and record row of a K-best slot against the model, when
+// bld_done rises: each row written exactly once, nothing outside L
+void Bench::check_kbest_slot(const Group& g, int slot) {
+    const SlotImage& image = image_[slot];
+    const Job& job = jobs_[g.job];
+    const int layers = g.in.layers;
+    auto pack = [](const hmd::Cx& x) { return uint32_t(uint16_t(x.re)) | (uint32_t(uint16_t(x.im)) << 16); };
+
+    int want_writes = 0;
+    for (int b = 0; b <= kJacobiBlock; b++) {
+        const bool antenna_block = b < kJacobiBlock;
+        if (antenna_block && b >= kNumBlocks) {
+            continue;
+        }
+        const bool active = !antenna_block || ((job.mask >> (16 * b)) & 0xFFFF) != 0;
+        for (int row = 0; row < kNumLayers; row++) {
+            const bool wanted = active && row < layers;
+            if (!wanted) {
+                if (image.row_count[b][row] != 0) {
+                    fail("block " + std::to_string(b) + " row " + std::to_string(row) + " written outside the group",
+                         g.id);
+                }
+                continue;
+            }
+            want_writes++;
+            if (image.row_count[b][row] != 1) {
+                fail("block " + std::to_string(b) + " row " + std::to_string(row) + " written "
+                         + std::to_string(image.row_count[b][row]) + " times",
+                     g.id);
+                continue;
+            }
+            for (int lane = 0; lane < 16; lane++) {
+                uint32_t want = 0;
+                if (antenna_block) {
+                    want = pack(g.expect.Wm[row][16 * b + lane]);
+                } else if (32 * lane < kKbRowBits) {
+                    want = g.kb_rows[row][lane];
+                    if (32 * lane + 32 > kKbRowBits) {
+                        want &= (1u << (kKbRowBits - 32 * lane)) - 1;
+                    }
+                }
+                const uint32_t got = image.rows[b][row][lane];
+                if (got != want) {
+                    char text[200];
+                    std::snprintf(text, sizeof(text), "%s block %d row %d word %d is %08x, want %08x",
+                                  antenna_block ? "W" : "record", b, row, lane, got, want);
+                    fail(text, g.id);
+                }
+            }
+            kb_rows_checked_ += !antenna_block;
+        }
+    }
+    if (image.writes != want_writes) {
+        fail(std::to_string(image.writes) + " rows written, want " + std::to_string(want_writes), g.id);
+    }
+    for (int entry = 0; entry < 64; entry++) {
+        if (entry < layers) {
+            if (!image.shift_written[entry] || image.shift[entry] != g.expect.sh[entry]) {
+                fail("shift of position " + std::to_string(entry) + " is " + std::to_string(image.shift[entry])
+                         + ", want " + std::to_string(g.expect.sh[entry]),
+                     g.id);
+            }
+        } else if (image.shift_written[entry]) {
+            fail("shift entry " + std::to_string(entry) + " written outside the group", g.id);
+        }
+    }
+    kb_slots_checked_++;
 }
 
 // Every W row, shift and inverse diagonal entry of a Jacobi slot against
@@ -1156,6 +1432,24 @@ void Bench::drive_apply() {
                 fail("read-back of the shifts or mr of layer " + std::to_string(l) + " differs", g.id);
             }
         }
+    } else if (app_state_ == 2 && jobs_[g.job].kbest && app_blocks_[app_block_ - 1] == kJacobiBlock) {
+        // Rows at or above L keep what an earlier group left in the slot
+        for (int row = 0; row < g.in.layers; row++) {
+            for (int lane = 0; lane < 16; lane++) {
+                uint32_t want = 0;
+                if (32 * lane < kKbRowBits) {
+                    want = g.kb_rows[row][lane];
+                    if (32 * lane + 32 > kKbRowBits) {
+                        want &= (1u << (kKbRowBits - 32 * lane)) - 1;
+                    }
+                }
+                if (uint32_t(get_bits(top_->app_rd_coef, (row * 16 + lane) * 32, 32)) != want) {
+                    fail("read-back of record row " + std::to_string(row) + " word " + std::to_string(lane)
+                             + " differs",
+                         g.id);
+                }
+            }
+        }
     } else if (app_state_ == 2) {
         int b = app_blocks_[app_block_ - 1];
         // A Jacobi group built on the exact path keeps the shifts of R above
@@ -1222,6 +1516,7 @@ void Bench::observe_writes() {
                 image.rows[block][row][lane] = top_->bld_wdata[lane];
             }
             image.row_written[block][row] = true;
+            image.row_count[block][row]++;
         }
         image.writes++;
     }
@@ -1276,8 +1571,11 @@ void Bench::observe() {
                 if (it != in_chol_.begin()) {
                     fail("a group completed ahead of an older group", g.id);
                 }
-                if (g.prm_next != (jobs_[g.job].downlink ? 0 : g.in.layers)) {
+                if (g.prm_next != ((jobs_[g.job].downlink || jobs_[g.job].kbest) ? 0 : g.in.layers)) {
                     fail("group left before all parameter requests", g.id);
+                }
+                if (jobs_[g.job].kbest && !g.kb_checked) {
+                    fail("K-best group left without bld_done", g.id);
                 }
                 if (g.done_cycle == 0) {
                     fail("group left without bld_done", g.id);
@@ -1329,8 +1627,8 @@ void Bench::observe() {
             Group& g = groups_[in_chol_.front()];
             const Job& job = jobs_[g.job];
             int layer = top_->prm_req_layer;
-            if (job.downlink) {
-                fail("parameter request for a downlink group", g.id);
+            if (job.downlink || job.kbest) {
+                fail(std::string("parameter request for a ") + (job.kbest ? "K-best" : "downlink") + " group", g.id);
             } else if (layer != g.prm_next) {
                 fail("parameter request out of order", g.id);
             } else if (top_->prm_req_dd != g.expect.dd[layer]) {
@@ -1365,7 +1663,13 @@ void Bench::observe() {
         if (in_chol_.empty()) {
             fail("bld_done with no group", -1);
         } else {
-            groups_[in_chol_.front()].done_cycle = cycle_;
+            Group& g = groups_[in_chol_.front()];
+            g.done_cycle = cycle_;
+            if (jobs_[g.job].kbest) {
+                check_kbest_slot(g, top_->bld_slot);
+                g.kb_checked = true;
+                prm_pending_.push_back({g.id, int(top_->bld_slot), cycle_ + 1});
+            }
         }
     }
 }
@@ -1500,6 +1804,7 @@ void Bench::report() {
     int worst_dl = 0;
     int worst_jac = 0;
     int worst_jac_take = 0;
+    int worst_kb = 0;
     for (const Job& job : jobs_) {
         if (!job.timed) {
             continue;
@@ -1507,6 +1812,22 @@ void Bench::report() {
         for (int id : job.groups) {
             const Group& g = groups_[id];
             if (g.killed || g.done_cycle == 0) {
+                continue;
+            }
+            if (job.kbest) {
+                // The W slot is ready at bld_done, with no parameter step
+                const int build = int(g.done_cycle - g.last_beat_cycle);
+                const int from_take = int(g.done_cycle - g.take_cycle);
+                std::printf("  kbest build time job %d (%s, %d layers, %d antennas): %d cycles from the last "
+                            "estimate beat to W ready, %d from the hand-over, pending estimate %d\n",
+                            job.id, job.kind.c_str(), job.layers, __builtin_popcountll(job.mask), build, from_take,
+                            g.pending_estimate);
+                if (job.layers == std::min(kNumLayers, hmd::kKbestMaxLayers)) {
+                    worst_kb = std::max(worst_kb, build);
+                }
+                if (g.pending_estimate < from_take - 4) {
+                    fail("K-best pending estimate below the build time", g.id);
+                }
                 continue;
             }
             int to_done = int(g.done_cycle - g.last_beat_cycle);
@@ -1555,6 +1876,16 @@ void Bench::report() {
             fail("weight build over budget", -1);
         }
     }
+
+    std::printf("  kbest build at %dx%d: %d cycles for %d layers, budget %d\n", kNumAnt, kNumLayers, worst_kb,
+                std::min(kNumLayers, hmd::kKbestMaxLayers), kBuildBudget);
+    if (worst_kb == 0) {
+        fail("no K-best build was timed", -1);
+    } else if (worst_kb >= kBuildBudget) {
+        fail("K-best build over budget", -1);
+    }
+    std::printf("  kbest slots checked at bld_done: %d, record rows checked: %d\n", kb_slots_checked_,
+                kb_rows_checked_);
 
     // The claim waits while apply holds both slots. Full-size groups that
     // claimed late show that the factorization went on without a slot.
