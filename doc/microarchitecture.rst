@@ -794,11 +794,29 @@ behind a K-best element therefore waits in the output buffer, and the 128
 beats there let apply run on for about the search latency at one beat a
 cycle before it stalls (K3).
 
-Apply spaces K-best elements 4 cycles apart. A K-best group costs the larger
-of nb and 4 cycles per element in ``queued_apply_cycles``, and while any
-K-best group is queued or in apply, the report adds the tail of
-``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress), because
-later groups leave only after the search has drained (K2).
+A K-best element takes one credit of the K-best store and none of the output
+buffer, and a K-best element cancelled by a kill returns its credit. Apply
+also counts every element of both paths per context and per W slot until
+egress reports it done, so ``out_busy_ctx`` covers the search, and a slot is
+taken again only after the last element of its previous group has left
+egress.
+
+Apply spaces the last steps of K-best elements at least 4 cycles apart
+(``HMD_KB_INTERVAL``), which is the rate at which the search takes them. The
+interval is counted from one K-best element to the next, and the demapper's
+pacing from one exact element to the next, because neither path uses the
+other's unit. An exact element next to a K-best element therefore waits for
+neither. Both paths still wait for the final pass of a Jacobi element, which
+keeps the results in issue order on the xa bus. A K-best group takes part in
+the mode-change rule as an exact group does, so it never overlaps a Jacobi
+group on the array.
+
+A K-best group costs the larger of nb and 4 cycles per element, in
+``queued_apply_cycles`` and in the remaining cycles that apply reports. While
+any K-best group is counted, which is while its slot is queued or while it is
+in apply with cycles remaining, the report adds the tail of
+``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress) once,
+because later groups leave only after the search has drained (K2).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, and

@@ -710,6 +710,7 @@ long kb_xa_total = 0;
 long kb_held_cycles = 0;
 long kb_row_checks = 0;
 long kb_min_gap = -1;
+long kb_cancels = 0;
 
 void clear_kbest() {
     kb_search.clear();
@@ -953,6 +954,7 @@ void sample() {
                   e.ctx, e.job);
         }
     }
+    kb_cancels += top->kb_cancel;
     if (top->kb_done_taken) {
         CHECK(!kb_done.empty(), "K-best done taken with none waiting");
         if (!kb_done.empty()) kb_done.pop_front();
@@ -1794,8 +1796,11 @@ void kbest_phases() {
     ready_probability = 0.9;
     sample_probability = 0.95;
     kb_ready_probability = 0.6;
+    kb_cancels = 0;
     run("K-best kills");
     report_jobs(0);
+    std::printf("[apply_out] %ld K-best elements cancelled by a kill\n", kb_cancels);
+    if (full_blocks > 1) CHECK(kb_cancels > 0, "no K-best element was cancelled by a kill");
 
     // Every credit of a killed element has come back
     kbest_stall("K-best store held after kills");

@@ -76,6 +76,7 @@ module tb_apply_out #(
     input  logic        [                  `HMD_CTX_W-1:0] kb_done_ctx,
     input  logic                                           kb_done_entry,
     output logic                                           kb_done_taken,
+    output logic                                           kb_cancel,
     // Sequencer
     output logic                                           app_take,
     output logic                                           app_release,
@@ -310,6 +311,9 @@ module tb_apply_out #(
 
   // Apply takes a beat from its sample skid buffer
   assign samp_issue = u_apply.samp_valid && u_apply.samp_ready;
+
+  // A killed K-best element is cancelled, which the bench counts
+  assign kb_cancel = u_apply.kb_cancel;
 
   // Demapper
   logic [    `HMD_BEAT_W-1:0] beat_data;

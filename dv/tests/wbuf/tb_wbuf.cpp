@@ -25,7 +25,8 @@ constexpr int kBeatWords = 16;
 constexpr int kCycles = 300000;
 
 // Record fields
-constexpr int kRecWidth = 87;
+constexpr int kRecWidth = 165;
+constexpr int kRecWords = (kRecWidth + 31) / 32;
 constexpr int kRecCtxLsb = 0;
 constexpr int kRecDirBit = 22;
 constexpr int kRecModeBit = 23;
@@ -34,12 +35,19 @@ constexpr int kRecBlocksLsb = 29;
 constexpr int kRecIterLsb = 69;
 constexpr int kRecNsBit = 66;
 constexpr int kRecGsizeLsb = 67;
+constexpr int kRecKbestBit = 87;
 constexpr int kPrmWidth = 51;
 constexpr int kShiftWidth = 6;
 
+// K-best record rows in block R, the search interval and the search tail
+constexpr int kKbRows = kNumLayers < 8 ? kNumLayers : 8;
+constexpr int kKbRowWidth = 355;
+constexpr uint32_t kKbInterval = 4;
+constexpr uint32_t kKbTail = 177;
+
 enum State { kFree = 0, kBuilding = 1, kReady = 2, kInUse = 3 };
 
-using Record = std::array<uint32_t, 3>;
+using Record = std::array<uint32_t, kRecWords>;
 using Beat = std::array<uint32_t, kBeatWords>;
 using BlockWords = std::array<uint32_t, kBlockWords>;
 
@@ -83,6 +91,7 @@ struct Slot {
 
   bool downlink() const { return rec_valid && get_bits(rec, kRecDirBit, 1); }
   bool jacobi() const { return rec_valid && !get_bits(rec, kRecDirBit, 1) && get_bits(rec, kRecModeBit, 1); }
+  bool kbest() const { return rec_valid && !get_bits(rec, kRecDirBit, 1) && get_bits(rec, kRecKbestBit, 1); }
   std::array<uint64_t, kRows> prm{};
   std::array<bool, kRows> prm_written{};
   std::array<uint32_t, kRows> jr{};
@@ -158,7 +167,8 @@ class Reference {
   }
 
   // Apply cycles of one element: its blocks on the downlink, the larger of
-  // its array issues and its demapper cycles on the uplink
+  // its array issues and its demapper cycles on the uplink, and the larger
+  // of its blocks and the search interval in K-best mode
   static uint32_t group_cycles(const Record& rec) {
     const uint64_t gsize = get_bits(rec, kRecGsizeLsb, 2);
     const uint32_t subcarriers = gsize == 0 ? 12 : gsize == 1 ? 24 : 48;
@@ -170,8 +180,22 @@ class Reference {
     const uint32_t demap = (layers + ways - 1) / ways;
     const uint32_t iterations = uint32_t(get_bits(rec, kRecIterLsb, 2)) + 1;
     const uint32_t issues = jacobi ? blocks + 1 + iterations : blocks;
-    const uint32_t cost = downlink ? blocks : std::max(issues, demap);
+    const bool kbest = !downlink && get_bits(rec, kRecKbestBit, 1);
+    const uint32_t cost = kbest ? std::max(blocks, kKbInterval) : downlink ? blocks : std::max(issues, demap);
     return 14 * subcarriers * cost;
+  }
+
+  // The search tail counts once while a K-best group is queued or still
+  // has cycles left in apply
+  bool kbest_counted(const Inputs& in) const {
+    bool counted = false;
+    for (int index = 0; index < kSlots; ++index) {
+      const bool written = slot[index].state == kBuilding && slot[index].w_done;
+      const bool queued_slot = (slot[index].state == kReady || written) && !killed(index, in.kill);
+      const bool applied = slot[index].state == kInUse && in.remaining != 0;
+      counted = counted || (slot[index].kbest() && (queued_slot || applied));
+    }
+    return counted;
   }
 
   uint32_t queued(const Inputs& in) const {
@@ -184,6 +208,7 @@ class Reference {
         total += group_cycles(rec);
       }
     }
+    if (kbest_counted(in)) total += kKbTail;
     return total > 0xFFFF ? 0xFFFF : total;
   }
 
@@ -243,7 +268,7 @@ class Reference {
             next[index] = kFree;
           } else if (is_killed && s.w_done) {
             next[index] = kFree;
-          } else if (s.w_done && (s.prm_done || s.downlink())) {
+          } else if (s.w_done && (s.prm_done || s.downlink() || s.kbest())) {
             next[index] = kReady;
           }
           break;
@@ -334,6 +359,10 @@ class Clients {
           in.row = static_cast<int>(bench_.uniform(0, downlink ? 15 : kNumLayers - 1));
           in.block = static_cast<int>(bench_.uniform(0, kNumBlocks - 1));
           if (s.jacobi() && bench_.chance(0.3)) in.block = kBlockR;
+          if (s.kbest() && bench_.chance(0.4)) {
+            in.block = kBlockR;
+            in.row = static_cast<int>(bench_.uniform(0, kKbRows - 1));
+          }
           for (uint32_t& word : in.wdata) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
         }
         if (s.rec_valid && bench_.chance(0.3)) {
@@ -358,7 +387,9 @@ class Clients {
       const int index = building[bench_.uniform(0, building.size() - 1)];
       const Slot& s = ref.slot[index];
       in.prm_slot = index;
-      if (!s.prm_done && !s.downlink() && !(in.rec_we && in.rec_slot == index && get_bits(in.rec, kRecDirBit, 1))) {
+      const bool record_now = in.rec_we && in.rec_slot == index;
+      const bool no_params = get_bits(in.rec, kRecDirBit, 1) || get_bits(in.rec, kRecKbestBit, 1);
+      if (!s.prm_done && !s.downlink() && !s.kbest() && !(record_now && no_params)) {
         in.prm_we = bench_.chance(0.5);
         in.prm_layer = static_cast<int>(bench_.uniform(0, kNumLayers - 1));
         in.prm_data = bench_.uniform(0, (uint64_t{1} << kPrmWidth) - 1);
@@ -381,10 +412,14 @@ class Clients {
   }
 
  private:
+  // A K-best record is an uplink record of mode 0
   Record random_record() {
     Record rec{};
     for (uint32_t& word : rec) word = static_cast<uint32_t>(bench_.uniform(0, 0xFFFFFFFFu));
-    set_bits(rec, kRecWidth, 96 - kRecWidth, 0);
+    set_bits(rec, kRecWidth, 32 * kRecWords - kRecWidth, 0);
+    const bool kbest = !get_bits(rec, kRecDirBit, 1) && bench_.chance(0.4);
+    set_bits(rec, kRecKbestBit, 1, kbest);
+    if (kbest) set_bits(rec, kRecModeBit, 1, 0);
     return rec;
   }
 
@@ -397,7 +432,7 @@ void drive(Vhmd_wbuf& top, const Inputs& in) {
   top.bld_claim = in.claim;
   top.bld_rec_we = in.rec_we;
   top.bld_rec_slot = in.rec_slot;
-  for (int word = 0; word < 3; ++word) top.bld_rec[word] = in.rec[word];
+  for (int word = 0; word < kRecWords; ++word) top.bld_rec[word] = in.rec[word];
   top.bld_we = in.we;
   top.bld_slot = in.slot;
   top.bld_row = in.row;
@@ -441,6 +476,10 @@ struct Coverage {
   uint64_t r_checks = 0;
   uint64_t r_shift_checks = 0;
   uint64_t jr_checks = 0;
+  uint64_t kbest_ready = 0;
+  uint64_t kb_row_checks = 0;
+  uint64_t kb_tail_cycles = 0;
+  uint64_t kb_applied_tail = 0;
 };
 
 }  // namespace
@@ -489,6 +528,23 @@ int main(int argc, char** argv) {
     if (cycle > 0) {
       bench.check(top.queued_apply_cycles == expected_queued, "queued_apply_cycles %u, expected %u",
                   top.queued_apply_cycles, expected_queued);
+    }
+
+    // Record rows of an offered K-best slot, bits 0 to 354 of rows 0 to
+    // KB_ROWS - 1 of block R, where written
+    if (valid && ref.slot[ref.candidate()].kbest()) {
+      const Slot& s = ref.slot[ref.candidate()];
+      for (int row = 0; row < kKbRows; ++row) {
+        for (int lane = 0; lane * 32 < kKbRowWidth; ++lane) {
+          if (!s.coef_written[kBlockR][16 * row + lane]) continue;
+          const int width = std::min(32, kKbRowWidth - 32 * lane);
+          const uint64_t want = get_bits(s.coef[kBlockR], 32 * (16 * row + lane), width);
+          const uint64_t seen = get_bits(top.app_kb_rows, kKbRowWidth * row + 32 * lane, width);
+          bench.check(seen == want, "K-best row %d word %d of slot %d: 0x%08llx, expected 0x%08llx", row, lane,
+                      ref.candidate(), static_cast<unsigned long long>(seen), static_cast<unsigned long long>(want));
+          ++coverage.kb_row_checks;
+        }
+      }
     }
 
     // Read port, registered from the previous cycle
@@ -551,6 +607,9 @@ int main(int argc, char** argv) {
       if (s.state == kBuilding && s.downlink() && !s.prm_done && in.done && in.slot == index) {
         ++coverage.downlink_ready;
       }
+      if (s.state == kBuilding && s.kbest() && !s.prm_done && in.done && in.slot == index) {
+        ++coverage.kbest_ready;
+      }
     }
     if (!valid && ref.candidate() >= 0) {
       const int other = 1 - ref.candidate();
@@ -560,6 +619,11 @@ int main(int argc, char** argv) {
     coverage.takes += in.take;
     coverage.releases += in.release;
     coverage.abandons += in.abandon;
+
+    if (ref.kbest_counted(in)) ++coverage.kb_tail_cycles;
+    for (int index = 0; index < kSlots; ++index) {
+      if (ref.slot[index].state == kInUse && ref.slot[index].kbest() && in.remaining != 0) ++coverage.kb_applied_tail;
+    }
 
     // Clock edge
     before = ref;
@@ -589,8 +653,17 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(coverage.r_checks),
               static_cast<unsigned long long>(coverage.r_shift_checks),
               static_cast<unsigned long long>(coverage.jr_checks));
+  std::printf("[wbuf] %llu K-best slots ready without parameters, %llu record row words compared, "
+              "search tail counted in %llu cycles (%llu while applied)\n",
+              static_cast<unsigned long long>(coverage.kbest_ready),
+              static_cast<unsigned long long>(coverage.kb_row_checks),
+              static_cast<unsigned long long>(coverage.kb_tail_cycles),
+              static_cast<unsigned long long>(coverage.kb_applied_tail));
   bench.check(coverage.r_checks > 1000 && coverage.r_shift_checks > 1000 && coverage.jr_checks > 1000,
               "too little Jacobi traffic");
+  bench.check(coverage.kbest_ready > 100 && coverage.kb_row_checks > 10000 && coverage.kb_tail_cycles > 10000 &&
+                  coverage.kb_applied_tail > 1000,
+              "too little K-best traffic");
   bench.check(coverage.downlink_checks > 20000 && coverage.downlink_ready > 100, "too little downlink traffic");
   bench.check(coverage.takes > 1000 && coverage.releases > 1000, "too few takes and releases");
   bench.check(coverage.ready_killed > 20 && coverage.building_killed > 20 && coverage.abandons > 20,
