@@ -652,7 +652,7 @@ PortWalk tx_walk{true};
 
 // The walk's job, skipping the other direction's jobs
 Job* walk_job(PortWalk& walk) {
-    while (walk.job < int(jobs.size()) && (jobs[walk.job].tx != walk.tx || jobs[walk.job].kbest)) walk.job++;
+    while (walk.job < int(jobs.size()) && jobs[walk.job].tx != walk.tx) walk.job++;
     return walk.job < int(jobs.size()) ? &jobs[walk.job] : nullptr;
 }
 
@@ -685,19 +685,17 @@ int xa_job = 0;
 int xa_group = 0;
 int xa_element = 0;
 
-// K-best path, as hmd_kbest and the K-best store of hmd_egress would run
-// it: a search of fixed latency, a store of kKbDepth beats that a port
-// drains in order, and one element done event per beat that leaves
+// K-best search, as hmd_kbest would run it: one fixed latency from an
+// element's xa to its LLR beat into the K-best store of egress, whose data
+// the bench takes from the element's expected beat
 struct KbElement {
     int job;
-    int ctx;
+    int group;
+    int element;
     int entry;
     long ready_cycle;  // the beat leaves the search
 };
 std::deque<KbElement> kb_search;
-std::deque<KbElement> kb_store;
-std::deque<KbElement> kb_done;
-double kb_ready_probability = 1.0;
 int kb_latency = kKbSearchMax;
 int kb_load_max = 0;  // longest record load of the search, in cycles
 bool kb_offer_prev = false;
@@ -711,11 +709,10 @@ long kb_held_cycles = 0;
 long kb_row_checks = 0;
 long kb_min_gap = -1;
 long kb_cancels = 0;
+long kb_credits = 0;
 
 void clear_kbest() {
     kb_search.clear();
-    kb_store.clear();
-    kb_done.clear();
     kb_offer_prev = false;
     kb_offer_slot = -1;
     kb_rows_checked = false;
@@ -947,22 +944,14 @@ void sample() {
         if (!top->kb_rec_ready) kb_held_cycles++;
     }
 
-    // Every K-best element keeps its context busy until its done event
-    for (const std::deque<KbElement>* queue : {&kb_search, &kb_store, &kb_done}) {
-        for (const KbElement& e : *queue) {
-            CHECK((top->out_busy_ctx >> e.ctx) & 1, "context %d of job %d not busy with a K-best element in flight",
-                  e.ctx, e.job);
-        }
+    // Every K-best element in the search keeps its context busy
+    for (const KbElement& e : kb_search) {
+        const int ctx = jobs[e.job].ctx;
+        CHECK((top->out_busy_ctx >> ctx) & 1, "context %d of job %d not busy with a K-best element in the search", ctx,
+              e.job);
     }
     kb_cancels += top->kb_cancel;
-    if (top->kb_done_taken) {
-        CHECK(!kb_done.empty(), "K-best done taken with none waiting");
-        if (!kb_done.empty()) kb_done.pop_front();
-    }
-    while (!kb_search.empty() && kb_search.front().ready_cycle <= cycle) {
-        kb_store.push_back(kb_search.front());
-        kb_search.pop_front();
-    }
+    kb_credits += top->kb_credit;
 
     // Samples
     if (top->samp_valid && top->samp_ready) {
@@ -1058,9 +1047,7 @@ void sample() {
                 kb_min_gap = (kb_min_gap < 0) ? gap : std::min(kb_min_gap, gap);
                 kb_last_xa = cycle;
                 kb_xa_total++;
-                kb_search.push_back(KbElement{xa_job, job.ctx, int(top->xa_entry), cycle + kb_latency});
-                CHECK(kb_search.size() + kb_store.size() <= std::size_t(kKbDepth),
-                      "%zu K-best elements held behind apply, above the store", kb_search.size() + kb_store.size());
+                kb_search.push_back(KbElement{xa_job, xa_group, xa_element, int(top->xa_entry), cycle + kb_latency});
             }
             if (xg.use_jacobi && !job.killed && xa_element + 1 == int(xg.elements.size())) {
                 check_drain(job, xg, e);
@@ -1093,39 +1080,34 @@ void sample() {
         const int j = ctx_job[top->eoj_ctx];
         CHECK(j >= 0 && jobs[j].eoj_seen, "eoj_sent for context %d", int(top->eoj_ctx));
     }
-
-    // The K-best head job ends after its last beat, or once killed with
-    // nothing of it left anywhere
-    for (Job& job : jobs) {
-        if (!job.kbest || !job.admitted || job.eoj_seen) continue;
-        bool held = false;
-        for (const std::deque<KbElement>* queue : {&kb_search, &kb_store, &kb_done}) {
-            for (const KbElement& e : *queue) held = held || &jobs[e.job] == &job;
-        }
-        const bool idle = !((top->out_busy_ctx >> job.ctx) & 1);
-        if (job.kb_out == job.elements_total || (job.killed && idle && !held)) {
-            job.eoj_seen = true;
-            job.eoj_cycle = cycle;
-            job.elements_out = job.kb_out;
-        }
-        break;
-    }
 }
 
-// K-best search, store and record loader after the clock edge
+// K-best search and record loader after the clock edge
 void drive_kbest() {
-    // The store's port takes the oldest beat
-    top->kb_credit = 0;
-    if (!kb_store.empty() && rand_unit() < kb_ready_probability) {
-        const KbElement e = kb_store.front();
-        kb_store.pop_front();
-        top->kb_credit = 1;
-        jobs[e.job].kb_out++;
-        kb_done.push_back(e);
+    // The oldest element leaves the search with its LLR beat
+    top->kb_beat_valid = 0;
+    if (!kb_search.empty() && kb_search.front().ready_cycle <= cycle) {
+        const KbElement e = kb_search.front();
+        kb_search.pop_front();
+        Job& job = jobs[e.job];
+        const Group& g = job.groups[e.group];
+        const Element& el = g.elements[e.element];
+        const Beat& beat = el.beats[0];
+        const bool group_last = e.element + 1 == int(g.elements.size());
+        top->kb_beat_valid = 1;
+        for (int i = 0; i < 64; i++) wide_put(top->kb_beat_data, 8 * i, 8, beat.data[i]);
+        top->kb_beat_bytes = __builtin_popcountll(beat.keep);
+        top->kb_beat_ctx = job.ctx;
+        top->kb_beat_entry = e.entry;
+        top->kb_beat_tag = job.tag;
+        top->kb_beat_group = g.index;
+        top->kb_beat_symbol = el.symbol;
+        top->kb_beat_ns = g.ns;
+        top->kb_beat_group_last = group_last;
+        top->kb_beat_job_last = group_last && e.group + 1 == int(job.groups.size());
+        top->kb_beat_sat = el.out.saturated;
+        job.kb_out++;
     }
-    top->kb_done_valid = !kb_done.empty();
-    top->kb_done_ctx = kb_done.empty() ? 0 : kb_done.front().ctx;
-    top->kb_done_entry = kb_done.empty() ? 0 : kb_done.front().entry;
 
     // The record of an offered K-best slot loads after a random time, and
     // only once no element of the entry's previous group is in the search
@@ -1406,7 +1388,7 @@ void step_contexts() {
     int head = -1;
     int tx_head = -1;
     for (int j = int(jobs.size()) - 1; j >= 0; j--) {
-        if (jobs[j].admitted && !jobs[j].eoj_seen && !jobs[j].kbest) {
+        if (jobs[j].admitted && !jobs[j].eoj_seen) {
             if (jobs[j].tx) {
                 tx_head = j;
             } else {
@@ -1503,8 +1485,7 @@ void reset(int length = 8) {
     top->tx_head_valid = 0;
     top->kill = 0;
     top->kb_rec_ready = 0;
-    top->kb_credit = 0;
-    top->kb_done_valid = 0;
+    top->kb_beat_valid = 0;
     for (int i = 0; i < length; i++) {
         top->llr_tready = rand_unit() < 0.5;
         top->clk = 0;
@@ -1571,10 +1552,10 @@ void report_jobs(int first) {
                   job.group_done_seen);
         }
         if (job.kbest) {
-            CHECK(job.killed || job.kb_out == job.elements_total, "K-best job %d sent %ld of %ld elements", job.id,
-                  job.kb_out, job.elements_total);
-            CHECK(job.kb_out == job.xa_count, "K-best job %d: %ld elements left the store, %ld left apply", job.id,
+            CHECK(job.kb_out == job.xa_count, "K-best job %d: %ld elements left the search, %ld left apply", job.id,
                   job.kb_out, job.xa_count);
+            CHECK(job.elements_out == job.xa_count, "K-best job %d: %ld elements on the port, %ld left apply",
+                  job.id, job.elements_out, job.xa_count);
         }
         if (job.kbest && job.measure && job.xa_count > 1) {
             // The search takes an element every kKbInterval cycles, and the
@@ -1675,22 +1656,27 @@ JobSpec kbest_spec(const char* name, int layers, int blocks, int groups, bool me
     return spec;
 }
 
-// Hold the K-best store and count the elements that apply still sends,
-// which must be exactly the store's depth
+// Hold the LLR port and count the K-best elements that apply still sends,
+// which must be the store's depth plus the credits that came back
 void kbest_stall(const char* phase) {
     jobs.clear();
     clear_bench();
     jobs.push_back(make_job(0, kbest_spec("K-best held", kKbRows, 1, 2, false)));
     jobs.push_back(make_job(1, JobSpec{"exact behind held", std::min(4, kNumLayers), -1, false, -1, 0, 1, true}));
-    kb_ready_probability = 0.0;
+    ready_probability = 0.0;
     kb_latency = rand_int(20, kKbSearchMax);
     const long start_total = kb_xa_total;
+    const long start_credits = kb_credits;
     const long until = cycle + 3000;
     while (cycle < until) tick();
     const long sent = kb_xa_total - start_total;
-    std::printf("[apply_out] %s: %ld K-best elements sent with the store held, depth %d\n", phase, sent, kKbDepth);
-    CHECK(sent == kKbDepth, "%s: %ld K-best elements sent with the store held, expected %d", phase, sent, kKbDepth);
-    kb_ready_probability = 1.0;
+    const long returned = kb_credits - start_credits;
+    std::printf("[apply_out] %s: %ld K-best elements sent with the port held, %ld credits back, depth %d\n", phase,
+                sent, returned, kKbDepth);
+    CHECK(sent == kKbDepth + returned && sent < long(jobs[0].elements_total),
+          "%s: %ld K-best elements sent with %ld credits back, expected the depth %d more", phase, sent, returned,
+          kKbDepth);
+    ready_probability = 1.0;
     run(phase);
     report_jobs(0);
 }
@@ -1727,7 +1713,6 @@ void kbest_phases() {
     sample_probability = 1.0;
     request_probability = 1.0;
     chol_probability = 0.0;
-    kb_ready_probability = 1.0;
     kb_latency = kKbSearchMax;
     kb_load_max = 0;
     kb_min_gap = -1;
@@ -1737,7 +1722,7 @@ void kbest_phases() {
                 kb_row_checks);
     CHECK(kb_min_gap == kKbInterval, "closest K-best elements %ld cycles apart, expected %d", kb_min_gap, kKbInterval);
 
-    // Slow record loads, a slow store and backpressure
+    // Slow record loads and a slow port
     std::printf("[apply_out] building K-best gating jobs\n");
     jobs.clear();
     clear_bench();
@@ -1748,9 +1733,8 @@ void kbest_phases() {
             jobs.push_back(make_job(i, JobSpec{"exact between", rand_int(1, kNumLayers), -1, false, -1, 0, 1, true}));
         }
     }
-    ready_probability = 0.8;
+    ready_probability = 0.15;
     sample_probability = 0.9;
-    kb_ready_probability = 0.15;
     kb_latency = rand_int(20, kKbSearchMax);
     kb_load_max = 300;
     kb_held_cycles = 0;
@@ -1793,9 +1777,8 @@ void kbest_phases() {
         jacobi.jacobi = true;
         jobs.push_back(make_job(7, jacobi));
     }
-    ready_probability = 0.9;
+    ready_probability = 0.7;
     sample_probability = 0.95;
-    kb_ready_probability = 0.6;
     kb_cancels = 0;
     run("K-best kills");
     report_jobs(0);
@@ -1828,7 +1811,6 @@ void kbest_phases() {
     sample_probability = 0.8;
     request_probability = 0.7;
     chol_probability = 0.3;
-    kb_ready_probability = 0.5;
     kb_latency = rand_int(20, kKbSearchMax);
     run("K-best random");
     report_jobs(0);

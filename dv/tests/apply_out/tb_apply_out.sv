@@ -65,17 +65,25 @@ module tb_apply_out #(
     input  logic                                           samp_re_last,
     input  logic                                           samp_group_last,
     input  logic                                           samp_job_last,
-    // K-best search and store, driven as hmd_kbest and hmd_egress would
+    // K-best search, driven as hmd_kbest would
     output logic                                           offer_valid,
     output logic                                           offer_slot,
     output logic                                           offer_kbest,
     output logic        [       KB_ROWS*`HMD_KB_ROW_W-1:0] kb_rows,
     input  logic                                           kb_rec_ready,
-    input  logic                                           kb_credit,
-    input  logic                                           kb_done_valid,
-    input  logic        [                  `HMD_CTX_W-1:0] kb_done_ctx,
-    input  logic                                           kb_done_entry,
-    output logic                                           kb_done_taken,
+    input  logic                                           kb_beat_valid,
+    input  logic        [                 `HMD_BEAT_W-1:0] kb_beat_data,
+    input  logic        [                             6:0] kb_beat_bytes,
+    input  logic        [                  `HMD_CTX_W-1:0] kb_beat_ctx,
+    input  logic                                           kb_beat_entry,
+    input  logic        [                `HMD_U_TAG_W-1:0] kb_beat_tag,
+    input  logic        [              `HMD_U_GROUP_W-1:0] kb_beat_group,
+    input  logic        [             `HMD_U_SYMBOL_W-1:0] kb_beat_symbol,
+    input  logic                                           kb_beat_ns,
+    input  logic                                           kb_beat_group_last,
+    input  logic                                           kb_beat_job_last,
+    input  logic        [                             7:0] kb_beat_sat,
+    output logic                                           kb_credit,
     output logic                                           kb_cancel,
     // Sequencer
     output logic                                           app_take,
@@ -232,9 +240,6 @@ module tb_apply_out #(
   logic                                  out_elem_done;
   logic [                `HMD_CTX_W-1:0] out_elem_ctx;
   logic                                  out_elem_entry;
-  logic                                  egress_elem_done;
-  logic [                `HMD_CTX_W-1:0] egress_elem_ctx;
-  logic                                  egress_elem_entry;
   logic [                           5:0] xa_sat;
   logic                                  grp_load;
   logic                                  grp_entry;
@@ -242,16 +247,10 @@ module tb_apply_out #(
   logic [              NUM_LAYERS*4-1:0] grp_len;
   logic [                           7:0] grp_bytes;
 
-  // Offer and element done events of the K-best path
-  // Egress reports at most one element a cycle, so a K-best element done
-  // waits for a cycle that egress leaves free.
-  assign offer_valid    = app_valid;
-  assign offer_slot     = app_slot;
-  assign offer_kbest    = app_rec[`HMD_R_KBEST_BIT];
-  assign kb_done_taken  = kb_done_valid && !egress_elem_done;
-  assign out_elem_done  = egress_elem_done || kb_done_valid;
-  assign out_elem_ctx   = egress_elem_done ? egress_elem_ctx : kb_done_ctx;
-  assign out_elem_entry = egress_elem_done ? egress_elem_entry : kb_done_entry;
+  // Offer of the oldest ready slot, as the search sees it
+  assign offer_valid = app_valid;
+  assign offer_slot  = app_slot;
+  assign offer_kbest = app_rec[`HMD_R_KBEST_BIT];
 
   hmd_apply #(
       .NUM_ANT   (NUM_ANT),
@@ -410,11 +409,27 @@ module tb_apply_out #(
       .s_beat_group_last(beat_group_last),
       .s_beat_job_last  (beat_job_last),
       .s_beat_sat       (beat_sat),
+      .s_kb_valid       (kb_beat_valid),
+      .s_kb_data        (kb_beat_data),
+      .s_kb_bytes       (kb_beat_bytes),
+      .s_kb_ctx         (kb_beat_ctx),
+      .s_kb_entry       (kb_beat_entry),
+      .s_kb_tag         (kb_beat_tag),
+      .s_kb_group       (kb_beat_group),
+      .s_kb_symbol      (kb_beat_symbol),
+      .s_kb_ns          (kb_beat_ns),
+      .s_kb_group_last  (kb_beat_group_last),
+      .s_kb_job_last    (kb_beat_job_last),
+      .s_kb_sat         (kb_beat_sat),
+      .s_xa_valid       (xa_valid),
+      .s_xa_elem_last   (xa_elem_last),
+      .s_xa_kbest       (xa_kbest),
       .out_busy_ctx     (out_busy_ctx),
       .out_credit       (out_credit),
-      .out_elem_done    (egress_elem_done),
-      .out_elem_ctx     (egress_elem_ctx),
-      .out_elem_entry   (egress_elem_entry),
+      .kb_credit        (kb_credit),
+      .out_elem_done    (out_elem_done),
+      .out_elem_ctx     (out_elem_ctx),
+      .out_elem_entry   (out_elem_entry),
       .m_axis_llr_tvalid(llr_tvalid),
       .m_axis_llr_tready(llr_tready),
       .m_axis_llr_tdata (llr_tdata),
