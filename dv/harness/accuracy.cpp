@@ -115,7 +115,7 @@ class Capture : public Observer {
 // Runs every group as a one-group job with the given output select, in
 // exact mode or, with iterations above zero, in Jacobi mode
 void run_pass(Bench& bench, Host& host, Capture& capture, const std::vector<CaseGroup>& cases, bool symbols,
-              std::vector<JobRun*>* runs, int iterations = 0, uint32_t weight = 32768) {
+              std::vector<JobRun*>* runs, int iterations = 0, uint32_t weight = 32768, bool kbest = false) {
   size_t index = 0;
   for (const CaseGroup& item : cases) {
     if (!host.wait_room(4, kRunTimeout) || bench.stopped()) break;
@@ -128,20 +128,22 @@ void run_pass(Bench& bench, Host& host, Capture& capture, const std::vector<Case
       spec.iterations = iterations;
       spec.jacobi_weight = weight;
     }
+    spec.kbest = kbest;
     JobRun* job = host.submit(spec);
     runs->push_back(job);
     if (job == nullptr) {
       bench.error("push of " + spec.describe() + " refused with reason " + std::to_string(host.last_reason()));
       break;
     }
-    if (!symbols && item.copy_layer < 0) job->refs[0] = &item.data;
+    if (!symbols && !kbest && item.copy_layer < 0) job->refs[0] = &item.data;
     capture.expect(spec.tag, int(index), symbols);
     host.send(host.make_beats(*job, {item.data}));
     index++;
     if (index % std::max<size_t>(1, cases.size() / 10) == 0) {
       progress(bench, std::to_string(index) + " of " + std::to_string(cases.size()) + " groups pushed with " +
                           (symbols ? "equalized-symbol" : "LLR") + " output" +
-                          (iterations > 0 ? format(", Jacobi K = %d", iterations) : std::string()));
+                          (iterations > 0 ? format(", Jacobi K = %d", iterations) : std::string()) +
+                          (kbest ? ", K-best mode" : ""));
     }
   }
   host.drain(kRunTimeout);
@@ -606,6 +608,70 @@ std::string test_jacobi_throughput(Bench& bench, Host& host) {
   return format("K = 1 to 4: %.3f, %.3f, %.3f and %.3f cycles per element, idle latency %llu to %llu cycles",
                 rows[0].cycles, rows[1].cycles, rows[2].cycles, rows[3].cycles,
                 (unsigned long long)rows[0].idle_latency, (unsigned long long)rows[3].idle_latency);
+}
+
+// NumPy groups through hmd_top in K-best mode with LLR output. Every beat
+// is held to the model by the scoreboard, and the LLRs go to port.bin for
+// dv/scripts/kbest_accuracy.py, which holds them to the double-precision
+// K-best, MMSE and max-log ML references.
+std::string test_kbest_accuracy(Bench& bench, Host& host) {
+  std::vector<CaseGroup> cases;
+  std::string problem;
+  if (bench.options().cases.empty()) {
+    bench.error("this test needs +cases= from dv/scripts/kbest_accuracy.py");
+    return "no groups";
+  }
+  if (!load_groups(bench.options().cases, &cases, &problem)) {
+    bench.error(problem);
+    return "no groups";
+  }
+  if (cases.empty()) {
+    bench.error("the groups file holds no group");
+    return "no groups";
+  }
+  progress(bench, format("%zu groups loaded from %s", cases.size(), bench.options().cases.c_str()));
+
+  host.read(hmd::kRegId);
+  const uint32_t config = host.read(hmd::kRegConfig);
+  if (!((config >> 27) & 1)) {
+    bench.error(format("CONFIG 0x%08x has bit 27 clear: this build has no K-best mode", config));
+    return "no K-best mode";
+  }
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  host.enable(true);
+
+  std::vector<GroupOut> out(cases.size());
+  for (size_t i = 0; i < cases.size(); ++i) {
+    const JobSpec& spec = cases[i].spec;
+    out[i].z.assign(size_t(spec.elements()) * spec.layers * 2, 0);
+    out[i].llr.assign(size_t(spec.elements()) * spec.layers * 8, 0);
+  }
+  Capture capture(&bench, &host, &out);
+  bench.set_observer(&capture);
+  std::vector<JobRun*> runs;
+  run_pass(bench, host, capture, cases, false, &runs, 0, 32768, true);
+  bench.set_observer(&host);
+
+  int incomplete = 0;
+  int flagged = 0;
+  for (size_t i = 0; i < cases.size(); ++i) {
+    const JobRun* job = i < runs.size() ? runs[i] : nullptr;
+    flagged += out[i].ns ? 1 : 0;
+    if (job != nullptr && job->eoj && job->status == hmd::kStOk && out[i].llr_elements == cases[i].spec.elements()) {
+      continue;
+    }
+    if (++incomplete <= 4) {
+      bench.error(format("group %zu did not complete: %d of %d elements", i, out[i].llr_elements,
+                         cases[i].spec.elements()));
+    }
+  }
+  if (incomplete > 0) bench.error(format("%d groups incomplete", incomplete));
+  std::printf("[%s] near-singular flag raised in %d of %zu groups\n", bench.options().test.c_str(), flagged,
+              cases.size());
+  if (!write_port_file(cases, out)) bench.error(std::string("could not write ") + kPortFile);
+  progress(bench, std::string("wrote the port's LLRs to ") + kPortFile);
+  return format("%zu groups through hmd_top in K-best mode, %d near-singular, %d incomplete", cases.size(), flagged,
+                incomplete);
 }
 
 }  // namespace tb

@@ -15,8 +15,9 @@ namespace tb {
 
 namespace {
 
-hmd::ModelConfig model_config(const Options& options) {
+hmd::ModelConfig model_config(const Options& options, bool kbest_built) {
   hmd::ModelConfig config;
+  config.kbest_built = kbest_built;
   config.num_ant = kNumAnt;
   config.num_layers = kNumLayers;
   config.race_cycles = options.race_cycles;
@@ -65,8 +66,7 @@ Bench::Bench(int argc, char** argv, const Options& options)
     : options_(options),
       rng_(options.seed),
       context_(new VerilatedContext()),
-      axil_(&rng_),
-      scoreboard_(model_config(options)) {
+      axil_(&rng_) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(true);
   top_.reset(new Vhmd_top(context_.get(), "top"));
@@ -86,7 +86,60 @@ Bench::Bench(int argc, char** argv, const Options& options)
   top_->rst_n = 0;
   drive_idle();
   top_->eval();
+
+  // Take the build's modes from CONFIG before the model starts, then reset
+  // again so that the model sees the block from its reset
+  const uint32_t config = probe_config();
+  kbest_built_ = (config >> 27) & 1;
+  std::printf("[%s] CONFIG 0x%08x, K-best mode %s\n", options.test.c_str(), config,
+              kbest_built_ ? "built" : "not built");
+  scoreboard_.reset(new Scoreboard(model_config(options, kbest_built_)));
   reset(8);
+}
+
+// One CONFIG read at the pins after a reset, before the scoreboard exists
+uint32_t Bench::probe_config() {
+  auto cycle = [&]() {
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+  };
+  top_->rst_n = 0;
+  for (int i = 0; i < 4; ++i) cycle();
+  top_->rst_n = 1;
+  top_->s_axil_araddr = hmd::kRegConfig;
+  top_->s_axil_arprot = 0;
+  top_->s_axil_arvalid = 1;
+  top_->s_axil_rready = 1;
+  uint32_t value = 0;
+  bool address_taken = false;
+  for (int i = 0; i < 64; ++i) {
+    top_->clk = 0;
+    top_->eval();
+    const bool take_address = top_->s_axil_arvalid && top_->s_axil_arready;
+    const bool data = top_->s_axil_rvalid;
+    value = top_->s_axil_rdata;
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    if (take_address) {
+      address_taken = true;
+      top_->s_axil_arvalid = 0;
+    }
+    if (data && address_taken) break;
+    if (i == 63) {
+      std::printf("[%s] ERROR: no response to the CONFIG read after reset\n", options_.test.c_str());
+      std::exit(1);
+    }
+  }
+  top_->s_axil_arvalid = 0;
+  top_->s_axil_rready = 0;
+  top_->rst_n = 0;
+  return value;
 }
 
 Bench::~Bench() {
@@ -219,7 +272,7 @@ void Bench::step() {
       event.cycle = cycle_;
       event.kind = EventKind::kWrite;
       event.op = op;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
     }
     for (int port = 0; port < hmd::kInPorts; ++port) {
       if (!in_pins_[port].tready) continue;
@@ -227,7 +280,7 @@ void Bench::step() {
       event.cycle = cycle_;
       event.kind = EventKind::kReady;
       event.port = port;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
     }
     for (int port = 0; port < hmd::kInPorts; ++port) {
       hmd::Beat beat;
@@ -240,7 +293,7 @@ void Bench::step() {
       event.kind = EventKind::kInput;
       event.port = port;
       event.beat = beat;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
     }
     for (int port = 0; port < hmd::kOutPorts; ++port) {
       hmd::Beat beat;
@@ -252,35 +305,35 @@ void Bench::step() {
       event.kind = EventKind::kOutput;
       event.port = port;
       event.beat = beat;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
     }
     for (const OpPtr& op : reads) {
       Event event;
       event.cycle = cycle_;
       event.kind = EventKind::kRead;
       event.op = op;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
     }
     if (irq_ != irq_reported_ || cycle_ % 256 == 0) {
       Event event;
       event.cycle = cycle_;
       event.kind = EventKind::kIrq;
       event.level = irq_;
-      scoreboard_.add(event);
+      scoreboard_->add(event);
       irq_reported_ = irq_;
     }
     for (const std::string& text : violations) error(text);
-    scoreboard_.end_cycle(cycle_);
+    scoreboard_->end_cycle(cycle_);
 
     // Two beats that no head can take fill the input buffer
-    const bool current = scoreboard_.queued() == 0;
+    const bool current = scoreboard_->queued() == 0;
     for (int port = 0; port < hmd::kInPorts; ++port) {
       buffer_full_[port] = current && model().waiting(port) >= 2;
     }
     since_reset_++;
-    for (const OpPtr& op : responses) scoreboard_.response_arrived(op, cycle_);
+    for (const OpPtr& op : responses) scoreboard_->response_arrived(op, cycle_);
   }
-  if (in_reset_) scoreboard_.end_cycle(cycle_);
+  if (in_reset_) scoreboard_->end_cycle(cycle_);
 
   // Clock edge
   top_->clk = 1;
@@ -331,11 +384,11 @@ void Bench::reset(int cycles) {
   for (auto& source : sources_) source->clear();
   for (auto& sink : sinks_) sink->clear();
   serial_.clear();
-  scoreboard_.drop_unresolved();
+  scoreboard_->drop_unresolved();
   Event event;
   event.cycle = cycle_;
   event.kind = EventKind::kReset;
-  scoreboard_.add(event);
+  scoreboard_->add(event);
   if (observer_ != nullptr) observer_->on_reset();
   for (int i = 0; i < cycles; ++i) step();
   in_reset_ = false;
@@ -352,7 +405,7 @@ void Bench::settle() {
   Event event;
   event.cycle = cycle_;
   event.kind = EventKind::kSettle;
-  scoreboard_.add(event);
+  scoreboard_->add(event);
 }
 
 void Bench::check_watchdog() {
@@ -372,16 +425,16 @@ void Bench::check_watchdog() {
 }
 
 void Bench::error(const std::string& text) {
-  scoreboard_.harness_error(cycle_, text);
+  scoreboard_->harness_error(cycle_, text);
 }
 
 int Bench::finish(const std::string& summary) {
-  if (scoreboard_.blocked()) error("a push was never read back");
+  if (scoreboard_->blocked()) error("a push was never read back");
   std::printf("[%s] %s\n", options_.test.c_str(), summary.c_str());
   std::printf("[%s] %llu cycles, %llu input beats taken, %llu output beats checked, %llu register reads checked\n",
               options_.test.c_str(), (unsigned long long)cycle_,
-              (unsigned long long)scoreboard_.inputs_taken(),
-              (unsigned long long)scoreboard_.outputs_checked(), (unsigned long long)scoreboard_.reads_checked());
+              (unsigned long long)scoreboard_->inputs_taken(),
+              (unsigned long long)scoreboard_->outputs_checked(), (unsigned long long)scoreboard_->reads_checked());
   const hmd::CheckCounts& checks = model().check_counts();
   std::printf("[%s] %llu CMP_ERRORS reads, stray count exact in %llu (%llu stray beats of slack in all) and port "
               "error count exact in %llu; %llu end-of-job statuses, %llu with one status allowed\n",

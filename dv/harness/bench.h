@@ -81,8 +81,9 @@ class Bench {
   StreamSource& source(int port) { return *sources_[port]; }
   StreamSink& sink(int port) { return *sinks_[port]; }
   SerialHost& serial() { return serial_; }
-  Scoreboard& scoreboard() { return scoreboard_; }
-  hmd::Model& model() { return scoreboard_.model(); }
+  Scoreboard& scoreboard() { return *scoreboard_; }
+  hmd::Model& model() { return scoreboard_->model(); }
+  bool kbest_built() const { return kbest_built_; }
   Monitors& monitors() { return monitors_; }
   void set_observer(Observer* observer) { observer_ = observer; }
   int resets() const { return resets_; }
@@ -96,7 +97,7 @@ class Bench {
   const StreamSignals& out_pins(int port) const { return out_pins_[port]; }
 
   void error(const std::string& text);
-  int errors() const { return scoreboard_.errors(); }
+  int errors() const { return scoreboard_->errors(); }
   bool stopped() const { return hung_ || errors() >= kStopErrors; }
 
   // Ends the run with the PASS or FAIL line
@@ -111,6 +112,7 @@ class Bench {
   void check_reset_outputs();
   void check_watchdog();
   void check_tready();
+  uint32_t probe_config();
 
   Options options_;
   Rng rng_;
@@ -135,7 +137,8 @@ class Bench {
   std::unique_ptr<StreamSource> sources_[hmd::kInPorts];
   std::unique_ptr<StreamSink> sinks_[hmd::kOutPorts];
   SerialHost serial_;
-  Scoreboard scoreboard_;
+  std::unique_ptr<Scoreboard> scoreboard_;
+  bool kbest_built_ = false;
   Monitors monitors_;
   Observer* observer_ = nullptr;
 };

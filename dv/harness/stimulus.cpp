@@ -56,7 +56,7 @@ void JobSpec::set_power(int layer, uint32_t value) {
 uint32_t JobSpec::control_word() const {
   return uint32_t(tag & 0xFF) | (uint32_t(downlink) << 8) | (uint32_t(jacobi) << 9) |
          (uint32_t((iterations - 1) & 3) << 10) | (uint32_t(gsize & 3) << 12) |
-         (uint32_t(symbols_out) << 14) | (uint32_t(layers & 0x1F) << 16);
+         (uint32_t(symbols_out) << 14) | (uint32_t(kbest) << 15) | (uint32_t(layers & 0x1F) << 16);
 }
 
 std::string JobSpec::describe() const {
@@ -82,6 +82,7 @@ std::string JobSpec::describe() const {
        << (uniform_mod ? kMod[mod_of(0)] : "mixed") << " S=" << subcarriers() << " "
        << groups << (groups == 1 ? " group" : " groups") << (symbols_out ? " symbols" : " LLR");
   if (jacobi) text << " Jacobi K=" << iterations << " w=" << jacobi_weight;
+  if (kbest) text << " K-best";
   return text.str();
 }
 

@@ -39,6 +39,7 @@ struct JobSpec {
   int tag = 1;
   bool downlink = false;
   bool jacobi = false;
+  bool kbest = false;              // K-best mode (uplink, MODE 0)
   int iterations = 1;              // Jacobi iterations K, 1 to 4
   int gsize = 0;
   bool symbols_out = false;

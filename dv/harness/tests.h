@@ -45,6 +45,14 @@ std::string test_dl_accuracy(Bench& bench, Host& host);
 std::string test_dl_throughput(Bench& bench, Host& host);
 // Completion statistics
 std::string test_stats(Bench& bench, Host& host);
+// K-best scenarios
+std::string test_kbest(Bench& bench, Host& host);
+std::string test_kbest_refusals(Bench& bench, Host& host);
+std::string test_kbest_errors(Bench& bench, Host& host);
+std::string test_kbest_neighbors(Bench& bench, Host& host);
+std::string test_kbest_throughput(Bench& bench, Host& host);
+std::string test_kbest_accuracy(Bench& bench, Host& host);
+std::string test_reconfig_kbest(Bench& bench, Host& host);
 
 void list_tests();
 

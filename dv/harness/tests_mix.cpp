@@ -112,12 +112,20 @@ enum class Refusal {
   kLayers,
   kTagUsed,
   kCount,
+  // Drawn only when the build has the K-best mode
+  kKbestMode,
+  kKbestDownlink,
+  kKbestLayers,
+  kKbestOutsel,
+  kKbestEnd,
 };
 
 const char* refusal_name(Refusal refusal) {
   static const char* const kNames[] = {"downlink",    "downlink Jacobi", "uplink Jacobi", "0 groups",
                                        "GSIZE 3",     "17 layers",       "LLR scale 0",   "7 antennas",
-                                       "L above antennas", "tag in use"};
+                                       "L above antennas", "tag in use",      "",
+                                       "K-best with MODE 1", "K-best downlink", "K-best above 8 layers",
+                                       "K-best symbols"};
   return kNames[int(refusal)];
 }
 
@@ -348,7 +356,18 @@ std::string describe(const Item& item) {
   return text + "]";
 }
 
-std::vector<Item> draw_sequence(Rng& rng, bool jacobi) {
+// An uplink job of the sequence in K-best mode, LLR output and at most 8 layers
+void make_kbest(JobSpec* spec) {
+  spec->downlink = false;
+  spec->jacobi = false;
+  spec->kbest = true;
+  spec->symbols_out = false;
+  spec->layers = std::min(spec->layers, 8);
+}
+
+// K-best jobs and refusals join the sequence only on a build with the mode,
+// so that the sequences of a build without it are drawn as before
+std::vector<Item> draw_sequence(Rng& rng, bool jacobi, bool kbest) {
   std::vector<Item> items;
   std::set<int> tags;
   auto draw_tag = [&]() {
@@ -362,6 +381,7 @@ std::vector<Item> draw_sequence(Rng& rng, bool jacobi) {
     item.spec = draw_spec(rng, false, jacobi);
     item.spec.tag = draw_tag();
     item.snr = uniform(rng, 5.0, 35.0);
+    if (kbest && chance(rng, 0.35)) make_kbest(&item.spec);
     draw_fault(rng, &item);
     item.delay = item.fault == Fault::kAbortBuild || item.fault == Fault::kAbortLate ? item.delay
                                                                                       : uniform_int(rng, 0, 400);
@@ -372,6 +392,9 @@ std::vector<Item> draw_sequence(Rng& rng, bool jacobi) {
       Item refused;
       refused.kind = Item::kRefused;
       refused.refusal = Refusal(uniform_int(rng, 0, int(Refusal::kCount) - 1));
+      if (kbest && chance(rng, 0.3)) {
+        refused.refusal = Refusal(uniform_int(rng, int(Refusal::kKbestMode), int(Refusal::kKbestEnd) - 1));
+      }
       refused.spec = draw_spec(rng, true);
       refused.spec.tag = draw_tag();
       items.push_back(refused);
@@ -443,6 +466,23 @@ int make_refused(Rng& rng, Refusal refusal, uint32_t config, JobSpec* spec) {
       spec->mask = random_mask(rng, 8);
       spec->layers = 9;
       return hmd::kRsnLayers;
+    case Refusal::kKbestMode:
+      make_kbest(spec);
+      spec->jacobi = true;
+      return hmd::kRsnRange;
+    case Refusal::kKbestDownlink:
+      make_kbest(spec);
+      spec->downlink = true;
+      return 10;
+    case Refusal::kKbestLayers:
+      make_kbest(spec);
+      spec->mask = random_mask(rng, std::max(9, std::min(16, kNumAnt)));
+      spec->layers = 9;
+      return kNumLayers < 9 ? hmd::kRsnRange : 11;
+    case Refusal::kKbestOutsel:
+      make_kbest(spec);
+      spec->symbols_out = true;
+      return 12;
     default:
       return hmd::kRsnTagUsed;
   }
@@ -749,7 +789,10 @@ bool Sequence::run(const std::vector<Item>& items, std::map<std::string, int>* c
     if (bench_.stopped()) return false;
     if (item.kind == Item::kJob) {
       (*coverage)[std::string("job: ") + fault_name(item.fault, item.spec.downlink)]++;
-      (*coverage)[item.spec.downlink ? "jobs: downlink" : item.spec.jacobi ? "jobs: uplink Jacobi" : "jobs: uplink exact"]++;
+      (*coverage)[item.spec.downlink  ? "jobs: downlink"
+                  : item.spec.jacobi ? "jobs: uplink Jacobi"
+                  : item.spec.kbest  ? "jobs: uplink K-best"
+                                     : "jobs: uplink exact"]++;
     }
     switch (item.kind) {
       case Item::kRefused:
@@ -907,6 +950,7 @@ std::string run_mix(Bench& bench, Host& host, bool jacobi) {
   }
   Tally tally(&host, options.verbose);
   bench.set_observer(&tally);
+  const bool kbest = bench.kbest_built();
   std::map<std::string, int> coverage;
   std::map<std::string, int> outcomes;
   std::string failed;
@@ -917,7 +961,7 @@ std::string run_mix(Bench& bench, Host& host, bool jacobi) {
     if (bench.stopped()) break;
     Rng& rng = bench.rng();
     rng.seed(sequence_seed(options.seed, index));
-    const std::vector<Item> items = draw_sequence(rng, jacobi);
+    const std::vector<Item> items = draw_sequence(rng, jacobi, kbest);
     bench.sink(kLlr).set_ready(uniform(rng, 0.4, 1.0));
     bench.sink(kTx).set_ready(uniform(rng, 0.4, 1.0));
     for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(uniform(rng, 0.0, 0.3));
@@ -959,6 +1003,9 @@ std::string run_mix(Bench& bench, Host& host, bool jacobi) {
                                             chosen.size() - size_t(run));
   for (const char* kind : {"jobs: uplink exact", "jobs: uplink Jacobi", "jobs: downlink"}) {
     if (run >= 4 && coverage.count(kind) == 0) bench.error(format("no job of the kind '%s' was drawn", kind));
+  }
+  if (kbest && run >= 4 && coverage.count("jobs: uplink K-best") == 0) {
+    bench.error("no K-best job was drawn on a build with the mode");
   }
   return format("%d of %d sequences passed%s%s", passed, run, failed.empty() ? "" : ", failed:", failed.c_str());
 }

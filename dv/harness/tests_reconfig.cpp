@@ -76,16 +76,27 @@ uint64_t mask_of(Rng& rng, int antennas, bool spread) {
 }
 
 // Directions and modes
-enum class Mode { kExact, kJacobi, kDownlink };
+enum class Mode { kExact, kJacobi, kDownlink, kKbest };
 
 const char* mode_name(Mode mode) {
-  return mode == Mode::kExact ? "uplink exact" : mode == Mode::kJacobi ? "uplink Jacobi" : "downlink";
+  switch (mode) {
+    case Mode::kExact:
+      return "uplink exact";
+    case Mode::kJacobi:
+      return "uplink Jacobi";
+    case Mode::kKbest:
+      return "uplink K-best";
+    default:
+      return "downlink";
+  }
 }
 
 JobSpec in_mode(JobSpec spec, Mode mode, int iterations) {
   spec.downlink = mode == Mode::kDownlink;
   spec.jacobi = mode == Mode::kJacobi;
+  spec.kbest = mode == Mode::kKbest;
   spec.iterations = iterations;
+  if (spec.kbest) spec.layers = std::min(spec.layers, 8);
   return spec;
 }
 
@@ -96,6 +107,7 @@ int64_t element_cost(const JobSpec& spec) {
   const int64_t demap = (spec.layers + 3) / 4;
   if (spec.downlink) return blocks;
   if (spec.jacobi) return std::max(blocks + 1 + spec.iterations, demap);
+  if (spec.kbest) return std::max<int64_t>(blocks, 4);
   return std::max(blocks, demap);
 }
 
@@ -196,7 +208,9 @@ std::string change_of(const JobSpec& from, const JobSpec& to) {
   if (mod_changed && !from.downlink && !to.downlink) parts.push_back("modulation");
   if (from.symbols_out != to.symbols_out && !from.downlink && !to.downlink) parts.push_back("output select");
   if (from.downlink != to.downlink) parts.push_back("direction");
-  if (from.jacobi != to.jacobi || (from.jacobi && from.iterations != to.iterations)) parts.push_back("mode");
+  if (from.jacobi != to.jacobi || (from.jacobi && from.iterations != to.iterations) || from.kbest != to.kbest) {
+    parts.push_back("mode");
+  }
   if (parts.empty()) return "none";
   std::string text = parts[0];
   for (size_t i = 1; i < parts.size(); ++i) text += " + " + parts[i];
@@ -735,6 +749,121 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
   if (measured == 0) bench.error("no pair was measured");
   return format("%d pairs measured, worst idle %lld, %d over %lld cycles, %d monitor mismatches", measured,
                 (long long)worst_all, over, (long long)kIdleLimit, mismatched);
+}
+
+// Apply idle at every boundary into and out of a K-best job: each K-best
+// job of the table from an idle block into a full-width exact job, in
+// streams between full-width jobs of every mode, and K-best against exact
+// jobs at 8 antennas
+std::string test_reconfig_kbest(Bench& bench, Host& host) {
+  start_block(bench, host);
+  const uint32_t config = host.read(hmd::kRegConfig);
+  if (!((config >> 27) & 1)) {
+    bench.error(format("CONFIG 0x%08x has bit 27 clear: this build has no K-best mode", config));
+    return "no K-best mode";
+  }
+  Rng& rng = bench.rng();
+  struct KbestPair {
+    int antennas;
+    int subcarriers;
+    int groups;
+  };
+  std::vector<KbestPair> pairs;
+  for (int antennas : {8, 16, 32, 64}) {
+    if (antennas > kNumAnt) continue;
+    for (int subcarriers : {12, 24, 48}) pairs.push_back({antennas, subcarriers, 1});
+  }
+  for (int antennas : {8, 16}) {
+    for (int groups : {2, 4}) pairs.push_back({antennas, 12, groups});
+  }
+  auto pair_spec = [&](const KbestPair& pair) {
+    return in_mode(job(mask_of(rng, pair.antennas, false), std::min(kPairLayers, kNumLayers), mods_of(1),
+                       gsize_of(pair.subcarriers), pair.groups),
+                   Mode::kKbest, kSweepIterations);
+  };
+  auto wide = [&](Mode mode) {
+    return in_mode(job(kFullMask, std::min(16, kNumLayers), mods_of(3), 0, 1), mode, kSweepIterations);
+  };
+  auto narrow_exact = [&]() { return job(mask_of(rng, 8, false), std::min(kPairLayers, kNumLayers), mods_of(1), 0, 1); };
+
+  std::vector<Boundary> boundaries;
+  int mismatched = 0;
+  auto file = [&](const Chain& chain) {
+    for (const Boundary& entry : run_chain(bench, host, chain, &mismatched)) {
+      if (entry.from.kbest || entry.to.kbest) boundaries.push_back(entry);
+    }
+  };
+
+  // From an idle block
+  for (const KbestPair& pair : pairs) {
+    if (bench.stopped()) break;
+    Chain chain{format("K-best %d antennas S=%d x%d from an idle block, then full width", pair.antennas,
+                       pair.subcarriers, pair.groups),
+                {},
+                {}};
+    add(&chain, pair_spec(pair));
+    add(&chain, wide(Mode::kExact));
+    file(chain);
+  }
+
+  // Streams of three pairs between full-width jobs of each mode
+  constexpr size_t kPairsPerChain = 3;
+  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kDownlink, Mode::kKbest}) {
+    for (size_t first = 0; first < pairs.size() && !bench.stopped(); first += kPairsPerChain) {
+      const size_t last = std::min(first + kPairsPerChain, pairs.size());
+      Chain chain{format("K-best pairs %zu to %zu between full-width %s jobs", first + 1, last, mode_name(mode)),
+                  {},
+                  {}};
+      add(&chain, wide(mode));
+      for (size_t k = first; k < last; ++k) {
+        add(&chain, pair_spec(pairs[k]));
+        add(&chain, wide(mode));
+      }
+      file(chain);
+    }
+  }
+
+  // K-best and exact jobs at 8 antennas, in both orders
+  for (int round = 0; round < 2 && !bench.stopped(); ++round) {
+    Chain chain{"K-best and exact jobs at 8 antennas alternating", {}, {}};
+    for (int i = 0; i < 3; ++i) {
+      KbestPair pair{8, i == 2 ? 24 : 12, 1};
+      if (round == 0) {
+        add(&chain, pair_spec(pair));
+        add(&chain, narrow_exact());
+      } else {
+        add(&chain, narrow_exact());
+        add(&chain, pair_spec(pair));
+      }
+    }
+    file(chain);
+  }
+
+  std::printf("apply idle cycles at each boundary into and out of a K-best job (make test-top_reconfig_kbest), "
+              "limit %lld\n",
+              (long long)kIdleLimit);
+  std::printf("  %-24s %-44s %-44s %6s %10s %6s\n", "change", "outgoing job", "incoming job", "idle", "remaining",
+              "build");
+  int over = 0;
+  int64_t worst = 0;
+  for (const Boundary& entry : boundaries) {
+    const bool above = entry.gap > kIdleLimit;
+    worst = std::max(worst, entry.gap);
+    std::printf("  %-24s %-44s %-44s %6lld %10s %6s%s%s\n", entry.change.c_str(), entry.from.describe().c_str(),
+                entry.to.describe().c_str(), (long long)entry.gap,
+                entry.timed ? format("%lld", (long long)entry.remaining).c_str() : "-",
+                entry.timed ? format("%lld", (long long)entry.build).c_str() : "-", above ? "  over" : "",
+                entry.bound ? "  (upper bound)" : "");
+    if (above) {
+      over++;
+      bench.error(format("%s -> %s: apply array idle for %lld cycles, limit %lld", entry.from.describe().c_str(),
+                         entry.to.describe().c_str(), (long long)entry.gap, (long long)kIdleLimit));
+    }
+  }
+  if (boundaries.empty()) bench.error("no boundary of a K-best job was measured");
+  return format("%zu boundaries of K-best jobs measured, worst idle %lld, %d over %lld cycles, %d monitor "
+                "mismatches",
+                boundaries.size(), (long long)worst, over, (long long)kIdleLimit, mismatched);
 }
 
 // Latency from a group's last estimate beat to its first LLR or TX beat at 8

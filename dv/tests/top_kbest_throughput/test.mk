@@ -1,0 +1,6 @@
+# K-best throughput at 64, 32, 16 and 8 antennas with the LLR port ready 95%,
+# and latency in K-best and mixed streams
+
+include dv/harness/harness.mk
+
+$(eval $(call hmd_top_test,top_kbest_throughput,+test=kbest_throughput +seed=106 +verilator+seed+106 +groups=24))
