@@ -25,3 +25,26 @@ test-top_kbest_accuracy: $(HARNESS_BIN)
 
 top-kbest-accuracy-2000: $(HARNESS_BIN)
 	$(call kbest_accuracy_run,top_kbest_accuracy_2000,2000,112,make top-kbest-accuracy-2000)
+
+# The reference model's K-best LLRs of the same groups, held to the same limits
+include dv/model/model.mk
+
+model_kbest_accuracy_dir := $(BUILD_DIR)/model_kbest_accuracy
+
+TESTS += model_kbest_accuracy
+
+.PHONY: test-model_kbest_accuracy
+test-model_kbest_accuracy:
+	@echo "[model_kbest_accuracy] building"
+	@mkdir -p $(model_kbest_accuracy_dir)
+	@$(CXX) $(HMD_MODEL_CXXFLAGS) -Idv/harness -o $(model_kbest_accuracy_dir)/model_run \
+	    dv/tests/top_kbest_accuracy/model_run.cpp dv/harness/stimulus.cpp $(HMD_MODEL_SRCS) \
+	    > $(model_kbest_accuracy_dir)/build.log 2>&1 \
+	    || { tail -n 40 $(model_kbest_accuracy_dir)/build.log; echo "FAIL model_kbest_accuracy (build)"; exit 1; }
+	@echo "[model_kbest_accuracy] running"
+	@cd $(model_kbest_accuracy_dir) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --write 300 --seed 111 \
+	    --out groups.bin || { echo "FAIL model_kbest_accuracy"; exit 1; }
+	@cd $(model_kbest_accuracy_dir) && ./model_run groups.bin port.bin || { echo "FAIL model_kbest_accuracy"; exit 1; }
+	@cd $(model_kbest_accuracy_dir) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --compare groups.bin \
+	    port.bin --target "make test-model_kbest_accuracy" && echo "PASS model_kbest_accuracy" \
+	    || { echo "FAIL model_kbest_accuracy"; exit 1; }
