@@ -275,7 +275,7 @@
 `define HMD_CHOL_STORES     2
 
 // K-best mode: the search, and whether this build has it (CONFIG[27])
-`define HMD_KBEST_BUILT     1'b0
+`define HMD_KBEST_BUILT     1'b1
 `define HMD_KB_K            10
 `define HMD_KB_CHILDREN     22
 `define HMD_KB_MAX_LAYERS   8
