@@ -7,6 +7,9 @@ module hmd_chol_chk #(
     parameter int CHUNK_W = $clog2(CHUNKS),
     parameter int REC_W = 165,
     parameter int NS_BIT = 66,
+    parameter int KBEST_BIT = 87,
+    parameter int KB_ROWS = (NUM_LAYERS < 8) ? NUM_LAYERS : 8,
+    parameter logic [2:0] BLOCK_R = 3'd4,
     parameter longint PIVOT_FLOOR = 2097152
 ) (
     input logic                  clk,
@@ -19,6 +22,7 @@ module hmd_chol_chk #(
     input logic [           3:0] ctx,
     input logic [           9:0] layers,
     input logic [           1:0] jacobi,
+    input logic [           1:0] kbest,
     input logic [           1:0] ns,
     input logic                  head,
     input logic                  newest,
@@ -38,6 +42,7 @@ module hmd_chol_chk #(
     input logic                  op_pass,
     input logic [   CHUNK_W-1:0] op_chunk,
     input logic                  op_store,
+    input logic                  op_kbest,
     input logic                  fact_read,
     input logic                  bwd_issue,
     input logic                  bwd_start,
@@ -79,6 +84,11 @@ module hmd_chol_chk #(
     input logic                  pivot_wait,
     input logic                  pivot_accept,
     input logic                  near_singular,
+    // K-best order
+    input logic                  kb_pick,
+    input logic [           3:0] kb_pick_layer,
+    input logic [ KB_ROWS*4-1:0] kb_perm,
+    input logic                  front_leave,
     // Channel-estimate slot
     input logic                  ceb_rd_en,
     input logic                  ceb_rd_slot,
@@ -91,6 +101,8 @@ module hmd_chol_chk #(
     input logic                  bld_rec_slot,
     input logic [     REC_W-1:0] bld_rec,
     input logic                  bld_we,
+    input logic [           2:0] bld_block,
+    input logic [           3:0] bld_row,
     input logic                  bld_slot,
     input logic                  bld_shift_we,
     input logic                  bld_ns_set,
@@ -334,7 +346,7 @@ module hmd_chol_chk #(
       op_read |-> (op_type == OP_BWD) ? (op_store == head && in_bwd_q[op_store]) : (op_store == newest));
   a_fact_column :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_read && op_type == OP_FACT && op_row >= 4'd2 |->
+      op_read && op_type == OP_FACT && !op_kbest && op_row >= 4'd2 |->
           (op_pass ? column_pass1_q[op_store][fact_index] : column_pass0_q[op_store][fact_index]));
   a_fwd_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -496,6 +508,74 @@ module hmd_chol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prm_req_valid |-> prm_req_last == (prm_req_layer == head_last));
 
+  // K-best groups
+  // The picks of a group form a permutation of its layers, each record row
+  // is written once before bld_done, and no parameter step is asked for.
+  localparam int PICK_W = (KB_ROWS > 1) ? $clog2(KB_ROWS) : 1;
+
+  logic [KB_ROWS-1:0] picked_q;
+  logic [15:0] kb_rows_q[2];
+  logic [15:0] perm_seen;
+  logic perm_in_range;
+
+  always_comb begin
+    perm_seen = '0;
+    perm_in_range = 1'b1;
+    for (int position = 0; position < KB_ROWS; position++) begin
+      if (position < int'(layers_of[newest])) begin
+        perm_seen = perm_seen | (16'd1 << kb_perm[position*4+:4]);
+        perm_in_range = perm_in_range && (int'(kb_perm[position*4+:4]) < int'(layers_of[newest]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || gh_take || front_flush) begin
+      picked_q <= '0;
+    end else if (kb_pick) begin
+      picked_q[kb_pick_layer[PICK_W-1:0]] <= 1'b1;
+    end
+
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!rst_n || (bld_rec_we && bld_rec_slot == 1'(slot))) begin
+        kb_rows_q[slot] <= '0;
+      end else if (bld_we && bld_block == BLOCK_R && bld_slot == 1'(slot) && kbest[head]) begin
+        kb_rows_q[slot][bld_row] <= 1'b1;
+      end
+    end
+  end
+
+  a_kb_pick_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kb_pick |-> kbest[newest] && int'(kb_pick_layer) < int'(layers_of[newest]) && int'(kb_pick_layer) < KB_ROWS
+          && !picked_q[kb_pick_layer[PICK_W-1:0]]);
+  a_kb_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_leave && kbest[newest] |-> perm_in_range && perm_seen == ((16'd1 << layers_of[newest]) - 16'd1));
+  a_kb_no_prm :
+  assert property (@(posedge clk) disable iff (!rst_n) busy[head] && kbest[head] |-> !prm_req_valid);
+  a_kb_no_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read && op_type == OP_FWD && op_kbest |-> op_chunk >= CHUNK_W'(ID_CHUNKS));
+  a_kb_op_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read |-> op_kbest == ((op_type == OP_BWD) ? kbest[head] : kbest[newest]));
+  a_kb_fact_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_read && op_type == OP_FACT && op_kbest && op_row != 4'd0 |->
+          (op_pass ? column_pass1_q[op_store][op_index-1'b1] : column_pass0_q[op_store][op_index-1'b1]));
+  a_kb_row_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_we && bld_block == BLOCK_R && kbest[head] |->
+          {1'b0, bld_row} < layers_of[head] && !kb_rows_q[bld_slot][bld_row]);
+  a_kb_rows_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bld_done && kbest[head] |-> kb_rows_q[bld_slot] == ((16'd1 << layers_of[head]) - 16'd1));
+  a_kb_record :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_rec_we |-> bld_rec[KBEST_BIT] == kbest[head]);
+  a_kb_not_jacobi :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(kbest & jacobi & busy)));
+
   // Index bits above the build size
   logic unused_rows;
 
@@ -516,6 +596,7 @@ bind hmd_chol hmd_chol_chk #(
     .ctx           (u_ctrl.g_ctx),
     .layers        (u_ctrl.g_layers),
     .jacobi        (u_ctrl.g_jacobi),
+    .kbest         (u_ctrl.g_kbest),
     .ns            (u_ctrl.g_ns),
     .head          (head_store),
     .newest        (fwd_store),
@@ -534,6 +615,7 @@ bind hmd_chol hmd_chol_chk #(
     .op_pass       (op_pass),
     .op_chunk      (op_chunk),
     .op_store      (op_store),
+    .op_kbest      (op_kbest),
     .fact_read     (fact_read),
     .bwd_issue     (u_ctrl.u_sched.bwd_issue),
     .bwd_start     (bwd_start),
@@ -573,6 +655,10 @@ bind hmd_chol hmd_chol_chk #(
     .pivot_wait    (u_fact.wait_reg),
     .pivot_accept  (u_fact.accept),
     .near_singular (near_singular),
+    .kb_pick       (u_fact.kb_pick),
+    .kb_pick_layer (u_fact.kb_pick_layer),
+    .kb_perm       (perm_vec),
+    .front_leave   (u_ctrl.front_leave),
     .ceb_rd_en     (ceb_rd_en),
     .ceb_rd_slot   (ceb_rd_slot),
     .ceb_release   (ceb_release),
@@ -583,6 +669,8 @@ bind hmd_chol hmd_chol_chk #(
     .bld_rec_slot  (bld_rec_slot),
     .bld_rec       (bld_rec),
     .bld_we        (bld_we),
+    .bld_block     (bld_block),
+    .bld_row       (bld_row),
     .bld_slot      (bld_slot),
     .bld_shift_we  (bld_shift_we),
     .bld_ns_set    (bld_ns_set),
