@@ -57,10 +57,10 @@ module hmd_chol_estimate #(
   localparam [CYCLES_W-1:0] JACOBI_TAIL_CYCLES = 30;
   localparam [CYCLES_W-1:0] LAYER_ROWS = NUM_LAYERS[CYCLES_W-1:0];
 
-  // A K-best build sorts before every column, copies Z into W a row at a
-  // time and writes one record row a layer
-  localparam [CYCLES_W-1:0] KB_PIVOT_CYCLES = 26;
-  localparam [CYCLES_W-1:0] KB_TAIL_CYCLES = 50;
+  // A K-best build sorts before every column, finishes its last forward row,
+  // copies Z into W a row at a time and writes one record row a layer
+  localparam [CYCLES_W-1:0] KB_PIVOT_CYCLES = 27;
+  localparam [CYCLES_W-1:0] KB_TAIL_CYCLES = 30;
 
   // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
@@ -113,7 +113,7 @@ module hmd_chol_estimate #(
   assign exact_build = PIVOT_CYCLES * layer_count + row_total * layer_count + TAIL_CYCLES
       + (dir ? PRECODE_CYCLES + (block_total << LANE_W) : {CYCLES_W{1'b0}});
   assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
-  assign kbest_build = (KB_PIVOT_CYCLES + 1'b1) * layer_count + row_total * layer_count + KB_TAIL_CYCLES;
+  assign kbest_build = KB_PIVOT_CYCLES * layer_count + row_total * (layer_count + 1'b1) + KB_TAIL_CYCLES;
   assign estimate_build = jacobi ? jacobi_build : kbest ? kbest_build : exact_build;
   assign estimate_apply = (APPLY_UNIT * element_total) << gsize;
 

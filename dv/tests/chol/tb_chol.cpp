@@ -1703,8 +1703,12 @@ int Bench::run_short_resets() {
         const char* name;
         bool downlink;
         bool jacobi;
+        bool kbest;
     };
-    const Kind kinds[] = {{"uplink", false, false}, {"downlink", true, false}, {"jacobi", false, true}};
+    const Kind kinds[] = {{"uplink", false, false, false},
+                          {"downlink", true, false, false},
+                          {"jacobi", false, true, false},
+                          {"kbest", false, false, true}};
     constexpr int kRounds = 4;
     std::printf("chol: %d antennas, %d layers, one-cycle resets in the weight build\n", kNumAnt, kNumLayers);
     reset();
@@ -1715,11 +1719,14 @@ int Bench::run_short_resets() {
         for (int round = 0; round < kRounds; round++) {
             // Two groups to cut, one in the build and one behind it, then
             // the group that checks the block after the reset
-            const int cut = add_job(std::string(kind.name) + "-cut", kNumLayers, all, 20000, 2,
-                                    {gaussian(kNumLayers, 2048.0), gaussian(kNumLayers, 2048.0)}, kind.downlink,
-                                    kind.jacobi);
-            const int next = add_job(std::string(kind.name) + "-after-reset", kNumLayers, all, 20000, 1,
-                                     {gaussian(kNumLayers, 2048.0)}, kind.downlink, kind.jacobi);
+            const int layers = kind.kbest ? std::min(kNumLayers, hmd::kKbestMaxLayers) : kNumLayers;
+            const int cut = add_job(std::string(kind.name) + "-cut", layers, all, 20000, 2,
+                                    {gaussian(layers, 2048.0), gaussian(layers, 2048.0)}, kind.downlink, kind.jacobi,
+                                    kind.kbest);
+            const int next = add_job(std::string(kind.name) + "-after-reset", layers, all, 20000, 1,
+                                     {gaussian(layers, 2048.0)}, kind.downlink, kind.jacobi, kind.kbest);
+            jobs_[cut].outsel = jobs_[cut].outsel && !kind.kbest;
+            jobs_[next].outsel = jobs_[next].outsel && !kind.kbest;
             const int victim = jobs_[cut].groups.front();
             const int second = jobs_[cut].groups.back();
             uint64_t hold = rng_() % 320;
