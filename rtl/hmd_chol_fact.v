@@ -793,17 +793,18 @@ module hmd_chol_fact #(
 
   wire kb_compare;
 
+  integer kb_way;
   integer way;
 
   assign kb_compare = kb_reg && (take_delay_reg[1] || event_reg[EV_KB_COMPARE-1]);
 
   always @(*) begin
     kb_entries = {KB_WAYS * KB_ENTRY_W{1'b0}};
-    for (way = 0; way < KB_ROWS; way = way + 1) begin
-      kb_entries[way*KB_ENTRY_W+KB_E_VALID] = kb_open[way];
-      kb_entries[way*KB_ENTRY_W+KB_E_INDEX+:ROW_INDEX_W] = way[ROW_INDEX_W-1:0];
-      kb_entries[way*KB_ENTRY_W+KB_E_KEY+:PART_W] = kb_diag[way*PART_W+:PART_W];
-      kb_entries[way*KB_ENTRY_W+KB_E_TH+:TH_W] = th_vec[way*TH_W+:TH_W];
+    for (kb_way = 0; kb_way < KB_ROWS; kb_way = kb_way + 1) begin
+      kb_entries[kb_way*KB_ENTRY_W+KB_E_VALID] = kb_open[kb_way];
+      kb_entries[kb_way*KB_ENTRY_W+KB_E_INDEX+:ROW_INDEX_W] = kb_way[ROW_INDEX_W-1:0];
+      kb_entries[kb_way*KB_ENTRY_W+KB_E_KEY+:PART_W] = kb_diag[kb_way*PART_W+:PART_W];
+      kb_entries[kb_way*KB_ENTRY_W+KB_E_TH+:TH_W] = th_vec[kb_way*TH_W+:TH_W];
     end
   end
 

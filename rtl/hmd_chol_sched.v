@@ -190,13 +190,10 @@ module hmd_chol_sched #(
   integer perm_index;
 
   always @(*) begin
-    fwd_layer = fwd_row_reg;
-    if (fwd_kbest) begin
-      fwd_layer = {ROW_INDEX_W{1'b0}};
-      for (perm_index = 0; perm_index < KB_ROWS; perm_index = perm_index + 1) begin
-        if (fwd_row_reg == perm_index[ROW_INDEX_W-1:0]) begin
-          fwd_layer = fwd_perm[perm_index*ROW_INDEX_W+:ROW_INDEX_W];
-        end
+    fwd_layer = fwd_kbest ? {ROW_INDEX_W{1'b0}} : fwd_row_reg;
+    for (perm_index = 0; perm_index < KB_ROWS; perm_index = perm_index + 1) begin
+      if (fwd_kbest && (fwd_row_reg == perm_index[ROW_INDEX_W-1:0])) begin
+        fwd_layer = fwd_perm[perm_index*ROW_INDEX_W+:ROW_INDEX_W];
       end
     end
   end

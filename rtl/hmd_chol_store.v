@@ -220,17 +220,6 @@ module hmd_chol_store #(
   assign kstore = op_store ? kstores[KB_BANK_W+:KB_BANK_W] : kstores[0+:KB_BANK_W];
   assign head_kstore = head_store ? kstores[KB_BANK_W+:KB_BANK_W] : kstores[0+:KB_BANK_W];
 
-  // Sign-extend an L word to the working width, conjugated on request
-  function [WORD_W-1:0] widen;
-    input [A_WORD_W-1:0] word;
-    input conjugate;
-    reg [X_W-1:0] widened_im;
-    begin
-      widened_im = {{(X_W - C_W) {word[A_WORD_W-1]}}, word[A_WORD_W-1:C_W]};
-      widen = {conjugate ? -widened_im : widened_im, {(X_W - C_W) {word[C_W-1]}}, word[C_W-1:0]};
-    end
-  endfunction
-
   // Operand selects
   reg [N-1:0] row_hot;
   reg [CHUNKS-1:0] chunk_hot;
@@ -245,6 +234,8 @@ module hmd_chol_store #(
   reg [A_WORD_W-1:0] l_word;
   reg [A_WORD_W-1:0] kb_a_word;
   reg [WORD_W-1:0] kb_b_word;
+  reg [A_WORD_W-1:0] kb_l_word;
+  reg kb_conj;
   reg [N-1:0] layer_hot;
 
   integer index;
@@ -254,6 +245,7 @@ module hmd_chol_store #(
   integer slot_term;
   integer slot_source;
   integer slot_row;
+  integer slot_layer;
   integer bc_index;
 
   always @(*) begin
@@ -294,8 +286,8 @@ module hmd_chol_store #(
       end
 
       kb_a_word = {A_WORD_W{1'b0}};
-      if (term < KB_COLS) begin
-        for (source = 0; source < KB_ROWS; source = source + 1) begin
+      for (source = 0; source < KB_ROWS; source = source + 1) begin
+        if (term < KB_COLS) begin
           kb_a_word = kb_a_word | ({A_WORD_W{layer_hot[source]}} & kstore[(source*KB_COLS+term)*A_WORD_W+:A_WORD_W]);
         end
       end
@@ -373,18 +365,29 @@ module hmd_chol_store #(
         end
 
         // A[u][q] sits in entry (u, q) conjugated when u >= q, else in (q, u)
-        kb_b_word = {WORD_W{1'b0}};
+        kb_l_word = {A_WORD_W{1'b0}};
+        kb_conj = 1'b0;
         if ((slot_row < KB_ROWS) && (slot_term < KB_COLS)) begin
-          kb_b_word = widen(kstore[(slot_row*KB_COLS+slot_term)*A_WORD_W+:A_WORD_W], 1'b0);
+          kb_l_word = kstore[(slot_row*KB_COLS+slot_term)*A_WORD_W+:A_WORD_W];
         end
-        if ((slot_row < KB_ROWS) && (slot_term[ROW_INDEX_W-1:0] == op_row)) begin
-          kb_b_word = {WORD_W{1'b0}};
-          for (source = 0; source < KB_ROWS; source = source + 1) begin
-            if (layer_hot[source]) begin
-              kb_b_word = (slot_row >= source) ? widen(lstore[(slot_row*N+source)*A_WORD_W+:A_WORD_W], 1'b1)
-                  : widen(lstore[(source*N+slot_row)*A_WORD_W+:A_WORD_W], 1'b0);
-            end
+        if (slot_term[ROW_INDEX_W-1:0] == op_row) begin
+          kb_l_word = {A_WORD_W{1'b0}};
+        end
+        for (slot_layer = 0; slot_layer < KB_ROWS; slot_layer = slot_layer + 1) begin
+          if ((slot_row < KB_ROWS) && (slot_term[ROW_INDEX_W-1:0] == op_row) && layer_hot[slot_layer]) begin
+            kb_l_word = (slot_row >= slot_layer) ? lstore[(slot_row*N+slot_layer)*A_WORD_W+:A_WORD_W]
+                : lstore[(slot_layer*N+slot_row)*A_WORD_W+:A_WORD_W];
+            kb_conj = (slot_row >= slot_layer);
           end
+        end
+        kb_b_word = {
+          {(X_W - C_W) {kb_l_word[A_WORD_W-1]}},
+          kb_l_word[A_WORD_W-1:C_W],
+          {(X_W - C_W) {kb_l_word[C_W-1]}},
+          kb_l_word[C_W-1:0]
+        };
+        if (kb_conj) begin
+          kb_b_word[WORD_W-1:X_W] = -kb_b_word[WORD_W-1:X_W];
         end
 
         if ((op_type == OP_FACT) && op_kbest) begin

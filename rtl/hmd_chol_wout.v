@@ -323,6 +323,7 @@ module hmd_chol_wout #(
   wire kb_last;
 
   integer kb_entry;
+  integer kb_layer;
   integer kb_position;
 
   assign kb_start = done_reg && kbest;
@@ -353,11 +354,10 @@ module hmd_chol_wout #(
   always @(*) begin
     kb_row_value = {`HMD_KB_ROW_W{1'b0}};
     for (kb_entry = 0; kb_entry < KB_ROWS; kb_entry = kb_entry + 1) begin
-      if ((kb_entry > kb_column_row_reg) && (kb_entry < layers)) begin
-        for (kb_position = 0; kb_position < KB_ROWS; kb_position = kb_position + 1) begin
-          if (perm_vec[kb_entry*ROW_INDEX_W+:ROW_INDEX_W] == kb_position[ROW_INDEX_W-1:0]) begin
-            kb_row_value[`HMD_KB_ROW_L_LSB+kb_entry*`HMD_KB_L_W+:`HMD_KB_L_W] = kb_column_reg[kb_position*A_WORD_W+:A_WORD_W];
-          end
+      for (kb_layer = 0; kb_layer < KB_ROWS; kb_layer = kb_layer + 1) begin
+        if ((kb_entry > kb_column_row_reg) && (kb_entry < layers)
+            && (perm_vec[kb_entry*ROW_INDEX_W+:ROW_INDEX_W] == kb_layer[ROW_INDEX_W-1:0])) begin
+          kb_row_value[`HMD_KB_ROW_L_LSB+kb_entry*`HMD_KB_L_W+:`HMD_KB_L_W] = kb_column_reg[kb_layer*A_WORD_W+:A_WORD_W];
         end
       end
     end
