@@ -317,6 +317,7 @@ module hmd_apply #(
   assign rec_match   = (samp_ctx == info_ctx) && (samp_group == info_group);
   assign cur_match   = (samp_ctx == cur_ctx_reg) && (samp_group == cur_group_reg);
   assign entry_free  = entry_count_reg[info_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
+
   // Check the credits of the element's store
   // A K-best element leaves apply for the search and takes one credit of
   // the K-best store instead of room in the output buffer.
@@ -564,8 +565,10 @@ module hmd_apply #(
   end
 
   // Count elements in flight
-  // An element counts from its first beat until its last beat leaves the
-  // output buffer. A slot's demapper entry is reloaded only at zero.
+  // An element counts from its first beat until egress reports it done,
+  // from the output buffer or from the K-best store. A slot is taken again
+  // only at zero, so its demapper and search entries keep the previous
+  // group's values to the end.
   always @(posedge clk) begin : b_counts
     integer c;
 
