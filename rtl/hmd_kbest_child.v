@@ -7,9 +7,9 @@ module hmd_kbest_child #(
     parameter SQUARE_W = 34
 ) (
     input  wire                        clk,
-    input  wire [ `HMD_KB_SV_LEV_W-1:0] pair,
-    input  wire [         SQUARE_W-1:0] square_i,
-    input  wire [         SQUARE_W-1:0] square_q,
+    input  wire [`HMD_KB_SV_LEV_W-1:0] pair,
+    input  wire [        SQUARE_W-1:0] square_i,
+    input  wire [        SQUARE_W-1:0] square_q,
     input  wire [     `HMD_KB_M_W-1:0] noise_gain,
     input  wire [     `HMD_KB_M_W-1:0] metric_gain,
     input  wire [     `HMD_KB_X_W-1:0] noise_exp,
@@ -63,14 +63,14 @@ module hmd_kbest_child #(
   reg [ENERGY_W-1:0] energy_reg;
 
   always @(posedge clk) begin
-    energy_reg <= {1'b0, level_square(pair[LEVEL_W-1:0])}
-                + {1'b0, level_square(pair[2*LEVEL_W-1:LEVEL_W])};
+    energy_reg <= {1'b0, level_square(pair[LEVEL_W-1:0])} +
+        {1'b0, level_square(pair[2*LEVEL_W-1:LEVEL_W])};
   end
 
   // Round the distance to q8 and scale the level energy by mv
-  wire [SQUARE_W-1:0] distance;
-  reg  [    Q8_W-1:0] q8_reg;
-  reg  [NOISE_LOW_W-1:0] noise_low_reg;
+  wire [    SQUARE_W-1:0] distance;
+  reg  [        Q8_W-1:0] q8_reg;
+  reg  [ NOISE_LOW_W-1:0] noise_low_reg;
   reg  [NOISE_HIGH_W-1:0] noise_high_reg;
 
   assign distance = square_i + square_q;
@@ -87,7 +87,7 @@ module hmd_kbest_child #(
   reg [      NOISE_W-1:0] noise_reg;
 
   always @(posedge clk) begin
-    metric_low_reg  <= metric_gain * q8_reg[Q8_LOW_W-1:0];
+    metric_low_reg <= metric_gain * q8_reg[Q8_LOW_W-1:0];
     metric_high_reg <= metric_gain * q8_reg[Q8_W-1:Q8_LOW_W];
     noise_reg       <= {{(NOISE_W - NOISE_LOW_W) {1'b0}}, noise_low_reg}
                      + ({{(NOISE_W - NOISE_HIGH_W) {1'b0}}, noise_high_reg} << ENERGY_LOW_W);
@@ -114,8 +114,11 @@ module hmd_kbest_child #(
 
   always @(posedge clk) begin
     metric_shifted_reg <= metric_reg >> (SHIFT_TOP - metric_exp);
-    base_reg           <= $signed({parent_ped[PED_W-1], parent_ped})
-                        - $signed({{(BASE_W - NOISE_WIDE_W) {1'b0}}, noise_round_reg});
+    base_reg <= $signed(
+        {parent_ped[PED_W-1], parent_ped}
+    ) - $signed(
+        {{(BASE_W - NOISE_WIDE_W) {1'b0}}, noise_round_reg}
+    );
   end
 
   // Add the rounded metric and saturate
@@ -125,8 +128,11 @@ module hmd_kbest_child #(
   wire signed [TOTAL_W-2:0] halved;
   reg         [  PED_W-1:0] ped_reg;
 
-  assign total  = $signed({base_reg[BASE_W-1], base_reg, 1'b1})
-                + $signed({{(TOTAL_W - METRIC_W) {1'b0}}, metric_shifted_reg});
+  assign total = $signed(
+      {base_reg[BASE_W-1], base_reg, 1'b1}
+  ) + $signed(
+      {{(TOTAL_W - METRIC_W) {1'b0}}, metric_shifted_reg}
+  );
   assign halved = total[TOTAL_W-1:1];
 
   always @(posedge clk) begin

@@ -10,24 +10,24 @@ module hmd_kbest_child_target #(
     parameter MULTIPLES_W = (LEVEL > 0 ? LEVEL : 1) * 2 * 8 * MULTIPLE_W,
     parameter SQUARE_W = 34
 ) (
-    input  wire                         clk,
-    input  wire [          PAIRS_W-1:0] pairs,
-    input  wire [      2*`HMD_IQ_W-1:0] y,
-    input  wire [      MULTIPLES_W-1:0] multiples,
-    input  wire [     `HMD_KB_GI_W-1:0] gain,
-    input  wire [                  4:0] gain_round,
-    input  wire [                  4:0] gain_shift,
-    input  wire [                  1:0] mod,
-    output wire [  `HMD_KB_LEVEL_W-1:0] near_i,
-    output wire [  `HMD_KB_LEVEL_W-1:0] near_q,
-    output wire [  `HMD_KB_LEVEL_W-1:0] neighbour_i,
-    output wire [  `HMD_KB_LEVEL_W-1:0] neighbour_q,
-    output wire                         pick_i,
-    output wire                         pick_i_late,
-    output wire [         SQUARE_W-1:0] near_square_i,
-    output wire [         SQUARE_W-1:0] near_square_q,
-    output wire [         SQUARE_W-1:0] neighbour_square_i,
-    output wire [         SQUARE_W-1:0] neighbour_square_q
+    input  wire                       clk,
+    input  wire [        PAIRS_W-1:0] pairs,
+    input  wire [    2*`HMD_IQ_W-1:0] y,
+    input  wire [    MULTIPLES_W-1:0] multiples,
+    input  wire [   `HMD_KB_GI_W-1:0] gain,
+    input  wire [                4:0] gain_round,
+    input  wire [                4:0] gain_shift,
+    input  wire [                1:0] mod,
+    output wire [`HMD_KB_LEVEL_W-1:0] near_i,
+    output wire [`HMD_KB_LEVEL_W-1:0] near_q,
+    output wire [`HMD_KB_LEVEL_W-1:0] neighbour_i,
+    output wire [`HMD_KB_LEVEL_W-1:0] neighbour_q,
+    output wire                       pick_i,
+    output wire                       pick_i_late,
+    output wire [       SQUARE_W-1:0] near_square_i,
+    output wire [       SQUARE_W-1:0] near_square_q,
+    output wire [       SQUARE_W-1:0] neighbour_square_i,
+    output wire [       SQUARE_W-1:0] neighbour_square_q
 );
 
   localparam IQ_W = `HMD_IQ_W;
@@ -69,23 +69,23 @@ module hmd_kbest_child_target #(
   // Form the product terms
   // A negative term enters the tree inverted, and its +1 goes into the low
   // bits of ỹ * 2^4, which are zero, so no stage carries a negation.
-  wire [TERMS*MULTIPLE_W-1:0] terms_i;
-  wire [TERMS*MULTIPLE_W-1:0] terms_q;
-  wire [ (TERMS-1 > 0 ? TERMS-1 : 1)-1:0] flips_i;
-  wire [ (TERMS-1 > 0 ? TERMS-1 : 1)-1:0] flips_q;
-  wire [              COUNT_W-1:0] count_i;
-  wire [              COUNT_W-1:0] count_q;
+  wire [           TERMS*MULTIPLE_W-1:0] terms_i;
+  wire [           TERMS*MULTIPLE_W-1:0] terms_q;
+  wire [(TERMS-1 > 0 ? TERMS-1 : 1)-1:0] flips_i;
+  wire [(TERMS-1 > 0 ? TERMS-1 : 1)-1:0] flips_q;
+  wire [                    COUNT_W-1:0] count_i;
+  wire [                    COUNT_W-1:0] count_q;
 
   generate
     for (level = 0; level < LEVEL; level = level + 1) begin : g_level
-      wire [           LEVEL_W-1:0] level_i;
-      wire [           LEVEL_W-1:0] level_q;
-      wire [                   2:0] index_i;
-      wire [                   2:0] index_q;
-      wire [        MULTIPLE_W-1:0] real_by_i;
-      wire [        MULTIPLE_W-1:0] real_by_q;
-      wire [        MULTIPLE_W-1:0] imag_by_i;
-      wire [        MULTIPLE_W-1:0] imag_by_q;
+      wire [   LEVEL_W-1:0] level_i;
+      wire [   LEVEL_W-1:0] level_q;
+      wire [           2:0] index_i;
+      wire [           2:0] index_q;
+      wire [MULTIPLE_W-1:0] real_by_i;
+      wire [MULTIPLE_W-1:0] real_by_q;
+      wire [MULTIPLE_W-1:0] imag_by_i;
+      wire [MULTIPLE_W-1:0] imag_by_q;
 
       assign level_i = pairs[level*PAIR_W+:LEVEL_W];
       assign level_q = pairs[level*PAIR_W+LEVEL_W+:LEVEL_W];
@@ -100,9 +100,9 @@ module hmd_kbest_child_target #(
       assign imag_by_q = multiples[(16*level+8)*MULTIPLE_W+index_q*MULTIPLE_W+:MULTIPLE_W];
 
       // Subtract Rs * (nI + i nQ)
-      assign flips_i[2*level]   = !level_i[LEVEL_W-1];
+      assign flips_i[2*level] = !level_i[LEVEL_W-1];
       assign flips_i[2*level+1] = level_q[LEVEL_W-1];
-      assign flips_q[2*level]   = !level_q[LEVEL_W-1];
+      assign flips_q[2*level] = !level_q[LEVEL_W-1];
       assign flips_q[2*level+1] = !level_i[LEVEL_W-1];
 
       assign terms_i[(2*level+1)*MULTIPLE_W+:MULTIPLE_W] = real_by_i ^ {MULTIPLE_W{flips_i[2*level]}};
@@ -139,8 +139,12 @@ module hmd_kbest_child_target #(
     end
   endgenerate
 
-  assign terms_i[MULTIPLE_W-1:0] = {{(MULTIPLE_W - IQ_W - COUNT_W) {y[IQ_W-1]}}, y[IQ_W-1:0], count_i};
-  assign terms_q[MULTIPLE_W-1:0] = {{(MULTIPLE_W - IQ_W - COUNT_W) {y[2*IQ_W-1]}}, y[2*IQ_W-1:IQ_W], count_q};
+  assign terms_i[MULTIPLE_W-1:0] = {
+    {(MULTIPLE_W - IQ_W - COUNT_W) {y[IQ_W-1]}}, y[IQ_W-1:0], count_i
+  };
+  assign terms_q[MULTIPLE_W-1:0] = {
+    {(MULTIPLE_W - IQ_W - COUNT_W) {y[2*IQ_W-1]}}, y[2*IQ_W-1:IQ_W], count_q
+  };
 
   // Sum the terms
   wire [SUM_W-1:0] sum_i;
@@ -193,8 +197,8 @@ module hmd_kbest_child_target #(
 
   // Saturate the target and scale it by gi
   // The rounding half of rnd(t * gi, k) is added with the low partial product.
-  wire [DIMS*E_W-1:0] near_error_bus;
-  wire [DIMS*E_W-1:0] neighbour_error_bus;
+  wire [     DIMS*E_W-1:0] near_error_bus;
+  wire [     DIMS*E_W-1:0] neighbour_error_bus;
   wire [ DIMS*LEVEL_W-1:0] near_bus;
   wire [ DIMS*LEVEL_W-1:0] neighbour_bus;
   wire [         DIMS-1:0] up_bus;
@@ -230,15 +234,15 @@ module hmd_kbest_child_target #(
 
   generate
     for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
-      wire signed [        SUM_W-1:0] sum;
-      wire signed [       WIDE_W-1:0] sum_wide;
-      wire signed [          T_W-1:0] target;
-      reg signed  [LOW_PRODUCT_W-1:0] low_reg;
+      wire signed [         SUM_W-1:0] sum;
+      wire signed [        WIDE_W-1:0] sum_wide;
+      wire signed [           T_W-1:0] target;
+      reg signed  [ LOW_PRODUCT_W-1:0] low_reg;
       reg signed  [HIGH_PRODUCT_W-1:0] high_reg;
-      wire signed [    PRODUCT_W-1:0] product_next;
-      reg signed  [    PRODUCT_W-1:0] product_reg;
+      wire signed [     PRODUCT_W-1:0] product_next;
+      reg signed  [     PRODUCT_W-1:0] product_reg;
 
-      assign sum      = (dim == 0) ? sum_out_i : sum_out_q;
+      assign sum = (dim == 0) ? sum_out_i : sum_out_q;
       assign sum_wide = {{(WIDE_W - SUM_W) {sum[SUM_W-1]}}, sum};
       assign target   = (sum_wide > TARGET_MAX) ? TARGET_MAX[T_W-1:0]
                       : (sum_wide < TARGET_MIN) ? TARGET_MIN[T_W-1:0] : sum_wide[T_W-1:0];
@@ -260,7 +264,7 @@ module hmd_kbest_child_target #(
       wire signed [PRODUCT_W-1:0] shifted;
       wire signed [      B_W-1:0] estimate;
 
-      assign shifted  = product_reg >>> gain_shift;
+      assign shifted = product_reg >>> gain_shift;
       assign estimate = (shifted > ESTIMATE_MAX) ? ESTIMATE_MAX[B_W-1:0]
                       : (shifted < ESTIMATE_MIN) ? ESTIMATE_MIN[B_W-1:0] : shifted[B_W-1:0];
 
@@ -271,50 +275,50 @@ module hmd_kbest_child_target #(
       wire signed [FLOOR_W-1:0] floor_value;
       wire                      above;
       wire                      below;
-      wire [        LEVEL_W-1:0] inner_near;
+      wire        [LEVEL_W-1:0] inner_near;
       wire                      inner_up;
-      wire signed [      E_W-1:0] inner_error;
-      wire signed [      E_W-1:0] top_error;
-      wire signed [      E_W-1:0] top_neighbour_error;
-      wire signed [      E_W-1:0] bottom_error;
-      wire signed [      E_W-1:0] bottom_neighbour_error;
-      wire [                 7:0] top_high;
-      wire [                 7:0] top_neighbour_high;
-      wire [                 7:0] bottom_high;
-      wire [                 7:0] bottom_neighbour_high;
-      wire [        LEVEL_W-1:0] near;
+      wire signed [    E_W-1:0] inner_error;
+      wire signed [    E_W-1:0] top_error;
+      wire signed [    E_W-1:0] top_neighbour_error;
+      wire signed [    E_W-1:0] bottom_error;
+      wire signed [    E_W-1:0] bottom_neighbour_error;
+      wire        [        7:0] top_high;
+      wire        [        7:0] top_neighbour_high;
+      wire        [        7:0] bottom_high;
+      wire        [        7:0] bottom_neighbour_high;
+      wire        [LEVEL_W-1:0] near;
       wire                      up;
-      wire signed [      E_W-1:0] near_error;
-      wire signed [      E_W-1:0] neighbour_error;
+      wire signed [    E_W-1:0] near_error;
+      wire signed [    E_W-1:0] neighbour_error;
 
       assign floor_value = estimate[B_W-1:11];
-      assign above       = floor_value >= $signed(half_count);
-      assign below       = floor_value < -$signed(half_count);
-      assign inner_near  = {floor_value[3:0], 1'b1};
-      assign inner_up    = estimate[10] ? (inner_near != top_level) : (inner_near == -top_level);
+      assign above = floor_value >= $signed(half_count);
+      assign below = floor_value < -$signed(half_count);
+      assign inner_near = {floor_value[3:0], 1'b1};
+      assign inner_up = estimate[10] ? (inner_near != top_level) : (inner_near == -top_level);
       assign inner_error = {{(E_W - 11) {!estimate[10]}}, !estimate[10], estimate[9:0]};
 
-      assign top_high               = estimate[B_W-1:10] - {3'b000, top_level};
-      assign top_neighbour_high     = estimate[B_W-1:10] - {3'b000, top_level} + 8'd2;
-      assign bottom_high            = estimate[B_W-1:10] + {3'b000, top_level};
-      assign bottom_neighbour_high  = estimate[B_W-1:10] + {3'b000, top_level} - 8'd2;
-      assign top_error              = {top_high, estimate[9:0]};
-      assign top_neighbour_error    = {top_neighbour_high, estimate[9:0]};
-      assign bottom_error           = {bottom_high, estimate[9:0]};
+      assign top_high = estimate[B_W-1:10] - {3'b000, top_level};
+      assign top_neighbour_high = estimate[B_W-1:10] - {3'b000, top_level} + 8'd2;
+      assign bottom_high = estimate[B_W-1:10] + {3'b000, top_level};
+      assign bottom_neighbour_high = estimate[B_W-1:10] + {3'b000, top_level} - 8'd2;
+      assign top_error = {top_high, estimate[9:0]};
+      assign top_neighbour_error = {top_neighbour_high, estimate[9:0]};
+      assign bottom_error = {bottom_high, estimate[9:0]};
       assign bottom_neighbour_error = {bottom_neighbour_high, estimate[9:0]};
 
       assign near = above ? top_level : below ? -top_level : inner_near;
-      assign up   = above ? 1'b0 : below ? 1'b1 : inner_up;
+      assign up = above ? 1'b0 : below ? 1'b1 : inner_up;
       assign near_error = above ? top_error : below ? bottom_error : inner_error;
       assign neighbour_error = above ? top_neighbour_error
                              : below ? bottom_neighbour_error
                              : inner_up ? inner_error - 18'sd2048 : inner_error + 18'sd2048;
 
-      assign near_bus[dim*LEVEL_W+:LEVEL_W]      = near;
+      assign near_bus[dim*LEVEL_W+:LEVEL_W] = near;
       assign neighbour_bus[dim*LEVEL_W+:LEVEL_W] = up ? near + 5'd2 : near - 5'd2;
-      assign up_bus[dim]                         = up;
-      assign near_error_bus[dim*E_W+:E_W]        = near_error;
-      assign neighbour_error_bus[dim*E_W+:E_W]   = neighbour_error;
+      assign up_bus[dim] = up;
+      assign near_error_bus[dim*E_W+:E_W] = near_error;
+      assign neighbour_error_bus[dim*E_W+:E_W] = neighbour_error;
     end
   endgenerate
 
@@ -336,19 +340,19 @@ module hmd_kbest_child_target #(
   // With s = (c' - c) / 2 and e = b - c * 2^10, the growth of the squared
   // distance on an axis is 2^12 * (2^10 - s * e), so the I neighbour is the
   // nearer one when sI * eI >= sQ * eQ.
-  wire signed [E_W-1:0] error_i;
-  wire signed [E_W-1:0] error_q;
-  wire signed [  E_W:0] error_sum;
-  wire signed [  E_W:0] error_difference;
-  wire                  pick_next;
-  reg                   pick_reg;
-  reg                   pick_late_reg;
-  reg  [DIMS*LEVEL_W-1:0] near_late_reg;
-  reg  [DIMS*LEVEL_W-1:0] neighbour_late_reg;
+  wire signed [         E_W-1:0] error_i;
+  wire signed [         E_W-1:0] error_q;
+  wire signed [           E_W:0] error_sum;
+  wire signed [           E_W:0] error_difference;
+  wire                           pick_next;
+  reg                            pick_reg;
+  reg                            pick_late_reg;
+  reg         [DIMS*LEVEL_W-1:0] near_late_reg;
+  reg         [DIMS*LEVEL_W-1:0] neighbour_late_reg;
 
-  assign error_i          = near_error_reg[E_W-1:0];
-  assign error_q          = near_error_reg[2*E_W-1:E_W];
-  assign error_sum        = {error_i[E_W-1], error_i} + {error_q[E_W-1], error_q};
+  assign error_i = near_error_reg[E_W-1:0];
+  assign error_q = near_error_reg[2*E_W-1:E_W];
+  assign error_sum = {error_i[E_W-1], error_i} + {error_q[E_W-1], error_q};
   assign error_difference = {error_i[E_W-1], error_i} - {error_q[E_W-1], error_q};
   assign pick_next = up_reg[0] ? (up_reg[1] ? !error_difference[E_W] : !error_sum[E_W])
                                : (up_reg[1] ? (error_sum[E_W] || error_sum == 0)
@@ -389,8 +393,11 @@ module hmd_kbest_child_target #(
       end
 
       always @(posedge clk) begin
-        low_reg  <= error * $signed({1'b0, error[SQUARE_LOW_W-1:0]})
-                  + $signed((value % 2 == 0) ? SQUARE_HALF : {SQUARE_LOW_PRODUCT_W{1'b0}});
+        low_reg <= error * $signed(
+            {1'b0, error[SQUARE_LOW_W-1:0]}
+        ) + $signed(
+            (value % 2 == 0) ? SQUARE_HALF : {SQUARE_LOW_PRODUCT_W{1'b0}}
+        );
         high_reg <= error * $signed(error[E_W-1:SQUARE_LOW_W]);
       end
 

@@ -111,10 +111,10 @@ module hmd_kbest_level #(
   end
 
   // Carry valid and side fields along the pipeline
-  reg  [              LATENCY-1:0] valid_pipe_reg;
-  reg  [   (LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
-  reg  [               SLOT_W-1:0] write_slot_reg;
-  wire [               SIDE_W-1:0] side_in;
+  reg  [           LATENCY-1:0] valid_pipe_reg;
+  reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
+  reg  [            SLOT_W-1:0] write_slot_reg;
+  wire [            SIDE_W-1:0] side_in;
 
   assign side_in = {s_count, kind_in, write_slot_reg, s_entry};
 
@@ -195,11 +195,11 @@ module hmd_kbest_level #(
           for (part = 0; part < 2; part = part + 1) begin : g_part
             localparam RS_LSB = entry * C_W + `HMD_KB_C_RS_LSB + (2 * level + part) * RS_W;
 
-            wire signed [      MULTIPLE_W-1:0] one;
-            wire signed [      MULTIPLE_W-1:0] two;
-            wire signed [      MULTIPLE_W-1:0] four;
-            wire signed [      MULTIPLE_W-1:0] eight;
-            wire signed [      MULTIPLE_W-1:0] sixteen;
+            wire signed [  MULTIPLE_W-1:0] one;
+            wire signed [  MULTIPLE_W-1:0] two;
+            wire signed [  MULTIPLE_W-1:0] four;
+            wire signed [  MULTIPLE_W-1:0] eight;
+            wire signed [  MULTIPLE_W-1:0] sixteen;
             reg         [8*MULTIPLE_W-1:0] multiples_reg;
 
             assign one     = {{(MULTIPLE_W - RS_W) {c_rows[RS_LSB+RS_W-1]}}, c_rows[RS_LSB+:RS_W]};
@@ -243,12 +243,12 @@ module hmd_kbest_level #(
   assign gain_shift = row_estimate[`HMD_KB_C_K_LSB+:K_W];
   assign mod        = row_estimate[`HMD_KB_C_MOD_LSB+:2];
 
-  wire [SURVIVORS*LEVEL_W-1:0] near_i_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] near_q_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] neighbour_q_bus;
-  wire [        SURVIVORS-1:0] pick_bus;
-  wire [        SURVIVORS-1:0] pick_late_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] near_i_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] near_q_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_q_bus;
+  wire [         SURVIVORS-1:0] pick_bus;
+  wire [         SURVIVORS-1:0] pick_late_bus;
   wire [SURVIVORS*SQUARE_W-1:0] near_square_i_bus;
   wire [SURVIVORS*SQUARE_W-1:0] near_square_q_bus;
   wire [SURVIVORS*SQUARE_W-1:0] neighbour_square_i_bus;
@@ -307,9 +307,8 @@ module hmd_kbest_level #(
   endgenerate
 
   assign ring_wdata[STORED*STORED_W+:Y_W+TAG_W] = {s_tag, s_y};
-  assign ring_re    = valid_pipe_reg[CYCLE_NOISE-1] || valid_pipe_reg[CYCLE_KEY-1];
-  assign ring_raddr = valid_pipe_reg[CYCLE_NOISE-1] ? slot_noise
-                                                    : slot_key;
+  assign ring_re = valid_pipe_reg[CYCLE_NOISE-1] || valid_pipe_reg[CYCLE_KEY-1];
+  assign ring_raddr = valid_pipe_reg[CYCLE_NOISE-1] ? slot_noise : slot_key;
 
   hmd_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -330,7 +329,7 @@ module hmd_kbest_level #(
   // a middle level, and a last or bypass level uses slots 0 and 2s + 2.
   wire [CHILDREN*PAIR_W-1:0] pair_bus;
   wire [ CHILDREN*PED_W-1:0] ped_bus;
-  wire [    PAIR_W*CHILDREN-1:0] pair_read;
+  wire [PAIR_W*CHILDREN-1:0] pair_read;
 
   generate
     for (child = 0; child < CHILDREN; child = child + 1) begin : g_child
@@ -339,17 +338,17 @@ module hmd_kbest_level #(
       localparam FIXED_I = (SHAPE == 1) || (SHAPE == 3);
       localparam FIXED_Q = (SHAPE == 2) || (SHAPE == 3);
 
-      wire               neighbour_i;
-      wire               neighbour_q;
-      wire               neighbour_i_late;
-      wire               neighbour_q_late;
-      wire [ SQUARE_W-1:0] square_i;
-      wire [ SQUARE_W-1:0] square_q;
-      wire [    PED_W-1:0] parent_ped;
+      wire                neighbour_i;
+      wire                neighbour_q;
+      wire                neighbour_i_late;
+      wire                neighbour_q_late;
+      wire [SQUARE_W-1:0] square_i;
+      wire [SQUARE_W-1:0] square_q;
+      wire [   PED_W-1:0] parent_ped;
 
       // Take the neighbour on each axis as the shape says
-      assign neighbour_i      = FIXED_I || (SHAPE == 4 && pick_bus[PARENT]);
-      assign neighbour_q      = FIXED_Q || (SHAPE == 4 && !pick_bus[PARENT]);
+      assign neighbour_i = FIXED_I || (SHAPE == 4 && pick_bus[PARENT]);
+      assign neighbour_q = FIXED_Q || (SHAPE == 4 && !pick_bus[PARENT]);
       assign neighbour_i_late = FIXED_I || (SHAPE == 4 && pick_late_bus[PARENT]);
       assign neighbour_q_late = FIXED_Q || (SHAPE == 4 && !pick_late_bus[PARENT]);
 
@@ -401,9 +400,9 @@ module hmd_kbest_level #(
   // Form the keys
   // A last or bypass level keeps its list order, so its keys are all zero
   // and the selection orders by child number alone.
-  wire              ordered_key;
+  wire                      ordered_key;
   wire [CHILDREN*PED_W-1:0] key_bus;
-  wire [    CHILDREN-1:0] key_valid;
+  wire [      CHILDREN-1:0] key_valid;
   reg  [CHILDREN*PED_W-1:0] ped_word_reg;
 
   assign ordered_key = (kind_key == KIND_LAST) || (kind_key == KIND_BYPASS);
@@ -419,7 +418,7 @@ module hmd_kbest_level #(
       wire middle_valid;
       wire ordered_valid;
 
-      assign middle_valid  = CHILD_VALUE < {count_key, 1'b0} + FIRST_CHILDREN;
+      assign middle_valid = CHILD_VALUE < {count_key, 1'b0} + FIRST_CHILDREN;
       assign ordered_valid = FIRST && (PARENT_VALUE < {1'b0, count_key});
       assign key_valid[child] = (kind_key == KIND_ROOT) ? 1'b1
                               : ordered_key ? ordered_valid : middle_valid;
@@ -507,7 +506,7 @@ module hmd_kbest_level #(
           count_next = children_word[LIST_W-1:0];
         end
       end
-      default: count_next = count_word;
+      default:   count_next = count_word;
     endcase
   end
 

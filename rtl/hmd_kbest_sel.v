@@ -69,9 +69,11 @@ module hmd_kbest_sel #(
         count = {RANK_W{1'b0}};
         for (other = 0; other < CHILDREN; other = other + 1) begin
           if (other < child) begin
-            count = count + {{(RANK_W - 1) {1'b0}}, valid_reg[other] && order_bus[pair_index(other, child)]};
+            count = count +
+                {{(RANK_W - 1) {1'b0}}, valid_reg[other] && order_bus[pair_index(other, child)]};
           end else if (other > child) begin
-            count = count + {{(RANK_W - 1) {1'b0}}, valid_reg[other] && !order_bus[pair_index(child, other)]};
+            count = count +
+                {{(RANK_W - 1) {1'b0}}, valid_reg[other] && !order_bus[pair_index(child, other)]};
           end
         end
       end

@@ -3,8 +3,8 @@
 `include "hmd_defs.vh"
 
 module hmd_kbest_level_chk #(
-    parameter int LEVEL = 0,
-    parameter int TAG_W = 16,
+    parameter int LEVEL   = 0,
+    parameter int TAG_W   = 16,
     parameter int LATENCY = 16
 ) (
     input logic                          clk,
@@ -44,9 +44,9 @@ module hmd_kbest_level_chk #(
   } kind_t;
 
   // Classify the element as the level does, from its entry's layer count
-  logic [LIST_W-1:0] layers_in;
-  logic [   C_W-1:0] row_in;
-  kind_t             kind_in;
+  logic  [LIST_W-1:0] layers_in;
+  logic  [   C_W-1:0] row_in;
+  kind_t              kind_in;
 
   assign layers_in = c_layers[s_entry*LIST_W+:LIST_W];
   assign row_in    = c_rows[s_entry*C_W+:C_W];
@@ -103,16 +103,20 @@ module hmd_kbest_level_chk #(
     a_rows_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         flight[entry] != '0 || (s_valid && s_entry == 1'(entry))
-        |-> $stable(c_rows[entry*C_W+:C_W]) && $stable(c_layers[entry*LIST_W+:LIST_W]));
+        |-> $stable(
+        c_rows[entry*C_W+:C_W]
+    ) && $stable(
+        c_layers[entry*LIST_W+:LIST_W]
+    ));
   end
 
   // Fixed latency, side fields unchanged
   logic  [LATENCY-1:0] valid_pipe;
-  logic                entry_pipe[LATENCY];
-  logic  [  TAG_W-1:0] tag_pipe  [LATENCY];
-  logic  [      255:0] y_pipe    [LATENCY];
-  logic  [ LIST_W-1:0] count_pipe[LATENCY];
-  kind_t               kind_pipe [LATENCY];
+  logic                entry_pipe [LATENCY];
+  logic  [  TAG_W-1:0] tag_pipe   [LATENCY];
+  logic  [      255:0] y_pipe     [LATENCY];
+  logic  [ LIST_W-1:0] count_pipe [LATENCY];
+  kind_t               kind_pipe  [LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,18 +150,19 @@ module hmd_kbest_level_chk #(
                   && m_y == y_pipe[LATENCY-1]);
 
   // Survivor count out
-  kind_t             kind_out;
-  logic [LIST_W-1:0] count_in_out;
-  int                count_expected;
+  kind_t              kind_out;
+  logic  [LIST_W-1:0] count_in_out;
+  int                 count_expected;
 
   assign kind_out     = kind_pipe[LATENCY-1];
   assign count_in_out = count_pipe[LATENCY-1];
 
   always_comb begin
     case (kind_out)
-      KIND_ROOT:   count_expected = 4;
-      KIND_MIDDLE: count_expected = (2 * int'(count_in_out) + 2 > KEEP) ? KEEP : 2 * int'(count_in_out) + 2;
-      default:     count_expected = int'(count_in_out);
+      KIND_ROOT: count_expected = 4;
+      KIND_MIDDLE:
+      count_expected = (2 * int'(count_in_out) + 2 > KEEP) ? KEEP : 2 * int'(count_in_out) + 2;
+      default: count_expected = int'(count_in_out);
     endcase
   end
 
@@ -191,7 +196,9 @@ module hmd_kbest_level_chk #(
       a_sorted :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_valid && sorted && row + 1 < int'(m_count)
-          |-> ped <= $signed(m_list[(row+1)*SV_W+:PED_W]));
+          |-> ped <= $signed(
+          m_list[(row+1)*SV_W+:PED_W]
+      ));
     end
 
     a_level_range :
@@ -217,6 +224,4 @@ bind hmd_kbest_level hmd_kbest_level_chk #(
     .LEVEL  (LEVEL),
     .TAG_W  (TAG_W),
     .LATENCY(LATENCY)
-) u_kbest_level_chk (
-    .*
-);
+) u_kbest_level_chk (.*);

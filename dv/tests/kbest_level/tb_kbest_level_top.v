@@ -3,29 +3,29 @@
 `include "hmd_defs.vh"
 
 module tb_kbest_level_top #(
-    parameter TAG_W = 16,
+    parameter TAG_W  = 16,
     // Derived, leave at default
     parameter LEVELS = `HMD_KB_MAX_LAYERS
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
     // Level v takes the bench bundle when inject[v] is set, else the one of
     // level v - 1; level 0 always takes the bench bundle
-    input  wire [                     LEVELS-1:0] inject,
-    input  wire [                     LEVELS-1:0] s_valid,
-    input  wire [      LEVELS*`HMD_KB_LIST_W-1:0] s_count,
-    input  wire [  LEVELS*`HMD_KB_LIST_BUS_W-1:0] s_list,
-    input  wire [                 LEVELS*256-1:0] s_y,
-    input  wire [                     LEVELS-1:0] s_entry,
-    input  wire [               LEVELS*TAG_W-1:0] s_tag,
-    input  wire [     LEVELS*2*`HMD_KB_C_W-1:0]   c_rows,
-    input  wire [           2*`HMD_KB_LIST_W-1:0] c_layers,
-    output wire [                     LEVELS-1:0] m_valid,
-    output wire [      LEVELS*`HMD_KB_LIST_W-1:0] m_count,
-    output wire [  LEVELS*`HMD_KB_LIST_BUS_W-1:0] m_list,
-    output wire [                 LEVELS*256-1:0] m_y,
-    output wire [                     LEVELS-1:0] m_entry,
-    output wire [               LEVELS*TAG_W-1:0] m_tag
+    input  wire [                   LEVELS-1:0] inject,
+    input  wire [                   LEVELS-1:0] s_valid,
+    input  wire [    LEVELS*`HMD_KB_LIST_W-1:0] s_count,
+    input  wire [LEVELS*`HMD_KB_LIST_BUS_W-1:0] s_list,
+    input  wire [               LEVELS*256-1:0] s_y,
+    input  wire [                   LEVELS-1:0] s_entry,
+    input  wire [             LEVELS*TAG_W-1:0] s_tag,
+    input  wire [     LEVELS*2*`HMD_KB_C_W-1:0] c_rows,
+    input  wire [         2*`HMD_KB_LIST_W-1:0] c_layers,
+    output wire [                   LEVELS-1:0] m_valid,
+    output wire [    LEVELS*`HMD_KB_LIST_W-1:0] m_count,
+    output wire [LEVELS*`HMD_KB_LIST_BUS_W-1:0] m_list,
+    output wire [               LEVELS*256-1:0] m_y,
+    output wire [                   LEVELS-1:0] m_entry,
+    output wire [             LEVELS*TAG_W-1:0] m_tag
 );
 
   localparam LIST_W = `HMD_KB_LIST_W;
@@ -58,9 +58,9 @@ module tb_kbest_level_top #(
                                         : m_count[(level-1)*LIST_W+:LIST_W];
         assign in_list  = inject[level] ? s_list[level*LIST_BUS_W+:LIST_BUS_W]
                                         : m_list[(level-1)*LIST_BUS_W+:LIST_BUS_W];
-        assign in_y     = inject[level] ? s_y[level*Y_W+:Y_W] : m_y[(level-1)*Y_W+:Y_W];
+        assign in_y = inject[level] ? s_y[level*Y_W+:Y_W] : m_y[(level-1)*Y_W+:Y_W];
         assign in_entry = inject[level] ? s_entry[level] : m_entry[level-1];
-        assign in_tag   = inject[level] ? s_tag[level*TAG_W+:TAG_W] : m_tag[(level-1)*TAG_W+:TAG_W];
+        assign in_tag = inject[level] ? s_tag[level*TAG_W+:TAG_W] : m_tag[(level-1)*TAG_W+:TAG_W];
       end
 
       hmd_kbest_level #(
