@@ -53,6 +53,14 @@ module hmd_kbest_level #(
   localparam PAIRS_W = (LEVEL > 0 ? LEVEL : 1) * PAIR_W;
   localparam SQUARE_W = 34;
   localparam K_W = 5;
+  localparam SCALAR_W = C_W - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_GI_LSB = 0;
+  localparam SCALAR_K_LSB = `HMD_KB_C_K_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MD_LSB = `HMD_KB_C_MD_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_ED_LSB = `HMD_KB_C_ED_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MV_LSB = `HMD_KB_C_MV_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_EV_LSB = `HMD_KB_C_EV_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MOD_LSB = `HMD_KB_C_MOD_LSB - `HMD_KB_C_GI_LSB;
 
   // Cycles after s_valid at which the steps read their inputs
   localparam CYCLE_GAIN = 4;
@@ -93,10 +101,15 @@ module hmd_kbest_level #(
   genvar row;
 
   // Classify the element by the layer count of its entry
-  wire [LIST_W-1:0] layers;
-  reg  [       1:0] kind_in;
+  wire [  LIST_W-1:0] layers;
+  reg  [2*LIST_W-1:0] layers_reg;
+  reg  [         1:0] kind_in;
 
-  assign layers = s_entry ? c_layers[2*LIST_W-1:LIST_W] : c_layers[LIST_W-1:0];
+  always @(posedge clk) begin
+    layers_reg <= c_layers;
+  end
+
+  assign layers = s_entry ? layers_reg[2*LIST_W-1:LIST_W] : layers_reg[LIST_W-1:0];
 
   always @(*) begin
     if ({1'b0, layers} <= LEVEL_VALUE) begin
@@ -165,22 +178,30 @@ module hmd_kbest_level #(
   assign count_key      = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_COUNT+:LIST_W];
   assign count_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_COUNT+:LIST_W];
 
-  // Read the constants of each step's entry
+  // Copy the scalar constants of both entries
   // An entry's constants hold still while any of its elements is in the
-  // search, so every step reads them straight from c_rows.
-  wire [C_W-1:0] row_gain;
-  wire [C_W-1:0] row_estimate;
-  wire [C_W-1:0] row_square;
-  wire [C_W-1:0] row_metric;
-  wire [C_W-1:0] row_noise;
-  wire [C_W-1:0] row_parent;
+  // search, so copies one cycle behind c_rows serve every step, and no step
+  // starts from an input port.
+  reg [2*SCALAR_W-1:0] scalars_reg;
 
-  assign row_gain     = c_rows[entry_gain*C_W+:C_W];
-  assign row_estimate = c_rows[entry_estimate*C_W+:C_W];
-  assign row_square   = c_rows[entry_square*C_W+:C_W];
-  assign row_metric   = c_rows[entry_metric*C_W+:C_W];
-  assign row_noise    = c_rows[entry_noise*C_W+:C_W];
-  assign row_parent   = c_rows[entry_parent*C_W+:C_W];
+  always @(posedge clk) begin
+    scalars_reg <= {c_rows[C_W+`HMD_KB_C_GI_LSB+:SCALAR_W], c_rows[`HMD_KB_C_GI_LSB+:SCALAR_W]};
+  end
+
+  // Read the constants of each step's entry
+  wire [SCALAR_W-1:0] row_gain;
+  wire [SCALAR_W-1:0] row_estimate;
+  wire [SCALAR_W-1:0] row_square;
+  wire [SCALAR_W-1:0] row_metric;
+  wire [SCALAR_W-1:0] row_noise;
+  wire [SCALAR_W-1:0] row_parent;
+
+  assign row_gain     = scalars_reg[entry_gain*SCALAR_W+:SCALAR_W];
+  assign row_estimate = scalars_reg[entry_estimate*SCALAR_W+:SCALAR_W];
+  assign row_square   = scalars_reg[entry_square*SCALAR_W+:SCALAR_W];
+  assign row_metric   = scalars_reg[entry_metric*SCALAR_W+:SCALAR_W];
+  assign row_noise    = scalars_reg[entry_noise*SCALAR_W+:SCALAR_W];
+  assign row_parent   = scalars_reg[entry_parent*SCALAR_W+:SCALAR_W];
 
   // Form the odd multiples of Rs for both entries
   // The tables are registered from c_rows every cycle, so the first step
@@ -238,10 +259,10 @@ module hmd_kbest_level #(
   wire [         K_W-1:0] gain_shift;
   wire [             1:0] mod;
 
-  assign gain       = row_gain[`HMD_KB_C_GI_LSB+:GI_W];
-  assign gain_round = row_gain[`HMD_KB_C_K_LSB+:K_W];
-  assign gain_shift = row_estimate[`HMD_KB_C_K_LSB+:K_W];
-  assign mod        = row_estimate[`HMD_KB_C_MOD_LSB+:2];
+  assign gain       = row_gain[SCALAR_GI_LSB+:GI_W];
+  assign gain_round = row_gain[SCALAR_K_LSB+:K_W];
+  assign gain_shift = row_estimate[SCALAR_K_LSB+:K_W];
+  assign mod        = row_estimate[SCALAR_MOD_LSB+:2];
 
   wire [ SURVIVORS*LEVEL_W-1:0] near_i_bus;
   wire [ SURVIVORS*LEVEL_W-1:0] near_q_bus;
@@ -373,10 +394,10 @@ module hmd_kbest_level #(
           .pair       (pair_bus[child*PAIR_W+:PAIR_W]),
           .square_i   (square_i),
           .square_q   (square_q),
-          .noise_gain (row_square[`HMD_KB_C_MV_LSB+:M_W]),
-          .metric_gain(row_metric[`HMD_KB_C_MD_LSB+:M_W]),
-          .noise_exp  (row_noise[`HMD_KB_C_EV_LSB+:X_W]),
-          .metric_exp (row_parent[`HMD_KB_C_ED_LSB+:X_W]),
+          .noise_gain (row_square[SCALAR_MV_LSB+:M_W]),
+          .metric_gain(row_metric[SCALAR_MD_LSB+:M_W]),
+          .noise_exp  (row_noise[SCALAR_EV_LSB+:X_W]),
+          .metric_exp (row_parent[SCALAR_ED_LSB+:X_W]),
           .parent_ped (parent_ped),
           .ped        (ped_bus[child*PED_W+:PED_W])
       );
