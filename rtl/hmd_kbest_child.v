@@ -81,39 +81,32 @@ module hmd_kbest_child #(
     noise_high_reg <= noise_gain * energy_reg[ENERGY_W-1:ENERGY_LOW_W];
   end
 
-  // Scale q8 by md and sum the noise term
-  reg [ METRIC_LOW_W-1:0] metric_low_reg;
-  reg [METRIC_HIGH_W-1:0] metric_high_reg;
-  reg [      NOISE_W-1:0] noise_reg;
-
-  always @(posedge clk) begin
-    metric_low_reg <= metric_gain * q8_reg[Q8_LOW_W-1:0];
-    metric_high_reg <= metric_gain * q8_reg[Q8_W-1:Q8_LOW_W];
-    noise_reg       <= {{(NOISE_W - NOISE_LOW_W) {1'b0}}, noise_low_reg}
-                     + ({{(NOISE_W - NOISE_HIGH_W) {1'b0}}, noise_high_reg} << ENERGY_LOW_W);
-  end
-
-  // Sum the metric and round the noise term
+  // Scale q8 by md, and sum and round the noise term
   // rnd(x, 32 - ev) is taken as rnd(x * 2^8, 40 - ev), so that the shift is
   // a right shift of at least one bit for every ev up to 39.
-  wire [NOISE_WIDE_W-1:0] noise_shifted;
-  reg  [    METRIC_W-1:0] metric_reg;
-  reg  [NOISE_WIDE_W-1:0] noise_round_reg;
+  wire [      NOISE_W-1:0] noise;
+  wire [ NOISE_WIDE_W-1:0] noise_shifted;
+  reg  [ METRIC_LOW_W-1:0] metric_low_reg;
+  reg  [METRIC_HIGH_W-1:0] metric_high_reg;
+  reg  [ NOISE_WIDE_W-1:0] noise_round_reg;
 
-  assign noise_shifted = {noise_reg, 8'd0} >> (SHIFT_TOP - noise_exp);
+  assign noise = {{(NOISE_W - NOISE_LOW_W) {1'b0}}, noise_low_reg}
+               + ({{(NOISE_W - NOISE_HIGH_W) {1'b0}}, noise_high_reg} << ENERGY_LOW_W);
+  assign noise_shifted = {noise, 8'd0} >> (SHIFT_TOP - noise_exp);
 
   always @(posedge clk) begin
-    metric_reg      <= {{(METRIC_W - METRIC_LOW_W) {1'b0}}, metric_low_reg}
-                     + ({{(METRIC_W - METRIC_HIGH_W) {1'b0}}, metric_high_reg} << Q8_LOW_W);
+    metric_low_reg  <= metric_gain * q8_reg[Q8_LOW_W-1:0];
+    metric_high_reg <= metric_gain * q8_reg[Q8_W-1:Q8_LOW_W];
     noise_round_reg <= (noise_shifted + {{(NOISE_WIDE_W - 1) {1'b0}}, 1'b1}) >> 1;
   end
 
-  // Shift the metric and subtract the noise term from the parent
-  reg [METRIC_W-1:0] metric_shifted_reg;
-  reg signed [BASE_W-1:0] base_reg;
+  // Sum the metric and subtract the noise term from the parent
+  reg        [METRIC_W-1:0] metric_reg;
+  reg signed [  BASE_W-1:0] base_reg;
 
   always @(posedge clk) begin
-    metric_shifted_reg <= metric_reg >> (SHIFT_TOP - metric_exp);
+    metric_reg <= {{(METRIC_W - METRIC_LOW_W) {1'b0}}, metric_low_reg}
+                + ({{(METRIC_W - METRIC_HIGH_W) {1'b0}}, metric_high_reg} << Q8_LOW_W);
     base_reg <= $signed(
         {parent_ped[PED_W-1], parent_ped}
     ) - $signed(
@@ -123,15 +116,17 @@ module hmd_kbest_child #(
 
   // Add the rounded metric and saturate
   // base + rnd(m, s) is (2 * base + 1 + (m >> (s - 1))) >> 1, which leaves
-  // one adder in the stage.
-  wire signed [TOTAL_W-1:0] total;
-  wire signed [TOTAL_W-2:0] halved;
-  reg         [  PED_W-1:0] ped_reg;
+  // one adder after the shift.
+  wire        [METRIC_W-1:0] metric_shifted;
+  wire signed [ TOTAL_W-1:0] total;
+  wire signed [ TOTAL_W-2:0] halved;
+  reg         [   PED_W-1:0] ped_reg;
 
+  assign metric_shifted = metric_reg >> (SHIFT_TOP - metric_exp);
   assign total = $signed(
       {base_reg[BASE_W-1], base_reg, 1'b1}
   ) + $signed(
-      {{(TOTAL_W - METRIC_W) {1'b0}}, metric_shifted_reg}
+      {{(TOTAL_W - METRIC_W) {1'b0}}, metric_shifted}
   );
   assign halved = total[TOTAL_W-1:1];
 

@@ -68,7 +68,8 @@ module hmd_kbest_child_target #(
 
   // Form the product terms
   // A negative term enters the tree inverted, and its +1 goes into the low
-  // bits of ỹ * 2^4, which are zero, so no stage carries a negation.
+  // bits of ỹ * 2^4, which are zero, so no stage carries a negation. The
+  // terms are registered before the tree because they start from the ports.
   wire [           TERMS*MULTIPLE_W-1:0] terms_i;
   wire [           TERMS*MULTIPLE_W-1:0] terms_q;
   wire [(TERMS-1 > 0 ? TERMS-1 : 1)-1:0] flips_i;
@@ -147,10 +148,17 @@ module hmd_kbest_child_target #(
   };
 
   // Sum the terms
+  reg [TERMS*MULTIPLE_W-1:0] terms_i_reg;
+  reg [TERMS*MULTIPLE_W-1:0] terms_q_reg;
   wire [SUM_W-1:0] sum_i;
   wire [SUM_W-1:0] sum_q;
   wire [SUM_W-1:0] sum_out_i;
   wire [SUM_W-1:0] sum_out_q;
+
+  always @(posedge clk) begin
+    terms_i_reg <= terms_i;
+    terms_q_reg <= terms_q;
+  end
 
   hmd_add_tree #(
       .N    (TERMS),
@@ -158,7 +166,7 @@ module hmd_kbest_child_target #(
   ) u_tree_i (
       .clk  (clk),
       .en   (1'b1),
-      .terms(terms_i),
+      .terms(terms_i_reg),
       .sum  (sum_i)
   );
 
@@ -168,7 +176,7 @@ module hmd_kbest_child_target #(
   ) u_tree_q (
       .clk  (clk),
       .en   (1'b1),
-      .terms(terms_q),
+      .terms(terms_q_reg),
       .sum  (sum_q)
   );
 

@@ -63,13 +63,13 @@ module hmd_kbest_level #(
   localparam SCALAR_MOD_LSB = `HMD_KB_C_MOD_LSB - `HMD_KB_C_GI_LSB;
 
   // Cycles after s_valid at which the steps read their inputs
-  localparam CYCLE_GAIN = 4;
-  localparam CYCLE_ESTIMATE = 6;
-  localparam CYCLE_PAIR = 8;
-  localparam CYCLE_SQUARE = 9;
-  localparam CYCLE_METRIC = 10;
-  localparam CYCLE_NOISE = 11;
+  localparam CYCLE_GAIN = 5;
+  localparam CYCLE_ESTIMATE = 7;
+  localparam CYCLE_PAIR = 9;
+  localparam CYCLE_SQUARE = 10;
+  localparam CYCLE_METRIC = 11;
   localparam CYCLE_PARENT = 12;
+  localparam CYCLE_SHIFT = 13;
   localparam CYCLE_KEY = 14;
   localparam CYCLE_WORD = 15;
   localparam LATENCY = 16;
@@ -152,11 +152,10 @@ module hmd_kbest_level #(
   wire              entry_estimate;
   wire              entry_square;
   wire              entry_metric;
-  wire              entry_noise;
-  wire              entry_parent;
+  wire              entry_shift;
   wire              entry_word;
   wire [SLOT_W-1:0] slot_pair;
-  wire [SLOT_W-1:0] slot_noise;
+  wire [SLOT_W-1:0] slot_parent;
   wire [SLOT_W-1:0] slot_key;
   wire [       1:0] kind_key;
   wire [       1:0] kind_word;
@@ -167,11 +166,10 @@ module hmd_kbest_level #(
   assign entry_estimate = side_pipe_reg[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY];
   assign entry_square   = side_pipe_reg[(CYCLE_SQUARE-1)*SIDE_W+SIDE_ENTRY];
   assign entry_metric   = side_pipe_reg[(CYCLE_METRIC-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_noise    = side_pipe_reg[(CYCLE_NOISE-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_parent   = side_pipe_reg[(CYCLE_PARENT-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_shift    = side_pipe_reg[(CYCLE_SHIFT-1)*SIDE_W+SIDE_ENTRY];
   assign entry_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_ENTRY];
   assign slot_pair      = side_pipe_reg[(CYCLE_PAIR-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
-  assign slot_noise     = side_pipe_reg[(CYCLE_NOISE-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
+  assign slot_parent    = side_pipe_reg[(CYCLE_PARENT-2)*SIDE_W+SIDE_SLOT+:SLOT_W];
   assign slot_key       = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
   assign kind_key       = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_KIND+:2];
   assign kind_word      = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_KIND+:2];
@@ -193,15 +191,13 @@ module hmd_kbest_level #(
   wire [SCALAR_W-1:0] row_estimate;
   wire [SCALAR_W-1:0] row_square;
   wire [SCALAR_W-1:0] row_metric;
-  wire [SCALAR_W-1:0] row_noise;
-  wire [SCALAR_W-1:0] row_parent;
+  wire [SCALAR_W-1:0] row_shift;
 
   assign row_gain     = scalars_reg[entry_gain*SCALAR_W+:SCALAR_W];
   assign row_estimate = scalars_reg[entry_estimate*SCALAR_W+:SCALAR_W];
   assign row_square   = scalars_reg[entry_square*SCALAR_W+:SCALAR_W];
   assign row_metric   = scalars_reg[entry_metric*SCALAR_W+:SCALAR_W];
-  assign row_noise    = scalars_reg[entry_noise*SCALAR_W+:SCALAR_W];
-  assign row_parent   = scalars_reg[entry_parent*SCALAR_W+:SCALAR_W];
+  assign row_shift    = scalars_reg[entry_shift*SCALAR_W+:SCALAR_W];
 
   // Form the odd multiples of Rs for both entries
   // The tables are registered from c_rows every cycle, so the first step
@@ -311,7 +307,8 @@ module hmd_kbest_level #(
   endgenerate
 
   // Store the survivors, ỹ and the tag of the elements in flight
-  // The PEDs are read at CYCLE_NOISE and the rest at CYCLE_KEY. Elements
+  // The PEDs are read a cycle ahead of CYCLE_PARENT and the rest a cycle
+  // ahead of CYCLE_WORD. Elements
   // are at least 4 cycles apart, so the two reads never meet in a cycle and
   // a slot is written again only after its element has left.
   wire [RING_W-1:0] ring_wdata;
@@ -328,8 +325,8 @@ module hmd_kbest_level #(
   endgenerate
 
   assign ring_wdata[STORED*STORED_W+:Y_W+TAG_W] = {s_tag, s_y};
-  assign ring_re = valid_pipe_reg[CYCLE_NOISE-1] || valid_pipe_reg[CYCLE_KEY-1];
-  assign ring_raddr = valid_pipe_reg[CYCLE_NOISE-1] ? slot_noise : slot_key;
+  assign ring_re = valid_pipe_reg[CYCLE_PARENT-2] || valid_pipe_reg[CYCLE_KEY-1];
+  assign ring_raddr = valid_pipe_reg[CYCLE_PARENT-2] ? slot_parent : slot_key;
 
   hmd_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -396,8 +393,8 @@ module hmd_kbest_level #(
           .square_q   (square_q),
           .noise_gain (row_square[SCALAR_MV_LSB+:M_W]),
           .metric_gain(row_metric[SCALAR_MD_LSB+:M_W]),
-          .noise_exp  (row_noise[SCALAR_EV_LSB+:X_W]),
-          .metric_exp (row_parent[SCALAR_ED_LSB+:X_W]),
+          .noise_exp  (row_metric[SCALAR_EV_LSB+:X_W]),
+          .metric_exp (row_shift[SCALAR_ED_LSB+:X_W]),
           .parent_ped (parent_ped),
           .ped        (ped_bus[child*PED_W+:PED_W])
       );
@@ -548,6 +545,6 @@ module hmd_kbest_level #(
   // Each step reads only its own fields of a row, and the list is read up to
   // the levels above this one and up to the survivors that can reach it.
   wire unused_level;
-  assign unused_level = ^{s_list, row_gain, row_estimate, row_square, row_metric, row_noise, row_parent};
+  assign unused_level = ^{s_list, row_gain, row_estimate, row_square, row_metric, row_shift};
 
 endmodule
