@@ -242,9 +242,17 @@ class KbestLevelBench {
   // estimates land inside and outside the constellation
   hmd::KbestLevelConst random_level_constants(int level, int gain_width) {
     hmd::KbestLevelConst lc{};
+    // A fifth of the levels put every Rs near the rails, so that the target
+    // saturates at the higher levels
     const int rs_width = int(bench_.uniform(4, kRsBits));
+    const bool rails = bench_.chance(0.2);
+    const int64_t rail = (int64_t{1} << (kRsBits - 1)) - 1;
     for (int above = 0; above < level; ++above) {
-      lc.rs.push_back(hmd::Cx{bench_.signed_value(rs_width), bench_.signed_value(rs_width)});
+      if (rails) {
+        lc.rs.push_back(hmd::Cx{bench_.chance(0.5) ? rail : -rail - 1, bench_.chance(0.5) ? rail : -rail});
+      } else {
+        lc.rs.push_back(hmd::Cx{bench_.signed_value(rs_width), bench_.signed_value(rs_width)});
+      }
     }
     lc.gi = uint32_t(bench_.uniform(0, (uint64_t{1} << int(bench_.uniform(1, gain_width))) - 1));
     lc.k = bench_.chance(0.1) ? int(bench_.uniform(0, 31)) : int(bench_.uniform(10, 28));
@@ -574,7 +582,7 @@ std::vector<Group> inject_groups(KbestLevelBench& tb, int count) {
 int main(int argc, char** argv) {
   KbestLevelBench tb(argc, argv);
   const char* match = tb.bench().context()->commandArgsPlusMatch("groups=");
-  const int count = (match && *match) ? std::atoi(match + 8) : 48;
+  const int count = (match && *match) ? std::atoi(match + 8) : 96;
 
   tb.reset();
   tb.run("real groups through the chain", real_groups(tb, count), true);
