@@ -542,9 +542,10 @@ module hmd_kbest_level #(
   assign m_tag   = tag_reg;
 
   // Tie off the fields that no step reads
-  // Each step reads only its own fields of a row, and the list is read up to
-  // the levels above this one and up to the survivors that can reach it.
+  // Each step reads only its own fields of a row, level 0 has no Rs, and the
+  // list is read up to the levels above this one and up to the survivors that
+  // can reach it.
   wire unused_level;
-  assign unused_level = ^{s_list, row_gain, row_estimate, row_square, row_metric, row_shift};
+  assign unused_level = ^{s_list, c_rows, row_gain, row_estimate, row_square, row_metric, row_shift};
 
 endmodule
