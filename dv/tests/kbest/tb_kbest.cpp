@@ -131,6 +131,7 @@ struct Stats {
   uint64_t counter_bits = 0;
   uint64_t list_bits = 0;
   uint64_t saturated = 0;
+  int tie_elements = 0;
   int withdrawn = 0;
   int killed = 0;
   int overlapped_takes = 0;
@@ -141,7 +142,34 @@ struct Stats {
   int latency_min = 1 << 30;
   int latency_max = 0;
   int spacing_min = 1 << 30;
+  int load_min = 1 << 30;
+  int load_max = 0;
 };
+
+// Move the top level's estimate onto a multiple of 2^10, where the slice
+// and the counter level meet their ties, by choosing that position's apply
+// output
+std::vector<hmd::Cx> tie_outputs(PrimBench& bench, const hmd::KbestConst& c, std::vector<hmd::Cx> yt) {
+  const hmd::KbestLevelConst& top = c.level[0];
+  const int levels = 2 << top.mod;
+  const int64_t limit = int64_t{1} << 16;
+  for (int axis = 0; axis < 2; ++axis) {
+    const int64_t target = 1024 * static_cast<int64_t>(bench.uniform(0, 2 * levels)) - 1024 * levels;
+    int64_t chosen = 0;
+    int64_t error = -1;
+    for (int64_t y = -32768; y < 32768; ++y) {
+      int64_t b = hmd::rnd(hmd::Wide(hmd::sat(hmd::Wide(y) * 16, 24)) * top.gi, top.k);
+      b = std::min(limit, std::max(-limit, b));
+      const int64_t distance = b > target ? b - target : target - b;
+      if (error < 0 || distance < error) {
+        chosen = y;
+        error = distance;
+      }
+    }
+    (axis == 0 ? yt[c.layers - 1].re : yt[c.layers - 1].im) = chosen;
+  }
+  return yt;
+}
 
 // Random group through the model
 Group make_group(PrimBench& bench, int id, Stats& stats) {
@@ -240,7 +268,13 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
       y[a] = hmd::Cx{clip16(acc.real()), clip16(acc.imag())};
     }
     hmd::KbestTrace trace;
-    const hmd::KbestReOut out = hmd::kbest_apply_re(k, c, y, &trace);
+    hmd::KbestReOut out;
+    if (bench.chance(0.25)) {
+      out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt), &trace);
+      stats.tie_elements++;
+    } else {
+      out = hmd::kbest_apply_re(k, c, y, &trace);
+    }
     element.yt = out.yt;
     element.final_list = trace.final_list;
     element.bytes = static_cast<int>(out.llr.size());
@@ -307,6 +341,7 @@ class Driver {
     }
     top_.rec_take = take;
     top_.eval();
+    measure_load(now);
     if (take) start_group(now);
 
     bench_.tick(top_);
@@ -362,6 +397,22 @@ class Driver {
       for (int bit = 0; bit < kRowWidth; bit += 32) {
         put_bits(top_.rec_offer_rows, row * kRowWidth + bit, std::min(32, kRowWidth - bit), bench_.uniform(0, ~0u));
       }
+    }
+  }
+
+  // Time the load from the cycle the offer appears to the first rec_ready
+  void measure_load(uint64_t now) {
+    const int id = offer_valid_ ? pending_.front().id : -1;
+    if (id != offer_id_) {
+      offer_id_ = id;
+      offer_start_ = now;
+      offer_timed_ = false;
+    }
+    if (offer_valid_ && top_.rec_ready && !offer_timed_) {
+      offer_timed_ = true;
+      const int cycles = static_cast<int>(now - offer_start_);
+      stats_.load_min = std::min(stats_.load_min, cycles);
+      stats_.load_max = std::max(stats_.load_max, cycles);
     }
   }
 
@@ -526,6 +577,9 @@ class Driver {
   uint64_t last_issue_ = 0;
   uint64_t last_beat_ = 0;
   uint64_t hidden_until_ = 0;
+  int offer_id_ = -1;
+  uint64_t offer_start_ = 0;
+  bool offer_timed_ = false;
 };
 
 }  // namespace
@@ -569,17 +623,18 @@ int main(int argc, char** argv) {
   std::printf("\n[kbest] kinds:");
   for (int k = 0; k < kKinds; ++k) std::printf(" %s %d,", kKindNames[k], stats.kinds[k]);
   std::printf(" mixed modulation %d, near-singular flag %d\n", stats.mixed, stats.near_singular_flag);
-  std::printf("[kbest] bits from the list %llu, from the counter hypothesis %llu, saturated LLRs %llu\n",
+  std::printf("[kbest] bits from the list %llu, from the counter hypothesis %llu, saturated LLRs %llu, "
+              "elements on a tie %d\n",
               static_cast<unsigned long long>(stats.list_bits), static_cast<unsigned long long>(stats.counter_bits),
-              static_cast<unsigned long long>(stats.saturated));
+              static_cast<unsigned long long>(stats.saturated), stats.tie_elements);
   std::printf("[kbest] offers withdrawn %d, killed %d, takes with the other entry in the search %d, "
               "takes after a drain %d\n",
               stats.withdrawn, stats.killed, stats.overlapped_takes, stats.waited_for_drain);
   std::printf("[kbest] %llu elements, %llu beats, %llu at the %d-cycle interval, beat spacing at least %d\n",
               static_cast<unsigned long long>(stats.elements), static_cast<unsigned long long>(stats.beats),
               static_cast<unsigned long long>(stats.sustained), kInterval, stats.spacing_min);
-  std::printf("[kbest] search latency %d to %d cycles (budget %d)\n", stats.latency_min, stats.latency_max,
-              kSearchMax);
+  std::printf("[kbest] search latency %d to %d cycles (budget %d), record load %d cycles (%d with a drain)\n",
+              stats.latency_min, stats.latency_max, kSearchMax, stats.load_min, stats.load_max);
   bench.check(stats.latency_min == stats.latency_max, "latency not fixed: %d to %d", stats.latency_min,
               stats.latency_max);
   bench.check(stats.spacing_min >= kInterval, "beats closer than the element interval");
