@@ -7,35 +7,35 @@ module hmd_kbest #(
     // Derived, leave at default
     parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Record of the offered W slot
-    input  wire                               rec_offer_valid,
-    input  wire                               rec_offer_slot,
-    input  wire [             `HMD_REC_W-1:0] rec_offer_rec,
-    input  wire [  KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
-    output wire                               rec_ready,
-    input  wire                               rec_take,
+    input  wire                             rec_offer_valid,
+    input  wire                             rec_offer_slot,
+    input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
+    input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
+    output wire                             rec_ready,
+    input  wire                             rec_take,
     // Elements from apply
-    input  wire                               s_elem_valid,
-    input  wire                               s_elem_entry,
-    input  wire [            `HMD_BEAT_W-1:0] s_elem_data,
-    input  wire [        `HMD_U_SYMBOL_W-1:0] s_elem_symbol,
-    input  wire                               s_elem_group_last,
-    input  wire                               s_elem_job_last,
+    input  wire                             s_elem_valid,
+    input  wire                             s_elem_entry,
+    input  wire [          `HMD_BEAT_W-1:0] s_elem_data,
+    input  wire [      `HMD_U_SYMBOL_W-1:0] s_elem_symbol,
+    input  wire                             s_elem_group_last,
+    input  wire                             s_elem_job_last,
     // LLR beats to egress
-    output wire                               m_beat_valid,
-    output wire [            `HMD_BEAT_W-1:0] m_beat_data,
-    output wire [      `HMD_BEAT_BYTES_W-1:0] m_beat_bytes,
-    output wire [             `HMD_CTX_W-1:0] m_beat_ctx,
-    output wire                               m_beat_entry,
-    output wire [           `HMD_U_TAG_W-1:0] m_beat_tag,
-    output wire [         `HMD_U_GROUP_W-1:0] m_beat_group,
-    output wire [        `HMD_U_SYMBOL_W-1:0] m_beat_symbol,
-    output wire                               m_beat_ns,
-    output wire                               m_beat_group_last,
-    output wire                               m_beat_job_last,
-    output wire [        `HMD_BEAT_SAT_W-1:0] m_beat_sat
+    output wire                             m_beat_valid,
+    output wire [          `HMD_BEAT_W-1:0] m_beat_data,
+    output wire [    `HMD_BEAT_BYTES_W-1:0] m_beat_bytes,
+    output wire [           `HMD_CTX_W-1:0] m_beat_ctx,
+    output wire                             m_beat_entry,
+    output wire [         `HMD_U_TAG_W-1:0] m_beat_tag,
+    output wire [       `HMD_U_GROUP_W-1:0] m_beat_group,
+    output wire [      `HMD_U_SYMBOL_W-1:0] m_beat_symbol,
+    output wire                             m_beat_ns,
+    output wire                             m_beat_group_last,
+    output wire                             m_beat_job_last,
+    output wire [      `HMD_BEAT_SAT_W-1:0] m_beat_sat
 );
 
   localparam LEVELS = `HMD_KB_MAX_LAYERS;
@@ -80,18 +80,18 @@ module hmd_kbest #(
   // The constants are formed ahead of the take, and they become the entry's
   // only at the take, once no element of the entry's previous group is left
   // in the search.
-  wire                          load_ready;
-  wire                          entry_idle;
-  wire                          commit;
-  wire [2*LEVELS*C_W-1:0]       c_levels;
-  wire [        2*G_W-1:0]      c_groups;
-  wire [2*LEVELS*OFFSET_W-1:0]  c_offsets;
-  wire [    2*BYTES_W-1:0]      c_bytes;
+  wire                         load_ready;
+  wire                         entry_idle;
+  wire                         commit;
+  wire [     2*LEVELS*C_W-1:0] c_levels;
+  wire [            2*G_W-1:0] c_groups;
+  wire [2*LEVELS*OFFSET_W-1:0] c_offsets;
+  wire [        2*BYTES_W-1:0] c_bytes;
 
   assign entry_idle = (count_reg[rec_offer_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
                    && !(s_elem_valid && (s_elem_entry == rec_offer_slot));
-  assign rec_ready  = load_ready && entry_idle;
-  assign commit     = rec_take && rec_ready;
+  assign rec_ready = load_ready && entry_idle;
+  assign commit = rec_take && rec_ready;
 
   hmd_kbest_rec #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -126,11 +126,11 @@ module hmd_kbest #(
 
   // Put the element in level order
   // Level u searches position L - 1 - u, and the lanes at or above L are zero.
-  reg                  order_valid_reg;
-  reg                  order_entry_reg;
-  reg [  SIDE_W-1:0]   order_side_reg;
-  reg [LEVELS*Y_W-1:0] order_y_reg;
-  wire [LIST_W-1:0]    elem_layers;
+  reg                   order_valid_reg;
+  reg                   order_entry_reg;
+  reg  [    SIDE_W-1:0] order_side_reg;
+  reg  [LEVELS*Y_W-1:0] order_y_reg;
+  wire [    LIST_W-1:0] elem_layers;
 
   assign elem_layers = c_groups[s_elem_entry*G_W+`HMD_KB_G_L_LSB+:LIST_W];
 
@@ -161,13 +161,13 @@ module hmd_kbest #(
   end
 
   // Search the levels
-  wire [            LEVELS:0] chain_valid;
-  wire [   (LEVELS+1)*LIST_W-1:0] chain_count;
+  wire [                 LEVELS:0] chain_valid;
+  wire [    (LEVELS+1)*LIST_W-1:0] chain_count;
   wire [(LEVELS+1)*LIST_BUS_W-1:0] chain_list;
-  wire [  (LEVELS+1)*LEVELS*Y_W-1:0] chain_y;
-  wire [            LEVELS:0] chain_entry;
-  wire [   (LEVELS+1)*SIDE_W-1:0] chain_side;
-  wire [          2*LIST_W-1:0] layer_counts;
+  wire [(LEVELS+1)*LEVELS*Y_W-1:0] chain_y;
+  wire [                 LEVELS:0] chain_entry;
+  wire [    (LEVELS+1)*SIDE_W-1:0] chain_side;
+  wire [             2*LIST_W-1:0] layer_counts;
 
   assign chain_valid[0] = order_valid_reg;
   assign chain_count[0+:LIST_W] = {LIST_W{1'b0}};
@@ -175,9 +175,7 @@ module hmd_kbest #(
   assign chain_y[0+:LEVELS*Y_W] = order_y_reg;
   assign chain_entry[0] = order_entry_reg;
   assign chain_side[0+:SIDE_W] = order_side_reg;
-  assign layer_counts = {
-    c_groups[G_W+`HMD_KB_G_L_LSB+:LIST_W], c_groups[`HMD_KB_G_L_LSB+:LIST_W]
-  };
+  assign layer_counts = {c_groups[G_W+`HMD_KB_G_L_LSB+:LIST_W], c_groups[`HMD_KB_G_L_LSB+:LIST_W]};
 
   generate
     for (lev = 0; lev < LEVELS; lev = lev + 1) begin : g_level
@@ -206,7 +204,7 @@ module hmd_kbest #(
   endgenerate
 
   // Form the LLRs of the final list
-  wire [SIDE_W-1:0] beat_side;
+  wire [  SIDE_W-1:0] beat_side;
   wire [FIELDS_W-1:0] beat_fields;
 
   hmd_kbest_llr #(

@@ -9,24 +9,24 @@ module hmd_kbest_llr #(
     parameter OFFSET_W = 6,
     parameter BYTES_W = 7
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                s_valid,
-    input  wire [          `HMD_KB_LIST_W-1:0] s_count,
-    input  wire [      `HMD_KB_LIST_BUS_W-1:0] s_list,
-    input  wire [                       255:0] s_y,
-    input  wire                                s_entry,
-    input  wire [                   TAG_W-1:0] s_tag,
-    input  wire [ 2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
-    input  wire [         2*`HMD_KB_G_W-1:0] c_groups,
-    input  wire [    2*LEVELS*OFFSET_W-1:0] c_offsets,
-    input  wire [            2*BYTES_W-1:0] c_bytes,
-    output wire                                m_valid,
-    output wire [             `HMD_BEAT_W-1:0] m_data,
-    output wire [                 BYTES_W-1:0] m_bytes,
-    output wire                                m_entry,
-    output wire [                   TAG_W-1:0] m_tag,
-    output wire [         `HMD_BEAT_SAT_W-1:0] m_sat
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            s_valid,
+    input  wire [      `HMD_KB_LIST_W-1:0] s_count,
+    input  wire [  `HMD_KB_LIST_BUS_W-1:0] s_list,
+    input  wire [                   255:0] s_y,
+    input  wire                            s_entry,
+    input  wire [               TAG_W-1:0] s_tag,
+    input  wire [2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
+    input  wire [       2*`HMD_KB_G_W-1:0] c_groups,
+    input  wire [   2*LEVELS*OFFSET_W-1:0] c_offsets,
+    input  wire [           2*BYTES_W-1:0] c_bytes,
+    output wire                            m_valid,
+    output wire [         `HMD_BEAT_W-1:0] m_data,
+    output wire [             BYTES_W-1:0] m_bytes,
+    output wire                            m_entry,
+    output wire [               TAG_W-1:0] m_tag,
+    output wire [     `HMD_BEAT_SAT_W-1:0] m_sat
 );
 
   localparam CANDIDATES = `HMD_KB_K;
@@ -58,9 +58,9 @@ module hmd_kbest_llr #(
   genvar lane;
 
   // Order the candidates
-  // Candidate i comes before candidate j > i when its PED is not larger.
+  // Candidate i comes ahead of candidate j > i when its PED is not larger.
   // Candidates past the count come last.
-  reg [CANDIDATES*CANDIDATES-1:0] before;
+  reg [CANDIDATES*CANDIDATES-1:0] ahead;
   reg [CANDIDATES-1:0] best_next;
 
   always @(*) begin : b_order
@@ -71,22 +71,22 @@ module hmd_kbest_llr #(
     reg valid_i;
     reg valid_j;
 
-    before = {(CANDIDATES * CANDIDATES) {1'b0}};
+    ahead = {(CANDIDATES * CANDIDATES) {1'b0}};
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       for (j = i + 1; j < CANDIDATES; j = j + 1) begin
         ped_i = s_list[i*SV_W+`HMD_KB_SV_PED_LSB+:PED_W];
         ped_j = s_list[j*SV_W+`HMD_KB_SV_PED_LSB+:PED_W];
         valid_i = i < s_count;
         valid_j = j < s_count;
-        before[i*CANDIDATES+j] = valid_i && (!valid_j || (ped_i <= ped_j));
-        before[j*CANDIDATES+i] = !before[i*CANDIDATES+j];
+        ahead[i*CANDIDATES+j] = valid_i && (!valid_j || (ped_i <= ped_j));
+        ahead[j*CANDIDATES+i] = !ahead[i*CANDIDATES+j];
       end
     end
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       best_next[i] = 1'b1;
       for (j = 0; j < CANDIDATES; j = j + 1) begin
         if (j != i) begin
-          best_next[i] = best_next[i] && before[i*CANDIDATES+j];
+          best_next[i] = best_next[i] && ahead[i*CANDIDATES+j];
         end
       end
     end
@@ -94,15 +94,15 @@ module hmd_kbest_llr #(
 
   // Hold the element for its four phases
   reg                             hold_valid_reg;
-  reg  [`HMD_KB_LIST_BUS_W-1:0] hold_list_reg;
-  reg  [                   255:0] hold_y_reg;
-  reg  [              LIST_W-1:0] hold_count_reg;
+  reg [   `HMD_KB_LIST_BUS_W-1:0] hold_list_reg;
+  reg [                    255:0] hold_y_reg;
+  reg [               LIST_W-1:0] hold_count_reg;
   reg                             hold_entry_reg;
-  reg  [               TAG_W-1:0] hold_tag_reg;
-  reg  [CANDIDATES*CANDIDATES-1:0] hold_before_reg;
-  reg  [          CANDIDATES-1:0] hold_best_reg;
-  reg  [           POINTER_W-1:0] pointer_reg;
-  reg  [           POINTER_W-1:0] hold_pointer_reg;
+  reg [                TAG_W-1:0] hold_tag_reg;
+  reg [CANDIDATES*CANDIDATES-1:0] hold_before_reg;
+  reg [           CANDIDATES-1:0] hold_best_reg;
+  reg [            POINTER_W-1:0] pointer_reg;
+  reg [            POINTER_W-1:0] hold_pointer_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -123,7 +123,7 @@ module hmd_kbest_llr #(
       hold_count_reg   <= s_count;
       hold_entry_reg   <= s_entry;
       hold_tag_reg     <= s_tag;
-      hold_before_reg  <= before;
+      hold_before_reg  <= ahead;
       hold_best_reg    <= best_next;
       hold_pointer_reg <= pointer_reg;
     end
@@ -131,7 +131,7 @@ module hmd_kbest_llr #(
 
   // Rank the candidates and sort their PEDs
   reg [CANDIDATES*CANDIDATES-1:0] rank_next;
-  reg [  CANDIDATES*PED_W-1:0] sorted_next;
+  reg [CANDIDATES*PED_W-1:0] sorted_next;
   reg [CANDIDATES*CANDIDATES-1:0] rank_reg;
 
   always @(*) begin : b_rank
@@ -164,8 +164,8 @@ module hmd_kbest_llr #(
   end
 
   // Keep the sorted PEDs until the lanes choose their metrics
-  wire                         sorted_read;
-  wire [        POINTER_W-1:0] sorted_read_pointer;
+  wire                        sorted_read;
+  wire [       POINTER_W-1:0] sorted_read_pointer;
   wire [CANDIDATES*PED_W-1:0] sorted_data;
 
   hmd_ram_1r1w #(
@@ -224,8 +224,8 @@ module hmd_kbest_llr #(
   // Carry the phases along the lanes
   localparam CTL_W = PHASE_W + 1 + POINTER_W + TAG_W;
 
-  reg  [OUT_STAGE-1:0] ctl_valid_reg;
-  reg  [OUT_STAGE*CTL_W-1:0] ctl_pipe_reg;
+  reg [OUT_STAGE-1:0] ctl_valid_reg;
+  reg [OUT_STAGE*CTL_W-1:0] ctl_pipe_reg;
   wire [CTL_W-1:0] read_ctl;
   wire [CTL_W-1:0] out_ctl;
   wire out_valid;
@@ -239,7 +239,13 @@ module hmd_kbest_llr #(
   end
 
   always @(posedge clk) begin
-    ctl_pipe_reg <= {ctl_pipe_reg[(OUT_STAGE-1)*CTL_W-1:0], hold_tag_reg, hold_pointer_reg, hold_entry_reg, q0_phase};
+    ctl_pipe_reg <= {
+      ctl_pipe_reg[(OUT_STAGE-1)*CTL_W-1:0],
+      hold_tag_reg,
+      hold_pointer_reg,
+      hold_entry_reg,
+      q0_phase
+    };
   end
 
   assign read_ctl = ctl_pipe_reg[(READ_STAGE-1)*CTL_W+:CTL_W];
@@ -254,7 +260,7 @@ module hmd_kbest_llr #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [           2:0] level;
+      wire [                 2:0] level;
       reg  [CANDIDATES*LEV_W-1:0] levels;
 
       assign level = {q0_phase, lane[0]};
@@ -289,16 +295,16 @@ module hmd_kbest_llr #(
 
   // Place the LLRs of each level at its layer's bytes
   // Bytes past the modulation's bits and levels at or above L stay zero.
-  wire [PHASE_W-1:0] out_phase;
-  wire               out_entry;
-  wire [G_W-1:0] out_group;
+  wire [      PHASE_W-1:0] out_phase;
+  wire                     out_entry;
+  wire [          G_W-1:0] out_group;
   wire [LAYER_COUNT_W-1:0] out_layers;
-  reg  [BEAT_W-1:0] placed;
-  reg  [LANE_SAT_W+1-1:0] placed_sat;
+  reg  [       BEAT_W-1:0] placed;
+  reg  [ LANE_SAT_W+1-1:0] placed_sat;
 
-  assign out_phase = out_ctl[PHASE_W-1:0];
-  assign out_entry = out_ctl[PHASE_W];
-  assign out_group = c_groups[out_entry*G_W+:G_W];
+  assign out_phase  = out_ctl[PHASE_W-1:0];
+  assign out_entry  = out_ctl[PHASE_W];
+  assign out_group  = c_groups[out_entry*G_W+:G_W];
   assign out_layers = out_group[`HMD_KB_G_L_LSB+:LAYER_COUNT_W];
 
   always @(*) begin : b_place
@@ -346,13 +352,13 @@ module hmd_kbest_llr #(
   end
 
   // Send the finished beat
-  reg               m_valid_reg;
-  reg  [BEAT_W-1:0] m_data_reg;
-  reg  [ SAT_W-1:0] m_sat_reg;
+  reg                m_valid_reg;
+  reg  [ BEAT_W-1:0] m_data_reg;
+  reg  [  SAT_W-1:0] m_sat_reg;
   reg  [BYTES_W-1:0] m_bytes_reg;
-  reg               m_entry_reg;
-  reg  [ TAG_W-1:0] m_tag_reg;
-  wire              out_last;
+  reg                m_entry_reg;
+  reg  [  TAG_W-1:0] m_tag_reg;
+  wire               out_last;
 
   assign out_last = out_valid && (out_phase == LAST_PHASE);
 

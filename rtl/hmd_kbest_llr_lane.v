@@ -9,19 +9,19 @@ module hmd_kbest_llr_lane #(
     parameter CANDIDATES = `HMD_KB_K,
     parameter PHASE_W = 2
 ) (
-    input  wire                                  clk,
-    input  wire                                  q0_entry,
-    input  wire [                   PHASE_W-1:0] q0_phase,
-    input  wire [ LEVELS*`HMD_KB_SV_LEV_W-1:0] q0_best_levels,
-    input  wire [                          31:0] q0_y,
+    input  wire                                   clk,
+    input  wire                                   q0_entry,
+    input  wire [                    PHASE_W-1:0] q0_phase,
+    input  wire [    LEVELS*`HMD_KB_SV_LEV_W-1:0] q0_best_levels,
+    input  wire [                           31:0] q0_y,
     input  wire [CANDIDATES*`HMD_KB_SV_LEV_W-1:0] q0_levels,
     input  wire [             `HMD_KB_LIST_W-1:0] q0_count,
-    input  wire [    CANDIDATES*CANDIDATES-1:0] q1_rank,
-    input  wire [  CANDIDATES*`HMD_KB_PED_W-1:0] q20_sorted,
-    input  wire [    2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
-    input  wire [            2*`HMD_KB_G_W-1:0] c_groups,
-    output wire [                          63:0] llr_bytes,
-    output wire [                           7:0] llr_saturated
+    input  wire [      CANDIDATES*CANDIDATES-1:0] q1_rank,
+    input  wire [   CANDIDATES*`HMD_KB_PED_W-1:0] q20_sorted,
+    input  wire [       2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
+    input  wire [              2*`HMD_KB_G_W-1:0] c_groups,
+    output wire [                           63:0] llr_bytes,
+    output wire [                            7:0] llr_saturated
 );
 
   localparam C_W = `HMD_KB_C_W;
@@ -89,8 +89,8 @@ module hmd_kbest_llr_lane #(
     reg [INDEX_W-1:0] gray;
     integer ci;
     begin
-      index = half_level + ({{(INDEX_W - 1) {1'b0}}, 1'b1} << mod_code);
-      gray = index ^ (index >> 1);
+      index  = half_level + ({{(INDEX_W - 1) {1'b0}}, 1'b1} << mod_code);
+      gray   = index ^ (index >> 1);
       labels = {AXIS_BITS{1'b0}};
       for (ci = 0; ci < AXIS_BITS; ci = ci + 1) begin
         if (ci <= mod_code) begin
@@ -159,8 +159,8 @@ module hmd_kbest_llr_lane #(
   localparam SUM_W = TERM_W + $clog2(TERMS);
 
   reg  [ABOVE*4*PRODUCT_W-1:0] product_reg;
-  reg  [             2*IQ_W-1:0] y_reg;
-  wire [                   2:0] q0_level;
+  reg  [           2*IQ_W-1:0] y_reg;
+  wire [                  2:0] q0_level;
 
   assign q0_level = {q0_phase, LANE[0]};
 
@@ -212,14 +212,22 @@ module hmd_kbest_llr_lane #(
       assign im_a = product_reg[(4*term+2)*PRODUCT_W+:PRODUCT_W];
       assign im_b = product_reg[(4*term+3)*PRODUCT_W+:PRODUCT_W];
       assign re_terms[(2*term)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {re_a[PRODUCT_W-1]}}, re_a};
-      assign re_terms[(2*term+1)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {re_b[PRODUCT_W-1]}}, re_b};
+      assign re_terms[(2*term+1)*TERM_W+:TERM_W] = {
+        {(TERM_W - PRODUCT_W) {re_b[PRODUCT_W-1]}}, re_b
+      };
       assign im_terms[(2*term)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {im_a[PRODUCT_W-1]}}, im_a};
-      assign im_terms[(2*term+1)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {im_b[PRODUCT_W-1]}}, im_b};
+      assign im_terms[(2*term+1)*TERM_W+:TERM_W] = {
+        {(TERM_W - PRODUCT_W) {im_b[PRODUCT_W-1]}}, im_b
+      };
     end
   endgenerate
 
-  assign re_terms[(TERMS-1)*TERM_W+:TERM_W] = {{(TERM_W - IQ_W - 4) {y_reg[IQ_W-1]}}, y_reg[IQ_W-1:0], 4'b0000};
-  assign im_terms[(TERMS-1)*TERM_W+:TERM_W] = {{(TERM_W - IQ_W - 4) {y_reg[2*IQ_W-1]}}, y_reg[2*IQ_W-1:IQ_W], 4'b0000};
+  assign re_terms[(TERMS-1)*TERM_W+:TERM_W] = {
+    {(TERM_W - IQ_W - 4) {y_reg[IQ_W-1]}}, y_reg[IQ_W-1:0], 4'b0000
+  };
+  assign im_terms[(TERMS-1)*TERM_W+:TERM_W] = {
+    {(TERM_W - IQ_W - 4) {y_reg[2*IQ_W-1]}}, y_reg[2*IQ_W-1:IQ_W], 4'b0000
+  };
 
   hmd_add_tree #(
       .N    (TERMS),
@@ -260,7 +268,7 @@ module hmd_kbest_llr_lane #(
     end
   endfunction
 
-  wire [ C_W-1:0] tree_const;
+  wire [C_W-1:0] tree_const;
   wire [GI_W-1:0] gi;
   wire [GAIN_W-1:0] re_gain;
   wire [GAIN_W-1:0] im_gain;
@@ -297,12 +305,12 @@ module hmd_kbest_llr_lane #(
   localparam SHIFTED_W = GAIN_W + 1;
   localparam KEEP_W = B_W + 1;
 
-  wire [    C_W-1:0] gain_const;
-  wire [    K_W-1:0] k_shift;
+  wire [     C_W-1:0] gain_const;
+  wire [     K_W-1:0] k_shift;
   reg  [2*KEEP_W-1:0] keep_reg;
-  reg  [        1:0] above_reg;
-  reg  [        1:0] below_reg;
-  reg  [  2*B_W-1:0] b_reg;
+  reg  [         1:0] above_reg;
+  reg  [         1:0] below_reg;
+  reg  [   2*B_W-1:0] b_reg;
 
   assign gain_const = c_levels[slot_of(ctl_at(GAIN_STAGE))*C_W+:C_W];
   assign k_shift = gain_const[`HMD_KB_C_K_LSB+:K_W];
@@ -313,14 +321,17 @@ module hmd_kbest_llr_lane #(
     reg signed [SHIFTED_W-1:0] shifted;
 
     for (part = 0; part < 2; part = part + 1) begin
-      wide = $signed({part == 0 ? re_gain[GAIN_W-1] : im_gain[GAIN_W-1], part == 0 ? re_gain : im_gain});
+      wide = $signed({part == 0 ? re_gain[GAIN_W-1] : im_gain[GAIN_W-1],
+                      part == 0 ? re_gain : im_gain});
       if (k_shift == {K_W{1'b0}}) begin
         shifted = wide <<< 1;
       end else begin
         shifted = wide >>> (k_shift - 1'b1);
       end
       above_reg[part] <= shifted > $signed({{(SHIFTED_W - B_W) {1'b0}}, 1'b1, {(B_W - 1) {1'b0}}});
-      below_reg[part] <= shifted < -$signed({{(SHIFTED_W - B_W) {1'b0}}, 1'b1, {(B_W - 1) {1'b0}}}) - 1;
+      below_reg[part] <= shifted < -$signed(
+          {{(SHIFTED_W - B_W) {1'b0}}, 1'b1, {(B_W - 1) {1'b0}}}
+      ) - 1;
       keep_reg[part*KEEP_W+:KEEP_W] <= shifted[KEEP_W-1:0];
     end
   end
@@ -354,14 +365,16 @@ module hmd_kbest_llr_lane #(
   localparam BEST_W = LEV_W + BITS;
   localparam BEST_STAGES = S_D;
 
-  wire [   LEV_W-1:0] q0_best_pair;
-  wire [   MOD_W-1:0] q0_mod;
-  wire [    BITS-1:0] q0_best_bits;
+  wire [             LEV_W-1:0] q0_best_pair;
+  wire [             MOD_W-1:0] q0_mod;
+  wire [              BITS-1:0] q0_best_bits;
   reg  [BEST_STAGES*BEST_W-1:0] best_pipe_reg;
 
   assign q0_best_pair = q0_best_levels[q0_level*LEV_W+:LEV_W];
   assign q0_mod = q0_const[`HMD_KB_C_MOD_LSB+:MOD_W];
-  assign q0_best_bits = layer_bits(labels(q0_mod, q0_best_pair[N_W-1:1]), labels(q0_mod, q0_best_pair[LEV_W-1:N_W+1]));
+  assign q0_best_bits = layer_bits(
+      labels(q0_mod, q0_best_pair[N_W-1:1]), labels(q0_mod, q0_best_pair[LEV_W-1:N_W+1])
+  );
 
   always @(posedge clk) begin
     best_pipe_reg <= {best_pipe_reg[(BEST_STAGES-1)*BEST_W-1:0], q0_best_bits, q0_best_pair};
@@ -382,7 +395,8 @@ module hmd_kbest_llr_lane #(
     reg [BITS-1:0] bits;
 
     for (c = 0; c < CANDIDATES; c = c + 1) begin
-      bits = layer_bits(labels(q0_mod, q0_levels[c*LEV_W+1+:N_W-1]), labels(q0_mod, q0_levels[c*LEV_W+N_W+1+:N_W-1]));
+      bits = layer_bits(labels(q0_mod, q0_levels[c*LEV_W+1+:N_W-1]),
+                        labels(q0_mod, q0_levels[c*LEV_W+N_W+1+:N_W-1]));
       mask_reg[c*BITS+:BITS] <= (c < q0_count) ? bits ^ q0_best_bits : {BITS{1'b0}};
     end
   end
@@ -426,18 +440,18 @@ module hmd_kbest_llr_lane #(
   localparam H_W = 8;
   localparam RUN_W = 2 * INDEX_W + 2;
 
-  wire [     C_W-1:0] slice_const;
-  wire [   MOD_W-1:0] slice_mod;
-  wire [  BEST_W-1:0] slice_best;
-  reg  [ 2*INDEX_W-1:0] slice_index_reg;
+  wire [              C_W-1:0] slice_const;
+  wire [            MOD_W-1:0] slice_mod;
+  wire [           BEST_W-1:0] slice_best;
+  reg  [        2*INDEX_W-1:0] slice_index_reg;
   reg  [2*AXIS_BITS*RUN_W-1:0] run_reg;
-  reg  [2*AXIS_BITS-1:0] use_slice_reg;
-  reg  [       2*B_W-1:0] slice_b_reg;
-  reg  [       2*E_W-1:0] best_e_reg;
+  reg  [      2*AXIS_BITS-1:0] use_slice_reg;
+  reg  [            2*B_W-1:0] slice_b_reg;
+  reg  [            2*E_W-1:0] best_e_reg;
 
   assign slice_const = c_levels[slot_of(ctl_at(S_B))*C_W+:C_W];
-  assign slice_mod = slice_const[`HMD_KB_C_MOD_LSB+:MOD_W];
-  assign slice_best = best_at(S_B);
+  assign slice_mod   = slice_const[`HMD_KB_C_MOD_LSB+:MOD_W];
+  assign slice_best  = best_at(S_B);
 
   always @(posedge clk) begin : b_slice
     integer part;
@@ -472,7 +486,7 @@ module hmd_kbest_llr_lane #(
         use_slice_reg[part*AXIS_BITS+ci] <= h_labels[ci] != best_labels[ci];
       end
       slice_b_reg[part*B_W+:B_W] <= b;
-      best_e_reg[part*E_W+:E_W] <= b - {{(E_W - N_W - 10) {n[N_W-1]}}, n, 10'd0};
+      best_e_reg[part*E_W+:E_W]  <= b - {{(E_W - N_W - 10) {n[N_W-1]}}, n, 10'd0};
     end
   end
 
@@ -480,14 +494,14 @@ module hmd_kbest_llr_lane #(
   // Between the two run ends the midpoint decides, and on the midpoint the
   // end of smaller magnitude wins, which is the lower one for a positive
   // midpoint.
-  wire [       C_W-1:0] pick_const;
-  wire [     MOD_W-1:0] pick_mod;
+  wire [            C_W-1:0] pick_const;
+  wire [          MOD_W-1:0] pick_mod;
   reg  [2*AXIS_BITS*E_W-1:0] counter_e_reg;
   reg  [2*AXIS_BITS*N_W-1:0] counter_n_reg;
-  reg  [           2*E_W-1:0] pick_best_e_reg;
+  reg  [          2*E_W-1:0] pick_best_e_reg;
 
-  assign pick_const = c_levels[slot_of(ctl_at(S_B + 1))*C_W+:C_W];
-  assign pick_mod = pick_const[`HMD_KB_C_MOD_LSB+:MOD_W];
+  assign pick_const = c_levels[slot_of(ctl_at(S_B+1))*C_W+:C_W];
+  assign pick_mod   = pick_const[`HMD_KB_C_MOD_LSB+:MOD_W];
 
   function automatic [N_W-1:0] level_of;
     input [MOD_W-1:0] mod_code;
@@ -592,7 +606,9 @@ module hmd_kbest_llr_lane #(
     best_q = level_square(pick_best[LEV_W-1:N_W]);
     for (ci = 0; ci < AXIS_BITS; ci = ci + 1) begin
       nsq_reg[(2*ci)*NSQ_W+:NSQ_W] <= level_square(counter_n_reg[ci*N_W+:N_W]) + best_q;
-      nsq_reg[(2*ci+1)*NSQ_W+:NSQ_W] <= best_i + level_square(counter_n_reg[(AXIS_BITS+ci)*N_W+:N_W]);
+      nsq_reg[(2*ci+1)*NSQ_W+:NSQ_W] <= best_i + level_square(
+          counter_n_reg[(AXIS_BITS+ci)*N_W+:N_W]
+      );
     end
     nsq_reg[BITS*NSQ_W+:NSQ_W] <= best_i + best_q;
     nsq_delay_reg <= nsq_reg;
@@ -603,8 +619,8 @@ module hmd_kbest_llr_lane #(
   localparam [SQUARE_W:0] Q8_HALF = 2048;
 
   reg  [HYPOTHESES*Q8_W-1:0] q8_reg;
-  wire [      SQUARE_W-1:0] square_best_i;
-  wire [      SQUARE_W-1:0] square_best_q;
+  wire [       SQUARE_W-1:0] square_best_i;
+  wire [       SQUARE_W-1:0] square_best_q;
 
   assign square_best_i = squares[(2*AXIS_BITS)*SQUARE_W+:SQUARE_W];
   assign square_best_q = squares[(2*AXIS_BITS+1)*SQUARE_W+:SQUARE_W];
@@ -642,7 +658,7 @@ module hmd_kbest_llr_lane #(
   localparam MD_PRODUCT_W = M_W + 1 + Q8_W + 1;
   localparam MV_PRODUCT_W = M_W + 1 + NSQ_W + 1;
 
-  wire [       C_W-1:0] q8_const;
+  wire [                    C_W-1:0] q8_const;
   wire [HYPOTHESES*MD_PRODUCT_W-1:0] md_products;
   wire [HYPOTHESES*MV_PRODUCT_W-1:0] mv_products;
 
@@ -684,10 +700,10 @@ module hmd_kbest_llr_lane #(
   localparam [X_W-1:0] MD_SHIFT = 39;
   localparam [X_W-1:0] MV_SHIFT = 31;
 
-  wire [       C_W-1:0] weight_const;
-  wire [     X_W-1:0] ed;
-  wire [     X_W-1:0] ev;
-  reg  [HYPOTHESES*A_W-1:0] term_a_reg;
+  wire [            C_W-1:0] weight_const;
+  wire [            X_W-1:0] ed;
+  wire [            X_W-1:0] ev;
+  reg  [ HYPOTHESES*A_W-1:0] term_a_reg;
   reg  [HYPOTHESES*BV_W-1:0] term_b_reg;
 
   assign weight_const = c_levels[slot_of(ctl_at(WEIGHT_STAGE))*C_W+:C_W];
@@ -716,7 +732,7 @@ module hmd_kbest_llr_lane #(
   localparam DELTA_W = INC_W + 1;
 
   reg [HYPOTHESES*INC_W-1:0] inc_reg;
-  reg [     BITS*DELTA_W-1:0] delta_reg;
+  reg [    BITS*DELTA_W-1:0] delta_reg;
 
   always @(posedge clk) begin : b_inc
     integer h;
@@ -749,10 +765,10 @@ module hmd_kbest_llr_lane #(
   localparam [PED_W-1:0] PED_MAX = {1'b0, {(PED_W - 1) {1'b1}}};
   localparam [PED_W-1:0] PED_MIN = {1'b1, {(PED_W - 1) {1'b0}}};
 
-  wire [FIRST_W*BITS-1:0] select_first;
-  wire [     PED_W-1:0] best_ped;
+  wire [  FIRST_W*BITS-1:0] select_first;
+  wire [         PED_W-1:0] best_ped;
   reg  [BITS*SUM_PED_W-1:0] counter_ped_reg;
-  reg  [   BITS*PED_W-1:0] list_ped_reg;
+  reg  [    BITS*PED_W-1:0] list_ped_reg;
   reg  [          BITS-1:0] has_reg;
   reg  [         PED_W-1:0] select_best_reg;
 
@@ -800,7 +816,7 @@ module hmd_kbest_llr_lane #(
   // Form D = m(1) - m(0)
   localparam D_W = PED_W + 1;
 
-  wire [BEST_W-1:0] d_best;
+  wire [  BEST_W-1:0] d_best;
   reg  [BITS*D_W-1:0] d_reg;
 
   assign d_best = best_at(S_D - 1);
@@ -870,8 +886,28 @@ module hmd_kbest_llr_lane #(
   endgenerate
 
   wire unused_inputs;
-  assign unused_inputs = ^{q0_levels, scale_ctl, round_ctl, pick_best,q0_const, tree_const, gain_const, slice_const, pick_const, q8_const, weight_const,
-                           scale_group, round_group, best_pipe_reg, ctl_pipe_reg, squares, md_products,
-                           mv_products, term_a_reg, term_b_reg, c_groups};
+  assign unused_inputs = ^{
+    q0_levels,
+    scale_ctl,
+    round_ctl,
+    pick_best,
+    q0_const,
+    tree_const,
+    gain_const,
+    slice_const,
+    pick_const,
+    q8_const,
+    weight_const,
+    scale_group,
+    round_group,
+    best_pipe_reg,
+    ctl_pipe_reg,
+    squares,
+    md_products,
+    mv_products,
+    term_a_reg,
+    term_b_reg,
+    c_groups
+  };
 
 endmodule

@@ -10,18 +10,18 @@ module hmd_kbest_rec #(
     parameter OFFSET_W = 6,
     parameter BYTES_W = 7
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              rec_offer_valid,
-    input  wire                              rec_offer_slot,
-    input  wire [            `HMD_REC_W-1:0] rec_offer_rec,
-    input  wire [ KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
-    input  wire                              commit,
-    output wire                              load_ready,
-    output wire [  2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
-    output wire [          2*`HMD_KB_G_W-1:0] c_groups,
-    output wire [     2*LEVELS*OFFSET_W-1:0] c_offsets,
-    output wire [             2*BYTES_W-1:0] c_bytes
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             rec_offer_valid,
+    input  wire                             rec_offer_slot,
+    input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
+    input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
+    input  wire                             commit,
+    output wire                             load_ready,
+    output wire [ 2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
+    output wire [        2*`HMD_KB_G_W-1:0] c_groups,
+    output wire [    2*LEVELS*OFFSET_W-1:0] c_offsets,
+    output wire [            2*BYTES_W-1:0] c_bytes
 );
 
   localparam ROW_W = `HMD_KB_ROW_W;
@@ -138,16 +138,16 @@ module hmd_kbest_rec #(
   // The loader works on the offered slot's rows in place. An offer that is
   // withdrawn or changes slot abandons the load, and the next one starts
   // again from the first step.
-  reg                 loading_reg;
-  reg                 loaded_reg;
-  reg                 slot_reg;
-  reg  [  STEP_W-1:0] step_reg;
-  reg  [         1:0] fresh_reg;
-  wire                offer_kbest;
-  wire                offer_held;
-  wire                busy;
-  wire                start;
-  wire                issue;
+  reg               loading_reg;
+  reg               loaded_reg;
+  reg               slot_reg;
+  reg  [STEP_W-1:0] step_reg;
+  reg  [       1:0] fresh_reg;
+  wire              offer_kbest;
+  wire              offer_held;
+  wire              busy;
+  wire              start;
+  wire              issue;
 
   assign offer_kbest = rec_offer_valid && rec_offer_rec[`HMD_R_KBEST_BIT];
   assign offer_held  = offer_kbest && (rec_offer_slot == slot_reg);
@@ -293,11 +293,16 @@ module hmd_kbest_rec #(
         scalar_b = spacing_square(row_mod);
       end
       SUB_GI: begin
-        scalar_a = {{(OPERAND_A_W - `HMD_KB_ROW_MS_W) {1'b0}}, row[`HMD_KB_ROW_MS_LSB+:`HMD_KB_ROW_MS_W]};
+        scalar_a = {
+          {(OPERAND_A_W - `HMD_KB_ROW_MS_W) {1'b0}}, row[`HMD_KB_ROW_MS_LSB+:`HMD_KB_ROW_MS_W]
+        };
         scalar_b = {{(OPERAND_B_W - `HMD_IDK_W) {1'b0}}, spacing_inverse(row_mod)};
       end
       SUB_CM: begin
-        scalar_a = {{(OPERAND_A_W - `HMD_R_KB_LLRS_W) {1'b0}}, rec_offer_rec[`HMD_R_KB_LLRS_LSB+:`HMD_R_KB_LLRS_W]};
+        scalar_a = {
+          {(OPERAND_A_W - `HMD_R_KB_LLRS_W) {1'b0}},
+          rec_offer_rec[`HMD_R_KB_LLRS_LSB+:`HMD_R_KB_LLRS_W]
+        };
         scalar_b = rec_offer_rec[`HMD_R_KB_MR_LSB+:`HMD_R_KB_MR_W];
       end
       default: begin
@@ -323,14 +328,14 @@ module hmd_kbest_rec #(
   end
 
   // Carry the step along the products
-  localparam TAG_W = 1 + 2 * LEVEL_INDEX_W;
+  localparam TAG_W = 2 * LEVEL_INDEX_W;
 
   reg  [SCALAR_TAP*TAG_W-1:0] tag_pipe_reg;
   reg  [      SCALAR_TAP-1:0] tag_valid_reg;
-  wire [             TAG_W-1:0] scalar_tag;
+  wire [           TAG_W-1:0] scalar_tag;
 
   always @(posedge clk) begin
-    tag_pipe_reg <= {tag_pipe_reg[(SCALAR_TAP-1)*TAG_W-1:0], level_used, level, sub};
+    tag_pipe_reg <= {tag_pipe_reg[(SCALAR_TAP-1)*TAG_W-1:0], level, sub};
   end
 
   always @(posedge clk) begin
@@ -495,24 +500,21 @@ module hmd_kbest_rec #(
   // Write the staging copy
   // Every field of every level is written in each load, zero for the levels
   // at or above L, so nothing of an earlier group is left.
-  reg [   RS_ALL_W-1:0] stage_rs_reg;
-  reg [LEVELS*TAIL_W-1:0] stage_tail_reg;
-  reg [        G_W-1:0] stage_group_reg;
-  reg [    BYTES_W-1:0] stage_bytes_reg;
+  reg  [     RS_ALL_W-1:0] stage_rs_reg;
+  reg  [LEVELS*TAIL_W-1:0] stage_tail_reg;
+  reg  [          G_W-1:0] stage_group_reg;
+  reg  [      BYTES_W-1:0] stage_bytes_reg;
 
   wire                     write_valid;
-  wire                     write_used;
   wire [LEVEL_INDEX_W-1:0] write_level;
   wire [LEVEL_INDEX_W-1:0] write_sub;
   wire [        TRI_W-1:0] write_tri;
-  wire [        TAIL_W-1:0] write_tail;
-  wire [          CS_W-1:0] cs_next;
-  wire [           K_W-1:0] kr;
+  wire [         CS_W-1:0] cs_next;
+  wire [          K_W-1:0] kr;
 
   assign write_valid = tag_valid_reg[SCALAR_TAP-1];
-  assign {write_used, write_level, write_sub} = scalar_tag;
+  assign {write_level, write_sub} = scalar_tag;
   assign write_tri = triangle(write_level) + {2'b00, write_sub};
-  assign write_tail = stage_tail_reg[write_level*TAIL_W+:TAIL_W];
   assign kr = rec_offer_rec[`HMD_R_KB_KR_LSB+:`HMD_R_KB_KR_W];
   assign cs_next = CS_BIAS + {kr, 1'b0} - norm_exp_shift_reg;
 
@@ -557,10 +559,10 @@ module hmd_kbest_rec #(
   end
 
   // Load the entry at the take
-  reg [ 2*RS_ALL_W-1:0] entry_rs_reg;
+  reg [     2*RS_ALL_W-1:0] entry_rs_reg;
   reg [2*LEVELS*TAIL_W-1:0] entry_tail_reg;
-  reg [      2*G_W-1:0] entry_group_reg;
-  reg [  2*BYTES_W-1:0] entry_bytes_reg;
+  reg [          2*G_W-1:0] entry_group_reg;
+  reg [      2*BYTES_W-1:0] entry_bytes_reg;
 
   always @(posedge clk) begin
     if (commit) begin
@@ -582,7 +584,7 @@ module hmd_kbest_rec #(
         localparam RS_USED_W = lev * RS_W;
         localparam RS_FREE_W = (LEVELS - 1 - lev) * RS_W;
 
-        wire [  C_W-1:0] word;
+        wire [C_W-1:0] word;
         wire [TAIL_W-1:0] tail;
 
         assign tail = entry_tail_reg[(entry*LEVELS+lev)*TAIL_W+:TAIL_W];
@@ -593,7 +595,9 @@ module hmd_kbest_rec #(
           assign word = {tail[T_OFFSET-1:0], entry_rs_reg[entry*RS_ALL_W+RS_BASE*RS_W+:RS_USED_W]};
         end else begin : g_middle
           assign word = {
-            tail[T_OFFSET-1:0], {RS_FREE_W{1'b0}}, entry_rs_reg[entry*RS_ALL_W+RS_BASE*RS_W+:RS_USED_W]
+            tail[T_OFFSET-1:0],
+            {RS_FREE_W{1'b0}},
+            entry_rs_reg[entry*RS_ALL_W+RS_BASE*RS_W+:RS_USED_W]
           };
         end
 
@@ -607,7 +611,7 @@ module hmd_kbest_rec #(
   assign c_bytes  = entry_bytes_reg;
 
   wire unused_inputs;
-  assign unused_inputs = ^{rs_saturated, write_used, write_tail, scalar_product_wide[PRODUCT_W+1:PRODUCT_W],
+  assign unused_inputs = ^{rs_saturated, scalar_product_wide[PRODUCT_W+1:PRODUCT_W],
                            norm_rounded[ROUND_W], rec_offer_rec};
 
 endmodule

@@ -7,35 +7,35 @@ module tb_kbest_list_top #(
     // Derived, leave at default
     parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              rec_offer_valid,
-    input  wire                              rec_offer_slot,
-    input  wire [            `HMD_REC_W-1:0] rec_offer_rec,
-    input  wire [ KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
-    output wire                              rec_ready,
-    input  wire                              rec_take,
-    input  wire                              s_valid,
-    input  wire [        `HMD_KB_LIST_W-1:0] s_count,
-    input  wire [    `HMD_KB_LIST_BUS_W-1:0] s_list,
-    input  wire [                     255:0] s_y,
-    input  wire                              s_entry,
-    input  wire [                       5:0] s_tag,
-    output wire                              m_valid,
-    output wire [           `HMD_BEAT_W-1:0] m_data,
-    output wire [     `HMD_BEAT_BYTES_W-1:0] m_bytes,
-    output wire                              m_entry,
-    output wire [                       5:0] m_tag,
-    output wire [       `HMD_BEAT_SAT_W-1:0] m_sat
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             rec_offer_valid,
+    input  wire                             rec_offer_slot,
+    input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
+    input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
+    output wire                             rec_ready,
+    input  wire                             rec_take,
+    input  wire                             s_valid,
+    input  wire [       `HMD_KB_LIST_W-1:0] s_count,
+    input  wire [   `HMD_KB_LIST_BUS_W-1:0] s_list,
+    input  wire [                    255:0] s_y,
+    input  wire                             s_entry,
+    input  wire [                      5:0] s_tag,
+    output wire                             m_valid,
+    output wire [          `HMD_BEAT_W-1:0] m_data,
+    output wire [    `HMD_BEAT_BYTES_W-1:0] m_bytes,
+    output wire                             m_entry,
+    output wire [                      5:0] m_tag,
+    output wire [      `HMD_BEAT_SAT_W-1:0] m_sat
 );
 
   localparam LEVELS = `HMD_KB_MAX_LAYERS;
 
-  wire                               load_ready;
-  wire [2*LEVELS*`HMD_KB_C_W-1:0]   c_levels;
-  wire [        2*`HMD_KB_G_W-1:0]  c_groups;
-  wire [             2*LEVELS*6-1:0] c_offsets;
-  wire [                      13:0]  c_bytes;
+  wire                            load_ready;
+  wire [2*LEVELS*`HMD_KB_C_W-1:0] c_levels;
+  wire [       2*`HMD_KB_G_W-1:0] c_groups;
+  wire [          2*LEVELS*6-1:0] c_offsets;
+  wire [                    13:0] c_bytes;
 
   // The testbench takes a slot only when its entry has no element left
   assign rec_ready = load_ready;
