@@ -78,6 +78,7 @@ rtl/hmd_kbest_child.v
 rtl/hmd_kbest_sel.v
 rtl/hmd_kbest_level.v
 rtl/hmd_kbest_rec.v
+rtl/hmd_kbest_llr_est.v
 rtl/hmd_kbest_llr_lane.v
 rtl/hmd_kbest_llr.v
 rtl/hmd_kbest.v
