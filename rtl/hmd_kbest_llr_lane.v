@@ -9,36 +9,30 @@ module hmd_kbest_llr_lane #(
     parameter CANDIDATES = `HMD_KB_K,
     parameter PHASE_W = 2
 ) (
-    input  wire                                  clk,
-    input  wire                                  q0_entry,
-    input  wire [                   PHASE_W-1:0] q0_phase,
-    input  wire [ LEVELS*`HMD_KB_SV_LEV_W-1:0] q0_best_levels,
-    input  wire [                          31:0] q0_y,
+    input  wire                                   clk,
+    input  wire                                   q0_entry,
+    input  wire [                    PHASE_W-1:0] q0_phase,
+    input  wire [    LEVELS*`HMD_KB_SV_LEV_W-1:0] q0_best_levels,
+    input  wire [                           31:0] q0_y,
     input  wire [CANDIDATES*`HMD_KB_SV_LEV_W-1:0] q0_levels,
     input  wire [             `HMD_KB_LIST_W-1:0] q0_count,
-    input  wire [    CANDIDATES*CANDIDATES-1:0] q1_rank,
-    input  wire [  CANDIDATES*`HMD_KB_PED_W-1:0] q20_sorted,
-    input  wire [    2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
-    input  wire [            2*`HMD_KB_G_W-1:0] c_groups,
-    output wire [                          63:0] llr_bytes,
-    output wire [                           7:0] llr_saturated
+    input  wire [      CANDIDATES*CANDIDATES-1:0] q1_rank,
+    input  wire [   CANDIDATES*`HMD_KB_PED_W-1:0] q20_sorted,
+    input  wire [       2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
+    input  wire [              2*`HMD_KB_G_W-1:0] c_groups,
+    output wire [                           63:0] llr_bytes,
+    output wire [                            7:0] llr_saturated
 );
 
   localparam C_W = `HMD_KB_C_W;
   localparam G_W = `HMD_KB_G_W;
   localparam LEV_W = `HMD_KB_SV_LEV_W;
   localparam N_W = LEV_W / 2;
-  localparam RS_PART_W = `HMD_KB_RS_W;
-  localparam IQ_W = `HMD_IQ_W;
   localparam PED_W = `HMD_KB_PED_W;
-  localparam B_W = `HMD_KB_B_W;
   localparam E_W = `HMD_KB_E_W;
   localparam Q8_W = `HMD_KB_Q8_W;
   localparam M_W = `HMD_KB_M_W;
   localparam X_W = `HMD_KB_X_W;
-  localparam T_W = `HMD_KB_T_W;
-  localparam GI_W = `HMD_KB_GI_W;
-  localparam K_W = 5;
   localparam CS_W = `HMD_KB_CS_W;
   localparam MOD_W = 2;
   localparam BITS = 8;
@@ -47,7 +41,6 @@ module hmd_kbest_llr_lane #(
   localparam RANK_W = 4;
   localparam ENTRY_W = 1;
   localparam LEVEL_INDEX_W = 3;
-  localparam ABOVE = LEVELS - 1;
 
   // Stages, numbered by the register that closes each one
   localparam S_B = 9;
@@ -89,8 +82,8 @@ module hmd_kbest_llr_lane #(
     reg [INDEX_W-1:0] gray;
     integer ci;
     begin
-      index = half_level + ({{(INDEX_W - 1) {1'b0}}, 1'b1} << mod_code);
-      gray = index ^ (index >> 1);
+      index  = half_level + ({{(INDEX_W - 1) {1'b0}}, 1'b1} << mod_code);
+      gray   = index ^ (index >> 1);
       labels = {AXIS_BITS{1'b0}};
       for (ci = 0; ci < AXIS_BITS; ci = ci + 1) begin
         if (ci <= mod_code) begin
@@ -150,218 +143,40 @@ module hmd_kbest_llr_lane #(
 
   assign q0_const = c_levels[slot_of({q0_entry, q0_phase})*C_W+:C_W];
 
-  // Form the products of Rs with the best candidate's levels above
-  // The real part adds Rs_re * -nI and Rs_im * nQ, the imaginary part
-  // Rs_re * -nQ and Rs_im * -nI, so that every term of the sum is added.
-  localparam PRODUCT_W = RS_PART_W + N_W;
-  localparam TERMS = 2 * ABOVE + 1;
-  localparam TERM_W = T_W;
-  localparam SUM_W = TERM_W + $clog2(TERMS);
+  // Form the best candidate's estimate at this level
+  localparam B_W = `HMD_KB_B_W;
 
-  reg  [ABOVE*4*PRODUCT_W-1:0] product_reg;
-  reg  [             2*IQ_W-1:0] y_reg;
-  wire [                   2:0] q0_level;
+  wire [      2:0] q0_level;
+  wire [2*B_W-1:0] estimate;
 
   assign q0_level = {q0_phase, LANE[0]};
 
-  always @(posedge clk) begin : b_products
-    integer u;
-    reg signed [RS_PART_W-1:0] rs_re;
-    reg signed [RS_PART_W-1:0] rs_im;
-    reg signed [N_W-1:0] n_re;
-    reg signed [N_W-1:0] n_im;
-    reg signed [N_W-1:0] neg_re;
-    reg signed [N_W-1:0] neg_im;
-
-    for (u = 0; u < ABOVE; u = u + 1) begin
-      rs_re = q0_const[`HMD_KB_C_RS_LSB+2*RS_PART_W*u+:RS_PART_W];
-      rs_im = q0_const[`HMD_KB_C_RS_LSB+2*RS_PART_W*u+RS_PART_W+:RS_PART_W];
-      n_re  = q0_best_levels[LEV_W*u+:N_W];
-      n_im  = q0_best_levels[LEV_W*u+N_W+:N_W];
-      if (u[LEVEL_INDEX_W-1:0] >= q0_level) begin
-        rs_re = {RS_PART_W{1'b0}};
-        rs_im = {RS_PART_W{1'b0}};
-      end
-      neg_re = -n_re;
-      neg_im = -n_im;
-      product_reg[(4*u+0)*PRODUCT_W+:PRODUCT_W] <= rs_re * neg_re;
-      product_reg[(4*u+1)*PRODUCT_W+:PRODUCT_W] <= rs_im * n_im;
-      product_reg[(4*u+2)*PRODUCT_W+:PRODUCT_W] <= rs_re * neg_im;
-      product_reg[(4*u+3)*PRODUCT_W+:PRODUCT_W] <= rs_im * neg_re;
-    end
-    y_reg <= q0_y;
-  end
-
-  // Sum the target t = ỹ * 2^4 - sum of Rs * n
-  wire [TERMS*TERM_W-1:0] re_terms;
-  wire [TERMS*TERM_W-1:0] im_terms;
-  wire [       SUM_W-1:0] re_sum;
-  wire [       SUM_W-1:0] im_sum;
-
-  genvar term;
-
-  generate
-    for (term = 0; term < ABOVE; term = term + 1) begin : g_term
-      wire [PRODUCT_W-1:0] re_a;
-      wire [PRODUCT_W-1:0] re_b;
-      wire [PRODUCT_W-1:0] im_a;
-      wire [PRODUCT_W-1:0] im_b;
-
-      assign re_a = product_reg[(4*term+0)*PRODUCT_W+:PRODUCT_W];
-      assign re_b = product_reg[(4*term+1)*PRODUCT_W+:PRODUCT_W];
-      assign im_a = product_reg[(4*term+2)*PRODUCT_W+:PRODUCT_W];
-      assign im_b = product_reg[(4*term+3)*PRODUCT_W+:PRODUCT_W];
-      assign re_terms[(2*term)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {re_a[PRODUCT_W-1]}}, re_a};
-      assign re_terms[(2*term+1)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {re_b[PRODUCT_W-1]}}, re_b};
-      assign im_terms[(2*term)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {im_a[PRODUCT_W-1]}}, im_a};
-      assign im_terms[(2*term+1)*TERM_W+:TERM_W] = {{(TERM_W - PRODUCT_W) {im_b[PRODUCT_W-1]}}, im_b};
-    end
-  endgenerate
-
-  assign re_terms[(TERMS-1)*TERM_W+:TERM_W] = {{(TERM_W - IQ_W - 4) {y_reg[IQ_W-1]}}, y_reg[IQ_W-1:0], 4'b0000};
-  assign im_terms[(TERMS-1)*TERM_W+:TERM_W] = {{(TERM_W - IQ_W - 4) {y_reg[2*IQ_W-1]}}, y_reg[2*IQ_W-1:IQ_W], 4'b0000};
-
-  hmd_add_tree #(
-      .N    (TERMS),
-      .WIDTH(TERM_W)
-  ) u_re_tree (
-      .clk  (clk),
-      .en   (1'b1),
-      .terms(re_terms),
-      .sum  (re_sum)
+  hmd_kbest_llr_est #(
+      .LANE(LANE)
+  ) u_estimate (
+      .clk           (clk),
+      .q0_entry      (q0_entry),
+      .q0_phase      (q0_phase),
+      .q0_best_levels(q0_best_levels),
+      .q0_y          (q0_y),
+      .c_levels      (c_levels),
+      .estimate      (estimate)
   );
-
-  hmd_add_tree #(
-      .N    (TERMS),
-      .WIDTH(TERM_W)
-  ) u_im_tree (
-      .clk  (clk),
-      .en   (1'b1),
-      .terms(im_terms),
-      .sum  (im_sum)
-  );
-
-  // Saturate t to 24 bits and scale it by gi
-  localparam TREE_STAGE = 1 + $clog2(TERMS);
-  localparam GAIN_W = T_W + GI_W + 1;
-
-  function automatic [T_W-1:0] sat_target;
-    input [SUM_W-1:0] value;
-    reg signed [SUM_W-1:0] signed_value;
-    begin
-      signed_value = value;
-      if (signed_value > $signed({{(SUM_W - T_W + 1) {1'b0}}, {(T_W - 1) {1'b1}}})) begin
-        sat_target = {1'b0, {(T_W - 1) {1'b1}}};
-      end else if (signed_value < $signed({{(SUM_W - T_W + 1) {1'b1}}, {(T_W - 1) {1'b0}}})) begin
-        sat_target = {1'b1, {(T_W - 1) {1'b0}}};
-      end else begin
-        sat_target = value[T_W-1:0];
-      end
-    end
-  endfunction
-
-  wire [ C_W-1:0] tree_const;
-  wire [GI_W-1:0] gi;
-  wire [GAIN_W-1:0] re_gain;
-  wire [GAIN_W-1:0] im_gain;
-
-  assign tree_const = c_levels[slot_of(ctl_at(TREE_STAGE))*C_W+:C_W];
-  assign gi = tree_const[`HMD_KB_C_GI_LSB+:GI_W];
-
-  hmd_demap_mul #(
-      .A_WIDTH(T_W),
-      .B_WIDTH(GI_W + 1),
-      .CHUNKS (2)
-  ) u_re_gain (
-      .clk(clk),
-      .a  (sat_target(re_sum)),
-      .b  ({1'b0, gi}),
-      .p  (re_gain)
-  );
-
-  hmd_demap_mul #(
-      .A_WIDTH(T_W),
-      .B_WIDTH(GI_W + 1),
-      .CHUNKS (2)
-  ) u_im_gain (
-      .clk(clk),
-      .a  (sat_target(im_sum)),
-      .b  ({1'b0, gi}),
-      .p  (im_gain)
-  );
-
-  // Round by k and clip to [-2^16, 2^16]
-  // The product is first shifted to one extra bit, with the clip decided on
-  // that value, and the increment of the rounding follows a cycle later.
-  localparam GAIN_STAGE = TREE_STAGE + 2;
-  localparam SHIFTED_W = GAIN_W + 1;
-  localparam KEEP_W = B_W + 1;
-
-  wire [    C_W-1:0] gain_const;
-  wire [    K_W-1:0] k_shift;
-  reg  [2*KEEP_W-1:0] keep_reg;
-  reg  [        1:0] above_reg;
-  reg  [        1:0] below_reg;
-  reg  [  2*B_W-1:0] b_reg;
-
-  assign gain_const = c_levels[slot_of(ctl_at(GAIN_STAGE))*C_W+:C_W];
-  assign k_shift = gain_const[`HMD_KB_C_K_LSB+:K_W];
-
-  always @(posedge clk) begin : b_shift
-    integer part;
-    reg signed [SHIFTED_W-1:0] wide;
-    reg signed [SHIFTED_W-1:0] shifted;
-
-    for (part = 0; part < 2; part = part + 1) begin
-      wide = $signed({part == 0 ? re_gain[GAIN_W-1] : im_gain[GAIN_W-1], part == 0 ? re_gain : im_gain});
-      if (k_shift == {K_W{1'b0}}) begin
-        shifted = wide <<< 1;
-      end else begin
-        shifted = wide >>> (k_shift - 1'b1);
-      end
-      above_reg[part] <= shifted > $signed({{(SHIFTED_W - B_W) {1'b0}}, 1'b1, {(B_W - 1) {1'b0}}});
-      below_reg[part] <= shifted < -$signed({{(SHIFTED_W - B_W) {1'b0}}, 1'b1, {(B_W - 1) {1'b0}}}) - 1;
-      keep_reg[part*KEEP_W+:KEEP_W] <= shifted[KEEP_W-1:0];
-    end
-  end
-
-  localparam [B_W-1:0] B_MAX = {2'b01, {(B_W - 2) {1'b0}}};
-  localparam [B_W-1:0] B_MIN = {2'b11, {(B_W - 2) {1'b0}}};
-
-  genvar clip;
-
-  generate
-    for (clip = 0; clip < 2; clip = clip + 1) begin : g_clip
-      wire [KEEP_W-1:0] rounded;
-      wire              unused_rounded;
-
-      assign rounded = keep_reg[clip*KEEP_W+:KEEP_W] + 1'b1;
-      assign unused_rounded = rounded[0];
-
-      always @(posedge clk) begin
-        if (above_reg[clip]) begin
-          b_reg[clip*B_W+:B_W] <= B_MAX;
-        end else if (below_reg[clip]) begin
-          b_reg[clip*B_W+:B_W] <= B_MIN;
-        end else begin
-          b_reg[clip*B_W+:B_W] <= rounded[KEEP_W-1:1];
-        end
-      end
-    end
-  endgenerate
 
   // Carry the best candidate's levels and bits of this level
   localparam BEST_W = LEV_W + BITS;
   localparam BEST_STAGES = S_D;
 
-  wire [   LEV_W-1:0] q0_best_pair;
-  wire [   MOD_W-1:0] q0_mod;
-  wire [    BITS-1:0] q0_best_bits;
+  wire [             LEV_W-1:0] q0_best_pair;
+  wire [             MOD_W-1:0] q0_mod;
+  wire [              BITS-1:0] q0_best_bits;
   reg  [BEST_STAGES*BEST_W-1:0] best_pipe_reg;
 
   assign q0_best_pair = q0_best_levels[q0_level*LEV_W+:LEV_W];
   assign q0_mod = q0_const[`HMD_KB_C_MOD_LSB+:MOD_W];
-  assign q0_best_bits = layer_bits(labels(q0_mod, q0_best_pair[N_W-1:1]), labels(q0_mod, q0_best_pair[LEV_W-1:N_W+1]));
+  assign q0_best_bits = layer_bits(
+      labels(q0_mod, q0_best_pair[N_W-1:1]), labels(q0_mod, q0_best_pair[LEV_W-1:N_W+1])
+  );
 
   always @(posedge clk) begin
     best_pipe_reg <= {best_pipe_reg[(BEST_STAGES-1)*BEST_W-1:0], q0_best_bits, q0_best_pair};
@@ -382,7 +197,8 @@ module hmd_kbest_llr_lane #(
     reg [BITS-1:0] bits;
 
     for (c = 0; c < CANDIDATES; c = c + 1) begin
-      bits = layer_bits(labels(q0_mod, q0_levels[c*LEV_W+1+:N_W-1]), labels(q0_mod, q0_levels[c*LEV_W+N_W+1+:N_W-1]));
+      bits = layer_bits(labels(q0_mod, q0_levels[c*LEV_W+1+:N_W-1]),
+                        labels(q0_mod, q0_levels[c*LEV_W+N_W+1+:N_W-1]));
       mask_reg[c*BITS+:BITS] <= (c < q0_count) ? bits ^ q0_best_bits : {BITS{1'b0}};
     end
   end
@@ -426,18 +242,18 @@ module hmd_kbest_llr_lane #(
   localparam H_W = 8;
   localparam RUN_W = 2 * INDEX_W + 2;
 
-  wire [     C_W-1:0] slice_const;
-  wire [   MOD_W-1:0] slice_mod;
-  wire [  BEST_W-1:0] slice_best;
-  reg  [ 2*INDEX_W-1:0] slice_index_reg;
+  wire [              C_W-1:0] slice_const;
+  wire [            MOD_W-1:0] slice_mod;
+  wire [           BEST_W-1:0] slice_best;
+  reg  [        2*INDEX_W-1:0] slice_index_reg;
   reg  [2*AXIS_BITS*RUN_W-1:0] run_reg;
-  reg  [2*AXIS_BITS-1:0] use_slice_reg;
-  reg  [       2*B_W-1:0] slice_b_reg;
-  reg  [       2*E_W-1:0] best_e_reg;
+  reg  [      2*AXIS_BITS-1:0] use_slice_reg;
+  reg  [            2*B_W-1:0] slice_b_reg;
+  reg  [            2*E_W-1:0] best_e_reg;
 
   assign slice_const = c_levels[slot_of(ctl_at(S_B))*C_W+:C_W];
-  assign slice_mod = slice_const[`HMD_KB_C_MOD_LSB+:MOD_W];
-  assign slice_best = best_at(S_B);
+  assign slice_mod   = slice_const[`HMD_KB_C_MOD_LSB+:MOD_W];
+  assign slice_best  = best_at(S_B);
 
   always @(posedge clk) begin : b_slice
     integer part;
@@ -452,7 +268,7 @@ module hmd_kbest_llr_lane #(
 
     h_max = ({{(H_W - 1) {1'b0}}, 1'b1} << (slice_mod + 1)) - 1'b1;
     for (part = 0; part < 2; part = part + 1) begin
-      b = b_reg[part*B_W+:B_W];
+      b = estimate[part*B_W+:B_W];
       n = slice_best[part*N_W+:N_W];
       h = {b[B_W-1:11], 1'b1};
       if ((b[10:0] == 11'd0) && (b > 0)) begin
@@ -472,7 +288,7 @@ module hmd_kbest_llr_lane #(
         use_slice_reg[part*AXIS_BITS+ci] <= h_labels[ci] != best_labels[ci];
       end
       slice_b_reg[part*B_W+:B_W] <= b;
-      best_e_reg[part*E_W+:E_W] <= b - {{(E_W - N_W - 10) {n[N_W-1]}}, n, 10'd0};
+      best_e_reg[part*E_W+:E_W]  <= b - {{(E_W - N_W - 10) {n[N_W-1]}}, n, 10'd0};
     end
   end
 
@@ -480,14 +296,14 @@ module hmd_kbest_llr_lane #(
   // Between the two run ends the midpoint decides, and on the midpoint the
   // end of smaller magnitude wins, which is the lower one for a positive
   // midpoint.
-  wire [       C_W-1:0] pick_const;
-  wire [     MOD_W-1:0] pick_mod;
+  wire [            C_W-1:0] pick_const;
+  wire [          MOD_W-1:0] pick_mod;
   reg  [2*AXIS_BITS*E_W-1:0] counter_e_reg;
   reg  [2*AXIS_BITS*N_W-1:0] counter_n_reg;
-  reg  [           2*E_W-1:0] pick_best_e_reg;
+  reg  [          2*E_W-1:0] pick_best_e_reg;
 
-  assign pick_const = c_levels[slot_of(ctl_at(S_B + 1))*C_W+:C_W];
-  assign pick_mod = pick_const[`HMD_KB_C_MOD_LSB+:MOD_W];
+  assign pick_const = c_levels[slot_of(ctl_at(S_B+1))*C_W+:C_W];
+  assign pick_mod   = pick_const[`HMD_KB_C_MOD_LSB+:MOD_W];
 
   function automatic [N_W-1:0] level_of;
     input [MOD_W-1:0] mod_code;
@@ -592,7 +408,9 @@ module hmd_kbest_llr_lane #(
     best_q = level_square(pick_best[LEV_W-1:N_W]);
     for (ci = 0; ci < AXIS_BITS; ci = ci + 1) begin
       nsq_reg[(2*ci)*NSQ_W+:NSQ_W] <= level_square(counter_n_reg[ci*N_W+:N_W]) + best_q;
-      nsq_reg[(2*ci+1)*NSQ_W+:NSQ_W] <= best_i + level_square(counter_n_reg[(AXIS_BITS+ci)*N_W+:N_W]);
+      nsq_reg[(2*ci+1)*NSQ_W+:NSQ_W] <= best_i + level_square(
+          counter_n_reg[(AXIS_BITS+ci)*N_W+:N_W]
+      );
     end
     nsq_reg[BITS*NSQ_W+:NSQ_W] <= best_i + best_q;
     nsq_delay_reg <= nsq_reg;
@@ -603,8 +421,8 @@ module hmd_kbest_llr_lane #(
   localparam [SQUARE_W:0] Q8_HALF = 2048;
 
   reg  [HYPOTHESES*Q8_W-1:0] q8_reg;
-  wire [      SQUARE_W-1:0] square_best_i;
-  wire [      SQUARE_W-1:0] square_best_q;
+  wire [       SQUARE_W-1:0] square_best_i;
+  wire [       SQUARE_W-1:0] square_best_q;
 
   assign square_best_i = squares[(2*AXIS_BITS)*SQUARE_W+:SQUARE_W];
   assign square_best_q = squares[(2*AXIS_BITS+1)*SQUARE_W+:SQUARE_W];
@@ -642,7 +460,7 @@ module hmd_kbest_llr_lane #(
   localparam MD_PRODUCT_W = M_W + 1 + Q8_W + 1;
   localparam MV_PRODUCT_W = M_W + 1 + NSQ_W + 1;
 
-  wire [       C_W-1:0] q8_const;
+  wire [                    C_W-1:0] q8_const;
   wire [HYPOTHESES*MD_PRODUCT_W-1:0] md_products;
   wire [HYPOTHESES*MV_PRODUCT_W-1:0] mv_products;
 
@@ -684,10 +502,10 @@ module hmd_kbest_llr_lane #(
   localparam [X_W-1:0] MD_SHIFT = 39;
   localparam [X_W-1:0] MV_SHIFT = 31;
 
-  wire [       C_W-1:0] weight_const;
-  wire [     X_W-1:0] ed;
-  wire [     X_W-1:0] ev;
-  reg  [HYPOTHESES*A_W-1:0] term_a_reg;
+  wire [            C_W-1:0] weight_const;
+  wire [            X_W-1:0] ed;
+  wire [            X_W-1:0] ev;
+  reg  [ HYPOTHESES*A_W-1:0] term_a_reg;
   reg  [HYPOTHESES*BV_W-1:0] term_b_reg;
 
   assign weight_const = c_levels[slot_of(ctl_at(WEIGHT_STAGE))*C_W+:C_W];
@@ -716,7 +534,7 @@ module hmd_kbest_llr_lane #(
   localparam DELTA_W = INC_W + 1;
 
   reg [HYPOTHESES*INC_W-1:0] inc_reg;
-  reg [     BITS*DELTA_W-1:0] delta_reg;
+  reg [    BITS*DELTA_W-1:0] delta_reg;
 
   always @(posedge clk) begin : b_inc
     integer h;
@@ -749,10 +567,10 @@ module hmd_kbest_llr_lane #(
   localparam [PED_W-1:0] PED_MAX = {1'b0, {(PED_W - 1) {1'b1}}};
   localparam [PED_W-1:0] PED_MIN = {1'b1, {(PED_W - 1) {1'b0}}};
 
-  wire [FIRST_W*BITS-1:0] select_first;
-  wire [     PED_W-1:0] best_ped;
+  wire [  FIRST_W*BITS-1:0] select_first;
+  wire [         PED_W-1:0] best_ped;
   reg  [BITS*SUM_PED_W-1:0] counter_ped_reg;
-  reg  [   BITS*PED_W-1:0] list_ped_reg;
+  reg  [    BITS*PED_W-1:0] list_ped_reg;
   reg  [          BITS-1:0] has_reg;
   reg  [         PED_W-1:0] select_best_reg;
 
@@ -800,7 +618,7 @@ module hmd_kbest_llr_lane #(
   // Form D = m(1) - m(0)
   localparam D_W = PED_W + 1;
 
-  wire [BEST_W-1:0] d_best;
+  wire [  BEST_W-1:0] d_best;
   reg  [BITS*D_W-1:0] d_reg;
 
   assign d_best = best_at(S_D - 1);
@@ -870,8 +688,26 @@ module hmd_kbest_llr_lane #(
   endgenerate
 
   wire unused_inputs;
-  assign unused_inputs = ^{q0_levels, scale_ctl, round_ctl, pick_best,q0_const, tree_const, gain_const, slice_const, pick_const, q8_const, weight_const,
-                           scale_group, round_group, best_pipe_reg, ctl_pipe_reg, squares, md_products,
-                           mv_products, term_a_reg, term_b_reg, c_groups};
+  assign unused_inputs = ^{
+    q0_levels,
+    scale_ctl,
+    round_ctl,
+    pick_best,
+    q0_const,
+    slice_const,
+    pick_const,
+    q8_const,
+    weight_const,
+    scale_group,
+    round_group,
+    best_pipe_reg,
+    ctl_pipe_reg,
+    squares,
+    md_products,
+    mv_products,
+    term_a_reg,
+    term_b_reg,
+    c_groups
+  };
 
 endmodule
