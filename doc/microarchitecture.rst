@@ -189,8 +189,11 @@ W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
                                                                each pass
 TX store              ``hmd_demap``         16 x 512 (1r1w)    downlink blocks
-Output beat buffer    ``hmd_egress``        64 x 557 (1r1w)    output beats and
+Output beat buffer    ``hmd_egress``        128 x 557 (1r1w)   output beats and
                                                                their sideband
+K-best store          ``hmd_egress``        64 x 555 (1r1w)    K-best LLR beats
+                                                               and their
+                                                               sideband
 ====================  ====================  =================  ================
 
 The Gram accumulators are eight rings of 17 complex 40-bit sums. A working
@@ -619,7 +622,7 @@ abandoned a partial group, which is the fourth cycle after a port error. Beats l
 output register into an ``hmd_skid`` at the input of ``hmd_apply``.
 
 Apply starts an element only when the output buffer in egress has room for
-all of the element's beats. It counts 64 credits, one per beat of that
+all of the element's beats. It counts 128 credits, one per beat of that
 buffer, takes an element's beats at its start and gets one back for every
 beat that leaves. The demapper has no ready. Apply spaces the last step of
 each element by the demapper's passes, ceil(L/4) on the uplink and one on
@@ -794,11 +797,29 @@ behind a K-best element therefore waits in the output buffer, and the 128
 beats there let apply run on for about the search latency at one beat a
 cycle before it stalls (K3).
 
-Apply spaces K-best elements 4 cycles apart. A K-best group costs the larger
-of nb and 4 cycles per element in ``queued_apply_cycles``, and while any
-K-best group is queued or in apply, the report adds the tail of
-``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress), because
-later groups leave only after the search has drained (K2).
+A K-best element takes one credit of the K-best store and none of the output
+buffer, and a K-best element cancelled by a kill returns its credit. Apply
+also counts every element of both paths per context and per W slot until
+egress reports it done, so ``out_busy_ctx`` covers the search, and a slot is
+taken again only after the last element of its previous group has left
+egress.
+
+Apply spaces the last steps of K-best elements at least 4 cycles apart
+(``HMD_KB_INTERVAL``), which is the rate at which the search takes them. The
+interval is counted from one K-best element to the next, and the demapper's
+pacing from one exact element to the next, because neither path uses the
+other's unit. An exact element next to a K-best element therefore waits for
+neither. Both paths still wait for the final pass of a Jacobi element, which
+keeps the results in issue order on the xa bus. A K-best group takes part in
+the mode-change rule as an exact group does, so it never overlaps a Jacobi
+group on the array.
+
+A K-best group costs the larger of nb and 4 cycles per element, in
+``queued_apply_cycles`` and in the remaining cycles that apply reports. While
+any K-best group is counted, which is while its slot is queued or while it is
+in apply with cycles remaining, the report adds the tail of
+``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress) once,
+because later groups leave only after the search has drained (K2).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, and

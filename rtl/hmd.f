@@ -69,5 +69,16 @@ rtl/hmd_apply_issue.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 
+// K-best search
+rtl/hmd_kbest_child_target.v
+rtl/hmd_kbest_child.v
+rtl/hmd_kbest_sel.v
+rtl/hmd_kbest_level.v
+rtl/hmd_kbest_rec.v
+rtl/hmd_kbest_llr_est.v
+rtl/hmd_kbest_llr_lane.v
+rtl/hmd_kbest_llr.v
+rtl/hmd_kbest.v
+
 // Top level
 rtl/hmd_top.v

@@ -4,7 +4,9 @@
 
 module tb_apply_out #(
     parameter NUM_ANT = 64,
-    parameter NUM_LAYERS = 16
+    parameter NUM_LAYERS = 16,
+    parameter OUT_DEPTH = 64,
+    parameter KB_ROWS = (NUM_LAYERS < 8) ? NUM_LAYERS : 8
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -63,6 +65,26 @@ module tb_apply_out #(
     input  logic                                           samp_re_last,
     input  logic                                           samp_group_last,
     input  logic                                           samp_job_last,
+    // K-best search, driven as hmd_kbest would
+    output logic                                           offer_valid,
+    output logic                                           offer_slot,
+    output logic                                           offer_kbest,
+    output logic        [       KB_ROWS*`HMD_KB_ROW_W-1:0] kb_rows,
+    input  logic                                           kb_rec_ready,
+    input  logic                                           kb_beat_valid,
+    input  logic        [                 `HMD_BEAT_W-1:0] kb_beat_data,
+    input  logic        [                             6:0] kb_beat_bytes,
+    input  logic        [                  `HMD_CTX_W-1:0] kb_beat_ctx,
+    input  logic                                           kb_beat_entry,
+    input  logic        [                `HMD_U_TAG_W-1:0] kb_beat_tag,
+    input  logic        [              `HMD_U_GROUP_W-1:0] kb_beat_group,
+    input  logic        [             `HMD_U_SYMBOL_W-1:0] kb_beat_symbol,
+    input  logic                                           kb_beat_ns,
+    input  logic                                           kb_beat_group_last,
+    input  logic                                           kb_beat_job_last,
+    input  logic        [                             7:0] kb_beat_sat,
+    output logic                                           kb_credit,
+    output logic                                           kb_cancel,
     // Sequencer
     output logic                                           app_take,
     output logic                                           app_release,
@@ -90,6 +112,12 @@ module tb_apply_out #(
     output logic                                           xa_valid,
     output logic                                           xa_tx,
     output logic        [                 `HMD_BEAT_W-1:0] xa_data,
+    output logic                                           xa_kbest,
+    output logic                                           xa_entry,
+    output logic        [             `HMD_U_SYMBOL_W-1:0] xa_symbol,
+    output logic                                           xa_elem_last,
+    output logic                                           xa_group_last,
+    output logic                                           xa_job_last,
     // Beats between the demapper and egress
     output logic                                           beat_valid,
     output logic                                           beat_tx,
@@ -159,6 +187,7 @@ module tb_apply_out #(
       .app_valid          (app_valid),
       .app_slot           (app_slot),
       .app_rec            (app_rec),
+      .app_kb_rows        (kb_rows),
       .app_take           (app_take),
       .app_rd_slot        (app_rd_slot),
       .app_rd_block       (app_rd_block),
@@ -212,20 +241,21 @@ module tb_apply_out #(
   logic [                `HMD_CTX_W-1:0] out_elem_ctx;
   logic                                  out_elem_entry;
   logic [                           5:0] xa_sat;
-  logic                                  xa_entry;
-  logic [           `HMD_U_SYMBOL_W-1:0] xa_symbol;
-  logic                                  xa_elem_last;
-  logic                                  xa_group_last;
-  logic                                  xa_job_last;
   logic                                  grp_load;
   logic                                  grp_entry;
   logic [                `HMD_REC_W-1:0] grp_rec;
   logic [              NUM_LAYERS*4-1:0] grp_len;
   logic [                           7:0] grp_bytes;
 
+  // Offer of the oldest ready slot, as the search sees it
+  assign offer_valid = app_valid;
+  assign offer_slot  = app_slot;
+  assign offer_kbest = app_rec[`HMD_R_KBEST_BIT];
+
   hmd_apply #(
       .NUM_ANT   (NUM_ANT),
-      .NUM_LAYERS(NUM_LAYERS)
+      .NUM_LAYERS(NUM_LAYERS),
+      .OUT_DEPTH (OUT_DEPTH)
   ) u_apply (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -234,6 +264,7 @@ module tb_apply_out #(
       .app_slot         (app_slot),
       .app_rec          (app_rec),
       .app_take         (app_take),
+      .kb_rec_ready     (kb_rec_ready),
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
@@ -256,11 +287,13 @@ module tb_apply_out #(
       .app_group_ctx    (app_group_ctx),
       .out_busy_ctx     (out_busy_ctx),
       .out_credit       (out_credit),
+      .kb_credit        (kb_credit),
       .out_elem_done    (out_elem_done),
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .m_xa_valid       (xa_valid),
       .m_xa_tx          (xa_tx),
+      .m_xa_kbest       (xa_kbest),
       .m_xa_data        (xa_data),
       .m_xa_sat         (xa_sat),
       .m_xa_entry       (xa_entry),
@@ -277,6 +310,9 @@ module tb_apply_out #(
 
   // Apply takes a beat from its sample skid buffer
   assign samp_issue = u_apply.samp_valid && u_apply.samp_ready;
+
+  // A killed K-best element is cancelled, which the bench counts
+  assign kb_cancel = u_apply.kb_cancel;
 
   // Demapper
   logic [    `HMD_BEAT_W-1:0] beat_data;
@@ -321,7 +357,7 @@ module tb_apply_out #(
       .prm_data         (prm_data),
       .prm_done         (prm_done),
       .prm_busy_ctx     (prm_busy_ctx),
-      .s_xa_valid       (xa_valid),
+      .s_xa_valid       (xa_valid && !xa_kbest),
       .s_xa_tx          (xa_tx),
       .s_xa_data        (xa_data),
       .s_xa_sat         (xa_sat),
@@ -353,7 +389,9 @@ module tb_apply_out #(
   );
 
   // Egress
-  hmd_egress u_egress (
+  hmd_egress #(
+      .DEPTH(OUT_DEPTH)
+  ) u_egress (
       .clk              (clk),
       .rst_n            (rst_n),
       .kill             (kill),
@@ -371,8 +409,24 @@ module tb_apply_out #(
       .s_beat_group_last(beat_group_last),
       .s_beat_job_last  (beat_job_last),
       .s_beat_sat       (beat_sat),
+      .s_kb_valid       (kb_beat_valid),
+      .s_kb_data        (kb_beat_data),
+      .s_kb_bytes       (kb_beat_bytes),
+      .s_kb_ctx         (kb_beat_ctx),
+      .s_kb_entry       (kb_beat_entry),
+      .s_kb_tag         (kb_beat_tag),
+      .s_kb_group       (kb_beat_group),
+      .s_kb_symbol      (kb_beat_symbol),
+      .s_kb_ns          (kb_beat_ns),
+      .s_kb_group_last  (kb_beat_group_last),
+      .s_kb_job_last    (kb_beat_job_last),
+      .s_kb_sat         (kb_beat_sat),
+      .s_xa_valid       (xa_valid),
+      .s_xa_elem_last   (xa_elem_last),
+      .s_xa_kbest       (xa_kbest),
       .out_busy_ctx     (out_busy_ctx),
       .out_credit       (out_credit),
+      .kb_credit        (kb_credit),
       .out_elem_done    (out_elem_done),
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
