@@ -25,6 +25,7 @@ rtl/hmd_chol_lscale.v
 rtl/hmd_chol_wscale.v
 rtl/hmd_chol_cmul.v
 rtl/hmd_chol_store.v
+rtl/hmd_chol_sort.v
 rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v

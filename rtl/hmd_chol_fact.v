@@ -64,7 +64,6 @@ module hmd_chol_fact #(
   localparam EXP_W = `HMD_RCP_EXP_W;
   localparam IN_W = `HMD_RCP_IN_W;
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
-  localparam KB_ROW_W = (KB_ROWS > 1) ? $clog2(KB_ROWS) : 1;
   localparam SUM_W = 48;
   localparam PART_W = 42;
   localparam SQUARE_W = 2 * C_W;
@@ -101,11 +100,6 @@ module hmd_chol_fact #(
   // A K-best column updates the open diagonals from its own L column and
   // compares them once the last pass is in
   localparam EV_KB_COMPARE = 8;
-  localparam KB_WAYS = 8;
-  localparam KB_SQUARE_W = 2 * C_W;
-  localparam KB_SQUARE_SPLIT = 9;
-  localparam KB_HIGH_W = C_W + C_W - KB_SQUARE_SPLIT;
-  localparam KB_LOW_W = C_W + KB_SQUARE_SPLIT + 1;
   localparam KB_ROUND_W = PART_W + 1 - AR_SHIFT;
   localparam [PART_W:0] KB_AR_BIAS = 'h800;
 
@@ -168,13 +162,10 @@ module hmd_chol_fact #(
   reg kb_ar_pass_reg;
   reg kb_ar_last_reg;
   reg kb_ar_ready_reg;
-  reg [ROW_INDEX_W-1:0] kb_layer_reg;
-  reg [KB_ROWS-1:0] kb_chosen_reg;
 
   wire [NUM_LAYERS-1:0] kb_open;
   wire kb_issue;
   wire kb_pick;
-  wire [ROW_INDEX_W-1:0] kb_pick_layer;
   wire signed [PART_W-1:0] kb_pick_pivot;
   wire [TH_W-1:0] kb_pick_th;
 
@@ -335,7 +326,6 @@ module hmd_chol_fact #(
   assign reads_pending = kb_reg ? (kb_read_reg || kb_second_reg)
       : (take_delay_reg[1] || (event_reg[EV_OUT0-1:0] != {EV_OUT0{1'b0}}));
   assign fact_col = kb_reg ? col_reg : read_col[ROW_INDEX_W-1:0];
-  assign fact_layer = kb_layer_reg;
   assign fact_pass = read_pass1;
 
   always @(posedge clk) begin
@@ -688,152 +678,37 @@ module hmd_chol_fact #(
     end
   end
 
-  // K-best diagonals a[u] = A[u][u] * 2^16 - sum of |Lc[u][k]|^2
-  // Each lane squares its L column word over two stages, and the open
-  // diagonals are final one cycle after the last pass.
-  reg [1:0] kb_square_valid_reg;
-  reg [1:0] kb_square_pass_reg;
-  reg [SLOTS*2*KB_SQUARE_W-1:0] kb_square_reg;
-  reg [SLOTS*2*(KB_HIGH_W+KB_LOW_W)-1:0] kb_piece_reg;
-  wire [KB_WAYS*PART_W-1:0] kb_diag;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      kb_square_valid_reg <= 2'b00;
-    end else begin
-      kb_square_valid_reg <= {kb_square_valid_reg[0], last_valid && kb_reg};
-    end
-    kb_square_pass_reg <= {kb_square_pass_reg[0], pass1_out};
-  end
-
-  generate
-    for (lane = 0; lane < 2 * SLOTS; lane = lane + 1) begin : g_kb_square
-      localparam PIECE_BASE = lane * (KB_HIGH_W + KB_LOW_W);
-
-      wire signed [C_W-1:0] value;
-      wire signed [KB_HIGH_W-1:0] high;
-      wire signed [KB_LOW_W-1:0] low;
-
-      assign value = lcol_data[lane*C_W+:C_W];
-      assign high  = kb_piece_reg[PIECE_BASE+:KB_HIGH_W];
-      assign low   = kb_piece_reg[PIECE_BASE+KB_HIGH_W+:KB_LOW_W];
-
-      always @(posedge clk) begin
-        kb_piece_reg[PIECE_BASE+:KB_HIGH_W] <= value * $signed(value[C_W-1:KB_SQUARE_SPLIT]);
-        kb_piece_reg[PIECE_BASE+KB_HIGH_W+:KB_LOW_W] <= value * $signed({1'b0, value[KB_SQUARE_SPLIT-1:0]});
-        kb_square_reg[lane*KB_SQUARE_W+:KB_SQUARE_W] <= {high[KB_SQUARE_W-KB_SQUARE_SPLIT-1:0], {KB_SQUARE_SPLIT{1'b0}}}
-            + {{(KB_SQUARE_W - KB_LOW_W) {low[KB_LOW_W-1]}}, low};
-      end
-    end
-
-    for (row = 0; row < KB_WAYS; row = row + 1) begin : g_kb_diag
-      if (row < KB_ROWS) begin : g_used
-        localparam LANE = row % SLOTS;
-        localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
-        localparam [0:0] PASS = PASS_ID;
-
-        reg signed [PART_W-1:0] diag_reg;
-
-        wire [C_W-1:0] take_diag;
-
-        assign take_diag = take_a[diagonal_index(row)*A_WORD_W+:C_W];
-
-        always @(posedge clk) begin
-          if (take) begin
-            diag_reg <= {{(PART_W - C_W - PIVOT_SHIFT) {take_diag[C_W-1]}}, take_diag, {PIVOT_SHIFT{1'b0}}};
-          end else if (kb_square_valid_reg[1] && (kb_square_pass_reg[1] == PASS)) begin
-            diag_reg <= diag_reg - {{(PART_W - KB_SQUARE_W) {1'b0}}, kb_square_reg[(2*LANE)*KB_SQUARE_W+:KB_SQUARE_W]}
-                - {{(PART_W - KB_SQUARE_W) {1'b0}}, kb_square_reg[(2*LANE+1)*KB_SQUARE_W+:KB_SQUARE_W]};
-          end
-        end
-
-        assign kb_diag[row*PART_W+:PART_W] = diag_reg;
-      end else begin : g_pad
-        assign kb_diag[row*PART_W+:PART_W] = {PART_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  // Open layers: below L and not chosen yet
-  generate
-    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_kb_open
-      if (row < KB_ROWS) begin : g_used
-        assign kb_open[row] = !kb_chosen_reg[row] && (row < layers);
-      end else begin : g_none
-        assign kb_open[row] = 1'b0;
-      end
-    end
-  endgenerate
-
-  // Smallest open diagonal, the lowest layer on a tie, one level a stage
-  localparam KB_ENTRY_W = 1 + ROW_INDEX_W + PART_W + TH_W;
-  localparam KB_E_TH = 0;
-  localparam KB_E_KEY = TH_W;
-  localparam KB_E_INDEX = TH_W + PART_W;
-  localparam KB_E_VALID = TH_W + PART_W + ROW_INDEX_W;
-
-  function [KB_ENTRY_W-1:0] kb_smaller;
-    input [KB_ENTRY_W-1:0] low_entry;
-    input [KB_ENTRY_W-1:0] high_entry;
-    begin
-      if (low_entry[KB_E_VALID] && (!high_entry[KB_E_VALID]
-          || ($signed(low_entry[KB_E_KEY+:PART_W]) <= $signed(high_entry[KB_E_KEY+:PART_W])))) begin
-        kb_smaller = low_entry;
-      end else begin
-        kb_smaller = high_entry;
-      end
-    end
-  endfunction
-
-  reg [2:0] kb_level_valid_reg;
-  reg [4*KB_ENTRY_W-1:0] kb_level1_reg;
-  reg [2*KB_ENTRY_W-1:0] kb_level2_reg;
-  reg [KB_ENTRY_W-1:0] kb_level3_reg;
-  reg [KB_WAYS*KB_ENTRY_W-1:0] kb_entries;
-
+  // K-best pivot choice
   wire kb_compare;
-
-  integer kb_way;
-  integer way;
 
   assign kb_compare = kb_reg && (take_delay_reg[1] || event_reg[EV_KB_COMPARE-1]);
 
-  always @(*) begin
-    kb_entries = {KB_WAYS * KB_ENTRY_W{1'b0}};
-    for (kb_way = 0; kb_way < KB_ROWS; kb_way = kb_way + 1) begin
-      kb_entries[kb_way*KB_ENTRY_W+KB_E_VALID] = kb_open[kb_way];
-      kb_entries[kb_way*KB_ENTRY_W+KB_E_INDEX+:ROW_INDEX_W] = kb_way[ROW_INDEX_W-1:0];
-      kb_entries[kb_way*KB_ENTRY_W+KB_E_KEY+:PART_W] = kb_diag[kb_way*PART_W+:PART_W];
-      kb_entries[kb_way*KB_ENTRY_W+KB_E_TH+:TH_W] = th_vec[kb_way*TH_W+:TH_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      kb_level_valid_reg <= 3'b000;
-    end else begin
-      kb_level_valid_reg <= {kb_level_valid_reg[1:0], kb_compare};
-    end
-  end
-
-  always @(posedge clk) begin
-    for (way = 0; way < 4; way = way + 1) begin
-      kb_level1_reg[way*KB_ENTRY_W+:KB_ENTRY_W] <= kb_smaller(
-          kb_entries[(2*way)*KB_ENTRY_W+:KB_ENTRY_W], kb_entries[(2*way+1)*KB_ENTRY_W+:KB_ENTRY_W]
-      );
-    end
-    for (way = 0; way < 2; way = way + 1) begin
-      kb_level2_reg[way*KB_ENTRY_W+:KB_ENTRY_W] <= kb_smaller(
-          kb_level1_reg[(2*way)*KB_ENTRY_W+:KB_ENTRY_W], kb_level1_reg[(2*way+1)*KB_ENTRY_W+:KB_ENTRY_W]
-      );
-    end
-    kb_level3_reg <= kb_smaller(kb_level2_reg[0+:KB_ENTRY_W], kb_level2_reg[KB_ENTRY_W+:KB_ENTRY_W]);
-  end
-
-  assign kb_pick       = kb_level_valid_reg[2];
-  assign kb_pick_layer = kb_level3_reg[KB_E_INDEX+:ROW_INDEX_W];
-  assign kb_pick_pivot = kb_level3_reg[KB_E_KEY+:PART_W];
-  assign kb_pick_th    = kb_level3_reg[KB_E_TH+:TH_W];
+  hmd_chol_sort #(
+      .NUM_LAYERS (NUM_LAYERS),
+      .ROW_INDEX_W(ROW_INDEX_W),
+      .PART_W     (PART_W),
+      .TH_W       (TH_W)
+  ) u_sort (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .take      (take),
+      .take_a    (take_a),
+      .kbest     (kb_reg),
+      .layers    (layers),
+      .th_vec    (th_vec[KB_ROWS*TH_W-1:0]),
+      .lcol_we   (lcol_we),
+      .lcol_pass (lcol_pass),
+      .lcol_data (lcol_data),
+      .compare   (kb_compare),
+      .col       (col_reg),
+      .open      (kb_open),
+      .pick      (kb_pick),
+      .pick_pivot(kb_pick_pivot),
+      .pick_th   (kb_pick_th),
+      .read_layer(fact_layer),
+      .perm_vec  (perm_vec)
+  );
 
   // Column reads of a K-best group, every term at once, after its pivot
   // layer is chosen
@@ -846,7 +721,6 @@ module hmd_chol_fact #(
       kb_ar_load_reg  <= 1'b0;
       kb_ar_last_reg  <= 1'b0;
       kb_ar_ready_reg <= 1'b0;
-      kb_chosen_reg   <= {KB_ROWS{1'b0}};
     end else begin
       kb_second_reg  <= kb_issue && (layers > SLOTS_COUNT);
       kb_ar_load_reg <= result_valid && kb_reg;
@@ -854,7 +728,6 @@ module hmd_chol_fact #(
 
       if (kb_pick) begin
         kb_read_reg <= !last_col;
-        kb_chosen_reg[kb_pick_layer[KB_ROW_W-1:0]] <= 1'b1;
       end else if (kb_issue) begin
         kb_read_reg <= 1'b0;
       end
@@ -869,34 +742,22 @@ module hmd_chol_fact #(
 
   always @(posedge clk) begin
     kb_ar_pass_reg <= result_pass;
-    if (kb_pick) begin
-      kb_layer_reg <= kb_pick_layer;
-    end
   end
 
-  // Layer and clamped pivot of each position
+  // Clamped pivot of each position
   generate
     for (row = 0; row < KB_ROWS; row = row + 1) begin : g_kb_position
-      reg [ROW_INDEX_W-1:0] layer_reg;
       reg [IN_W-1:0] pivot_value_reg;
 
       always @(posedge clk) begin
-        if (kb_pick && (col_reg == row)) begin
-          layer_reg <= kb_pick_layer;
-        end
         if (grant && kb_reg && (col_reg == row)) begin
           pivot_value_reg <= chol_req_value;
         end
       end
 
-      assign perm_vec[row*ROW_INDEX_W+:ROW_INDEX_W] = layer_reg;
       assign pivot_vec[row*IN_W+:IN_W] = pivot_value_reg;
     end
   endgenerate
-
-  wire unused_kb;
-
-  assign unused_kb = &{1'b0, kb_level3_reg[KB_E_VALID]};
 
   assign lcol_we   = last_valid;
   assign lcol_col  = work_col_reg;
