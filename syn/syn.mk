@@ -81,6 +81,11 @@ SYNTH_MODEL_CELLS ?= 100000
 # few minutes.
 SYNTH_MODEL_SEARCH ?= 1e8
 
+# Merged modules of SYNTH_TOP to synthesize and time alone, each with the
+# port budgets, instead of timing the top (names as in tree.txt, such as
+# SYNTH_ONLY="hmd_kbest_rec hmd_kbest_level_v3")
+SYNTH_ONLY        ?=
+
 # Leaves with the multipliers of the apply and Gram arrays, hmd_chol and
 # hmd_demap, by their merged names at full size
 SYNTH_BOOTH_MODULES ?= hmd_cmul_v1 hmd_cmul_v2 hmd_chol_cmul hmd_demap_mul_v2
@@ -97,7 +102,7 @@ synth: $(SYN_LIBS) syn-ram-libs
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(PYTHON) syn/run_synth.py $(SYNTH_ARGS) --out $(SYNTH_DIR) --booth $(SYNTH_BOOTH) \
 	    --model-cells $(SYNTH_MODEL_CELLS) --model-search $(SYNTH_MODEL_SEARCH) \
-	    $(if $(SYNTH_CACHE),--cache $(SYNTH_CACHE))
+	    $(if $(SYNTH_ONLY),--only "$(SYNTH_ONLY)") $(if $(SYNTH_CACHE),--cache $(SYNTH_CACHE))
 
 # Booth multipliers against the default mapping, on one leaf of each unit
 # with multipliers, each timed alone with the port budgets

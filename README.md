@@ -238,7 +238,10 @@ path between units is timed in context in the top run, where `hmd_chol`,
 about 5 GB). Reset paths are not timed for setup before placement.
 `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on one unit
 at its full-size defaults, and `make syn-unit UNIT=<unit>` maps one unit flat
-in a single Yosys run and times it alone.
+in a single Yosys run and times it alone. With `SYNTH_ONLY` set to merged
+module names of `tree.txt` (`SYNTH_ONLY="hmd_chol_fact hmd_kbest_level_v3"`),
+`make synth` maps only those modules and their parts, from the module cache
+where it can, and times each alone with the port budgets instead of the top.
 
 ### Memory macros
 
