@@ -53,6 +53,14 @@ module hmd_kbest_level #(
   localparam PAIRS_W = (LEVEL > 0 ? LEVEL : 1) * PAIR_W;
   localparam SQUARE_W = 34;
   localparam K_W = 5;
+  localparam SCALAR_W = C_W - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_GI_LSB = 0;
+  localparam SCALAR_K_LSB = `HMD_KB_C_K_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MD_LSB = `HMD_KB_C_MD_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_ED_LSB = `HMD_KB_C_ED_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MV_LSB = `HMD_KB_C_MV_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_EV_LSB = `HMD_KB_C_EV_LSB - `HMD_KB_C_GI_LSB;
+  localparam SCALAR_MOD_LSB = `HMD_KB_C_MOD_LSB - `HMD_KB_C_GI_LSB;
 
   // Cycles after s_valid at which the steps read their inputs
   localparam CYCLE_GAIN = 4;
@@ -93,10 +101,15 @@ module hmd_kbest_level #(
   genvar row;
 
   // Classify the element by the layer count of its entry
-  wire [LIST_W-1:0] layers;
-  reg  [       1:0] kind_in;
+  wire [  LIST_W-1:0] layers;
+  reg  [2*LIST_W-1:0] layers_reg;
+  reg  [         1:0] kind_in;
 
-  assign layers = s_entry ? c_layers[2*LIST_W-1:LIST_W] : c_layers[LIST_W-1:0];
+  always @(posedge clk) begin
+    layers_reg <= c_layers;
+  end
+
+  assign layers = s_entry ? layers_reg[2*LIST_W-1:LIST_W] : layers_reg[LIST_W-1:0];
 
   always @(*) begin
     if ({1'b0, layers} <= LEVEL_VALUE) begin
@@ -111,10 +124,10 @@ module hmd_kbest_level #(
   end
 
   // Carry valid and side fields along the pipeline
-  reg  [              LATENCY-1:0] valid_pipe_reg;
-  reg  [   (LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
-  reg  [               SLOT_W-1:0] write_slot_reg;
-  wire [               SIDE_W-1:0] side_in;
+  reg  [           LATENCY-1:0] valid_pipe_reg;
+  reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
+  reg  [            SLOT_W-1:0] write_slot_reg;
+  wire [            SIDE_W-1:0] side_in;
 
   assign side_in = {s_count, kind_in, write_slot_reg, s_entry};
 
@@ -165,22 +178,30 @@ module hmd_kbest_level #(
   assign count_key      = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_COUNT+:LIST_W];
   assign count_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_COUNT+:LIST_W];
 
-  // Read the constants of each step's entry
+  // Copy the scalar constants of both entries
   // An entry's constants hold still while any of its elements is in the
-  // search, so every step reads them straight from c_rows.
-  wire [C_W-1:0] row_gain;
-  wire [C_W-1:0] row_estimate;
-  wire [C_W-1:0] row_square;
-  wire [C_W-1:0] row_metric;
-  wire [C_W-1:0] row_noise;
-  wire [C_W-1:0] row_parent;
+  // search, so copies one cycle behind c_rows serve every step, and no step
+  // starts from an input port.
+  reg [2*SCALAR_W-1:0] scalars_reg;
 
-  assign row_gain     = c_rows[entry_gain*C_W+:C_W];
-  assign row_estimate = c_rows[entry_estimate*C_W+:C_W];
-  assign row_square   = c_rows[entry_square*C_W+:C_W];
-  assign row_metric   = c_rows[entry_metric*C_W+:C_W];
-  assign row_noise    = c_rows[entry_noise*C_W+:C_W];
-  assign row_parent   = c_rows[entry_parent*C_W+:C_W];
+  always @(posedge clk) begin
+    scalars_reg <= {c_rows[C_W+`HMD_KB_C_GI_LSB+:SCALAR_W], c_rows[`HMD_KB_C_GI_LSB+:SCALAR_W]};
+  end
+
+  // Read the constants of each step's entry
+  wire [SCALAR_W-1:0] row_gain;
+  wire [SCALAR_W-1:0] row_estimate;
+  wire [SCALAR_W-1:0] row_square;
+  wire [SCALAR_W-1:0] row_metric;
+  wire [SCALAR_W-1:0] row_noise;
+  wire [SCALAR_W-1:0] row_parent;
+
+  assign row_gain     = scalars_reg[entry_gain*SCALAR_W+:SCALAR_W];
+  assign row_estimate = scalars_reg[entry_estimate*SCALAR_W+:SCALAR_W];
+  assign row_square   = scalars_reg[entry_square*SCALAR_W+:SCALAR_W];
+  assign row_metric   = scalars_reg[entry_metric*SCALAR_W+:SCALAR_W];
+  assign row_noise    = scalars_reg[entry_noise*SCALAR_W+:SCALAR_W];
+  assign row_parent   = scalars_reg[entry_parent*SCALAR_W+:SCALAR_W];
 
   // Form the odd multiples of Rs for both entries
   // The tables are registered from c_rows every cycle, so the first step
@@ -195,11 +216,11 @@ module hmd_kbest_level #(
           for (part = 0; part < 2; part = part + 1) begin : g_part
             localparam RS_LSB = entry * C_W + `HMD_KB_C_RS_LSB + (2 * level + part) * RS_W;
 
-            wire signed [      MULTIPLE_W-1:0] one;
-            wire signed [      MULTIPLE_W-1:0] two;
-            wire signed [      MULTIPLE_W-1:0] four;
-            wire signed [      MULTIPLE_W-1:0] eight;
-            wire signed [      MULTIPLE_W-1:0] sixteen;
+            wire signed [  MULTIPLE_W-1:0] one;
+            wire signed [  MULTIPLE_W-1:0] two;
+            wire signed [  MULTIPLE_W-1:0] four;
+            wire signed [  MULTIPLE_W-1:0] eight;
+            wire signed [  MULTIPLE_W-1:0] sixteen;
             reg         [8*MULTIPLE_W-1:0] multiples_reg;
 
             assign one     = {{(MULTIPLE_W - RS_W) {c_rows[RS_LSB+RS_W-1]}}, c_rows[RS_LSB+:RS_W]};
@@ -238,17 +259,17 @@ module hmd_kbest_level #(
   wire [         K_W-1:0] gain_shift;
   wire [             1:0] mod;
 
-  assign gain       = row_gain[`HMD_KB_C_GI_LSB+:GI_W];
-  assign gain_round = row_gain[`HMD_KB_C_K_LSB+:K_W];
-  assign gain_shift = row_estimate[`HMD_KB_C_K_LSB+:K_W];
-  assign mod        = row_estimate[`HMD_KB_C_MOD_LSB+:2];
+  assign gain       = row_gain[SCALAR_GI_LSB+:GI_W];
+  assign gain_round = row_gain[SCALAR_K_LSB+:K_W];
+  assign gain_shift = row_estimate[SCALAR_K_LSB+:K_W];
+  assign mod        = row_estimate[SCALAR_MOD_LSB+:2];
 
-  wire [SURVIVORS*LEVEL_W-1:0] near_i_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] near_q_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
-  wire [SURVIVORS*LEVEL_W-1:0] neighbour_q_bus;
-  wire [        SURVIVORS-1:0] pick_bus;
-  wire [        SURVIVORS-1:0] pick_late_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] near_i_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] near_q_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
+  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_q_bus;
+  wire [         SURVIVORS-1:0] pick_bus;
+  wire [         SURVIVORS-1:0] pick_late_bus;
   wire [SURVIVORS*SQUARE_W-1:0] near_square_i_bus;
   wire [SURVIVORS*SQUARE_W-1:0] near_square_q_bus;
   wire [SURVIVORS*SQUARE_W-1:0] neighbour_square_i_bus;
@@ -307,9 +328,8 @@ module hmd_kbest_level #(
   endgenerate
 
   assign ring_wdata[STORED*STORED_W+:Y_W+TAG_W] = {s_tag, s_y};
-  assign ring_re    = valid_pipe_reg[CYCLE_NOISE-1] || valid_pipe_reg[CYCLE_KEY-1];
-  assign ring_raddr = valid_pipe_reg[CYCLE_NOISE-1] ? slot_noise
-                                                    : slot_key;
+  assign ring_re = valid_pipe_reg[CYCLE_NOISE-1] || valid_pipe_reg[CYCLE_KEY-1];
+  assign ring_raddr = valid_pipe_reg[CYCLE_NOISE-1] ? slot_noise : slot_key;
 
   hmd_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -330,7 +350,7 @@ module hmd_kbest_level #(
   // a middle level, and a last or bypass level uses slots 0 and 2s + 2.
   wire [CHILDREN*PAIR_W-1:0] pair_bus;
   wire [ CHILDREN*PED_W-1:0] ped_bus;
-  wire [    PAIR_W*CHILDREN-1:0] pair_read;
+  wire [PAIR_W*CHILDREN-1:0] pair_read;
 
   generate
     for (child = 0; child < CHILDREN; child = child + 1) begin : g_child
@@ -339,17 +359,17 @@ module hmd_kbest_level #(
       localparam FIXED_I = (SHAPE == 1) || (SHAPE == 3);
       localparam FIXED_Q = (SHAPE == 2) || (SHAPE == 3);
 
-      wire               neighbour_i;
-      wire               neighbour_q;
-      wire               neighbour_i_late;
-      wire               neighbour_q_late;
-      wire [ SQUARE_W-1:0] square_i;
-      wire [ SQUARE_W-1:0] square_q;
-      wire [    PED_W-1:0] parent_ped;
+      wire                neighbour_i;
+      wire                neighbour_q;
+      wire                neighbour_i_late;
+      wire                neighbour_q_late;
+      wire [SQUARE_W-1:0] square_i;
+      wire [SQUARE_W-1:0] square_q;
+      wire [   PED_W-1:0] parent_ped;
 
       // Take the neighbour on each axis as the shape says
-      assign neighbour_i      = FIXED_I || (SHAPE == 4 && pick_bus[PARENT]);
-      assign neighbour_q      = FIXED_Q || (SHAPE == 4 && !pick_bus[PARENT]);
+      assign neighbour_i = FIXED_I || (SHAPE == 4 && pick_bus[PARENT]);
+      assign neighbour_q = FIXED_Q || (SHAPE == 4 && !pick_bus[PARENT]);
       assign neighbour_i_late = FIXED_I || (SHAPE == 4 && pick_late_bus[PARENT]);
       assign neighbour_q_late = FIXED_Q || (SHAPE == 4 && !pick_late_bus[PARENT]);
 
@@ -374,10 +394,10 @@ module hmd_kbest_level #(
           .pair       (pair_bus[child*PAIR_W+:PAIR_W]),
           .square_i   (square_i),
           .square_q   (square_q),
-          .noise_gain (row_square[`HMD_KB_C_MV_LSB+:M_W]),
-          .metric_gain(row_metric[`HMD_KB_C_MD_LSB+:M_W]),
-          .noise_exp  (row_noise[`HMD_KB_C_EV_LSB+:X_W]),
-          .metric_exp (row_parent[`HMD_KB_C_ED_LSB+:X_W]),
+          .noise_gain (row_square[SCALAR_MV_LSB+:M_W]),
+          .metric_gain(row_metric[SCALAR_MD_LSB+:M_W]),
+          .noise_exp  (row_noise[SCALAR_EV_LSB+:X_W]),
+          .metric_exp (row_parent[SCALAR_ED_LSB+:X_W]),
           .parent_ped (parent_ped),
           .ped        (ped_bus[child*PED_W+:PED_W])
       );
@@ -401,9 +421,9 @@ module hmd_kbest_level #(
   // Form the keys
   // A last or bypass level keeps its list order, so its keys are all zero
   // and the selection orders by child number alone.
-  wire              ordered_key;
+  wire                      ordered_key;
   wire [CHILDREN*PED_W-1:0] key_bus;
-  wire [    CHILDREN-1:0] key_valid;
+  wire [      CHILDREN-1:0] key_valid;
   reg  [CHILDREN*PED_W-1:0] ped_word_reg;
 
   assign ordered_key = (kind_key == KIND_LAST) || (kind_key == KIND_BYPASS);
@@ -419,7 +439,7 @@ module hmd_kbest_level #(
       wire middle_valid;
       wire ordered_valid;
 
-      assign middle_valid  = CHILD_VALUE < {count_key, 1'b0} + FIRST_CHILDREN;
+      assign middle_valid = CHILD_VALUE < {count_key, 1'b0} + FIRST_CHILDREN;
       assign ordered_valid = FIRST && (PARENT_VALUE < {1'b0, count_key});
       assign key_valid[child] = (kind_key == KIND_ROOT) ? 1'b1
                               : ordered_key ? ordered_valid : middle_valid;
@@ -507,7 +527,7 @@ module hmd_kbest_level #(
           count_next = children_word[LIST_W-1:0];
         end
       end
-      default: count_next = count_word;
+      default:   count_next = count_word;
     endcase
   end
 
