@@ -239,9 +239,10 @@ about 5 GB). Reset paths are not timed for setup before placement.
 `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=""` runs the same flow on one unit
 at its full-size defaults, and `make syn-unit UNIT=<unit>` maps one unit flat
 in a single Yosys run and times it alone. With `SYNTH_ONLY` set to merged
-module names of `tree.txt` (`SYNTH_ONLY="hmd_chol_fact hmd_kbest_level_v3"`),
-`make synth` maps only those modules and their parts, from the module cache
-where it can, and times each alone with the port budgets instead of the top.
+module names of the unit's `tree.txt` (`SYNTH_TOP=hmd_kbest
+SYNTH_ONLY="hmd_kbest_rec hmd_kbest_level_v3"`), `make synth` maps only those
+modules and their parts, from the module cache where it can, and times each
+alone with the port budgets instead of the top.
 
 ### Memory macros
 
