@@ -12,8 +12,8 @@ module hmd_kbest_child #(
     input  wire [        SQUARE_W-1:0] square_q,
     input  wire [     `HMD_KB_M_W-1:0] noise_gain,
     input  wire [     `HMD_KB_M_W-1:0] metric_gain,
-    input  wire [     `HMD_KB_X_W-1:0] noise_exp,
-    input  wire [     `HMD_KB_X_W-1:0] metric_exp,
+    input  wire [     `HMD_KB_X_W-1:0] noise_shift,
+    input  wire [     `HMD_KB_X_W-1:0] metric_shift,
     input  wire [   `HMD_KB_PED_W-1:0] parent_ped,
     output wire [   `HMD_KB_PED_W-1:0] ped
 );
@@ -21,7 +21,6 @@ module hmd_kbest_child #(
   localparam LEVEL_W = `HMD_KB_LEVEL_W;
   localparam Q8_W = `HMD_KB_Q8_W;
   localparam M_W = `HMD_KB_M_W;
-  localparam X_W = `HMD_KB_X_W;
   localparam PED_W = `HMD_KB_PED_W;
   localparam ENERGY_W = 9;
   localparam ENERGY_LOW_W = 5;
@@ -35,7 +34,6 @@ module hmd_kbest_child #(
   localparam METRIC_W = M_W + Q8_W;
   localparam BASE_W = PED_W + 1;
   localparam TOTAL_W = BASE_W + 2;
-  localparam [X_W-1:0] SHIFT_TOP = 6'd39;
 
   localparam signed [TOTAL_W-2:0] PED_MAX = {{(TOTAL_W - PED_W) {1'b0}}, {(PED_W - 1) {1'b1}}};
   localparam signed [TOTAL_W-2:0] PED_MIN = {{(TOTAL_W - PED_W) {1'b1}}, {(PED_W - 1) {1'b0}}};
@@ -82,8 +80,9 @@ module hmd_kbest_child #(
   end
 
   // Scale q8 by md, and sum and round the noise term
-  // rnd(x, 32 - ev) is taken as rnd(x * 2^8, 40 - ev), so that the shift is
-  // a right shift of at least one bit for every ev up to 39.
+  // rnd(x, 32 - ev) is taken as rnd(x * 2^8, 40 - ev), so that the shift
+  // 39 - ev, formed by the level, is a right shift of at least one bit for
+  // every ev up to 39.
   wire [      NOISE_W-1:0] noise;
   wire [ NOISE_WIDE_W-1:0] noise_shifted;
   reg  [ METRIC_LOW_W-1:0] metric_low_reg;
@@ -92,7 +91,7 @@ module hmd_kbest_child #(
 
   assign noise = {{(NOISE_W - NOISE_LOW_W) {1'b0}}, noise_low_reg}
                + ({{(NOISE_W - NOISE_HIGH_W) {1'b0}}, noise_high_reg} << ENERGY_LOW_W);
-  assign noise_shifted = {noise, 8'd0} >> (SHIFT_TOP - noise_exp);
+  assign noise_shifted = {noise, 8'd0} >> noise_shift;
 
   always @(posedge clk) begin
     metric_low_reg  <= metric_gain * q8_reg[Q8_LOW_W-1:0];
@@ -122,7 +121,7 @@ module hmd_kbest_child #(
   wire signed [ TOTAL_W-2:0] halved;
   reg         [   PED_W-1:0] ped_reg;
 
-  assign metric_shifted = metric_reg >> (SHIFT_TOP - metric_exp);
+  assign metric_shifted = metric_reg >> metric_shift;
   assign total = $signed(
       {base_reg[BASE_W-1], base_reg, 1'b1}
   ) + $signed(

@@ -8,14 +8,15 @@ module hmd_kbest_child_target #(
     parameter PAIRS_W = (LEVEL > 0 ? LEVEL : 1) * `HMD_KB_SV_LEV_W,
     parameter MULTIPLE_W = `HMD_KB_RS_W + 4,
     parameter MULTIPLES_W = (LEVEL > 0 ? LEVEL : 1) * 2 * 8 * MULTIPLE_W,
-    parameter SQUARE_W = 34
+    parameter SQUARE_W = 34,
+    parameter HALF_W = `HMD_KB_T_W + 11
 ) (
     input  wire                       clk,
     input  wire [        PAIRS_W-1:0] pairs,
     input  wire [    2*`HMD_IQ_W-1:0] y,
     input  wire [    MULTIPLES_W-1:0] multiples,
     input  wire [   `HMD_KB_GI_W-1:0] gain,
-    input  wire [                4:0] gain_round,
+    input  wire [         HALF_W-1:0] half,
     input  wire [                4:0] gain_shift,
     input  wire [                1:0] mod,
     output wire [`HMD_KB_LEVEL_W-1:0] near_i,
@@ -46,7 +47,7 @@ module hmd_kbest_child_target #(
   localparam COUNT_W = 4;
   localparam GAIN_LOW_W = 9;
   localparam GAIN_HIGH_W = GI_W - GAIN_LOW_W;
-  localparam LOW_PRODUCT_W = T_W + GAIN_LOW_W + 2;
+  localparam LOW_PRODUCT_W = HALF_W;
   localparam HIGH_PRODUCT_W = T_W + GAIN_HIGH_W + 1;
   localparam PRODUCT_W = 42;
   localparam FLOOR_W = B_W - 11;
@@ -204,20 +205,17 @@ module hmd_kbest_child_target #(
   endgenerate
 
   // Saturate the target and scale it by gi
-  // The rounding half of rnd(t * gi, k) is added with the low partial product.
-  wire [     DIMS*E_W-1:0] near_error_bus;
-  wire [     DIMS*E_W-1:0] neighbour_error_bus;
-  wire [ DIMS*LEVEL_W-1:0] near_bus;
-  wire [ DIMS*LEVEL_W-1:0] neighbour_bus;
-  wire [         DIMS-1:0] up_bus;
-  wire [LOW_PRODUCT_W-1:0] half;
-
-  assign half = (gain_round == 5'd0) ? {LOW_PRODUCT_W{1'b0}}
-                                     : ({{(LOW_PRODUCT_W - 1) {1'b0}}, 1'b1} << (gain_round - 5'd1));
+  // The rounding half of rnd(t * gi, k), formed by the level, is added with
+  // the low partial product.
+  wire [    DIMS*E_W-1:0] near_error_bus;
+  wire [    DIMS*E_W-1:0] neighbour_error_bus;
+  wire [DIMS*LEVEL_W-1:0] near_bus;
+  wire [DIMS*LEVEL_W-1:0] neighbour_bus;
+  wire [        DIMS-1:0] up_bus;
 
   // Split the modulation into its level range
-  reg [LEVEL_W-1:0] top_level;
-  reg [FLOOR_W-1:0] half_count;
+  reg  [     LEVEL_W-1:0] top_level;
+  reg  [     FLOOR_W-1:0] half_count;
 
   always @(*) begin
     case (mod)

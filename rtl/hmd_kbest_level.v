@@ -61,6 +61,8 @@ module hmd_kbest_level #(
   localparam SCALAR_MV_LSB = `HMD_KB_C_MV_LSB - `HMD_KB_C_GI_LSB;
   localparam SCALAR_EV_LSB = `HMD_KB_C_EV_LSB - `HMD_KB_C_GI_LSB;
   localparam SCALAR_MOD_LSB = `HMD_KB_C_MOD_LSB - `HMD_KB_C_GI_LSB;
+  localparam HALF_W = `HMD_KB_T_W + 11;
+  localparam [X_W-1:0] SHIFT_TOP = 6'd39;
 
   // Cycles after s_valid at which the steps read their inputs
   localparam CYCLE_GAIN = 5;
@@ -162,11 +164,11 @@ module hmd_kbest_level #(
   wire [LIST_W-1:0] count_key;
   wire [LIST_W-1:0] count_word;
 
-  assign entry_gain     = side_pipe_reg[(CYCLE_GAIN-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_estimate = side_pipe_reg[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_square   = side_pipe_reg[(CYCLE_SQUARE-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_metric   = side_pipe_reg[(CYCLE_METRIC-1)*SIDE_W+SIDE_ENTRY];
-  assign entry_shift    = side_pipe_reg[(CYCLE_SHIFT-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_gain     = side_pipe_reg[(CYCLE_GAIN-2)*SIDE_W+SIDE_ENTRY];
+  assign entry_estimate = side_pipe_reg[(CYCLE_ESTIMATE-2)*SIDE_W+SIDE_ENTRY];
+  assign entry_square   = side_pipe_reg[(CYCLE_SQUARE-2)*SIDE_W+SIDE_ENTRY];
+  assign entry_metric   = side_pipe_reg[(CYCLE_METRIC-2)*SIDE_W+SIDE_ENTRY];
+  assign entry_shift    = side_pipe_reg[(CYCLE_SHIFT-2)*SIDE_W+SIDE_ENTRY];
   assign entry_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_ENTRY];
   assign slot_pair      = side_pipe_reg[(CYCLE_PAIR-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
   assign slot_parent    = side_pipe_reg[(CYCLE_PARENT-2)*SIDE_W+SIDE_SLOT+:SLOT_W];
@@ -186,7 +188,10 @@ module hmd_kbest_level #(
     scalars_reg <= {c_rows[C_W+`HMD_KB_C_GI_LSB+:SCALAR_W], c_rows[`HMD_KB_C_GI_LSB+:SCALAR_W]};
   end
 
-  // Read the constants of each step's entry
+  // Read the constants of each step's entry a cycle ahead of the step
+  // The entry bits above are those of the cycle before each step, so the
+  // selected constants and the values formed from them are registered, and
+  // every step starts from a register that all survivors share.
   wire [SCALAR_W-1:0] row_gain;
   wire [SCALAR_W-1:0] row_estimate;
   wire [SCALAR_W-1:0] row_square;
@@ -198,6 +203,30 @@ module hmd_kbest_level #(
   assign row_square   = scalars_reg[entry_square*SCALAR_W+:SCALAR_W];
   assign row_metric   = scalars_reg[entry_metric*SCALAR_W+:SCALAR_W];
   assign row_shift    = scalars_reg[entry_shift*SCALAR_W+:SCALAR_W];
+
+  wire [   K_W-1:0] gain_round;
+  reg  [  GI_W-1:0] gain_reg;
+  reg  [HALF_W-1:0] half_reg;
+  reg  [   K_W-1:0] gain_shift_reg;
+  reg  [       1:0] mod_reg;
+  reg  [   M_W-1:0] noise_gain_reg;
+  reg  [   M_W-1:0] metric_gain_reg;
+  reg  [   X_W-1:0] noise_shift_reg;
+  reg  [   X_W-1:0] metric_shift_reg;
+
+  assign gain_round = row_gain[SCALAR_K_LSB+:K_W];
+
+  always @(posedge clk) begin
+    gain_reg <= row_gain[SCALAR_GI_LSB+:GI_W];
+    half_reg         <= (gain_round == {K_W{1'b0}}) ? {HALF_W{1'b0}}
+                                                    : ({{(HALF_W - 1) {1'b0}}, 1'b1} << (gain_round - 1'b1));
+    gain_shift_reg <= row_estimate[SCALAR_K_LSB+:K_W];
+    mod_reg <= row_estimate[SCALAR_MOD_LSB+:2];
+    noise_gain_reg <= row_square[SCALAR_MV_LSB+:M_W];
+    metric_gain_reg <= row_metric[SCALAR_MD_LSB+:M_W];
+    noise_shift_reg <= SHIFT_TOP - row_metric[SCALAR_EV_LSB+:X_W];
+    metric_shift_reg <= SHIFT_TOP - row_shift[SCALAR_ED_LSB+:X_W];
+  end
 
   // Form the odd multiples of Rs for both entries
   // The tables are registered from c_rows every cycle, so the first step
@@ -250,16 +279,6 @@ module hmd_kbest_level #(
   assign multiples = s_entry ? multiples_bus[2*MULTIPLES_W-1:MULTIPLES_W] : multiples_bus[MULTIPLES_W-1:0];
 
   // Targets and estimates of the survivors
-  wire [`HMD_KB_GI_W-1:0] gain;
-  wire [         K_W-1:0] gain_round;
-  wire [         K_W-1:0] gain_shift;
-  wire [             1:0] mod;
-
-  assign gain       = row_gain[SCALAR_GI_LSB+:GI_W];
-  assign gain_round = row_gain[SCALAR_K_LSB+:K_W];
-  assign gain_shift = row_estimate[SCALAR_K_LSB+:K_W];
-  assign mod        = row_estimate[SCALAR_MOD_LSB+:2];
-
   wire [ SURVIVORS*LEVEL_W-1:0] near_i_bus;
   wire [ SURVIVORS*LEVEL_W-1:0] near_q_bus;
   wire [ SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
@@ -288,10 +307,10 @@ module hmd_kbest_level #(
           .pairs             (pairs),
           .y                 (s_y[LEVEL*2*IQ_W+:2*IQ_W]),
           .multiples         (multiples),
-          .gain              (gain),
-          .gain_round        (gain_round),
-          .gain_shift        (gain_shift),
-          .mod               (mod),
+          .gain              (gain_reg),
+          .half              (half_reg),
+          .gain_shift        (gain_shift_reg),
+          .mod               (mod_reg),
           .near_i            (near_i_bus[survivor*LEVEL_W+:LEVEL_W]),
           .near_q            (near_q_bus[survivor*LEVEL_W+:LEVEL_W]),
           .neighbour_i       (neighbour_i_bus[survivor*LEVEL_W+:LEVEL_W]),
@@ -387,16 +406,16 @@ module hmd_kbest_level #(
       end
 
       hmd_kbest_child u_child (
-          .clk        (clk),
-          .pair       (pair_bus[child*PAIR_W+:PAIR_W]),
-          .square_i   (square_i),
-          .square_q   (square_q),
-          .noise_gain (row_square[SCALAR_MV_LSB+:M_W]),
-          .metric_gain(row_metric[SCALAR_MD_LSB+:M_W]),
-          .noise_exp  (row_metric[SCALAR_EV_LSB+:X_W]),
-          .metric_exp (row_shift[SCALAR_ED_LSB+:X_W]),
-          .parent_ped (parent_ped),
-          .ped        (ped_bus[child*PED_W+:PED_W])
+          .clk         (clk),
+          .pair        (pair_bus[child*PAIR_W+:PAIR_W]),
+          .square_i    (square_i),
+          .square_q    (square_q),
+          .noise_gain  (noise_gain_reg),
+          .metric_gain (metric_gain_reg),
+          .noise_shift (noise_shift_reg),
+          .metric_shift(metric_shift_reg),
+          .parent_ped  (parent_ped),
+          .ped         (ped_bus[child*PED_W+:PED_W])
       );
     end
   endgenerate
