@@ -305,20 +305,21 @@ module hmd_demap #(
   end
 
   // Select the layers of the pass
-  reg  [  WAYS*2*IQ_W-1:0] lane_xa_reg;
-  reg  [WAYS*CONFIG_W-1:0] lane_config_reg;
+  // Each lane registers its inputs as its first stage.
+  reg  [  WAYS*2*IQ_W-1:0] lane_xa;
+  reg  [WAYS*CONFIG_W-1:0] lane_config;
   wire [      ENTRY_W-1:0] hold_config;
 
   assign hold_config = config_reg[hold_entry*ENTRY_W+:ENTRY_W];
 
-  always @(posedge clk) begin : b_lanes
+  always @(*) begin : b_lanes
     integer i;
 
     for (i = 0; i < WAYS; i = i + 1) begin
-      lane_xa_reg[i*2*IQ_W+:2*IQ_W] <= hold_data_reg[(issue_pass_reg*WAYS+i)*2*IQ_W+:2*IQ_W];
-      lane_config_reg[i*CONFIG_W+:CONFIG_W] <= hold_config[(issue_pass_reg*WAYS+i)*CONFIG_W+:CONFIG_W];
+      lane_xa[i*2*IQ_W+:2*IQ_W] = hold_data_reg[(issue_pass_reg*WAYS+i)*2*IQ_W+:2*IQ_W];
+      lane_config[i*CONFIG_W+:CONFIG_W] = hold_config[(issue_pass_reg*WAYS+i)*CONFIG_W+:CONFIG_W];
       if (hold_tx) begin
-        lane_config_reg[i*CONFIG_W+CONFIG_W-1] <= 1'b0;
+        lane_config[i*CONFIG_W+CONFIG_W-1] = 1'b0;
       end
     end
   end
@@ -357,9 +358,9 @@ module hmd_demap #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
       hmd_demap_llr u_llr (
           .clk        (clk),
-          .xa_re      (lane_xa_reg[2*way*IQ_W+:IQ_W]),
-          .xa_im      (lane_xa_reg[(2*way+1)*IQ_W+:IQ_W]),
-          .config_word(lane_config_reg[way*CONFIG_W+:CONFIG_W]),
+          .xa_re      (lane_xa[2*way*IQ_W+:IQ_W]),
+          .xa_im      (lane_xa[(2*way+1)*IQ_W+:IQ_W]),
+          .config_word(lane_config[way*CONFIG_W+:CONFIG_W]),
           .bytes      (lane_bytes[way*LAYER_LLR_W+:LAYER_LLR_W]),
           .sat_count  (lane_sat[way*LANE_SAT_W+:LANE_SAT_W])
       );

@@ -56,6 +56,21 @@ module hmd_demap_llr #(
   localparam STAGE_OUT = 11;
   localparam SIDE_W = 1 + 1 + MOD_W + CS_W + KG_W;
 
+  // Register the inputs
+  // The demapper's pass select drives the lane's inputs, and the gain and
+  // scale multipliers take them straight into their partial products, which
+  // take most of a cycle. The lane registers them itself, so that a layout of
+  // the lane on its own starts every path at one of its own registers.
+  reg [        IQ_W-1:0] xa_re_reg;
+  reg [        IQ_W-1:0] xa_im_reg;
+  reg [CONFIG_WIDTH-1:0] config_reg;
+
+  always @(posedge clk) begin
+    xa_re_reg  <= xa_re;
+    xa_im_reg  <= xa_im;
+    config_reg <= config_word;
+  end
+
   genvar dim;
   genvar slot;
   genvar mod;
@@ -145,11 +160,11 @@ module hmd_demap_llr #(
   wire [          SIDE_W-1:0] side_out;
 
   assign side_in = {
-    config_word[CFG_ACTIVE_BIT],
-    config_word[CFG_OUTSEL_BIT],
-    config_word[CFG_MOD_LSB+:2],
-    config_word[`HMD_P_CS_LSB+:CS_W],
-    config_word[`HMD_P_KG_LSB+:KG_W]
+    config_reg[CFG_ACTIVE_BIT],
+    config_reg[CFG_OUTSEL_BIT],
+    config_reg[CFG_MOD_LSB+:2],
+    config_reg[`HMD_P_CS_LSB+:CS_W],
+    config_reg[`HMD_P_KG_LSB+:KG_W]
   };
 
   always @(posedge clk) begin
@@ -179,8 +194,8 @@ module hmd_demap_llr #(
           .CHUNKS (2)
       ) u_mul (
           .clk(clk),
-          .a  (dim == 0 ? xa_re : xa_im),
-          .b  ({1'b0, config_word[`HMD_P_MG_LSB+:MG_W]}),
+          .a  (dim == 0 ? xa_re_reg : xa_im_reg),
+          .b  ({1'b0, config_reg[`HMD_P_MG_LSB+:MG_W]}),
           .p  (gain_products[dim*GAIN_W+:GAIN_W])
       );
 
@@ -206,7 +221,7 @@ module hmd_demap_llr #(
   wire [SCALE_PRODUCT_W-1:0] scale_product;
 
   always @(*) begin
-    case (config_word[CFG_MOD_LSB+:2])
+    case (config_reg[CFG_MOD_LSB+:2])
       `HMD_MOD_QPSK:  level_spacing = `HMD_LEVEL_QPSK;
       `HMD_MOD_QAM16: level_spacing = `HMD_LEVEL_QAM16;
       `HMD_MOD_QAM64: level_spacing = `HMD_LEVEL_QAM64;
@@ -221,7 +236,7 @@ module hmd_demap_llr #(
   ) u_scale (
       .clk(clk),
       .a  ({1'b0, level_spacing}),
-      .b  ({1'b0, config_word[`HMD_P_CM_LSB+:CM_W]}),
+      .b  ({1'b0, config_reg[`HMD_P_CM_LSB+:CM_W]}),
       .p  (scale_product)
   );
 
@@ -471,6 +486,6 @@ module hmd_demap_llr #(
 
   wire unused_side;
   assign unused_side = ^{side_z, side_index, side_product, side_out, scale_product,
-                         config_word[`HMD_P_CS_LSB+:CS_W], config_word[`HMD_P_KG_LSB+:KG_W]};
+                         config_reg[`HMD_P_CS_LSB+:CS_W], config_reg[`HMD_P_KG_LSB+:KG_W]};
 
 endmodule

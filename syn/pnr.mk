@@ -5,6 +5,10 @@
 #   make pnr-synth PNR_UNIT=...  the flow's synthesis alone, with its cell count
 #   make pnr PNR_UNIT=... PNR_GOAL=cts [PNR_FROM=floorplan]
 #                               stop after a stage, or resume in the unit's folder
+#   make pnr-blocks PNR_UNIT=hmd_demap
+#                               the blocks of a hierarchical unit alone, and
+#   make pnr PNR_UNIT=hmd_demap PNR_KEEP_BLOCKS=1
+#                               the unit on the blocks already laid out
 #
 # Each unit runs the OpenROAD flow scripts of $(FLOW_HOME) on ASAP7 from
 # syn/pnr/config.mk and syn/hmd.sdc in $(BUILD_DIR)/pnr/<unit>/, and then
@@ -25,6 +29,22 @@ PNR_PARAMS_hmd_demap  = NUM_LAYERS=2
 PNR_PARAMS_hmd_chol   = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_gram   = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_apply  = NUM_ANT=16 NUM_LAYERS=2
+
+# Blocks of the hierarchical layouts
+# A unit listed here is laid out with these modules as hard macros (the
+# flow's BLOCKS). Each block is laid out first, in the unit's folder, from
+# syn/pnr/<block>/config.mk, which reads syn/pnr/config.mk and the same SDC,
+# and each block and the unit are then checked on their own.
+#
+# hmd_demap at 2 layers has two identical lanes (44,988 cells each in
+# make syn-unit UNIT=hmd_demap_llr), one block laid out once, and its group
+# parameter step (36,760 cells), whose ports are all ports of the unit. That
+# leaves the unit its tx store, its group table and the packing of the lane
+# outputs. The lane registers its inputs, because its gain and scale
+# multipliers take them straight into their partial products, which the half
+# cycle that the SDC leaves to an input would not hold (-431.0 ps in
+# make syn-unit UNIT=hmd_demap_llr before the register).
+PNR_BLOCKS_hmd_demap = hmd_demap_llr hmd_demap_param
 
 # Square dies for units with many port bits, in microns
 # hmd_ingest needs the room of its 15 sample-buffer macros (about
@@ -107,9 +127,10 @@ PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIE    ?= $(PNR_DIE_$(PNR_UNIT))
 PNR_UTIL   ?= $(PNR_UTIL_$(PNR_UNIT))
 PNR_FLOW   ?= $(PNR_FLOW_$(PNR_UNIT))
+PNR_BLOCKS ?= $(PNR_BLOCKS_$(PNR_UNIT))
 pnr_tag     = $(PNR_UNIT)$(subst $(space),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
-.PHONY: pnr pnr-unit pnr-synth
+.PHONY: pnr pnr-unit pnr-synth pnr-blocks
 
 ifeq ($(PNR_UNIT),)
 pnr:
@@ -127,13 +148,14 @@ endif
 define pnr_flow
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f rtl/$(PNR_UNIT).v || { echo "pnr: rtl/$(PNR_UNIT).v not found"; exit 1; }
-	@$(if $(2),test -d $(PNR_DIR)/$(pnr_tag) || { echo "pnr: no earlier run in $(PNR_DIR)/$(pnr_tag)"; exit 1; },rm -rf $(PNR_DIR)/$(pnr_tag) && mkdir -p $(PNR_DIR)/$(pnr_tag))
+	@$(if $(2),test -d $(PNR_DIR)/$(pnr_tag) || { echo "pnr: no earlier run in $(PNR_DIR)/$(pnr_tag)"; exit 1; },$(if $(filter 1,$(PNR_KEEP_BLOCKS)),rm -rf $(foreach kind,objects logs reports results,$(PNR_DIR)/$(pnr_tag)/$(kind)/asap7/$(PNR_UNIT)),rm -rf $(PNR_DIR)/$(pnr_tag)) && mkdir -p $(PNR_DIR)/$(pnr_tag))
 	@echo "[pnr $(pnr_tag)] flow started $$(date -u +%H:%M:%S) for $(strip $(1)), log in $(PNR_DIR)/$(pnr_tag)/flow.log"
 	@start=$$(date +%s); \
 	cd $(PNR_DIR)/$(pnr_tag) && env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
 	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(pnr_tag)) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
 	    PNR_ROOT=$(CURDIR) PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_DIE=$(PNR_DIE) PNR_UTIL=$(PNR_UTIL) \
+	    PNR_BLOCKS="$(PNR_BLOCKS)" \
 	    $(pnr_flow_settings) $(1) $(if $(2),>>,>) flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) $(if $(2),>>,>) runtime.txt; \
 	if [ $$status -ne 0 ]; then tail -n 20 flow.log; echo "[pnr $(pnr_tag)] flow failed"; \
@@ -145,22 +167,41 @@ define pnr_sdc_refresh
 	@cp syn/hmd.sdc $(PNR_DIR)/$(pnr_tag)/results/asap7/$(PNR_UNIT)/base/1_2_yosys.sdc
 endef
 
+# Check each block of a hierarchical layout, then the unit unless $(1) is
+# set, and fail on a miss in any of them
+define pnr_check
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	    $(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag)/$$block --unit $$block --nickname $(PNR_UNIT)_$$block \
+	        --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base || status=1; \
+	done; \
+	$(if $(1),,$(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag) --unit $(PNR_UNIT) \
+	    --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base || status=1;) \
+	exit $$status
+endef
+
+# The flow builds the blocks only for its build_macros target.
+# make pnr-blocks lays out and checks the blocks of a unit alone, and
+# make pnr PNR_KEEP_BLOCKS=1 then lays out the unit with them as they are.
 ifeq ($(PNR_GOAL)$(PNR_FROM),finish)
 pnr-unit:
-	$(call pnr_flow,finish)
-	@$(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag) --unit $(PNR_UNIT) \
-	    --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base
+	$(call pnr_flow,$(if $(PNR_BLOCKS),build_macros) finish)
+	$(pnr_check)
 else
 pnr-unit:
 	@test -n "$(call pnr_position,$(PNR_GOAL))" || { echo "pnr: PNR_GOAL=$(PNR_GOAL) is not one of $(pnr_stages)"; exit 1; }
 	@test -z "$(PNR_FROM)" -o -n "$(call pnr_position,$(PNR_FROM))" || { echo "pnr: PNR_FROM=$(PNR_FROM) is not one of $(pnr_stages)"; exit 1; }
 	$(if $(filter floorplan,$(PNR_FROM)),$(pnr_sdc_refresh))
-	$(if $(PNR_FROM),$(call pnr_flow,$(pnr_resume_steps),keep),$(call pnr_flow,$(pnr_flow_goal)))
-	$(if $(filter finish,$(PNR_GOAL)),@$(PYTHON) syn/pnr/check_pnr.py --name $(pnr_tag) --unit $(PNR_UNIT) \
-	    --work $(PNR_DIR)/$(pnr_tag) --platform asap7 --variant base)
+	$(if $(PNR_FROM),$(call pnr_flow,$(pnr_resume_steps),keep),$(call pnr_flow,$(if $(PNR_BLOCKS),build_macros) $(pnr_flow_goal)))
+	$(if $(filter finish,$(PNR_GOAL)),$(pnr_check))
 	$(if $(filter finish,$(PNR_GOAL)),,@cat $$(ls -tr $(PNR_DIR)/$(pnr_tag)/reports/asap7/$(PNR_UNIT)/base/*_corners.rpt | tail -n 1) \
 	    | sed -e 's/^/[pnr $(pnr_tag)] /'; echo "FAIL pnr $(pnr_tag): stopped after $(PNR_GOAL), not checked"; exit 1)
 endif
+
+pnr-blocks:
+	@test -n "$(PNR_BLOCKS)" || { echo "pnr: $(PNR_UNIT) has no blocks"; exit 1; }
+	$(call pnr_flow,build_macros)
+	$(call pnr_check,x)
 
 pnr-synth:
 	$(call pnr_flow,synth)

@@ -198,13 +198,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--name", required=True, help="run name for the messages")
     parser.add_argument("--unit", required=True, help="design name of the run")
+    parser.add_argument("--nickname", help="folder name of the run's results, the unit's by default; "
+                        "a block of a hierarchical layout is under its parent's name and its own")
     parser.add_argument("--work", required=True, help="WORK_HOME of the run")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     args = parser.parse_args()
 
     check = Check(args.name)
-    tail = os.path.join(args.platform, args.unit, args.variant)
+    nickname = args.nickname or args.unit
+    tail = os.path.join(args.platform, nickname, args.variant)
     reports = os.path.join(args.work, "reports", tail)
     logs = os.path.join(args.work, "logs", tail)
     print(f"[pnr {args.name}] checking the reports in {reports}", flush=True)
@@ -226,7 +229,7 @@ def main():
     area, instances = final_log(check, finish_log) if finish_log is not None else (None, None)
 
     runtime = None
-    runtime_path = os.path.join(args.work, "runtime.txt")
+    runtime_path = os.path.join(args.work, "runtime.txt" if nickname == args.unit else f"runtime_{nickname}.txt")
     if os.path.isfile(runtime_path):
         with open(runtime_path) as handle:
             runtime = handle.read().strip()
@@ -245,7 +248,8 @@ def main():
                f"DRC {drc_count if drc_count is not None else '?'} "
                f"(router {route_count if route_count is not None else '?'}), "
                f"{runtime if runtime else '?'} s")
-    with open(os.path.join(args.work, "summary.txt"), "w") as handle:
+    summary_name = "summary.txt" if nickname == args.unit else f"summary_{nickname}.txt"
+    with open(os.path.join(args.work, summary_name), "w") as handle:
         handle.write(summary + "\n")
         for text in check.misses:
             handle.write(f"miss: {text}\n")

@@ -6,6 +6,20 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
+# Hierarchical layout
+# A unit that lists PNR_BLOCKS is laid out with those modules as hard macros
+# (the flow's BLOCKS). Each block has a folder of its own here, named after
+# the module, whose config.mk names the block and its parent unit and then
+# reads this file, so that a block is laid out with the settings and the SDC
+# of every unit. Its results go under the parent's nickname followed by the
+# block's name, where the flow looks for them.
+ifneq ($(strip $(PNR_BLOCK_PARENT)),)
+export DESIGN_NICKNAME = $(PNR_BLOCK_PARENT)_$(PNR_UNIT)
+export BLOCKS          =
+else
+export BLOCKS          = $(PNR_BLOCKS)
+endif
+
 # Sources
 # Every file of the RTL list is read, so that the unit finds its submodules.
 # Variables that run a shell are expanded once, with :=, because make
@@ -24,17 +38,21 @@ export SDC_FILE               = $(PNR_ROOT)/syn/hmd.sdc
 export ABC_CLOCK_PERIOD_IN_PS := $(shell sed -n -e 's/^set period \([0-9.]*\).*/\1/p' $(SDC_FILE))
 
 # Corners
+# A block's timing models are written per corner, <block>_WC.lib and
+# <block>_BC.lib, and each corner reads its own. The fakeram models have one
+# corner, which both read.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS) $(PNR_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS) $(PNR_BLOCK_LIBS_BC)
 
 # Memory macros
 # A RAM wrapper above 4,096 bits is built from these macros while the design
 # is read, in the same way as in synthesis.
 PNR_MACRO_NAMES        = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef)))
+export PNR_MACRO_LIBS  = $(foreach name,$(PNR_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export ADDITIONAL_LEFS = $(foreach name,$(PNR_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
-export ADDITIONAL_LIBS = $(foreach name,$(PNR_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 export SYNTH_MEMORY_MAX_BITS  = 4096
 export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/ram_macros.tcl
 export PNR_RAM_SCRIPT         = $(PNR_ROOT)/syn/ram_macros.py
@@ -67,3 +85,27 @@ export POST_FLOORPLAN_TCL    = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 export POST_DETAIL_PLACE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 export POST_CTS_TCL          = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
+
+# Blocks as macros
+# The flow adds each block's LEF and GDS to the parent, and its Liberty
+# model as <block>_typ.lib, which the block's flow does not write when it
+# has corners. The synthesis of the parent reads the slow-corner model
+# instead, only to take the block as a black box, and the layout reads the
+# model of each corner. The models are written with the block's abstract, so
+# they are made by the rule of its LEF.
+pnr_block_dir = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)
+PNR_BLOCK_LIBS_WC = $(foreach block,$(BLOCKS),$(call pnr_block_dir,$(block))/$(block)_WC.lib)
+PNR_BLOCK_LIBS_BC = $(foreach block,$(BLOCKS),$(call pnr_block_dir,$(block))/$(block)_BC.lib)
+ifneq ($(strip $(BLOCKS)),)
+override BLOCK_TYP_LIBS = $(PNR_BLOCK_LIBS_WC)
+$(foreach block,$(BLOCKS),$(eval $(call pnr_block_dir,$(block))/$(block)_WC.lib \
+    $(call pnr_block_dir,$(block))/$(block)_BC.lib: $(call pnr_block_dir,$(block))/$(block).lef ;))
+endif
+
+# A block is routed up to M5 with its own power grid up to M5, which the
+# parent's grid meets on M6 (the platform's grid for a parent of blocks), so
+# that the parent routes over it on M6 and M7.
+ifneq ($(strip $(PNR_BLOCK_PARENT)),)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
