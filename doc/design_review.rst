@@ -12,7 +12,10 @@ loop before it was built. I1 to I6 came from a review of the input buffer,
 which registers TREADY and judges a beat at the front of a two-beat buffer,
 made from the specification alone before the change was built. O1 to O11 came
 from a review of the overlapped weight build, made from the specification and
-the description of the change before its tests were run. For C2, the
+the description of the change before its tests were run. KB1 to KB5 came
+from a review of the K-best path, made from the requirements and the plan of
+the path before it was built, by working cases through it and recomputing its
+products and its latency. For C2, the
 demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it holds the context too.
 
@@ -445,3 +448,70 @@ Cholesky had let go of it, so it holds the context too.
        written by each group before they are read.
      - ``chol_short_reset`` (one-cycle resets, four with both stores full)
        and ``top_reset``
+   * - KB1
+     - Back-to-back 64x8 K-best groups. The W slot of group g is freed about
+       14 cycles after its last element issues, the build of group g+2
+       overwrites G and the K-best record, and the last elements of g, still
+       in the search for up to about 150 cycles, read the record of g+2, or
+       the next job's settings at a job boundary.
+     - high
+     - ``hmd_kbest`` keeps the search constants of each W slot in an entry of
+       its own. The loader fills a staging copy from the offered slot, and
+       the entry takes it at apply's take, which waits until no element of
+       the slot's previous group is left before egress. The bound checker
+       asserts that an entry is never loaded while an element that uses it
+       is in the search.
+     - ``kbest`` (takes with the other entry still draining, offers
+       withdrawn before their take), ``top_kbest`` (back-to-back groups and
+       jobs with every checker bound) and ``top_kbest_errors`` (aborts and
+       tag errors while elements are in the search)
+   * - KB2
+     - An 8-antenna, 8-layer K-best stream. The estimate gate admits a
+       group's estimates with 780 cycles of apply ahead, and its first LLR
+       beat comes about 940 cycles after its last estimate beat. An exact
+       group queued behind a K-best group has the same tail.
+     - high
+     - The search latency is fixed at 160 cycles, and the queued apply work
+       adds a tail of 177 cycles (apply drain, search and egress) while any
+       K-best group is queued or in apply.
+     - ``top_kbest_throughput`` (latency on every group at 8 to 64 antennas
+       and of mixed K-best and exact streams)
+   * - KB3
+     - A K-best job followed by an exact job at 8 antennas, 8 layers and
+       256-QAM. The exact beats wait behind the K-best elements in the search,
+       the output buffer fills, and the apply array idles about 110 cycles.
+     - medium
+     - Egress has a K-best store of 64 beats beside the output beat buffer,
+       which grows to 128 beats, and an order record of one bit per element
+       picks the store of the next element. Apply keeps separate credits for
+       the two stores.
+     - ``top_reconfig_kbest`` (every boundary into and out of a K-best job,
+       the K-best to exact boundary at 8 antennas included)
+   * - KB4
+     - Job A, K-best with σ² = 0.1 and one 48-subcarrier group, then job B,
+       then job C, K-best with σ² = 0.01, loaded into A's freed bank while A
+       is still in the search. A's later LLRs come out 10 times too large,
+       and the descriptor's σ² is not in the group's block floating point
+       scale.
+     - medium
+     - One reciprocal request per K-best build forms 1/max(s2, 1) in the
+       group's own scale, and the W slot record carries s2, the reciprocal
+       and LLRS. ``hmd_kbest`` reads no bank.
+     - ``top_kbest_neighbors`` (consecutive K-best jobs with another σ² and
+       channel power 6 dB apart) and ``model_kbest``
+   * - KB5
+     - One layer of 256-QAM. The list holds at most 4 candidates in one 2x2
+       cell, so 6 of the 8 LLRs are at full scale at every SNR, and at 8
+       layers most bits of the layer searched last saturate. A target on the
+       bit error rate alone passes an output of full-scale LLRs only, and the
+       σ²‖s‖² term of the extended channel biases the amplitude bits.
+     - high
+     - The expansion for 1 and 2 layers is stated. A bit value missing from
+       the list takes the best candidate's metric with that layer's
+       increment replaced by the one of the nearest level with the bit
+       flipped, from the best candidate's estimate. PED increments subtract
+       σ²|s|². LLR signs are held to exhaustive max-log ML at 4 layers, with
+       the LLR error printed.
+     - ``top_kbest_accuracy`` (4 layers against exhaustive max-log ML with
+       QPSK and 16-QAM), ``model_kbest`` (one layer against an exact
+       per-axis max-log demapper) and ``kbest_ref``

@@ -184,6 +184,8 @@ Group records (2)     ``hmd_chol_group``    about 1.4 Kbit     settings,
                                                                pivots, dd and
                                                                estimate of
                                                                one group
+K-best L stores (2)   ``hmd_chol_fact``     56 x 36            L by layer and
+                                                               position
 Jacobi copy of A      ``hmd_jacobi_build``  136 x 36           A
 W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
@@ -194,6 +196,9 @@ Output beat buffer    ``hmd_egress``        128 x 557 (1r1w)   output beats and
 K-best store          ``hmd_egress``        64 x 555 (1r1w)    K-best LLR beats
                                                                and their
                                                                sideband
+Search entries (3)    ``hmd_kbest``         8 x 324 + 27       search
+                                                               constants of
+                                                               one group
 ====================  ====================  =================  ================
 
 The Gram accumulators are eight rings of 17 complex 40-bit sums. A working
@@ -735,6 +740,26 @@ parameter step. One reciprocal request per group forms ``1/max(s2, 1)`` when
 f is known, and its result goes into the W slot record with s2 and the
 LLR scale.
 
+The pivot choice sits in ``hmd_chol_sort``. Each open layer's diagonal is
+updated from its own column of L in a two-stage square and a subtract, and an
+8-way compare tree with one level a stage picks the smallest, the lowest layer
+on a tie. The columns of L are kept by layer and position in a K-best L store
+of 8 by 7 words beside each L store (about 2 Kbit), so A stays in place. The
+array read of a column needs the chosen layer and cannot be issued ahead, so
+a K-best column takes 24 or 25 cycles against about 17 in the exact mode.
+The noise request carries the tag of the group's generation with the low bits
+all ones, which no pivot request uses, and a K-best head claims its W slot
+only once that reciprocal has come back. Z reaches the W rows through the
+backward lanes with no L terms, so ``hmd_chol_wout`` writes the rows and
+shifts as in the exact mode, then the record rows, then raises ``bld_done``.
+
+From the last estimate beat to W ready on an idle pipeline, a K-best build
+takes 317 cycles at 64 antennas and 8 layers in a 64x16 build, 392 in a 64x8
+build (where each antenna chunk is copied in 8 row steps), and 183 at 16x4
+(``make test-chol``, ``make test-chol_64x8``, ``make test-chol_16x4``). The
+build estimate of the estimate gate is 27 L plus the row cycles times L + 1
+plus 30, which is at or above these at every size.
+
 ============  ===========================================================
 Record part   Content
 ============  ===========================================================
@@ -751,16 +776,22 @@ written, as a downlink slot is.
 Search unit
 ~~~~~~~~~~~
 
-``hmd_kbest`` keeps a record entry for each W slot. While the oldest READY
+``hmd_kbest`` keeps a search entry for each W slot. While the oldest READY
 slot is offered to apply and is a K-best slot, the record loader
-(``hmd_kbest_rec``) copies its rows from ``hmd_wbuf`` and forms the search
-constants of the arithmetic chapter, stored in level order, so that level
-stage v always reads row v of its entry. It loads an entry only once no
-element of the entry's previous group is left in the search. Apply takes a
-K-best slot only when its entry is loaded, so the first element never waits
-for its constants, and no element reads the record of another group, even
-after apply has released the W slot (K1 in the design review). The search
-reads no configuration bank.
+(``hmd_kbest_rec``) reads its rows in place from ``hmd_wbuf`` and forms the
+search constants of the arithmetic chapter into a staging copy, in level
+order, so that level stage v always reads row v of its entry. The load takes
+72 cycles, with two 19 by 13 multipliers for Rs and one 33 by 25 multiplier
+for the other constants. An offer that goes away before the take abandons
+the load. ``rec_ready`` rises once the staging copy holds this offer and no
+element of the slot's entry is in the search, and the entry takes the copy at
+apply's take. Apply takes a K-best slot only while ``rec_ready`` is high, so
+the first element never waits for its constants. Loading at the take rather
+than when the search count reaches zero matters, because apply releases a
+slot when it issues the group's last element, and a rebuilt slot can be
+offered while that element is still in apply's pipeline. No element
+therefore reads the record of another group (KB1 in the design review). The
+search reads no configuration bank.
 
 =====================  =====================================================
 Stage                  Work
@@ -774,10 +805,19 @@ Stage                  Work
 =====================  =====================================================
 
 Every level stage takes a new element every 4 cycles and has the same fixed
-latency for every layer count. An element of L layers runs levels 0 to L - 1
+latency of 16 cycles for every layer count and level kind. It is fully
+parallel rather than shared over the 4-cycle interval, because sharing would
+add 3 cycles a level to a chain that already needs 16 adder levels. The
+products by the small odd levels are shift-and-add: the odd multiples of each
+Rs are formed once per level, and every survivor selects its own. The
+selection ranks each child by counting the children that beat it (231
+comparisons of 40 bits), and a crossbar places the first ten by rank. An element of L layers runs levels 0 to L - 1
 on stages 0 to L - 1 and passes the later stages unchanged, so elements leave
 the search in the order they entered it. The search latency from the
-element's ỹ to its LLR beat is at most 160 cycles (``HMD_KB_SEARCH_MAX``).
+element's ỹ to its LLR beat is 160 cycles, one to put ỹ in level order,
+8 times 16 for the levels and 31 for the LLR stage, which is the budget
+``HMD_KB_SEARCH_MAX``. The LLR stage works on two levels a cycle over the
+4-cycle interval.
 Survivors carry their PED and their levels. The LLR stage forms the best
 candidate's estimates again from its levels and ỹ, which gives the same b as
 the level stages formed, instead of carrying ten estimates per level through
@@ -795,7 +835,7 @@ leaves apply, which is the order of issue for both paths, and egress takes
 the next element from the store that the record names. An exact element
 behind a K-best element therefore waits in the output buffer, and the 128
 beats there let apply run on for about the search latency at one beat a
-cycle before it stalls (K3).
+cycle before it stalls (KB3).
 
 A K-best element takes one credit of the K-best store and none of the output
 buffer, and a K-best element cancelled by a kill returns its credit. Apply
@@ -819,9 +859,9 @@ A K-best group costs the larger of nb and 4 cycles per element, in
 any K-best group is counted, which is while its slot is queued or while it is
 in apply with cycles remaining, the report adds the tail of
 ``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress) once,
-because later groups leave only after the search has drained (K2).
+because later groups leave only after the search has drained (KB2).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
-in the search finish and are sent before the end-of-job beat, and
-``hmd_kbest`` reports its elements per context as busy until they have left
-the K-best store.
+in the search finish and are sent before the end-of-job beat, which egress
+forms only once apply's count of the job's elements, kept until each has left
+egress, is zero.
