@@ -100,6 +100,14 @@ window drops shows as a stray beat in the next cycle. The test named beside
 each point is one that hits it in ``make coverage``. The report lists every
 test that does.
 
+The K-best points are bound to ``hmd_kbest``, to each of its level stages and
+to its LLR stage, so the unit tests ``kbest`` and ``kbest_list`` reach them
+without the top level. A level point counts only the survivors and children
+that the element uses, and it reads the estimate and its neighbours from the
+squared distances of the level. The LLR stage finds a bit missing from the
+list from the Gray labels of the candidates, as the arithmetic chapter gives
+them.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 46 24
@@ -283,3 +291,95 @@ test that does.
    * - ``c_sym_admit_meets_beat``
      - The same as ``c_ce_admit_meets_beat`` on the SYM port.
      - ``top_downlink``
+   * - ``c_kb_layers_1``
+     - An element of a K-best group with one layer enters the search.
+     - ``kbest``
+   * - ``c_kb_layers_2``
+     - The same with two layers.
+     - ``kbest``
+   * - ``c_kb_layers_3``
+     - The same with three layers.
+     - ``kbest``
+   * - ``c_kb_layers_4``
+     - The same with four layers.
+     - ``kbest``
+   * - ``c_kb_layers_5``
+     - The same with five layers.
+     - ``kbest``
+   * - ``c_kb_layers_6``
+     - The same with six layers.
+     - ``kbest``
+   * - ``c_kb_layers_7``
+     - The same with seven layers.
+     - ``kbest``
+   * - ``c_kb_layers_8``
+     - The same with eight layers.
+     - ``kbest``
+   * - ``c_kb_level_qpsk``
+     - A K-best level stage searches a QPSK position.
+     - ``kbest``
+   * - ``c_kb_level_16qam``
+     - The same with a 16-QAM position.
+     - ``kbest``
+   * - ``c_kb_level_64qam``
+     - The same with a 64-QAM position.
+     - ``kbest``
+   * - ``c_kb_level_256qam``
+     - The same with a 256-QAM position.
+     - ``kbest``
+   * - ``c_kb_keep_10_of_22_tie``
+     - A middle level keeps 10 of 22 children, two of which have equal PEDs,
+       so that their child numbers order them.
+     - ``kbest``
+   * - ``c_kb_two_child_i``
+     - A survivor of a middle level that expands into two children takes its I
+       neighbour, the strictly nearer one.
+     - ``kbest``
+   * - ``c_kb_two_child_q``
+     - The same with the Q neighbour.
+     - ``kbest``
+   * - ``c_kb_two_child_tie``
+     - Both one-axis neighbours of such a survivor are equally near, and it
+       takes the I neighbour.
+     - ``kbest``
+   * - ``c_kb_edge_i``
+     - A searched survivor's I neighbour is turned back at the constellation
+       edge, because its estimate lies on or past the outer level.
+     - ``kbest``
+   * - ``c_kb_edge_q``
+     - The same on the Q axis.
+     - ``kbest``
+   * - ``c_kb_b_clip_i``
+     - A searched survivor's I estimate is at the clip bound of plus or minus
+       2^16.
+     - ``kbest``
+   * - ``c_kb_b_clip_q``
+     - The same on the Q axis.
+     - ``kbest``
+   * - ``c_kb_counter_i``
+     - No candidate of a final list has the other value of an I bit in use, so
+       the LLR stage forms that metric from the best candidate.
+     - ``kbest_list``
+   * - ``c_kb_counter_q``
+     - The same for a Q bit.
+     - ``kbest_list``
+   * - ``c_kb_llr_sat_positive``
+     - A K-best LLR in use saturates to +127.
+     - ``kbest_list``
+   * - ``c_kb_llr_sat_negative``
+     - The same to -127.
+     - ``kbest_list``
+   * - ``c_kb_offer_withdrawn``
+     - An offered record is withdrawn, or replaced by another slot's, before
+       the search unit takes it.
+     - ``kbest``
+   * - ``c_kb_take_other_busy``
+     - The search unit takes a record while elements of its other entry are in
+       the search.
+     - ``kbest``
+   * - ``c_kb_back_to_back``
+     - An element enters the search 4 cycles after the one before it.
+     - ``kbest``
+   * - ``c_kb_near_singular``
+     - An LLR beat of a near-singular K-best group leaves the search.
+     - ``kbest``

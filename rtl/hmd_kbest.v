@@ -178,7 +178,7 @@ module hmd_kbest #(
   assign layer_counts = {c_groups[G_W+`HMD_KB_G_L_LSB+:LIST_W], c_groups[`HMD_KB_G_L_LSB+:LIST_W]};
 
   generate
-    for (lev = 0; lev < LEVELS; lev = lev + 1) begin : g_level
+    for (lev = 0; lev < LEVELS; lev = lev + 1) begin : g_stage
       hmd_kbest_level #(
           .LEVEL(lev),
           .TAG_W(SIDE_W)
