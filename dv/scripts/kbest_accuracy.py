@@ -62,7 +62,7 @@ def sign_errors(llr, truth):
     return float(np.count_nonzero(decided & ((llr < 0) != (truth != 0)))) + 0.5 * np.count_nonzero(~decided)
 
 
-def compare(groups_path, port_path, target):
+def compare(groups_path, port_path, target, ber_limits):
     groups = read_groups(groups_path)
     port = read_model(port_path, groups)
     scales = llr_scales(groups_path, len(groups))
@@ -126,16 +126,14 @@ def compare(groups_path, port_path, target):
         if entry["ns"]:
             failures.append(f"{shape} {snr} dB {MOD_NAMES[mod]}: {entry['ns']} groups flagged near-singular")
         if shape == "8x8" and rates["kbest"] > BER_FLOOR:
+            # The bit error limits are set on 2,000 groups, so a smaller run only prints them
+            checks = failures if ber_limits else notes
             if rates["block"] > BER_RATIO * rates["kbest"]:
-                failures.append(f"8x8 {snr} dB {MOD_NAMES[mod]}: block BER {rates['block']:.3e} above "
-                                f"{BER_RATIO} times the double-precision K-best's {rates['kbest']:.3e}")
-            # Where K = 10 itself does no better than MMSE, the block is held to the reference only
-            if rates["kbest"] >= rates["mmse"]:
-                notes.append(f"8x8 {snr} dB {MOD_NAMES[mod]}: the double-precision K-best's BER "
-                             f"{rates['kbest']:.3e} is not below MMSE's {rates['mmse']:.3e}")
-            elif not rates["block"] < rates["mmse"]:
-                failures.append(f"8x8 {snr} dB {MOD_NAMES[mod]}: block BER {rates['block']:.3e} not below "
-                                f"MMSE's {rates['mmse']:.3e}")
+                checks.append(f"8x8 {snr} dB {MOD_NAMES[mod]}: block BER {rates['block']:.3e} above "
+                              f"{BER_RATIO} times the double-precision K-best's {rates['kbest']:.3e}")
+            if not rates["block"] < rates["mmse"]:
+                checks.append(f"8x8 {snr} dB {MOD_NAMES[mod]}: block BER {rates['block']:.3e} not below "
+                              f"MMSE's {rates['mmse']:.3e} (double-precision K-best {rates['kbest']:.3e})")
 
     print(f"LLR signs and error against exhaustive max-log ML at four layers{where}, both clipped to "
           f"+-{LLR_LIMIT} LSBs")
@@ -182,6 +180,8 @@ def main():
     parser.add_argument("--out", help="groups file to write")
     parser.add_argument("--compare", nargs=2, metavar=("GROUPS", "PORT"), help="groups and the port's LLRs")
     parser.add_argument("--target", default="", help="make target named with the printed figures")
+    parser.add_argument("--ber-limits", action="store_true",
+                        help="hold the 8x8 bit error rates to their limits, for runs of 2,000 groups")
     args = parser.parse_args()
 
     if args.write:
@@ -195,7 +195,7 @@ def main():
         print(f"kbest_accuracy: wrote {args.out}", flush=True)
         return 0
     if args.compare:
-        return compare(args.compare[0], args.compare[1], args.target)
+        return compare(args.compare[0], args.compare[1], args.target, args.ber_limits)
     parser.print_help()
     return 2
 

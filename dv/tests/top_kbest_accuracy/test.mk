@@ -3,7 +3,11 @@
 
 include dv/harness/harness.mk
 
-#   $(call kbest_accuracy_run,NAME,GROUPS,SEED,TARGET)
+#   $(call kbest_accuracy_run,NAME,GROUPS,SEED,TARGET,OPTIONS)
+#
+# The run of 2,000 groups holds the 8x8 bit error rates to their limits. At
+# 300 groups a bin's error count can rest on one or two ill-conditioned
+# groups, so the CI size prints them and holds the signs to max-log ML.
 define kbest_accuracy_run
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/port.bin
@@ -13,7 +17,7 @@ define kbest_accuracy_run
 	@cd $(BUILD_DIR)/$(1) && $(abspath $(HARNESS_BIN)) +verilator+rand+reset+2 +verilator+seed+$(3) \
 	    +test=kbest_accuracy +seed=$(3) +cases=groups.bin || { echo "FAIL $(1)"; exit 1; }
 	@cd $(BUILD_DIR)/$(1) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --compare groups.bin port.bin \
-	    --target "$(4)" || { echo "FAIL $(1)"; exit 1; }
+	    --target "$(4)" $(5) || { echo "FAIL $(1)"; exit 1; }
 	@echo "PASS $(1)"
 endef
 
@@ -24,27 +28,32 @@ test-top_kbest_accuracy: $(HARNESS_BIN)
 	$(call kbest_accuracy_run,top_kbest_accuracy,300,111,make test-top_kbest_accuracy)
 
 top-kbest-accuracy-2000: $(HARNESS_BIN)
-	$(call kbest_accuracy_run,top_kbest_accuracy_2000,2000,112,make top-kbest-accuracy-2000)
+	$(call kbest_accuracy_run,top_kbest_accuracy_2000,2000,112,make top-kbest-accuracy-2000,--ber-limits)
 
 # The reference model's K-best LLRs of the same groups, held to the same limits
 include dv/model/model.mk
 
-model_kbest_accuracy_dir := $(BUILD_DIR)/model_kbest_accuracy
+#   $(call model_kbest_accuracy_run,NAME,GROUPS,SEED,TARGET,OPTIONS)
+define model_kbest_accuracy_run
+	@echo "[$(1)] building"
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@$(CXX) $(HMD_MODEL_CXXFLAGS) -Idv/harness -o $(BUILD_DIR)/$(1)/model_run \
+	    dv/tests/top_kbest_accuracy/model_run.cpp dv/harness/stimulus.cpp $(HMD_MODEL_SRCS) \
+	    > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	    || { tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "FAIL $(1) (build)"; exit 1; }
+	@echo "[$(1)] running"
+	@cd $(BUILD_DIR)/$(1) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --write $(2) --seed $(3) \
+	    --out groups.bin || { echo "FAIL $(1)"; exit 1; }
+	@cd $(BUILD_DIR)/$(1) && ./model_run groups.bin port.bin || { echo "FAIL $(1)"; exit 1; }
+	@cd $(BUILD_DIR)/$(1) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --compare groups.bin \
+	    port.bin --target "$(4)" $(5) && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
+endef
 
 TESTS += model_kbest_accuracy
 
-.PHONY: test-model_kbest_accuracy
+.PHONY: test-model_kbest_accuracy model-kbest-accuracy-2000
 test-model_kbest_accuracy:
-	@echo "[model_kbest_accuracy] building"
-	@mkdir -p $(model_kbest_accuracy_dir)
-	@$(CXX) $(HMD_MODEL_CXXFLAGS) -Idv/harness -o $(model_kbest_accuracy_dir)/model_run \
-	    dv/tests/top_kbest_accuracy/model_run.cpp dv/harness/stimulus.cpp $(HMD_MODEL_SRCS) \
-	    > $(model_kbest_accuracy_dir)/build.log 2>&1 \
-	    || { tail -n 40 $(model_kbest_accuracy_dir)/build.log; echo "FAIL model_kbest_accuracy (build)"; exit 1; }
-	@echo "[model_kbest_accuracy] running"
-	@cd $(model_kbest_accuracy_dir) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --write 300 --seed 111 \
-	    --out groups.bin || { echo "FAIL model_kbest_accuracy"; exit 1; }
-	@cd $(model_kbest_accuracy_dir) && ./model_run groups.bin port.bin || { echo "FAIL model_kbest_accuracy"; exit 1; }
-	@cd $(model_kbest_accuracy_dir) && $(PYTHON) $(abspath dv/scripts/kbest_accuracy.py) --compare groups.bin \
-	    port.bin --target "make test-model_kbest_accuracy" && echo "PASS model_kbest_accuracy" \
-	    || { echo "FAIL model_kbest_accuracy"; exit 1; }
+	$(call model_kbest_accuracy_run,model_kbest_accuracy,300,111,make test-model_kbest_accuracy)
+
+model-kbest-accuracy-2000:
+	$(call model_kbest_accuracy_run,model_kbest_accuracy_2000,2000,112,make model-kbest-accuracy-2000,--ber-limits)

@@ -5,8 +5,9 @@ Hamadan-MIMO is a massive-MIMO uplink detector and downlink precoder for a
 antenna samples or layer symbols on 512-bit AXI4-Stream ports, computes MMSE
 weights (uplink) or regularized zero-forcing precoders (downlink) for every
 group of resource elements with an exact Cholesky solve, or runs a weighted
-Jacobi iteration per element on the uplink, and returns 8-bit max-log LLRs,
-unbiased equalized symbols or precoded antenna samples. Software
+Jacobi iteration per element on the uplink, or a sorted-QR K-best tree search
+for up to 8 uplink layers, and returns 8-bit max-log LLRs, unbiased equalized
+symbols or precoded antenna samples. Software
 queues jobs of both directions through an AXI4-Lite register file. Everything
 runs on one 575 MHz clock.
 
@@ -43,10 +44,16 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
                                                             | hmd_jacobi| both directions,
                                                             +-----+-----+ Jacobi loop
                                                                   |
-                                          +-----------+     +-----v-----+
-                               LLR <------| hmd_egress|<----| hmd_demap | (TX beats
-                                TX <------|           |     +-----------+  pass by)
-                                          +-----------+
+                                                      +-----------+-------------+
+                                                      |                         |
+                                                +-----v-----+             +-----v-----+
+                                                | hmd_demap |             | hmd_kbest | 8 levels,
+                                                +-----+-----+             +-----+-----+ list LLRs
+                                                      |                         |
+                                        +-------------v-------------------------v-----+
+                               LLR <----| hmd_egress: output beat buffer, K-best      |
+                                TX <----| store and the order record of elements      |
+                                        +---------------------------------------------+
 ```
 
 ## Features
@@ -76,6 +83,20 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   and forward substitution run while the older group waits for a W slot or
   runs its backward substitution. Only the older group claims and writes a W
   slot, so groups leave the build in order and each slot has one writer.
+- Uplink K-best mode for 1 to 8 layers, following the Cholesky sorted QR
+  decomposition and the improved K-best detector of "Massive MIMO Detection
+  Algorithm and VLSI Architecture" (sections 4.2.4 and 4.2.5, K = 10). The
+  weight build factors the regularized Gram matrix with the smallest remaining
+  diagonal first, writes G = L⁻¹PᵀHᴴ in place of the weights and a record of
+  R, the pivots and the permutation in place of the Jacobi matrix, and the
+  apply array forms ỹ = Gy. `hmd_kbest` then runs eight level stages of 16
+  cycles at one element every 4 cycles (4 children for the best survivor and
+  2 for the others, the 10 smallest of 22 kept, PED increments with the
+  σ²|s|² term of the extended channel taken out) and forms list LLRs with a
+  counter hypothesis from the best candidate where the list lacks a bit value.
+  Its LLRs leave in the layer order and packing of the exact mode, 160 cycles
+  after the element leaves the array. Egress keeps a K-best store beside the
+  output beat buffer and sends every element in issue order.
 - Uplink and downlink jobs in any mix in one queue. Equalized-symbol output
   as an alternative to LLRs.
 - An eight-entry job queue, two shadow configuration banks and four job
@@ -83,7 +104,7 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   port, discard windows, and end-of-job beats with status codes on the
   direction's own port. Every input port takes its beats into a two-beat
   buffer with a registered TREADY and judges them at the buffer's front.
-- Push checks with nine refusal reasons, completion records with per-job
+- Push checks with twelve refusal reasons, completion records with per-job
   statistics, and a level interrupt.
 - Pivot clamping with a near-singular flag in TUSER, from a threshold
   relative to the column's own diagonal, and saturation instead of
