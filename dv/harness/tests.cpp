@@ -1137,7 +1137,7 @@ const TestEntry kTests[] = {
     {"kbest", test_kbest, "K-best jobs of every shape, clamped pivots and saturation, +groups=N"},
     {"kbest_refusals", test_kbest_refusals, "refused K-best pushes for this build's CONFIG[27]"},
     {"kbest_errors", test_kbest_errors, "aborts and tag errors in the search and the next group's build"},
-    {"kbest_neighbors", test_kbest_neighbors, "K-best next to the other modes, and the design review's K4"},
+    {"kbest_neighbors", test_kbest_neighbors, "K-best next to the other modes, and the design review's KB4"},
     {"kbest_throughput", test_kbest_throughput, "K-best throughput and latency, LLR port ready 95%"},
     {"kbest_accuracy", test_kbest_accuracy, "NumPy groups in K-best mode, +cases="},
     {"reconfig_kbest", test_reconfig_kbest, "apply idle at every boundary into and out of a K-best job"},

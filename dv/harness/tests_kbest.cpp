@@ -422,7 +422,7 @@ std::string test_kbest_errors(Bench& bench, Host& host) {
 
 // K-best jobs next to exact, Jacobi and downlink jobs in both orders, and
 // consecutive K-best jobs with another noise variance and a channel 6 dB
-// stronger (design review K4)
+// stronger (design review KB4)
 std::string test_kbest_neighbors(Bench& bench, Host& host) {
   start(bench, host);
   if (!need_kbest(bench, host)) return "no K-best mode";
@@ -471,9 +471,9 @@ std::string test_kbest_neighbors(Bench& bench, Host& host) {
     }
   }
 
-  // K4: the channel 6 dB stronger and the noise variance of another SNR,
+  // KB4: the channel 6 dB stronger and the noise variance of another SNR,
   // both orders, back to back with the first job's search still busy
-  progress(bench, "consecutive K-best jobs with another noise variance and a channel 6 dB apart (K4)");
+  progress(bench, "consecutive K-best jobs with another noise variance and a channel 6 dB apart (KB4)");
   int k4 = 0;
   for (int round = 0; round < 4 && !bench.stopped(); ++round) {
     bench.sink(kLlr).set_ready(uniform(rng, 0.6, 1.0));
@@ -495,13 +495,13 @@ std::string test_kbest_neighbors(Bench& bench, Host& host) {
     host.drain(kJobTimeout);
   }
   for (JobRun* job : runs) expect_complete(bench, job);
-  return format("%d pairs of K-best and exact, Jacobi or downlink jobs in both orders, %d K4 jobs, %zu jobs "
+  return format("%d pairs of K-best and exact, Jacobi or downlink jobs in both orders, %d KB4 jobs, %zu jobs "
                 "bit-exact",
                 pairs, k4, runs.size());
 }
 
 // Throughput and latency of K-best jobs with the LLR port ready 95%, at
-// every antenna count, then latency in mixed K-best and exact streams (K2)
+// every antenna count, then latency in mixed K-best and exact streams (KB2)
 std::string test_kbest_throughput(Bench& bench, Host& host) {
   start(bench, host);
   if (!need_kbest(bench, host)) return "no K-best mode";

@@ -1,5 +1,5 @@
 # K-best jobs next to exact, Jacobi and downlink jobs in both orders, and
-# consecutive K-best jobs 6 dB apart with another noise variance (K4)
+# consecutive K-best jobs 6 dB apart with another noise variance (KB4)
 
 include dv/harness/harness.mk
 
