@@ -58,20 +58,33 @@ module hmd_kbest #(
   genvar lev;
 
   // Count the elements of each entry in the search
+  // Mark the entries with no element in the search
+  reg  [2*COUNT_W-1:0] count_next;
   reg  [2*COUNT_W-1:0] count_reg;
+  reg  [          1:0] idle_reg;
   wire                 leave;
   wire                 leave_entry;
+
+  always @(*) begin : b_count_next
+    integer e;
+
+    for (e = 0; e < 2; e = e + 1) begin
+      count_next[e*COUNT_W+:COUNT_W] = count_reg[e*COUNT_W+:COUNT_W]
+          + {{(COUNT_W - 1) {1'b0}}, s_elem_valid && (s_elem_entry == e[0])}
+          - {{(COUNT_W - 1) {1'b0}}, leave && (leave_entry == e[0])};
+    end
+  end
 
   always @(posedge clk) begin : b_count
     integer e;
 
     if (!rst_n) begin
       count_reg <= {(2 * COUNT_W) {1'b0}};
+      idle_reg  <= 2'b11;
     end else begin
+      count_reg <= count_next;
       for (e = 0; e < 2; e = e + 1) begin
-        count_reg[e*COUNT_W+:COUNT_W] <= count_reg[e*COUNT_W+:COUNT_W]
-            + {{(COUNT_W - 1) {1'b0}}, s_elem_valid && (s_elem_entry == e[0])}
-            - {{(COUNT_W - 1) {1'b0}}, leave && (leave_entry == e[0])};
+        idle_reg[e] <= count_next[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
       end
     end
   end
@@ -79,7 +92,11 @@ module hmd_kbest #(
   // Load the offered slot's record
   // The constants are formed ahead of the take, and they become the entry's
   // only at the take, once no element of the entry's previous group is left
-  // in the search.
+  // in the search. The entry's idle mark is a register, so no element input
+  // reaches rec_ready. An element of an offered entry cannot enter in a
+  // cycle in which the entry is idle, because its group still holds the
+  // slot until apply has issued it, and a new build must finish before the
+  // slot is offered again.
   wire                         load_ready;
   wire                         entry_idle;
   wire                         commit;
@@ -88,8 +105,7 @@ module hmd_kbest #(
   wire [2*LEVELS*OFFSET_W-1:0] c_offsets;
   wire [        2*BYTES_W-1:0] c_bytes;
 
-  assign entry_idle = (count_reg[rec_offer_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
-                   && !(s_elem_valid && (s_elem_entry == rec_offer_slot));
+  assign entry_idle = idle_reg[rec_offer_slot];
   assign rec_ready = load_ready && entry_idle;
   assign commit = rec_take && rec_ready;
 

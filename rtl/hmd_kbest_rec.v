@@ -209,6 +209,26 @@ module hmd_kbest_rec #(
     end
   endgenerate
 
+  // Copy the layer count and the row orders at the start of a load
+  // The offered record holds still while its load runs, so the copies serve
+  // every step, and the offsets below start from registers instead of the
+  // record port.
+  reg [       LAYER_W-1:0] layers_reg;
+  reg [LEVELS*LAYER_W-1:0] perms_reg;
+  reg [  LEVELS*MOD_W-1:0] mods_reg;
+
+  always @(posedge clk) begin : b_copy
+    integer p;
+
+    if (start) begin
+      layers_reg <= rec_offer_rec[`HMD_R_LAYERS_LSB+:LAYER_W];
+      for (p = 0; p < LEVELS; p = p + 1) begin
+        perms_reg[p*LAYER_W+:LAYER_W] <= rows[p*ROW_W+`HMD_KB_ROW_PERM_LSB+:LAYER_W];
+        mods_reg[p*MOD_W+:MOD_W]      <= rows[p*ROW_W+`HMD_KB_ROW_MOD_LSB+:MOD_W];
+      end
+    end
+  end
+
   // Decode the step
   wire [LEVEL_INDEX_W-1:0] level;
   wire [LEVEL_INDEX_W-1:0] sub;
@@ -223,7 +243,7 @@ module hmd_kbest_rec #(
 
   assign level      = step_reg[5:3];
   assign sub        = step_reg[2:0];
-  assign layers     = rec_offer_rec[`HMD_R_LAYERS_LSB+:LAYER_W];
+  assign layers     = layers_reg;
   assign level_used = {1'b0, level} < layers;
   assign position   = layers[LEVEL_INDEX_W-1:0] - 1'b1 - level;
   assign column     = layers[LEVEL_INDEX_W-1:0] - 1'b1 - sub;
@@ -233,29 +253,41 @@ module hmd_kbest_rec #(
   assign entry_l    = row[`HMD_KB_ROW_L_LSB+column*ENTRY_L_W+:ENTRY_L_W];
 
   // Work out the byte offset of the position's layer and the element bytes
-  reg [OFFSET_W-1:0] offset_next;
-  reg [ BYTES_W-1:0] bytes_next;
+  // Each sum is a tree of the eight rows' terms.
+  genvar term;
 
-  always @(*) begin : b_offset
-    integer p;
-    reg [LAYER_W-1:0] other_layer;
-    reg [MOD_W-1:0] other_mod;
-    reg [BYTES_W-1:0] other_bytes;
+  wire [        LAYER_W-1:0] own_layer;
+  wire [ LEVELS*BYTES_W-1:0] bytes_terms;
+  wire [LEVELS*OFFSET_W-1:0] offset_terms;
+  wire [       OFFSET_W-1:0] offset_next;
+  wire [        BYTES_W-1:0] bytes_next;
 
-    offset_next = {OFFSET_W{1'b0}};
-    bytes_next  = {BYTES_W{1'b0}};
-    for (p = 0; p < LEVELS; p = p + 1) begin
-      other_layer = rows[p*ROW_W+`HMD_KB_ROW_PERM_LSB+:LAYER_W];
-      other_mod   = rows[p*ROW_W+`HMD_KB_ROW_MOD_LSB+:MOD_W];
-      other_bytes = {{(BYTES_W - MOD_W - 1) {1'b0}}, other_mod, 1'b0} + QPSK_BYTES;
-      if ({1'b0, p[LEVEL_INDEX_W-1:0]} < layers) begin
-        bytes_next = bytes_next + other_bytes;
-        if (other_layer < row[`HMD_KB_ROW_PERM_LSB+:LAYER_W]) begin
-          offset_next = offset_next + other_bytes[OFFSET_W-1:0];
-        end
-      end
+  assign own_layer = level_used ? perms_reg[position*LAYER_W+:LAYER_W] : {LAYER_W{1'b0}};
+
+  generate
+    for (term = 0; term < LEVELS; term = term + 1) begin : g_term
+      localparam [LAYER_W-1:0] TERM_VALUE = term;
+
+      wire               used;
+      wire [BYTES_W-1:0] other_bytes;
+
+      assign used = TERM_VALUE < layers;
+      assign other_bytes = {{(BYTES_W - MOD_W - 1) {1'b0}}, mods_reg[term*MOD_W+:MOD_W], 1'b0} + QPSK_BYTES;
+      assign bytes_terms[term*BYTES_W+:BYTES_W] = used ? other_bytes : {BYTES_W{1'b0}};
+      assign offset_terms[term*OFFSET_W+:OFFSET_W] =
+          (used && (perms_reg[term*LAYER_W+:LAYER_W] < own_layer)) ? other_bytes[OFFSET_W-1:0]
+                                                                    : {OFFSET_W{1'b0}};
     end
-  end
+  endgenerate
+
+  assign offset_next = ((offset_terms[0*OFFSET_W+:OFFSET_W] + offset_terms[1*OFFSET_W+:OFFSET_W])
+                      + (offset_terms[2*OFFSET_W+:OFFSET_W] + offset_terms[3*OFFSET_W+:OFFSET_W]))
+                     + ((offset_terms[4*OFFSET_W+:OFFSET_W] + offset_terms[5*OFFSET_W+:OFFSET_W])
+                      + (offset_terms[6*OFFSET_W+:OFFSET_W] + offset_terms[7*OFFSET_W+:OFFSET_W]));
+  assign bytes_next = ((bytes_terms[0*BYTES_W+:BYTES_W] + bytes_terms[1*BYTES_W+:BYTES_W])
+                     + (bytes_terms[2*BYTES_W+:BYTES_W] + bytes_terms[3*BYTES_W+:BYTES_W]))
+                    + ((bytes_terms[4*BYTES_W+:BYTES_W] + bytes_terms[5*BYTES_W+:BYTES_W])
+                     + (bytes_terms[6*BYTES_W+:BYTES_W] + bytes_terms[7*BYTES_W+:BYTES_W]));
 
   // Select the operands of the step
   // Rs takes conj(L) times the spacing of the column's position. The

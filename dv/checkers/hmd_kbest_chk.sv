@@ -60,6 +60,11 @@ module hmd_kbest_chk #(
   a_ready_loaded :
   assert property (rec_ready |-> load_ready && loader_slot == rec_offer_slot);
 
+  // No element of the offered entry enters while rec_ready is high, which
+  // the registered idle mark of the unit takes as given
+  a_ready_entering :
+  assert property (rec_ready |-> !(s_elem_valid && s_elem_entry == rec_offer_slot));
+
   // The loader gives up an offer that goes away
   a_abandon :
   assert property (loader_busy && !(offer_kbest && rec_offer_slot == loader_slot) |=> !load_ready);
