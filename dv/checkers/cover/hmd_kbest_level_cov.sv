@@ -195,8 +195,13 @@ module hmd_kbest_level_cov #(
 
 endmodule
 
+// The level taps the entry bit one cycle ahead of each step to register its
+// constants, so the steps' own entry bits are taken from the side pipe here.
 bind hmd_kbest_level hmd_kbest_level_cov #(
     .LEVEL(LEVEL)
 ) u_level_cov (
+    .entry_estimate(side_pipe_reg[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY]),
+    .entry_square  (side_pipe_reg[(CYCLE_SQUARE-1)*SIDE_W+SIDE_ENTRY]),
+    .mod           (mod_reg),
     .*
 );

@@ -1104,10 +1104,8 @@ void Bench::drive_prm() {
     if (prm_layer_ < 0 && !prm_pending_.empty() && cycle_ >= prm_pending_.front().due) {
         prm_active_ = prm_pending_.front();
         prm_pending_.pop_front();
-        // A K-best slot has no parameter step. The bench raises prm_done for
-        // it in place of hmd_wbuf, whose slot waits for prm_done until it
-        // marks a K-best slot READY once its rows are written.
-        prm_layer_ = jobs_[groups_[prm_active_.group].job].kbest ? groups_[prm_active_.group].in.layers : 0;
+        // Skip the step of a K-best slot, which is READY once its rows are written
+        prm_layer_ = jobs_[groups_[prm_active_.group].job].kbest ? -1 : 0;
     }
     if (prm_layer_ >= 0) {
         const Group& g = groups_[prm_active_.group];

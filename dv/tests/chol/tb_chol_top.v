@@ -4,7 +4,9 @@
 
 module tb_chol_top #(
     parameter NUM_ANT = 64,
-    parameter NUM_LAYERS = 16
+    parameter NUM_LAYERS = 16,
+    // Derived, leave at default
+    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -45,6 +47,7 @@ module tb_chol_top #(
     output wire [   NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
     output wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
+    output wire [  KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows,
     input  wire                                 app_release,
     input  wire                                 app_release_slot,
     // Observation
@@ -298,6 +301,7 @@ module tb_chol_top #(
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
       .app_jr_vec         (app_jr_vec),
+      .app_kb_rows        (app_kb_rows),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),

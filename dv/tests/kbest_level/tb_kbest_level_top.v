@@ -36,7 +36,7 @@ module tb_kbest_level_top #(
   genvar level;
 
   generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_stage
       wire                  in_valid;
       wire [    LIST_W-1:0] in_count;
       wire [LIST_BUS_W-1:0] in_list;
