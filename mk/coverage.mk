@@ -21,7 +21,8 @@ COVERAGE_BIND    := $(BUILD_DIR)/coverage_bind
 COVERAGE_TOP_MEM := 8
 
 # Tests that simulate no RTL, and so write no coverage file
-COVERAGE_NO_RTL := model_arith model_txn model_residue model_precode top_dl_loopback formal_seq
+COVERAGE_NO_RTL := model_arith model_txn model_residue model_precode top_dl_loopback formal_seq \
+    model_kbest model_kbest_txn model_kbest_run model_kbest_accuracy kbest_ref
 
 # Run folders of the tests that run hmd_top under another name
 COVERAGE_DIR_top_dl_accuracy      := top_dl_accuracy_sim
