@@ -282,6 +282,7 @@ struct Model::State {
 
     Window window[kInPorts];
     int maybe_window[kInPorts] = {-1, -1, -1};   // tag of a window that may be open unseen
+    int maybe_tag_window[kInPorts] = {-1, -1, -1};   // window of a head that a beat after WIN_CLOSE may have ended
     std::deque<Taken> taken[kInPorts];   // beats not yet shown to have left the buffer
     std::deque<Taken> gone[kInPorts];    // the last few beats shown to have left
     uint64_t judged_at[kInPorts] = {0, 0, 0};
@@ -491,6 +492,7 @@ struct Model::State {
             win.remember(cycle);
             win.open = true;
             maybe_window[p] = -1;
+            maybe_tag_window[p] = -1;
             win.tag = job.d.tag;
             win.changed = cycle;
             win.doubtful = recent_at(cycle, win.close_write);
@@ -551,6 +553,12 @@ struct Model::State {
             }
         }
 
+        // A beat after a WIN_CLOSE write may have ended the head with TAG,
+        // which opened the head's window
+        if (maybe_tag_window[p] >= 0) {
+            states.emplace_back(true, maybe_tag_window[p]);
+        }
+
         // A queued dead job may have left the queue and opened its window
         if (window_loose(p)) {
             const size_t limit = admit_limit();
@@ -605,6 +613,10 @@ struct Model::State {
         }
         if (by_write) {
             win.close_write = cycle;
+            if (maybe_tag_window[p] >= 0) {
+                win.past.push_back(Window::Past{cycle, true, maybe_tag_window[p]});
+                maybe_tag_window[p] = -1;
+            }
         }
         win.remember(cycle);
         win.open = false;
@@ -627,6 +639,14 @@ struct Model::State {
             head->port_errors_max++;
             head->maybe_tag_cycle = cycle;
             head->maybe_tag_port = p;
+
+            // That end opens the head's window here at once, and on every
+            // other port where it is the head
+            for (int q = 0; q < kInPorts; q++) {
+                if (q == p || next_on(q) == head) {
+                    maybe_tag_window[q] = head->d.tag;
+                }
+            }
             head->pending_min = 0;
             head->pending_max = 0;
             head->pending_before_last = 0;
@@ -650,6 +670,9 @@ struct Model::State {
         const bool untagged = status == kStOk || (status != kStTag && status != kStAbort && same_port);
         const bool tagged = status == kStTag && !(ended_before && status_before == kStTag);
         if (untagged) {
+            for (int p = 0; p < kInPorts; p++) {
+                maybe_tag_window[p] = maybe_tag_window[p] == job.d.tag ? -1 : maybe_tag_window[p];
+            }
             job.stray_min += job.pending_min;
             job.stray_max += job.pending_max;
             job.port_errors_max -= job.port_errors_max > job.port_errors_min ? 1 : 0;
@@ -1372,7 +1395,8 @@ struct Model::State {
             racing = racing || (held && (nominal || (head != nullptr && head->d.tag == tag)));
             window_sure = window_sure || (nominal && !racing && maybe_window[p] != tag);
             bool waiting = window_pending(p, tag) || (window_loose(p) && dead_tag_on(p, tag));
-            window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag;
+            window_maybe = window_maybe || nominal || racing || waiting || maybe_window[p] == tag ||
+                           maybe_tag_window[p] == tag;
         }
         consider(window_maybe, window_sure, kRsnTagWindow);
         const int late = kbest_reason(d);
@@ -1805,6 +1829,9 @@ struct Model::State {
             // every outcome
             win.closing = false;
             maybe_window[p] = -1;
+            if (tag != maybe_tag_window[p]) {
+                maybe_tag_window[p] = -1;
+            }
 
             // Head of the port. A beat that has left had a head, or a queued
             // dead job left the queue and opened its windows unseen.
@@ -2136,6 +2163,18 @@ bool Model::read(uint64_t cycle, uint32_t addr, uint32_t data, int resp) {
             for (const auto& state : states) {
                 found = found || (state.first == open && (!open || state.second == field));
                 list += state.first ? " open with tag " + std::to_string(state.second) : std::string(" closed");
+            }
+            // A window that only the head's TAG end by a beat after a
+            // WIN_CLOSE write can have opened shows that end
+            Window& win = s.window[p];
+            if (found && open && field == s.maybe_tag_window[p] && !(win.open && win.tag == field)) {
+                win.remember(cycle);
+                win.open = true;
+                win.tag = field;
+                win.changed = cycle;
+                win.doubtful = false;
+                win.closing = false;
+                s.maybe_tag_window[p] = -1;
             }
             if (!found) {
                 s.fail("read WIN_STATUS port " + std::to_string(p) + (open ? " open with tag " + std::to_string(field)
