@@ -1046,6 +1046,35 @@ void test_window_order(std::mt19937_64& rng) {
     check(host.model.outstanding().empty() && host.model.completions().size() == 2 &&
               host.model.completions()[1].status == hmd::kStAbort && host.clean(),
           "job ahead completes, dead job ends with ABORT");
+
+    // A leftover beat judged in the close cycles of a WIN_CLOSE write may meet
+    // the window closed and end the next head with TAG, which opens its window
+    Job f = base_job(35);
+    Job g = base_job(36);
+    JobData df = make_data(f, rng);
+    host.push(f, hmd::kRsnNone);
+    host.push(g, hmd::kRsnNone);
+    host.send_all(hmd::kPortCe, df.ce[0]);
+    host.send_all(hmd::kPortRx, df.rx[0], 20);
+    Beat early = df.rx[0][20];
+    early.last = true;
+    r = host.send(hmd::kPortRx, early);
+    check(r.fate == InFate::kEnded && r.ended_status == hmd::kStShort && host.clean(), "early TLAST ends with SHORT");
+    host.write(hmd::kRegWinClose, 2);
+    host.tick();
+    r = host.send(hmd::kPortRx, df.rx[0][21]);
+    check(r.fate == InFate::kDropped && host.clean(), "leftover beat in the close cycles dropped");
+    host.quiet();
+    host.read(hmd::kRegWinStatus, (99u << 8) | (1u << 25));
+    check(host.flagged(), "RX window open with a tag of no job flagged");
+    check(host.read(hmd::kRegWinStatus, 36 | (36u << 8) | (3u << 24)) && host.clean(),
+          "next head's windows open after its TAG end by the leftover beat");
+    host.write(hmd::kRegAbort, 36);
+    host.drain();
+    host.write(hmd::kRegWinClose, 3);
+    host.quiet();
+    check(host.model.outstanding().empty() && host.read(hmd::kRegWinStatus, 0) && host.clean(),
+          "both jobs end and WIN_CLOSE closes the windows");
 }
 
 // Beats waiting in the input buffer
