@@ -397,7 +397,11 @@ window drains the buffer at one beat a cycle, every beat that the port took up
 to the cycle in which the slave accepted the write is judged while the window
 is still open. You can therefore write WIN_CLOSE as soon as the port has taken
 the last leftover beat, and you must send no beat with the window's tag after
-the write. A beat that a window drops can count as a stray beat (see
+the write. A window that opens just after the write, as one does when another
+port's error reaches the port, can close too, while beats of its job are still
+on their way. A beat with the tag of a closed window is judged from step 2
+like any other beat, so it can end the next head with status TAG and open that
+head's windows. A beat that a window drops can count as a stray beat (see
 Completion records and statistics).
 
 Two limits hold back the input ports. The CE port holds a beat that step 6
