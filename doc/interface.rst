@@ -144,12 +144,12 @@ read as zero and ignore writes.
 ======  ==============  ======  ===========================================
 Offset  Name            Access  Content
 ======  ==============  ======  ===========================================
-0x000   ID              RO      0x484D0100: [31:16] 0x484D ("HM"), [15:8]
-                                major version (1), [7:0] minor version (0)
+0x000   ID              RO      0x484D0101: [31:16] 0x484D ("HM"), [15:8]
+                                major version (1), [7:0] minor version (1)
 0x004   CONFIG          RO      [7:0] NUM_ANT, [15:8] NUM_LAYERS, [19:16]
                                 queue depth (8), [24] uplink exact built
                                 (1), [25] downlink built (1), [26] Jacobi
-                                built (1), [27] K-best built
+                                built (1), [27] K-best built (1)
 0x008   CTRL            RW      [0] ENABLE: admit queued jobs (reset 0)
 0x00C   STATUS          RO      [0] BUSY (a job is queued or a job context
                                 is in use), [7:4] queue level, [9:8] one

@@ -211,7 +211,7 @@
 // ID: "HM", major and minor version of the release
 `define HMD_ID_NAME         16'h484D
 `define HMD_VERSION_MAJOR   8'd1
-`define HMD_VERSION_MINOR   8'd0
+`define HMD_VERSION_MINOR   8'd1
 `define HMD_ID_VALUE        {`HMD_ID_NAME, `HMD_VERSION_MAJOR, `HMD_VERSION_MINOR}
 
 `define HMD_CMP_DEPTH       8

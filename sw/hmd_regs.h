@@ -38,7 +38,7 @@
 /* ID: "HM", then the major and minor version of the release */
 #define HMD_ID_NAME         0x484Du
 #define HMD_VERSION_MAJOR   1u
-#define HMD_VERSION_MINOR   0u
+#define HMD_VERSION_MINOR   1u
 #define HMD_ID_VALUE        ((HMD_ID_NAME << 16) | (HMD_VERSION_MAJOR << 8) | HMD_VERSION_MINOR)
 
 /* CONFIG */

@@ -108,7 +108,7 @@ constexpr uint32_t kRegDReg = 0x114;
 constexpr uint32_t kRegDJacobi = 0x118;
 constexpr uint32_t kRegDLlrScale = 0x11C;
 constexpr uint32_t kRegDPower0 = 0x120;
-constexpr uint32_t kIdValue = 0x484D0100;
+constexpr uint32_t kIdValue = 0x484D0101;
 
 // Interrupt causes
 constexpr uint32_t kIrqDone = 1u << 0;

@@ -58,7 +58,7 @@ constexpr uint32_t kStagingWords = 16;
 constexpr uint32_t kDControl = kStaging;
 constexpr uint32_t kDMaskLo = kStaging + 0x08;
 constexpr uint32_t kDPower0 = kStaging + 0x20;
-constexpr uint32_t kIdValue = 0x484D0100;
+constexpr uint32_t kIdValue = 0x484D0101;
 
 enum Status { kOk = 0, kAbortStatus = 1, kTagStatus = 2, kIndexStatus = 3, kShortStatus = 4, kLongStatus = 5 };
 enum Reason {

@@ -432,9 +432,9 @@ Job base_job(int tag) {
 void test_registers() {
     std::printf("registers\n");
     Host host;
-    check(host.read(hmd::kRegId, 0x484D0100) && host.read(hmd::kRegConfig, 0x07081040) && host.clean(),
+    check(host.read(hmd::kRegId, 0x484D0101) && host.read(hmd::kRegConfig, 0x07081040) && host.clean(),
           "ID and CONFIG");
-    host.read(hmd::kRegId, 0x484D0101);
+    host.read(hmd::kRegId, 0x484D0100);
     check(host.flagged(), "wrong ID flagged");
     check(host.write(0x034, 1) == hmd::kRespSlverr && host.read(0x034, 0, hmd::kRespSlverr) &&
               host.clean(),
