@@ -15,7 +15,8 @@ from a review of the overlapped weight build, made from the specification and
 the description of the change before its tests were run. KB1 to KB5 came
 from a review of the K-best path, made from the requirements and the plan of
 the path before it was built, by working cases through it and recomputing its
-products and its latency. For C2, the
+products and its latency. KB6 was found failing by its test at 16 antennas
+and 4 layers. For C2, the
 demapper's parameter step was found to hold a group after the
 Cholesky had let go of it, so it holds the context too.
 
@@ -515,3 +516,17 @@ Cholesky had let go of it, so it holds the context too.
      - ``top_kbest_accuracy`` (4 layers against exhaustive max-log ML with
        QPSK and 16-QAM), ``model_kbest`` (one layer against an exact
        per-axis max-log demapper) and ``kbest_ref``
+   * - KB6
+     - A 16-antenna, 4-layer K-best stream, and mixed K-best and exact
+       streams at 16 and 8 antennas. The build counts a K-best group at its
+       demapper passes, one cycle per element instead of 4, and without the
+       search tail, so the estimate gate admits the next group while the
+       K-best group is still in the build. The first LLR beat comes 1,075 to
+       1,849 cycles after the group's last estimate beat.
+     - high
+     - ``hmd_chol_estimate`` counts a K-best group at the larger of nb and 4
+       cycles per element and adds the tail of ``HMD_KB_TAIL_CYCLES``. The
+       bound checker of ``hmd_chol`` asserts that a K-best group alone or
+       newest in the build reports at least 849 cycles.
+     - ``top_kbest_throughput`` at 16x4
+       (``make test-top_kbest_throughput_reduced``) and ``chol_16x4``

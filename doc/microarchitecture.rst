@@ -561,13 +561,14 @@ of the group is at most 780 cycles. The prediction is the sum of two figures.
   build. At its take each group gets a build estimate B of 17 L plus
   max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
   block on the downlink, or of max(NUM_LAYERS (blocks + 1), 17 L) plus 30
-  cycles in Jacobi mode, an apply estimate P, and a countdown R of the build
-  time left, all kept in its group record. With one group the report is
-  R + max(P, B), because the next group of the job needs about the same build
-  and cannot start its apply before that build ends. With two groups it is
-  max(R_head + P_head, R_newest) + max(P_newest, B_newest), because the newest
-  group's apply starts when both the head's apply and its own build have
-  ended. The report is all ones in the three cycles in which a new estimate
+  cycles in Jacobi mode, an apply estimate P at the element costs above,
+  with the K-best tail for a K-best group (see K-best path), and a countdown
+  R of the build time left, all kept in its group record. With one group the
+  report is R + max(P, B), because the next group of the job needs about the
+  same build and cannot start its apply before that build ends. With two
+  groups it is max(R_head + P_head, R_newest) + max(P_newest, B_newest),
+  because the newest group's apply starts when both the head's apply and its
+  own build have ended. The report is all ones in the three cycles in which a new estimate
   is formed, which leaves the gate no gap between the Gram stage and the
   build.
 
@@ -855,11 +856,18 @@ the mode-change rule as an exact group does, so it never overlaps a Jacobi
 group on the array.
 
 A K-best group costs the larger of nb and 4 cycles per element, in
-``queued_apply_cycles`` and in the remaining cycles that apply reports. While
-any K-best group is counted, which is while its slot is queued or while it is
-in apply with cycles remaining, the report adds the tail of
-``HMD_KB_TAIL_CYCLES`` (apply drain, the search budget and egress) once,
-because later groups leave only after the search has drained (KB2).
+``queued_apply_cycles``, in the remaining cycles that apply reports and in
+the apply estimate P of the build. While any K-best group is counted, which
+is while its slot is queued or while it is in apply with cycles remaining,
+the report adds the tail of ``HMD_KB_TAIL_CYCLES`` (apply drain, the search
+budget and egress) once, because later groups leave only after the search
+has drained (KB2). The build adds the same tail to P of each K-best group it
+holds, so a K-best group still in the build holds back the next group's
+estimates as one in a W slot does (KB6). A K-best group therefore closes the
+gate from its take until it is in apply with at most 603 cycles left. At 16
+and 8 antennas and 4 layers a group's first LLR beat comes at most 773
+cycles after its last estimate beat, and 827 in mixed K-best and exact
+streams (``make test-top_kbest_throughput_reduced``).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, which egress

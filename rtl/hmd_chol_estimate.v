@@ -62,6 +62,11 @@ module hmd_chol_estimate #(
   localparam [CYCLES_W-1:0] KB_PIVOT_CYCLES = 27;
   localparam [CYCLES_W-1:0] KB_TAIL_CYCLES = 30;
 
+  // A K-best element takes at least the search interval in apply, and the
+  // next group's output waits for the search to drain
+  localparam [ELEMENT_W-1:0] KB_INTERVAL = `HMD_KB_INTERVAL;
+  localparam [CYCLES_W-1:0] KB_DRAIN_CYCLES = `HMD_KB_TAIL_CYCLES;
+
   // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
   reg [ESTIMATE_DELAY:1] estimate_delay_reg;
@@ -88,16 +93,23 @@ module hmd_chol_estimate #(
       + (jacobi ? {{(ELEMENT_W - `HMD_D_ITER_W) {1'b0}}, iter} + ESTIMATE_CYCLES : {ELEMENT_W{1'b0}});
   assign element_cycles = (!dir && (demap_cycles > matrix_cycles)) ? demap_cycles : matrix_cycles;
 
+  // Cycles per K-best element, apart from the other modes' path
+  wire [ELEMENT_W-1:0] kb_element_cycles;
+  assign kb_element_cycles = ({{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, active_blocks} > KB_INTERVAL)
+      ? {{(ELEMENT_W - BLOCK_COUNT_W) {1'b0}}, active_blocks} : KB_INTERVAL;
+
   // Widen the counts to the cycle width
   wire [CYCLES_W-1:0] layer_count;
   wire [CYCLES_W-1:0] block_total;
   wire [CYCLES_W-1:0] row_total;
   wire [CYCLES_W-1:0] element_total;
+  wire [CYCLES_W-1:0] kb_element_total;
 
-  assign layer_count   = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, layers};
-  assign block_total   = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, active_blocks};
-  assign row_total     = {{(CYCLES_W - POS_W) {1'b0}}, row_cycles};
-  assign element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
+  assign layer_count      = {{(CYCLES_W - `HMD_D_LAYERS_W) {1'b0}}, layers};
+  assign block_total      = {{(CYCLES_W - BLOCK_COUNT_W) {1'b0}}, active_blocks};
+  assign row_total        = {{(CYCLES_W - POS_W) {1'b0}}, row_cycles};
+  assign element_total    = {{(CYCLES_W - ELEMENT_W) {1'b0}}, element_cycles};
+  assign kb_element_total = {{(CYCLES_W - ELEMENT_W) {1'b0}}, kb_element_cycles};
 
   wire [CYCLES_W-1:0] jacobi_rows;
   wire [CYCLES_W-1:0] jacobi_pivots;
@@ -115,7 +127,16 @@ module hmd_chol_estimate #(
   assign jacobi_build = ((jacobi_rows > jacobi_pivots) ? jacobi_rows : jacobi_pivots) + JACOBI_TAIL_CYCLES;
   assign kbest_build = KB_PIVOT_CYCLES * layer_count + row_total * (layer_count + 1'b1) + KB_TAIL_CYCLES;
   assign estimate_build = jacobi ? jacobi_build : kbest ? kbest_build : exact_build;
-  assign estimate_apply = (APPLY_UNIT * element_total) << gsize;
+
+  // Estimate the apply of the group
+  // A K-best group is charged its apply and the search drain, because the
+  // next group's output leaves only after the search has drained.
+  wire [CYCLES_W-1:0] exact_apply;
+  wire [CYCLES_W-1:0] kbest_apply;
+
+  assign exact_apply = (APPLY_UNIT * element_total) << gsize;
+  assign kbest_apply = ((APPLY_UNIT * kb_element_total) << gsize) + KB_DRAIN_CYCLES;
+  assign estimate_apply = kbest ? kbest_apply : exact_apply;
 
   // Pending cycles for the estimate gate
   // With one group, its build left and the larger of its apply and build.

@@ -1,4 +1,7 @@
 // Cholesky checker
+
+`include "hmd_defs.vh"
+
 module hmd_chol_chk #(
     parameter int NUM_ANT = 64,
     parameter int NUM_LAYERS = 16,
@@ -116,7 +119,9 @@ module hmd_chol_chk #(
     input logic                  prm_req_slot,
     input logic [           3:0] prm_req_layer,
     input logic [          31:0] prm_req_dd,
-    input logic                  prm_req_last
+    input logic                  prm_req_last,
+    // Estimate gate
+    input logic [          15:0] build_pending_cycles
 );
 
   localparam logic [1:0] OP_FACT = 2'd0;
@@ -576,6 +581,29 @@ module hmd_chol_chk #(
   a_kb_not_jacobi :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(kbest & jacobi & busy)));
 
+  // K-best charge in the build
+  // A K-best group that is alone or the newest in the build is charged at
+  // least 14 x 12 elements at the search interval and the search drain, so
+  // the estimate gate stays closed behind it. The report follows a change
+  // of the newest group a cycle later.
+  localparam int KB_PENDING_MIN = `HMD_SYMBOLS * 12 * `HMD_KB_INTERVAL + `HMD_KB_TAIL_CYCLES;
+
+  logic youngest;
+  logic youngest_q;
+  logic any_busy_q;
+
+  assign youngest = (&busy) ? newest : busy[1];
+
+  always_ff @(posedge clk) begin
+    youngest_q <= youngest;
+    any_busy_q <= rst_n && (|busy);
+  end
+
+  a_kb_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|busy) && kbest[youngest] && any_busy_q && youngest_q == youngest
+          |-> int'(build_pending_cycles) >= KB_PENDING_MIN);
+
   // Index bits above the build size
   logic unused_rows;
 
@@ -683,5 +711,6 @@ bind hmd_chol hmd_chol_chk #(
     .prm_req_slot  (prm_req_slot),
     .prm_req_layer (prm_req_layer),
     .prm_req_dd    (prm_req_dd),
-    .prm_req_last  (prm_req_last)
+    .prm_req_last  (prm_req_last),
+    .build_pending_cycles(build_pending_cycles)
 );
