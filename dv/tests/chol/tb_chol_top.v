@@ -77,6 +77,9 @@ module tb_chol_top #(
 );
 
   localparam UPPER = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
+  localparam KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS;
+
+  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows;
 
   wire                                         arr_op_conj_a;
   wire        [                   8*16*36-1:0] arr_op_a;
@@ -298,6 +301,7 @@ module tb_chol_top #(
       .app_shift_vec      (app_shift_vec),
       .app_prm_vec        (app_prm_vec),
       .app_jr_vec         (app_jr_vec),
+      .app_kb_rows        (app_kb_rows),
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),
@@ -310,6 +314,6 @@ module tb_chol_top #(
   wire unused_top;
 
   assign unused_top = &{1'b0, gram_group_drop, gram_drop_ctx, demap_rsp_valid, demap_req_ready, app_prm_vec,
-                        queued_apply_cycles};
+                        app_kb_rows, queued_apply_cycles};
 
 endmodule
