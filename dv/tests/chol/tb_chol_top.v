@@ -4,9 +4,7 @@
 
 module tb_chol_top #(
     parameter NUM_ANT = 64,
-    parameter NUM_LAYERS = 16,
-    // Derived, leave at default
-    parameter KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS
+    parameter NUM_LAYERS = 16
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -47,7 +45,6 @@ module tb_chol_top #(
     output wire [   NUM_LAYERS*`HMD_BEAT_W-1:0] app_rd_coef,
     output wire [`HMD_MAX_ANT*`HMD_SHIFT_W-1:0] app_shift_vec,
     output wire [ `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec,
-    output wire [  KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows,
     input  wire                                 app_release,
     input  wire                                 app_release_slot,
     // Observation
