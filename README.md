@@ -11,8 +11,10 @@ symbols or precoded antenna samples. Software
 queues jobs of both directions through an AXI4-Lite register file. Everything
 runs on one 575 MHz clock.
 
-This is release 1.0 of the block. The ID register reads 0x484D0100, the name
-"HM" with major version 1 and minor version 0.
+This is release 1.0 of the block with the K-best mode added. The ID register
+reads 0x484D0101, the name "HM" with major version 1 and minor version 1, and
+CONFIG[27] reads one. The K-best path has not yet been synthesized with the
+whole top or laid out, so this version is not a release (see Known issues).
 
 The interface is specified in `doc/interface.rst`, the bit-exact arithmetic in
 `doc/arithmetic.rst`, the units, pipelines, stores and flow control in
@@ -164,8 +166,11 @@ test as it runs, and `make clean` removes the build folder.
 Longer runs have their own targets: `make top-bitexact-500`,
 `make top-downlink-400`, `make top-jacobi-500`, `make top-accuracy-2000`,
 `make top-jacobi-accuracy-2000`, `make top-dl-accuracy-2000`,
-`make top-dl-accuracy-64x2-2000`, `make top-throughput-200` and
-`make top-mix-200`. `make synth` synthesizes and times the full-size
+`make top-dl-accuracy-64x2-2000`, `make top-throughput-200`,
+`make top-mix-200`, `make top-kbest-bitexact-500`,
+`make top-kbest-accuracy-2000` and `make model-kbest-accuracy-2000` (the
+reference model's K-best LLRs of the same 2,000 groups, held to the same
+limits). `make synth` synthesizes and times the full-size
 `hmd_top` (see Synthesis), `make pnr` runs the layout flow unit by unit (see
 Layout), and `make gate-netlist`, `make gate-smoke` and `make gate-reset` run
 the gate-level checks. None of these run in CI. The synthesis, layout and
@@ -225,6 +230,16 @@ release 1.0.
 | Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 817 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
+| K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
+| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 9,812 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
+| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,924 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
+| Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
+| K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
+| Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas included | at most 64 cycles | 161 boundaries, worst 25 cycles | `make test-top_reconfig_kbest` |
+| K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 151,919 checks on 2,132 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
+| K-best search latency, element ỹ to LLR beat | at most 160 cycles | 160 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
+| K-best level stages against the model, every level kind and layer count | every field | 619,893 checks, 0 errors | `make test-kbest_level` |
+| K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
 | Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (746 of 746) and 99.9% of branch points (1,413 of 1,414), every unit above 90% | `make coverage` |
@@ -418,9 +433,54 @@ Verilog needed more than 12.4 GB to compile that netlist and the shared
 ## Known issues
 
 Release 1.0 has every feature of the specification, and no test shows a
-data corruption or a hang. Every line below is a target that release 1.0
-misses, with its best figure, or a check that was not run or is weaker than
-it should be.
+data corruption or a hang. Every line below is a target that release 1.0 or
+the K-best mode misses, with its best figure, or a check that was not run or
+is weaker than it should be. The K-best items come first.
+
+- `make synth` has not been run on the whole top with `hmd_kbest`, so the
+  K-best mode does not yet meet the requirement that the full-size design
+  is synthesized and timed at 575 MHz. Each K-best module was synthesized
+  and timed alone (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
+  SYNTH_ONLY=...` and `make syn-unit`). After the register stages added for
+  timing, the worst register-to-register slack of the level stages is
+  +142.1 ps at level 1, +5.4 ps at level 2, +15.5 ps at level 4, +31.4 ps at
+  level 6 and +35.0 ps at level 7 (levels 3 and 5 were not timed again), and
+  `hmd_kbest_rec` has +138.3 ps. Inside `hmd_kbest`, the path from the
+  offered slot to `rec_ready` through the loader is -156.4 ps with the
+  half-cycle budget that the SDC gives a port. It is a path from
+  `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
+  `rec_ready` would break only if apply compared the slot it names with its
+  own offer. The weight build's changed leaves keep their release 1.0
+  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps), and the path from
+  the K-best flag to `bld_done` in `hmd_chol_wout` (-53.4 ps alone, through
+  two gates) has not been timed inside `hmd_chol`.
+- `hmd_kbest` has not been laid out, and the layouts of the changed units
+  (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
+- `hmd_kbest` is large, because its eight level stages are fully parallel
+  rather than shared over the 4-cycle element interval: 3,058,617 cells and
+  412,098.1 µm² with 78 register-file macros (`make synth
+  SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""`, before the register stages added for
+  timing), of which the level stages are about 2.2 million cells. Sharing
+  the child metrics over the interval would add about 3 cycles a level to a
+  chain that is already at the 160-cycle search budget.
+- The full-size top build for the tests takes about 18 minutes of C++
+  compilation with coverage on 8 cores, against about half that before the
+  K-best mode, and the full-size tests that run K-best elements run slower.
+  The 2-core time of `.ci/run` has not been measured with the K-best mode.
+- At 8 antennas and 8 layers the double-precision K-best with K = 10 does
+  no better than MMSE at some low-SNR points with 64- and 256-QAM, so the
+  block cannot be below MMSE's bit error rate there either (see the K-best
+  accuracy row and `make top-kbest-accuracy-2000`).
+- The PED saturation of a level (sat40) is not reached by any test, because
+  eight QPSK levels at full-scale pivots with every estimate clipped would be
+  needed, so it has no cover point. A fault in the tie rule of the LLR
+  stage's level slicer (an estimate exactly on a positive multiple of 2^11
+  whose two nearest levels both carry the other bit value, with the bit
+  missing from the list and σ² above zero) passes `make test-kbest`.
+- `rtl/hmd_apply.v` has 935 lines, past the 600 lines of logic after which
+  the house style splits a module, and the K-best additions were not split
+  out.
+- The gate-level checks were not run again with the K-best mode.
 
 - The apply array still idles above the 64-cycle limit at a job boundary
   where a short outgoing job meets a 64x16 weight build. With the
