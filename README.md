@@ -463,10 +463,9 @@ is weaker than it should be. The K-best items come first.
   timing), of which the level stages are about 2.2 million cells. Sharing
   the child metrics over the interval would add about 3 cycles a level to a
   chain that is already at the 160-cycle search budget.
-- The full-size top build for the tests takes about 18 minutes of C++
-  compilation with coverage on 8 cores, against about half that before the
-  K-best mode, and the full-size tests that run K-best elements run slower.
-  The 2-core time of `.ci/run` has not been measured with the K-best mode.
+- The 2-core time of `.ci/run` has not been measured with the K-best mode.
+  The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
+  cores.
 - At 8 antennas and 8 layers the double-precision K-best with K = 10 does
   no better than MMSE at some low-SNR points with 64- and 256-QAM, so the
   block cannot be below MMSE's bit error rate there either (see the K-best
