@@ -236,6 +236,9 @@ release 1.0.
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
 | K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
 | Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas included | at most 64 cycles | 161 boundaries, worst 25 cycles | `make test-top_reconfig_kbest` |
+| K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, reference model | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB | `make model-kbest-accuracy-2000` |
+| K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, reference model | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make model-kbest-accuracy-2000` |
+| The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 151,919 checks on 2,132 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 160 cycles | 160 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 619,893 checks, 0 errors | `make test-kbest_level` |
@@ -466,10 +469,11 @@ is weaker than it should be. The K-best items come first.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
-- At 8 antennas and 8 layers the double-precision K-best with K = 10 does
-  no better than MMSE at some low-SNR points with 64- and 256-QAM, so the
-  block cannot be below MMSE's bit error rate there either (see the K-best
-  accuracy row and `make top-kbest-accuracy-2000`).
+- The block's own accuracy run of 2,000 groups (`make
+  top-kbest-accuracy-2000`) has not been run. The reference model, which
+  the block matches bit for bit in every K-best test, meets every accuracy
+  limit on the same 2,000 groups (`make model-kbest-accuracy-2000`), and
+  the block's run of 300 groups is part of `make test`.
 - The PED saturation of a level (sat40) is not reached by any test, because
   eight QPSK levels at full-scale pivots with every estimate clipped would be
   needed, so it has no cover point. A fault in the tie rule of the LLR
