@@ -6,24 +6,17 @@
 #include <string>
 #include <vector>
 
+#include "groups_file.h"
 #include "hmd_arith.h"
 
 namespace {
 
+using hmd::read_items;
+using hmd::write_items;
+
 constexpr int kNumAnt = 64;
 constexpr int kHeaderWords = 16;
 constexpr int kOutHeaderWords = 16;
-
-template <typename T>
-bool read_items(std::ifstream& in, T* items, size_t count) {
-    in.read(reinterpret_cast<char*>(items), std::streamsize(count * sizeof(T)));
-    return bool(in);
-}
-
-template <typename T>
-void write_items(std::ofstream& out, const T* items, size_t count) {
-    out.write(reinterpret_cast<const char*>(items), std::streamsize(count * sizeof(T)));
-}
 
 }  // namespace
 
@@ -33,10 +26,8 @@ int main(int argc, char** argv) {
         return 2;
     }
     std::ifstream in(argv[1], std::ios::binary);
-    char magic[8] = {};
     int32_t count = 0;
-    if (!read_items(in, magic, 8) || std::string(magic, 8) != std::string("HMDGRP1\0", 8) ||
-        !read_items(in, &count, 1) || count < 0) {
+    if (!hmd::read_groups_start(in, "HMDGRP1\0", &count) || count < 0) {
         std::printf("kbest_run: %s is not an uplink groups file\n", argv[1]);
         return 1;
     }
@@ -66,14 +57,7 @@ int main(int argc, char** argv) {
         }
 
         // Build the group
-        hmd::GroupIn group{layers, uint64_t(header[8]) | (uint64_t(header[9]) << 32), header[5], kNumAnt, {}};
-        group.h.assign(kNumAnt, std::vector<hmd::Cx>(layers));
-        for (int k = 0; k < kNumAnt; k++) {
-            for (int l = 0; l < layers; l++) {
-                const size_t at = (size_t(k) * layers + l) * 2;
-                group.h[k][l] = hmd::Cx{h[at], h[at + 1]};
-            }
-        }
+        hmd::GroupIn group = hmd::group_channel(header, layers, kNumAnt, h);
         std::vector<int> mod(layers);
         int per_element = 0;
         for (int l = 0; l < layers; l++) {

@@ -31,7 +31,8 @@ endef
 #   make kbest-run, then $(BUILD_DIR)/kbest_run/kbest_run GROUPS LLRS
 KBEST_RUN := $(BUILD_DIR)/kbest_run/kbest_run
 
-$(KBEST_RUN): $(HMD_MODEL_DIR)/kbest_run.cpp $(HMD_MODEL_DIR)/hmd_arith.cpp $(HMD_MODEL_DIR)/hmd_arith.h
+$(KBEST_RUN): $(HMD_MODEL_DIR)/kbest_run.cpp $(HMD_MODEL_DIR)/groups_file.h $(HMD_MODEL_DIR)/hmd_arith.cpp \
+              $(HMD_MODEL_DIR)/hmd_arith.h
 	@mkdir -p $(@D)
 	@$(CXX) $(HMD_MODEL_CXXFLAGS) -o $@ $(HMD_MODEL_DIR)/kbest_run.cpp $(HMD_MODEL_DIR)/hmd_arith.cpp
 

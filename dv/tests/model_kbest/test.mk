@@ -5,7 +5,7 @@ include dv/model/model.mk
 $(eval $(call hmd_model_test,model_kbest,dv/tests/model_kbest/test_kbest.cpp,))
 
 # K-best jobs in the transaction model
-$(eval $(call hmd_model_test,model_kbest_txn,dv/tests/model_kbest/test_kbest_txn.cpp,))
+$(eval $(call hmd_model_test,model_kbest_txn,dv/tests/model_kbest/test_kbest_txn.cpp dv/tests/model_txn/txn_bench.cpp,))
 
 # The stand-alone K-best run on groups written by NumPy, checked by the bit
 # error rate of its LLR signs
