@@ -44,7 +44,7 @@ PNR_PARAMS_hmd_apply  = NUM_ANT=16 NUM_LAYERS=2
 # multipliers take them straight into their partial products, which the half
 # cycle that the SDC leaves to an input would not hold (-431.0 ps in
 # make syn-unit UNIT=hmd_demap_llr before the register).
-PNR_BLOCKS_hmd_demap = hmd_demap_llr hmd_demap_param
+PNR_BLOCKS_hmd_demap = hmd_demap_param hmd_demap_llr
 
 # Square dies for units with many port bits, in microns
 # hmd_ingest needs the room of its 15 sample-buffer macros (about

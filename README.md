@@ -341,23 +341,66 @@ and `hmd_ingest` were deeper than the budget, and hold repair of the
 port-fed registers ran out of buffers (6,402 in `hmd_wbuf`, which now needs
 166).
 
-Every layout below ran on the RTL of release 1.0 and the SDC of the
-synthesis results. A figure marked with a stage is the worst slack at the
-end of that stage, where the run stopped.
+### Hierarchical layout
 
-| Unit | Size | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
-|---|---|---|---|---|---|---|
-| `hmd_seq` | full, 84 µm die | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
-| `hmd_egress` | full, 130 µm die | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
-| `hmd_stats` | full | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
-| `hmd_recip` | full | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
-| `hmd_regs` | full | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_regs` |
-| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
-| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
-| `hmd_demap` | 2 layers, 233 µm die | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap` |
-| `hmd_apply` | 16 antennas, 2 layers, 322 µm die | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
-| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
-| `hmd_gram` | 16 antennas, 2 layers, 694 µm die | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
+A unit listed in `PNR_BLOCKS_<unit>` of `syn/pnr.mk` is laid out with the
+flow's `BLOCKS`. `make pnr` first runs the flow's `build_macros` target,
+which lays out each block in the unit's folder, under `<unit>_<block>`, from
+`syn/pnr/<block>/config.mk`. That file names the block and its parent and
+reads `syn/pnr/config.mk`, so that a block has the settings, the flow
+variables and the SDC of every unit. The flow then writes the block's
+abstract LEF and a Liberty timing model for each corner, `<block>_WC.lib`
+and `<block>_BC.lib` (the names that `CORNERS = WC BC` gives), and each
+corner of the unit reads the model of its own corner. The unit's synthesis
+reads the WC model only to take the block as a black box, because the flow
+would otherwise look for a `<block>_typ.lib` that it does not write when
+there are corners. A block is routed up to M5 with the platform's power
+grid for a block, and the unit, with the platform's grid for a parent of
+blocks, meets that grid on M6 and routes over the block on M6 and M7.
+`check_pnr.py` then checks each block and the unit, each on every check.
+`make pnr-blocks PNR_UNIT=<unit>` lays out and checks the blocks alone, and
+`make pnr PNR_UNIT=<unit> PNR_KEEP_BLOCKS=1` lays out the unit on the blocks
+already in its folder.
+
+| Unit | Size | Blocks | Block cells |
+|---|---|---|---|
+| `hmd_demap` | 2 layers | `hmd_demap_param`, the group parameter step, once; `hmd_demap_llr`, the lane, one layout for both lanes | 36,760 and 44,988 (`make syn-unit`) |
+
+Every port of `hmd_demap_param` is a port of `hmd_demap`, so the block
+keeps the unit's own budgets. The lane registers its inputs (release 1.0
+registered them in `hmd_demap` and fed its gain and scale multipliers
+straight from its ports), because the half cycle that the SDC leaves to an
+input does not hold those partial products: `make syn-unit
+UNIT=hmd_demap_llr` was -431.0 ps before the change, with every failing path
+from a port. The register is the same one moved across the boundary, so the
+cycle timing of the demapper is unchanged (`make test-apply_out_16x4` and
+`make test-apply_out` pass). `hmd_demap` then keeps its tx store, its group
+table and the packing of the lane outputs.
+
+Detailed routing needs about as much memory with two threads as with three.
+On `hmd_regs` (34,087 cells on an 11,386 µm² core) the first pass held
+3.5 GB and 6.6 GB at 10% and 20% of its nets with `PNR_CORES=2`, against
+3.7 GB and 6.8 GB with `PNR_CORES=3`, and with three threads it passed
+10 GB at 70%. A layout that must route within 10 GB on this machine has to
+stay well below that size, and the two blocks of `hmd_demap` do not.
+
+Every layout below without a note ran on the RTL of release 1.0 and the SDC
+of the synthesis results. A figure marked with a stage is the worst slack at
+the end of that stage, where the run stopped.
+
+| Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
+|---|---|---|---|---|---|---|---|
+| `hmd_seq` | full, 84 µm die | none | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
+| `hmd_egress` | full, 130 µm die | none | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
+| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
+| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
+| `hmd_regs` | full | none | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing at 10 GB, 70% through its first pass with 2,509 violations | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3`, then `PNR_FROM=route PNR_CORES=2` (stopped at 20%, 6.6 GB) |
+| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
+| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
+| `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
+| `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
+| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
+| `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
 
 The four large units get lower-effort settings in `syn/pnr.mk` (no timing-
 or routability-driven global placement, and the synthesis buffers removed at
