@@ -109,3 +109,16 @@ ifneq ($(strip $(PNR_BLOCK_PARENT)),)
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
+
+# A block is of the size of the small units, so it keeps the timing- and
+# routability-driven global placement and the repair after global routing,
+# which the flow settings of its large parent turn off. The first block of
+# hmd_demap, laid out with them off, went from -12.3 ps at WC after
+# clock-tree synthesis to -76.5 ps after global routing. It still has its
+# synthesis buffers removed at the floorplan.
+ifneq ($(strip $(PNR_BLOCK_PARENT)),)
+override GPL_TIMING_DRIVEN       = 1
+override GPL_ROUTABILITY_DRIVEN  = 1
+override SKIP_INCREMENTAL_REPAIR = 0
+override GLOBAL_PLACEMENT_ARGS   =
+endif

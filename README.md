@@ -398,6 +398,7 @@ the end of that stage, where the run stopped.
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
+| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter), core 13,304 µm² | block of `hmd_demap` | 39,596, 40,316 after global routing | -76.5 ps, +13.9 ps after global routing | +329.9 ps, +6.8 ps after global routing | in detailed routing at the end of the session; the lane block and the unit not started | `make pnr PNR_UNIT=hmd_demap` |
 | `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
 | `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
 | `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
@@ -408,7 +409,9 @@ the floorplan), and their floorplan figures are before any buffering. Their
 synthesis in the flow takes 30 to 100 minutes on a loaded machine, global
 placement of the two pin-bound dies about an hour, and clock-tree synthesis
 of `hmd_demap` another hour. Detailed routing took 5 to 8.5 GB for the small
-units and more than 17 GB for `hmd_wbuf`. See the known issues.
+units and more than 17 GB for `hmd_wbuf`. The blocks of a hierarchical unit keep the
+flow's full placement and repair (`syn/pnr/config.mk`). See the known
+issues.
 
 ## Gate-level checks
 
@@ -465,32 +468,51 @@ it should be.
   by the design review's count (O10).
 - Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress`,
   `hmd_stats` and `hmd_recip` only (see Layout). Each unit that misses had
-  at least two attempts, and the table gives its best figures. `hmd_regs`
-  and `hmd_wbuf` meet every check up to global routing, and their detailed
-  routing did not finish. It takes 5 to 8.5 GB for a small unit and more
-  than 17 GB for `hmd_wbuf`, so it was stopped for memory more than once
-  while two or three layouts shared the machine, and the last run of
-  `hmd_regs` was still in its first optimization pass (5,056 violations
-  after the initial pass) at the end. `hmd_ingest` stops in clock-tree
-  synthesis: the clock tree drives up to four of its 15 sample-buffer
-  macros from one leaf buffer across up to 168 µm, so the macros' clock
-  arrives about 170 ps after that of the registers that write them, and
-  2,367 write-data endpoints fail hold by up to 155.2 ps. Hold repair
-  inserts about 7,100 buffers, some of which cannot be placed beside the
-  macro pins, and the flow stops (DPL-0036). Limiting the macro clusters to
-  40 µm did not help, and a cluster size of one crashes the clock-tree tool.
-  The macro clock pins need their own balanced branch of the tree. The four
-  large units (`hmd_demap`, `hmd_apply`, `hmd_chol` and `hmd_gram`, 152,307
-  to 310,841 cells at the smallest size their RTL supports) did not finish
-  in the time and memory of one 8-core, 24 GB machine shared with the other
-  layouts. The best figure of `hmd_demap` is -66.8 ps at WC after clock-tree
-  synthesis, where setup repair stalled on the partial-product registers
-  of the demapper multipliers (`hmd_demap_mul`). `hmd_apply` is at
-  -547.4 ps after placement (-243.1 ps during the setup repair of
-  clock-tree synthesis, at the output `out_busy_ctx`),
-  `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
-  global placement. Closing them needs a hierarchical flow with their
-  repeated lanes as macros.
+  at least two attempts, and the table gives its best figures.
+  - `hmd_regs` meets every check up to global routing, and its detailed
+    routing does not fit in the 10 GB that one layout may take on the shared
+    24 GB machine. With three threads it passed 10 GB 70% through its first
+    pass (2,509 violations at that point) and was stopped, and resumed from
+    global routing with two threads it held 6.6 GB at 20%, against 6.8 GB
+    with three, so it was stopped there too. Earlier runs were stopped for
+    memory while other layouts shared the machine, one of them in its first
+    optimization pass with 5,056 violations. It needs its queue storage
+    hardened as blocks, as the large units do, or about 11 GB to itself.
+  - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
+    storage is to be hardened as blocks, which is not set up yet; it had no
+    run on the RTL of this branch.
+  - `hmd_ingest` stops in clock-tree synthesis: the clock tree drives up to
+    four of its 15 sample-buffer macros from one leaf buffer across up to
+    168 µm, so the macros' clock arrives about 170 ps after that of the
+    registers that write them, and 2,367 write-data endpoints fail hold by
+    up to 155.2 ps. Hold repair inserts about 7,100 buffers, some of which
+    cannot be placed beside the macro pins, and the flow stops (DPL-0036).
+    Limiting the macro clusters to 40 µm did not help, and a cluster size of
+    one crashes the clock-tree tool. The macro clock pins need their own
+    balanced branch of the tree (clock-tree settings, macro placement next
+    to their writers, or a register stage in the RAM wrapper placed by the
+    macros); none of these has had a run yet.
+  - `hmd_demap` is set up with its parameter step and its lane as blocks
+    (see Layout). Its first run laid out the parameter step to -76.5 ps at WC after global routing (-12.3 ps after clock-tree synthesis, two endpoints on the partial products of `u_variance`, whose operand register `mu_reg` the flow's synthesis merged back into its copy `mu_square_reg`, keep or not), with the placement and repair settings of the large units, which the blocks no longer take; it was in detailed routing at the end of the session, and the lane and the unit had not started. Both blocks are larger than `hmd_regs`
+    (39,596 cells for the parameter step after the flow's synthesis, and
+    44,988 for a lane in `make syn-unit`), so their detailed routing is
+    likely to pass 10 GB in the same way, and the split has to go finer,
+    for example the lane's eight LLR scaling slots and the parameter step's
+    reciprocal unit (`hmd_recip`, which is laid out alone at 16,669 cells)
+    as blocks of their own. The flat best figure is -66.8 ps at WC after
+    clock-tree synthesis on release 1.0, where setup repair stalled on the
+    partial-product registers of the demapper multipliers
+    (`hmd_demap_mul`).
+  - `hmd_gram`, `hmd_apply` and `hmd_chol` are not set up as blocks yet.
+    `hmd_apply` is at -547.4 ps after placement (-243.1 ps during the setup
+    repair of clock-tree synthesis, at the output `out_busy_ctx`),
+    `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
+    global placement (all flat, release 1.0). At 2 layers `hmd_gram` has a
+    single Gram slot (`SLOTS = NUM_LAYERS / 2`) with all 16 array
+    multipliers, so its blocks have to be the multiplier terms of that slot,
+    each with its operand registers inside it (`hmd_cmul` at Gram size was
+    -580.1 ps alone with half a cycle on its inputs), and its die stays
+    sized by its array ports, which keep the width of eight slots.
 - The gate-level checks run at the smallest top size (16 antennas, 2
   layers), not at the reduced size, because Icarus Verilog needs more than
   12.4 GB to compile the reduced netlist.
