@@ -371,15 +371,15 @@ keeps the unit's own budgets. The lane registers its inputs (release 1.0
 registered them in `hmd_demap` and fed its gain and scale multipliers
 straight from its ports), because the half cycle that the SDC leaves to an
 input does not hold those partial products: `make syn-unit
-UNIT=hmd_demap_llr` was -431.0 ps before the change, with every failing path
-from a port. The register is the same one moved across the boundary, so the
+UNIT=hmd_demap_llr` was -431.0 ps before the change, with its ten worst
+paths all from the lane's input ports. The register is the same one moved across the boundary, so the
 cycle timing of the demapper is unchanged (`make test-apply_out_16x4` and
 `make test-apply_out` pass). `hmd_demap` then keeps its tx store, its group
 table and the packing of the lane outputs.
 
 Detailed routing needs about as much memory with two threads as with three.
 On `hmd_regs` (34,087 cells on an 11,386 µm² core) the first pass held
-3.5 GB and 6.6 GB at 10% and 20% of its nets with `PNR_CORES=2`, against
+3.5 GB and 6.6 GB 10% and 20% of the way through with `PNR_CORES=2`, against
 3.7 GB and 6.8 GB with `PNR_CORES=3`, and with three threads it passed
 10 GB at 70%. A layout that must route within 10 GB on this machine has to
 stay well below that size, and the two blocks of `hmd_demap` do not.
