@@ -384,23 +384,67 @@ and `hmd_ingest` were deeper than the budget, and hold repair of the
 port-fed registers ran out of buffers (6,402 in `hmd_wbuf`, which now needs
 166).
 
-Every layout below ran on the RTL of release 1.0 and the SDC of the
-synthesis results. A figure marked with a stage is the worst slack at the
-end of that stage, where the run stopped.
+### Hierarchical layout
 
-| Unit | Size | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
-|---|---|---|---|---|---|---|
-| `hmd_seq` | full, 84 µm die | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
-| `hmd_egress` | full, 130 µm die | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
-| `hmd_stats` | full | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
-| `hmd_recip` | full | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
-| `hmd_regs` | full | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing | `make pnr PNR_UNIT=hmd_regs` |
-| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
-| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
-| `hmd_demap` | 2 layers, 233 µm die | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap` |
-| `hmd_apply` | 16 antennas, 2 layers, 322 µm die | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
-| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
-| `hmd_gram` | 16 antennas, 2 layers, 694 µm die | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
+A unit listed in `PNR_BLOCKS_<unit>` of `syn/pnr.mk` is laid out with the
+flow's `BLOCKS`. `make pnr` first runs the flow's `build_macros` target,
+which lays out each block in the unit's folder, under `<unit>_<block>`, from
+`syn/pnr/<block>/config.mk`. That file names the block and its parent and
+reads `syn/pnr/config.mk`, so that a block has the settings, the flow
+variables and the SDC of every unit. The flow then writes the block's
+abstract LEF and a Liberty timing model for each corner, `<block>_WC.lib`
+and `<block>_BC.lib` (the names that `CORNERS = WC BC` gives), and each
+corner of the unit reads the model of its own corner. The unit's synthesis
+reads the WC model only to take the block as a black box, because the flow
+would otherwise look for a `<block>_typ.lib` that it does not write when
+there are corners. A block is routed up to M5 with the platform's power
+grid for a block, and the unit, with the platform's grid for a parent of
+blocks, meets that grid on M6 and routes over the block on M6 and M7.
+`check_pnr.py` then checks each block and the unit, each on every check.
+`make pnr-blocks PNR_UNIT=<unit>` lays out and checks the blocks alone, and
+`make pnr PNR_UNIT=<unit> PNR_KEEP_BLOCKS=1` lays out the unit on the blocks
+already in its folder.
+
+| Unit | Size | Blocks | Block cells |
+|---|---|---|---|
+| `hmd_demap` | 2 layers | `hmd_demap_param`, the group parameter step, once; `hmd_demap_llr`, the lane, one layout for both lanes | 36,760 and 44,988 (`make syn-unit`) |
+
+Every port of `hmd_demap_param` is a port of `hmd_demap`, so the block
+keeps the unit's own budgets. The lane registers its inputs (release 1.0
+registered them in `hmd_demap` and fed its gain and scale multipliers
+straight from its ports), because the half cycle that the SDC leaves to an
+input does not hold those partial products: `make syn-unit
+UNIT=hmd_demap_llr` was -431.0 ps before the change, with its ten worst
+paths all from the lane's input ports. The register is the same one moved across the boundary, so the
+cycle timing of the demapper is unchanged (`make test-apply_out_16x4` and
+`make test-apply_out` pass). `hmd_demap` then keeps its tx store, its group
+table and the packing of the lane outputs.
+
+Detailed routing needs about as much memory with two threads as with three.
+On `hmd_regs` (34,087 cells on an 11,386 µm² core) the first pass held
+3.5 GB and 6.6 GB 10% and 20% of the way through with `PNR_CORES=2`, against
+3.7 GB and 6.8 GB with `PNR_CORES=3`, and with three threads it passed
+10 GB at 70%. A layout that must route within 10 GB on this machine has to
+stay well below that size, and the two blocks of `hmd_demap` do not.
+
+Every layout below without a note ran on the RTL of release 1.0 and the SDC
+of the synthesis results. A figure marked with a stage is the worst slack at
+the end of that stage, where the run stopped.
+
+| Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
+|---|---|---|---|---|---|---|---|
+| `hmd_seq` | full, 84 µm die | none | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
+| `hmd_egress` | full, 130 µm die | none | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
+| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
+| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
+| `hmd_regs` | full | none | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing at 10 GB, 70% through its first pass with 2,509 violations | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3`, then `PNR_FROM=route PNR_CORES=2` (stopped at 20%, 6.6 GB) |
+| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
+| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
+| `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
+| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter), core 13,304 µm² | block of `hmd_demap` | 39,596, 40,316 after global routing | -76.5 ps, +13.9 ps after global routing | +329.9 ps, +6.8 ps after global routing | in detailed routing at the end of the session; the lane block and the unit not started | `make pnr PNR_UNIT=hmd_demap` |
+| `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
+| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
+| `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
 
 The four large units get lower-effort settings in `syn/pnr.mk` (no timing-
 or routability-driven global placement, and the synthesis buffers removed at
@@ -408,7 +452,9 @@ the floorplan), and their floorplan figures are before any buffering. Their
 synthesis in the flow takes 30 to 100 minutes on a loaded machine, global
 placement of the two pin-bound dies about an hour, and clock-tree synthesis
 of `hmd_demap` another hour. Detailed routing took 5 to 8.5 GB for the small
-units and more than 17 GB for `hmd_wbuf`. See the known issues.
+units and more than 17 GB for `hmd_wbuf`. The blocks of a hierarchical unit keep the
+flow's full placement and repair (`syn/pnr/config.mk`). See the known
+issues.
 
 ## Gate-level checks
 
@@ -510,32 +556,51 @@ is weaker than it should be. The K-best items come first.
   by the design review's count (O10).
 - Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress`,
   `hmd_stats` and `hmd_recip` only (see Layout). Each unit that misses had
-  at least two attempts, and the table gives its best figures. `hmd_regs`
-  and `hmd_wbuf` meet every check up to global routing, and their detailed
-  routing did not finish. It takes 5 to 8.5 GB for a small unit and more
-  than 17 GB for `hmd_wbuf`, so it was stopped for memory more than once
-  while two or three layouts shared the machine, and the last run of
-  `hmd_regs` was still in its first optimization pass (5,056 violations
-  after the initial pass) at the end. `hmd_ingest` stops in clock-tree
-  synthesis: the clock tree drives up to four of its 15 sample-buffer
-  macros from one leaf buffer across up to 168 µm, so the macros' clock
-  arrives about 170 ps after that of the registers that write them, and
-  2,367 write-data endpoints fail hold by up to 155.2 ps. Hold repair
-  inserts about 7,100 buffers, some of which cannot be placed beside the
-  macro pins, and the flow stops (DPL-0036). Limiting the macro clusters to
-  40 µm did not help, and a cluster size of one crashes the clock-tree tool.
-  The macro clock pins need their own balanced branch of the tree. The four
-  large units (`hmd_demap`, `hmd_apply`, `hmd_chol` and `hmd_gram`, 152,307
-  to 310,841 cells at the smallest size their RTL supports) did not finish
-  in the time and memory of one 8-core, 24 GB machine shared with the other
-  layouts. The best figure of `hmd_demap` is -66.8 ps at WC after clock-tree
-  synthesis, where setup repair stalled on the partial-product registers
-  of the demapper multipliers (`hmd_demap_mul`). `hmd_apply` is at
-  -547.4 ps after placement (-243.1 ps during the setup repair of
-  clock-tree synthesis, at the output `out_busy_ctx`),
-  `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
-  global placement. Closing them needs a hierarchical flow with their
-  repeated lanes as macros.
+  at least two attempts, and the table gives its best figures.
+  - `hmd_regs` meets every check up to global routing, and its detailed
+    routing does not fit in the 10 GB that one layout may take on the shared
+    24 GB machine. With three threads it passed 10 GB 70% through its first
+    pass (2,509 violations at that point) and was stopped, and resumed from
+    global routing with two threads it held 6.6 GB at 20%, against 6.8 GB
+    with three, so it was stopped there too. Earlier runs were stopped for
+    memory while other layouts shared the machine, one of them in its first
+    optimization pass with 5,056 violations. It needs its queue storage
+    hardened as blocks, as the large units do, or about 11 GB to itself.
+  - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
+    storage is to be hardened as blocks, which is not set up yet; it had no
+    run on the RTL of this branch.
+  - `hmd_ingest` stops in clock-tree synthesis: the clock tree drives up to
+    four of its 15 sample-buffer macros from one leaf buffer across up to
+    168 µm, so the macros' clock arrives about 170 ps after that of the
+    registers that write them, and 2,367 write-data endpoints fail hold by
+    up to 155.2 ps. Hold repair inserts about 7,100 buffers, some of which
+    cannot be placed beside the macro pins, and the flow stops (DPL-0036).
+    Limiting the macro clusters to 40 µm did not help, and a cluster size of
+    one crashes the clock-tree tool. The macro clock pins need their own
+    balanced branch of the tree (clock-tree settings, macro placement next
+    to their writers, or a register stage in the RAM wrapper placed by the
+    macros); none of these has had a run yet.
+  - `hmd_demap` is set up with its parameter step and its lane as blocks
+    (see Layout). Its first run laid out the parameter step to -76.5 ps at WC after global routing (-12.3 ps after clock-tree synthesis, two endpoints on the partial products of `u_variance`, whose operand register `mu_reg` the flow's synthesis merged back into its copy `mu_square_reg`, keep or not), with the placement and repair settings of the large units, which the blocks no longer take; it was in detailed routing at the end of the session, and the lane and the unit had not started. Both blocks are larger than `hmd_regs`
+    (39,596 cells for the parameter step after the flow's synthesis, and
+    44,988 for a lane in `make syn-unit`), so their detailed routing is
+    likely to pass 10 GB in the same way, and the split has to go finer,
+    for example the lane's eight LLR scaling slots and the parameter step's
+    reciprocal unit (`hmd_recip`, which is laid out alone at 16,669 cells)
+    as blocks of their own. The flat best figure is -66.8 ps at WC after
+    clock-tree synthesis on release 1.0, where setup repair stalled on the
+    partial-product registers of the demapper multipliers
+    (`hmd_demap_mul`).
+  - `hmd_gram`, `hmd_apply` and `hmd_chol` are not set up as blocks yet.
+    `hmd_apply` is at -547.4 ps after placement (-243.1 ps during the setup
+    repair of clock-tree synthesis, at the output `out_busy_ctx`),
+    `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
+    global placement (all flat, release 1.0). At 2 layers `hmd_gram` has a
+    single Gram slot (`SLOTS = NUM_LAYERS / 2`) with all 16 array
+    multipliers, so its blocks have to be the multiplier terms of that slot,
+    each with its operand registers inside it (`hmd_cmul` at Gram size was
+    -580.1 ps alone with half a cycle on its inputs), and its die stays
+    sized by its array ports, which keep the width of eight slots.
 - The gate-level checks run at the smallest top size (16 antennas, 2
   layers), not at the reduced size, because Icarus Verilog needs more than
   12.4 GB to compile the reduced netlist.
