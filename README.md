@@ -441,7 +441,7 @@ the end of that stage, where the run stopped.
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
-| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter), core 13,304 µm² | block of `hmd_demap` | 39,596, 40,316 after global routing | -76.5 ps, +13.9 ps after global routing | +329.9 ps, +6.8 ps after global routing | in detailed routing at the end of the session; the lane block and the unit not started | `make pnr PNR_UNIT=hmd_demap` |
+| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter), core 13,304 µm² | block of `hmd_demap` | 39,596, 40,316 after global routing | -76.5 ps, +13.9 ps after global routing | +329.9 ps, +6.8 ps after global routing | detailed routing not finished; the lane block and the unit not started | `make pnr PNR_UNIT=hmd_demap` |
 | `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
 | `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
 | `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
@@ -581,7 +581,14 @@ is weaker than it should be. The K-best items come first.
     to their writers, or a register stage in the RAM wrapper placed by the
     macros); none of these has had a run yet.
   - `hmd_demap` is set up with its parameter step and its lane as blocks
-    (see Layout). Its first run laid out the parameter step to -76.5 ps at WC after global routing (-12.3 ps after clock-tree synthesis, two endpoints on the partial products of `u_variance`, whose operand register `mu_reg` the flow's synthesis merged back into its copy `mu_square_reg`, keep or not), with the placement and repair settings of the large units, which the blocks no longer take; it was in detailed routing at the end of the session, and the lane and the unit had not started. Both blocks are larger than `hmd_regs`
+    (see Layout). Its first run laid out the parameter step to -76.5 ps at
+    WC after global routing (-12.3 ps after clock-tree synthesis, two
+    endpoints on the partial products of `u_variance`, whose operand
+    register `mu_reg` the flow's synthesis merged back into its copy
+    `mu_square_reg` in spite of its keep attribute), with the placement and
+    repair settings of the large units, which the blocks no longer take.
+    Its detailed routing did not finish, and the lane and the unit have not
+    started. Both blocks are larger than `hmd_regs`
     (39,596 cells for the parameter step after the flow's synthesis, and
     44,988 for a lane in `make syn-unit`), so their detailed routing is
     likely to pass 10 GB in the same way, and the split has to go finer,
