@@ -231,6 +231,7 @@ release 1.0.
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
+| K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches, on the RTL before the last register stages of the search's loader and the estimate gate's K-best cost, which change no output | `make top-kbest-bitexact-500` |
 | K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 9,812 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
 | K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,924 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
