@@ -489,10 +489,12 @@ data corruption or a hang. Every line below is a target that release 1.0 or
 the K-best mode misses, with its best figure, or a check that was not run or
 is weaker than it should be. The K-best items come first.
 
-- In the stream of mixed K-best and 64x16 exact jobs of
-  `make test-top_kbest_throughput`, the first group of an exact job behind a
-  K-best job takes 926 to 940 cycles from its last estimate beat to its first
-  LLR beat, above the limit of 900 (design review KB2). The K-best streams
+- In the stream of mixed K-best and exact jobs of
+  `make test-top_kbest_throughput` (K-best jobs of 8 layers and exact jobs of
+  up to 16 layers, at 8 to 64 antennas), the first group of three jobs that
+  follow a job of the other mode takes 926 to 940 cycles from its last
+  estimate beat to its first LLR beat, above the limit of 900 (design review
+  KB2). The cause has not been traced yet. The K-best streams
   at 8 to 64 antennas stay at 744 to 768 cycles. The estimate gate now
   counts a K-best group in the build at its own element cost and with the
   search tail (KB6), which brought the K-best streams from up to 1,656
