@@ -238,14 +238,14 @@ release 1.0.
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
-| K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches, on the RTL before the last register stages of the search's loader and the estimate gate's K-best cost, which change no output | `make top-kbest-bitexact-500` |
+| K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches | `make top-kbest-bitexact-500` |
 | K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 9,812 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
 | K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,924 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
 | K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
 | Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas included | at most 64 cycles | 161 boundaries, worst 25 cycles | `make test-top_reconfig_kbest` |
-| K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, reference model | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB | `make model-kbest-accuracy-2000` |
-| K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, reference model | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make model-kbest-accuracy-2000` |
+| K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
+| K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 745, 744, 744 and 768 cycles at the most; 940 in the stream of mixed K-best and exact jobs (see Known issues) | `make test-top_kbest_throughput` |
@@ -536,11 +536,10 @@ is weaker than it should be. The K-best items come first.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
-- The block's own accuracy run of 2,000 groups (`make
-  top-kbest-accuracy-2000`) has not been run. The reference model, which
-  the block matches bit for bit in every K-best test, meets every accuracy
-  limit on the same 2,000 groups (`make model-kbest-accuracy-2000`), and
-  the block's run of 300 groups is part of `make test`.
+- The two K-best long runs (`make top-kbest-bitexact-500` and
+  `make top-kbest-accuracy-2000`) ran on the RTL before the last register
+  stages of the search's loader and the estimate gate's K-best cost, which
+  change no output in the unit and top-level tests, and were not run again.
 - The PED saturation of a level (sat40) is not reached by any test, because
   eight QPSK levels at full-scale pivots with every estimate clipped would be
   needed, so it has no cover point. A fault in the tie rule of the LLR
