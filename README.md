@@ -197,8 +197,10 @@ a quiet 2-core machine will take less.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. Every long run below ran on the RTL of
-release 1.0.
+every port and the bound checkers on. Every long run below of the exact,
+Jacobi and downlink modes ran on the RTL of release 1.0, and the K-best long
+runs on the RTL that the known issues name. The K-best rows are at 64
+antennas and 16 layers too, with K-best jobs of up to 8 layers.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
