@@ -42,7 +42,6 @@ module hmd_kbest_child_target #(
   localparam TERMS = 2 * LEVEL + 1;
   localparam TREE_LATENCY = $clog2(TERMS);
   localparam SUM_W = MULTIPLE_W + TREE_LATENCY;
-  localparam PAD = 4 - TREE_LATENCY;
   localparam WIDE_W = MULTIPLE_W + 4;
   localparam COUNT_W = 4;
   localparam GAIN_LOW_W = 9;
@@ -153,8 +152,6 @@ module hmd_kbest_child_target #(
   reg [TERMS*MULTIPLE_W-1:0] terms_q_reg;
   wire [SUM_W-1:0] sum_i;
   wire [SUM_W-1:0] sum_q;
-  wire [SUM_W-1:0] sum_out_i;
-  wire [SUM_W-1:0] sum_out_q;
 
   always @(posedge clk) begin
     terms_i_reg <= terms_i;
@@ -180,29 +177,6 @@ module hmd_kbest_child_target #(
       .terms(terms_q_reg),
       .sum  (sum_q)
   );
-
-  // Pad a short tree to four stages
-  generate
-    if (PAD > 0) begin : g_pad
-      reg [PAD*2*SUM_W-1:0] pad_pipe_reg;
-
-      if (PAD > 1) begin : g_long
-        always @(posedge clk) begin
-          pad_pipe_reg <= {pad_pipe_reg[(PAD-1)*2*SUM_W-1:0], sum_q, sum_i};
-        end
-      end else begin : g_short
-        always @(posedge clk) begin
-          pad_pipe_reg <= {sum_q, sum_i};
-        end
-      end
-
-      assign sum_out_i = pad_pipe_reg[(PAD-1)*2*SUM_W+:SUM_W];
-      assign sum_out_q = pad_pipe_reg[(PAD-1)*2*SUM_W+SUM_W+:SUM_W];
-    end else begin : g_no_pad
-      assign sum_out_i = sum_i;
-      assign sum_out_q = sum_q;
-    end
-  endgenerate
 
   // Saturate the target and scale it by gi
   // The rounding half of rnd(t * gi, k), formed by the level, is added with
@@ -248,7 +222,7 @@ module hmd_kbest_child_target #(
       wire signed [     PRODUCT_W-1:0] product_next;
       reg signed  [     PRODUCT_W-1:0] product_reg;
 
-      assign sum = (dim == 0) ? sum_out_i : sum_out_q;
+      assign sum = (dim == 0) ? sum_i : sum_q;
       assign sum_wide = {{(WIDE_W - SUM_W) {sum[SUM_W-1]}}, sum};
       assign target   = (sum_wide > TARGET_MAX) ? TARGET_MAX[T_W-1:0]
                       : (sum_wide < TARGET_MIN) ? TARGET_MIN[T_W-1:0] : sum_wide[T_W-1:0];

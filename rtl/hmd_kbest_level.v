@@ -45,9 +45,8 @@ module hmd_kbest_level #(
   localparam KEEP = (CHILDREN < KEEP_MAX) ? CHILDREN : KEEP_MAX;
   localparam PATH_W = LEVEL * PAIR_W;
   localparam WORD_W = PED_W + PATH_W + PAIR_W;
-  localparam STORED = (LEVEL > 0) ? SURVIVORS : 0;
-  localparam STORED_W = PED_W + PATH_W;
-  localparam RING_W = STORED * STORED_W + Y_W + TAG_W;
+  localparam PEDS_W = (LEVEL > 0 ? SURVIVORS : 1) * PED_W;
+  localparam RING_W = (LEVEL > 0 ? SURVIVORS * PATH_W : 0) + Y_W + TAG_W;
   localparam MULTIPLE_W = RS_W + 4;
   localparam MULTIPLES_W = (LEVEL > 0 ? LEVEL : 1) * 2 * 8 * MULTIPLE_W;
   localparam PAIRS_W = (LEVEL > 0 ? LEVEL : 1) * PAIR_W;
@@ -64,21 +63,32 @@ module hmd_kbest_level #(
   localparam HALF_W = `HMD_KB_T_W + 11;
   localparam [X_W-1:0] SHIFT_TOP = 6'd39;
 
-  // Cycles after s_valid at which the steps read their inputs
-  localparam CYCLE_GAIN = 5;
-  localparam CYCLE_ESTIMATE = 7;
-  localparam CYCLE_PAIR = 9;
-  localparam CYCLE_SQUARE = 10;
-  localparam CYCLE_METRIC = 11;
-  localparam CYCLE_PARENT = 12;
-  localparam CYCLE_SHIFT = 13;
-  localparam CYCLE_KEY = 14;
-  localparam CYCLE_WORD = 15;
-  localparam LATENCY = 16;
+  localparam LANES = (LEVEL == 0) ? 1 : 3;
+  localparam PHASES = (SURVIVORS + LANES - 1) / LANES;
+  localparam UNITS = (LEVEL == 0) ? 4 : 2 * LANES + 2;
+  localparam HELD = SURVIVORS - LANES;
+  localparam MERGE = (PHASES > 1) ? 2 * ((HELD < LANES) ? HELD : LANES) : 0;
+  localparam TREE = $clog2(2 * LEVEL + 1);
+  localparam INTERVAL = `HMD_KB_INTERVAL;
+  localparam PHASE_W = 2;
 
-  // Elements in flight, one ring slot each
-  localparam SLOTS = LATENCY / `HMD_KB_INTERVAL;
+  // Cycles after the start of a phase at which its steps read their inputs
+  localparam CYCLE_GAIN = TREE + 1;
+  localparam CYCLE_ESTIMATE = TREE + 3;
+  localparam CYCLE_PAIR = TREE + 5;
+  localparam CYCLE_SQUARE = TREE + 6;
+  localparam CYCLE_METRIC = TREE + 7;
+  localparam CYCLE_PARENT = TREE + 8;
+  localparam CYCLE_SHIFT = TREE + 9;
+  localparam CYCLE_KEY = TREE + 10;
+  localparam CYCLE_WORD = TREE + 11;
+  localparam LATENCY = (PHASES == 1) ? CYCLE_KEY + 2 : CYCLE_KEY + PHASES + 2;
+
+  // Elements in flight, one ring slot each until the last word is read
+  localparam SLOTS = (CYCLE_KEY + PHASES - 1 + INTERVAL - 1) / INTERVAL;
   localparam SLOT_W = $clog2(SLOTS);
+  localparam integer SLOT_LAST_VALUE = SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_VALUE[SLOT_W-1:0];
 
   localparam [1:0] KIND_MIDDLE = 2'd0;
   localparam [1:0] KIND_LAST = 2'd1;
@@ -88,18 +98,21 @@ module hmd_kbest_level #(
   localparam [LIST_W:0] KEEP_VALUE = KEEP_MAX;
   localparam [LIST_W-1:0] ROOT_COUNT = 4;
   localparam [LIST_W:0] FIRST_CHILDREN = 2;
+  localparam integer PHASE_LAST_VALUE = PHASES - 1;
+  localparam [PHASE_W-1:0] PHASE_LAST = PHASE_LAST_VALUE[PHASE_W-1:0];
 
-  localparam SIDE_W = LIST_W + 2 + SLOT_W + 1;
   localparam SIDE_ENTRY = 0;
-  localparam SIDE_SLOT = 1;
-  localparam SIDE_KIND = 1 + SLOT_W;
-  localparam SIDE_COUNT = 3 + SLOT_W;
+  localparam SIDE_PHASE = 1;
+  localparam SIDE_KIND = SIDE_PHASE + PHASE_W;
+  localparam SIDE_COUNT = SIDE_KIND + 2;
+  localparam SIDE_SLOT = SIDE_COUNT + LIST_W;
+  localparam SIDE_W = SIDE_SLOT + SLOT_W;
 
   genvar entry;
   genvar level;
   genvar part;
-  genvar survivor;
-  genvar child;
+  genvar lane;
+  genvar unit;
   genvar row;
 
   // Classify the element by the layer count of its entry
@@ -125,29 +138,78 @@ module hmd_kbest_level #(
     end
   end
 
-  // Carry valid and side fields along the pipeline
-  reg  [           LATENCY-1:0] valid_pipe_reg;
-  reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
-  reg  [            SLOT_W-1:0] write_slot_reg;
-  wire [            SIDE_W-1:0] side_in;
-
-  assign side_in = {s_count, kind_in, write_slot_reg, s_entry};
+  // Count the phases of the element
+  // Phase p starts survivors LANES * p to LANES * p + LANES - 1 on the lanes,
+  // one phase a cycle from s_valid, so an element is done with the lanes
+  // before the next one can arrive.
+  reg  [PHASE_W-1:0] phase_reg;
+  wire               launch_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe_reg <= {LATENCY{1'b0}};
+      phase_reg <= {PHASE_W{1'b0}};
+    end else if (s_valid || phase_reg != {PHASE_W{1'b0}}) begin
+      phase_reg <= (phase_reg == PHASE_LAST) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
+    end
+  end
+
+  assign launch_valid = s_valid || phase_reg != {PHASE_W{1'b0}};
+
+  // Hold the element's side fields for its later phases
+  reg  [SLOT_W-1:0] write_slot_reg;
+  reg               entry_hold_reg;
+  reg  [       1:0] kind_hold_reg;
+  reg  [LIST_W-1:0] count_hold_reg;
+  reg  [SLOT_W-1:0] slot_hold_reg;
+  wire              launch_entry;
+  wire [SIDE_W-1:0] side_in;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       write_slot_reg <= {SLOT_W{1'b0}};
-    end else begin
-      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], s_valid};
-      if (s_valid) begin
-        write_slot_reg <= write_slot_reg + 1'b1;
-      end
+    end else if (s_valid) begin
+      write_slot_reg <= (write_slot_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : write_slot_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    side_pipe_reg <= {side_pipe_reg[(LATENCY-2)*SIDE_W-1:0], side_in};
+    if (s_valid) begin
+      entry_hold_reg <= s_entry;
+      kind_hold_reg  <= kind_in;
+      count_hold_reg <= s_count;
+      slot_hold_reg  <= write_slot_reg;
+    end
   end
+
+  assign launch_entry = s_valid ? s_entry : entry_hold_reg;
+  assign side_in = s_valid ? {write_slot_reg, s_count, kind_in, phase_reg, s_entry}
+                           : {slot_hold_reg, count_hold_reg, kind_hold_reg, phase_reg, entry_hold_reg};
+
+  // Carry the phases and the element valid along the pipeline
+  // Tap k of the side and launch buses is the phase that started k cycles
+  // ago, and tap 0 the one starting now.
+  reg  [         LATENCY-1:0] valid_pipe_reg;
+  reg  [         LATENCY-2:0] launch_pipe_reg;
+  reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
+  wire [         LATENCY-1:0] launch_taps;
+  wire [  LATENCY*SIDE_W-1:0] side_taps;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg  <= {LATENCY{1'b0}};
+      launch_pipe_reg <= {(LATENCY - 1) {1'b0}};
+    end else begin
+      valid_pipe_reg  <= {valid_pipe_reg[LATENCY-2:0], s_valid};
+      launch_pipe_reg <= launch_taps[LATENCY-2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    side_pipe_reg <= side_taps[(LATENCY-1)*SIDE_W-1:0];
+  end
+
+  assign launch_taps = {launch_pipe_reg, launch_valid};
+  assign side_taps   = {side_pipe_reg, side_in};
 
   // Pick the side fields of each step
   wire              entry_gain;
@@ -155,28 +217,48 @@ module hmd_kbest_level #(
   wire              entry_square;
   wire              entry_metric;
   wire              entry_shift;
-  wire              entry_word;
-  wire [SLOT_W-1:0] slot_pair;
-  wire [SLOT_W-1:0] slot_parent;
-  wire [SLOT_W-1:0] slot_key;
+  wire              bypass_square;
+  wire              bypass_metric;
+  wire [PHASE_W-1:0] phase_pair;
+  wire [PHASE_W-1:0] phase_square;
+  wire [PHASE_W-1:0] phase_parent;
+  wire              launch_parent;
+  wire [ SLOT_W-1:0] slot_parent;
+  wire              launch_key;
+  wire [PHASE_W-1:0] phase_key;
   wire [       1:0] kind_key;
+  wire [ LIST_W-1:0] count_key;
+  wire [ SLOT_W-1:0] slot_key;
+  wire              launch_word;
+  wire [PHASE_W-1:0] phase_word;
   wire [       1:0] kind_word;
-  wire [LIST_W-1:0] count_key;
-  wire [LIST_W-1:0] count_word;
+  wire              entry_out;
+  wire [       1:0] kind_out;
+  wire [ LIST_W-1:0] count_out;
 
-  assign entry_gain     = side_pipe_reg[(CYCLE_GAIN-2)*SIDE_W+SIDE_ENTRY];
-  assign entry_estimate = side_pipe_reg[(CYCLE_ESTIMATE-2)*SIDE_W+SIDE_ENTRY];
-  assign entry_square   = side_pipe_reg[(CYCLE_SQUARE-2)*SIDE_W+SIDE_ENTRY];
-  assign entry_metric   = side_pipe_reg[(CYCLE_METRIC-2)*SIDE_W+SIDE_ENTRY];
-  assign entry_shift    = side_pipe_reg[(CYCLE_SHIFT-2)*SIDE_W+SIDE_ENTRY];
-  assign entry_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_ENTRY];
-  assign slot_pair      = side_pipe_reg[(CYCLE_PAIR-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
-  assign slot_parent    = side_pipe_reg[(CYCLE_PARENT-2)*SIDE_W+SIDE_SLOT+:SLOT_W];
-  assign slot_key       = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
-  assign kind_key       = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_KIND+:2];
-  assign kind_word      = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_KIND+:2];
-  assign count_key      = side_pipe_reg[(CYCLE_KEY-1)*SIDE_W+SIDE_COUNT+:LIST_W];
-  assign count_word     = side_pipe_reg[(CYCLE_WORD-1)*SIDE_W+SIDE_COUNT+:LIST_W];
+  assign entry_gain     = side_taps[(CYCLE_GAIN-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_estimate = side_taps[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_square   = side_taps[(CYCLE_SQUARE-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_metric   = side_taps[(CYCLE_METRIC-1)*SIDE_W+SIDE_ENTRY];
+  assign entry_shift    = side_taps[(CYCLE_SHIFT-1)*SIDE_W+SIDE_ENTRY];
+  assign bypass_square  = side_taps[(CYCLE_SQUARE-1)*SIDE_W+SIDE_KIND+:2] == KIND_BYPASS;
+  assign bypass_metric  = side_taps[(CYCLE_METRIC-1)*SIDE_W+SIDE_KIND+:2] == KIND_BYPASS;
+  assign phase_pair     = side_taps[CYCLE_PAIR*SIDE_W+SIDE_PHASE+:PHASE_W];
+  assign phase_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_PHASE+:PHASE_W];
+  assign launch_parent  = launch_taps[CYCLE_PARENT-1];
+  assign slot_parent    = side_taps[(CYCLE_PARENT-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
+  assign phase_parent   = side_taps[CYCLE_PARENT*SIDE_W+SIDE_PHASE+:PHASE_W];
+  assign launch_key     = launch_taps[CYCLE_KEY];
+  assign phase_key      = side_taps[CYCLE_KEY*SIDE_W+SIDE_PHASE+:PHASE_W];
+  assign kind_key       = side_taps[CYCLE_KEY*SIDE_W+SIDE_KIND+:2];
+  assign count_key      = side_taps[CYCLE_KEY*SIDE_W+SIDE_COUNT+:LIST_W];
+  assign slot_key       = side_taps[CYCLE_KEY*SIDE_W+SIDE_SLOT+:SLOT_W];
+  assign launch_word    = launch_taps[CYCLE_WORD];
+  assign phase_word     = side_taps[CYCLE_WORD*SIDE_W+SIDE_PHASE+:PHASE_W];
+  assign kind_word      = side_taps[CYCLE_WORD*SIDE_W+SIDE_KIND+:2];
+  assign entry_out      = side_taps[(LATENCY-1)*SIDE_W+SIDE_ENTRY];
+  assign kind_out       = side_taps[(LATENCY-1)*SIDE_W+SIDE_KIND+:2];
+  assign count_out      = side_taps[(LATENCY-1)*SIDE_W+SIDE_COUNT+:LIST_W];
 
   // Copy the scalar constants of both entries
   // An entry's constants hold still while any of its elements is in the
@@ -191,7 +273,8 @@ module hmd_kbest_level #(
   // Read the constants of each step's entry a cycle ahead of the step
   // The entry bits above are those of the cycle before each step, so the
   // selected constants and the values formed from them are registered, and
-  // every step starts from a register that all survivors share.
+  // every step starts from a register that all lanes share. A bypass element
+  // gets zero gains, so that every child's PED is its parent's.
   wire [SCALAR_W-1:0] row_gain;
   wire [SCALAR_W-1:0] row_estimate;
   wire [SCALAR_W-1:0] row_square;
@@ -222,14 +305,14 @@ module hmd_kbest_level #(
                                                     : ({{(HALF_W - 1) {1'b0}}, 1'b1} << (gain_round - 1'b1));
     gain_shift_reg <= row_estimate[SCALAR_K_LSB+:K_W];
     mod_reg <= row_estimate[SCALAR_MOD_LSB+:2];
-    noise_gain_reg <= row_square[SCALAR_MV_LSB+:M_W];
-    metric_gain_reg <= row_metric[SCALAR_MD_LSB+:M_W];
+    noise_gain_reg <= bypass_square ? {M_W{1'b0}} : row_square[SCALAR_MV_LSB+:M_W];
+    metric_gain_reg <= bypass_metric ? {M_W{1'b0}} : row_metric[SCALAR_MD_LSB+:M_W];
     noise_shift_reg <= SHIFT_TOP - row_metric[SCALAR_EV_LSB+:X_W];
     metric_shift_reg <= SHIFT_TOP - row_shift[SCALAR_ED_LSB+:X_W];
   end
 
   // Form the odd multiples of Rs for both entries
-  // The tables are registered from c_rows every cycle, so the first step
+  // The tables are registered from c_rows every cycle, so the first phase
   // can start in the cycle of s_valid.
   wire [2*MULTIPLES_W-1:0] multiples_bus;
   wire [  MULTIPLES_W-1:0] multiples;
@@ -276,76 +359,145 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  assign multiples = s_entry ? multiples_bus[2*MULTIPLES_W-1:MULTIPLES_W] : multiples_bus[MULTIPLES_W-1:0];
+  assign multiples = launch_entry ? multiples_bus[2*MULTIPLES_W-1:MULTIPLES_W] : multiples_bus[MULTIPLES_W-1:0];
 
-  // Targets and estimates of the survivors
-  wire [ SURVIVORS*LEVEL_W-1:0] near_i_bus;
-  wire [ SURVIVORS*LEVEL_W-1:0] near_q_bus;
-  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_i_bus;
-  wire [ SURVIVORS*LEVEL_W-1:0] neighbour_q_bus;
-  wire [         SURVIVORS-1:0] pick_bus;
-  wire [         SURVIVORS-1:0] pick_late_bus;
-  wire [SURVIVORS*SQUARE_W-1:0] near_square_i_bus;
-  wire [SURVIVORS*SQUARE_W-1:0] near_square_q_bus;
-  wire [SURVIVORS*SQUARE_W-1:0] neighbour_square_i_bus;
-  wire [SURVIVORS*SQUARE_W-1:0] neighbour_square_q_bus;
+  // Hold the paths of the later phases and this level's ỹ
+  // The held paths move down by one phase's survivors every cycle, so lane
+  // k of every later phase reads held survivor k.
+  wire [LANES*PAIRS_W-1:0] lane_pairs;
+  wire [     2*IQ_W-1:0] lane_y;
+  reg  [     2*IQ_W-1:0] y_hold_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      y_hold_reg <= s_y[LEVEL*2*IQ_W+:2*IQ_W];
+    end
+  end
+
+  assign lane_y = s_valid ? s_y[LEVEL*2*IQ_W+:2*IQ_W] : y_hold_reg;
 
   generate
-    for (survivor = 0; survivor < SURVIVORS; survivor = survivor + 1) begin : g_survivor
-      wire [PAIRS_W-1:0] pairs;
+    if (LEVEL > 0) begin : g_held
+      localparam HOLD_W = HELD * PATH_W;
 
-      if (LEVEL > 0) begin : g_path
-        assign pairs = s_list[survivor*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
-      end else begin : g_root
-        assign pairs = {PAIRS_W{1'b0}};
+      reg  [HOLD_W-1:0] paths_hold_reg;
+      wire [HOLD_W-1:0] paths_in;
+
+      for (row = 0; row < HELD; row = row + 1) begin : g_row
+        assign paths_in[row*PATH_W+:PATH_W] = s_list[(row+LANES)*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
       end
 
+      if (HELD > LANES) begin : g_shift
+        always @(posedge clk) begin
+          if (s_valid) begin
+            paths_hold_reg <= paths_in;
+          end else begin
+            paths_hold_reg <= {{(LANES * PATH_W) {1'b0}}, paths_hold_reg[HOLD_W-1:LANES*PATH_W]};
+          end
+        end
+      end else begin : g_load
+        always @(posedge clk) begin
+          if (s_valid) begin
+            paths_hold_reg <= paths_in;
+          end
+        end
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        wire [PATH_W-1:0] held;
+
+        if (lane < HELD) begin : g_some
+          assign held = paths_hold_reg[lane*PATH_W+:PATH_W];
+        end else begin : g_none
+          assign held = {PATH_W{1'b0}};
+        end
+
+        assign lane_pairs[lane*PAIRS_W+:PAIRS_W] = s_valid ? s_list[lane*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W] : held;
+      end
+    end else begin : g_root
+      wire [PAIRS_W-1:0] pairs;
+      wire               unused_held;
+
+      assign pairs = {PAIRS_W{1'b0}};
+      assign lane_pairs = pairs;
+      assign unused_held = ^{s_list, s_count};
+    end
+  endgenerate
+
+  // Targets and estimates of the lanes
+  wire [ LANES*LEVEL_W-1:0] near_i_bus;
+  wire [ LANES*LEVEL_W-1:0] near_q_bus;
+  wire [ LANES*LEVEL_W-1:0] neighbour_i_bus;
+  wire [ LANES*LEVEL_W-1:0] neighbour_q_bus;
+  wire [         LANES-1:0] pick_bus;
+  wire [         LANES-1:0] pick_late_bus;
+  wire [LANES*SQUARE_W-1:0] near_square_i_bus;
+  wire [LANES*SQUARE_W-1:0] near_square_q_bus;
+  wire [LANES*SQUARE_W-1:0] neighbour_square_i_bus;
+  wire [LANES*SQUARE_W-1:0] neighbour_square_q_bus;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_target
       hmd_kbest_child_target #(
           .LEVEL(LEVEL)
       ) u_target (
           .clk               (clk),
-          .pairs             (pairs),
-          .y                 (s_y[LEVEL*2*IQ_W+:2*IQ_W]),
+          .pairs             (lane_pairs[lane*PAIRS_W+:PAIRS_W]),
+          .y                 (lane_y),
           .multiples         (multiples),
           .gain              (gain_reg),
           .half              (half_reg),
           .gain_shift        (gain_shift_reg),
           .mod               (mod_reg),
-          .near_i            (near_i_bus[survivor*LEVEL_W+:LEVEL_W]),
-          .near_q            (near_q_bus[survivor*LEVEL_W+:LEVEL_W]),
-          .neighbour_i       (neighbour_i_bus[survivor*LEVEL_W+:LEVEL_W]),
-          .neighbour_q       (neighbour_q_bus[survivor*LEVEL_W+:LEVEL_W]),
-          .pick_i            (pick_bus[survivor]),
-          .pick_i_late       (pick_late_bus[survivor]),
-          .near_square_i     (near_square_i_bus[survivor*SQUARE_W+:SQUARE_W]),
-          .near_square_q     (near_square_q_bus[survivor*SQUARE_W+:SQUARE_W]),
-          .neighbour_square_i(neighbour_square_i_bus[survivor*SQUARE_W+:SQUARE_W]),
-          .neighbour_square_q(neighbour_square_q_bus[survivor*SQUARE_W+:SQUARE_W])
+          .near_i            (near_i_bus[lane*LEVEL_W+:LEVEL_W]),
+          .near_q            (near_q_bus[lane*LEVEL_W+:LEVEL_W]),
+          .neighbour_i       (neighbour_i_bus[lane*LEVEL_W+:LEVEL_W]),
+          .neighbour_q       (neighbour_q_bus[lane*LEVEL_W+:LEVEL_W]),
+          .pick_i            (pick_bus[lane]),
+          .pick_i_late       (pick_late_bus[lane]),
+          .near_square_i     (near_square_i_bus[lane*SQUARE_W+:SQUARE_W]),
+          .near_square_q     (near_square_q_bus[lane*SQUARE_W+:SQUARE_W]),
+          .neighbour_square_i(neighbour_square_i_bus[lane*SQUARE_W+:SQUARE_W]),
+          .neighbour_square_q(neighbour_square_q_bus[lane*SQUARE_W+:SQUARE_W])
       );
     end
   endgenerate
 
-  // Store the survivors, ỹ and the tag of the elements in flight
-  // The PEDs are read a cycle ahead of CYCLE_PARENT and the rest a cycle
-  // ahead of CYCLE_WORD. Elements
-  // are at least 4 cycles apart, so the two reads never meet in a cycle and
-  // a slot is written again only after its element has left.
+  // Store the survivors' PEDs, paths, ỹ and the tag of the elements in flight
+  // Each ring is read once in every phase, the PEDs a cycle ahead of
+  // CYCLE_PARENT and the rest a cycle ahead of CYCLE_WORD, so each takes one
+  // read a cycle. A slot is written again only after its last read.
   wire [RING_W-1:0] ring_wdata;
   wire [RING_W-1:0] ring_rdata;
-  wire              ring_re;
-  wire [SLOT_W-1:0] ring_raddr;
+  wire [PEDS_W-1:0] peds_rdata;
 
   generate
-    for (survivor = 0; survivor < STORED; survivor = survivor + 1) begin : g_store
-      assign ring_wdata[survivor*STORED_W+:STORED_W] = {
-        s_list[survivor*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W], s_list[survivor*SV_W+:PED_W]
-      };
+    if (LEVEL > 0) begin : g_store
+      wire [PEDS_W-1:0] peds_wdata;
+
+      for (row = 0; row < SURVIVORS; row = row + 1) begin : g_row
+        assign peds_wdata[row*PED_W+:PED_W] = s_list[row*SV_W+:PED_W];
+        assign ring_wdata[row*PATH_W+:PATH_W] = s_list[row*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
+      end
+
+      hmd_ram_1r1w #(
+          .DEPTH(SLOTS),
+          .WIDTH(SURVIVORS * PED_W)
+      ) u_peds (
+          .clk  (clk),
+          .we   (s_valid),
+          .waddr(write_slot_reg),
+          .wdata(peds_wdata),
+          .re   (launch_parent),
+          .raddr(slot_parent),
+          .rdata(peds_rdata)
+      );
+    end else begin : g_no_store
+      assign peds_rdata = {PEDS_W{1'b0}};
     end
   endgenerate
 
-  assign ring_wdata[STORED*STORED_W+:Y_W+TAG_W] = {s_tag, s_y};
-  assign ring_re = valid_pipe_reg[CYCLE_PARENT-2] || valid_pipe_reg[CYCLE_KEY-1];
-  assign ring_raddr = valid_pipe_reg[CYCLE_PARENT-2] ? slot_parent : slot_key;
+  assign ring_wdata[RING_W-1-:Y_W+TAG_W] = {s_tag, s_y};
 
   hmd_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -355,23 +507,53 @@ module hmd_kbest_level #(
       .we   (s_valid),
       .waddr(write_slot_reg),
       .wdata(ring_wdata),
-      .re   (ring_re),
-      .raddr(ring_raddr),
+      .re   (launch_key),
+      .raddr(slot_key),
       .rdata(ring_rdata)
   );
 
-  // Children of the survivors
-  // Slots 0 to 3 are the four children of survivor 0, and slots 2s + 2 and
-  // 2s + 3 the two children of survivor s. Child numbers are slot numbers at
-  // a middle level, and a last or bypass level uses slots 0 and 2s + 2.
-  wire [CHILDREN*PAIR_W-1:0] pair_bus;
-  wire [ CHILDREN*PED_W-1:0] ped_bus;
-  wire [PAIR_W*CHILDREN-1:0] pair_read;
+  // Read the parent PEDs of the lanes
+  wire [LANES*PED_W-1:0] parent_bus;
 
   generate
-    for (child = 0; child < CHILDREN; child = child + 1) begin : g_child
-      localparam PARENT = (child < 4) ? 0 : (child - 4) / 2 + 1;
-      localparam SHAPE = (child < 4) ? child : (child % 2 == 0) ? 0 : 4;
+    if (LEVEL > 0) begin : g_parents
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        reg [PED_W-1:0] parent;
+        integer phase;
+
+        always @(*) begin
+          parent = {PED_W{1'b0}};
+          for (phase = 0; phase < PHASES; phase = phase + 1) begin
+            if (phase_parent == phase[PHASE_W-1:0] && LANES * phase + lane < SURVIVORS) begin
+              parent = peds_rdata[(LANES*phase+lane)*PED_W+:PED_W];
+            end
+          end
+        end
+
+        assign parent_bus[lane*PED_W+:PED_W] = parent;
+      end
+    end else begin : g_root_parent
+      wire unused_parent;
+
+      assign parent_bus = {(LANES * PED_W) {1'b0}};
+      assign unused_parent = ^{launch_parent, slot_parent, phase_parent, peds_rdata};
+    end
+  endgenerate
+
+  // Children of the lanes
+  // In the first phase unit u is child u, units 0 to 3 the four children of
+  // survivor 0. In phase p the units 2k + 2 and 2k + 3 of lane k > 0, and
+  // units 0 and 1 of lane 0, are the two children of survivor s = 3p + k,
+  // numbered 2s + 2 and 2s + 3, and units 2 and 3 are idle. Unit 1 is the
+  // I neighbour in the first phase and the nearer neighbour after it.
+  wire [UNITS*PAIR_W-1:0] pair_bus;
+  wire [ UNITS*PED_W-1:0] ped_bus;
+
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_child
+      localparam LANE = (unit < 4) ? 0 : (unit - 2) / 2;
+      localparam SHAPE = (unit < 4) ? unit : (unit % 2 == 0) ? 0 : 4;
+      localparam SPLIT = (LEVEL > 0) && (unit == 1);
       localparam FIXED_I = (SHAPE == 1) || (SHAPE == 3);
       localparam FIXED_Q = (SHAPE == 2) || (SHAPE == 3);
 
@@ -381,118 +563,121 @@ module hmd_kbest_level #(
       wire                neighbour_q_late;
       wire [SQUARE_W-1:0] square_i;
       wire [SQUARE_W-1:0] square_q;
-      wire [   PED_W-1:0] parent_ped;
 
       // Take the neighbour on each axis as the shape says
-      assign neighbour_i = FIXED_I || (SHAPE == 4 && pick_bus[PARENT]);
-      assign neighbour_q = FIXED_Q || (SHAPE == 4 && !pick_bus[PARENT]);
-      assign neighbour_i_late = FIXED_I || (SHAPE == 4 && pick_late_bus[PARENT]);
-      assign neighbour_q_late = FIXED_Q || (SHAPE == 4 && !pick_late_bus[PARENT]);
-
-      assign pair_bus[child*PAIR_W+:LEVEL_W] = neighbour_i ? neighbour_i_bus[PARENT*LEVEL_W+:LEVEL_W]
-                                                           : near_i_bus[PARENT*LEVEL_W+:LEVEL_W];
-      assign pair_bus[child*PAIR_W+LEVEL_W+:LEVEL_W] = neighbour_q
-                                                     ? neighbour_q_bus[PARENT*LEVEL_W+:LEVEL_W]
-                                                     : near_q_bus[PARENT*LEVEL_W+:LEVEL_W];
-      assign square_i = neighbour_i_late ? neighbour_square_i_bus[PARENT*SQUARE_W+:SQUARE_W]
-                                         : near_square_i_bus[PARENT*SQUARE_W+:SQUARE_W];
-      assign square_q = neighbour_q_late ? neighbour_square_q_bus[PARENT*SQUARE_W+:SQUARE_W]
-                                         : near_square_q_bus[PARENT*SQUARE_W+:SQUARE_W];
-
-      if (LEVEL > 0) begin : g_parent
-        assign parent_ped = ring_rdata[PARENT*STORED_W+:PED_W];
-      end else begin : g_root
-        assign parent_ped = {PED_W{1'b0}};
+      if (SPLIT) begin : g_split
+        assign neighbour_i = (phase_pair == {PHASE_W{1'b0}}) || pick_bus[LANE];
+        assign neighbour_q = (phase_pair != {PHASE_W{1'b0}}) && !pick_bus[LANE];
+        assign neighbour_i_late = (phase_square == {PHASE_W{1'b0}}) || pick_late_bus[LANE];
+        assign neighbour_q_late = (phase_square != {PHASE_W{1'b0}}) && !pick_late_bus[LANE];
+      end else begin : g_fixed
+        assign neighbour_i = FIXED_I || (SHAPE == 4 && pick_bus[LANE]);
+        assign neighbour_q = FIXED_Q || (SHAPE == 4 && !pick_bus[LANE]);
+        assign neighbour_i_late = FIXED_I || (SHAPE == 4 && pick_late_bus[LANE]);
+        assign neighbour_q_late = FIXED_Q || (SHAPE == 4 && !pick_late_bus[LANE]);
       end
+
+      assign pair_bus[unit*PAIR_W+:LEVEL_W] = neighbour_i ? neighbour_i_bus[LANE*LEVEL_W+:LEVEL_W]
+                                                          : near_i_bus[LANE*LEVEL_W+:LEVEL_W];
+      assign pair_bus[unit*PAIR_W+LEVEL_W+:LEVEL_W] = neighbour_q
+                                                    ? neighbour_q_bus[LANE*LEVEL_W+:LEVEL_W]
+                                                    : near_q_bus[LANE*LEVEL_W+:LEVEL_W];
+      assign square_i = neighbour_i_late ? neighbour_square_i_bus[LANE*SQUARE_W+:SQUARE_W]
+                                         : near_square_i_bus[LANE*SQUARE_W+:SQUARE_W];
+      assign square_q = neighbour_q_late ? neighbour_square_q_bus[LANE*SQUARE_W+:SQUARE_W]
+                                         : near_square_q_bus[LANE*SQUARE_W+:SQUARE_W];
 
       hmd_kbest_child u_child (
           .clk         (clk),
-          .pair        (pair_bus[child*PAIR_W+:PAIR_W]),
+          .pair        (pair_bus[unit*PAIR_W+:PAIR_W]),
           .square_i    (square_i),
           .square_q    (square_q),
           .noise_gain  (noise_gain_reg),
           .metric_gain (metric_gain_reg),
           .noise_shift (noise_shift_reg),
           .metric_shift(metric_shift_reg),
-          .parent_ped  (parent_ped),
-          .ped         (ped_bus[child*PED_W+:PED_W])
+          .parent_ped  (parent_bus[LANE*PED_W+:PED_W]),
+          .ped         (ped_bus[unit*PED_W+:PED_W])
       );
     end
   endgenerate
 
   // Hold the level pairs until the words are formed
-  hmd_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(CHILDREN * PAIR_W)
-  ) u_pairs (
-      .clk  (clk),
-      .we   (valid_pipe_reg[CYCLE_PAIR-1]),
-      .waddr(slot_pair),
-      .wdata(pair_bus),
-      .re   (valid_pipe_reg[CYCLE_KEY-1]),
-      .raddr(slot_key),
-      .rdata(pair_read)
-  );
+  localparam PAIR_DELAY = CYCLE_WORD - CYCLE_PAIR;
 
-  // Form the keys
-  // A last or bypass level keeps its list order, so its keys are all zero
-  // and the selection orders by child number alone.
-  wire                      ordered_key;
-  wire [CHILDREN*PED_W-1:0] key_bus;
-  wire [      CHILDREN-1:0] key_valid;
-  reg  [CHILDREN*PED_W-1:0] ped_word_reg;
+  reg  [PAIR_DELAY*UNITS*PAIR_W-1:0] pair_pipe_reg;
+  wire [          UNITS*PAIR_W-1:0] pair_word;
+
+  always @(posedge clk) begin
+    pair_pipe_reg <= {pair_pipe_reg[(PAIR_DELAY-1)*UNITS*PAIR_W-1:0], pair_bus};
+  end
+
+  assign pair_word = pair_pipe_reg[(PAIR_DELAY-1)*UNITS*PAIR_W+:UNITS*PAIR_W];
+
+  // Mark the valid children of the phase
+  // A last or bypass level keeps its list order, so the selection keeps
+  // the slot order of the first child of each survivor.
+  wire             ordered_key;
+  wire [UNITS-1:0] key_valid;
 
   assign ordered_key = (kind_key == KIND_LAST) || (kind_key == KIND_BYPASS);
-  assign key_bus     = ordered_key ? {(CHILDREN * PED_W) {1'b0}} : ped_bus;
 
   generate
-    for (child = 0; child < CHILDREN; child = child + 1) begin : g_key
-      localparam PARENT = (child < 4) ? 0 : (child - 4) / 2 + 1;
-      localparam [LIST_W:0] CHILD_VALUE = child;
-      localparam [LIST_W:0] PARENT_VALUE = PARENT;
-      localparam FIRST = (child == 0) || (child >= 4 && child % 2 == 0);
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_key
+      localparam LANE = (unit < 4) ? 0 : (unit - 2) / 2;
+      localparam FIRST = (unit == 0) || (unit >= 4 && unit % 2 == 0);
+      localparam ONLY_FIRST = (LEVEL > 0) && (unit == 2 || unit == 3);
+      localparam [LIST_W:0] LANE_VALUE = LANE;
+      localparam [LIST_W:0] LANES_VALUE = LANES;
 
-      wire middle_valid;
-      wire ordered_valid;
+      wire [LIST_W:0] survivor;
+      wire            live;
 
-      assign middle_valid = CHILD_VALUE < {count_key, 1'b0} + FIRST_CHILDREN;
-      assign ordered_valid = FIRST && (PARENT_VALUE < {1'b0, count_key});
-      assign key_valid[child] = (kind_key == KIND_ROOT) ? 1'b1
-                              : ordered_key ? ordered_valid : middle_valid;
+      assign survivor = LANES_VALUE * {{(LIST_W + 1 - PHASE_W) {1'b0}}, phase_key} + LANE_VALUE;
+      assign live = survivor < {1'b0, count_key};
+      assign key_valid[unit] = (kind_key == KIND_ROOT) ? 1'b1
+                             : ordered_key ? FIRST && live
+                             : live && (!ONLY_FIRST || phase_key == {PHASE_W{1'b0}});
     end
   endgenerate
+
+  // Form the words
+  // A word is the output survivor: the PED, the parent's levels and the
+  // child's level pair at this level. A bypass word is the parent unchanged.
+  wire                    bypass_word;
+  reg  [UNITS*PED_W-1:0]  ped_word_reg;
+  wire [UNITS*WORD_W-1:0] word_bus;
+
+  assign bypass_word = kind_word == KIND_BYPASS;
 
   always @(posedge clk) begin
     ped_word_reg <= ped_bus;
   end
 
-  // Form the words
-  // A word is the output survivor: the PED, the parent's levels and the
-  // child's level pair at this level. A bypass word is the parent unchanged.
-  wire                       bypass_word;
-  wire [CHILDREN*WORD_W-1:0] word_bus;
-
-  assign bypass_word = kind_word == KIND_BYPASS;
-
   generate
-    for (child = 0; child < CHILDREN; child = child + 1) begin : g_word
-      localparam PARENT = (child < 4) ? 0 : (child - 4) / 2 + 1;
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_word
+      localparam LANE = (unit < 4) ? 0 : (unit - 2) / 2;
 
       wire [PAIR_W-1:0] pair;
 
-      assign pair = bypass_word ? {PAIR_W{1'b0}} : pair_read[child*PAIR_W+:PAIR_W];
+      assign pair = bypass_word ? {PAIR_W{1'b0}} : pair_word[unit*PAIR_W+:PAIR_W];
 
       if (LEVEL > 0) begin : g_path
-        wire [STORED_W-1:0] parent;
+        reg [PATH_W-1:0] path;
+        integer phase;
 
-        assign parent = ring_rdata[PARENT*STORED_W+:STORED_W];
-        assign word_bus[child*WORD_W+:WORD_W] = {
-          pair,
-          parent[PED_W+:PATH_W],
-          bypass_word ? parent[PED_W-1:0] : ped_word_reg[child*PED_W+:PED_W]
-        };
+        always @(*) begin
+          path = {PATH_W{1'b0}};
+          for (phase = 0; phase < PHASES; phase = phase + 1) begin
+            if (phase_word == phase[PHASE_W-1:0] && LANES * phase + LANE < SURVIVORS) begin
+              path = ring_rdata[(LANES*phase+LANE)*PATH_W+:PATH_W];
+            end
+          end
+        end
+
+        assign word_bus[unit*WORD_W+:WORD_W] = {pair, path, ped_word_reg[unit*PED_W+:PED_W]};
       end else begin : g_root
-        assign word_bus[child*WORD_W+:WORD_W] = {pair, ped_word_reg[child*PED_W+:PED_W]};
+        assign word_bus[unit*WORD_W+:WORD_W] = {pair, ped_word_reg[unit*PED_W+:PED_W]};
       end
     end
   endgenerate
@@ -501,13 +686,18 @@ module hmd_kbest_level #(
   wire [KEEP*WORD_W-1:0] kept;
 
   hmd_kbest_sel #(
-      .CHILDREN(CHILDREN),
-      .KEEP    (KEEP),
-      .KEY_W   (PED_W),
-      .WORD_W  (WORD_W)
+      .BATCH (UNITS),
+      .KEEP  (KEEP),
+      .MERGE (MERGE),
+      .KEY_W (PED_W),
+      .WORD_W(WORD_W)
   ) u_sel (
       .clk        (clk),
-      .s_key      (key_bus),
+      .rst_n      (rst_n),
+      .s_valid    (launch_key),
+      .s_first    (phase_key == {PHASE_W{1'b0}}),
+      .s_ordered  (ordered_key),
+      .s_key      (ped_bus),
       .s_key_valid(key_valid),
       .s_word     (word_bus),
       .m_word     (kept)
@@ -531,10 +721,10 @@ module hmd_kbest_level #(
   reg  [ TAG_W-1:0] tag_reg;
   reg               entry_reg;
 
-  assign children_word = {count_word, 1'b0} + FIRST_CHILDREN;
+  assign children_word = {count_out, 1'b0} + FIRST_CHILDREN;
 
   always @(*) begin
-    case (kind_word)
+    case (kind_out)
       KIND_ROOT: count_next = ROOT_COUNT;
       KIND_MIDDLE: begin
         if (children_word > KEEP_VALUE) begin
@@ -543,15 +733,21 @@ module hmd_kbest_level #(
           count_next = children_word[LIST_W-1:0];
         end
       end
-      default:   count_next = count_word;
+      default:   count_next = count_out;
     endcase
   end
 
   always @(posedge clk) begin
     count_reg <= count_next;
-    y_reg     <= ring_rdata[STORED*STORED_W+:Y_W];
-    tag_reg   <= ring_rdata[STORED*STORED_W+Y_W+:TAG_W];
-    entry_reg <= entry_word;
+    entry_reg <= entry_out;
+  end
+
+  // Take ỹ and the tag with the words of the last phase
+  always @(posedge clk) begin
+    if (launch_word && phase_word == PHASE_LAST) begin
+      y_reg   <= ring_rdata[RING_W-TAG_W-Y_W+:Y_W];
+      tag_reg <= ring_rdata[RING_W-TAG_W+:TAG_W];
+    end
   end
 
   assign m_valid = valid_pipe_reg[LATENCY-1];
@@ -565,6 +761,7 @@ module hmd_kbest_level #(
   // list is read up to the levels above this one and up to the survivors that
   // can reach it.
   wire unused_level;
-  assign unused_level = ^{s_list, c_rows, row_gain, row_estimate, row_square, row_metric, row_shift};
+  assign unused_level = ^{s_list, c_rows, row_gain, row_estimate, row_square, row_metric, row_shift,
+                          side_taps, launch_taps, phase_pair, phase_square};
 
 endmodule

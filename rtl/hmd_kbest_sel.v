@@ -1,51 +1,65 @@
 // K-best child selection
 
 module hmd_kbest_sel #(
-    parameter CHILDREN = 22,
+    parameter BATCH = 8,
     parameter KEEP = 10,
+    parameter MERGE = 6,
     parameter KEY_W = 40,
     parameter WORD_W = 120
 ) (
-    input  wire                       clk,
-    input  wire [ CHILDREN*KEY_W-1:0] s_key,
-    input  wire [       CHILDREN-1:0] s_key_valid,
-    input  wire [CHILDREN*WORD_W-1:0] s_word,
-    output wire [    KEEP*WORD_W-1:0] m_word
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_valid,
+    input  wire                    s_first,
+    input  wire                    s_ordered,
+    input  wire [ BATCH*KEY_W-1:0] s_key,
+    input  wire [       BATCH-1:0] s_key_valid,
+    input  wire [BATCH*WORD_W-1:0] s_word,
+    output wire [ KEEP*WORD_W-1:0] m_word
 );
 
-  // Keys and valid bits enter in one cycle and the words one cycle later. A
-  // child's rank is the number of valid children that come before it in
-  // (key, child number) order, and output r takes the valid child of rank r.
-  localparam PAIRS = CHILDREN * (CHILDREN - 1) / 2;
-  localparam RANK_W = $clog2(CHILDREN);
+  // A batch of children enters with its keys in one cycle and its words,
+  // whose low KEY_W bits are the keys, one cycle later. The batch is sorted,
+  // and every batch after the first is merged into the kept list, whose
+  // words all have lower child numbers than the batch. MERGE is the most
+  // valid children of such a batch, and zero when a batch is the whole level.
+  localparam PAIRS = BATCH * (BATCH - 1) / 2;
+  localparam RANK_W = $clog2(BATCH);
+  localparam SORTED = (BATCH < KEEP) ? BATCH : KEEP;
 
   genvar first;
   genvar second;
-  genvar child;
+  genvar slot;
   genvar rank;
+  genvar row;
+  genvar column;
 
   // Index of the pair first < second
   function automatic integer pair_index;
     input integer low;
     input integer high;
     begin
-      pair_index = low * CHILDREN - (low * (low + 1)) / 2 + (high - low - 1);
+      pair_index = low * BATCH - (low * (low + 1)) / 2 + (high - low - 1);
     end
   endfunction
 
-  // Compare every pair of keys
-  // The lower child number wins a tie, so the pair first < second needs
-  // only key[first] <= key[second].
-  wire [   PAIRS-1:0] order_bus;
-  reg  [CHILDREN-1:0] valid_reg;
+  // Compare every pair of the batch
+  // The lower slot holds the lower child number and wins a tie, so the pair
+  // first < second needs only key[first] <= key[second]. An ordered batch
+  // keeps slot order.
+  wire [PAIRS-1:0] order_bus;
+  reg  [BATCH-1:0] slot_valid_reg;
+  reg              first_reg;
+  reg              ordered_reg;
 
   generate
-    for (first = 0; first < CHILDREN; first = first + 1) begin : g_first
-      for (second = first + 1; second < CHILDREN; second = second + 1) begin : g_second
+    for (first = 0; first < BATCH; first = first + 1) begin : g_first
+      for (second = first + 1; second < BATCH; second = second + 1) begin : g_second
         reg order_reg;
 
         always @(posedge clk) begin
-          order_reg <= ($signed(s_key[first*KEY_W+:KEY_W]) <= $signed(s_key[second*KEY_W+:KEY_W]));
+          order_reg <= s_ordered
+              || ($signed(s_key[first*KEY_W+:KEY_W]) <= $signed(s_key[second*KEY_W+:KEY_W]));
         end
 
         assign order_bus[pair_index(first, second)] = order_reg;
@@ -54,49 +68,78 @@ module hmd_kbest_sel #(
   endgenerate
 
   always @(posedge clk) begin
-    valid_reg <= s_key_valid;
+    if (!rst_n) begin
+      slot_valid_reg <= {BATCH{1'b0}};
+      first_reg      <= 1'b0;
+    end else begin
+      slot_valid_reg <= s_valid ? s_key_valid : {BATCH{1'b0}};
+      first_reg      <= s_valid && s_first;
+    end
   end
 
-  // Rank every child
-  wire [CHILDREN*RANK_W-1:0] rank_bus;
+  always @(posedge clk) begin
+    ordered_reg <= s_ordered;
+  end
+
+  // Rank every slot among the valid ones
+  wire [BATCH*RANK_W-1:0] rank_bus;
 
   generate
-    for (child = 0; child < CHILDREN; child = child + 1) begin : g_rank
+    for (slot = 0; slot < BATCH; slot = slot + 1) begin : g_rank
       reg [RANK_W-1:0] count;
       integer other;
 
       always @(*) begin
         count = {RANK_W{1'b0}};
-        for (other = 0; other < CHILDREN; other = other + 1) begin
-          if (other < child) begin
+        for (other = 0; other < BATCH; other = other + 1) begin
+          if (other < slot) begin
             count = count +
-                {{(RANK_W - 1) {1'b0}}, valid_reg[other] && order_bus[pair_index(other, child)]};
-          end else if (other > child) begin
+                {{(RANK_W - 1) {1'b0}}, slot_valid_reg[other] && order_bus[pair_index(other, slot)]};
+          end else if (other > slot) begin
             count = count +
-                {{(RANK_W - 1) {1'b0}}, valid_reg[other] && !order_bus[pair_index(child, other)]};
+                {{(RANK_W - 1) {1'b0}}, slot_valid_reg[other] && !order_bus[pair_index(slot, other)]};
           end
         end
       end
 
-      assign rank_bus[child*RANK_W+:RANK_W] = count;
+      assign rank_bus[slot*RANK_W+:RANK_W] = count;
     end
   endgenerate
 
-  // Route the child of each kept rank
+  // Sort the batch
+  // Rank r takes the valid slot of rank r, and a rank with no valid slot
+  // is an all-zero invalid word.
+  wire [SORTED*WORD_W-1:0] sorted_word;
+  wire [       SORTED-1:0] sorted_valid;
+  reg                      sorted_first_reg;
+  reg                      sorted_ordered_reg;
+
   generate
-    for (rank = 0; rank < KEEP; rank = rank + 1) begin : g_route
+    for (rank = 0; rank < SORTED; rank = rank + 1) begin : g_sort
       localparam [RANK_W-1:0] RANK_VALUE = rank;
 
       reg [WORD_W-1:0] word;
+      reg              valid;
       reg [WORD_W-1:0] word_reg;
+      reg              valid_reg;
       integer source;
 
       always @(*) begin
-        word = {WORD_W{1'b0}};
-        for (source = 0; source < CHILDREN; source = source + 1) begin
-          if (valid_reg[source] && rank_bus[source*RANK_W+:RANK_W] == RANK_VALUE) begin
-            word = word | s_word[source*WORD_W+:WORD_W];
+        word  = {WORD_W{1'b0}};
+        valid = 1'b0;
+        for (source = 0; source < BATCH; source = source + 1) begin
+          if (slot_valid_reg[source] && rank_bus[source*RANK_W+:RANK_W] == RANK_VALUE) begin
+            word  = word | s_word[source*WORD_W+:WORD_W];
+            valid = 1'b1;
           end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= valid;
         end
       end
 
@@ -104,7 +147,116 @@ module hmd_kbest_sel #(
         word_reg <= word;
       end
 
-      assign m_word[rank*WORD_W+:WORD_W] = word_reg;
+      assign sorted_word[rank*WORD_W+:WORD_W] = word_reg;
+      assign sorted_valid[rank] = valid_reg;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sorted_first_reg <= 1'b0;
+    end else begin
+      sorted_first_reg <= first_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    sorted_ordered_reg <= ordered_reg;
+  end
+
+  generate
+    if (MERGE == 0) begin : g_single
+      wire unused_single;
+
+      assign m_word = sorted_word;
+      assign unused_single = ^{sorted_valid, sorted_first_reg, sorted_ordered_reg};
+    end else begin : g_merge
+      reg  [KEEP*WORD_W-1:0] list_word_reg;
+      reg  [       KEEP-1:0] list_valid_reg;
+      wire [KEEP*MERGE-1:0] ahead_bus;
+
+      // Compare the kept words with the first MERGE sorted words
+      // Kept word i comes ahead of batch word j when it is valid and its key
+      // is not above, because it has the lower child number. Both lists are
+      // sorted with their invalid words last, so ahead is monotonic along
+      // each and the merge below places every word exactly once. Only pairs
+      // with i + j < KEEP decide a kept place, and synthesis drops the rest.
+      for (row = 0; row < KEEP; row = row + 1) begin : g_row
+        for (column = 0; column < MERGE; column = column + 1) begin : g_column
+          wire signed [KEY_W-1:0] kept_key;
+          wire signed [KEY_W-1:0] batch_key;
+
+          assign kept_key = list_word_reg[row*WORD_W+:KEY_W];
+          assign batch_key = sorted_word[column*WORD_W+:KEY_W];
+          assign ahead_bus[row*MERGE+column] = !sorted_valid[column]
+              || (list_valid_reg[row] && (sorted_ordered_reg || kept_key <= batch_key));
+        end
+      end
+
+      // Merge the batch into the kept list
+      // Place p takes kept word i when exactly p - i batch words come ahead
+      // of it, and batch word j when exactly p - j kept words do. The first
+      // batch of a level replaces the list.
+      for (rank = 0; rank < KEEP; rank = rank + 1) begin : g_place
+        reg [WORD_W-1:0] word;
+        reg              valid;
+        reg              after;
+        reg              before;
+        integer kept;
+        integer batch;
+        integer ahead;
+
+        always @(*) begin
+          word  = {WORD_W{1'b0}};
+          valid = 1'b0;
+          for (kept = 0; kept <= rank; kept = kept + 1) begin
+            ahead = rank - kept;
+            if (ahead <= MERGE) begin
+              after  = (ahead == 0) || !ahead_bus[kept*MERGE+((ahead == 0) ? 0 : ahead - 1)];
+              before = (ahead == MERGE) || ahead_bus[kept*MERGE+((ahead == MERGE) ? 0 : ahead)];
+              if (after && before) begin
+                word  = word | list_word_reg[kept*WORD_W+:WORD_W];
+                valid = valid | list_valid_reg[kept];
+              end
+            end
+          end
+          for (batch = 0; batch < MERGE; batch = batch + 1) begin
+            ahead = rank - batch;
+            if (ahead >= 0) begin
+              after  = (ahead == 0) || ahead_bus[((ahead == 0) ? 0 : ahead - 1)*MERGE+batch];
+              before = !ahead_bus[ahead*MERGE+batch];
+              if (after && before) begin
+                word  = word | sorted_word[batch*WORD_W+:WORD_W];
+                valid = valid | sorted_valid[batch];
+              end
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            list_valid_reg[rank] <= 1'b0;
+          end else if (sorted_first_reg) begin
+            list_valid_reg[rank] <= (rank < SORTED) ? sorted_valid[rank%SORTED] : 1'b0;
+          end else begin
+            list_valid_reg[rank] <= valid;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (sorted_first_reg) begin
+            list_word_reg[rank*WORD_W+:WORD_W] <= (rank < SORTED) ? sorted_word[(rank%SORTED)*WORD_W+:WORD_W]
+                                                                 : {WORD_W{1'b0}};
+          end else begin
+            list_word_reg[rank*WORD_W+:WORD_W] <= word;
+          end
+        end
+      end
+
+      assign m_word = list_word_reg;
+
+      wire unused_merge;
+      assign unused_merge = ^ahead_bus;
     end
   endgenerate
 

@@ -18,7 +18,8 @@ namespace {
 // Sizes and the level constants layout (HMD_KB_* in the shared definitions)
 constexpr int kLevels = 8;
 constexpr int kKeep = 10;
-constexpr int kLatency = 16;
+// Latency of each level stage: its adder tree, its phases and the merge
+constexpr int kLatency[8] = {12, 16, 19, 19, 20, 20, 20, 20};
 constexpr int kInterval = 4;
 constexpr int kSurvivorBits = 120;
 constexpr int kListBits = 1200;
@@ -40,7 +41,7 @@ constexpr int kEvLsb = 312;
 constexpr int kModLsb = 318;
 constexpr int kLayerLsb = 320;
 constexpr int kShiftMax = 39;
-constexpr int kDrainCycles = kLatency * kLevels + 16;
+constexpr int kDrainCycles = 20 * kLevels + 16;
 const int kSpacing[4] = {2896, 1295, 632, 314};
 
 using Complex = std::complex<double>;
@@ -335,11 +336,12 @@ class KbestLevelBench {
     // Run the model through the levels the element passes
     const int last = chained ? kLevels - 1 : level;
     Bundle state = bundle;
+    uint64_t cycle = bench_.cycle();
     for (int tap = level; tap <= last; ++tap) {
       if (tap < c.layers) {
         state.list = hmd::kbest_level(c, tap, state.y[tap], state.list);
       }
-      const uint64_t cycle = bench_.cycle() + uint64_t(kLatency) * (tap - level + 1);
+      cycle += uint64_t(kLatency[tap]);
       expected_[tap].push_back(Expected{cycle, state, tap == last});
     }
     ++flight_[bundle.entry];
