@@ -188,11 +188,11 @@ module hmd_kbest_level #(
   // Carry the phases and the element valid along the pipeline
   // Tap k of the side and launch buses is the phase that started k cycles
   // ago, and tap 0 the one starting now.
-  reg  [         LATENCY-1:0] valid_pipe_reg;
-  reg  [         LATENCY-2:0] launch_pipe_reg;
+  reg  [           LATENCY-1:0] valid_pipe_reg;
+  reg  [           LATENCY-2:0] launch_pipe_reg;
   reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
-  wire [         LATENCY-1:0] launch_taps;
-  wire [  LATENCY*SIDE_W-1:0] side_taps;
+  wire [           LATENCY-1:0] launch_taps;
+  wire [    LATENCY*SIDE_W-1:0] side_taps;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,28 +212,28 @@ module hmd_kbest_level #(
   assign side_taps   = {side_pipe_reg, side_in};
 
   // Pick the side fields of each step
-  wire              entry_gain;
-  wire              entry_estimate;
-  wire              entry_square;
-  wire              entry_metric;
-  wire              entry_shift;
-  wire              bypass_square;
-  wire              bypass_metric;
+  wire               entry_gain;
+  wire               entry_estimate;
+  wire               entry_square;
+  wire               entry_metric;
+  wire               entry_shift;
+  wire               bypass_square;
+  wire               bypass_metric;
   wire [PHASE_W-1:0] phase_pair;
   wire [PHASE_W-1:0] phase_square;
   wire [PHASE_W-1:0] phase_parent;
-  wire              launch_parent;
+  wire               launch_parent;
   wire [ SLOT_W-1:0] slot_parent;
-  wire              launch_key;
+  wire               launch_key;
   wire [PHASE_W-1:0] phase_key;
-  wire [       1:0] kind_key;
+  wire [        1:0] kind_key;
   wire [ LIST_W-1:0] count_key;
   wire [ SLOT_W-1:0] slot_key;
-  wire              launch_word;
+  wire               launch_word;
   wire [PHASE_W-1:0] phase_word;
-  wire [       1:0] kind_word;
-  wire              entry_out;
-  wire [       1:0] kind_out;
+  wire [        1:0] kind_word;
+  wire               entry_out;
+  wire [        1:0] kind_out;
   wire [ LIST_W-1:0] count_out;
 
   assign entry_gain     = side_taps[(CYCLE_GAIN-1)*SIDE_W+SIDE_ENTRY];
@@ -365,8 +365,8 @@ module hmd_kbest_level #(
   // The held paths move down by one phase's survivors every cycle, so lane
   // k of every later phase reads held survivor k.
   wire [LANES*PAIRS_W-1:0] lane_pairs;
-  wire [     2*IQ_W-1:0] lane_y;
-  reg  [     2*IQ_W-1:0] y_hold_reg;
+  wire [       2*IQ_W-1:0] lane_y;
+  reg  [       2*IQ_W-1:0] y_hold_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
@@ -383,7 +383,7 @@ module hmd_kbest_level #(
       reg  [HOLD_W-1:0] paths_hold_reg;
       wire [HOLD_W-1:0] paths_in;
 
-      for (row = 0; row < HELD; row = row + 1) begin : g_row
+      for (row = 0; row < HELD; row = row + 1) begin : g_held_row
         assign paths_in[row*PATH_W+:PATH_W] = s_list[(row+LANES)*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
       end
 
@@ -414,7 +414,7 @@ module hmd_kbest_level #(
 
         assign lane_pairs[lane*PAIRS_W+:PAIRS_W] = s_valid ? s_list[lane*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W] : held;
       end
-    end else begin : g_root
+    end else begin : g_root_lane
       wire [PAIRS_W-1:0] pairs;
       wire               unused_held;
 
@@ -475,8 +475,8 @@ module hmd_kbest_level #(
     if (LEVEL > 0) begin : g_store
       wire [PEDS_W-1:0] peds_wdata;
 
-      for (row = 0; row < SURVIVORS; row = row + 1) begin : g_row
-        assign peds_wdata[row*PED_W+:PED_W] = s_list[row*SV_W+:PED_W];
+      for (row = 0; row < SURVIVORS; row = row + 1) begin : g_stored_row
+        assign peds_wdata[row*PED_W+:PED_W]   = s_list[row*SV_W+:PED_W];
         assign ring_wdata[row*PATH_W+:PATH_W] = s_list[row*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
       end
 
@@ -606,7 +606,7 @@ module hmd_kbest_level #(
   localparam PAIR_DELAY = CYCLE_WORD - CYCLE_PAIR;
 
   reg  [PAIR_DELAY*UNITS*PAIR_W-1:0] pair_pipe_reg;
-  wire [          UNITS*PAIR_W-1:0] pair_word;
+  wire [           UNITS*PAIR_W-1:0] pair_word;
 
   always @(posedge clk) begin
     pair_pipe_reg <= {pair_pipe_reg[(PAIR_DELAY-1)*UNITS*PAIR_W-1:0], pair_bus};
@@ -645,7 +645,7 @@ module hmd_kbest_level #(
   // A word is the output survivor: the PED, the parent's levels and the
   // child's level pair at this level. A bypass word is the parent unchanged.
   wire                    bypass_word;
-  reg  [UNITS*PED_W-1:0]  ped_word_reg;
+  reg  [ UNITS*PED_W-1:0] ped_word_reg;
   wire [UNITS*WORD_W-1:0] word_bus;
 
   assign bypass_word = kind_word == KIND_BYPASS;

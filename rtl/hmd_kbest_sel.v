@@ -1,10 +1,10 @@
 // K-best child selection
 
 module hmd_kbest_sel #(
-    parameter BATCH = 8,
-    parameter KEEP = 10,
-    parameter MERGE = 6,
-    parameter KEY_W = 40,
+    parameter BATCH  = 8,
+    parameter KEEP   = 10,
+    parameter MERGE  = 6,
+    parameter KEY_W  = 40,
     parameter WORD_W = 120
 ) (
     input  wire                    clk,
@@ -58,8 +58,8 @@ module hmd_kbest_sel #(
         reg order_reg;
 
         always @(posedge clk) begin
-          order_reg <= s_ordered
-              || ($signed(s_key[first*KEY_W+:KEY_W]) <= $signed(s_key[second*KEY_W+:KEY_W]));
+          order_reg <= s_ordered ||
+              ($signed(s_key[first*KEY_W+:KEY_W]) <= $signed(s_key[second*KEY_W+:KEY_W]));
         end
 
         assign order_bus[pair_index(first, second)] = order_reg;
@@ -93,11 +93,11 @@ module hmd_kbest_sel #(
         count = {RANK_W{1'b0}};
         for (other = 0; other < BATCH; other = other + 1) begin
           if (other < slot) begin
-            count = count +
-                {{(RANK_W - 1) {1'b0}}, slot_valid_reg[other] && order_bus[pair_index(other, slot)]};
+            count = count + {{(RANK_W - 1) {1'b0}},
+                             slot_valid_reg[other] && order_bus[pair_index(other, slot)]};
           end else if (other > slot) begin
-            count = count +
-                {{(RANK_W - 1) {1'b0}}, slot_valid_reg[other] && !order_bus[pair_index(slot, other)]};
+            count = count + {{(RANK_W - 1) {1'b0}},
+                             slot_valid_reg[other] && !order_bus[pair_index(slot, other)]};
           end
         end
       end
@@ -118,11 +118,11 @@ module hmd_kbest_sel #(
     for (rank = 0; rank < SORTED; rank = rank + 1) begin : g_sort
       localparam [RANK_W-1:0] RANK_VALUE = rank;
 
-      reg [WORD_W-1:0] word;
-      reg              valid;
-      reg [WORD_W-1:0] word_reg;
-      reg              valid_reg;
-      integer source;
+      reg     [WORD_W-1:0] word;
+      reg                  valid;
+      reg     [WORD_W-1:0] word_reg;
+      reg                  valid_reg;
+      integer              source;
 
       always @(*) begin
         word  = {WORD_W{1'b0}};
@@ -164,16 +164,21 @@ module hmd_kbest_sel #(
     sorted_ordered_reg <= ordered_reg;
   end
 
+  // Keep the list
+  wire [KEEP*WORD_W-1:0] list_word;
+  wire [       KEEP-1:0] list_valid;
+
   generate
     if (MERGE == 0) begin : g_single
       wire unused_single;
 
-      assign m_word = sorted_word;
-      assign unused_single = ^{sorted_valid, sorted_first_reg, sorted_ordered_reg};
+      assign list_word = sorted_word;
+      assign list_valid = sorted_valid;
+      assign unused_single = ^{sorted_first_reg, sorted_ordered_reg};
     end else begin : g_merge
       reg  [KEEP*WORD_W-1:0] list_word_reg;
       reg  [       KEEP-1:0] list_valid_reg;
-      wire [KEEP*MERGE-1:0] ahead_bus;
+      wire [ KEEP*MERGE-1:0] ahead_bus;
 
       // Compare the kept words with the first MERGE sorted words
       // Kept word i comes ahead of batch word j when it is valid and its key
@@ -198,23 +203,27 @@ module hmd_kbest_sel #(
       // of it, and batch word j when exactly p - j kept words do. The first
       // batch of a level replaces the list.
       for (rank = 0; rank < KEEP; rank = rank + 1) begin : g_place
-        reg [WORD_W-1:0] word;
-        reg              valid;
-        reg              after;
-        reg              before;
-        integer kept;
-        integer batch;
-        integer ahead;
+        reg     [WORD_W-1:0] word;
+        reg                  valid;
+        reg                  lower_ok;
+        reg                  upper_ok;
+        integer              kept;
+        integer              batch;
+        integer              ahead;
+        integer              low;
+        integer              high;
 
         always @(*) begin
           word  = {WORD_W{1'b0}};
           valid = 1'b0;
           for (kept = 0; kept <= rank; kept = kept + 1) begin
             ahead = rank - kept;
+            low   = (ahead > 0) ? ahead - 1 : 0;
+            high  = (ahead < MERGE) ? ahead : 0;
             if (ahead <= MERGE) begin
-              after  = (ahead == 0) || !ahead_bus[kept*MERGE+((ahead == 0) ? 0 : ahead - 1)];
-              before = (ahead == MERGE) || ahead_bus[kept*MERGE+((ahead == MERGE) ? 0 : ahead)];
-              if (after && before) begin
+              lower_ok = (ahead == 0) || !ahead_bus[kept*MERGE+low];
+              upper_ok = (ahead == MERGE) || ahead_bus[kept*MERGE+high];
+              if (lower_ok && upper_ok) begin
                 word  = word | list_word_reg[kept*WORD_W+:WORD_W];
                 valid = valid | list_valid_reg[kept];
               end
@@ -222,10 +231,11 @@ module hmd_kbest_sel #(
           end
           for (batch = 0; batch < MERGE; batch = batch + 1) begin
             ahead = rank - batch;
+            low   = (ahead > 0) ? ahead - 1 : 0;
             if (ahead >= 0) begin
-              after  = (ahead == 0) || ahead_bus[((ahead == 0) ? 0 : ahead - 1)*MERGE+batch];
-              before = !ahead_bus[ahead*MERGE+batch];
-              if (after && before) begin
+              lower_ok = (ahead == 0) || ahead_bus[low*MERGE+batch];
+              upper_ok = !ahead_bus[ahead*MERGE+batch];
+              if (lower_ok && upper_ok) begin
                 word  = word | sorted_word[batch*WORD_W+:WORD_W];
                 valid = valid | sorted_valid[batch];
               end
@@ -253,11 +263,17 @@ module hmd_kbest_sel #(
         end
       end
 
-      assign m_word = list_word_reg;
+      assign list_word  = list_word_reg;
+      assign list_valid = list_valid_reg;
 
       wire unused_merge;
       assign unused_merge = ^ahead_bus;
     end
   endgenerate
+
+  assign m_word = list_word;
+
+  wire unused_list;
+  assign unused_list = ^list_valid;
 
 endmodule

@@ -5,7 +5,8 @@
 module hmd_kbest_level_chk #(
     parameter int LEVEL   = 0,
     parameter int TAG_W   = 16,
-    parameter int LATENCY = 16
+    parameter int LATENCY = 20,
+    parameter int PHASES  = 4
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -22,7 +23,9 @@ module hmd_kbest_level_chk #(
     input logic [`HMD_KB_LIST_BUS_W-1:0] m_list,
     input logic [                 255:0] m_y,
     input logic                          m_entry,
-    input logic [             TAG_W-1:0] m_tag
+    input logic [             TAG_W-1:0] m_tag,
+    input logic [                   1:0] phase_reg,
+    input logic                          launch_valid
 );
 
   localparam int LIST_W = `HMD_KB_LIST_W;
@@ -81,6 +84,31 @@ module hmd_kbest_level_chk #(
       s_valid && kind_in != KIND_BYPASS
       |-> int'(row_in[`HMD_KB_C_ED_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX
           && int'(row_in[`HMD_KB_C_EV_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX);
+
+  // One phase a cycle from s_valid
+  // An element starts only on free lanes and runs its phases in order, so
+  // the lanes take exactly one element per interval.
+  a_phase_free :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> phase_reg == '0);
+
+  a_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid == (s_valid || phase_reg != '0));
+
+  for (genvar phase = 1; phase < PHASES; phase++) begin : g_phase
+    a_phase_order :
+    assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##phase phase_reg == 2'(phase));
+
+    a_phase_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_reg == 2'(phase) |-> $past(s_valid, phase));
+  end
+
+  a_phase_end :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##PHASES phase_reg == '0);
+
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |=> !m_valid [* (`HMD_KB_INTERVAL - 1)]);
 
   // Constants hold still under the elements of their entry
   // The level registers its multiples tables from c_rows every cycle, so an
@@ -223,5 +251,6 @@ endmodule
 bind hmd_kbest_level hmd_kbest_level_chk #(
     .LEVEL  (LEVEL),
     .TAG_W  (TAG_W),
-    .LATENCY(LATENCY)
+    .LATENCY(LATENCY),
+    .PHASES (PHASES)
 ) u_kbest_level_chk (.*);

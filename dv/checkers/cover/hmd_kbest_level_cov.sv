@@ -2,45 +2,51 @@
 
 `include "hmd_defs.vh"
 
-// A step of the level reads its inputs a fixed number of cycles after
-// s_valid: the estimate at 6, the level pairs at 8, the squares at 9 and the
-// keys at 14. The squares include the rounding half on both I values, so a
-// difference of two squares on one axis is the growth of the squared
-// distance from the nearest level to its neighbour.
+// The cover points read the level's steps through its tap buses, tap k
+// being the phase that started k cycles ago. The squares include the
+// rounding half on both I values, so a difference of two squares on one axis
+// is the growth of the squared distance from the nearest level to its
+// neighbour.
 module hmd_kbest_level_cov #(
     parameter int LEVEL = 0,
+    parameter int LATENCY = 20,
+    parameter int SIDE_W = 12,
+    parameter int SIDE_ENTRY = 0,
+    parameter int SIDE_PHASE = 1,
+    parameter int SIDE_COUNT = 5,
+    parameter int CYCLE_ESTIMATE = 7,
+    parameter int CYCLE_SQUARE = 10,
+    parameter int LANES = 3,
+    parameter int PHASES = 4,
+    parameter int UNITS = 8,
     // Derived, leave at default
-    parameter int SURVIVORS = (LEVEL == 0) ? 1 : (LEVEL == 1) ? 4 : `HMD_KB_K,
-    parameter int CHILDREN = (LEVEL == 0) ? 4 : 2 * SURVIVORS + 2
+    parameter int CHILDREN = (LEVEL == 0) ? 4 : (LEVEL == 1) ? 10 : 2 * `HMD_KB_K + 2
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [             `HMD_KB_LIST_W-1:0] s_count,
-    input logic [                           15:0] valid_pipe_reg,
-    input logic [           2*`HMD_KB_LIST_W-1:0] c_layers,
-    input logic [              2*`HMD_KB_C_W-1:0] c_rows,
-    input logic                                   entry_estimate,
-    input logic                                   entry_square,
-    input logic [                            1:0] mod,
-    input logic [                            1:0] kind_key,
-    input logic [             `HMD_KB_LIST_W-1:0] count_key,
-    input logic [   CHILDREN*`HMD_KB_PED_W-1:0] key_bus,
-    input logic [                 CHILDREN-1:0] key_valid,
-    input logic [SURVIVORS*`HMD_KB_LEVEL_W-1:0] near_i_bus,
-    input logic [SURVIVORS*`HMD_KB_LEVEL_W-1:0] near_q_bus,
-    input logic [                SURVIVORS-1:0] pick_late_bus,
-    input logic [             SURVIVORS*34-1:0] near_square_i_bus,
-    input logic [             SURVIVORS*34-1:0] near_square_q_bus,
-    input logic [             SURVIVORS*34-1:0] neighbour_square_i_bus,
-    input logic [             SURVIVORS*34-1:0] neighbour_square_q_bus
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [             LATENCY-1:0] launch_taps,
+    input logic [      LATENCY*SIDE_W-1:0] side_taps,
+    input logic [    2*`HMD_KB_LIST_W-1:0] c_layers,
+    input logic [       2*`HMD_KB_C_W-1:0] c_rows,
+    input logic [                     1:0] mod,
+    input logic                            launch_key,
+    input logic [                     1:0] phase_key,
+    input logic [                     1:0] kind_key,
+    input logic [      `HMD_KB_LIST_W-1:0] count_key,
+    input logic [UNITS*`HMD_KB_PED_W-1:0] ped_bus,
+    input logic [               UNITS-1:0] key_valid,
+    input logic [LANES*`HMD_KB_LEVEL_W-1:0] near_i_bus,
+    input logic [LANES*`HMD_KB_LEVEL_W-1:0] near_q_bus,
+    input logic [               LANES-1:0] pick_late_bus,
+    input logic [            LANES*34-1:0] near_square_i_bus,
+    input logic [            LANES*34-1:0] near_square_q_bus,
+    input logic [            LANES*34-1:0] neighbour_square_i_bus,
+    input logic [            LANES*34-1:0] neighbour_square_q_bus
 );
 
   localparam int LIST_W = `HMD_KB_LIST_W;
   localparam int LEVEL_W = `HMD_KB_LEVEL_W;
   localparam int PED_W = `HMD_KB_PED_W;
-  localparam int STEP_ESTIMATE = 6;
-  localparam int STEP_SQUARE = 9;
-  localparam int STEP_KEY = 14;
   localparam logic [1:0] KIND_MIDDLE = 2'd0;
   localparam logic [33:0] GROWTH_EDGE = 34'd1 << 22;
 
@@ -57,16 +63,20 @@ module hmd_kbest_level_cov #(
     endcase
   endfunction
 
-  // Survivor counts and nearest levels of the steps
-  logic [       LIST_W-1:0] count_pipe_reg[16];
-  logic [SURVIVORS*LEVEL_W-1:0] near_i_old_reg;
-  logic [SURVIVORS*LEVEL_W-1:0] near_q_old_reg;
+  // Side fields and nearest levels of the steps
+  logic                        entry_estimate;
+  logic                        entry_square;
+  logic [                 1:0] phase_square;
+  logic [          LIST_W-1:0] count_square;
+  logic [LANES*LEVEL_W-1:0] near_i_old_reg;
+  logic [LANES*LEVEL_W-1:0] near_q_old_reg;
+
+  assign entry_estimate = side_taps[CYCLE_ESTIMATE*SIDE_W+SIDE_ENTRY];
+  assign entry_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_ENTRY];
+  assign phase_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_PHASE+:2];
+  assign count_square   = (LEVEL == 0) ? LIST_W'(1) : side_taps[CYCLE_SQUARE*SIDE_W+SIDE_COUNT+:LIST_W];
 
   always_ff @(posedge clk) begin
-    count_pipe_reg[0] <= s_count;
-    for (int k = 1; k < 16; k++) begin
-      count_pipe_reg[k] <= count_pipe_reg[k-1];
-    end
     near_i_old_reg <= near_i_bus;
     near_q_old_reg <= near_q_bus;
   end
@@ -75,13 +85,11 @@ module hmd_kbest_level_cov #(
   logic searched_estimate;
   logic searched_square;
   logic middle_square;
-  logic [LIST_W-1:0] count_square;
   logic [LEVEL_W-1:0] top_square;
 
-  assign searched_estimate = valid_pipe_reg[STEP_ESTIMATE-1] && (layers_of(entry_estimate) > LIST_W'(LEVEL));
-  assign searched_square   = valid_pipe_reg[STEP_SQUARE-1] && (layers_of(entry_square) > LIST_W'(LEVEL));
+  assign searched_estimate = launch_taps[CYCLE_ESTIMATE] && (layers_of(entry_estimate) > LIST_W'(LEVEL));
+  assign searched_square   = launch_taps[CYCLE_SQUARE] && (layers_of(entry_square) > LIST_W'(LEVEL));
   assign middle_square     = searched_square && (LEVEL > 0) && (layers_of(entry_square) > LIST_W'(LEVEL + 1));
-  assign count_square      = (LEVEL == 0) ? LIST_W'(1) : count_pipe_reg[STEP_SQUARE-1];
   assign top_square        = top_of(c_rows[entry_square*`HMD_KB_C_W+`HMD_KB_C_MOD_LSB+:2]);
 
   // Two-child rule, edge clips and clipped estimates
@@ -108,17 +116,20 @@ module hmd_kbest_level_cov #(
     clip_b_i      = 1'b0;
     clip_b_q      = 1'b0;
     clipped       = 34'(17'd65536 - 17'(top_square) * 17'd1024) * 34'(17'd65536 - 17'(top_square) * 17'd1024);
-    for (int s = 0; s < SURVIVORS; s++) begin
+    for (int s = 0; s < LANES; s++) begin
+      int survivor;
+
+      survivor = LANES * int'(phase_square) + s;
       growth_i = neighbour_square_i_bus[s*34+:34] - near_square_i_bus[s*34+:34];
       growth_q = neighbour_square_q_bus[s*34+:34] - near_square_q_bus[s*34+:34];
       near_i   = near_i_old_reg[s*LEVEL_W+:LEVEL_W];
       near_q   = near_q_old_reg[s*LEVEL_W+:LEVEL_W];
-      if (middle_square && s > 0 && LIST_W'(s) < count_square) begin
+      if (middle_square && survivor > 0 && survivor < int'(count_square)) begin
         two_child_i   |= pick_late_bus[s] && (growth_i != growth_q);
         two_child_q   |= !pick_late_bus[s];
         two_child_tie |= pick_late_bus[s] && (growth_i == growth_q);
       end
-      if (searched_square && LIST_W'(s) < count_square) begin
+      if (searched_square && survivor < int'(count_square)) begin
         edge_i   |= (near_i == top_square && growth_i >= GROWTH_EDGE)
                  || (near_i == -top_square && growth_i > GROWTH_EDGE);
         edge_q   |= (near_q == top_square && growth_q >= GROWTH_EDGE)
@@ -132,20 +143,49 @@ module hmd_kbest_level_cov #(
   end
 
   // Kept children of a middle level
-  logic middle_full;
-  logic middle_tie;
+  // The keys of an element's phases are gathered by child number, and the
+  // ties among all of them are looked for in the cycle after its last phase.
+  logic [PED_W-1:0] key_store   [CHILDREN];
+  logic             valid_store [CHILDREN];
+  logic             complete_reg;
+  logic             middle_full_reg;
+  logic             middle_full;
+  logic             middle_tie;
 
-  always_comb begin
-    middle_tie = 1'b0;
-    for (int i = 0; i < CHILDREN; i++) begin
-      for (int j = i + 1; j < CHILDREN; j++) begin
-        middle_tie |= key_valid[i] && key_valid[j] && (key_bus[i*PED_W+:PED_W] == key_bus[j*PED_W+:PED_W]);
+  always_ff @(posedge clk) begin
+    if (launch_key) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        int child;
+
+        // Units 2 and 3 are idle after the first phase
+        child = (phase_key == 2'd0) ? unit : 6 * int'(phase_key) + ((unit < 2) ? unit + 2 : unit);
+        if (child < CHILDREN && (phase_key == 2'd0 || unit < 2 || unit > 3)) begin
+          key_store[child]   <= ped_bus[unit*PED_W+:PED_W];
+          valid_store[child] <= key_valid[unit];
+        end
       end
     end
   end
 
-  assign middle_full = valid_pipe_reg[STEP_KEY-1] && (kind_key == KIND_MIDDLE) && (LEVEL >= 2)
-                    && (count_key == LIST_W'(`HMD_KB_K)) && (&key_valid);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg <= 1'b0;
+    end else begin
+      complete_reg <= launch_key && int'(phase_key) == PHASES - 1;
+    end
+    middle_full_reg <= (kind_key == KIND_MIDDLE) && (LEVEL >= 2) && (count_key == LIST_W'(`HMD_KB_K));
+  end
+
+  always_comb begin
+    middle_tie  = 1'b0;
+    middle_full = complete_reg && middle_full_reg;
+    for (int i = 0; i < CHILDREN; i++) begin
+      middle_full &= valid_store[i];
+      for (int j = i + 1; j < CHILDREN; j++) begin
+        middle_tie |= valid_store[i] && valid_store[j] && (key_store[i] == key_store[j]);
+      end
+    end
+  end
 
   default disable iff (!rst_n);
 
@@ -195,13 +235,19 @@ module hmd_kbest_level_cov #(
 
 endmodule
 
-// The level taps the entry bit one cycle ahead of each step to register its
-// constants, so the steps' own entry bits are taken from the side pipe here.
 bind hmd_kbest_level hmd_kbest_level_cov #(
-    .LEVEL(LEVEL)
+    .LEVEL         (LEVEL),
+    .LATENCY       (LATENCY),
+    .SIDE_W        (SIDE_W),
+    .SIDE_ENTRY    (SIDE_ENTRY),
+    .SIDE_PHASE    (SIDE_PHASE),
+    .SIDE_COUNT    (SIDE_COUNT),
+    .CYCLE_ESTIMATE(CYCLE_ESTIMATE),
+    .CYCLE_SQUARE  (CYCLE_SQUARE),
+    .LANES         (LANES),
+    .PHASES        (PHASES),
+    .UNITS         (UNITS)
 ) u_level_cov (
-    .entry_estimate(side_pipe_reg[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY]),
-    .entry_square  (side_pipe_reg[(CYCLE_SQUARE-1)*SIDE_W+SIDE_ENTRY]),
-    .mod           (mod_reg),
+    .mod(mod_reg),
     .*
 );
