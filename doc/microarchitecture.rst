@@ -798,27 +798,58 @@ search reads no configuration bank.
 Stage                  Work
 =====================  =====================================================
 ``hmd_kbest_rec``      record copy and search constants, one entry per slot
-``hmd_kbest_level``    one tree level: targets, estimates, children, PEDs
-                       and the selection (8 instances)
-``hmd_kbest_sel``      the 22-to-10 selection of a level
+``hmd_kbest_level``    one tree level: phases, targets, estimates, children,
+                       PEDs and the selection (8 instances)
+``hmd_kbest_sel``      the running selection of a level: batch sort and
+                       merge into the kept list
 ``hmd_kbest_llr``      best candidate, bit minima, counter hypotheses, LLR
                        scaling and saturation, layer order, beat packing
 =====================  =====================================================
 
-Every level stage takes a new element every 4 cycles and has the same fixed
-latency of 16 cycles for every layer count and level kind. It is fully
-parallel rather than shared over the 4-cycle interval, because sharing would
-add 3 cycles a level to a chain that already needs 16 adder levels. The
-products by the small odd levels are shift-and-add: the odd multiples of each
-Rs are formed once per level, and every survivor selects its own. The
-selection ranks each child by counting the children that beat it (231
-comparisons of 40 bits), and a crossbar places the first ten by rank. An element of L layers runs levels 0 to L - 1
-on stages 0 to L - 1 and passes the later stages unchanged, so elements leave
-the search in the order they entered it. The search latency from the
-element's ỹ to its LLR beat is 160 cycles, one to put ỹ in level order,
-8 times 16 for the levels and 31 for the LLR stage, which is the budget
-``HMD_KB_SEARCH_MAX``. The LLR stage works on two levels a cycle over the
-4-cycle interval.
+Every level stage takes a new element every 4 cycles and works on it in
+phases, one a cycle from the element's arrival. Phase p starts survivors 3p
+to 3p + 2 on three target lanes, so a list of 10 takes four phases (survivors
+0 to 2, 3 to 5, 6 to 8 and 9), level 1 with its 4 survivors takes two, and
+level 0 takes its root on one lane in one phase. Each lane forms its
+survivor's target, estimate, nearest levels and squared distances, and 8
+child units form the metrics: units 0 to 3 take the four children of survivor
+0 in the first phase, and in every phase each other lane, and lane 0 after the
+first phase, has two units for the two children of its survivor. The products
+by the small odd levels are shift-and-add: the odd multiples of each Rs are
+formed once per level, and every lane selects its own. Survivors 3 to 9 are
+held at the element's arrival for the later phases, and the PEDs, the paths,
+ỹ and the tag wait in two small rings, each read once a phase. A bypass
+element runs through the lanes with zero gains, so every child's PED is its
+parent's.
+
+The selection takes the children of each phase as they arrive. A phase's
+batch of up to 8 children is sorted by its own pairwise comparisons (28 of 40
+bits) and a rank crossbar, and every batch after the first is merged into the
+running list of the 10 best children so far. Because both are sorted and the
+batch has the higher child numbers, the merge decides each place from 45
+comparisons of a kept word with a batch word, and a kept word wins a tie. A
+last or bypass level compares nothing and keeps the order of the first child
+of each survivor. The list after the last phase is the stage's output.
+
+The latency of a stage is its adder tree, 10 cycles to the PEDs, one cycle
+for each phase after the first and 3 cycles to sort and merge (2 at level 0,
+which has no merge), and it is fixed for every layer count and level kind:
+
+=========  ==============  ======  =======
+Stage      Adder stages    Phases  Latency
+=========  ==============  ======  =======
+0          0               1       12
+1          2               2       16
+2 and 3    3               4       19
+4 to 7     4               4       20
+=========  ==============  ======  =======
+
+An element of L layers runs levels 0 to L - 1 on stages 0 to L - 1 and passes
+the later stages unchanged, so elements leave the search in the order they
+entered it. The search latency from the element's ỹ to its LLR beat is 178
+cycles, one to put ỹ in level order, 146 for the levels and 31 for the LLR
+stage, which is the budget ``HMD_KB_SEARCH_MAX``. The LLR stage works on two
+levels a cycle over the 4-cycle interval.
 Survivors carry their PED and their levels. The LLR stage forms the best
 candidate's estimates again from its levels and ỹ, which gives the same b as
 the level stages formed, instead of carrying ten estimates per level through

@@ -35,9 +35,6 @@ module hmd_kbest_child #(
   localparam BASE_W = PED_W + 1;
   localparam TOTAL_W = BASE_W + 2;
 
-  localparam signed [TOTAL_W-2:0] PED_MAX = {{(TOTAL_W - PED_W) {1'b0}}, {(PED_W - 1) {1'b1}}};
-  localparam signed [TOTAL_W-2:0] PED_MIN = {{(TOTAL_W - PED_W) {1'b1}}, {(PED_W - 1) {1'b0}}};
-
   // Square of an odd level
   function automatic [7:0] level_square;
     input [LEVEL_W-1:0] level;
@@ -113,12 +110,12 @@ module hmd_kbest_child #(
     );
   end
 
-  // Add the rounded metric and saturate
+  // Add the rounded metric
   // base + rnd(m, s) is (2 * base + 1 + (m >> (s - 1))) >> 1, which leaves
-  // one adder after the shift.
+  // one adder after the shift. The PED bounds of the search keep every child
+  // of a legal list inside 40 bits, so the sum is not saturated.
   wire        [METRIC_W-1:0] metric_shifted;
   wire signed [ TOTAL_W-1:0] total;
-  wire signed [ TOTAL_W-2:0] halved;
   reg         [   PED_W-1:0] ped_reg;
 
   assign metric_shifted = metric_reg >> metric_shift;
@@ -127,21 +124,14 @@ module hmd_kbest_child #(
   ) + $signed(
       {{(TOTAL_W - METRIC_W) {1'b0}}, metric_shifted}
   );
-  assign halved = total[TOTAL_W-1:1];
 
   always @(posedge clk) begin
-    if (halved > PED_MAX) begin
-      ped_reg <= PED_MAX[PED_W-1:0];
-    end else if (halved < PED_MIN) begin
-      ped_reg <= PED_MIN[PED_W-1:0];
-    end else begin
-      ped_reg <= halved[PED_W-1:0];
-    end
+    ped_reg <= total[PED_W:1];
   end
 
   assign ped = ped_reg;
 
   wire unused_child;
-  assign unused_child = ^{distance[11:0], total[0]};
+  assign unused_child = ^{distance[11:0], total[TOTAL_W-1:PED_W+1], total[0]};
 
 endmodule

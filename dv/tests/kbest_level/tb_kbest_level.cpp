@@ -40,7 +40,17 @@ constexpr int kMvLsb = 296;
 constexpr int kEvLsb = 312;
 constexpr int kModLsb = 318;
 constexpr int kLayerLsb = 320;
-constexpr int kShiftMax = 39;
+constexpr uint64_t kPivotMin = uint64_t{1} << 21;
+constexpr uint64_t kPivotMax = 0xFFFFFFFFull;
+
+// Largest and smallest PED of a list into level 7: seven nearest pairs of
+// QPSK at the largest pivot with both estimates clipped, plus one neighbour
+// pair, and seven of the largest noise terms (256-QAM corners)
+constexpr int64_t kPedMax = 470315867648;
+constexpr int64_t kPedMin = -155288700;
+
+// Largest PED of a final list, one more nearest pair above kPedMax
+constexpr int64_t kPedLast = 536890413056;
 constexpr int kDrainCycles = 20 * kLevels + 16;
 const int kSpacing[4] = {2896, 1295, 632, 314};
 
@@ -190,8 +200,8 @@ class KbestLevelBench {
       bench_.tick(top_);
     }
     bench_.progress(phase);
-    std::printf("[kbest_level] %s: %d elements sent, %llu outputs checked\n", phase, sent_,
-                static_cast<unsigned long long>(outputs_));
+    std::printf("[kbest_level] %s: %d elements sent, %llu outputs checked, largest PED %lld\n", phase, sent_,
+                static_cast<unsigned long long>(outputs_), static_cast<long long>(largest_ped_));
     std::fflush(stdout);
   }
 
@@ -257,13 +267,26 @@ class KbestLevelBench {
     }
     lc.gi = uint32_t(bench_.uniform(0, (uint64_t{1} << int(bench_.uniform(1, gain_width))) - 1));
     lc.k = bench_.chance(0.1) ? int(bench_.uniform(0, 31)) : int(bench_.uniform(10, 28));
-    lc.md = uint32_t(bench_.chance(0.1) ? 0xFFFF : bench_.uniform(0, 0xFFFF));
-    lc.ed = int(bench_.uniform(0, kShiftMax));
-    lc.mv = uint32_t(bench_.chance(0.1) ? 0xFFFF : bench_.uniform(0, 0xFFFF));
-    lc.ev = int(bench_.uniform(0, kShiftMax));
     lc.mod = int(bench_.uniform(0, 3));
     lc.layer = int(bench_.uniform(0, 15));
+
+    // Form md, ed, mv and ev from a pivot and a noise term as the build does,
+    // so that the increments keep to the bounds of a legal group. A tenth of
+    // the levels take the largest pivot, and a tenth no noise term.
+    const uint64_t spacing = static_cast<uint64_t>(hmd::level_spacing(lc.mod));
+    const uint64_t pivot = bench_.chance(0.1)
+                               ? kPivotMax
+                               : std::max(kPivotMin, bench_.uniform(0, (uint64_t{1} << bench_.uniform(21, 32)) - 1));
+    const uint64_t noise = bench_.chance(0.1) ? 0 : bench_.uniform(0, (uint64_t{1} << bench_.uniform(1, 32)) - 1);
+    lc.md = mantissa16(pivot * spacing * spacing, lc.ed);
+    lc.mv = mantissa16(noise * spacing * spacing, lc.ev);
     return lc;
+  }
+
+  // 16-bit mantissa and exponent of a search constant
+  static uint32_t mantissa16(uint64_t value, int& exponent) {
+    exponent = std::max(0, hmd::bitlen(value) - 16);
+    return uint32_t(std::min<int64_t>(0xFFFF, hmd::rnd(hmd::Wide(value), exponent)));
   }
 
   hmd::KbestConst random_constants(int layers) {
@@ -279,15 +302,16 @@ class KbestLevelBench {
     return 2 * int(bench_.uniform(0, count - 1)) - (count - 1);
   }
 
+  // Random survivor PED, up to the bounds of a list that seven levels of a
+  // legal group can give
   int64_t random_ped() {
-    const int64_t rail = (int64_t{1} << (kPedBits - 1));
     switch (bench_.uniform(0, 5)) {
       case 0:
-        return rail - 1 - int64_t(bench_.uniform(0, 1 << 20));
+        return kPedMax - int64_t(bench_.uniform(0, 1 << 20));
       case 1:
-        return -rail + int64_t(bench_.uniform(0, 1 << 20));
+        return kPedMin + int64_t(bench_.uniform(0, 1 << 20));
       case 2:
-        return bench_.signed_value(kPedBits);
+        return kPedMin + int64_t(bench_.uniform(0, uint64_t(kPedMax - kPedMin)));
       default:
         return bench_.signed_value(int(bench_.uniform(8, 34)));
     }
@@ -374,6 +398,7 @@ class KbestLevelBench {
 
   void check_bundle(int tap, const Bundle& want) {
     const int id = want.id;
+    for (const Path& path : want.list) largest_ped_ = std::max(largest_ped_, path.ped);
     const int count = int(get_bits(top_.m_count, tap * kCountBits, kCountBits));
     bench_.check(count == int(want.list.size()), "tap %d element %d: count %d, expected %zu", tap, id, count,
                  want.list.size());
@@ -426,6 +451,9 @@ class KbestLevelBench {
   int sent_ = 0;
   uint64_t outputs_ = 0;
   uint64_t last_event_ = 0;
+
+ public:
+  int64_t largest_ped_ = 0;
 };
 
 int16_t clip16(double x) {
@@ -579,6 +607,35 @@ std::vector<Group> inject_groups(KbestLevelBench& tb, int count) {
   return groups;
 }
 
+// Groups at the PED bound: QPSK at every level, the largest pivot, no noise
+// term and a gain that clips every estimate, with Rs near the rails
+std::vector<Group> bound_groups(KbestLevelBench& tb, int count) {
+  std::vector<Group> groups;
+  for (int index = 0; index < count; ++index) {
+    Group group;
+    group.entry = index % 2;
+    group.constants = tb.random_constants(kLevels);
+    for (int level = 0; level < kLevels; ++level) {
+      hmd::KbestLevelConst& lc = group.constants.level[level];
+      lc.mod = 0;
+      lc.gi = 0x1FFFF;
+      lc.k = int(tb.bench().uniform(0, 2));
+      lc.md = KbestLevelBench::mantissa16(kPivotMax * 2896 * 2896, lc.ed);
+      lc.mv = 0;
+      lc.ev = 0;
+    }
+    group.source = "bound";
+    const int elements = int(tb.bench().uniform(1, 40));
+    for (int element = 0; element < elements; ++element) {
+      Bundle bundle = tb.random_bundle(group.constants, 0);
+      bundle.entry = group.entry;
+      group.stream[0].push_back(bundle);
+    }
+    groups.push_back(group);
+  }
+  return groups;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -590,5 +647,11 @@ int main(int argc, char** argv) {
   tb.run("real groups through the chain", real_groups(tb, count), true);
   tb.run("random constants through the chain", random_groups(tb, count), true);
   tb.run("random lists into every level", inject_groups(tb, count), false);
+
+  // The sum of a level never leaves 40 bits, so the level does not saturate
+  tb.largest_ped_ = 0;
+  tb.run("groups at the PED bound through the chain", bound_groups(tb, count / 4), true);
+  tb.bench().check(tb.largest_ped_ <= kPedLast, "largest PED %lld above the bound %lld",
+                   static_cast<long long>(tb.largest_ped_), static_cast<long long>(kPedLast));
   return tb.bench().finish(uint64_t(count) * 200);
 }
