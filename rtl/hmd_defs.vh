@@ -315,7 +315,7 @@
 // K-best output store and the estimate gate's search tail (apply drain,
 // search budget and egress)
 `define HMD_KB_STORE_DEPTH  64
-`define HMD_KB_SEARCH_MAX   178
+`define HMD_KB_SEARCH_MAX   186
 `define HMD_KB_TAIL_CYCLES  177
 
 // Search constants of one level, in level order: the row of position

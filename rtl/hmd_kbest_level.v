@@ -73,6 +73,7 @@ module hmd_kbest_level #(
   localparam PHASE_W = 2;
 
   // Cycles after the start of a phase at which its steps read their inputs
+  // The first phase starts a cycle after s_valid.
   localparam CYCLE_GAIN = TREE + 1;
   localparam CYCLE_ESTIMATE = TREE + 3;
   localparam CYCLE_PAIR = TREE + 5;
@@ -82,13 +83,17 @@ module hmd_kbest_level #(
   localparam CYCLE_SHIFT = TREE + 9;
   localparam CYCLE_KEY = TREE + 10;
   localparam CYCLE_WORD = TREE + 11;
-  localparam LATENCY = (PHASES == 1) ? CYCLE_KEY + 2 : CYCLE_KEY + PHASES + 2;
+  localparam LATENCY = (PHASES == 1) ? CYCLE_KEY + 3 : CYCLE_KEY + PHASES + 3;
 
-  // Elements in flight, one ring slot each until the last word is read
-  localparam SLOTS = (CYCLE_KEY + PHASES - 1 + INTERVAL - 1) / INTERVAL;
+  // Elements in flight, one slot of each ring until its last read
+  localparam SLOTS = (CYCLE_KEY + PHASES + INTERVAL - 1) / INTERVAL;
   localparam SLOT_W = $clog2(SLOTS);
   localparam integer SLOT_LAST_VALUE = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_VALUE[SLOT_W-1:0];
+  localparam PED_SLOTS = (CYCLE_PARENT + PHASES - 1 + INTERVAL - 1) / INTERVAL;
+  localparam PED_SLOT_W = $clog2(PED_SLOTS);
+  localparam integer PED_SLOT_LAST_VALUE = PED_SLOTS - 1;
+  localparam [PED_SLOT_W-1:0] PED_SLOT_LAST = PED_SLOT_LAST_VALUE[PED_SLOT_W-1:0];
 
   localparam [1:0] KIND_MIDDLE = 2'd0;
   localparam [1:0] KIND_LAST = 2'd1;
@@ -106,9 +111,9 @@ module hmd_kbest_level #(
   localparam SIDE_KIND = SIDE_PHASE + PHASE_W;
   localparam SIDE_COUNT = SIDE_KIND + 2;
   localparam SIDE_SLOT = SIDE_COUNT + LIST_W;
-  localparam SIDE_W = SIDE_SLOT + SLOT_W;
+  localparam SIDE_PED_SLOT = SIDE_SLOT + SLOT_W;
+  localparam SIDE_W = SIDE_PED_SLOT + PED_SLOT_W;
 
-  genvar entry;
   genvar level;
   genvar part;
   genvar lane;
@@ -140,50 +145,59 @@ module hmd_kbest_level #(
 
   // Count the phases of the element
   // Phase p starts survivors LANES * p to LANES * p + LANES - 1 on the lanes,
-  // one phase a cycle from s_valid, so an element is done with the lanes
-  // before the next one can arrive.
+  // one phase a cycle from the cycle after s_valid, so an element is done
+  // with the lanes before the next one starts.
+  reg                start_reg;
   reg  [PHASE_W-1:0] phase_reg;
   wire               launch_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      start_reg <= 1'b0;
       phase_reg <= {PHASE_W{1'b0}};
-    end else if (s_valid || phase_reg != {PHASE_W{1'b0}}) begin
-      phase_reg <= (phase_reg == PHASE_LAST) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
+    end else begin
+      start_reg <= s_valid;
+      if (start_reg || phase_reg != {PHASE_W{1'b0}}) begin
+        phase_reg <= (phase_reg == PHASE_LAST) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
+      end
     end
   end
 
-  assign launch_valid = s_valid || phase_reg != {PHASE_W{1'b0}};
+  assign launch_valid = start_reg || phase_reg != {PHASE_W{1'b0}};
 
-  // Hold the element's side fields for its later phases
-  reg  [SLOT_W-1:0] write_slot_reg;
-  reg               entry_hold_reg;
-  reg  [       1:0] kind_hold_reg;
-  reg  [LIST_W-1:0] count_hold_reg;
-  reg  [SLOT_W-1:0] slot_hold_reg;
-  wire              launch_entry;
-  wire [SIDE_W-1:0] side_in;
+  // Hold the element's side fields for its phases
+  reg  [    SLOT_W-1:0] write_slot_reg;
+  reg  [PED_SLOT_W-1:0] ped_slot_reg;
+  reg                   entry_hold_reg;
+  reg  [           1:0] kind_hold_reg;
+  reg  [    LIST_W-1:0] count_hold_reg;
+  reg  [    SLOT_W-1:0] slot_hold_reg;
+  reg  [PED_SLOT_W-1:0] ped_slot_hold_reg;
+  wire [    SIDE_W-1:0] side_in;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       write_slot_reg <= {SLOT_W{1'b0}};
+      ped_slot_reg   <= {PED_SLOT_W{1'b0}};
     end else if (s_valid) begin
       write_slot_reg <= (write_slot_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : write_slot_reg + 1'b1;
+      ped_slot_reg   <= (ped_slot_reg == PED_SLOT_LAST) ? {PED_SLOT_W{1'b0}} : ped_slot_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (s_valid) begin
-      entry_hold_reg <= s_entry;
-      kind_hold_reg  <= kind_in;
-      count_hold_reg <= s_count;
-      slot_hold_reg  <= write_slot_reg;
+      entry_hold_reg    <= s_entry;
+      kind_hold_reg     <= kind_in;
+      count_hold_reg    <= s_count;
+      slot_hold_reg     <= write_slot_reg;
+      ped_slot_hold_reg <= ped_slot_reg;
     end
   end
 
-  assign launch_entry = s_valid ? s_entry : entry_hold_reg;
-  assign side_in = s_valid ? {write_slot_reg, s_count, kind_in, phase_reg, s_entry}
-                           : {slot_hold_reg, count_hold_reg, kind_hold_reg, phase_reg, entry_hold_reg};
+  assign side_in = {
+    ped_slot_hold_reg, slot_hold_reg, count_hold_reg, kind_hold_reg, phase_reg, entry_hold_reg
+  };
 
   // Carry the phases and the element valid along the pipeline
   // Tap k of the side and launch buses is the phase that started k cycles
@@ -212,29 +226,29 @@ module hmd_kbest_level #(
   assign side_taps   = {side_pipe_reg, side_in};
 
   // Pick the side fields of each step
-  wire               entry_gain;
-  wire               entry_estimate;
-  wire               entry_square;
-  wire               entry_metric;
-  wire               entry_shift;
-  wire               bypass_square;
-  wire               bypass_metric;
-  wire [PHASE_W-1:0] phase_pair;
-  wire [PHASE_W-1:0] phase_square;
-  wire [PHASE_W-1:0] phase_parent;
-  wire               launch_parent;
-  wire [ SLOT_W-1:0] slot_parent;
-  wire               launch_key;
-  wire [PHASE_W-1:0] phase_key;
-  wire [        1:0] kind_key;
-  wire [ LIST_W-1:0] count_key;
-  wire [ SLOT_W-1:0] slot_key;
-  wire               launch_word;
-  wire [PHASE_W-1:0] phase_word;
-  wire [        1:0] kind_word;
-  wire               entry_out;
-  wire [        1:0] kind_out;
-  wire [ LIST_W-1:0] count_out;
+  wire                  entry_gain;
+  wire                  entry_estimate;
+  wire                  entry_square;
+  wire                  entry_metric;
+  wire                  entry_shift;
+  wire                  bypass_square;
+  wire                  bypass_metric;
+  wire [   PHASE_W-1:0] phase_pair;
+  wire [   PHASE_W-1:0] phase_square;
+  wire [   PHASE_W-1:0] phase_parent;
+  wire                  launch_parent;
+  wire [PED_SLOT_W-1:0] slot_parent;
+  wire                  launch_key;
+  wire [   PHASE_W-1:0] phase_key;
+  wire [           1:0] kind_key;
+  wire [    LIST_W-1:0] count_key;
+  wire [    SLOT_W-1:0] slot_key;
+  wire                  launch_word;
+  wire [   PHASE_W-1:0] phase_word;
+  wire [           1:0] kind_word;
+  wire                  entry_out;
+  wire [           1:0] kind_out;
+  wire [    LIST_W-1:0] count_out;
 
   assign entry_gain     = side_taps[(CYCLE_GAIN-1)*SIDE_W+SIDE_ENTRY];
   assign entry_estimate = side_taps[(CYCLE_ESTIMATE-1)*SIDE_W+SIDE_ENTRY];
@@ -246,7 +260,7 @@ module hmd_kbest_level #(
   assign phase_pair     = side_taps[CYCLE_PAIR*SIDE_W+SIDE_PHASE+:PHASE_W];
   assign phase_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_PHASE+:PHASE_W];
   assign launch_parent  = launch_taps[CYCLE_PARENT-1];
-  assign slot_parent    = side_taps[(CYCLE_PARENT-1)*SIDE_W+SIDE_SLOT+:SLOT_W];
+  assign slot_parent    = side_taps[(CYCLE_PARENT-1)*SIDE_W+SIDE_PED_SLOT+:PED_SLOT_W];
   assign phase_parent   = side_taps[CYCLE_PARENT*SIDE_W+SIDE_PHASE+:PHASE_W];
   assign launch_key     = launch_taps[CYCLE_KEY];
   assign phase_key      = side_taps[CYCLE_KEY*SIDE_W+SIDE_PHASE+:PHASE_W];
@@ -256,9 +270,9 @@ module hmd_kbest_level #(
   assign launch_word    = launch_taps[CYCLE_WORD];
   assign phase_word     = side_taps[CYCLE_WORD*SIDE_W+SIDE_PHASE+:PHASE_W];
   assign kind_word      = side_taps[CYCLE_WORD*SIDE_W+SIDE_KIND+:2];
-  assign entry_out      = side_taps[(LATENCY-1)*SIDE_W+SIDE_ENTRY];
-  assign kind_out       = side_taps[(LATENCY-1)*SIDE_W+SIDE_KIND+:2];
-  assign count_out      = side_taps[(LATENCY-1)*SIDE_W+SIDE_COUNT+:LIST_W];
+  assign entry_out      = side_taps[(LATENCY-2)*SIDE_W+SIDE_ENTRY];
+  assign kind_out       = side_taps[(LATENCY-2)*SIDE_W+SIDE_KIND+:2];
+  assign count_out      = side_taps[(LATENCY-2)*SIDE_W+SIDE_COUNT+:LIST_W];
 
   // Copy the scalar constants of both entries
   // An entry's constants hold still while any of its elements is in the
@@ -311,33 +325,34 @@ module hmd_kbest_level #(
     metric_shift_reg <= SHIFT_TOP - row_shift[SCALAR_ED_LSB+:X_W];
   end
 
-  // Form the odd multiples of Rs for both entries
-  // The tables are registered from c_rows every cycle, so the first phase
-  // can start in the cycle of s_valid.
-  wire [2*MULTIPLES_W-1:0] multiples_bus;
-  wire [  MULTIPLES_W-1:0] multiples;
+  // Form the odd multiples of Rs for the element's entry
+  // The table is registered with the element, so one table serves its
+  // phases, and the next element replaces it only after the last of them.
+  wire [MULTIPLES_W-1:0] multiples;
 
   generate
     if (LEVEL > 0) begin : g_tables
-      for (entry = 0; entry < 2; entry = entry + 1) begin : g_entry
-        for (level = 0; level < LEVEL; level = level + 1) begin : g_level
-          for (part = 0; part < 2; part = part + 1) begin : g_part
-            localparam RS_LSB = entry * C_W + `HMD_KB_C_RS_LSB + (2 * level + part) * RS_W;
+      for (level = 0; level < LEVEL; level = level + 1) begin : g_level
+        for (part = 0; part < 2; part = part + 1) begin : g_part
+          localparam RS_LSB = `HMD_KB_C_RS_LSB + (2 * level + part) * RS_W;
 
-            wire signed [  MULTIPLE_W-1:0] one;
-            wire signed [  MULTIPLE_W-1:0] two;
-            wire signed [  MULTIPLE_W-1:0] four;
-            wire signed [  MULTIPLE_W-1:0] eight;
-            wire signed [  MULTIPLE_W-1:0] sixteen;
-            reg         [8*MULTIPLE_W-1:0] multiples_reg;
+          wire        [        RS_W-1:0] rs;
+          wire signed [  MULTIPLE_W-1:0] one;
+          wire signed [  MULTIPLE_W-1:0] two;
+          wire signed [  MULTIPLE_W-1:0] four;
+          wire signed [  MULTIPLE_W-1:0] eight;
+          wire signed [  MULTIPLE_W-1:0] sixteen;
+          reg         [8*MULTIPLE_W-1:0] multiples_reg;
 
-            assign one     = {{(MULTIPLE_W - RS_W) {c_rows[RS_LSB+RS_W-1]}}, c_rows[RS_LSB+:RS_W]};
-            assign two     = one <<< 1;
-            assign four    = one <<< 2;
-            assign eight   = one <<< 3;
-            assign sixteen = one <<< 4;
+          assign rs      = s_entry ? c_rows[C_W+RS_LSB+:RS_W] : c_rows[RS_LSB+:RS_W];
+          assign one     = {{(MULTIPLE_W - RS_W) {rs[RS_W-1]}}, rs};
+          assign two     = one <<< 1;
+          assign four    = one <<< 2;
+          assign eight   = one <<< 3;
+          assign sixteen = one <<< 4;
 
-            always @(posedge clk) begin
+          always @(posedge clk) begin
+            if (s_valid) begin
               multiples_reg <= {
                 sixteen - one,
                 eight + four + one,
@@ -349,23 +364,20 @@ module hmd_kbest_level #(
                 one
               };
             end
-
-            assign multiples_bus[entry*MULTIPLES_W+(2*level+part)*8*MULTIPLE_W+:8*MULTIPLE_W] = multiples_reg;
           end
+
+          assign multiples[(2*level+part)*8*MULTIPLE_W+:8*MULTIPLE_W] = multiples_reg;
         end
       end
     end else begin : g_no_tables
-      assign multiples_bus = {(2 * MULTIPLES_W) {1'b0}};
+      assign multiples = {MULTIPLES_W{1'b0}};
     end
   endgenerate
 
-  assign multiples = launch_entry ? multiples_bus[2*MULTIPLES_W-1:MULTIPLES_W] : multiples_bus[MULTIPLES_W-1:0];
-
-  // Hold the paths of the later phases and this level's ỹ
-  // The held paths move down by one phase's survivors every cycle, so lane
-  // k of every later phase reads held survivor k.
+  // Hold the paths and this level's ỹ for the phases
+  // The held paths move down by one phase's survivors every phase, so lane
+  // k of every phase reads held survivor k.
   wire [LANES*PAIRS_W-1:0] lane_pairs;
-  wire [       2*IQ_W-1:0] lane_y;
   reg  [       2*IQ_W-1:0] y_hold_reg;
 
   always @(posedge clk) begin
@@ -374,45 +386,31 @@ module hmd_kbest_level #(
     end
   end
 
-  assign lane_y = s_valid ? s_y[LEVEL*2*IQ_W+:2*IQ_W] : y_hold_reg;
-
   generate
     if (LEVEL > 0) begin : g_held
-      localparam HOLD_W = HELD * PATH_W;
+      localparam HOLD_W = SURVIVORS * PATH_W;
 
       reg  [HOLD_W-1:0] paths_hold_reg;
       wire [HOLD_W-1:0] paths_in;
 
-      for (row = 0; row < HELD; row = row + 1) begin : g_held_row
-        assign paths_in[row*PATH_W+:PATH_W] = s_list[(row+LANES)*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
+      for (row = 0; row < SURVIVORS; row = row + 1) begin : g_held_row
+        assign paths_in[row*PATH_W+:PATH_W] = s_list[row*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W];
       end
 
-      if (HELD > LANES) begin : g_shift
-        always @(posedge clk) begin
-          if (s_valid) begin
-            paths_hold_reg <= paths_in;
-          end else begin
-            paths_hold_reg <= {{(LANES * PATH_W) {1'b0}}, paths_hold_reg[HOLD_W-1:LANES*PATH_W]};
-          end
-        end
-      end else begin : g_load
-        always @(posedge clk) begin
-          if (s_valid) begin
-            paths_hold_reg <= paths_in;
-          end
+      always @(posedge clk) begin
+        if (s_valid) begin
+          paths_hold_reg <= paths_in;
+        end else if (launch_valid) begin
+          paths_hold_reg <= {{(LANES * PATH_W) {1'b0}}, paths_hold_reg[HOLD_W-1:LANES*PATH_W]};
         end
       end
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        wire [PATH_W-1:0] held;
-
-        if (lane < HELD) begin : g_some
-          assign held = paths_hold_reg[lane*PATH_W+:PATH_W];
+        if (lane < SURVIVORS) begin : g_some
+          assign lane_pairs[lane*PAIRS_W+:PAIRS_W] = paths_hold_reg[lane*PATH_W+:PATH_W];
         end else begin : g_none
-          assign held = {PATH_W{1'b0}};
+          assign lane_pairs[lane*PAIRS_W+:PAIRS_W] = {PAIRS_W{1'b0}};
         end
-
-        assign lane_pairs[lane*PAIRS_W+:PAIRS_W] = s_valid ? s_list[lane*SV_W+`HMD_KB_SV_LEV_LSB+:PATH_W] : held;
       end
     end else begin : g_root_lane
       wire [PAIRS_W-1:0] pairs;
@@ -420,7 +418,7 @@ module hmd_kbest_level #(
 
       assign pairs = {PAIRS_W{1'b0}};
       assign lane_pairs = pairs;
-      assign unused_held = ^{s_list, s_count};
+      assign unused_held = ^{s_list, s_count, launch_valid};
     end
   endgenerate
 
@@ -443,7 +441,7 @@ module hmd_kbest_level #(
       ) u_target (
           .clk               (clk),
           .pairs             (lane_pairs[lane*PAIRS_W+:PAIRS_W]),
-          .y                 (lane_y),
+          .y                 (y_hold_reg),
           .multiples         (multiples),
           .gain              (gain_reg),
           .half              (half_reg),
@@ -481,12 +479,12 @@ module hmd_kbest_level #(
       end
 
       hmd_ram_1r1w #(
-          .DEPTH(SLOTS),
+          .DEPTH(PED_SLOTS),
           .WIDTH(SURVIVORS * PED_W)
       ) u_peds (
           .clk  (clk),
           .we   (s_valid),
-          .waddr(write_slot_reg),
+          .waddr(ped_slot_reg),
           .wdata(peds_wdata),
           .re   (launch_parent),
           .raddr(slot_parent),

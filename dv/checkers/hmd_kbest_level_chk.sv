@@ -24,6 +24,7 @@ module hmd_kbest_level_chk #(
     input logic [                 255:0] m_y,
     input logic                          m_entry,
     input logic [             TAG_W-1:0] m_tag,
+    input logic                          start_reg,
     input logic [                   1:0] phase_reg,
     input logic                          launch_valid
 );
@@ -85,26 +86,29 @@ module hmd_kbest_level_chk #(
       |-> int'(row_in[`HMD_KB_C_ED_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX
           && int'(row_in[`HMD_KB_C_EV_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX);
 
-  // One phase a cycle from s_valid
+  // One phase a cycle from the cycle after s_valid
   // An element starts only on free lanes and runs its phases in order, so
   // the lanes take exactly one element per interval.
+  a_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg == $past(s_valid));
+
   a_phase_free :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> phase_reg == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> phase_reg == '0);
 
   a_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_valid == (s_valid || phase_reg != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid == (start_reg || phase_reg != '0));
 
   for (genvar phase = 1; phase < PHASES; phase++) begin : g_phase
     a_phase_order :
-    assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##phase phase_reg == 2'(phase));
+    assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##phase phase_reg == 2'(phase));
 
     a_phase_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase_reg == 2'(phase) |-> $past(s_valid, phase));
+        phase_reg == 2'(phase) |-> $past(start_reg, phase));
   end
 
   a_phase_end :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##PHASES phase_reg == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##PHASES phase_reg == '0);
 
   a_out_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)

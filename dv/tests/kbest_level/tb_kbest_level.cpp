@@ -18,8 +18,8 @@ namespace {
 // Sizes and the level constants layout (HMD_KB_* in the shared definitions)
 constexpr int kLevels = 8;
 constexpr int kKeep = 10;
-// Latency of each level stage: its adder tree, its phases and the merge
-constexpr int kLatency[8] = {12, 16, 19, 19, 20, 20, 20, 20};
+// Latency of each level stage: its start, adder tree, phases and merge
+constexpr int kLatency[8] = {13, 17, 20, 20, 21, 21, 21, 21};
 constexpr int kInterval = 4;
 constexpr int kSurvivorBits = 120;
 constexpr int kListBits = 1200;
@@ -51,7 +51,7 @@ constexpr int64_t kPedMin = -155288700;
 
 // Largest PED of a final list, one more nearest pair above kPedMax
 constexpr int64_t kPedLast = 536890413056;
-constexpr int kDrainCycles = 20 * kLevels + 16;
+constexpr int kDrainCycles = 21 * kLevels + 16;
 const int kSpacing[4] = {2896, 1295, 632, 314};
 
 using Complex = std::complex<double>;
