@@ -472,7 +472,7 @@ Cholesky had let go of it, so it holds the context too.
        beat comes about 940 cycles after its last estimate beat. An exact
        group queued behind a K-best group has the same tail.
      - high
-     - The search latency is fixed at 178 cycles, and the queued apply work
+     - The search latency is fixed at 186 cycles, and the queued apply work
        adds a tail of 177 cycles (apply drain, search and egress) while any
        K-best group is queued or in apply.
      - ``top_kbest_throughput`` (latency on every group at 8 to 64 antennas

@@ -316,7 +316,7 @@ earlier group's last iteration has been issued.
 
 A resource element of a K-best job takes the apply array for nb cycles, and
 the search takes a new element every 4 cycles, so a K-best job runs at the
-larger of nb and 4 cycles per element. Its LLRs follow about 180 cycles after
+larger of nb and 4 cycles per element. Its LLRs follow about 190 cycles after
 the element leaves the array. Output beats leave in the order of their
 elements, whatever the mode, so the elements of a job behind a K-best job
 wait for the search to drain.

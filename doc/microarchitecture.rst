@@ -807,20 +807,20 @@ Stage                  Work
 =====================  =====================================================
 
 Every level stage takes a new element every 4 cycles and works on it in
-phases, one a cycle from the element's arrival. Phase p starts survivors 3p
-to 3p + 2 on three target lanes, so a list of 10 takes four phases (survivors
-0 to 2, 3 to 5, 6 to 8 and 9), level 1 with its 4 survivors takes two, and
-level 0 takes its root on one lane in one phase. Each lane forms its
-survivor's target, estimate, nearest levels and squared distances, and 8
-child units form the metrics: units 0 to 3 take the four children of survivor
-0 in the first phase, and in every phase each other lane, and lane 0 after the
-first phase, has two units for the two children of its survivor. The products
-by the small odd levels are shift-and-add: the odd multiples of each Rs are
-formed once per level, and every lane selects its own. Survivors 3 to 9 are
-held at the element's arrival for the later phases, and the PEDs, the paths,
-ỹ and the tag wait in two small rings, each read once a phase. A bypass
-element runs through the lanes with zero gains, so every child's PED is its
-parent's.
+phases, one a cycle from the cycle after the element's arrival. Phase p starts
+survivors 3p to 3p + 2 on three target lanes, so a list of 10 takes four
+phases (survivors 0 to 2, 3 to 5, 6 to 8 and 9), level 1 with its 4 survivors
+takes two, and level 0 takes its root on one lane in one phase. Each lane
+forms its survivor's target, estimate, nearest levels and squared distances,
+and 8 child units form the metrics: units 0 to 3 take the four children of
+survivor 0 in the first phase, and in every phase each other lane, and lane 0
+after the first phase, has two units for the two children of its survivor. The
+products by the small odd levels are shift-and-add: the odd multiples of each
+Rs of the element's entry are registered with the element, and every lane
+selects its own. The survivors' paths are held at the element's arrival for
+the phases, and the PEDs, the paths, ỹ and the tag wait in two small rings,
+each read once a phase. A bypass element runs through the lanes with zero
+gains, so every child's PED is its parent's.
 
 The selection takes the children of each phase as they arrive. A phase's
 batch of up to 8 children is sorted by its own pairwise comparisons (28 of 40
@@ -831,25 +831,27 @@ comparisons of a kept word with a batch word, and a kept word wins a tie. A
 last or bypass level compares nothing and keeps the order of the first child
 of each survivor. The list after the last phase is the stage's output.
 
-The latency of a stage is its adder tree, 10 cycles to the PEDs, one cycle
-for each phase after the first and 3 cycles to sort and merge (2 at level 0,
-which has no merge), and it is fixed for every layer count and level kind:
+The latency of a stage is one cycle to start, its adder tree, 10 cycles to
+the PEDs, one cycle for each phase after the first and 3 cycles to sort and
+merge (2 at level 0, which has no merge), and it is fixed for every layer
+count and level kind:
 
 =========  ==============  ======  =======
 Stage      Adder stages    Phases  Latency
 =========  ==============  ======  =======
-0          0               1       12
-1          2               2       16
-2 and 3    3               4       19
-4 to 7     4               4       20
+0          0               1       13
+1          2               2       17
+2 and 3    3               4       20
+4 to 7     4               4       21
 =========  ==============  ======  =======
 
 An element of L layers runs levels 0 to L - 1 on stages 0 to L - 1 and passes
 the later stages unchanged, so elements leave the search in the order they
-entered it. The search latency from the element's ỹ to its LLR beat is 178
-cycles, one to put ỹ in level order, 146 for the levels and 31 for the LLR
+entered it. The search latency from the element's ỹ to its LLR beat is 186
+cycles, one to put ỹ in level order, 154 for the levels and 31 for the LLR
 stage, which is the budget ``HMD_KB_SEARCH_MAX``. The LLR stage works on two
 levels a cycle over the 4-cycle interval.
+
 Survivors carry their PED and their levels. The LLR stage forms the best
 candidate's estimates again from its levels and ỹ, which gives the same b as
 the level stages formed, instead of carrying ten estimates per level through

@@ -91,12 +91,12 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   weight build factors the regularized Gram matrix with the smallest remaining
   diagonal first, writes G = L⁻¹PᵀHᴴ in place of the weights and a record of
   R, the pivots and the permutation in place of the Jacobi matrix, and the
-  apply array forms ỹ = Gy. `hmd_kbest` then runs eight level stages of 12
-  to 20 cycles at one element every 4 cycles (4 children for the best
+  apply array forms ỹ = Gy. `hmd_kbest` then runs eight level stages of 13
+  to 21 cycles at one element every 4 cycles (4 children for the best
   survivor and 2 for the others, the 10 smallest of 22 kept, PED increments
   with the σ²|s|² term of the extended channel taken out) and forms list LLRs with a
   counter hypothesis from the best candidate where the list lacks a bit value.
-  Its LLRs leave in the layer order and packing of the exact mode, 178 cycles
+  Its LLRs leave in the layer order and packing of the exact mode, 186 cycles
   after the element leaves the array. Egress keeps a K-best store beside the
   output beat buffer and sends every element in issue order.
 - Uplink and downlink jobs in any mix in one queue. Equalized-symbol output
@@ -252,7 +252,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 745, 744, 744 and 768 cycles at the most; 940 in the stream of mixed K-best and exact jobs (see Known issues) | `make test-top_kbest_throughput` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 151,919 checks on 2,132 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
-| K-best search latency, element ỹ to LLR beat | at most 192 cycles | 178 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
+| K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 619,893 checks, 0 errors | `make test-kbest_level` |
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
