@@ -251,9 +251,9 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 745, 744, 744 and 768 cycles at the most; 940 in the stream of mixed K-best and exact jobs (see Known issues) | `make test-top_kbest_throughput` |
-| K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 151,919 checks on 2,132 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
+| K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
-| K-best level stages against the model, every level kind and layer count | every field | 619,893 checks, 0 errors | `make test-kbest_level` |
+| K-best level stages against the model, every level kind and layer count | every field | 673,849 checks, 0 errors, with groups at the PED bound (largest PED 534,743,388,160 against 2^39 - 1) | `make test-kbest_level` |
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
@@ -513,11 +513,14 @@ is weaker than it should be. The K-best items come first.
   K-best mode does not yet meet the requirement that the full-size design
   is synthesized and timed at 575 MHz. Each K-best module was synthesized
   and timed alone (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
-  SYNTH_ONLY=...` and `make syn-unit`). After the register stages added for
-  timing, the worst register-to-register slack of the level stages is
-  +142.1 ps at level 1, +5.4 ps at level 2, +15.5 ps at level 4, +31.4 ps at
-  level 6 and +35.0 ps at level 7 (levels 3 and 5 were not timed again), and
-  `hmd_kbest_rec` has +138.3 ps. Inside `hmd_kbest`, the path from the
+  SYNTH_ONLY=...` and `make syn-unit`). The worst register-to-register
+  slack of the level stages, each timed alone, is +47.9 ps at level 0,
+  +64.6 ps at level 1, +23.2 ps at level 2, +49.1 ps at level 3, +28.3 ps at
+  level 4, +26.9 ps at level 5, +43.0 ps at level 6 and +41.3 ps at level 7,
+  and `hmd_kbest_rec` has +138.3 ps. The path from a level's entry input
+  into its table of Rs multiples misses the half-cycle port budget by up to
+  40.5 ps (level 6), and it starts at the previous level's entry register
+  inside `hmd_kbest`. Inside `hmd_kbest`, the path from the
   offered slot to `rec_ready` through the loader is -156.4 ps with the
   half-cycle budget that the SDC gives a port. It is a path from
   `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
@@ -528,13 +531,14 @@ is weaker than it should be. The K-best items come first.
   two gates) has not been timed inside `hmd_chol`.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
   (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
-- `hmd_kbest` is large, because its eight level stages are fully parallel
-  rather than shared over the 4-cycle element interval: 3,058,617 cells and
-  412,098.1 µm² with 78 register-file macros (`make synth
-  SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""`, before the register stages added for
-  timing), of which the level stages are about 2.2 million cells. Sharing
-  the child metrics over the interval would add about 3 cycles a level to a
-  chain that is already at the 160-cycle search budget.
+- `hmd_kbest` has not been synthesized whole since its level stages were
+  shared over the 4-cycle element interval. It was 3,058,617 cells and
+  412,098.1 µm² with 78 register-file macros with fully parallel stages
+  (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""`, before the register
+  stages added for timing). With the eight `hmd_kbest_level` modules
+  synthesized alone, the shared stages are 1,111,321 cells and 156,502.1 µm²
+  against 2,603,316 cells and 354,043.9 µm² for the parallel ones in the
+  same flow.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
