@@ -115,8 +115,9 @@ module hmd_kbest_level_chk #(
       m_valid |=> !m_valid [* (`HMD_KB_INTERVAL - 1)]);
 
   // Constants hold still under the elements of their entry
-  // The level registers its multiples tables from c_rows every cycle, so an
-  // entry's row must also be stable in the cycle of its element's s_valid.
+  // The level classifies an element by a copy of c_layers a cycle behind, so
+  // an entry's layer count, and with it its row, must also be stable in the
+  // cycle of its element's s_valid.
   logic [FLIGHT_W-1:0] flight[2];
 
   always_ff @(posedge clk) begin
