@@ -815,12 +815,12 @@ forms its survivor's target, estimate, nearest levels and squared distances,
 and 8 child units form the metrics: units 0 to 3 take the four children of
 survivor 0 in the first phase, and in every phase each other lane, and lane 0
 after the first phase, has two units for the two children of its survivor. The
-products by the small odd levels are shift-and-add: the odd multiples of each
-Rs of the element's entry are registered with the element, and every lane
-selects its own. The survivors' paths are held at the element's arrival for
-the phases, and the PEDs, the paths, ỹ and the tag wait in two small rings,
-each read once a phase. A bypass element runs through the lanes with zero
-gains, so every child's PED is its parent's.
+products by the small odd levels are shift-and-add: the Rs of the element's
+entry are registered with the element, their odd multiples are formed once for
+all lanes, and every lane selects its own. The survivors' paths are held at
+the element's arrival for the phases, and the PEDs, the paths, ỹ and the tag
+wait in two small rings, each read once a phase. A bypass element runs through
+the lanes with zero gains, so every child's PED is its parent's.
 
 The selection takes the children of each phase as they arrive. A phase's
 batch of up to 8 children is sorted by its own pairwise comparisons (28 of 40

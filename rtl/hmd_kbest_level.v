@@ -326,8 +326,9 @@ module hmd_kbest_level #(
   end
 
   // Form the odd multiples of Rs for the element's entry
-  // The table is registered with the element, so one table serves its
-  // phases, and the next element replaces it only after the last of them.
+  // The Rs of the element's entry are registered with it, and the multiples
+  // are formed from that copy in every phase, so one copy serves the phases
+  // and the next element replaces it only after the last of them.
   wire [MULTIPLES_W-1:0] multiples;
 
   generate
@@ -336,37 +337,35 @@ module hmd_kbest_level #(
         for (part = 0; part < 2; part = part + 1) begin : g_part
           localparam RS_LSB = `HMD_KB_C_RS_LSB + (2 * level + part) * RS_W;
 
-          wire        [        RS_W-1:0] rs;
-          wire signed [  MULTIPLE_W-1:0] one;
-          wire signed [  MULTIPLE_W-1:0] two;
-          wire signed [  MULTIPLE_W-1:0] four;
-          wire signed [  MULTIPLE_W-1:0] eight;
-          wire signed [  MULTIPLE_W-1:0] sixteen;
-          reg         [8*MULTIPLE_W-1:0] multiples_reg;
-
-          assign rs      = s_entry ? c_rows[C_W+RS_LSB+:RS_W] : c_rows[RS_LSB+:RS_W];
-          assign one     = {{(MULTIPLE_W - RS_W) {rs[RS_W-1]}}, rs};
-          assign two     = one <<< 1;
-          assign four    = one <<< 2;
-          assign eight   = one <<< 3;
-          assign sixteen = one <<< 4;
+          reg         [      RS_W-1:0] rs_reg;
+          wire signed [MULTIPLE_W-1:0] one;
+          wire signed [MULTIPLE_W-1:0] two;
+          wire signed [MULTIPLE_W-1:0] four;
+          wire signed [MULTIPLE_W-1:0] eight;
+          wire signed [MULTIPLE_W-1:0] sixteen;
 
           always @(posedge clk) begin
             if (s_valid) begin
-              multiples_reg <= {
-                sixteen - one,
-                eight + four + one,
-                eight + two + one,
-                eight + one,
-                eight - one,
-                four + one,
-                two + one,
-                one
-              };
+              rs_reg <= s_entry ? c_rows[C_W+RS_LSB+:RS_W] : c_rows[RS_LSB+:RS_W];
             end
           end
 
-          assign multiples[(2*level+part)*8*MULTIPLE_W+:8*MULTIPLE_W] = multiples_reg;
+          assign one = {{(MULTIPLE_W - RS_W) {rs_reg[RS_W-1]}}, rs_reg};
+          assign two = one <<< 1;
+          assign four = one <<< 2;
+          assign eight = one <<< 3;
+          assign sixteen = one <<< 4;
+
+          assign multiples[(2*level+part)*8*MULTIPLE_W+:8*MULTIPLE_W] = {
+            sixteen - one,
+            eight + four + one,
+            eight + two + one,
+            eight + one,
+            eight - one,
+            four + one,
+            two + one,
+            one
+          };
         end
       end
     end else begin : g_no_tables

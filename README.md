@@ -517,10 +517,8 @@ is weaker than it should be. The K-best items come first.
   slack of the level stages, each timed alone, is +47.9 ps at level 0,
   +64.6 ps at level 1, +23.2 ps at level 2, +49.1 ps at level 3, +28.3 ps at
   level 4, +26.9 ps at level 5, +43.0 ps at level 6 and +41.3 ps at level 7,
-  and `hmd_kbest_rec` has +138.3 ps. The path from a level's entry input
-  into its table of Rs multiples misses the half-cycle port budget by up to
-  40.5 ps (level 6), and it starts at the previous level's entry register
-  inside `hmd_kbest`. Inside `hmd_kbest`, the path from the
+  and `hmd_kbest_rec` has +138.3 ps. Every level's port paths meet the
+  half-cycle port budget. Inside `hmd_kbest`, the path from the
   offered slot to `rec_ready` through the loader is -156.4 ps with the
   half-cycle budget that the SDC gives a port. It is a path from
   `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
@@ -536,7 +534,7 @@ is weaker than it should be. The K-best items come first.
   412,098.1 µm² with 78 register-file macros with fully parallel stages
   (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""`, before the register
   stages added for timing). With the eight `hmd_kbest_level` modules
-  synthesized alone, the shared stages are 1,111,321 cells and 156,502.1 µm²
+  synthesized alone, the shared stages are 1,086,900 cells and 152,337.9 µm²
   against 2,603,316 cells and 354,043.9 µm² for the parallel ones in the
   same flow.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
