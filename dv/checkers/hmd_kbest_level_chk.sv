@@ -5,7 +5,8 @@
 module hmd_kbest_level_chk #(
     parameter int LEVEL   = 0,
     parameter int TAG_W   = 16,
-    parameter int LATENCY = 16
+    parameter int LATENCY = 20,
+    parameter int PHASES  = 4
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -22,7 +23,10 @@ module hmd_kbest_level_chk #(
     input logic [`HMD_KB_LIST_BUS_W-1:0] m_list,
     input logic [                 255:0] m_y,
     input logic                          m_entry,
-    input logic [             TAG_W-1:0] m_tag
+    input logic [             TAG_W-1:0] m_tag,
+    input logic                          start_reg,
+    input logic [                   1:0] phase_reg,
+    input logic                          launch_valid
 );
 
   localparam int LIST_W = `HMD_KB_LIST_W;
@@ -82,9 +86,38 @@ module hmd_kbest_level_chk #(
       |-> int'(row_in[`HMD_KB_C_ED_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX
           && int'(row_in[`HMD_KB_C_EV_LSB+:`HMD_KB_X_W]) <= SHIFT_MAX);
 
+  // One phase a cycle from the cycle after s_valid
+  // An element starts only on free lanes and runs its phases in order, so
+  // the lanes take exactly one element per interval.
+  a_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg == $past(s_valid));
+
+  a_phase_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> phase_reg == '0);
+
+  a_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid == (start_reg || phase_reg != '0));
+
+  for (genvar phase = 1; phase < PHASES; phase++) begin : g_phase
+    a_phase_order :
+    assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##phase phase_reg == 2'(phase));
+
+    a_phase_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_reg == 2'(phase) |-> $past(start_reg, phase));
+  end
+
+  a_phase_end :
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##PHASES phase_reg == '0);
+
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |=> !m_valid [* (`HMD_KB_INTERVAL - 1)]);
+
   // Constants hold still under the elements of their entry
-  // The level registers its multiples tables from c_rows every cycle, so an
-  // entry's row must also be stable in the cycle of its element's s_valid.
+  // The level classifies an element by a copy of c_layers a cycle behind, so
+  // an entry's layer count, and with it its row, must also be stable in the
+  // cycle of its element's s_valid.
   logic [FLIGHT_W-1:0] flight[2];
 
   always_ff @(posedge clk) begin
@@ -223,5 +256,6 @@ endmodule
 bind hmd_kbest_level hmd_kbest_level_chk #(
     .LEVEL  (LEVEL),
     .TAG_W  (TAG_W),
-    .LATENCY(LATENCY)
+    .LATENCY(LATENCY),
+    .PHASES (PHASES)
 ) u_kbest_level_chk (.*);
