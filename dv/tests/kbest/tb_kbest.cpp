@@ -25,7 +25,7 @@ constexpr int kRows = kNumLayers < 8 ? kNumLayers : 8;
 constexpr int kMaxLayers = kRows;
 constexpr int kGroups = TB_GROUPS;
 constexpr int kAnts = 16;
-constexpr int kSearchMax = 160;
+constexpr int kSearchMax = 186;
 constexpr int kInterval = 4;
 
 // Record fields
