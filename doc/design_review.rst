@@ -475,8 +475,8 @@ Cholesky had let go of it, so it holds the context too.
      - The search latency is fixed at 160 cycles, and the queued apply work
        adds a tail of 177 cycles (apply drain, search and egress) while any
        K-best group is queued or in apply.
-     - ``top_kbest_throughput`` (latency on every group at 8 to 64 antennas
-       and of mixed K-best and exact streams)
+     - ``top_kbest_throughput`` (latency on every group at 8 to 64
+       antennas) and ``top_kbest_mixed`` (mixed K-best and exact streams)
    * - KB3
      - A K-best job followed by an exact job at 8 antennas, 8 layers and
        256-QAM. The exact beats wait behind the K-best elements in the search,
@@ -528,5 +528,73 @@ Cholesky had let go of it, so it holds the context too.
        cycles per element and adds the tail of ``HMD_KB_TAIL_CYCLES``. The
        bound checker of ``hmd_chol`` asserts that a K-best group alone or
        newest in the build reports at least 849 cycles.
-     - ``top_kbest_throughput`` at 16x4
-       (``make test-top_kbest_throughput_reduced``) and ``chol_16x4``
+     - ``top_kbest_throughput`` and ``top_kbest_mixed`` at 16x4
+       (``make test-top_kbest_throughput_reduced`` and
+       ``make test-top_kbest_mixed_reduced``) and ``chol_16x4``
+
+Shared search stages
+--------------------
+
+KS1 to KS4 came from a review of the search stages that K-best elements
+share and of the job boundaries around them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KS1
+     - Back-to-back K-best jobs whose antenna count drops, such as 64x8
+       followed by 8x8. If apply paced elements at their first block, the
+       small job's first element would reach the search 1 to 3 cycles after
+       the last element of the large job, and a level stage shared over the
+       interval would mix the two elements in one selection.
+     - high
+     - The interval of 4 cycles is counted between the elements' last apply
+       steps, across jobs and kills. The bound checker of ``hmd_kbest``
+       asserts it at the search input.
+     - ``top_kbest_spacing`` (drops from 64 to 8, 64 to 32 and 48 to 16
+       antennas with the next weights ready as the last element issues, and
+       an abort and a tag error followed by a K-best job that is ready at
+       once, every beat against the model with random backpressure on every
+       port)
+   * - KS2
+     - A stream of mixed K-best and exact jobs. The first group of a job
+       behind a job of the other mode takes 926 to 940 cycles from its last
+       estimate beat to its first LLR beat, because the estimate gate leaves
+       the search tail out at a job or mode boundary.
+     - high
+     - The gate counts every group ahead at the larger of its build and its
+       apply. A group keeps its mark of a K-best group ahead until the last
+       element of that K-best group has left the search.
+     - ``top_kbest_mixed`` (latency on every group of the mixed stream),
+       which fails while a group is above 900 cycles and is listed as a
+       known issue
+   * - KS3
+     - A K-best job followed by an exact job at 8 or 16 antennas, 8 layers
+       and 256-QAM, with a search latency S of 192 cycles once apply's
+       pipeline is counted. The exact path needs about S − 49 beats of the
+       output buffer, not S − 64, and the entries of the K-best path grow
+       with S.
+     - medium
+     - Both depths are computed from the S that is reached with apply's
+       pipeline counted.
+     - ``top_reconfig_kbest`` (K-best to exact boundaries at 8 to 64
+       antennas) and ``top_kbest_throughput`` (K-best throughput at 4.0
+       cycles per element)
+   * - KS4
+     - A K-best job followed by an exact 64x16 job. The estimate gate admits
+       the exact group's first estimate beat with about 571 cycles of apply
+       ahead, which leaves the array idle 12 to 52 cycles before the slot
+       hand-over.
+     - medium
+     - The gate judges the work left at the group's last estimate beat, or
+       the boundary is measured and listed.
+     - ``top_reconfig_kbest`` (K-best jobs at 8 and 16 antennas and 8
+       layers into an exact 64x16 job, from an idle block and behind an
+       exact 64x16 job), which measures no idle cycle at these boundaries
+       while the exact job's inputs wait at the ports

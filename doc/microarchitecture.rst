@@ -867,7 +867,8 @@ estimates as one in a W slot does (KB6). A K-best group therefore closes the
 gate from its take until it is in apply with at most 603 cycles left. At 16
 and 8 antennas and 4 layers a group's first LLR beat comes at most 773
 cycles after its last estimate beat, and 827 in mixed K-best and exact
-streams (``make test-top_kbest_throughput_reduced``).
+streams (``make test-top_kbest_throughput_reduced`` and
+``make test-top_kbest_mixed_reduced``).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, which egress

@@ -16,6 +16,7 @@ HARNESS_SRCS    += $(HARNESS_DIR)/tests_winclose.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_handover.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_overlap.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_kbest.cpp
+HARNESS_SRCS    += $(HARNESS_DIR)/tests_kbest_spacing.cpp
 HARNESS_HDRS    := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard $(HMD_MODEL_DIR)/*.h)
 HARNESS_TOP     := rtl/hmd_top.v
 HARNESS_SOURCES := $(RTL_FILES) $(CHECKER_FILES)

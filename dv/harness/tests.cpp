@@ -1139,6 +1139,8 @@ const TestEntry kTests[] = {
     {"kbest_errors", test_kbest_errors, "aborts and tag errors in the search and the next group's build"},
     {"kbest_neighbors", test_kbest_neighbors, "K-best next to the other modes, and the design review's KB4"},
     {"kbest_throughput", test_kbest_throughput, "K-best throughput and latency, LLR port ready 95%"},
+    {"kbest_mixed", test_kbest_mixed, "latency of mixed K-best and exact streams, LLR port ready 95%"},
+    {"kbest_spacing", test_kbest_spacing, "search input spacing across dropping antenna counts and kills"},
     {"kbest_accuracy", test_kbest_accuracy, "NumPy groups in K-best mode, +cases="},
     {"reconfig_kbest", test_reconfig_kbest, "apply idle at every boundary into and out of a K-best job"},
 };

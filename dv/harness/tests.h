@@ -51,6 +51,8 @@ std::string test_kbest_refusals(Bench& bench, Host& host);
 std::string test_kbest_errors(Bench& bench, Host& host);
 std::string test_kbest_neighbors(Bench& bench, Host& host);
 std::string test_kbest_throughput(Bench& bench, Host& host);
+std::string test_kbest_mixed(Bench& bench, Host& host);
+std::string test_kbest_spacing(Bench& bench, Host& host);
 std::string test_kbest_accuracy(Bench& bench, Host& host);
 std::string test_reconfig_kbest(Bench& bench, Host& host);
 

@@ -500,28 +500,29 @@ std::string test_kbest_neighbors(Bench& bench, Host& host) {
                 pairs, k4, runs.size());
 }
 
-// Throughput and latency of K-best jobs with the LLR port ready 95%, at
-// every antenna count, then latency in mixed K-best and exact streams (KB2)
-std::string test_kbest_throughput(Bench& bench, Host& host) {
-  start(bench, host);
-  if (!need_kbest(bench, host)) return "no K-best mode";
+namespace {
+
+// One K-best stream of the throughput test
+struct StreamRow {
+  int antennas = 0;
+  int groups = 0;
+  uint64_t elements = 0;
+  double cycles = 0.0;
+  double aim = 0.0;
+  uint64_t latency = 0;
+};
+
+// K-best streams at every antenna count with the LLR port ready 95%. With
+// judge clear the limits are only printed, for a test that runs the streams
+// to reach the random state of what follows them.
+std::vector<StreamRow> run_kbest_streams(Bench& bench, Host& host, bool judge) {
   Rng& rng = bench.rng();
   const int groups = bench.options().groups > 0 ? bench.options().groups : 24;
   for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
-
-  struct Row {
-    int antennas = 0;
-    int groups = 0;
-    uint64_t elements = 0;
-    double cycles = 0.0;
-    double aim = 0.0;
-    uint64_t latency = 0;
-  };
-  std::vector<Row> rows;
-  uint64_t worst = 0;
+  std::vector<StreamRow> rows;
   for (int antennas : {64, 32, 16, 8}) {
     if (antennas > kNumAnt || bench.stopped()) continue;
-    Row row;
+    StreamRow row;
     row.antennas = antennas;
     row.groups = antennas == 64 ? groups : std::max(4, groups / 3);
     JobSpec spec = kbest_spec(kKbestLayers, random_mask(rng, antennas), uniform_mods(3), 0, row.groups);
@@ -535,16 +536,69 @@ std::string test_kbest_throughput(Bench& bench, Host& host) {
     expect_complete(bench, job);
     row.elements = bench.monitors().elements();
     row.cycles = bench.monitors().cycles_per_element();
-    uint64_t latency = 0;
-    expect_latency(bench, format("%dx%d K-best stream", antennas, kKbestLayers).c_str(), &latency);
-    row.latency = latency;
-    worst = std::max(worst, latency);
-    if (row.elements == 0 || row.cycles > kCyclesPerElementLimit) {
-      bench.error(format("%dx%d K-best: %.3f cycles per element, limit %.2f", antennas, kKbestLayers, row.cycles,
-                         kCyclesPerElementLimit));
+    for (const Monitors::Latency& entry : bench.monitors().latencies()) {
+      row.latency = std::max(row.latency, entry.cycles);
+    }
+    if (judge) {
+      uint64_t latency = 0;
+      expect_latency(bench, format("%dx%d K-best stream", antennas, kKbestLayers).c_str(), &latency);
+      if (row.elements == 0 || row.cycles > kCyclesPerElementLimit) {
+        bench.error(format("%dx%d K-best: %.3f cycles per element, limit %.2f", antennas, kKbestLayers, row.cycles,
+                           kCyclesPerElementLimit));
+      }
     }
     rows.push_back(row);
   }
+  return rows;
+}
+
+void print_streams(Bench& bench, const std::vector<StreamRow>& rows, const char* target) {
+  std::printf("[%s] K-best throughput at %d layers, 256-QAM, LLR port ready 95%% (%s)\n",
+              bench.options().test.c_str(), kKbestLayers, target);
+  std::printf("  %8s %7s %10s %16s %14s %14s\n", "antennas", "groups", "elements", "cycles/element", "element cost",
+              "latency max");
+  for (const StreamRow& row : rows) {
+    std::printf("  %8d %7d %10llu %16.3f %14.0f %14llu\n", row.antennas, row.groups,
+                (unsigned long long)row.elements, row.cycles, row.aim, (unsigned long long)row.latency);
+  }
+  std::fflush(stdout);
+}
+
+}  // namespace
+
+// Throughput and latency of K-best jobs with the LLR port ready 95%, at
+// every antenna count
+std::string test_kbest_throughput(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_kbest(bench, host)) return "no K-best mode";
+  const std::vector<StreamRow> rows = run_kbest_streams(bench, host, true);
+  print_streams(bench, rows, "make test-top_kbest_throughput");
+  if (rows.empty()) {
+    bench.error("no K-best stream was measured");
+    return "no row measured";
+  }
+  uint64_t worst = 0;
+  double slowest = 0.0;
+  for (const StreamRow& row : rows) {
+    worst = std::max(worst, row.latency);
+    slowest = std::max(slowest, row.cycles);
+  }
+  return format("at most %.3f cycles per element at %d layers (limit %.2f), latency at most %llu cycles (limit "
+                "%llu)",
+                slowest, kKbestLayers, kCyclesPerElementLimit, (unsigned long long)worst,
+                (unsigned long long)kLatencyLimit);
+}
+
+// Latency in a stream of K-best and exact jobs back to back (KB2). The
+// K-best streams of the throughput test run first, unjudged, so that the
+// mixed stream gets the masks, samples and port timing it always had.
+std::string test_kbest_mixed(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_kbest(bench, host)) return "no K-best mode";
+  Rng& rng = bench.rng();
+  progress(bench, "K-best streams of the throughput test, run for their random state and judged there");
+  const std::vector<StreamRow> rows = run_kbest_streams(bench, host, false);
+  print_streams(bench, rows, "unjudged here, make test-top_kbest_throughput judges them");
 
   // Mixed K-best and exact jobs back to back
   progress(bench, "mixed K-best and exact streams, LLR port ready 95%");
@@ -565,23 +619,15 @@ std::string test_kbest_throughput(Bench& bench, Host& host) {
   for (JobRun* job : runs) expect_complete(bench, job);
   uint64_t mixed = 0;
   expect_latency(bench, "mixed K-best and exact stream", &mixed);
-  worst = std::max(worst, mixed);
 
-  std::printf("[%s] K-best throughput at %d layers, 256-QAM, LLR port ready 95%% (make test-top_kbest_throughput)\n",
-              bench.options().test.c_str(), kKbestLayers);
-  std::printf("  %8s %7s %10s %16s %14s %14s\n", "antennas", "groups", "elements", "cycles/element", "element cost",
-              "latency max");
-  for (const Row& row : rows) {
-    std::printf("  %8d %7d %10llu %16.3f %14.0f %14llu\n", row.antennas, row.groups,
-                (unsigned long long)row.elements, row.cycles, row.aim, (unsigned long long)row.latency);
-  }
-  std::printf("  mixed K-best and exact stream: latency max %llu cycles over %zu groups, limit %llu\n",
-              (unsigned long long)mixed, bench.monitors().latencies().size(), (unsigned long long)kLatencyLimit);
+  std::printf("[%s] mixed K-best and exact stream, LLR port ready 95%% (make test-top_kbest_mixed)\n",
+              bench.options().test.c_str());
+  bench.monitors().print_latency("  latency, last estimate beat to first LLR beat", true);
+  std::printf("  latency max %llu cycles over %zu groups, limit %llu\n", (unsigned long long)mixed,
+              bench.monitors().latencies().size(), (unsigned long long)kLatencyLimit);
   std::fflush(stdout);
-  if (rows.empty()) return "no row measured";
-  return format("%.3f cycles per element at %dx%d (limit %.2f), latency at most %llu cycles (limit %llu)",
-                rows.front().cycles, rows.front().antennas, kKbestLayers, kCyclesPerElementLimit,
-                (unsigned long long)worst, (unsigned long long)kLatencyLimit);
+  return format("%zu jobs, latency at most %llu cycles over %zu groups (limit %llu)", runs.size(),
+                (unsigned long long)mixed, bench.monitors().latencies().size(), (unsigned long long)kLatencyLimit);
 }
 
 }  // namespace tb

@@ -839,6 +839,44 @@ std::string test_reconfig_kbest(Bench& bench, Host& host) {
     file(chain);
   }
 
+  // KS4: K-best at 8 and 16 antennas and 8 layers into an exact 64x16 job,
+  // from an idle block and behind an exact 64x16 job
+  std::vector<Boundary> wide_after_kbest;
+  const KbestPair kWideAfter[] = {{8, 12, 1}, {8, 24, 1}, {8, 48, 1}, {8, 12, 2},
+                                  {16, 12, 1}, {16, 24, 1}, {16, 48, 1}, {16, 12, 2}};
+  const size_t wide_after_cases = 2 * sizeof(kWideAfter) / sizeof(kWideAfter[0]);
+  if (kNumAnt == 64 && kNumLayers == 16) {
+    for (const KbestPair& pair : kWideAfter) {
+      for (int stream = 0; stream < 2 && !bench.stopped(); ++stream) {
+        Chain chain{format("KS4: K-best %dx8 S=%d x%d into exact 64x16%s", pair.antennas, pair.subcarriers,
+                           pair.groups, stream ? ", behind an exact 64x16 job" : " from an idle block"),
+                    {},
+                    {}};
+        if (stream) add(&chain, wide(Mode::kExact));
+        add(&chain,
+            in_mode(job(mask_of(rng, pair.antennas, false), 8, mods_of(3), gsize_of(pair.subcarriers), pair.groups),
+                    Mode::kKbest, kSweepIterations),
+            0);
+        add(&chain, wide(Mode::kExact), 1);
+        for (const Boundary& entry : run_chain(bench, host, chain, &mismatched)) {
+          if (!entry.from.kbest && !entry.to.kbest) continue;
+          boundaries.push_back(entry);
+          const int from = chain.labels[entry.from_index];
+          const int to = entry.to_index < chain.labels.size() ? chain.labels[entry.to_index] : -1;
+          if (from == 0 && to == 1) {
+            wide_after_kbest.push_back(entry);
+            progress(bench, format("KS4 %s -> %s: apply idle %lld cycles, limit %lld", entry.from.describe().c_str(),
+                                   entry.to.describe().c_str(), (long long)entry.gap, (long long)kIdleLimit));
+          }
+        }
+      }
+    }
+    if (wide_after_kbest.size() != wide_after_cases && !bench.stopped()) {
+      bench.error(format("KS4: %zu of %zu K-best to exact 64x16 boundaries measured", wide_after_kbest.size(),
+                         wide_after_cases));
+    }
+  }
+
   std::printf("apply idle cycles at each boundary into and out of a K-best job (make test-top_reconfig_kbest), "
               "limit %lld\n",
               (long long)kIdleLimit);
@@ -860,10 +898,23 @@ std::string test_reconfig_kbest(Bench& bench, Host& host) {
                          entry.to.describe().c_str(), (long long)entry.gap, (long long)kIdleLimit));
     }
   }
+  int64_t worst_ks4 = 0;
+  if (!wide_after_kbest.empty()) {
+    std::printf("K-best at 8 and 16 antennas, 8 layers, into exact 64x16 (design review KS4), limit %lld\n",
+                (long long)kIdleLimit);
+    std::printf("  %-44s %-44s %6s %10s %6s\n", "outgoing job", "incoming job", "idle", "remaining", "build");
+    for (const Boundary& entry : wide_after_kbest) {
+      worst_ks4 = std::max(worst_ks4, entry.gap);
+      std::printf("  %-44s %-44s %6lld %10s %6s%s%s\n", entry.from.describe().c_str(), entry.to.describe().c_str(),
+                  (long long)entry.gap, entry.timed ? format("%lld", (long long)entry.remaining).c_str() : "-",
+                  entry.timed ? format("%lld", (long long)entry.build).c_str() : "-",
+                  entry.gap > kIdleLimit ? "  over" : "", entry.bound ? "  (upper bound)" : "");
+    }
+  }
   if (boundaries.empty()) bench.error("no boundary of a K-best job was measured");
-  return format("%zu boundaries of K-best jobs measured, worst idle %lld, %d over %lld cycles, %d monitor "
-                "mismatches",
-                boundaries.size(), (long long)worst, over, (long long)kIdleLimit, mismatched);
+  return format("%zu boundaries of K-best jobs measured, worst idle %lld, %d over %lld cycles, KS4 worst %lld, %d "
+                "monitor mismatches",
+                boundaries.size(), (long long)worst, over, (long long)kIdleLimit, (long long)worst_ks4, mismatched);
 }
 
 // Latency from a group's last estimate beat to its first LLR or TX beat at 8

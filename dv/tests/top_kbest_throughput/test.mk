@@ -1,5 +1,5 @@
-# K-best throughput at 64, 32, 16 and 8 antennas with the LLR port ready 95%,
-# and latency in K-best and mixed streams
+# K-best throughput and latency at 64, 32, 16 and 8 antennas with the LLR
+# port ready 95%
 
 include dv/harness/harness.mk
 
