@@ -784,10 +784,15 @@ search constants of the arithmetic chapter into a staging copy, in level
 order, so that level stage v always reads row v of its entry. The load takes
 72 cycles, with two 19 by 13 multipliers for Rs and one 33 by 25 multiplier
 for the other constants. An offer that goes away before the take abandons
-the load. ``rec_ready`` rises once the staging copy holds this offer and no
-element of the slot's entry is in the search, and the entry takes the copy at
-apply's take. Apply takes a K-best slot only while ``rec_ready`` is high, so
-the first element never waits for its constants. Loading at the take rather
+the load. ``rec_ready`` is a register that is high while the staging copy
+holds this offer and no element of the slot's entry is in the search, and
+``rec_ready_slot`` names the slot it answers. The entry takes the copy at
+apply's take. Apply takes a K-best slot only while ``rec_ready`` is high and
+``rec_ready_slot`` equals the slot of its own registered copy of the offer,
+so the first element never waits for its constants and no offer input
+reaches the take through the loader. Both sides answer the offer of the
+cycle before, which the slot buffer holds until the take or the kill, so the
+handshake costs no cycle. Loading at the take rather
 than when the search count reaches zero matters, because apply releases a
 slot when it issues the group's last element, and a rebuilt slot can be
 offered while that element is still in apply's pipeline. No element

@@ -67,6 +67,9 @@ rtl/hmd_apply_record.v
 rtl/hmd_apply_reserve.v
 rtl/hmd_apply_release.v
 rtl/hmd_apply_issue.v
+rtl/hmd_apply_pace.v
+rtl/hmd_apply_credit.v
+rtl/hmd_apply_result.v
 rtl/hmd_apply.v
 rtl/hmd_egress.v
 

@@ -21,6 +21,7 @@ module hmd_apply #(
     input  wire [                       `HMD_REC_W-1:0] app_rec,
     output wire                                         app_take,
     input  wire                                         kb_rec_ready,
+    input  wire                                         kb_rec_ready_slot,
     output wire                                         app_rd_slot,
     output wire [                      `HMD_WBLK_W-1:0] app_rd_block,
     input  wire [NUM_LAYERS*`HMD_LANES*2*`HMD_IQ_W-1:0] app_rd_coef,
@@ -65,8 +66,6 @@ module hmd_apply #(
 );
 
   localparam LANES = `HMD_LANES;
-  localparam IQ_W = `HMD_IQ_W;
-  localparam SHIFT_W = `HMD_SHIFT_W;
   localparam CTX_W = `HMD_CTX_W;
   localparam NUM_CTX = `HMD_NUM_CTX;
   localparam GROUP_W = `HMD_U_GROUP_W;
@@ -77,7 +76,6 @@ module hmd_apply #(
   localparam COUNT_W = $clog2(OUT_DEPTH + KB_DEPTH + 1) + 1;
   localparam CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam KB_CREDIT_W = $clog2(KB_DEPTH + 1);
-  localparam KB_WAIT_W = $clog2(`HMD_KB_INTERVAL);
   localparam REMAINING_W = 13;
   localparam LOOP_W = 7;
   localparam DRAIN_W = 7;
@@ -100,35 +98,8 @@ module hmd_apply #(
   localparam integer UPDATE_DEPTH = 4;
   localparam LOOP_DELAY = RESULT_DELAY + UPDATE_DEPTH;
 
-  // Control word of one array step
-  localparam C_JOB_LAST = 0;
-  localparam C_GROUP_LAST = 1;
-  localparam C_SYMBOL = 2;
-  localparam C_ENTRY = C_SYMBOL + SYMBOL_W;
-  localparam C_BLOCK = C_ENTRY + 1;
-  localparam C_ELEM_LAST = C_BLOCK + BLOCK_W;
-  localparam C_TX = C_ELEM_LAST + 1;
-  localparam C_DONE = C_TX + 1;
-  localparam C_FIRST = C_DONE + 1;
-  localparam C_PASS = C_FIRST + 1;
-  localparam C_FILTER = C_PASS + 1;
-  localparam C_STEP = C_FILTER + 1;
-  localparam C_KBEST = C_STEP + PASS_W;
-  localparam CTL_W = C_KBEST + 1;
-
-  // Element fields that travel with a Jacobi element through its passes
-  localparam T_JOB_LAST = 0;
-  localparam T_GROUP_LAST = 1;
-  localparam T_SYMBOL = 2;
-  localparam T_ELEM_LAST = T_SYMBOL + SYMBOL_W;
-  localparam T_TX = T_ELEM_LAST + 1;
-  localparam TAG_W = T_TX + 1;
-
-  localparam integer OUT_CREDITS = OUT_DEPTH;
-  localparam [CREDIT_W-1:0] CREDITS = OUT_CREDITS[CREDIT_W-1:0];
-  localparam [KB_CREDIT_W-1:0] KB_CREDITS = KB_DEPTH;
-  localparam integer KB_WAIT_LAST = `HMD_KB_INTERVAL - 1;
-  localparam [KB_WAIT_W-1:0] KB_WAIT_START = KB_WAIT_LAST[KB_WAIT_W-1:0];
+  // Symbol, flags and TX bit that travel with a Jacobi element
+  localparam TAG_W = SYMBOL_W + 4;
 
   // Take the sample beats into a skid buffer
   // The take decision compares the head beat with the slot record, so the
@@ -253,12 +224,6 @@ module hmd_apply #(
   reg  [        STEPS_W-1:0] cur_steps_reg;
   reg  [    REMAINING_W-1:0] remaining_reg;
   reg                        boundary_reg;
-  reg  [       CREDIT_W-1:0] credit_reg;
-  reg  [    KB_CREDIT_W-1:0] kb_credit_reg;
-  reg  [NUM_CTX*COUNT_W-1:0] ctx_count_reg;
-  reg  [  SLOTS*COUNT_W-1:0] entry_count_reg;
-  reg  [   DEMAP_WAIT_W-1:0] demap_wait_reg;
-  reg  [      KB_WAIT_W-1:0] kb_wait_reg;
 
   // Downlink element in progress
   reg                        stepping_reg;
@@ -272,11 +237,10 @@ module hmd_apply #(
   wire                       entry_free;
   wire                       take_credit;
   wire                       cur_credit;
-  wire                       demap_free;
-  wire                       kb_free;
   wire                       final_free;
   wire                       last_free;
   wire                       class_free;
+  wire                       kb_loaded;
   wire                       stop;
   wire                       cancel;
   wire                       accept;
@@ -314,32 +278,28 @@ module hmd_apply #(
   wire [          TAG_W-1:0] ret_tag;
   wire [    `HMD_BEAT_W-1:0] ret_data;
 
-  assign rec_match   = (samp_ctx == info_ctx) && (samp_group == info_group);
-  assign cur_match   = (samp_ctx == cur_ctx_reg) && (samp_group == cur_group_reg);
-  assign entry_free  = entry_count_reg[info_slot*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
+  assign rec_match = (samp_ctx == info_ctx) && (samp_group == info_group);
+  assign cur_match = (samp_ctx == cur_ctx_reg) && (samp_group == cur_group_reg);
 
-  // Check the credits of the element's store
-  // A K-best element leaves apply for the search and takes one credit of
-  // the K-best store instead of room in the output buffer.
-  assign take_credit = info_kbest ? (kb_credit_reg != {KB_CREDIT_W{1'b0}})
-                                  : (credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, info_need});
-  assign cur_credit  = cur_kbest_reg ? (kb_credit_reg != {KB_CREDIT_W{1'b0}})
-                                     : (credit_reg >= {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg});
+  // Pace the demapper and the search at the element's last step
+  hmd_apply_pace #(
+      .DEMAP_WAIT_W(DEMAP_WAIT_W)
+  ) u_pace (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue_done (issue_done),
+      .beat_kbest (beat_kbest),
+      .beat_jacobi(beat_jacobi),
+      .beat_passes(beat_passes[DEMAP_WAIT_W-1:0]),
+      .final_free (final_free),
+      .last_free  (last_free)
+  );
 
-  // Pace the demapper
-  // An element leaves the array in its last step and reaches the demapper
-  // a fixed time later. The next element's last step waits until the
-  // demapper has finished with this one. A Jacobi element reaches the
-  // demapper a constant time after its last sample beat, so it is paced
-  // there. Its result comes out of the update four cycles after those of
-  // exact and downlink steps, so the last step of an exact or downlink
-  // group after a Jacobi group also waits those four cycles from the final
-  // pass. That keeps the results in issue order on the xa bus. A K-best
-  // element bypasses the demapper, and its last step waits for the search
-  // interval since the previous K-best element instead.
-  assign demap_free  = demap_wait_reg == {DEMAP_WAIT_W{1'b0}};
-  assign kb_free     = kb_wait_reg == {KB_WAIT_W{1'b0}};
-  assign last_free   = beat_kbest ? (kb_free && final_free) : (demap_free && (beat_jacobi || final_free));
+  // Check that the search holds the record of the decoded offer
+  // The search's ready is a register that names the slot whose record it
+  // holds, and it stands for the offer of the cycle before, as the decode
+  // does, so the two are compared here instead of in the search.
+  assign kb_loaded = kb_rec_ready && (kb_rec_ready_slot == info_slot);
 
   // Take the oldest ready slot when its group's first beat is at the head
   // Returning Jacobi passes own the array in their cycle, and a return is
@@ -351,7 +311,7 @@ module hmd_apply #(
   wire take_offer;
 
   assign take_offer = !active_reg && info_valid && entry_free && samp_valid && rec_match && take_credit
-                   && (last_free || !samp_re_last) && class_free && !ret_issue && (!info_kbest || kb_rec_ready);
+                   && (last_free || !samp_re_last) && class_free && !ret_issue && (!info_kbest || kb_loaded);
   assign take = take_offer && !kill[info_ctx];
 
   // Issue beats of the group in use
@@ -409,8 +369,6 @@ module hmd_apply #(
       boundary_reg   <= 1'b1;
       stepping_reg   <= 1'b0;
       step_reg       <= {STEPS_W{1'b0}};
-      demap_wait_reg <= {DEMAP_WAIT_W{1'b0}};
-      kb_wait_reg    <= {KB_WAIT_W{1'b0}};
       remaining_reg  <= {REMAINING_W{1'b0}};
     end else begin
       active_reg <= (take || active_reg) && !group_stop;
@@ -427,18 +385,6 @@ module hmd_apply #(
       end else if (sample_issue) begin
         stepping_reg <= 1'b0;
         step_reg     <= {STEPS_W{1'b0}};
-      end
-
-      if (issue_done && !beat_kbest) begin
-        demap_wait_reg <= beat_passes[DEMAP_WAIT_W-1:0] - 1'b1;
-      end else if (!demap_free) begin
-        demap_wait_reg <= demap_wait_reg - 1'b1;
-      end
-
-      if (issue_done && beat_kbest) begin
-        kb_wait_reg <= KB_WAIT_START;
-      end else if (!kb_free) begin
-        kb_wait_reg <= kb_wait_reg - 1'b1;
       end
 
       if (group_stop) begin
@@ -533,63 +479,42 @@ module hmd_apply #(
       .loop_count   (loop_count)
   );
 
-  // Count output buffer credits in beats
-  wire [CREDIT_W-1:0] start_beats;
-  wire [CREDIT_W-1:0] cancel_beats;
+  // Count store credits and elements in flight
+  wire [NUM_CTX-1:0] ctx_counted;
 
-  assign start_beats  = (start && !beat_kbest) ? {{(CREDIT_W - NEED_W) {1'b0}}, beat_need} : {CREDIT_W{1'b0}};
-  assign cancel_beats = (cancel && !cur_kbest_reg) ? {{(CREDIT_W - NEED_W) {1'b0}}, cur_need_reg} : {CREDIT_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= CREDITS;
-    end else begin
-      credit_reg <= credit_reg - start_beats + cancel_beats + {{(CREDIT_W - 1) {1'b0}}, out_credit};
-    end
-  end
-
-  // Count K-best store credits in elements
-  wire kb_start;
-  wire kb_cancel;
-
-  assign kb_start  = start && beat_kbest;
-  assign kb_cancel = cancel && cur_kbest_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      kb_credit_reg <= KB_CREDITS;
-    end else begin
-      kb_credit_reg <= kb_credit_reg - {{(KB_CREDIT_W - 1) {1'b0}}, kb_start}
-          + {{(KB_CREDIT_W - 1) {1'b0}}, kb_cancel} + {{(KB_CREDIT_W - 1) {1'b0}}, kb_credit};
-    end
-  end
-
-  // Count elements in flight
-  // An element counts from its first beat until egress reports it done,
-  // from the output buffer or from the K-best store. A slot is taken again
-  // only at zero, so its demapper and search entries keep the previous
-  // group's values to the end.
-  always @(posedge clk) begin : b_counts
-    integer c;
-
-    if (!rst_n) begin
-      ctx_count_reg   <= {(NUM_CTX * COUNT_W) {1'b0}};
-      entry_count_reg <= {(SLOTS * COUNT_W) {1'b0}};
-    end else begin
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        ctx_count_reg[c*COUNT_W+:COUNT_W] <= ctx_count_reg[c*COUNT_W+:COUNT_W]
-            + {{(COUNT_W - 1) {1'b0}}, start && (beat_ctx == c[CTX_W-1:0])}
-            - {{(COUNT_W - 1) {1'b0}}, cancel && (cur_ctx_reg == c[CTX_W-1:0])}
-            - {{(COUNT_W - 1) {1'b0}}, out_elem_done && (out_elem_ctx == c[CTX_W-1:0])};
-      end
-      for (c = 0; c < SLOTS; c = c + 1) begin
-        entry_count_reg[c*COUNT_W+:COUNT_W] <= entry_count_reg[c*COUNT_W+:COUNT_W]
-            + {{(COUNT_W - 1) {1'b0}}, start && (beat_slot == c[0])}
-            - {{(COUNT_W - 1) {1'b0}}, cancel && (cur_slot_reg == c[0])}
-            - {{(COUNT_W - 1) {1'b0}}, out_elem_done && (out_elem_entry == c[0])};
-      end
-    end
-  end
+  hmd_apply_credit #(
+      .OUT_DEPTH  (OUT_DEPTH),
+      .NEED_W     (NEED_W),
+      .KB_DEPTH   (KB_DEPTH),
+      .COUNT_W    (COUNT_W),
+      .CREDIT_W   (CREDIT_W),
+      .KB_CREDIT_W(KB_CREDIT_W)
+  ) u_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .info_slot     (info_slot),
+      .info_kbest    (info_kbest),
+      .info_need     (info_need),
+      .start         (start),
+      .start_slot    (beat_slot),
+      .start_ctx     (beat_ctx),
+      .start_kbest   (beat_kbest),
+      .start_need    (beat_need),
+      .cancel        (cancel),
+      .cur_slot      (cur_slot_reg),
+      .cur_ctx       (cur_ctx_reg),
+      .cur_kbest     (cur_kbest_reg),
+      .cur_need      (cur_need_reg),
+      .out_credit    (out_credit),
+      .kb_credit     (kb_credit),
+      .out_elem_done (out_elem_done),
+      .out_elem_ctx  (out_elem_ctx),
+      .out_elem_entry(out_elem_entry),
+      .take_credit   (take_credit),
+      .cur_credit    (cur_credit),
+      .entry_free    (entry_free),
+      .ctx_counted   (ctx_counted)
+  );
 
   // Report the contexts with work in apply
   // A beat waiting at the sample input, or in its skid buffer, keeps its
@@ -602,7 +527,7 @@ module hmd_apply #(
     integer slot;
 
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      busy[c] = (ctx_count_reg[c*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}})
+      busy[c] = ctx_counted[c]
              || (active_reg && (cur_ctx_reg == c[CTX_W-1:0]))
              || (release_valid && (release_ctx == c[CTX_W-1:0]))
              || (samp_valid && (samp_ctx == c[CTX_W-1:0]))
@@ -680,253 +605,71 @@ module hmd_apply #(
       .rd_block       (app_rd_block)
   );
 
-  // Register the beat
-  // The coefficients of the step's block arrive one cycle after the read,
-  // together with the beat or pass vector that the array rows register. The
-  // rows load in every cycle but those of a downlink step after the first,
-  // which reuse the beat, so that no issue decision reaches their enables.
-  reg                         load_reg;
-  reg                         load_entry_reg;
-  reg  [      `HMD_REC_W-1:0] load_rec_reg;
-  reg  [NUM_LAYERS*LEN_W-1:0] load_len_reg;
-  reg  [         BYTES_W-1:0] load_bytes_reg;
-  wire [           CTL_W-1:0] ctl_issue;
-  reg  [CTL_STAGES*CTL_W-1:0] ctl_pipe_reg;
-  reg  [      CTL_STAGES-1:0] valid_pipe_reg;
-
-  assign ctl_issue[C_FIRST] = step_first;
-  assign ctl_issue[C_DONE] = step_done;
-  assign ctl_issue[C_TX] = step_tx;
-  assign ctl_issue[C_PASS] = step_pass;
-  assign ctl_issue[C_FILTER] = step_filter;
-  assign ctl_issue[C_STEP+:PASS_W] = step_count;
-  assign ctl_issue[C_BLOCK+:BLOCK_W] = step_block;
-  assign ctl_issue[C_ELEM_LAST] = step_elem_last;
-  assign ctl_issue[C_ENTRY] = step_entry;
-  assign ctl_issue[C_SYMBOL+:SYMBOL_W] = step_symbol;
-  assign ctl_issue[C_GROUP_LAST] = step_group_last;
-  assign ctl_issue[C_JOB_LAST] = step_job_last;
-  assign ctl_issue[C_KBEST] = !ret_issue && beat_kbest;
-
-  always @(posedge clk) begin
-    ctl_pipe_reg <= {ctl_pipe_reg[(CTL_STAGES-1)*CTL_W-1:0], ctl_issue};
-    if (take) begin
-      load_entry_reg <= info_slot;
-      load_rec_reg   <= app_rec;
-      load_len_reg   <= info_len;
-      load_bytes_reg <= info_bytes;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_reg       <= 1'b0;
-      valid_pipe_reg <= {CTL_STAGES{1'b0}};
-    end else begin
-      load_reg       <= take;
-      valid_pipe_reg <= {valid_pipe_reg[CTL_STAGES-2:0], array_issue};
-    end
-  end
-
-  // Keep the shifts of both slots
-  // An uplink slot uses the first NUM_LAYERS entries and, in Jacobi mode,
-  // the R rows from entry 16, a downlink slot one entry per antenna.
-  localparam R_ROW = `HMD_JAC_R_SHIFT_ROW;
-  localparam TABLE_ENTRIES = (NUM_ANT > R_ROW + NUM_LAYERS) ? NUM_ANT : R_ROW + NUM_LAYERS;
-  localparam TABLE_W = TABLE_ENTRIES * SHIFT_W;
-
-  reg [SLOTS*TABLE_W-1:0] shift_table_reg;
-
-  always @(posedge clk) begin
-    if (load_reg) begin
-      shift_table_reg[load_entry_reg*TABLE_W+:TABLE_W] <= app_shift_vec[TABLE_W-1:0];
-    end
-  end
-
-  assign m_grp_load  = load_reg;
-  assign m_grp_entry = load_entry_reg;
-  assign m_grp_rec   = load_rec_reg;
-  assign m_grp_len   = load_len_reg;
-  assign m_grp_bytes = load_bytes_reg;
-
-  // Follow the step to the array's sums
-  wire [  CTL_W-1:0] ctl_sum;
-  wire               valid_sum;
-  wire               tx_sum;
-  wire               first_sum;
-  wire               pass_sum;
-  wire               entry_sum;
-  wire [BLOCK_W-1:0] block_sum;
-
-  assign ctl_sum   = ctl_pipe_reg[(CTL_STAGES-1)*CTL_W+:CTL_W];
-  assign valid_sum = valid_pipe_reg[CTL_STAGES-1];
-  assign tx_sum    = ctl_sum[C_TX];
-  assign first_sum = ctl_sum[C_FIRST];
-  assign pass_sum  = ctl_sum[C_PASS];
-  assign entry_sum = ctl_sum[C_ENTRY];
-  assign block_sum = ctl_sum[C_BLOCK+:BLOCK_W];
-
-  // Select the shifts of the step
-  wire [NUM_LAYERS*SHIFT_W-1:0] row_shifts;
-  wire [     LANES*SHIFT_W-1:0] antenna_shifts;
-  wire [           TABLE_W-1:0] sum_table;
-
-  assign sum_table = shift_table_reg[entry_sum*TABLE_W+:TABLE_W];
-  assign row_shifts     = pass_sum ? sum_table[R_ROW*SHIFT_W+:NUM_LAYERS*SHIFT_W]
-                                   : sum_table[NUM_LAYERS*SHIFT_W-1:0];
-  assign antenna_shifts = sum_table[block_sum*LANES*SHIFT_W+:LANES*SHIFT_W];
-
-  // Multiply, sum and round
-  wire [    2*LANES-1:0] saturated;
-  wire [`HMD_BEAT_W-1:0] results;
-
-  hmd_apply_array #(
-      .NUM_LAYERS(NUM_LAYERS)
-  ) u_array (
-      .clk           (clk),
-      .coef          (app_rd_coef),
-      .samples_next  (samp_data_next),
-      .samples_hold  (stepping_reg),
-      .sum_valid     (valid_sum),
-      .sum_first     (first_sum),
-      .sum_tx        (tx_sum),
-      .sum_pass      (pass_sum),
-      .row_shifts    (row_shifts),
-      .antenna_shifts(antenna_shifts),
-      .results       (results),
-      .saturated     (saturated)
-  );
-
-  // Follow the step to the results
-  reg             done_reg;
-  reg             res_valid_reg;
-  reg [CTL_W-1:0] ctl_done_reg;
-  reg [CTL_W-1:0] ctl_res_reg;
-
-  always @(posedge clk) begin
-    ctl_done_reg <= ctl_sum;
-    ctl_res_reg  <= ctl_done_reg;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_reg      <= 1'b0;
-      res_valid_reg <= 1'b0;
-    end else begin
-      done_reg      <= valid_sum && ctl_sum[C_DONE];
-      res_valid_reg <= done_reg;
-    end
-  end
-
-  // Count the saturated parts of a downlink block
-  // Saturation of xa is not counted, only that of z and of the LLRs.
-  reg [SAT_W-1:0] saturated_count;
-
-  always @(*) begin : b_saturated
-    integer i;
-
-    saturated_count = {SAT_W{1'b0}};
-    for (i = 0; i < 2 * LANES; i = i + 1) begin
-      saturated_count = saturated_count + {{(SAT_W - 1) {1'b0}}, saturated[i]};
-    end
-  end
-
-  // Update Jacobi elements
-  // Exact and downlink results go straight to the demapper. The pacing
-  // above keeps them apart from the Jacobi results, which leave the update
-  // four cycles later.
-  wire [      TAG_W-1:0] res_tag;
-  wire [      TAG_W-1:0] jacobi_tag;
-  wire [`HMD_BEAT_W-1:0] jacobi_data;
-  wire                   jacobi_entry;
-  wire                   jacobi_valid;
-  wire                   res_jacobi;
-
-  assign res_jacobi = ctl_res_reg[C_PASS] || ctl_res_reg[C_FILTER];
-  assign res_tag = {
-    ctl_res_reg[C_TX],
-    ctl_res_reg[C_ELEM_LAST],
-    ctl_res_reg[C_SYMBOL+:SYMBOL_W],
-    ctl_res_reg[C_GROUP_LAST],
-    ctl_res_reg[C_JOB_LAST]
-  };
-
-  hmd_jacobi #(
+  // Step the array and return its results
+  hmd_apply_result #(
+      .NUM_ANT     (NUM_ANT),
       .NUM_LAYERS  (NUM_LAYERS),
-      .TAG_W       (TAG_W),
+      .CTL_STAGES  (CTL_STAGES),
       .RESULT_DELAY(RESULT_DELAY),
-      .PASS_W      (PASS_W)
-  ) u_jacobi (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_load       (load_reg),
-      .s_load_entry (load_entry_reg),
-      .s_load_iter  (load_rec_reg[`HMD_R_ITER_LSB+:ITER_W]),
-      .s_load_weight(load_rec_reg[`HMD_R_JW_LSB+:`HMD_R_JW_W]),
-      .s_load_layers(load_rec_reg[`HMD_R_LAYERS_LSB+:LAYERS_W]),
-      .s_load_jr    (app_jr_vec[NUM_LAYERS*`HMD_JR_W-1:0]),
-      .s_res_valid  (res_valid_reg && res_jacobi),
-      .s_res_filter (ctl_res_reg[C_FILTER]),
-      .s_res_pass   (ctl_res_reg[C_STEP+:PASS_W]),
-      .s_res_entry  (ctl_res_reg[C_ENTRY]),
-      .s_res_tag    (res_tag),
-      .s_res_data   (results[NUM_LAYERS*2*IQ_W-1:0]),
-      .m_ret_valid  (ret_valid),
-      .m_ret_final  (ret_final),
-      .m_ret_pass   (ret_pass),
-      .m_ret_entry  (ret_entry),
-      .m_ret_tag    (ret_tag),
-      .m_ret_data   (ret_data),
-      .m_xa_valid   (jacobi_valid),
-      .m_xa_entry   (jacobi_entry),
-      .m_xa_tag     (jacobi_tag),
-      .m_xa_data    (jacobi_data)
+      .SAT_W       (SAT_W),
+      .BLOCK_W     (BLOCK_W),
+      .PASS_W      (PASS_W),
+      .TAG_W       (TAG_W),
+      .LEN_W       (LEN_W),
+      .BYTES_W     (BYTES_W)
+  ) u_result (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_load         (take),
+      .s_load_entry   (info_slot),
+      .s_load_rec     (app_rec),
+      .s_load_len     (info_len),
+      .s_load_bytes   (info_bytes),
+      .s_shift_vec    (app_shift_vec),
+      .s_jr_vec       (app_jr_vec),
+      .step_valid     (array_issue),
+      .step_first     (step_first),
+      .step_done      (step_done),
+      .step_tx        (step_tx),
+      .step_pass      (step_pass),
+      .step_filter    (step_filter),
+      .step_count     (step_count),
+      .step_block     (step_block),
+      .step_elem_last (step_elem_last),
+      .step_entry     (step_entry),
+      .step_symbol    (step_symbol),
+      .step_group_last(step_group_last),
+      .step_job_last  (step_job_last),
+      .step_kbest     (!ret_issue && beat_kbest),
+      .step_data      (samp_data_next),
+      .step_hold      (stepping_reg),
+      .s_coef         (app_rd_coef),
+      .m_ret_valid    (ret_valid),
+      .m_ret_final    (ret_final),
+      .m_ret_pass     (ret_pass),
+      .m_ret_entry    (ret_entry),
+      .m_ret_tag      (ret_tag),
+      .m_ret_data     (ret_data),
+      .m_loop_done    (xa_done_slot),
+      .m_grp_load     (m_grp_load),
+      .m_grp_entry    (m_grp_entry),
+      .m_grp_rec      (m_grp_rec),
+      .m_grp_len      (m_grp_len),
+      .m_grp_bytes    (m_grp_bytes),
+      .m_xa_valid     (m_xa_valid),
+      .m_xa_tx        (m_xa_tx),
+      .m_xa_kbest     (m_xa_kbest),
+      .m_xa_data      (m_xa_data),
+      .m_xa_sat       (m_xa_sat),
+      .m_xa_entry     (m_xa_entry),
+      .m_xa_symbol    (m_xa_symbol),
+      .m_xa_elem_last (m_xa_elem_last),
+      .m_xa_group_last(m_xa_group_last),
+      .m_xa_job_last  (m_xa_job_last)
   );
-
-  // Merge the results and register them for the demapper
-  // The Jacobi output flag selects all 512 result bits, and its buffer tree
-  // leaves too little of the cycle for the route to the demapper, so the
-  // merged results are registered here.
-  wire                   xa_valid;
-  reg                    xa_valid_reg;
-  reg                    xa_entry_reg;
-  reg  [      TAG_W-1:0] xa_tag_reg;
-  reg  [`HMD_BEAT_W-1:0] xa_data_reg;
-  reg  [      SAT_W-1:0] xa_sat_reg;
-  reg                    xa_kbest_reg;
-
-  assign xa_valid     = jacobi_valid || (res_valid_reg && !res_jacobi);
-  assign xa_done_slot = {jacobi_valid && jacobi_entry, jacobi_valid && !jacobi_entry};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      xa_valid_reg <= 1'b0;
-    end else begin
-      xa_valid_reg <= xa_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    xa_entry_reg <= jacobi_valid ? jacobi_entry : ctl_res_reg[C_ENTRY];
-    xa_tag_reg   <= jacobi_valid ? jacobi_tag : res_tag;
-    xa_data_reg  <= jacobi_valid ? jacobi_data : results;
-    xa_sat_reg   <= (!jacobi_valid && ctl_res_reg[C_TX]) ? saturated_count : {SAT_W{1'b0}};
-    xa_kbest_reg <= !jacobi_valid && ctl_res_reg[C_KBEST];
-  end
-
-  assign m_xa_valid      = xa_valid_reg;
-  assign m_xa_data       = xa_data_reg;
-  assign m_xa_sat        = xa_sat_reg;
-  assign m_xa_tx         = xa_tag_reg[T_TX];
-  assign m_xa_kbest      = xa_kbest_reg;
-  assign m_xa_entry      = xa_entry_reg;
-  assign m_xa_symbol     = xa_tag_reg[T_SYMBOL+:SYMBOL_W];
-  assign m_xa_elem_last  = xa_tag_reg[T_ELEM_LAST];
-  assign m_xa_group_last = xa_tag_reg[T_GROUP_LAST];
-  assign m_xa_job_last   = xa_tag_reg[T_JOB_LAST];
 
   wire unused_inputs;
-  assign unused_inputs = ^{app_rec, app_shift_vec, app_jr_vec, ctl_res_reg, load_rec_reg, beat_passes[PASSES_W-1]};
+  assign unused_inputs = ^{app_rec, beat_passes[PASSES_W-1]};
 
   // Watched by the bound checker only
   wire unused_checked;

@@ -15,6 +15,7 @@ module hmd_kbest #(
     input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
     input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
     output wire                             rec_ready,
+    output wire                             rec_ready_slot,
     input  wire                             rec_take,
     // Elements from apply
     input  wire                             s_elem_valid,
@@ -58,10 +59,10 @@ module hmd_kbest #(
   genvar lev;
 
   // Count the elements of each entry in the search
-  // Mark the entries with no element in the search
+  // Mark the entries that will have no element in the search
   reg  [2*COUNT_W-1:0] count_next;
   reg  [2*COUNT_W-1:0] count_reg;
-  reg  [          1:0] idle_reg;
+  reg  [          1:0] idle_next;
   wire                 leave;
   wire                 leave_entry;
 
@@ -72,42 +73,37 @@ module hmd_kbest #(
       count_next[e*COUNT_W+:COUNT_W] = count_reg[e*COUNT_W+:COUNT_W]
           + {{(COUNT_W - 1) {1'b0}}, s_elem_valid && (s_elem_entry == e[0])}
           - {{(COUNT_W - 1) {1'b0}}, leave && (leave_entry == e[0])};
+      idle_next[e] = count_next[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
     end
   end
 
-  always @(posedge clk) begin : b_count
-    integer e;
-
+  always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= {(2 * COUNT_W) {1'b0}};
-      idle_reg  <= 2'b11;
     end else begin
       count_reg <= count_next;
-      for (e = 0; e < 2; e = e + 1) begin
-        idle_reg[e] <= count_next[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
-      end
     end
   end
 
   // Load the offered slot's record
   // The constants are formed ahead of the take, and they become the entry's
   // only at the take, once no element of the entry's previous group is left
-  // in the search. The entry's idle mark is a register, so no element input
-  // reaches rec_ready. An element of an offered entry cannot enter in a
-  // cycle in which the entry is idle, because its group still holds the
-  // slot until apply has issued it, and a new build must finish before the
-  // slot is offered again.
+  // in the search. rec_ready is a register that names its slot, so neither
+  // the offer nor an element input reaches it. An element of an offered
+  // entry cannot enter in a cycle in which the entry is idle, because its
+  // group still holds the slot until apply has issued it, and a new build
+  // must finish before the slot is offered again.
   wire                         load_ready;
-  wire                         entry_idle;
+  wire                         load_slot;
   wire                         commit;
   wire [     2*LEVELS*C_W-1:0] c_levels;
   wire [            2*G_W-1:0] c_groups;
   wire [2*LEVELS*OFFSET_W-1:0] c_offsets;
   wire [        2*BYTES_W-1:0] c_bytes;
 
-  assign entry_idle = idle_reg[rec_offer_slot];
-  assign rec_ready = load_ready && entry_idle;
-  assign commit = rec_take && rec_ready;
+  assign rec_ready = load_ready;
+  assign rec_ready_slot = load_slot;
+  assign commit = rec_take && load_ready;
 
   hmd_kbest_rec #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -118,8 +114,10 @@ module hmd_kbest #(
       .rec_offer_slot (rec_offer_slot),
       .rec_offer_rec  (rec_offer_rec),
       .rec_offer_rows (rec_offer_rows),
+      .entry_idle_next(idle_next),
       .commit         (commit),
       .load_ready     (load_ready),
+      .load_slot      (load_slot),
       .c_levels       (c_levels),
       .c_groups       (c_groups),
       .c_offsets      (c_offsets),
@@ -131,7 +129,7 @@ module hmd_kbest #(
 
   always @(posedge clk) begin
     if (commit) begin
-      fields_reg[rec_offer_slot*FIELDS_W+:FIELDS_W] <= {
+      fields_reg[load_slot*FIELDS_W+:FIELDS_W] <= {
         rec_offer_rec[`HMD_R_NS_BIT],
         rec_offer_rec[`HMD_R_GROUP_LSB+:GROUP_W],
         rec_offer_rec[`HMD_R_TAG_LSB+:TAG_W],

@@ -16,8 +16,10 @@ module hmd_kbest_rec #(
     input  wire                             rec_offer_slot,
     input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
     input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
+    input  wire [                      1:0] entry_idle_next,
     input  wire                             commit,
     output wire                             load_ready,
+    output wire                             load_slot,
     output wire [ 2*LEVELS*`HMD_KB_C_W-1:0] c_levels,
     output wire [        2*`HMD_KB_G_W-1:0] c_groups,
     output wire [    2*LEVELS*OFFSET_W-1:0] c_offsets,
@@ -140,6 +142,7 @@ module hmd_kbest_rec #(
   // again from the first step.
   reg               loading_reg;
   reg               loaded_reg;
+  reg               ready_reg;
   reg               slot_reg;
   reg  [STEP_W-1:0] step_reg;
   reg  [       1:0] fresh_reg;
@@ -148,13 +151,30 @@ module hmd_kbest_rec #(
   wire              busy;
   wire              start;
   wire              issue;
+  wire              loaded_next;
 
   assign offer_kbest = rec_offer_valid && rec_offer_rec[`HMD_R_KBEST_BIT];
   assign offer_held  = offer_kbest && (rec_offer_slot == slot_reg);
   assign busy        = loading_reg || loaded_reg;
   assign start       = offer_kbest && !(busy && offer_held) && !fresh_reg[rec_offer_slot];
   assign issue       = loading_reg && offer_held && (step_reg < STEPS);
-  assign load_ready  = loaded_reg && offer_held;
+  assign loaded_next = offer_held && !commit && (loaded_reg || (loading_reg && (step_reg == LAST_STEP)));
+
+  // Register the ready of the loaded slot
+  // The ready names the slot it answers, and the taker compares that slot
+  // with its own registered copy of the offer, so that no offer input
+  // reaches the take in the same cycle. It stands for the offer of the
+  // cycle before, which the slot buffer holds until the take or the kill.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= loaded_next && entry_idle_next[slot_reg];
+    end
+  end
+
+  assign load_ready = ready_reg;
+  assign load_slot  = slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

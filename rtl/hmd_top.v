@@ -356,6 +356,7 @@ module hmd_top #(
 
   // Search to egress
   wire                              kb_rec_ready;
+  wire                              kb_rec_ready_slot;
   wire                              kb_beat_valid;
   wire [           `HMD_BEAT_W-1:0] kb_beat_data;
   wire [                       6:0] kb_beat_bytes;
@@ -844,6 +845,7 @@ module hmd_top #(
       .out_elem_ctx     (out_elem_ctx),
       .out_elem_entry   (out_elem_entry),
       .kb_rec_ready     (kb_rec_ready),
+      .kb_rec_ready_slot(kb_rec_ready_slot),
       .kb_credit        (kb_credit),
       .m_xa_valid       (xa_valid),
       .m_xa_tx          (xa_tx),
@@ -935,6 +937,7 @@ module hmd_top #(
       .rec_offer_rec    (app_rec),
       .rec_offer_rows   (app_kb_rows),
       .rec_ready        (kb_rec_ready),
+      .rec_ready_slot   (kb_rec_ready_slot),
       .rec_take         (app_take && app_valid),
       .s_elem_valid     (xa_valid && xa_kbest),
       .s_elem_entry     (xa_entry),

@@ -169,6 +169,18 @@ set queue_entry_ports {queue_tag* queue_dir* queue_valid*}
 set_input_delay -max $queue_entry_budget {*}$port_clock [budget_ports input $queue_entry_ports]
 set_output_delay -max [expr {$period - $queue_entry_budget}] {*}$port_clock [budget_ports output $queue_entry_ports]
 
+# Search record ready
+# rec_ready and rec_ready_slot are registers of the search's record loader
+# with no logic after them. Apply compares the slot with its decoded offer
+# and gates its take with the result, which leaves on app_take, so the even
+# split would leave that path through apply no time. A quarter of the period
+# covers the clock-to-output and the route, so hmd_kbest must deliver them
+# within the same quarter.
+set rec_ready_budget [expr {0.25 * $period}]
+set rec_ready_ports {rec_ready rec_ready_slot kb_rec_ready kb_rec_ready_slot}
+set_input_delay -max $rec_ready_budget {*}$port_clock [budget_ports input $rec_ready_ports]
+set_output_delay -max [expr {$period - $rec_ready_budget}] {*}$port_clock [budget_ports output $rec_ready_ports]
+
 # End-of-job handshake
 # eoj_sent and eoj_ctx report that an end-of-job beat of hmd_egress is taken,
 # so they follow the consumer's TREADY through an AND and a multiplexer in the

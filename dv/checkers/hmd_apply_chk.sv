@@ -55,6 +55,7 @@ module hmd_apply_chk #(
     input logic                  res_valid_reg,
     input logic                  res_jacobi,
     input logic                  kb_rec_ready,
+    input logic                  kb_rec_ready_slot,
     input logic                  kb_credit,
     input logic [KB_CREDIT_W-1:0] kb_credit_reg,
     input logic                  info_kbest,
@@ -159,9 +160,11 @@ module hmd_apply_chk #(
       issue_done && !beat_jacobi |-> final_free);
 
   // K-best slots
-  // A K-best slot is taken only once the search holds its record.
+  // A K-best slot is taken only once the search holds its record, which the
+  // search's registered ready says by naming the slot of the decoded offer.
   a_kb_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) app_take && info_kbest |-> kb_rec_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      app_take && info_kbest |-> kb_rec_ready && kb_rec_ready_slot == info_slot);
 
   // K-best store credits never go below zero or above the store
   a_kb_credit_range :
@@ -217,4 +220,16 @@ bind hmd_apply hmd_apply_chk #(
     .LOOP_W   (LOOP_W),
     .KB_DEPTH (KB_DEPTH),
     .KB_CREDIT_W(KB_CREDIT_W)
-) u_apply_chk (.*);
+) u_apply_chk (
+    .*,
+    .demap_free     (u_pace.demap_free),
+    .kb_free        (u_pace.kb_free),
+    .credit_reg     (u_credit.credit_reg),
+    .kb_credit_reg  (u_credit.kb_credit_reg),
+    .ctx_count_reg  (u_credit.ctx_count_reg),
+    .entry_count_reg(u_credit.entry_count_reg),
+    .jacobi_valid   (u_result.jacobi_valid),
+    .jacobi_entry   (u_result.jacobi_entry),
+    .res_valid_reg  (u_result.res_valid_reg),
+    .res_jacobi     (u_result.res_jacobi)
+);

@@ -13,10 +13,11 @@ module hmd_kbest_chk #(
     input logic                 rec_offer_slot,
     input logic                 rec_offer_kbest,
     input logic                 rec_ready,
+    input logic                 rec_ready_slot,
     input logic                 rec_take,
     input logic                 commit,
-    input logic                 load_ready,
     input logic                 loader_busy,
+    input logic                 loader_loaded,
     input logic                 loader_slot,
     input logic                 s_elem_valid,
     input logic                 s_elem_entry,
@@ -46,28 +47,36 @@ module hmd_kbest_chk #(
   assign offer_kbest = rec_offer_valid && rec_offer_kbest;
 
   // Elements arrive at least INTERVAL cycles apart
+  // Nothing but the reset disables the rule, so it spans the end of a
+  // group, a job or a kill, and elements of either entry.
   a_element_interval :
   assert property (s_elem_valid |=> !s_elem_valid [* (INTERVAL - 1)]);
 
-  // rec_ready only answers a K-best offer, and apply takes a K-best slot only
-  // while it is high
+  // rec_ready is a register that answers the K-best offer of the cycle
+  // before, of the slot that rec_ready_slot names, once the staging copy
+  // holds its record
   a_ready_kbest :
-  assert property (rec_ready |-> offer_kbest);
-
-  a_take_ready :
-  assert property (rec_take && offer_kbest |-> rec_ready);
+  assert property (rec_ready |-> $past(offer_kbest && rec_offer_slot == rec_ready_slot));
 
   a_ready_loaded :
-  assert property (rec_ready |-> load_ready && loader_slot == rec_offer_slot);
+  assert property (rec_ready |-> loader_loaded && loader_slot == rec_ready_slot);
 
-  // No element of the offered entry enters while rec_ready is high, which
-  // the registered idle mark of the unit takes as given
+  // A K-best slot is taken only while the ready names the offered slot
+  a_take_ready :
+  assert property (rec_take && offer_kbest |-> rec_ready && rec_ready_slot == rec_offer_slot);
+
+  // No element of the named entry enters while rec_ready is high, and none
+  // in the cycle in which the entry takes the staging copy, which the idle
+  // mark behind the ready takes as given
   a_ready_entering :
-  assert property (rec_ready |-> !(s_elem_valid && s_elem_entry == rec_offer_slot));
+  assert property (rec_ready |-> !(s_elem_valid && s_elem_entry == rec_ready_slot));
+
+  a_load_entering :
+  assert property (commit |-> !(s_elem_valid && s_elem_entry == rec_ready_slot));
 
   // The loader gives up an offer that goes away
   a_abandon :
-  assert property (loader_busy && !(offer_kbest && rec_offer_slot == loader_slot) |=> !load_ready);
+  assert property (loader_busy && !(offer_kbest && rec_offer_slot == loader_slot) |=> !rec_ready);
 
   // Model the elements in the search
   // Each element keeps its entry, side fields, start time and the load
@@ -122,7 +131,7 @@ module hmd_kbest_chk #(
       for (int e = 0; e < 2; e++) begin
         inside_reg[e] <= inside_reg[e] + COUNT_W'(s_elem_valid && s_elem_entry == 1'(e))
             - COUNT_W'(m_beat_valid && m_beat_entry == 1'(e));
-        if (commit && rec_offer_slot == 1'(e)) begin
+        if (commit && rec_ready_slot == 1'(e)) begin
           gen_reg[e] <= gen_reg[e] + 1'b1;
         end
       end
@@ -152,7 +161,11 @@ module hmd_kbest_chk #(
   // An entry is loaded only while no element of it is in the search, and no
   // element leaves with the record of a later load of its entry
   a_load_idle :
-  assert property (commit |-> inside_reg[rec_offer_slot] == '0);
+  assert property (commit |-> inside_reg[rec_ready_slot] == '0);
+
+  // rec_ready names an entry only while no element of it is in the search
+  a_ready_idle :
+  assert property (rec_ready |-> inside_reg[rec_ready_slot] == '0);
 
   a_own_record :
   assert property (m_beat_valid && level_reg != '0 |-> fifo_gen[head_reg] == gen_reg[m_beat_entry]);
@@ -177,10 +190,11 @@ bind hmd_kbest hmd_kbest_chk #(
     .rec_offer_slot   (rec_offer_slot),
     .rec_offer_kbest  (rec_offer_rec[`HMD_R_KBEST_BIT]),
     .rec_ready        (rec_ready),
+    .rec_ready_slot   (rec_ready_slot),
     .rec_take         (rec_take),
     .commit           (commit),
-    .load_ready       (load_ready),
     .loader_busy      (u_rec.busy),
+    .loader_loaded    (u_rec.loaded_reg),
     .loader_slot      (u_rec.slot_reg),
     .s_elem_valid     (s_elem_valid),
     .s_elem_entry     (s_elem_entry),

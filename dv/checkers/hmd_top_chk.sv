@@ -40,7 +40,13 @@ module hmd_top_chk #(
     input logic [  CTX_W-1:0] bld_group_ctx,
     input logic               bld_group_last,
     input logic               app_group_done,
-    input logic [  CTX_W-1:0] app_group_ctx
+    input logic [  CTX_W-1:0] app_group_ctx,
+    input logic               app_valid,
+    input logic               app_slot,
+    input logic               app_kbest,
+    input logic               app_take,
+    input logic               kb_rec_ready,
+    input logic               kb_rec_ready_slot
 );
 
   logic [NUM_CTX-1:0] eoj_owed_reg;
@@ -141,6 +147,16 @@ module hmd_top_chk #(
   a_tx_eoj_downlink :
   assert property (tx_eoj_taken |-> eoj_sent && ctx_dir[eoj_ctx]);
 
+  // W slot hand-over
+  // Apply and the search both answer the offer of the cycle before from
+  // registers, so a slot is taken only after it has been on offer for a
+  // cycle, and a K-best slot only while the search's ready names it.
+  a_take_offer_held :
+  assert property (app_take && app_valid |-> $past(app_valid) && $past(app_slot) == app_slot);
+
+  a_kb_take_named :
+  assert property (app_take && app_valid && app_kbest |-> kb_rec_ready && kb_rec_ready_slot == app_slot);
+
 endmodule
 
 bind hmd_top hmd_top_chk #(
@@ -183,5 +199,11 @@ bind hmd_top hmd_top_chk #(
     .bld_group_ctx   (bld_group_ctx),
     .bld_group_last  (bld_group_last),
     .app_group_done  (app_group_done),
-    .app_group_ctx   (app_group_ctx)
+    .app_group_ctx   (app_group_ctx),
+    .app_valid       (app_valid),
+    .app_slot        (app_slot),
+    .app_kbest       (app_rec[`HMD_R_KBEST_BIT]),
+    .app_take        (app_take),
+    .kb_rec_ready    (kb_rec_ready),
+    .kb_rec_ready_slot(kb_rec_ready_slot)
 );

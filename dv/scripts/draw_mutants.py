@@ -31,6 +31,7 @@ CONTROL_FILES = {
     "hmd_sample_buf.v", "hmd_wbuf.v", "hmd_egress.v", "hmd_chol_ctrl.v",
     "hmd_fifo.v", "hmd_skid.v", "hmd_chol_sched.v", "hmd_apply_issue.v",
     "hmd_apply_reserve.v", "hmd_apply_release.v", "hmd_apply_record.v",
+    "hmd_apply_pace.v", "hmd_apply_credit.v",
     "hmd_kbest.v", "hmd_kbest_rec.v",
 }
 

@@ -700,6 +700,9 @@ int kb_latency = kKbSearchMax;
 int kb_load_max = 0;  // longest record load of the search, in cycles
 bool kb_offer_prev = false;
 int kb_offer_slot = -1;
+bool kb_ready_next = false;  // the registered ready of the next cycle, before the take
+int kb_ready_slot = 0;
+bool kb_offer_taken = false;  // the offered slot was taken in the cycle before
 long kb_offer_since = 0;
 int kb_load_delay = 0;
 bool kb_rows_checked = false;
@@ -715,6 +718,9 @@ void clear_kbest() {
     kb_search.clear();
     kb_offer_prev = false;
     kb_offer_slot = -1;
+    kb_ready_next = false;
+    kb_ready_slot = 0;
+    kb_offer_taken = false;
     kb_rows_checked = false;
     kb_last_xa = -1000000;
 }
@@ -938,10 +944,12 @@ void sample() {
         }
     }
 
-    // A K-best slot is taken only once the search holds its record
+    // A K-best slot is taken only while the search's ready names it
+    kb_offer_taken = top->app_take && top->offer_valid;
     if (top->offer_valid && top->offer_kbest) {
-        if (top->app_take) CHECK(top->kb_rec_ready, "K-best slot %d taken before its record is loaded", int(top->offer_slot));
-        if (!top->kb_rec_ready) kb_held_cycles++;
+        const bool named = top->kb_rec_ready && int(top->kb_rec_ready_slot) == int(top->offer_slot);
+        if (top->app_take) CHECK(named, "K-best slot %d taken before its record is loaded", int(top->offer_slot));
+        if (!named) kb_held_cycles++;
     }
 
     // Every K-best element in the search keeps its context busy
@@ -1084,6 +1092,14 @@ void sample() {
 
 // K-best search and record loader after the clock edge
 void drive_kbest() {
+    // The ready is a register that answers the offer of the cycle before,
+    // unless that offer was taken, once no element of its entry is in the
+    // search
+    bool named_busy = false;
+    for (const KbElement& e : kb_search) named_busy = named_busy || e.entry == kb_ready_slot;
+    top->kb_rec_ready = kb_ready_next && !kb_offer_taken && !named_busy;
+    top->kb_rec_ready_slot = kb_ready_slot;
+
     // The oldest element leaves the search with its LLR beat
     top->kb_beat_valid = 0;
     if (!kb_search.empty() && kb_search.front().ready_cycle <= cycle) {
@@ -1110,7 +1126,7 @@ void drive_kbest() {
     }
 
     // The record of an offered K-best slot loads after a random time, and
-    // only once no element of the entry's previous group is in the search
+    // the ready of the next cycle rises once it is loaded
     const bool offer = top->offer_valid && top->offer_kbest;
     const int slot = top->offer_slot;
     if (offer && !(kb_offer_prev && kb_offer_slot == slot)) {
@@ -1122,9 +1138,7 @@ void drive_kbest() {
     kb_offer_prev = offer;
     bool ready = false;
     if (offer) {
-        bool in_search = false;
-        for (const KbElement& e : kb_search) in_search = in_search || e.entry == slot;
-        ready = !in_search && cycle - kb_offer_since >= kb_load_delay;
+        ready = cycle - kb_offer_since >= kb_load_delay;
         if (ready && !kb_rows_checked && slot_use[slot].job >= 0) {
             const Job& job = jobs[slot_use[slot].job];
             const Group& g = job.groups[slot_use[slot].group];
@@ -1140,7 +1154,8 @@ void drive_kbest() {
             kb_rows_checked = true;
         }
     }
-    top->kb_rec_ready = ready;
+    kb_ready_next = ready;
+    kb_ready_slot = offer ? slot : kb_ready_slot;
 }
 
 // Build side state after the clock edge
@@ -1485,6 +1500,7 @@ void reset(int length = 8) {
     top->tx_head_valid = 0;
     top->kill = 0;
     top->kb_rec_ready = 0;
+    top->kb_rec_ready_slot = 0;
     top->kb_beat_valid = 0;
     for (int i = 0; i < length; i++) {
         top->llr_tready = rand_unit() < 0.5;

@@ -71,6 +71,7 @@ module tb_apply_out #(
     output logic                                           offer_kbest,
     output logic        [       KB_ROWS*`HMD_KB_ROW_W-1:0] kb_rows,
     input  logic                                           kb_rec_ready,
+    input  logic                                           kb_rec_ready_slot,
     input  logic                                           kb_beat_valid,
     input  logic        [                 `HMD_BEAT_W-1:0] kb_beat_data,
     input  logic        [                             6:0] kb_beat_bytes,
@@ -265,6 +266,7 @@ module tb_apply_out #(
       .app_rec          (app_rec),
       .app_take         (app_take),
       .kb_rec_ready     (kb_rec_ready),
+      .kb_rec_ready_slot(kb_rec_ready_slot),
       .app_rd_slot      (app_rd_slot),
       .app_rd_block     (app_rd_block),
       .app_rd_coef      (app_rd_coef),
@@ -312,7 +314,7 @@ module tb_apply_out #(
   assign samp_issue = u_apply.samp_valid && u_apply.samp_ready;
 
   // A killed K-best element is cancelled, which the bench counts
-  assign kb_cancel = u_apply.kb_cancel;
+  assign kb_cancel = u_apply.u_credit.kb_cancel;
 
   // Demapper
   logic [    `HMD_BEAT_W-1:0] beat_data;

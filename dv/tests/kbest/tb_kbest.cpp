@@ -325,15 +325,19 @@ class Driver {
     const bool issue = issue_element(now);
     top_.eval();
 
-    // Take the offered slot when apply is free and the entry has drained
+    // Take the offered slot when apply is free, the entry has drained and
+    // the registered ready names the slot
     bool take = false;
+    if (top_.rec_ready) {
+      const int named = top_.rec_ready_slot;
+      bench_.check(in_search_[named] == 0, "rec_ready names entry %d, which holds %d elements", named,
+                   in_search_[named]);
+    }
     if (offer_valid_ && !active_ && !issue) {
       Group& g = pending_.front();
       const bool drained = in_search_[g.slot] == 0;
-      if (top_.rec_ready) {
-        bench_.check(drained, "rec_ready while entry %d holds %d elements", g.slot, in_search_[g.slot]);
-      }
-      if (top_.rec_ready && drained && bench_.chance(0.8)) {
+      const bool ready = top_.rec_ready && top_.rec_ready_slot == g.slot;
+      if (ready && drained && bench_.chance(0.8)) {
         take = true;
       } else if (!drained && in_search_[1 - g.slot] > 0) {
         waiting_drain_ = true;
@@ -408,7 +412,7 @@ class Driver {
       offer_start_ = now;
       offer_timed_ = false;
     }
-    if (offer_valid_ && top_.rec_ready && !offer_timed_) {
+    if (offer_valid_ && top_.rec_ready && top_.rec_ready_slot == pending_.front().slot && !offer_timed_) {
       offer_timed_ = true;
       const int cycles = static_cast<int>(now - offer_start_);
       stats_.load_min = std::min(stats_.load_min, cycles);

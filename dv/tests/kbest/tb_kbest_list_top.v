@@ -14,6 +14,7 @@ module tb_kbest_list_top #(
     input  wire [           `HMD_REC_W-1:0] rec_offer_rec,
     input  wire [KB_ROWS*`HMD_KB_ROW_W-1:0] rec_offer_rows,
     output wire                             rec_ready,
+    output wire                             rec_ready_slot,
     input  wire                             rec_take,
     input  wire                             s_valid,
     input  wire [       `HMD_KB_LIST_W-1:0] s_count,
@@ -32,6 +33,7 @@ module tb_kbest_list_top #(
   localparam LEVELS = `HMD_KB_MAX_LAYERS;
 
   wire                            load_ready;
+  wire                            load_slot;
   wire [2*LEVELS*`HMD_KB_C_W-1:0] c_levels;
   wire [       2*`HMD_KB_G_W-1:0] c_groups;
   wire [          2*LEVELS*6-1:0] c_offsets;
@@ -39,6 +41,7 @@ module tb_kbest_list_top #(
 
   // The testbench takes a slot only when its entry has no element left
   assign rec_ready = load_ready;
+  assign rec_ready_slot = load_slot;
 
   hmd_kbest_rec #(
       .NUM_LAYERS(NUM_LAYERS)
@@ -49,8 +52,10 @@ module tb_kbest_list_top #(
       .rec_offer_slot (rec_offer_slot),
       .rec_offer_rec  (rec_offer_rec),
       .rec_offer_rows (rec_offer_rows),
+      .entry_idle_next(2'b11),
       .commit         (rec_take && load_ready),
       .load_ready     (load_ready),
+      .load_slot      (load_slot),
       .c_levels       (c_levels),
       .c_groups       (c_groups),
       .c_offsets      (c_offsets),
