@@ -91,7 +91,6 @@ module hmd_kbest_rec #(
   // scalar products of the level in sub-steps 0 to 3
   localparam STEPS = LEVELS * LEVELS;
   localparam STEP_W = 7;
-  localparam RS_TAP = 4;
   localparam SCALAR_TAP = 6;
   localparam [STEP_W-1:0] LAST_STEP = STEPS + SCALAR_TAP;
   localparam [2:0] SUB_MD = 3'd0;
@@ -310,28 +309,20 @@ module hmd_kbest_rec #(
                      + (bytes_terms[6*BYTES_W+:BYTES_W] + bytes_terms[7*BYTES_W+:BYTES_W]));
 
   // Select the operands of the step
-  // Rs takes conj(L) times the spacing of the column's position. The
-  // imaginary part is negated before the product, because rounding does not
-  // commute with the sign.
+  // Rs takes conj(L) times the spacing of the column's position.
   localparam L_IM_W = PART_W + 1;
   localparam SPACING_S_W = SPACING_W + 1;
 
   reg                          rs_used;
-  reg signed [     L_IM_W-1:0] rs_re_operand;
-  reg signed [     L_IM_W-1:0] rs_im_operand;
+  reg        [  ENTRY_L_W-1:0] rs_entry;
   reg signed [SPACING_S_W-1:0] rs_spacing;
   reg        [OPERAND_A_W-1:0] scalar_a;
   reg        [OPERAND_B_W-1:0] scalar_b;
 
   always @(*) begin
     rs_used = level_used && (sub < level);
-    rs_re_operand = {L_IM_W{1'b0}};
-    rs_im_operand = {L_IM_W{1'b0}};
+    rs_entry = rs_used ? entry_l : {ENTRY_L_W{1'b0}};
     rs_spacing = {1'b0, spacing(column_mod)};
-    if (rs_used) begin
-      rs_re_operand = {entry_l[PART_W-1], entry_l[PART_W-1:0]};
-      rs_im_operand = -{entry_l[ENTRY_L_W-1], entry_l[ENTRY_L_W-1:PART_W]};
-    end
 
     scalar_a = {OPERAND_A_W{1'b0}};
     scalar_b = {OPERAND_B_W{1'b0}};
@@ -365,6 +356,13 @@ module hmd_kbest_rec #(
   end
 
   // Register the operands
+  // The Rs entry is registered as selected, and its imaginary part is
+  // negated in the next stage, because the selection from the rows port and
+  // the negation do not fit in the half cycle left to the port. The part is
+  // negated before the product, because rounding does not commute with the
+  // sign.
+  reg        [  ENTRY_L_W-1:0] rs_entry_reg;
+  reg signed [SPACING_S_W-1:0] rs_spacing_entry_reg;
   reg signed [     L_IM_W-1:0] rs_re_reg;
   reg signed [     L_IM_W-1:0] rs_im_reg;
   reg signed [SPACING_S_W-1:0] rs_spacing_reg;
@@ -372,11 +370,13 @@ module hmd_kbest_rec #(
   reg        [OPERAND_B_W-1:0] scalar_b_reg;
 
   always @(posedge clk) begin
-    rs_re_reg      <= rs_re_operand;
-    rs_im_reg      <= rs_im_operand;
-    rs_spacing_reg <= rs_spacing;
-    scalar_a_reg   <= scalar_a;
-    scalar_b_reg   <= scalar_b;
+    rs_entry_reg         <= rs_entry;
+    rs_spacing_entry_reg <= rs_spacing;
+    rs_re_reg            <= {rs_entry_reg[PART_W-1], rs_entry_reg[PART_W-1:0]};
+    rs_im_reg            <= -{rs_entry_reg[ENTRY_L_W-1], rs_entry_reg[ENTRY_L_W-1:PART_W]};
+    rs_spacing_reg       <= rs_spacing_entry_reg;
+    scalar_a_reg         <= scalar_a;
+    scalar_b_reg         <= scalar_b;
   end
 
   // Carry the step along the products
@@ -538,16 +538,16 @@ module hmd_kbest_rec #(
   end
 
   // Delay Rs to the scalar results
-  localparam RS_DELAY = SCALAR_TAP - RS_TAP;
-
-  reg [RS_DELAY*RS_W-1:0] rs_delay_reg;
+  // Rs leaves its rounding one cycle before the scalar products leave
+  // theirs, SCALAR_TAP cycles after the step.
+  reg  [RS_W-1:0] rs_delay_reg;
   wire [RS_W-1:0] rs_value;
 
   always @(posedge clk) begin
-    rs_delay_reg <= {rs_delay_reg[(RS_DELAY-1)*RS_W-1:0], rs_im_value, rs_re_value};
+    rs_delay_reg <= {rs_im_value, rs_re_value};
   end
 
-  assign rs_value = rs_delay_reg[(RS_DELAY-1)*RS_W+:RS_W];
+  assign rs_value = rs_delay_reg;
 
   // Write the staging copy
   // Every field of every level is written in each load, zero for the levels
