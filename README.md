@@ -516,14 +516,19 @@ is weaker than it should be. The K-best items come first.
   SYNTH_ONLY=...` and `make syn-unit`). After the register stages added for
   timing, the worst register-to-register slack of the level stages is
   +142.1 ps at level 1, +5.4 ps at level 2, +15.5 ps at level 4, +31.4 ps at
-  level 6 and +35.0 ps at level 7 (levels 3 and 5 were not timed again), and
-  `hmd_kbest_rec` has +138.3 ps. Inside `hmd_kbest`, the path from the
-  offered slot to `rec_ready` through the loader is -156.4 ps with the
-  half-cycle budget that the SDC gives a port. It is a path from
-  `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
-  `rec_ready` would break only if apply compared the slot it names with its
-  own offer. The weight build's changed leaves keep their release 1.0
-  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps), and the path from
+  level 6 and +35.0 ps at level 7 (levels 3 and 5 were not timed again).
+  `rec_ready` is a register of the record loader that names the slot it
+  answers (`rec_ready_slot`), and apply compares that slot with its own
+  decoded offer, so no path runs from `hmd_wbuf` through the loader into
+  apply's take. In `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
+  SYNTH_ONLY="hmd_kbest_rec"`, with the half-cycle budget of a port, the
+  path from the offer into that register has +623.3 ps and the register
+  reaches its port with +770.2 ps, where the offer to `rec_ready` was
+  -122.3 ps while `rec_ready` followed the offer. The loader also registers
+  the Rs entry it selects from the rows port before negating its imaginary
+  part, and `hmd_kbest_rec` has +250.3 ps in the same run (-154.6 ps
+  before, from the rows port into the Rs operand). The weight build's
+  changed leaves keep their release 1.0 slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps), and the path from
   the K-best flag to `bld_done` in `hmd_chol_wout` (-53.4 ps alone, through
   two gates) has not been timed inside `hmd_chol`.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
