@@ -851,14 +851,19 @@ taken again only after the last element of its previous group has left
 egress.
 
 Apply spaces the last steps of K-best elements at least 4 cycles apart
-(``HMD_KB_INTERVAL``), which is the rate at which the search takes them. The
-interval is counted from one K-best element to the next, and the demapper's
-pacing from one exact element to the next, because neither path uses the
-other's unit. An exact element next to a K-best element therefore waits for
-neither. Both paths still wait for the final pass of a Jacobi element, which
-keeps the results in issue order on the xa bus. A K-best group takes part in
-the mode-change rule as an exact group does, so it never overlaps a Jacobi
-group on the array.
+(``HMD_KB_INTERVAL``), which is the rate at which the search takes them.
+Pacing the last step rather than the first block matters when the antenna
+count drops between jobs (64 to 8, for example), because an element's ỹ
+leaves the array a fixed time after its last step whatever its block count.
+The count is not reset by a group or job boundary or by a kill, because an
+element whose last step has issued reaches the search even if its job is
+killed. The interval is counted from one K-best element to the next, and the
+demapper's pacing from one exact element to the next, because neither path
+uses the other's unit. An exact element next to a K-best element therefore
+waits for neither. Both paths still wait for the final pass of a Jacobi
+element, which keeps the results in issue order on the xa bus. A K-best group
+takes part in the mode-change rule as an exact group does, so it never
+overlaps a Jacobi group on the array.
 
 A K-best group costs the larger of nb and 4 cycles per element, in
 ``queued_apply_cycles``, in the remaining cycles that apply reports and in
