@@ -784,10 +784,15 @@ search constants of the arithmetic chapter into a staging copy, in level
 order, so that level stage v always reads row v of its entry. The load takes
 72 cycles, with two 19 by 13 multipliers for Rs and one 33 by 25 multiplier
 for the other constants. An offer that goes away before the take abandons
-the load. ``rec_ready`` rises once the staging copy holds this offer and no
-element of the slot's entry is in the search, and the entry takes the copy at
-apply's take. Apply takes a K-best slot only while ``rec_ready`` is high, so
-the first element never waits for its constants. Loading at the take rather
+the load. ``rec_ready`` is a register that is high while the staging copy
+holds this offer and no element of the slot's entry is in the search, and
+``rec_ready_slot`` names the slot it answers. The entry takes the copy at
+apply's take. Apply takes a K-best slot only while ``rec_ready`` is high and
+``rec_ready_slot`` equals the slot of its own registered copy of the offer,
+so the first element never waits for its constants and no offer input
+reaches the take through the loader. Both sides answer the offer of the
+cycle before, which the slot buffer holds until the take or the kill, so the
+handshake costs no cycle. Loading at the take rather
 than when the search count reaches zero matters, because apply releases a
 slot when it issues the group's last element, and a rebuilt slot can be
 offered while that element is still in apply's pipeline. No element
@@ -879,14 +884,19 @@ taken again only after the last element of its previous group has left
 egress.
 
 Apply spaces the last steps of K-best elements at least 4 cycles apart
-(``HMD_KB_INTERVAL``), which is the rate at which the search takes them. The
-interval is counted from one K-best element to the next, and the demapper's
-pacing from one exact element to the next, because neither path uses the
-other's unit. An exact element next to a K-best element therefore waits for
-neither. Both paths still wait for the final pass of a Jacobi element, which
-keeps the results in issue order on the xa bus. A K-best group takes part in
-the mode-change rule as an exact group does, so it never overlaps a Jacobi
-group on the array.
+(``HMD_KB_INTERVAL``), which is the rate at which the search takes them.
+Pacing the last step rather than the first block matters when the antenna
+count drops between jobs (64 to 8, for example), because an element's ỹ
+leaves the array a fixed time after its last step whatever its block count.
+The count is not reset by a group or job boundary or by a kill, because an
+element whose last step has issued reaches the search even if its job is
+killed. The interval is counted from one K-best element to the next, and the
+demapper's pacing from one exact element to the next, because neither path
+uses the other's unit. An exact element next to a K-best element therefore
+waits for neither. Both paths still wait for the final pass of a Jacobi
+element, which keeps the results in issue order on the xa bus. A K-best group
+takes part in the mode-change rule as an exact group does, so it never
+overlaps a Jacobi group on the array.
 
 A K-best group costs the larger of nb and 4 cycles per element, in
 ``queued_apply_cycles``, in the remaining cycles that apply reports and in

@@ -520,14 +520,20 @@ is weaker than it should be. The K-best items come first.
   slack of the level stages, each timed alone, is +47.9 ps at level 0,
   +64.6 ps at level 1, +23.2 ps at level 2, +49.1 ps at level 3, +28.3 ps at
   level 4, +26.9 ps at level 5, +43.0 ps at level 6 and +41.3 ps at level 7,
-  and `hmd_kbest_rec` has +138.3 ps. Every level's port paths meet the
-  half-cycle port budget. Inside `hmd_kbest`, the path from the
-  offered slot to `rec_ready` through the loader is -156.4 ps with the
-  half-cycle budget that the SDC gives a port. It is a path from
-  `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
-  `rec_ready` would break only if apply compared the slot it names with its
-  own offer. The weight build's changed leaves keep their release 1.0
-  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps), and the path from
+  and every level's port paths meet the half-cycle port budget.
+  `rec_ready` is a register of the record loader that names the slot it
+  answers (`rec_ready_slot`), and apply compares that slot with its own
+  decoded offer, so no path runs from `hmd_wbuf` through the loader into
+  apply's take. In `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
+  SYNTH_ONLY="hmd_kbest_rec"`, with the half-cycle budget of a port, the
+  path from the offer into that register has +623.3 ps and the register
+  reaches its port with +770.2 ps, where the offer to `rec_ready` was
+  -122.3 ps while `rec_ready` followed the offer. The loader also registers
+  the Rs entry it selects from the rows port before negating its imaginary
+  part, and `hmd_kbest_rec` has +250.3 ps in the same run (-154.6 ps
+  before, from the rows port into the Rs operand). The weight build's
+  changed leaves keep their release 1.0 slack (+18.7 ps in `hmd_chol_fact`
+  against +20.1 ps), and the path from
   the K-best flag to `bld_done` in `hmd_chol_wout` (-53.4 ps alone, through
   two gates) has not been timed inside `hmd_chol`.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
