@@ -321,6 +321,8 @@ the pivot result by four and five cycles, and the factorization holds a
 returned result in a register until both of those cycles are free of
 backward ops. The request itself is held, with its value, until the
 reciprocal port takes it.
+Each row's partial sum and ar value are held in an ``hmd_chol_row``, which
+also rounds the row's term for the next column.
 
 The forward substitution runs one step behind. Its columns are cut into
 chunks of eight, one per array slot. The identity chunks come first (one at
@@ -343,6 +345,8 @@ work run while the head still waits for a slot. Only the writes into the W
 slot wait for one. A claim is held off while the head's context is killed and
 while the abandon of a killed head's slot is still on its way to
 ``hmd_wbuf``, so a group that is being dropped does not claim a slot.
+The claim, the record, the completion flags, the parameter requests and the
+group-done events of the head are kept in ``hmd_chol_head``.
 
 A group moves from the front stage to the wait stage in the cycle in which
 its last forward op has issued and its backward wait has run out. The wait

@@ -26,6 +26,7 @@ rtl/hmd_chol_wscale.v
 rtl/hmd_chol_cmul.v
 rtl/hmd_chol_store.v
 rtl/hmd_chol_sort.v
+rtl/hmd_chol_row.v
 rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v
@@ -38,6 +39,7 @@ rtl/hmd_jacobi_build.v
 rtl/hmd_chol_sched.v
 rtl/hmd_chol_group.v
 rtl/hmd_chol_estimate.v
+rtl/hmd_chol_head.v
 rtl/hmd_chol_ctrl.v
 rtl/hmd_chol.v
 

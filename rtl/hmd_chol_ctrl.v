@@ -543,240 +543,87 @@ module hmd_chol_ctrl #(
   assign ceb_release = |g_ce_release;
   assign ceb_rd_slot = ceb_release ? release_slot_reg : g_ce_slot[newest];
 
-  // W slot claim, record and completion, by the head only
-  reg  claimed_reg;
-  reg  slot_reg;
-  reg  record_reg;
-  reg  ns_set_reg;
-  reg  ns_sent_reg;
-  reg  done_reg;
-  reg  done_sent_reg;
-  reg  abandon_reg;
-
-  wire h_pivots_done;
+  // Back stage of the head
+  // The W rows are done when the exact path or the kept Jacobi build is.
   wire h_complete;
-  wire h_leave;
-  wire claim;
-
-  assign h_pivots_done = !h_front || pivots_done;
-  assign h_leave = h_abort || h_complete;
-
-  // A Jacobi group claims at once, and a clamped pivot raises its flag after
-  // the record. A claim waits for the abandon of a killed head's slot.
-  assign claim = h_busy && !h_abort && !claimed_reg && !abandon_reg && (h_jacobi || h_pivots_done) && bld_slot_free
-      && (!bwd_kbest || g_noise_ready[head]);
-
-  // The W rows are done when the exact path or the kept Jacobi build is
   wire written;
-
-  assign written = w_done || (h_jacobi && jacobi_kept && jacobi_written);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      claimed_reg   <= 1'b0;
-      record_reg    <= 1'b0;
-      ns_set_reg    <= 1'b0;
-      ns_sent_reg   <= 1'b0;
-      done_reg      <= 1'b0;
-      done_sent_reg <= 1'b0;
-      abandon_reg   <= 1'b0;
-    end else begin
-      record_reg  <= claim;
-      ns_set_reg  <= (record_reg || claimed_reg) && h_ns && !ns_set_reg && !ns_sent_reg && !h_abort;
-      done_reg    <= h_busy && written && !done_reg && !done_sent_reg && !h_abort;
-      abandon_reg <= h_abort && claimed_reg && !done_sent_reg;
-      if (h_leave) begin
-        claimed_reg   <= 1'b0;
-        done_sent_reg <= 1'b0;
-        ns_sent_reg   <= 1'b0;
-      end else begin
-        if (ns_set_reg) begin
-          ns_sent_reg <= 1'b1;
-        end
-        if (claim) begin
-          claimed_reg <= 1'b1;
-        end
-        if (done_reg) begin
-          done_sent_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (claim) begin
-      slot_reg <= bld_claim_slot;
-    end
-  end
-
-  // Backward substitution of the head
-  // It starts once the head has left the front stage, holds a W slot and no
-  // factorization read of the newest group is due.
-  reg  back_reg;
-
-  wire h_waiting;
-
-  assign h_waiting = h_busy && !h_abort && !back_reg && (!h_front || (front_leave && (newest == head)));
-  assign bwd_start = h_waiting && claimed_reg && !bwd_busy && !reads_pending;
-
-  always @(posedge clk) begin
-    if (!rst_n || h_leave) begin
-      back_reg <= 1'b0;
-    end else if (bwd_start) begin
-      back_reg <= 1'b1;
-    end
-  end
-
-  reg [`HMD_REC_W-1:0] record;
-
-  always @(*) begin
-    record = {`HMD_REC_W{1'b0}};
-    record[`HMD_R_CTX_LSB+:2] = h_ctx;
-    record[`HMD_R_TAG_LSB+:8] = h_tok[`HMD_T_TAG_LSB+:8];
-    record[`HMD_R_GROUP_LSB+:10] = h_tok[`HMD_T_GROUP_LSB+:10];
-    record[`HMD_R_FIRST_BIT] = h_tok[`HMD_T_FIRST_BIT];
-    record[`HMD_R_LAST_BIT] = h_tok[`HMD_T_LAST_BIT];
-    record[`HMD_R_DIR_BIT] = g_dir[head];
-    record[`HMD_R_MODE_BIT] = g_mode[head];
-    record[`HMD_R_LAYERS_LSB+:5] = h_layers;
-    record[`HMD_R_BLOCKS_LSB+:NUM_BLOCKS] = bwd_blocks;
-    record[`HMD_R_MOD_LSB+:32] = g_mod[head*`HMD_D_MOD_W+:`HMD_D_MOD_W];
-    record[`HMD_R_OUTSEL_BIT] = g_outsel[head];
-    record[`HMD_R_NS_BIT] = h_ns;
-    record[`HMD_R_GSIZE_LSB+:2] = g_gsize[head*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W];
-    if (h_jacobi) begin
-      record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = g_iter[head*`HMD_D_ITER_W+:`HMD_D_ITER_W];
-      record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = g_weight[head*`HMD_D_JW_W+:`HMD_D_JW_W];
-    end
-    if (bwd_kbest) begin
-      record[`HMD_R_KBEST_BIT] = 1'b1;
-      record[`HMD_R_KB_S2_LSB+:`HMD_R_KB_S2_W] = g_s2[head*`HMD_R_KB_S2_W+:`HMD_R_KB_S2_W];
-      record[`HMD_R_KB_MR_LSB+:`HMD_R_KB_MR_W] = g_noise_mr[head*`HMD_RCP_MANT_W+:`HMD_RCP_MANT_W];
-      record[`HMD_R_KB_KR_LSB+:`HMD_R_KB_KR_W] = g_noise_kr[head*`HMD_RCP_EXP_W+:`HMD_RCP_EXP_W];
-      record[`HMD_R_KB_LLRS_LSB+:`HMD_R_KB_LLRS_W] = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
-    end
-  end
-
-  assign bld_claim    = claim;
-  assign bld_claimed  = claimed_reg;
-  assign bld_rec_we   = record_reg && !h_abort;
-  assign bld_rec_slot = slot_reg;
-  assign bld_rec      = record;
-  assign bld_slot     = slot_reg;
-  assign bld_ns_set   = ns_set_reg;
-  assign bld_done     = done_reg;
-  assign bld_abandon  = abandon_reg;
-
-  // Parameter step requests of the head, one layer at a time once dd is known
-  reg prm_valid_reg;
-  reg prm_last_reg;
-  reg prm_finished_reg;
-  reg [ROW_INDEX_W-1:0] prm_layer_reg;
-  reg [DD_W-1:0] prm_dd_reg;
-  reg [`HMD_D_LAYERS_W-1:0] prm_next_reg;
-
   wire h_dd_ready;
   wire [DD_BITS-1:0] h_dd;
-  wire prm_load;
-  wire prm_accept;
 
+  assign written    = w_done || (h_jacobi && jacobi_kept && jacobi_written);
   assign h_dd_ready = g_dd_ready[head] || (h_jacobi && jacobi_kept && jacobi_dd_ready);
-  assign h_dd = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
-  assign prm_accept = prm_valid_reg && prm_req_ready;
-  assign prm_load   = h_busy && !h_abort && !g_dir[head] && !bwd_kbest && h_dd_ready && claimed_reg && (prm_next_reg < h_layers)
-      && (!prm_valid_reg || prm_req_ready);
-
-  always @(posedge clk) begin
-    if (!rst_n || h_leave) begin
-      prm_valid_reg    <= 1'b0;
-      prm_finished_reg <= 1'b0;
-      prm_next_reg     <= {`HMD_D_LAYERS_W{1'b0}};
-    end else begin
-      if (prm_load) begin
-        prm_valid_reg <= 1'b1;
-        prm_next_reg  <= prm_next_reg + 1'b1;
-      end else if (prm_accept) begin
-        prm_valid_reg <= 1'b0;
-      end
-
-      if (prm_accept && prm_last_reg) begin
-        prm_finished_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prm_load) begin
-      prm_layer_reg <= prm_next_reg[ROW_INDEX_W-1:0];
-      prm_dd_reg    <= h_dd[prm_next_reg[ROW_W-1:0]*DD_W+:DD_W];
-      prm_last_reg  <= (prm_next_reg == h_layers - 1'b1);
-    end
-  end
-
-  assign prm_req_valid = prm_valid_reg;
-  assign prm_req_slot = slot_reg;
-  assign prm_req_layer = prm_layer_reg;
-  assign prm_req_dd = prm_dd_reg;
-  assign prm_req_last = prm_last_reg;
-  assign prm_req_f = g_f[head*EXP_W+:EXP_W];
-  assign prm_req_reg = g_reg_value[head*`HMD_D_REG_W+:`HMD_D_REG_W];
-  assign prm_req_llrs = g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W];
-  assign prm_req_ctx = h_ctx;
-
-  // Group completion, by the head only
-  // A downlink or K-best group has no parameter step.
-  assign h_complete = h_busy && !h_abort && done_sent_reg && (prm_finished_reg || g_dir[head] || bwd_kbest)
-      && g_ce_released[head];
+  assign h_dd       = (h_jacobi && jacobi_kept) ? jacobi_dd_vec : g_dd[head*DD_BITS+:DD_BITS];
   assign g_complete = h_complete ? (head ? STORE1_HOT : STORE0_HOT) : NO_STORE;
 
-  // Group-done events
-  // The head's event goes out first. A second event in the same cycle, from
-  // a kill of the other group, follows a cycle later.
-  reg group_done_reg;
-  reg [`HMD_CTX_W-1:0] group_ctx_reg;
-  reg group_last_reg;
-  reg pending_reg;
-  reg [`HMD_CTX_W-1:0] pending_ctx_reg;
-  reg pending_last_reg;
-
-  wire head_event;
-  wire other_event;
-  wire [`HMD_CTX_W-1:0] o_ctx;
-  wire [`HMD_TOK_W-1:0] o_tok;
-
-  assign head_event  = h_busy && h_leave;
-  assign other_event = g_busy[other] && g_abort[other];
-  assign o_ctx       = g_ctx[other*`HMD_CTX_W+:`HMD_CTX_W];
-  assign o_tok       = g_tok[other*`HMD_TOK_W+:`HMD_TOK_W];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      group_done_reg <= 1'b0;
-      pending_reg    <= 1'b0;
-    end else begin
-      group_done_reg <= head_event || other_event || pending_reg;
-      pending_reg    <= head_event && other_event;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (head_event) begin
-      group_ctx_reg  <= h_ctx;
-      group_last_reg <= h_tok[`HMD_T_LAST_BIT];
-    end else if (other_event) begin
-      group_ctx_reg  <= o_ctx;
-      group_last_reg <= o_tok[`HMD_T_LAST_BIT];
-    end else begin
-      group_ctx_reg  <= pending_ctx_reg;
-      group_last_reg <= pending_last_reg;
-    end
-    pending_ctx_reg  <= o_ctx;
-    pending_last_reg <= o_tok[`HMD_T_LAST_BIT];
-  end
-
-  assign bld_group_done = group_done_reg;
-  assign bld_group_ctx = group_ctx_reg;
-  assign bld_group_last = group_last_reg;
+  hmd_chol_head #(
+      .NUM_ANT    (NUM_ANT),
+      .NUM_LAYERS (NUM_LAYERS),
+      .ROW_INDEX_W(ROW_INDEX_W),
+      .DD_W       (DD_W)
+  ) u_head (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .busy          (h_busy),
+      .killed        (h_abort),
+      .jacobi        (h_jacobi),
+      .kbest         (bwd_kbest),
+      .dl            (g_dir[head]),
+      .pivots_done   (!h_front || pivots_done),
+      .front_clear   (!h_front || (front_leave && (newest == head))),
+      .noise_ready   (g_noise_ready[head]),
+      .ns            (h_ns),
+      .written       (written),
+      .ce_released   (g_ce_released[head]),
+      .dd_ready      (h_dd_ready),
+      .dd_vec        (h_dd),
+      .complete      (h_complete),
+      .bwd_busy      (bwd_busy),
+      .reads_pending (reads_pending),
+      .bwd_start     (bwd_start),
+      .ctx           (h_ctx),
+      .tok           (h_tok),
+      .mode          (g_mode[head]),
+      .layers        (h_layers),
+      .blocks        (bwd_blocks),
+      .mod           (g_mod[head*`HMD_D_MOD_W+:`HMD_D_MOD_W]),
+      .outsel        (g_outsel[head]),
+      .gsize         (g_gsize[head*`HMD_D_GSIZE_W+:`HMD_D_GSIZE_W]),
+      .iter          (g_iter[head*`HMD_D_ITER_W+:`HMD_D_ITER_W]),
+      .weight        (g_weight[head*`HMD_D_JW_W+:`HMD_D_JW_W]),
+      .s2            (g_s2[head*`HMD_R_KB_S2_W+:`HMD_R_KB_S2_W]),
+      .noise_mr      (g_noise_mr[head*`HMD_RCP_MANT_W+:`HMD_RCP_MANT_W]),
+      .noise_kr      (g_noise_kr[head*`HMD_RCP_EXP_W+:`HMD_RCP_EXP_W]),
+      .f             (g_f[head*EXP_W+:EXP_W]),
+      .reg_value     (g_reg_value[head*`HMD_D_REG_W+:`HMD_D_REG_W]),
+      .llr_scale     (g_llr_scale[head*`HMD_D_LLRS_W+:`HMD_D_LLRS_W]),
+      .other_killed  (g_busy[other] && g_abort[other]),
+      .other_ctx     (g_ctx[other*`HMD_CTX_W+:`HMD_CTX_W]),
+      .other_last    (g_tok[other*`HMD_TOK_W+`HMD_T_LAST_BIT]),
+      .bld_claim     (bld_claim),
+      .bld_claimed   (bld_claimed),
+      .bld_slot_free (bld_slot_free),
+      .bld_claim_slot(bld_claim_slot),
+      .bld_rec_we    (bld_rec_we),
+      .bld_rec_slot  (bld_rec_slot),
+      .bld_rec       (bld_rec),
+      .bld_slot      (bld_slot),
+      .bld_ns_set    (bld_ns_set),
+      .bld_done      (bld_done),
+      .bld_abandon   (bld_abandon),
+      .prm_req_valid (prm_req_valid),
+      .prm_req_ready (prm_req_ready),
+      .prm_req_slot  (prm_req_slot),
+      .prm_req_layer (prm_req_layer),
+      .prm_req_dd    (prm_req_dd),
+      .prm_req_last  (prm_req_last),
+      .prm_req_f     (prm_req_f),
+      .prm_req_reg   (prm_req_reg),
+      .prm_req_llrs  (prm_req_llrs),
+      .prm_req_ctx   (prm_req_ctx),
+      .group_done    (bld_group_done),
+      .group_ctx     (bld_group_ctx),
+      .group_last    (bld_group_last)
+  );
 
   assign chol_busy_ctx = (g_busy[0] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[0+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}})
       | (g_busy[1] ? ({{(`HMD_NUM_CTX - 1) {1'b0}}, 1'b1} << g_ctx[`HMD_CTX_W+:`HMD_CTX_W]) : {`HMD_NUM_CTX{1'b0}});
@@ -812,6 +659,6 @@ module hmd_chol_ctrl #(
   // Unused token fields
   wire unused_ctrl;
 
-  assign unused_ctrl = &{1'b0, h_tok, o_tok, desc, fact_col, fact_pass, fact_read, g_ce_slot, g_mode, g_front};
+  assign unused_ctrl = &{1'b0, g_tok, desc, fact_col, fact_pass, fact_read, g_ce_slot, g_mode, g_front};
 
 endmodule

@@ -100,8 +100,6 @@ module hmd_chol_fact #(
   // A K-best column updates the open diagonals from its own L column and
   // compares them once the last pass is in
   localparam EV_KB_COMPARE = 8;
-  localparam KB_ROUND_W = PART_W + 1 - AR_SHIFT;
-  localparam [PART_W:0] KB_AR_BIAS = 'h800;
 
   localparam [AR_SHIFT-1:0] AR_BIAS = 'h800;
 
@@ -454,122 +452,37 @@ module hmd_chol_fact #(
   generate
     for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
       localparam LANE = row % SLOTS;
-      localparam PASS_ID = (row >= SLOTS) ? 1 : 0;
-      localparam [0:0] PASS = PASS_ID;
-      localparam [ROW_INDEX_W-1:0] ROW_ID = row;
 
-      wire signed [SUM_W-1:0] sum_re;
-      wire signed [SUM_W-1:0] sum_im;
-      wire signed [SUM_W-1:0] neg_re;
-      wire signed [SUM_W-1:0] neg_im;
-      wire signed [X_W-1:0] round_re;
-      wire signed [X_W-1:0] round_im;
+      wire [2*X_W-1:0] take_ar;
 
-      reg signed [PART_W-1:0] part_re_reg;
-      reg signed [PART_W-1:0] part_im_reg;
-      reg signed [X_W-1:0] ar_re_reg;
-      reg signed [X_W-1:0] ar_im_reg;
+      assign take_ar = first_ar(take_a[row*A_WORD_W+:A_WORD_W]);
 
-      assign sum_re = arr_res_sum[LANE*2*WORD_W+:SUM_W];
-      assign sum_im = arr_res_sum[LANE*2*WORD_W+SUM_W+:SUM_W];
-      assign neg_re = -sum_re;
-      assign neg_im = -sum_im;
-
-      always @(posedge clk) begin
-        if (result_valid && (result_pass == PASS)) begin
-          part_re_reg <= neg_re[PART_W-1:0];
-          part_im_reg <= neg_im[PART_W-1:0];
-        end
-      end
-
-      // ar = sat24(rnd(a, 12)), kept for rows below the next pivot
-      hmd_chol_sat #(
-          .IN_W (AR_WIDE_W),
-          .OUT_W(X_W)
-      ) u_round_re (
-          .value (x_re[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
-          .result(round_re)
+      hmd_chol_row #(
+          .NUM_LAYERS (NUM_LAYERS),
+          .ROW        (row),
+          .SUM_W      (SUM_W),
+          .PART_W     (PART_W),
+          .AR_SHIFT   (AR_SHIFT),
+          .ROW_INDEX_W(ROW_INDEX_W)
+      ) u_row (
+          .clk         (clk),
+          .take        (take),
+          .take_ar     (take_ar),
+          .result_valid(result_valid),
+          .result_pass (result_pass),
+          .result_sum  (arr_res_sum[LANE*2*WORD_W+:2*SUM_W]),
+          .ar_event    (ar_event),
+          .ar_pass     (ar_pass1_reg),
+          .next_col    (next_col),
+          .x_re        (x_re[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
+          .x_im        (x_im[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
+          .kb_load     (kb_ar_load_reg),
+          .kb_pass     (kb_ar_pass_reg),
+          .part_re     (part_re[row*PART_W+:PART_W]),
+          .part_im     (part_im[row*PART_W+:PART_W]),
+          .ar_re       (ar_re[row*X_W+:X_W]),
+          .ar_im       (ar_im[row*X_W+:X_W])
       );
-
-      hmd_chol_sat #(
-          .IN_W (AR_WIDE_W),
-          .OUT_W(X_W)
-      ) u_round_im (
-          .value (x_im[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
-          .result(round_im)
-      );
-
-      // ar = sat24(rnd(P, 12)) of a K-best read, which holds every term
-      wire [PART_W:0] kb_biased_re;
-      wire [PART_W:0] kb_biased_im;
-      wire signed [X_W-1:0] kb_round_re;
-      wire signed [X_W-1:0] kb_round_im;
-
-      assign kb_biased_re = {part_re_reg[PART_W-1], part_re_reg} + KB_AR_BIAS;
-      assign kb_biased_im = {part_im_reg[PART_W-1], part_im_reg} + KB_AR_BIAS;
-
-      hmd_chol_sat #(
-          .IN_W (KB_ROUND_W),
-          .OUT_W(X_W)
-      ) u_kb_round_re (
-          .value (kb_biased_re[PART_W:AR_SHIFT]),
-          .result(kb_round_re)
-      );
-
-      hmd_chol_sat #(
-          .IN_W (KB_ROUND_W),
-          .OUT_W(X_W)
-      ) u_kb_round_im (
-          .value (kb_biased_im[PART_W:AR_SHIFT]),
-          .result(kb_round_im)
-      );
-
-      wire unused_kb_round;
-
-      assign unused_kb_round = &{1'b0, kb_biased_re[AR_SHIFT-1:0], kb_biased_im[AR_SHIFT-1:0]};
-
-      // Row 0 is never below a pivot of the exact mode
-      if (row == 0) begin : g_first
-        wire unused_first;
-
-        assign unused_first = &{1'b0, round_re, round_im};
-
-        always @(posedge clk) begin
-          if (kb_ar_load_reg && (kb_ar_pass_reg == PASS)) begin
-            ar_re_reg <= kb_round_re;
-            ar_im_reg <= kb_round_im;
-          end else if (take) begin
-            ar_re_reg <= {X_W{1'b0}};
-            ar_im_reg <= {X_W{1'b0}};
-          end
-        end
-      end else begin : g_below
-        wire [2*X_W-1:0] take_ar;
-
-        assign take_ar = first_ar(take_a[row*A_WORD_W+:A_WORD_W]);
-
-        always @(posedge clk) begin
-          if (take) begin
-            ar_re_reg <= take_ar[0+:X_W];
-            ar_im_reg <= take_ar[X_W+:X_W];
-          end else if (kb_ar_load_reg && (kb_ar_pass_reg == PASS)) begin
-            ar_re_reg <= kb_round_re;
-            ar_im_reg <= kb_round_im;
-          end else if (ar_event && (ar_pass1_reg == PASS) && (ROW_ID > next_col)) begin
-            ar_re_reg <= round_re;
-            ar_im_reg <= round_im;
-          end
-        end
-      end
-
-      assign part_re[row*PART_W+:PART_W] = part_re_reg;
-      assign part_im[row*PART_W+:PART_W] = part_im_reg;
-      assign ar_re[row*X_W+:X_W] = ar_re_reg;
-      assign ar_im[row*X_W+:X_W] = ar_im_reg;
-
-      wire unused_sum;
-
-      assign unused_sum = &{1'b0, neg_re[SUM_W-1:PART_W], neg_im[SUM_W-1:PART_W]};
     end
   endgenerate
 
