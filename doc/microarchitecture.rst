@@ -321,8 +321,8 @@ the pivot result by four and five cycles, and the factorization holds a
 returned result in a register until both of those cycles are free of
 backward ops. The request itself is held, with its value, until the
 reciprocal port takes it.
-Each row's partial sum and ar value are held in an ``hmd_chol_row``, which
-also rounds the row's term for the next column.
+The partial sums and ar values of the rows are held in ``hmd_chol_rows``,
+which also rounds each row's term for the next column.
 
 The forward substitution runs one step behind. Its columns are cut into
 chunks of eight, one per array slot. The identity chunks come first (one at

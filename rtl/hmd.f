@@ -26,7 +26,7 @@ rtl/hmd_chol_wscale.v
 rtl/hmd_chol_cmul.v
 rtl/hmd_chol_store.v
 rtl/hmd_chol_sort.v
-rtl/hmd_chol_row.v
+rtl/hmd_chol_rows.v
 rtl/hmd_chol_fact.v
 rtl/hmd_chol_wout.v
 rtl/hmd_chol_subst.v

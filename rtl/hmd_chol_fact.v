@@ -70,7 +70,6 @@ module hmd_chol_fact #(
   localparam CM_W = C_W + X_W + 2;
   localparam X_SUM_W = CM_W + 1;
   localparam AR_SHIFT = 12;
-  localparam AR_WIDE_W = X_SUM_W - AR_SHIFT;
   localparam READ_LAT = `HMD_ARR_LAT + 2;
   localparam LAYERS_W = `HMD_D_LAYERS_W;
   localparam [LAYERS_W-1:0] SLOTS_COUNT = SLOTS[LAYERS_W-1:0];
@@ -440,51 +439,44 @@ module hmd_chol_fact #(
 
       assign x_re[lane*X_SUM_W+:X_SUM_W] = x_re_reg;
       assign x_im[lane*X_SUM_W+:X_SUM_W] = x_im_reg;
+    end
+  endgenerate
 
-      // Bits below the rounding point
-      wire unused_round;
+  // ar of every row at the take, from row 0 of A
+  wire [NUM_LAYERS*2*X_W-1:0] take_ar;
 
-      assign unused_round = &{1'b0, x_re[lane*X_SUM_W+:AR_SHIFT], x_im[lane*X_SUM_W+:AR_SHIFT]};
+  generate
+    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_take_ar
+      assign take_ar[row*2*X_W+:2*X_W] = first_ar(take_a[row*A_WORD_W+:A_WORD_W]);
     end
   endgenerate
 
   // Per-row partial sums and ar values
-  generate
-    for (row = 0; row < NUM_LAYERS; row = row + 1) begin : g_row
-      localparam LANE = row % SLOTS;
-
-      wire [2*X_W-1:0] take_ar;
-
-      assign take_ar = first_ar(take_a[row*A_WORD_W+:A_WORD_W]);
-
-      hmd_chol_row #(
-          .NUM_LAYERS (NUM_LAYERS),
-          .ROW        (row),
-          .SUM_W      (SUM_W),
-          .PART_W     (PART_W),
-          .AR_SHIFT   (AR_SHIFT),
-          .ROW_INDEX_W(ROW_INDEX_W)
-      ) u_row (
-          .clk         (clk),
-          .take        (take),
-          .take_ar     (take_ar),
-          .result_valid(result_valid),
-          .result_pass (result_pass),
-          .result_sum  (arr_res_sum[LANE*2*WORD_W+:2*SUM_W]),
-          .ar_event    (ar_event),
-          .ar_pass     (ar_pass1_reg),
-          .next_col    (next_col),
-          .x_re        (x_re[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
-          .x_im        (x_im[LANE*X_SUM_W+AR_SHIFT+:AR_WIDE_W]),
-          .kb_load     (kb_ar_load_reg),
-          .kb_pass     (kb_ar_pass_reg),
-          .part_re     (part_re[row*PART_W+:PART_W]),
-          .part_im     (part_im[row*PART_W+:PART_W]),
-          .ar_re       (ar_re[row*X_W+:X_W]),
-          .ar_im       (ar_im[row*X_W+:X_W])
-      );
-    end
-  endgenerate
+  hmd_chol_rows #(
+      .NUM_LAYERS (NUM_LAYERS),
+      .SUM_W      (SUM_W),
+      .PART_W     (PART_W),
+      .AR_SHIFT   (AR_SHIFT),
+      .ROW_INDEX_W(ROW_INDEX_W)
+  ) u_rows (
+      .clk         (clk),
+      .take        (take),
+      .take_ar     (take_ar),
+      .result_valid(result_valid),
+      .result_pass (result_pass),
+      .result_sum  (arr_res_sum[SLOTS*2*WORD_W-1:0]),
+      .ar_event    (ar_event),
+      .ar_pass     (ar_pass1_reg),
+      .next_col    (next_col),
+      .x_re        (x_re),
+      .x_im        (x_im),
+      .kb_load     (kb_ar_load_reg),
+      .kb_pass     (kb_ar_pass_reg),
+      .part_re     (part_re),
+      .part_im     (part_im),
+      .ar_re       (ar_re),
+      .ar_im       (ar_im)
+  );
 
   // Pivot lane
   reg signed [X_W-1:0] pivot_ar_re_reg;
@@ -492,14 +484,11 @@ module hmd_chol_fact #(
 
   wire signed [C_W-1:0] pivot_l_re;
   wire signed [C_W-1:0] pivot_l_im;
-  wire [2*X_W-1:0] take_pivot_ar;
-
-  assign take_pivot_ar = first_ar(take_a[A_WORD_W+:A_WORD_W]);
 
   always @(posedge clk) begin
     if (take) begin
-      pivot_ar_re_reg <= take_pivot_ar[0+:X_W];
-      pivot_ar_im_reg <= take_pivot_ar[X_W+:X_W];
+      pivot_ar_re_reg <= take_ar[2*X_W+:X_W];
+      pivot_ar_im_reg <= take_ar[3*X_W+:X_W];
     end else if (event_reg[EV_PIVOT_AR-1]) begin
       pivot_ar_re_reg <= ar_re[pivot_row[ROW_W-1:0]*X_W+:X_W];
       pivot_ar_im_reg <= ar_im[pivot_row[ROW_W-1:0]*X_W+:X_W];
