@@ -523,9 +523,18 @@ is weaker than it should be. The K-best items come first.
   `hmd_wbuf` through `hmd_kbest` into apply's take, which a registered
   `rec_ready` would break only if apply compared the slot it names with its
   own offer. The weight build's changed leaves keep their release 1.0
-  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps), and the path from
-  the K-best flag to `bld_done` in `hmd_chol_wout` (-53.4 ps alone, through
-  two gates) has not been timed inside `hmd_chol`.
+  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps). The path from the
+  K-best flag to `bld_done` through `hmd_chol_wout` is -53.4 ps when that
+  leaf is timed alone with the port budgets (through two gates), and
+  +1,132.3 ps inside `hmd_chol`, from the head pointer through the flag's
+  select to the done register, so it needs no register stage. `hmd_chol`
+  was timed from the module netlists of `make synth SYNTH_TOP=hmd_chol
+  SYNTH_PARAMS=""` with `hmd_chol_store` left as a black box, because the
+  mapping of the stores ran out of memory at 13 GB beside the other jobs
+  of the machine. Its worst register-to-register path is +20.2 ps, in
+  the pivot scaling lane. The whole of `hmd_chol` has not been timed at the
+  top since the group control and the factorization were split into
+  `hmd_chol_head` and `hmd_chol_rows`.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
   (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
 - `hmd_kbest` is large, because its eight level stages are fully parallel
