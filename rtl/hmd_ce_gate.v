@@ -6,13 +6,17 @@ module hmd_ce_gate #(
     // Derived, leave at default
     parameter CYCLES_W = 16,
     parameter BLOCK_INDEX_W = 2,
-    parameter ROW_INDEX_W = 4
+    parameter ROW_INDEX_W = 4,
+    parameter BEATS_W = 7
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire [      CYCLES_W-1:0] queued_apply_cycles,
+    input  wire [      CYCLES_W-1:0] queued_tail_cycles,
     input  wire [      CYCLES_W-1:0] build_pending_cycles,
     input  wire                      gram_idle,
+    input  wire                      head_kbest,
+    input  wire [       BEATS_W-1:0] head_beats,
     output wire                      gate_open,
     input  wire                      s_valid,
     output wire                      s_ready,
@@ -48,7 +52,9 @@ module hmd_ce_gate #(
   localparam CTX_W = `HMD_CTX_W;
   localparam SEQ_W = `HMD_SEQ_W;
   localparam ITEM_W = BEAT_W + TOK_W + BLOCK_INDEX_W + ROW_INDEX_W + 1;
-  localparam [CYCLES_W:0] GATE_LIMIT = `HMD_CE_GATE_CYCLES;
+  localparam SUM_W = CYCLES_W + 2;
+  localparam [SUM_W-1:0] GATE_LIMIT = `HMD_CE_GATE_CYCLES;
+  localparam [SUM_W-1:0] KB_TAIL = `HMD_KB_TAIL_CYCLES;
 
   reg               gate_open_reg;
   reg  [ SEQ_W-1:0] seq_reg;
@@ -75,11 +81,31 @@ module hmd_ce_gate #(
   // so a new group is admitted only once the Gram stage and the register in
   // front of it are empty. Otherwise the second group of a burst slips in
   // behind the first one's build and misses the latency target.
+  //
+  // The K-best search tail is taken out of the queued work and counted as
+  // the larger of the tail left ahead and, for a K-best group, its own
+  // search. The latency target runs from the group's last estimate beat and
+  // the work ahead drains while the beats arrive, so the tail is counted
+  // less the group's beats. The rest is counted in full, as before.
+  wire [SUM_W-1:0] work_sum;
+  wire [SUM_W-1:0] tail_ahead;
+  wire [SUM_W-1:0] beats;
+  wire             base_fits;
+  wire             tail_fits;
+  wire             own_tail_fits;
+
+  assign work_sum      = {2'b00, queued_apply_cycles} + {2'b00, build_pending_cycles};
+  assign tail_ahead    = {2'b00, queued_tail_cycles};
+  assign beats         = {{(SUM_W - BEATS_W) {1'b0}}, head_beats};
+  assign base_fits     = work_sum <= GATE_LIMIT + tail_ahead;
+  assign tail_fits     = work_sum <= GATE_LIMIT + beats;
+  assign own_tail_fits = work_sum + KB_TAIL <= GATE_LIMIT + tail_ahead + beats;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_open_reg <= 1'b0;
     end else begin
-      gate_open_reg <= gram_idle && (({1'b0, queued_apply_cycles} + {1'b0, build_pending_cycles}) <= GATE_LIMIT);
+      gate_open_reg <= gram_idle && base_fits && (head_kbest ? own_tail_fits : tail_fits);
     end
   end
 

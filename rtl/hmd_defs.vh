@@ -312,11 +312,17 @@
 `define HMD_KB_LEVEL_W      5
 `define HMD_KB_CS_W         7
 
-// K-best output store and the estimate gate's search tail (apply drain,
-// search budget and egress)
-`define HMD_KB_STORE_DEPTH  64
+// K-best search budget, and the estimate gate's search tail: the drain of
+// apply after an element's last cycle, the search and egress
 `define HMD_KB_SEARCH_MAX   160
-`define HMD_KB_TAIL_CYCLES  177
+`define HMD_KB_TAIL_CYCLES  (14 + `HMD_KB_SEARCH_MAX + 3)
+
+// Output stores, sized for the elements that start over one search tail: one
+// beat per K-best element, and for an exact or downlink job behind a K-best
+// job one beat a cycle, with a few elements of margin. Both are rounded up
+// to a power of two, the depth of whole register-file macros.
+`define HMD_KB_STORE_DEPTH  (1 << $clog2((`HMD_KB_TAIL_CYCLES + `HMD_KB_INTERVAL - 1) / `HMD_KB_INTERVAL))
+`define HMD_OUT_DEPTH       (1 << $clog2(`HMD_KB_TAIL_CYCLES + 8))
 
 // Search constants of one level, in level order: the row of position
 // l = L - 1 - v, with Rs[l][j] of the levels above at entry v' = L - 1 - j

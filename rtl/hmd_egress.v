@@ -3,7 +3,7 @@
 `include "hmd_defs.vh"
 
 module hmd_egress #(
-    parameter DEPTH    = 128,
+    parameter DEPTH    = `HMD_OUT_DEPTH,
     parameter KB_DEPTH = `HMD_KB_STORE_DEPTH,
     // Derived, leave at default
     parameter BYTES_W  = $clog2(`HMD_KEEP_W + 1),

@@ -89,6 +89,7 @@ module hmd_ingest #(
     output wire [  `HMD_NUM_PORTS*`HMD_U_TAG_W-1:0] win_tag,
     input  wire [               `HMD_NUM_PORTS-1:0] win_close,
     input  wire [                `HMD_CYCLES_W-1:0] queued_apply_cycles,
+    input  wire [                `HMD_CYCLES_W-1:0] queued_tail_cycles,
     input  wire [                `HMD_CYCLES_W-1:0] build_pending_cycles,
     input  wire                                     gram_idle,
     output wire                                     ce_group_done,
@@ -110,6 +111,7 @@ module hmd_ingest #(
   localparam ORDER_INDEX_W = CTX_W;
   localparam BLOCK_W = `HMD_BLOCK_W;
   localparam LAYER_W = `HMD_LAYER_W;
+  localparam BEATS_W = `HMD_D_LAYERS_W + `HMD_BLOCK_W;
 
   // Port beats
   wire                        ce_beat_valid;
@@ -136,6 +138,8 @@ module hmd_ingest #(
   wire                        ce_drop_valid;
   wire    [        CTX_W-1:0] ce_drop_ctx;
   wire                        ce_gate_open;
+  wire                        ce_gate_kbest;
+  wire    [      BEATS_W-1:0] ce_gate_beats;
 
   wire                        rx_beat_valid;
   wire                        rx_beat_ready;
@@ -160,6 +164,8 @@ module hmd_ingest #(
   wire    [      NUM_CTX-1:0] rx_ended;
   wire                        rx_drop_valid;
   wire    [        CTX_W-1:0] rx_drop_ctx;
+  wire                        rx_gate_kbest;
+  wire    [      BEATS_W-1:0] rx_gate_beats;
 
   wire                        sym_beat_valid;
   wire                        sym_beat_ready;
@@ -184,6 +190,8 @@ module hmd_ingest #(
   wire    [      NUM_CTX-1:0] sym_ended;
   wire                        sym_drop_valid;
   wire    [        CTX_W-1:0] sym_drop_ctx;
+  wire                        sym_gate_kbest;
+  wire    [      BEATS_W-1:0] sym_gate_beats;
 
   // Admission order
   reg     [      NUM_CTX-1:0] ctx_valid_old_reg;
@@ -301,16 +309,23 @@ module hmd_ingest #(
       .head_first      (ce_head_first),
       .ended           (ce_ended),
       .drop_valid      (ce_drop_valid),
-      .drop_ctx        (ce_drop_ctx)
+      .drop_ctx        (ce_drop_ctx),
+      .gate_kbest      (ce_gate_kbest),
+      .gate_beats      (ce_gate_beats)
   );
 
   // Channel estimates to the Gram stage
-  hmd_ce_gate u_ce_gate (
+  hmd_ce_gate #(
+      .BEATS_W(BEATS_W)
+  ) u_ce_gate (
       .clk                 (clk),
       .rst_n               (rst_n),
       .queued_apply_cycles (queued_apply_cycles),
+      .queued_tail_cycles  (queued_tail_cycles),
       .build_pending_cycles(build_pending_cycles),
       .gram_idle           (gram_idle),
+      .head_kbest          (ce_gate_kbest),
+      .head_beats          (ce_gate_beats),
       .gate_open           (ce_gate_open),
       .s_valid             (ce_beat_valid),
       .s_ready             (ce_beat_ready),
@@ -401,7 +416,9 @@ module hmd_ingest #(
       .head_first      (rx_head_first),
       .ended           (rx_ended),
       .drop_valid      (rx_drop_valid),
-      .drop_ctx        (rx_drop_ctx)
+      .drop_ctx        (rx_drop_ctx),
+      .gate_kbest      (rx_gate_kbest),
+      .gate_beats      (rx_gate_beats)
   );
 
   // Downlink symbol port
@@ -466,7 +483,9 @@ module hmd_ingest #(
       .head_first      (sym_head_first),
       .ended           (sym_ended),
       .drop_valid      (sym_drop_valid),
-      .drop_ctx        (sym_drop_ctx)
+      .drop_ctx        (sym_drop_ctx),
+      .gate_kbest      (sym_gate_kbest),
+      .gate_beats      (sym_gate_beats)
   );
 
   // Track admission order
@@ -627,6 +646,10 @@ module hmd_ingest #(
     ce_head_ctx,
     ce_head_first,
     ce_ended,
+    rx_gate_kbest,
+    rx_gate_beats,
+    sym_gate_kbest,
+    sym_gate_beats,
     rx_beat_bank,
     rx_beat_tag,
     rx_beat_layer,

@@ -4,7 +4,9 @@
 
 module hmd_ingest_port #(
     parameter PORT    = 0,
-    parameter NUM_ANT = 64
+    parameter NUM_ANT = 64,
+    // Derived, leave at default
+    parameter BEATS_W = `HMD_D_LAYERS_W + `HMD_BLOCK_W
 ) (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -63,7 +65,9 @@ module hmd_ingest_port #(
     output wire                                     head_first,
     output wire [                 `HMD_NUM_CTX-1:0] ended,
     output wire                                     drop_valid,
-    output wire [                   `HMD_CTX_W-1:0] drop_ctx
+    output wire [                   `HMD_CTX_W-1:0] drop_ctx,
+    output wire                                     gate_kbest,
+    output wire [                          BEATS_W-1:0] gate_beats
 );
 
   localparam BEAT_W = `HMD_BEAT_W;
@@ -85,6 +89,7 @@ module hmd_ingest_port #(
   localparam [SUBCARRIER_W-1:0] LAST_SUBCARRIER_48 = 47;
   localparam [SYMBOL_W-1:0] LAST_SYMBOL = `HMD_SYMBOLS - 1;
   localparam CHECK_W = `HMD_U_SYMBOL_LSB + SYMBOL_W;
+  localparam COUNT_W = $clog2(MAX_BLOCKS + 1);
   localparam ITEM_W = BEAT_W + CHECK_W + 1;
   localparam IS_CE = (PORT == `HMD_PORT_CE);
   localparam IS_SYM = (PORT == `HMD_PORT_SYM);
@@ -201,6 +206,11 @@ module hmd_ingest_port #(
   wire    [        MAX_ANT-1:0] load_mask;
   wire    [     MAX_BLOCKS-1:0] load_active;
   wire    [        BLOCK_W-1:0] load_first_block;
+  wire                          load_kbest;
+  wire    [        BEATS_W-1:0] load_beats;
+  reg     [        COUNT_W-1:0] load_blocks;
+  reg                           head_kbest_reg;
+  reg     [        BEATS_W-1:0] head_beats_reg;
 
   integer                       live_index;
   integer                       kill_index;
@@ -279,6 +289,19 @@ module hmd_ingest_port #(
   endgenerate
 
   assign load_first_block = lowest_block(load_active);
+
+  // Count the estimate beats of a group
+  always @(*) begin : b_load_blocks
+    integer b;
+
+    load_blocks = {COUNT_W{1'b0}};
+    for (b = 0; b < MAX_BLOCKS; b = b + 1) begin
+      load_blocks = load_blocks + {{(COUNT_W - 1) {1'b0}}, load_active[b]};
+    end
+  end
+
+  assign load_beats = {{(BEATS_W - COUNT_W) {1'b0}}, load_blocks} * {{(BEATS_W - `HMD_D_LAYERS_W) {1'b0}}, load_layers};
+  assign load_kbest = load_desc[`HMD_D_KBEST_BIT] && (load_desc[`HMD_D_DIR_BIT] == `HMD_DIR_UL);
 
   always @(*) begin
     case (load_desc[`HMD_D_GSIZE_LSB+:`HMD_D_GSIZE_W])
@@ -404,6 +427,22 @@ module hmd_ingest_port #(
       layer_mask_reg      <= ~({LANES{1'b1}} << load_layers);
     end
   end
+
+  // Head settings for the estimate gate
+  // The gate registers its decision, so it is given the head of the next
+  // cycle, which is the loading job in the cycle of a load.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_kbest_reg <= 1'b0;
+      head_beats_reg <= {BEATS_W{1'b0}};
+    end else if (load) begin
+      head_kbest_reg <= load_kbest;
+      head_beats_reg <= load_beats;
+    end
+  end
+
+  assign gate_kbest = load ? load_kbest : head_kbest_reg;
+  assign gate_beats = load ? load_beats : head_beats_reg;
 
   // Step through the group
   always @(*) begin

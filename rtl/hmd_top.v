@@ -80,7 +80,7 @@ module hmd_top #(
   localparam KB_ROWS = (NUM_LAYERS < `HMD_KB_MAX_LAYERS) ? NUM_LAYERS : `HMD_KB_MAX_LAYERS;
 
   // Output beats that apply may reserve ahead of the ports
-  localparam OUT_DEPTH = 128;
+  localparam OUT_DEPTH = `HMD_OUT_DEPTH;
 
   // Registers to sequencer
   wire                              ctrl_enable;
@@ -211,6 +211,7 @@ module hmd_top #(
 
   // Admission limit inputs
   wire [                      15:0] queued_apply_cycles;
+  wire [                      15:0] queued_tail_cycles;
   wire [                      15:0] build_pending_cycles;
   wire                              gram_idle;
 
@@ -610,6 +611,7 @@ module hmd_top #(
       .win_tag             (win_tag),
       .win_close           (win_close),
       .queued_apply_cycles (queued_apply_cycles),
+      .queued_tail_cycles  (queued_tail_cycles),
       .build_pending_cycles(build_pending_cycles),
       .gram_idle           (gram_idle),
       .ce_group_done       (ce_group_done),
@@ -802,7 +804,8 @@ module hmd_top #(
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
       .app_kb_rows        (app_kb_rows),
-      .queued_apply_cycles(queued_apply_cycles)
+      .queued_apply_cycles(queued_apply_cycles),
+      .queued_tail_cycles (queued_tail_cycles)
   );
 
   // Apply and output

@@ -54,7 +54,8 @@ module hmd_wbuf #(
     input  wire                                  app_release,
     input  wire                                  app_release_slot,
     input  wire [                  CYCLES_W-1:0] app_remaining,
-    output wire [                  CYCLES_W-1:0] queued_apply_cycles
+    output wire [                  CYCLES_W-1:0] queued_apply_cycles,
+    output wire [                  CYCLES_W-1:0] queued_tail_cycles
 );
 
   localparam NUM_BLOCKS = NUM_ANT / `HMD_LANES;
@@ -80,7 +81,9 @@ module hmd_wbuf #(
   localparam [CYCLES_W:0] CYCLES_MAX = {1'b0, {CYCLES_W{1'b1}}};
   localparam KB_ROW_W = `HMD_KB_ROW_W;
   localparam ROW_W = ROW_GRANULES * GRANULE_W;
-  localparam [CYCLES_W:0] KB_TAIL = `HMD_KB_TAIL_CYCLES;
+  localparam integer KB_TAIL_CYCLES = `HMD_KB_TAIL_CYCLES;
+  localparam TAIL_W = $clog2(KB_TAIL_CYCLES + 1);
+  localparam [TAIL_W-1:0] KB_TAIL = KB_TAIL_CYCLES[TAIL_W-1:0];
 
   // Slot states
   localparam STATE_W = 2;
@@ -118,6 +121,7 @@ module hmd_wbuf #(
   reg                                oldest_reg;
   reg                                oldest_next;
   reg     [            CYCLES_W-1:0] queued_apply_cycles_reg;
+  reg     [            CYCLES_W-1:0] queued_tail_cycles_reg;
 
   // Slot records
   reg     [         SLOTS*REC_W-1:0] rec_reg;
@@ -394,11 +398,15 @@ module hmd_wbuf #(
   // here to leave no gap for a group to slip through the estimate gate.
   // While a K-best group is counted, queued or with cycles left in apply,
   // the search tail is added once, because later groups leave only after
-  // the search has drained.
+  // the search has drained. Once its last element has left apply, the tail
+  // counts down, which keeps the mark until that element has left the search.
   reg [CYCLES_W:0] queued_sum;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
   reg [SLOTS-1:0] slot_counted;
   reg kb_counted;
+  reg [TAIL_W-1:0] kb_tail_reg;
+  wire [TAIL_W-1:0] kb_tail_left;
+  wire [CYCLES_W:0] queued_total;
 
   always @(*) begin : b_slot_cycles
     integer index;
@@ -424,22 +432,34 @@ module hmd_wbuf #(
       kb_counted = kb_counted || (slot_kbest[queued_slot] && (slot_counted[queued_slot]
           || (is_in_use[queued_slot] && (app_remaining != {CYCLES_W{1'b0}}))));
     end
-    if (kb_counted) begin
-      queued_sum = queued_sum + KB_TAIL;
+  end
+
+  // Count down the search tail
+  assign kb_tail_left = kb_counted ? KB_TAIL : kb_tail_reg;
+  assign queued_total = queued_sum + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, kb_tail_left};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kb_tail_reg <= {TAIL_W{1'b0}};
+    end else if (kb_counted) begin
+      kb_tail_reg <= KB_TAIL;
+    end else if (kb_tail_reg != {TAIL_W{1'b0}}) begin
+      kb_tail_reg <= kb_tail_reg - 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_apply_cycles_reg <= {CYCLES_W{1'b0}};
-    end else if (queued_sum > CYCLES_MAX) begin
-      queued_apply_cycles_reg <= {CYCLES_W{1'b1}};
+      queued_tail_cycles_reg  <= {CYCLES_W{1'b0}};
     end else begin
-      queued_apply_cycles_reg <= queued_sum[CYCLES_W-1:0];
+      queued_apply_cycles_reg <= (queued_total > CYCLES_MAX) ? {CYCLES_W{1'b1}} : queued_total[CYCLES_W-1:0];
+      queued_tail_cycles_reg  <= {{(CYCLES_W - TAIL_W) {1'b0}}, kb_tail_left};
     end
   end
 
   assign queued_apply_cycles = queued_apply_cycles_reg;
+  assign queued_tail_cycles  = queued_tail_cycles_reg;
 
   // Coefficient storage
   // Each block word of a slot is cut into sixteen granules of one antenna's

@@ -14,7 +14,7 @@
 namespace {
 
 constexpr int kNumCtx = 4;
-constexpr int kDepth = 128;
+constexpr int kDepth = 256;
 constexpr int kKbDepth = 64;
 constexpr int kSearchMax = 160;
 constexpr int kKbInterval = 4;

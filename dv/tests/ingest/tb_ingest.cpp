@@ -32,6 +32,7 @@ constexpr int kUplink = 0;
 constexpr int kDownlink = 1;
 constexpr int kSymbols = 14;
 constexpr int kGateLimit = 780;
+constexpr int kKbTail = 14 + 160 + 3;
 constexpr int kBufferBeats = 1344;
 constexpr size_t kInputBeats = 2;
 
@@ -50,7 +51,22 @@ struct Spec {
   uint64_t mask = 0;
   int gsize = 0;
   int groups = 1;
+  bool kbest = false;
 };
+
+// The estimate gate: the work ahead, with the K-best search tail counted
+// once as the larger of the tail ahead and a K-best group's own search, less
+// the group's estimate beats, within the limit
+bool gate_admits(const Spec& spec, int queued, int tail, int pending) {
+  int blocks = 0;
+  for (int block = 0; block < kNumBlocks; ++block) blocks += ((spec.mask >> (16 * block)) & 0xffff) != 0;
+  const int beats = blocks * spec.layers;
+  const bool kbest = spec.kbest && spec.dir == kUplink;
+  const int own = kbest ? kKbTail : 0;
+  const int counted_tail = std::max(tail, own);
+  const int need = queued - tail + pending + std::max(0, counted_tail - beats);
+  return need <= kGateLimit;
+}
 
 int subcarriers(const Spec& spec) { return spec.gsize == 0 ? 12 : spec.gsize == 1 ? 24 : 48; }
 
@@ -208,7 +224,9 @@ struct Cycle {
   CeBeat ce;
   bool samp_fire;
   SampleBeat samp;
-  bool gate_ok_before;
+  int gate_queued;
+  int gate_tail;
+  int gate_pending;
 };
 
 struct Reports {
@@ -386,7 +404,9 @@ class Bench {
       held_[port].clear();
       head_[port] = -1;
     }
-    gate_ok_before_ = false;
+    gate_queued_ = 0xffff;
+    gate_tail_ = 0;
+    gate_pending_ = 0xffff;
     first_after_reset_ = true;
     ce_seq_ = 0;
   }
@@ -397,6 +417,7 @@ class Bench {
   bool samp_hold = false;
   int queued_cycles = 0;
   int pending_cycles = 0;
+  int tail_cycles = 0;  // K-best search tail within queued_cycles
   // Free a killed job's context while its beats may still be in the buffer
   bool free_killed_early = true;
   // Hold this job's context, as the rest of the chip may
@@ -515,6 +536,7 @@ class Bench {
     put(30, 64, spec.mask);
     put(94, 32, bench_.uniform(0, 0xffffffffu));
     put(126, 32, bench_.uniform(0, 0xffffffffu));
+    put(446, 1, spec.kbest);
     for (int i = 0; i < 14; ++i) {
       if (bank == 0) {
         top_->bank0_desc[i] = words[i];
@@ -586,6 +608,7 @@ class Bench {
     top_->m_ce_ready = bench_.chance(ce_ready_rate);
     top_->m_samp_ready = !samp_hold && bench_.chance(samp_ready_rate);
     top_->queued_apply_cycles = queued_cycles;
+    top_->queued_tail_cycles = tail_cycles;
     top_->build_pending_cycles = pending_cycles;
     top_->gram_idle = 1;
     uint32_t close = 0;
@@ -635,8 +658,12 @@ class Bench {
     c.head_ctx[kRx] = top_->rx_job_ctx;
     c.head_valid[kSym] = top_->sym_job_valid;
     c.head_ctx[kSym] = top_->sym_job_ctx;
-    c.gate_ok_before = gate_ok_before_;
-    gate_ok_before_ = queued_cycles + pending_cycles <= kGateLimit;
+    c.gate_queued = gate_queued_;
+    c.gate_tail = gate_tail_;
+    c.gate_pending = gate_pending_;
+    gate_queued_ = queued_cycles;
+    gate_tail_ = tail_cycles;
+    gate_pending_ = pending_cycles;
 
     c.ce_fire = top_->m_ce_valid && top_->m_ce_ready;
     if (c.ce_fire) {
@@ -959,8 +986,9 @@ class Bench {
     const bool job_last = pos.group_last && p.group == job.spec.groups - 1;
     if (port == kCe) {
       if (group_first) {
-        bench_.check(c.gate_ok_before, "CE: first beat of group %d taken with the gate shut",
-                     p.group);
+        bench_.check(gate_admits(job.spec, c.gate_queued, c.gate_tail, c.gate_pending),
+                     "CE: first beat of group %d taken with the gate shut (queued %d, tail %d, build %d)", p.group,
+                     c.gate_queued, c.gate_tail, c.gate_pending);
         job.ce_group_seq = ce_seq_;
         ++job.ce_groups_started;
       }
@@ -1327,7 +1355,9 @@ class Bench {
   size_t samp_job_ = 0;
   bool samp_element_open_ = false;
   bool last_samp_first_ = false;
-  bool gate_ok_before_ = false;
+  int gate_queued_ = 0xffff;
+  int gate_tail_ = 0;
+  int gate_pending_ = 0xffff;
   bool first_after_reset_ = false;
   int next_tag_ = 1;
   uint64_t transfers_[kPorts] = {0, 0, 0};
@@ -1638,6 +1668,58 @@ void phase_review_sym_waits(Bench& tb, bool error_carries_downlink_tag) {
                   name, static_cast<unsigned long long>(tb.transfers(kRx) - rx_start), rx.size());
   tb.close_window(kRx);
   tb.run("review SYM waits cleanup", 1000);
+}
+
+// The K-best search tail at the gate: an exact group behind a tail, and
+// K-best groups with and without a tail ahead, each held one cycle of work
+// above the limit and admitted at the limit
+void phase_gate_tail(Bench& tb) {
+  set_rates(tb, 1.0, 1.0);
+  struct Case {
+    const char* name;
+    bool kbest;
+    int tail;
+  };
+  const Case cases[] = {
+      {"exact group behind a K-best tail", false, kKbTail},
+      {"K-best group behind exact work", true, 0},
+      {"K-best group behind a draining tail", true, kKbTail / 2},
+  };
+  for (const Case& one : cases) {
+    Spec spec = shaped(tb, kUplink, 1, 1, 0, 1);
+    spec.layers = std::min(spec.layers, 8);
+    spec.kbest = one.kbest;
+    const int beats = beats_per_group(spec, kCe);
+    const int counted = std::max(0, std::max(one.tail, one.kbest ? kKbTail : 0) - beats);
+    const int pending = 40;
+    tb.tail_cycles = one.tail;
+    tb.pending_cycles = pending;
+    tb.queued_cycles = kGateLimit + 1 - pending - counted + one.tail;
+    normal_job(tb, spec);
+    const uint64_t start = tb.accepted(kCe);
+    uint64_t blocked = 0;
+    uint64_t waited = 0;
+    int stage = 0;
+    tb.run(one.name, 20000, [&]() {
+      const uint64_t taken = tb.accepted(kCe) - start;
+      if (stage == 0) {
+        if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
+        if (blocked > 200) {
+          tb.base().check(taken == 0, "%s: first beat taken one cycle over the limit", one.name);
+          tb.queued_cycles -= 1;
+          stage = 1;
+        }
+      } else if (stage == 1) {
+        ++waited;
+        if (taken > 0) stage = 2;
+      }
+    });
+    tb.base().check(stage == 2 && waited < 50, "%s: first beat not taken at the limit (stage %d, %llu cycles)",
+                    one.name, stage, static_cast<unsigned long long>(waited));
+    tb.queued_cycles = 0;
+    tb.tail_cycles = 0;
+    tb.pending_cycles = 0;
+  }
 }
 
 // The first beat of a group waits while the apply work ahead is too long
@@ -1972,6 +2054,7 @@ int main(int argc, char** argv) {
   phase_windows(tb, kUplink);
   phase_windows(tb, kDownlink);
   phase_gate(tb);
+  phase_gate_tail(tb);
   phase_kill_element(tb);
   phase_aborts(tb, kUplink);
   phase_aborts(tb, kDownlink);

@@ -39,11 +39,13 @@ constexpr int kRecKbestBit = 87;
 constexpr int kPrmWidth = 51;
 constexpr int kShiftWidth = 6;
 
-// K-best record rows in block R, the search interval and the search tail
+// K-best record rows in block R, the search interval, the search budget and
+// the search tail (apply drain, search and egress)
 constexpr int kKbRows = kNumLayers < 8 ? kNumLayers : 8;
 constexpr int kKbRowWidth = 355;
 constexpr uint32_t kKbInterval = 4;
-constexpr uint32_t kKbTail = 177;
+constexpr uint32_t kKbSearchMax = 160;
+constexpr uint32_t kKbTail = 14 + kKbSearchMax + 3;
 
 enum State { kFree = 0, kBuilding = 1, kReady = 2, kInUse = 3 };
 
@@ -136,6 +138,7 @@ class Reference {
  public:
   std::array<Slot, kSlots> slot;
   std::deque<int> order;  // slots in use, in claim order
+  uint32_t tail_count = 0;  // search tail left after the last K-best group
 
   bool killed(int index, uint8_t kill) const {
     const Slot& s = slot[index];
@@ -208,15 +211,20 @@ class Reference {
         total += group_cycles(rec);
       }
     }
-    if (kbest_counted(in)) total += kKbTail;
+    total += tail_left(in);
     return total > 0xFFFF ? 0xFFFF : total;
   }
+
+  // The whole tail while a K-best group is counted, then one cycle less
+  // each cycle until its last element has left the search
+  uint32_t tail_left(const Inputs& in) const { return kbest_counted(in) ? kKbTail : tail_count; }
 
   // One clock edge
   void step(const Inputs& in) {
     const bool valid = app_valid();
     const int offered = candidate();
     const int claimed = (in.claim && slot_free()) ? claim_slot() : -1;
+    tail_count = kbest_counted(in) ? kKbTail : (tail_count > 0 ? tail_count - 1 : 0);
     std::array<State, kSlots> next{};
 
     for (int index = 0; index < kSlots; ++index) {
@@ -480,6 +488,7 @@ struct Coverage {
   uint64_t kb_row_checks = 0;
   uint64_t kb_tail_cycles = 0;
   uint64_t kb_applied_tail = 0;
+  uint64_t kb_tail_drain = 0;
 };
 
 }  // namespace
@@ -499,6 +508,7 @@ int main(int argc, char** argv) {
 
   // The registered outputs follow the inputs of the cycle before
   uint32_t expected_queued = 0;
+  uint32_t expected_tail = 0;
   Inputs previous;
   Reference before = ref;
 
@@ -528,6 +538,8 @@ int main(int argc, char** argv) {
     if (cycle > 0) {
       bench.check(top.queued_apply_cycles == expected_queued, "queued_apply_cycles %u, expected %u",
                   top.queued_apply_cycles, expected_queued);
+      bench.check(top.queued_tail_cycles == expected_tail, "queued_tail_cycles %u, expected %u",
+                  top.queued_tail_cycles, expected_tail);
     }
 
     // Record rows of an offered K-best slot, bits 0 to 354 of rows 0 to
@@ -621,6 +633,7 @@ int main(int argc, char** argv) {
     coverage.abandons += in.abandon;
 
     if (ref.kbest_counted(in)) ++coverage.kb_tail_cycles;
+    if (!ref.kbest_counted(in) && ref.tail_count != 0) ++coverage.kb_tail_drain;
     for (int index = 0; index < kSlots; ++index) {
       if (ref.slot[index].state == kInUse && ref.slot[index].kbest() && in.remaining != 0) ++coverage.kb_applied_tail;
     }
@@ -628,6 +641,7 @@ int main(int argc, char** argv) {
     // Clock edge
     before = ref;
     expected_queued = ref.queued(in);
+    expected_tail = ref.tail_left(in);
     previous = in;
     ref.step(in);
     bench.tick(top);
@@ -654,15 +668,16 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(coverage.r_shift_checks),
               static_cast<unsigned long long>(coverage.jr_checks));
   std::printf("[wbuf] %llu K-best slots ready without parameters, %llu record row words compared, "
-              "search tail counted in %llu cycles (%llu while applied)\n",
+              "search tail counted in %llu cycles (%llu while applied, %llu draining)\n",
               static_cast<unsigned long long>(coverage.kbest_ready),
               static_cast<unsigned long long>(coverage.kb_row_checks),
               static_cast<unsigned long long>(coverage.kb_tail_cycles),
-              static_cast<unsigned long long>(coverage.kb_applied_tail));
+              static_cast<unsigned long long>(coverage.kb_applied_tail),
+              static_cast<unsigned long long>(coverage.kb_tail_drain));
   bench.check(coverage.r_checks > 1000 && coverage.r_shift_checks > 1000 && coverage.jr_checks > 1000,
               "too little Jacobi traffic");
   bench.check(coverage.kbest_ready > 100 && coverage.kb_row_checks > 10000 && coverage.kb_tail_cycles > 10000 &&
-                  coverage.kb_applied_tail > 1000,
+                  coverage.kb_applied_tail > 1000 && coverage.kb_tail_drain > 1000,
               "too little K-best traffic");
   bench.check(coverage.downlink_checks > 20000 && coverage.downlink_ready > 100, "too little downlink traffic");
   bench.check(coverage.takes > 1000 && coverage.releases > 1000, "too few takes and releases");
