@@ -400,13 +400,13 @@ module hmd_wbuf #(
   // the search tail is added once, because later groups leave only after
   // the search has drained. Once its last element has left apply, the tail
   // counts down, which keeps the mark until that element has left the search.
-  reg [CYCLES_W:0] queued_sum;
+  reg [CYCLES_W:0] queued_work;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
   reg [SLOTS-1:0] slot_counted;
   reg kb_counted;
   reg [TAIL_W-1:0] kb_tail_reg;
   wire [TAIL_W-1:0] kb_tail_left;
-  wire [CYCLES_W:0] queued_total;
+  wire [CYCLES_W:0] queued_sum;
 
   always @(*) begin : b_slot_cycles
     integer index;
@@ -420,13 +420,13 @@ module hmd_wbuf #(
   end
 
   always @(*) begin
-    queued_sum = {1'b0, app_remaining};
+    queued_work = {1'b0, app_remaining};
     kb_counted = 1'b0;
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       slot_counted[queued_slot] = (is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
           && !killed[queued_slot];
       if (slot_counted[queued_slot]) begin
-        queued_sum = queued_sum
+        queued_work = queued_work
             + {{(CYCLES_W + 1 - GROUP_CYCLES_W) {1'b0}}, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
       kb_counted = kb_counted || (slot_kbest[queued_slot] && (slot_counted[queued_slot]
@@ -436,7 +436,7 @@ module hmd_wbuf #(
 
   // Count down the search tail
   assign kb_tail_left = kb_counted ? KB_TAIL : kb_tail_reg;
-  assign queued_total = queued_sum + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, kb_tail_left};
+  assign queued_sum = queued_work + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, kb_tail_left};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -451,10 +451,18 @@ module hmd_wbuf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_apply_cycles_reg <= {CYCLES_W{1'b0}};
-      queued_tail_cycles_reg  <= {CYCLES_W{1'b0}};
+    end else if (queued_sum > CYCLES_MAX) begin
+      queued_apply_cycles_reg <= {CYCLES_W{1'b1}};
     end else begin
-      queued_apply_cycles_reg <= (queued_total > CYCLES_MAX) ? {CYCLES_W{1'b1}} : queued_total[CYCLES_W-1:0];
-      queued_tail_cycles_reg  <= {{(CYCLES_W - TAIL_W) {1'b0}}, kb_tail_left};
+      queued_apply_cycles_reg <= queued_sum[CYCLES_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_tail_cycles_reg <= {CYCLES_W{1'b0}};
+    end else begin
+      queued_tail_cycles_reg <= {{(CYCLES_W - TAIL_W) {1'b0}}, kb_tail_left};
     end
   end
 
