@@ -191,7 +191,7 @@ W slots (2)           ``hmd_wbuf``          5 x 16 x 512       weights and R
 Jacobi ring           ``hmd_jacobi``        16 x 1,056 (1r1w)  T and T − s of
                                                                each pass
 TX store              ``hmd_demap``         16 x 512 (1r1w)    downlink blocks
-Output beat buffer    ``hmd_egress``        128 x 557 (1r1w)   output beats and
+Output beat buffer    ``hmd_egress``        256 x 557 (1r1w)   output beats and
                                                                their sideband
 K-best store          ``hmd_egress``        64 x 555 (1r1w)    K-best LLR beats
                                                                and their
@@ -548,8 +548,9 @@ Estimate gate
 
 The CE port holds the first beat of a group while the estimate gate in
 ``hmd_ce_gate`` is closed. The gate is open when no group is in the Gram
-stage or in the register in front of it, and the predicted apply work ahead
-of the group is at most 780 cycles. The prediction is the sum of two figures.
+stage or in the register in front of it, and the predicted work ahead of the
+group is at most 780 cycles. The prediction is the sum of two figures and the
+K-best search tail.
 
 - ``queued_apply_cycles`` from ``hmd_wbuf`` counts every slot that is READY,
   or BUILDING with its W rows written, and whose context is not killed, at
@@ -572,11 +573,35 @@ of the group is at most 780 cycles. The prediction is the sum of two figures.
   is formed, which leaves the gate no gap between the Gram stage and the
   build.
 
+The search tail (``HMD_KB_TAIL_CYCLES``, see K-best path) is counted once.
+``hmd_wbuf`` reports the part of ``queued_apply_cycles`` that is the tail in
+``queued_tail_cycles``: the whole tail while a K-best group is queued or has
+cycles left in apply, then one cycle less each cycle, so that the tail ahead
+is counted until the last K-best element has left the search. The gate takes
+that part out and counts the larger of the tail ahead and, if the next group
+is a K-best group, the whole tail for its own search. The tail is counted less
+the group's estimate beats (nb L), because the work ahead drains while they
+arrive and the latency target runs from the last of them. The rest of the
+prediction is counted in full. The CE port gives the gate the mode and the
+beat count of the job whose beat it judges next, the loading job in the cycle
+of a load, and the gate registers its decision.
+
+=================  ==========================================================
+Next group         The gate is open when
+=================  ==========================================================
+exact, Jacobi or   q − t + b ≤ 780 and q + b − nb L ≤ 780
+downlink
+K-best             q − t + b ≤ 780 and q − t + b + T − nb L ≤ 780
+=================  ==========================================================
+
+Here q is ``queued_apply_cycles``, t is ``queued_tail_cycles``, b is
+``build_pending_cycles`` and T is ``HMD_KB_TAIL_CYCLES``.
+
 The gate acts only on a group's first beat, and the rest of the group
 follows at the port's rate.
 
-The gate does not see the next group's descriptor, so it cannot count the
-wait of a Jacobi group for an empty build. Behind two small exact groups such
+The gate sees only the mode and the beat count of the next group, so it
+cannot count the wait of a Jacobi group for an empty build. Behind two small exact groups such
 a group also waits for the newest group's back stage, which the report
 leaves out (O10 in the design review).
 
@@ -628,7 +653,7 @@ abandoned a partial group, which is the fourth cycle after a port error. Beats l
 output register into an ``hmd_skid`` at the input of ``hmd_apply``.
 
 Apply starts an element only when the output buffer in egress has room for
-all of the element's beats. It counts 128 credits, one per beat of that
+all of the element's beats. It counts 256 credits, one per beat of that
 buffer, takes an element's beats at its start and gets one back for every
 beat that leaves. The demapper has no ready. Apply spaces the last step of
 each element by the demapper's passes, ceil(L/4) on the uplink and one on
@@ -827,16 +852,40 @@ the pipeline.
 Output order and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``hmd_egress`` has two stores: the output beat buffer, now 128 beats, written
-by the demapper, and the K-best store of 64 beats, written by
-``hmd_kbest``. Apply takes one credit of the store that the element's path
-will write at its start, and every beat that leaves returns one. An order
-record of one bit per element is written as each element's last result
-leaves apply, which is the order of issue for both paths, and egress takes
-the next element from the store that the record names. An exact element
-behind a K-best element therefore waits in the output buffer, and the 128
-beats there let apply run on for about the search latency at one beat a
-cycle before it stalls (KB3).
+``hmd_egress`` has two stores: the output beat buffer, written by the
+demapper, and the K-best store, written by ``hmd_kbest``. Apply takes one
+credit of the store that the element's path will write at its start, and
+every beat that leaves returns one. An order record of one bit per element is
+written as each element's last result leaves apply, which is the order of
+issue for both paths, and egress takes the next element from the store that
+the record names. An exact element behind a K-best element therefore waits in
+the output buffer until the last K-best beat ahead of it has left (KB3).
+
+Both depths follow from the search tail T = 14 + S + 3 cycles, the apply
+drain, the search budget S (``HMD_KB_SEARCH_MAX``) and egress. The last
+K-best element's beat leaves about T cycles after its last cycle in apply.
+The K-best store holds one beat per element at one element every 4 cycles,
+and the output buffer must hold every beat that a job behind the K-best job
+starts in that time at one beat a cycle, as a downlink job or an uplink job of
+up to four layers at 8 or 16 antennas does. A credit is held from the element's
+start, so the beats still in apply's pipeline count as well. Each depth is
+rounded up to a power of two, because the stores map to whole register-file
+macros (see the README, Memory macros).
+
+==================  ==================================  ===========  ===========
+Store               Depth (``hmd_defs.vh``)             S = 160      S = 192
+==================  ==================================  ===========  ===========
+K-best store        ``HMD_KB_STORE_DEPTH``,             64 (45)      64 (53)
+                    ceil(T / 4) rounded up
+Output beat buffer  ``HMD_OUT_DEPTH``, T + 8            256 (185)    256 (217)
+                    rounded up
+==================  ==================================  ===========  ===========
+
+The figure in parentheses is the depth before rounding. The 557-bit output
+buffer maps to nine ``fakeregfile_128x64`` macros at 128 words and to 18 in
+two banks at 256, so the new depth doubles its macros and adds about
+2,480 µm² of macro area. The 555-bit K-best store stays at nine
+``fakeregfile_64x64`` macros.
 
 A K-best element takes one credit of the K-best store and none of the output
 buffer, and a K-best element cancelled by a kill returns its credit. Apply
@@ -859,15 +908,23 @@ A K-best group costs the larger of nb and 4 cycles per element, in
 ``queued_apply_cycles``, in the remaining cycles that apply reports and in
 the apply estimate P of the build. While any K-best group is counted, which
 is while its slot is queued or while it is in apply with cycles remaining,
-the report adds the tail of ``HMD_KB_TAIL_CYCLES`` (apply drain, the search
-budget and egress) once, because later groups leave only after the search
-has drained (KB2). The build adds the same tail to P of each K-best group it
-holds, so a K-best group still in the build holds back the next group's
-estimates as one in a W slot does (KB6). A K-best group therefore closes the
-gate from its take until it is in apply with at most 603 cycles left. At 16
-and 8 antennas and 4 layers a group's first LLR beat comes at most 773
-cycles after its last estimate beat, and 827 in mixed K-best and exact
-streams (``make test-top_kbest_throughput_reduced``).
+the report adds the tail of ``HMD_KB_TAIL_CYCLES`` once, because later groups
+leave only after the search has drained (KB2). Once the last K-best group has
+no cycles left in apply, the tail counts down by one a cycle, so it stays
+counted until that group's last element has left the search. The build adds
+the same tail to P of each K-best group it holds, so a K-best group still in
+the build holds back the next group's estimates as one in a W slot does
+(KB6). A K-best group that comes to the estimate gate behind exact work is
+charged its own search tail, which the work ahead does not contain (see
+Estimate gate). A K-best group therefore closes the gate from its take until
+it is in apply with at most 780 − T + nb L cycles left, where nb L is the
+next group's estimate beats, which is 635 at S = 192 for a 64x16 group.
+
+In K-best streams of 8 layers at 64 to 8 antennas and in the mixed stream of
+K-best and exact jobs, a group's first LLR beat comes at most LAT1 and LAT2
+cycles after its last estimate beat (``make test-top_kbest_throughput``).
+Before the gate counted a K-best group's own tail, the first group of a
+K-best job behind an exact job took 926 to 940 cycles.
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, which egress

@@ -86,7 +86,7 @@ module hmd_ce_gate #(
   // the larger of the tail left ahead and, for a K-best group, its own
   // search. The latency target runs from the group's last estimate beat and
   // the work ahead drains while the beats arrive, so the tail is counted
-  // less the group's beats. The rest is counted in full, as before.
+  // less the group's beats. The rest of the work is counted in full.
   wire [SUM_W-1:0] work_sum;
   wire [SUM_W-1:0] tail_ahead;
   wire [SUM_W-1:0] beats;

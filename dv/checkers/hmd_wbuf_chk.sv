@@ -42,7 +42,10 @@ module hmd_wbuf_chk #(
     input logic [1:0] slot_dl,
     input logic [1:0] slot_jacobi,
     input logic [1:0] slot_kbest,
-    input logic [1:0] w_done_reg
+    input logic [1:0] w_done_reg,
+    input logic [15:0] queued_apply_cycles,
+    input logic [15:0] queued_tail_cycles,
+    input logic       kb_counted
 );
 
   localparam int NUM_BLOCKS = NUM_ANT / 16;
@@ -58,6 +61,21 @@ module hmd_wbuf_chk #(
   function automatic logic open_slot(logic slot);
     return state_of(slot) != READY && state_of(slot) != IN_USE;
   endfunction
+
+  // The search tail is part of the queued work, whole while a K-best group
+  // is counted and then one cycle less each cycle
+  a_tail_within_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_tail_cycles <= queued_apply_cycles);
+
+  a_tail_at_most_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_tail_cycles <= 16'(`HMD_KB_TAIL_CYCLES));
+
+  a_tail_whole_while_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_counted |=> queued_tail_cycles == 16'(`HMD_KB_TAIL_CYCLES));
+
+  a_tail_counts_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !kb_counted && !$past(kb_counted) && queued_tail_cycles != '0 |=> queued_tail_cycles == $past(queued_tail_cycles) - 1'b1);
 
   // Build side
   a_claim_free :
