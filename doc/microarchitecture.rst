@@ -600,10 +600,10 @@ Here q is ``queued_apply_cycles``, t is ``queued_tail_cycles``, b is
 The gate acts only on a group's first beat, and the rest of the group
 follows at the port's rate.
 
-The gate sees only the mode and the beat count of the next group, so it
-cannot count the wait of a Jacobi group for an empty build. Behind two small exact groups such
-a group also waits for the newest group's back stage, which the report
-leaves out (O10 in the design review).
+The gate sees only the mode and the beat count of the next group, so it cannot
+count the wait of a Jacobi group for an empty build. Behind two small exact
+groups such a group also waits for the newest group's back stage, which the
+report leaves out (O10 in the design review).
 
 The gate exists for the latency target of 900 cycles from a group's last
 estimate beat to its first output beat. Without it the CE port runs a group
@@ -862,15 +862,15 @@ the record names. An exact element behind a K-best element therefore waits in
 the output buffer until the last K-best beat ahead of it has left (KB3).
 
 Both depths follow from the search tail T = 14 + S + 3 cycles, the apply
-drain, the search budget S (``HMD_KB_SEARCH_MAX``) and egress. The last
-K-best element's beat leaves about T cycles after its last cycle in apply.
-The K-best store holds one beat per element at one element every 4 cycles,
-and the output buffer must hold every beat that a job behind the K-best job
-starts in that time at one beat a cycle, as a downlink job or an uplink job of
-up to four layers at 8 or 16 antennas does. A credit is held from the element's
-start, so the beats still in apply's pipeline count as well. Each depth is
-rounded up to a power of two, because the stores map to whole register-file
-macros (see the README, Memory macros).
+drain, the search budget S (``HMD_KB_SEARCH_MAX``) and egress. The last K-best
+element's beat leaves about T cycles after its last cycle in apply. The K-best
+store holds one beat per element at one element every 4 cycles, and the output
+buffer must hold every beat that a job behind the K-best job starts in that
+time at one beat a cycle, as a downlink job or an uplink job of up to four
+layers at 8 or 16 antennas does. A credit is held from the element's start, so
+the beats still in apply's pipeline count as well. Each depth is rounded up to
+a power of two, because the stores map to whole register-file macros (see the
+README, Memory macros).
 
 ==================  ==================================  ===========  ===========
 Store               Depth (``hmd_defs.vh``)             S = 160      S = 192
@@ -918,13 +918,16 @@ the build holds back the next group's estimates as one in a W slot does
 charged its own search tail, which the work ahead does not contain (see
 Estimate gate). A K-best group therefore closes the gate from its take until
 it is in apply with at most 780 − T + nb L cycles left, where nb L is the
-next group's estimate beats, which is 635 at S = 192 for a 64x16 group.
+next group's estimate beats, which is 635 at S = 192 for a 64x16 group. That
+covers the 64 estimate beats and the build of a 64x16 group, so a K-best job
+followed by a 64x16 exact job leaves the apply array idle for at most 2 cycles
+(``make test-top_reconfig_kbest``).
 
-In K-best streams of 8 layers at 64 to 8 antennas and in the mixed stream of
-K-best and exact jobs, a group's first LLR beat comes at most LAT1 and LAT2
-cycles after its last estimate beat (``make test-top_kbest_throughput``).
-Before the gate counted a K-best group's own tail, the first group of a
-K-best job behind an exact job took 926 to 940 cycles.
+In K-best streams of 8 layers at 64 to 8 antennas a group's first LLR beat
+comes at most 777 cycles after its last estimate beat, and 778 in the mixed
+stream of K-best and exact jobs (``make test-top_kbest_throughput``). Before
+the gate counted a K-best group's own tail, the first group of a K-best job
+behind an exact job took 926 to 940 cycles.
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, which egress
