@@ -250,7 +250,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
-| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 745, 744, 744 and 768 cycles at the most; 940 in the stream of mixed K-best and exact jobs (see Known issues) | `make test-top_kbest_throughput` |
+| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 777, 776, 776 and 776 cycles at the most, and 778 in the stream of mixed K-best and exact jobs | `make test-top_kbest_throughput` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 151,919 checks on 2,132 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 160 cycles | 160 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 619,893 checks, 0 errors | `make test-kbest_level` |
@@ -314,7 +314,8 @@ above the limit:
 |---|---|---|---|
 | Sample buffer (`hmd_ingest`) | `hmd_ram_sp` | 672 x 1,068 | 15 `fakeram7_256x256`, 3 banks of 5 |
 | Channel-estimate buffers `u_ceb_0` and `u_ceb_1` (`hmd_gram`) | `hmd_ram_sp` | 64 x 512 each | 2 `fakeram7_64x256` each |
-| Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 64 x 557 | 9 `fakeregfile_64x64` |
+| Output beat buffer (`hmd_egress`) | `hmd_ram_1r1w` | 256 x 557 | 18 `fakeregfile_128x64`, 2 banks of 9 |
+| K-best store (`hmd_egress`) | `hmd_ram_1r1w` | 64 x 555 | 9 `fakeregfile_64x64` |
 | Precoded-sample store (`hmd_demap`) | `hmd_ram_1r1w` | 16 x 512 | 8 `fakeregfile_64x64` |
 | Jacobi result ring (`hmd_jacobi` in `hmd_apply`) | `hmd_ram_1r1w` | 16 x 1,056 | 17 `fakeregfile_64x64` |
 
@@ -498,17 +499,6 @@ data corruption or a hang. Every line below is a target that release 1.0 or
 the K-best mode misses, with its best figure, or a check that was not run or
 is weaker than it should be. The K-best items come first.
 
-- In the stream of mixed K-best and exact jobs of
-  `make test-top_kbest_throughput` (K-best jobs of 8 layers and exact jobs of
-  up to 16 layers, at 8 to 64 antennas), the first group of three jobs that
-  follow a job of the other mode takes 926 to 940 cycles from its last
-  estimate beat to its first LLR beat, above the limit of 900 (design review
-  KB2). The cause has not been traced yet. The K-best streams
-  at 8 to 64 antennas stay at 744 to 768 cycles. The estimate gate now
-  counts a K-best group in the build at its own element cost and with the
-  search tail (KB6), which brought the K-best streams from up to 1,656
-  cycles to these figures. The test is listed in
-  `dv/tests/known_failing.txt`.
 - `make synth` has not been run on the whole top with `hmd_kbest`, so the
   K-best mode does not yet meet the requirement that the full-size design
   is synthesized and timed at 575 MHz. Each K-best module was synthesized
