@@ -1702,8 +1702,10 @@ void phase_gate_tail(Bench& tb) {
     int stage = 0;
     tb.run(one.name, 20000, [&]() {
       const uint64_t taken = tb.accepted(kCe) - start;
+      // A group of one beat never fills the input buffer, so count the
+      // cycles in which a beat waits there
       if (stage == 0) {
-        if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
+        if (tb.held(kCe) > 0) ++blocked;
         if (blocked > 200) {
           tb.base().check(taken == 0, "%s: first beat taken one cycle over the limit", one.name);
           tb.queued_cycles -= 1;
