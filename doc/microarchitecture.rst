@@ -927,7 +927,9 @@ In K-best streams of 8 layers at 64 to 8 antennas a group's first LLR beat
 comes at most 777 cycles after its last estimate beat, and 778 in the mixed
 stream of K-best and exact jobs (``make test-top_kbest_throughput``). Before
 the gate counted a K-best group's own tail, the first group of a K-best job
-behind an exact job took 926 to 940 cycles.
+behind an exact job took 926 to 940 cycles. At 16 and 8 antennas and 4
+layers the figures are 777 and 793 cycles
+(``make test-top_kbest_throughput_reduced``).
 
 A kill acts on a K-best group as on an exact group in apply. Elements already
 in the search finish and are sent before the end-of-job beat, which egress
