@@ -473,8 +473,9 @@ Cholesky had let go of it, so it holds the context too.
        group queued behind a K-best group has the same tail.
      - high
      - The search latency is fixed at 186 cycles, and the queued apply work
-       adds a tail of 177 cycles (apply drain, search and egress) while any
-       K-best group is queued or in apply.
+       adds the tail ``HMD_KB_TAIL_CYCLES`` of 203 cycles (apply drain, search
+       and egress) while any K-best group is queued or in apply, and after
+       that until its last element has left the search.
      - ``top_kbest_throughput`` (latency on every group at 8 to 64
        antennas) and ``top_kbest_mixed`` (mixed K-best and exact streams)
    * - KB3
@@ -483,9 +484,9 @@ Cholesky had let go of it, so it holds the context too.
        the output buffer fills, and the apply array idles about 110 cycles.
      - medium
      - Egress has a K-best store of 64 beats beside the output beat buffer,
-       which grows to 128 beats, and an order record of one bit per element
+       which grows to 256 beats, and an order record of one bit per element
        picks the store of the next element. Apply keeps separate credits for
-       the two stores.
+       the two stores. Both depths follow from the search latency (KS3).
      - ``top_reconfig_kbest`` (every boundary into and out of a K-best job,
        the K-best to exact boundary at 8 antennas included)
    * - KB4
@@ -568,12 +569,13 @@ share and of the job boundaries around them.
        estimate beat to its first LLR beat, because the estimate gate leaves
        the search tail out at a job or mode boundary.
      - high
-     - The gate counts every group ahead at the larger of its build and its
-       apply. A group keeps its mark of a K-best group ahead until the last
-       element of that K-best group has left the search.
-     - ``top_kbest_mixed`` (latency on every group of the mixed stream),
-       which fails while a group is above 900 cycles and is listed as a
-       known issue
+     - The failing group is the first group of a K-best job behind exact
+       work, whose own search tail no group ahead carries. The gate charges a
+       K-best group at its port its own tail, less its estimate beats, and
+       the tail of a K-best group ahead counts down only once its last
+       element has left apply, so it stays counted until that element has
+       left the search.
+     - ``top_kbest_mixed`` (latency on every group of the mixed stream)
    * - KS3
      - A K-best job followed by an exact job at 8 or 16 antennas, 8 layers
        and 256-QAM, with a search latency S of 192 cycles once apply's
@@ -581,8 +583,12 @@ share and of the job boundaries around them.
        output buffer, not S − 64, and the entries of the K-best path grow
        with S.
      - medium
-     - Both depths are computed from the S that is reached with apply's
-       pipeline counted.
+     - Both depths are computed in ``hmd_defs.vh`` from the tail
+       T = 14 + S + 3: the K-best store holds T / 4 beats and the output beat
+       buffer T + 8 beats, each rounded up to a power of two (64 and 256 at
+       S = 186). Apply takes an exact element's credit at its start, so beats
+       still in apply's pipeline hold credits too, and S − 49 beats would not
+       be enough.
      - ``top_reconfig_kbest`` (K-best to exact boundaries at 8 to 64
        antennas) and ``top_kbest_throughput`` (K-best throughput at 4.0
        cycles per element)
@@ -592,8 +598,9 @@ share and of the job boundaries around them.
        ahead, which leaves the array idle 12 to 52 cycles before the slot
        hand-over.
      - medium
-     - The gate judges the work left at the group's last estimate beat, or
-       the boundary is measured and listed.
+     - The own tail of a K-best group and the tail ahead are judged less the
+       group's estimate beats, which is the work left at its last estimate
+       beat. The rest of the work ahead is counted in full.
      - ``top_reconfig_kbest`` (K-best jobs at 8 and 16 antennas and 8
        layers into an exact 64x16 job, from an idle block and behind an
        exact 64x16 job), which measures no idle cycle at these boundaries
