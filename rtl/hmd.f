@@ -74,6 +74,7 @@ rtl/hmd_egress.v
 rtl/hmd_kbest_child_target.v
 rtl/hmd_kbest_child.v
 rtl/hmd_kbest_sel.v
+rtl/hmd_kbest_operands.v
 rtl/hmd_kbest_level.v
 rtl/hmd_kbest_rec.v
 rtl/hmd_kbest_llr_est.v

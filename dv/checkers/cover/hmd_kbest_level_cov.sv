@@ -247,7 +247,4 @@ bind hmd_kbest_level hmd_kbest_level_cov #(
     .LANES         (LANES),
     .PHASES        (PHASES),
     .UNITS         (UNITS)
-) u_level_cov (
-    .mod(mod_reg),
-    .*
-);
+) u_level_cov (.*);
