@@ -42,7 +42,8 @@ module hmd_apply_credit #(
   localparam SLOTS = 2;
   localparam integer OUT_CREDITS = OUT_DEPTH;
   localparam [CREDIT_W-1:0] CREDITS = OUT_CREDITS[CREDIT_W-1:0];
-  localparam [KB_CREDIT_W-1:0] KB_CREDITS = KB_DEPTH;
+  localparam integer KB_STORE_CREDITS = KB_DEPTH;
+  localparam [KB_CREDIT_W-1:0] KB_CREDITS = KB_STORE_CREDITS[KB_CREDIT_W-1:0];
 
   reg  [       CREDIT_W-1:0] credit_reg;
   reg  [    KB_CREDIT_W-1:0] kb_credit_reg;
