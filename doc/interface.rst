@@ -412,8 +412,8 @@ the apply work queued in the W slots at the element costs above and the rest of
 the weight build in progress. That build is counted with the larger of its
 group's apply work and its build time, because the next group of a job needs
 about the same build and cannot start its apply before that build ends. The
-prediction also counts the K-best search once, about 177 cycles from an
-element's start to its LLR beat with a search of 160 cycles, when the group is
+prediction also counts the K-best search once, about 203 cycles from an
+element's start to its LLR beat with a search of 186 cycles, when the group is
 a K-best group or an earlier K-best group is still in apply or in the search.
 The search is counted less the group's own estimate beats, because the
 latency target runs from the last of them. This keeps every group within the

@@ -914,14 +914,14 @@ the beats still in apply's pipeline count as well. Each depth is rounded up to
 a power of two, because the stores map to whole register-file macros (see the
 README, Memory macros).
 
-==================  ==================================  ===========  ===========
-Store               Depth (``hmd_defs.vh``)             S = 160      S = 192
-==================  ==================================  ===========  ===========
-K-best store        ``HMD_KB_STORE_DEPTH``,             64 (45)      64 (53)
+==================  ==================================  ===============
+Store               Depth (``hmd_defs.vh``)             Built, S = 186
+==================  ==================================  ===============
+K-best store        ``HMD_KB_STORE_DEPTH``,             64 (51)
                     ceil(T / 4) rounded up
-Output beat buffer  ``HMD_OUT_DEPTH``, T + 8            256 (185)    256 (217)
+Output beat buffer  ``HMD_OUT_DEPTH``, T + 8            256 (211)
                     rounded up
-==================  ==================================  ===========  ===========
+==================  ==================================  ===============
 
 The figure in parentheses is the depth before rounding. The 557-bit output
 buffer maps to nine ``fakeregfile_128x64`` macros at 128 words and to 18 in
