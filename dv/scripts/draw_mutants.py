@@ -35,8 +35,9 @@ CONTROL_FILES = {
     "hmd_kbest.v", "hmd_kbest_rec.v",
 }
 
-# The target of a non-blocking assignment, kept out of reach of the "<=" operator
-ASSIGN_TARGET = re.compile(r"^\s*[\w\[\]\.:+*\-() ]+<=")
+# The target of a non-blocking assignment, kept out of reach of the "<=" operator,
+# with the label of a case item ahead of it (2'b10:)
+ASSIGN_TARGET = re.compile(r"^\s*[\w\[\]\.:+*\-()' ]+<=")
 
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants\n"
           "# applies to a copy of the repository, never to the product, and then\n"
@@ -72,8 +73,11 @@ def mutate(text):
 
 
 def draw(lines, count, seed):
+    # Feed shuf a keyed stream rather than a repeated seed, which draws nearly
+    # the same early lines of the pool whatever the seed
+    stream = f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt </dev/zero 2>/dev/null"
     proc = subprocess.run(
-        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        ["bash", "-c", f"shuf -n {count} --random-source=<({stream})"],
         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [row for row in proc.stdout.splitlines() if row]
 
