@@ -119,6 +119,7 @@ module tb_chol_top #(
   wire                                         bld_ns_set;
   wire        [`HMD_MAX_LAYERS*`HMD_PRM_W-1:0] app_prm_vec;
   wire        [                          15:0] queued_apply_cycles;
+  wire        [                          15:0] queued_tail_cycles;
 
   hmd_gram #(
       .NUM_ANT   (NUM_ANT),
@@ -305,7 +306,8 @@ module tb_chol_top #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),
-      .queued_apply_cycles(queued_apply_cycles)
+      .queued_apply_cycles(queued_apply_cycles),
+      .queued_tail_cycles (queued_tail_cycles)
   );
 
   assign bld_write = bld_we;
@@ -314,6 +316,6 @@ module tb_chol_top #(
   wire unused_top;
 
   assign unused_top = &{1'b0, gram_group_drop, gram_drop_ctx, demap_rsp_valid, demap_req_ready, app_prm_vec,
-                        app_kb_rows, queued_apply_cycles};
+                        app_kb_rows, queued_apply_cycles, queued_tail_cycles};
 
 endmodule

@@ -32,7 +32,7 @@ constexpr int kUplink = 0;
 constexpr int kDownlink = 1;
 constexpr int kSymbols = 14;
 constexpr int kGateLimit = 780;
-constexpr int kKbTail = 14 + 160 + 3;
+constexpr int kKbTail = 14 + 186 + 3;
 constexpr int kBufferBeats = 1344;
 constexpr size_t kInputBeats = 2;
 

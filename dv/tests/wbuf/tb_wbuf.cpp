@@ -44,7 +44,7 @@ constexpr int kShiftWidth = 6;
 constexpr int kKbRows = kNumLayers < 8 ? kNumLayers : 8;
 constexpr int kKbRowWidth = 355;
 constexpr uint32_t kKbInterval = 4;
-constexpr uint32_t kKbSearchMax = 160;
+constexpr uint32_t kKbSearchMax = 186;
 constexpr uint32_t kKbTail = 14 + kKbSearchMax + 3;
 
 enum State { kFree = 0, kBuilding = 1, kReady = 2, kInUse = 3 };
