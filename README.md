@@ -230,7 +230,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 43 rows: 36 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39 and M41 survivors listed in the known issues | `make mutants`, `make eqy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 57 rows: 47 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55 and M56 survivors listed in the known issues | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
@@ -559,6 +559,18 @@ is weaker than it should be. The K-best items come first.
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
   product is not written, so they look equivalent. No eqy proof has been run.
+- The mutant M50 of the same loader survives `make test-kbest`. It changes the
+  layer taken for an unused level, which reaches the stage registers only
+  through a select that writes zero for an unused level, so it looks
+  equivalent. An eqy proof of the loader was not completed.
+- The mutant M55 of the K-best selection survives `make test-kbest_level`. It
+  sets sorted_first_reg in reset, so the first cycle after a reset loads the
+  sorted words instead of the merged ones. The valid bits are zero either way,
+  so it looks equivalent. No eqy proof has been run.
+- The mutant M56 of the W output step survives `make test-chol_16x4`. It sets
+  kb_done_reg in reset and flush, which gives a done pulse in the cycle after
+  a back-end flush while the head group is a K-best group. No killing test
+  has been written.
 - `rtl/hmd_apply.v` has 935 lines, past the 600 lines of logic after which
   the house style splits a module, and the K-best additions were not split
   out.
