@@ -151,6 +151,7 @@ module tb_apply_out #(
   logic [   `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec;
   logic                                    app_release_slot;
   logic [                            15:0] app_remaining;
+  logic [                            15:0] queued_tail_cycles;
 
   hmd_wbuf #(
       .NUM_ANT   (NUM_ANT),
@@ -199,7 +200,8 @@ module tb_apply_out #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
-      .queued_apply_cycles(queued_apply_cycles)
+      .queued_apply_cycles(queued_apply_cycles),
+      .queued_tail_cycles (queued_tail_cycles)
   );
 
   // Reciprocal unit
@@ -464,6 +466,6 @@ module tb_apply_out #(
   );
 
   logic unused_signals;
-  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero};
+  assign unused_signals = ^{chol_req_ready, chol_rsp_valid, rsp_isqrt, rsp_zero, queued_tail_cycles};
 
 endmodule
