@@ -241,18 +241,18 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
 | K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches | `make top-kbest-bitexact-500` |
-| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 9,812 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
-| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,924 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
-| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 14 with the next job's first issue 2 to 4 cycles after the last issue of the job ahead, and 8 kills in apply with the next job's first issue 7 to 14 cycles after the killed job's last, 14,464 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
+| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 10,454 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
+| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,252 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
+| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 14 with the next job's first issue 2 to 4 cycles after the last issue of the job ahead, and 7 kills in apply with the next job ready, 14,463 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
 | K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
-| Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas and K-best jobs of 8 layers at 8 and 16 antennas into an exact 64x16 job included | at most 64 cycles | 185 boundaries, worst 25 cycles; 0 cycles at each of the 16 boundaries into 64x16 (design review KS4) | `make test-top_reconfig_kbest` |
+| Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas and K-best jobs of 8 layers at 8 and 16 antennas into an exact 64x16 job included | at most 64 cycles | 185 boundaries, worst 31 cycles; 0 cycles at each of the 16 boundaries into 64x16 (design review KS4) | `make test-top_reconfig_kbest` |
 | K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
-| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | MEASURE_STREAMS | `make test-top_kbest_throughput` |
-| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | MEASURE_MIXED | `make test-top_kbest_mixed` |
+| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 779, 779, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
+| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 780 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 673,849 checks, 0 errors, with groups at the PED bound (largest PED 534,743,388,160 against 2^39 - 1) | `make test-kbest_level` |
