@@ -250,7 +250,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
-| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.999 and 3.998 cycles per element | `make test-top_kbest_throughput` |
+| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 779, 779, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
 | K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 780 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
