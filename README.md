@@ -94,8 +94,11 @@ SYM -->+ ports,     |         | 128 lanes|  | hmd_precode |  +----+-----+
   apply array forms ỹ = Gy. `hmd_kbest` then runs eight level stages of 13
   to 21 cycles at one element every 4 cycles (4 children for the best
   survivor and 2 for the others, the 10 smallest of 22 kept, PED increments
-  with the σ²|s|² term of the extended channel taken out) and forms list LLRs with a
-  counter hypothesis from the best candidate where the list lacks a bit value.
+  with the σ²|s|² term of the extended channel taken out). Each stage is
+  shared over the 4-cycle interval: three target lanes take three survivors
+  a cycle, and each cycle's children are sorted and merged into a running
+  list of ten. The unit then forms list LLRs with a counter hypothesis from
+  the best candidate where the list lacks a bit value.
   Its LLRs leave in the layer order and packing of the exact mode, 186 cycles
   after the element leaves the array. Egress keeps a K-best store beside the
   output beat buffer and sends every element in issue order.
