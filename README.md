@@ -442,8 +442,10 @@ Detailed routing needs about as much memory with two threads as with three.
 On `hmd_regs` (34,087 cells on an 11,386 µm² core) the first pass held
 3.5 GB and 6.6 GB 10% and 20% of the way through with `PNR_CORES=2`, against
 3.7 GB and 6.8 GB with `PNR_CORES=3`, and with three threads it passed
-10 GB at 70%. A layout that must route within 10 GB on this machine has to
-stay well below that size, and the two blocks of `hmd_demap` do not.
+10 GB at 70%. With two threads and nothing else large on the machine,
+its detailed routing finished in four passes in 59 minutes at 10.7 GB. A
+layout that must route within about 10 GB on this machine has to stay near
+that size, and the two blocks of `hmd_demap` do not.
 
 Every layout below without a note ran on the RTL of release 1.0 and the SDC
 of the synthesis results. A figure marked with a stage is the worst slack at
@@ -455,7 +457,7 @@ the end of that stage, where the run stopped.
 | `hmd_egress` | full, 130 µm die | none | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
 | `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
 | `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
-| `hmd_regs` | full | none | 33,264, 34,087 | +8.6 ps, +42.5 ps after global routing | +262.4 ps, +19.6 ps after global routing | stopped in detailed routing at 10 GB, 70% through its first pass with 2,509 violations | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3`, then `PNR_FROM=route PNR_CORES=2` (stopped at 20%, 6.6 GB) |
+| `hmd_regs` | full, on the RTL of the K-best mode | none | 33,835, 33,051 | +29.1 ps, +27.2 ps | +287.1 ps, +16.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2`, detailed routing resumed with `PNR_FROM=route` (59 minutes, 10.7 GB at the most) |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
