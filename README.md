@@ -605,17 +605,10 @@ is weaker than it should be. The K-best items come first.
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
 - Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress`,
-  `hmd_stats` and `hmd_recip` only (see Layout). Each unit that misses had
-  at least two attempts, and the table gives its best figures.
-  - `hmd_regs` meets every check up to global routing, and its detailed
-    routing does not fit in the 10 GB that one layout may take on the shared
-    24 GB machine. With three threads it passed 10 GB 70% through its first
-    pass (2,509 violations at that point) and was stopped, and resumed from
-    global routing with two threads it held 6.6 GB at 20%, against 6.8 GB
-    with three, so it was stopped there too. Earlier runs were stopped for
-    memory while other layouts shared the machine, one of them in its first
-    optimization pass with 5,056 violations. It needs its queue storage
-    hardened as blocks, as the large units do, or about 11 GB to itself.
+  `hmd_stats`, `hmd_recip` and `hmd_regs` only (see Layout). Each unit that
+  misses had at least two attempts, and the table gives its best figures.
+  `hmd_regs` finished once its detailed routing had the machine's memory
+  to itself (10.7 GB with two threads).
   - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
     storage is to be hardened as blocks, which is not set up yet; it had no
     run on the RTL of this branch.
