@@ -201,8 +201,11 @@ a quiet 2-core machine will take less.
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
 every port and the bound checkers on. Every long run below of the exact,
-Jacobi and downlink modes ran on the RTL of release 1.0, and the K-best long
-runs on the RTL that the known issues name. The K-best rows are at 64
+Jacobi and downlink modes ran on the RTL of release 1.0. The K-best long
+runs (`make top-kbest-bitexact-500` and `make top-kbest-accuracy-2000`) and
+`make top-mix-200`, which draws K-best jobs, ran on the RTL with the shared
+level stages, the registered record ready and the estimate gate's own
+K-best tail. The K-best rows are at 64
 antennas and 16 layers too, with K-best jobs of up to 8 layers.
 
 | Result | Target | Measured | Make target |
@@ -552,10 +555,6 @@ is weaker than it should be. The K-best items come first.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
-- The two K-best long runs (`make top-kbest-bitexact-500` and
-  `make top-kbest-accuracy-2000`) ran on the RTL before the last register
-  stages of the search's loader and the estimate gate's K-best cost, which
-  change no output in the unit and top-level tests, and were not run again.
 - A fault in the tie rule of the LLR stage's level slicer (an estimate
   exactly on a positive multiple of 2^11 whose two nearest levels both carry
   the other bit value, with the bit missing from the list and σ² above zero)
