@@ -2,7 +2,9 @@
 
 module hmd_top_chk #(
     parameter int NUM_CTX = 4,
-    parameter int CTX_W = 2
+    parameter int CTX_W = 2,
+    parameter int SEARCH_COUNT_W = 12,
+    parameter int TAIL_W = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -46,7 +48,10 @@ module hmd_top_chk #(
     input logic               app_kbest,
     input logic               app_take,
     input logic               kb_rec_ready,
-    input logic               kb_rec_ready_slot
+    input logic               kb_rec_ready_slot,
+    input logic [SEARCH_COUNT_W-1:0] kb_search_count,
+    input logic                      kb_tail_counted,
+    input logic [        TAIL_W-1:0] kb_tail_left
 );
 
   logic [NUM_CTX-1:0] eoj_owed_reg;
@@ -157,11 +162,19 @@ module hmd_top_chk #(
   a_kb_take_named :
   assert property (app_take && app_valid && app_kbest |-> kb_rec_ready && kb_rec_ready_slot == app_slot);
 
+  // The search tail outlasts the search
+  // The estimate gate holds groups back by the weight buffer's tail, so the
+  // tail must still be counted while any K-best element is in the search.
+  a_kb_tail_covers_search :
+  assert property (kb_search_count != '0 |-> kb_tail_counted || kb_tail_left != '0);
+
 endmodule
 
 bind hmd_top hmd_top_chk #(
-    .NUM_CTX(`HMD_NUM_CTX),
-    .CTX_W  (`HMD_CTX_W)
+    .NUM_CTX       (`HMD_NUM_CTX),
+    .CTX_W         (`HMD_CTX_W),
+    .SEARCH_COUNT_W($bits(u_kbest.count_reg)),
+    .TAIL_W        ($bits(u_wbuf.kb_tail_reg))
 ) u_top_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -205,5 +218,8 @@ bind hmd_top hmd_top_chk #(
     .app_kbest       (app_rec[`HMD_R_KBEST_BIT]),
     .app_take        (app_take),
     .kb_rec_ready    (kb_rec_ready),
-    .kb_rec_ready_slot(kb_rec_ready_slot)
+    .kb_rec_ready_slot(kb_rec_ready_slot),
+    .kb_search_count (u_kbest.count_reg),
+    .kb_tail_counted (u_wbuf.kb_counted),
+    .kb_tail_left    (u_wbuf.kb_tail_reg)
 );
