@@ -7,6 +7,8 @@ module hmd_kbest_child #(
     parameter SQUARE_W = 34
 ) (
     input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        sum_valid,
     input  wire [`HMD_KB_SV_LEV_W-1:0] pair,
     input  wire [        SQUARE_W-1:0] square_i,
     input  wire [        SQUARE_W-1:0] square_q,
@@ -132,6 +134,6 @@ module hmd_kbest_child #(
   assign ped = ped_reg;
 
   wire unused_child;
-  assign unused_child = ^{distance[11:0], total[TOTAL_W-1:PED_W+1], total[0]};
+  assign unused_child = ^{rst_n, sum_valid, distance[11:0], total[TOTAL_W-1:PED_W+1], total[0]};
 
 endmodule

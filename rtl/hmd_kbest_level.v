@@ -472,6 +472,8 @@ module hmd_kbest_level #(
 
       hmd_kbest_child u_child (
           .clk         (clk),
+          .rst_n       (rst_n),
+          .sum_valid   (launch_taps[CYCLE_KEY-1]),
           .pair        (pair_bus[unit*PAIR_W+:PAIR_W]),
           .square_i    (square_i),
           .square_q    (square_q),

@@ -3,7 +3,8 @@
 kbest_prims = rtl/hmd_ram_1r1w.v rtl/hmd_add_tree.v rtl/hmd_round_sat.v rtl/hmd_demap_mul.v
 kbest_files = $(kbest_prims) rtl/hmd_kbest_child_target.v rtl/hmd_kbest_child.v rtl/hmd_kbest_sel.v \
     rtl/hmd_kbest_operands.v rtl/hmd_kbest_level.v rtl/hmd_kbest_rec.v \
-    rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v rtl/hmd_kbest.v dv/checkers/hmd_kbest_chk.sv
+    rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v rtl/hmd_kbest.v dv/checkers/hmd_kbest_chk.sv \
+    dv/checkers/hmd_kbest_child_chk.sv
 kbest_list_files = $(kbest_prims) rtl/hmd_kbest_rec.v rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v \
     dv/tests/kbest/tb_kbest_list_top.v
 kbest_bench = dv/tests/kbest/tb_kbest.cpp dv/model/hmd_arith.cpp
