@@ -99,7 +99,7 @@ module hmd_apply #(
   localparam LOOP_DELAY = RESULT_DELAY + UPDATE_DEPTH;
 
   // Symbol, flags and TX bit that travel with a Jacobi element
-  localparam TAG_W = SYMBOL_W + 4;
+  localparam TAG_W = `HMD_APP_TAG_W;
 
   // Take the sample beats into a skid buffer
   // The take decision compares the head beat with the slot record, so the
@@ -614,7 +614,6 @@ module hmd_apply #(
       .SAT_W       (SAT_W),
       .BLOCK_W     (BLOCK_W),
       .PASS_W      (PASS_W),
-      .TAG_W       (TAG_W),
       .LEN_W       (LEN_W),
       .BYTES_W     (BYTES_W)
   ) u_result (

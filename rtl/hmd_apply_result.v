@@ -11,7 +11,6 @@ module hmd_apply_result #(
     parameter SAT_W = $clog2(2 * `HMD_LANES + 1),
     parameter BLOCK_W = $clog2(`HMD_MAX_BLOCKS),
     parameter PASS_W = 3,
-    parameter TAG_W = `HMD_U_SYMBOL_W + 4,
     parameter LEN_W = 4,
     parameter BYTES_W = 8
 ) (
@@ -45,7 +44,7 @@ module hmd_apply_result #(
     output wire                                         m_ret_final,
     output wire [                           PASS_W-1:0] m_ret_pass,
     output wire                                         m_ret_entry,
-    output wire [                            TAG_W-1:0] m_ret_tag,
+    output wire [                   `HMD_APP_TAG_W-1:0] m_ret_tag,
     output wire [                      `HMD_BEAT_W-1:0] m_ret_data,
     output wire [                                  1:0] m_loop_done,
     output wire                                         m_grp_load,
@@ -95,6 +94,7 @@ module hmd_apply_result #(
   localparam T_SYMBOL = 2;
   localparam T_ELEM_LAST = T_SYMBOL + SYMBOL_W;
   localparam T_TX = T_ELEM_LAST + 1;
+  localparam TAG_W = `HMD_APP_TAG_W;
 
   // Register the beat
   // The coefficients of the step's block arrive one cycle after the read,

@@ -80,6 +80,7 @@ module hmd_chol_fact #(
   localparam TAKE_DELAY = 2;
   localparam FIRST_SHIFT = 4;
   localparam PIVOT_SHIFT = 16;
+  localparam TAKE_PIVOT_ROW = 1;
 
   // Column events, counted in cycles from the accepted pivot result
   // The partial sums of the next column are in place eight cycles after a
@@ -487,8 +488,8 @@ module hmd_chol_fact #(
 
   always @(posedge clk) begin
     if (take) begin
-      pivot_ar_re_reg <= take_ar[2*X_W+:X_W];
-      pivot_ar_im_reg <= take_ar[3*X_W+:X_W];
+      pivot_ar_re_reg <= take_ar[TAKE_PIVOT_ROW*2*X_W+:X_W];
+      pivot_ar_im_reg <= take_ar[TAKE_PIVOT_ROW*2*X_W+X_W+:X_W];
     end else if (event_reg[EV_PIVOT_AR-1]) begin
       pivot_ar_re_reg <= ar_re[pivot_row[ROW_W-1:0]*X_W+:X_W];
       pivot_ar_im_reg <= ar_im[pivot_row[ROW_W-1:0]*X_W+:X_W];

@@ -164,19 +164,19 @@ module hmd_chol_head #(
 
   always @(*) begin
     record = {`HMD_REC_W{1'b0}};
-    record[`HMD_R_CTX_LSB+:2] = ctx;
-    record[`HMD_R_TAG_LSB+:8] = tok[`HMD_T_TAG_LSB+:8];
-    record[`HMD_R_GROUP_LSB+:10] = tok[`HMD_T_GROUP_LSB+:10];
+    record[`HMD_R_CTX_LSB+:`HMD_CTX_W] = ctx;
+    record[`HMD_R_TAG_LSB+:`HMD_U_TAG_W] = tok[`HMD_T_TAG_LSB+:`HMD_U_TAG_W];
+    record[`HMD_R_GROUP_LSB+:`HMD_U_GROUP_W] = tok[`HMD_T_GROUP_LSB+:`HMD_U_GROUP_W];
     record[`HMD_R_FIRST_BIT] = tok[`HMD_T_FIRST_BIT];
     record[`HMD_R_LAST_BIT] = tok[`HMD_T_LAST_BIT];
     record[`HMD_R_DIR_BIT] = dl;
     record[`HMD_R_MODE_BIT] = mode;
-    record[`HMD_R_LAYERS_LSB+:5] = layers;
+    record[`HMD_R_LAYERS_LSB+:`HMD_D_LAYERS_W] = layers;
     record[`HMD_R_BLOCKS_LSB+:NUM_BLOCKS] = blocks;
-    record[`HMD_R_MOD_LSB+:32] = mod;
+    record[`HMD_R_MOD_LSB+:`HMD_D_MOD_W] = mod;
     record[`HMD_R_OUTSEL_BIT] = outsel;
     record[`HMD_R_NS_BIT] = ns;
-    record[`HMD_R_GSIZE_LSB+:2] = gsize;
+    record[`HMD_R_GSIZE_LSB+:`HMD_R_GSIZE_W] = gsize;
     if (jacobi) begin
       record[`HMD_R_ITER_LSB+:`HMD_R_ITER_W] = iter;
       record[`HMD_R_JW_LSB+:`HMD_R_JW_W] = weight;

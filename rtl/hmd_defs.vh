@@ -23,6 +23,9 @@
 `define HMD_U_SYMBOL_LSB    18
 `define HMD_U_SYMBOL_W      4
 
+// Element tag of apply, laid out by its result stage
+`define HMD_APP_TAG_W       (`HMD_U_SYMBOL_W + 4)
+
 // Output TUSER adds the end-of-job flag, near-singular flag and status
 `define HMD_UOUT_W          32
 `define HMD_U_EOJ_BIT       22

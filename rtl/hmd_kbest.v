@@ -53,7 +53,7 @@ module hmd_kbest #(
   localparam Y_W = 2 * `HMD_IQ_W;
   localparam LEVEL_INDEX_W = 3;
   localparam SIDE_W = SYMBOL_W + 2;
-  localparam COUNT_W = 6;
+  localparam COUNT_W = $clog2((`HMD_KB_SEARCH_MAX + `HMD_KB_INTERVAL - 1) / `HMD_KB_INTERVAL + 1);
   localparam FIELDS_W = CTX_W + TAG_W + GROUP_W + 1;
 
   genvar lev;

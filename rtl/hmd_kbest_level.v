@@ -60,7 +60,7 @@ module hmd_kbest_level #(
   localparam MERGE = (PHASES > 1) ? 2 * ((HELD < LANES) ? HELD : LANES) : 0;
   localparam TREE = $clog2(2 * LEVEL + 1);
   localparam INTERVAL = `HMD_KB_INTERVAL;
-  localparam PHASE_W = 2;
+  localparam PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
 
   // Cycles after the start of a phase at which its steps read their inputs
   // The first phase starts a cycle after s_valid.

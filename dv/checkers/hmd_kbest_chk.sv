@@ -3,7 +3,7 @@
 `include "hmd_defs.vh"
 
 module hmd_kbest_chk #(
-    parameter int COUNT_W = 6,
+    parameter int COUNT_W = $clog2((`HMD_KB_SEARCH_MAX + `HMD_KB_INTERVAL - 1) / `HMD_KB_INTERVAL + 1),
     parameter int SEARCH_MAX = 160,
     parameter int INTERVAL = 4
 ) (

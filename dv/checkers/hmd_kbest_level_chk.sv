@@ -6,7 +6,8 @@ module hmd_kbest_level_chk #(
     parameter int LEVEL   = 0,
     parameter int TAG_W   = 16,
     parameter int LATENCY = 20,
-    parameter int PHASES  = 4
+    parameter int PHASES  = 4,
+    parameter int PHASE_W = 2
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -25,7 +26,7 @@ module hmd_kbest_level_chk #(
     input logic                          m_entry,
     input logic [             TAG_W-1:0] m_tag,
     input logic                          start_reg,
-    input logic [                   1:0] phase_reg,
+    input logic [             PHASE_W-1:0] phase_reg,
     input logic                          launch_valid
 );
 
@@ -100,11 +101,11 @@ module hmd_kbest_level_chk #(
 
   for (genvar phase = 1; phase < PHASES; phase++) begin : g_phase
     a_phase_order :
-    assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##phase phase_reg == 2'(phase));
+    assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> ##phase phase_reg == PHASE_W'(phase));
 
     a_phase_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase_reg == 2'(phase) |-> $past(start_reg, phase));
+        phase_reg == PHASE_W'(phase) |-> $past(start_reg, phase));
   end
 
   a_phase_end :
@@ -257,5 +258,6 @@ bind hmd_kbest_level hmd_kbest_level_chk #(
     .LEVEL  (LEVEL),
     .TAG_W  (TAG_W),
     .LATENCY(LATENCY),
-    .PHASES (PHASES)
+    .PHASES (PHASES),
+    .PHASE_W(PHASE_W)
 ) u_kbest_level_chk (.*);

@@ -18,6 +18,7 @@ module hmd_kbest_level_cov #(
     parameter int CYCLE_SQUARE = 10,
     parameter int LANES = 3,
     parameter int PHASES = 4,
+    parameter int PHASE_W = 2,
     parameter int UNITS = 8,
     // Derived, leave at default
     parameter int CHILDREN = (LEVEL == 0) ? 4 : (LEVEL == 1) ? 10 : 2 * `HMD_KB_K + 2
@@ -30,7 +31,7 @@ module hmd_kbest_level_cov #(
     input logic [       2*`HMD_KB_C_W-1:0] c_rows,
     input logic [                     1:0] mod,
     input logic                            launch_key,
-    input logic [                     1:0] phase_key,
+    input logic [               PHASE_W-1:0] phase_key,
     input logic [                     1:0] kind_key,
     input logic [      `HMD_KB_LIST_W-1:0] count_key,
     input logic [UNITS*`HMD_KB_PED_W-1:0] ped_bus,
@@ -66,14 +67,14 @@ module hmd_kbest_level_cov #(
   // Side fields and nearest levels of the steps
   logic                        entry_estimate;
   logic                        entry_square;
-  logic [                 1:0] phase_square;
+  logic [           PHASE_W-1:0] phase_square;
   logic [          LIST_W-1:0] count_square;
   logic [LANES*LEVEL_W-1:0] near_i_old_reg;
   logic [LANES*LEVEL_W-1:0] near_q_old_reg;
 
   assign entry_estimate = side_taps[CYCLE_ESTIMATE*SIDE_W+SIDE_ENTRY];
   assign entry_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_ENTRY];
-  assign phase_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_PHASE+:2];
+  assign phase_square   = side_taps[CYCLE_SQUARE*SIDE_W+SIDE_PHASE+:PHASE_W];
   assign count_square   = (LEVEL == 0) ? LIST_W'(1) : side_taps[CYCLE_SQUARE*SIDE_W+SIDE_COUNT+:LIST_W];
 
   always_ff @(posedge clk) begin
@@ -158,8 +159,8 @@ module hmd_kbest_level_cov #(
         int child;
 
         // Units 2 and 3 are idle after the first phase
-        child = (phase_key == 2'd0) ? unit : 6 * int'(phase_key) + ((unit < 2) ? unit + 2 : unit);
-        if (child < CHILDREN && (phase_key == 2'd0 || unit < 2 || unit > 3)) begin
+        child = (phase_key == '0) ? unit : 6 * int'(phase_key) + ((unit < 2) ? unit + 2 : unit);
+        if (child < CHILDREN && (phase_key == '0 || unit < 2 || unit > 3)) begin
           key_store[child]   <= ped_bus[unit*PED_W+:PED_W];
           valid_store[child] <= key_valid[unit];
         end
@@ -246,5 +247,6 @@ bind hmd_kbest_level hmd_kbest_level_cov #(
     .CYCLE_SQUARE  (CYCLE_SQUARE),
     .LANES         (LANES),
     .PHASES        (PHASES),
+    .PHASE_W       (PHASE_W),
     .UNITS         (UNITS)
 ) u_level_cov (.*);
