@@ -5,7 +5,7 @@
 module hmd_apply #(
     parameter NUM_ANT = 64,
     parameter NUM_LAYERS = 16,
-    parameter OUT_DEPTH = 64,
+    parameter OUT_DEPTH = `HMD_OUT_DEPTH,
     // Derived, leave at default
     parameter CYCLES_W = 16,
     parameter SAT_W = $clog2(2 * `HMD_LANES + 1),

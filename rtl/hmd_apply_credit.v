@@ -3,7 +3,7 @@
 `include "hmd_defs.vh"
 
 module hmd_apply_credit #(
-    parameter OUT_DEPTH = 64,
+    parameter OUT_DEPTH = `HMD_OUT_DEPTH,
     parameter NEED_W = 3,
     // Derived, leave at default
     parameter KB_DEPTH = `HMD_KB_STORE_DEPTH,

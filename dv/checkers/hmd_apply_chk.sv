@@ -1,13 +1,15 @@
 // Apply checker
 
+`include "hmd_defs.vh"
+
 module hmd_apply_chk #(
-    parameter int OUT_DEPTH = 64,
-    parameter int COUNT_W   = 8,
-    parameter int CREDIT_W  = 7,
+    parameter int OUT_DEPTH = `HMD_OUT_DEPTH,
     parameter int LOOP_DELAY = 13,
     parameter int LOOP_W    = 7,
-    parameter int KB_DEPTH  = 64,
-    parameter int KB_CREDIT_W = 7
+    parameter int KB_DEPTH  = `HMD_KB_STORE_DEPTH,
+    parameter int COUNT_W   = $clog2(OUT_DEPTH + KB_DEPTH + 1) + 1,
+    parameter int CREDIT_W  = $clog2(OUT_DEPTH + 1),
+    parameter int KB_CREDIT_W = $clog2(KB_DEPTH + 1)
 ) (
     input logic                 clk,
     input logic                 rst_n,

@@ -4,7 +4,7 @@
 
 module hmd_kbest_chk #(
     parameter int COUNT_W = $clog2((`HMD_KB_SEARCH_MAX + `HMD_KB_INTERVAL - 1) / `HMD_KB_INTERVAL + 1),
-    parameter int SEARCH_MAX = 160,
+    parameter int SEARCH_MAX = `HMD_KB_SEARCH_MAX,
     parameter int INTERVAL = 4
 ) (
     input logic                 clk,
