@@ -174,7 +174,13 @@ module hmd_kbest_level #(
   end
 
   always @(posedge clk) begin
-    if (s_valid) begin
+    if (!rst_n) begin
+      entry_hold_reg    <= 1'b0;
+      kind_hold_reg     <= KIND_MIDDLE;
+      count_hold_reg    <= {LIST_W{1'b0}};
+      slot_hold_reg     <= {SLOT_W{1'b0}};
+      ped_slot_hold_reg <= {PED_SLOT_W{1'b0}};
+    end else if (s_valid) begin
       entry_hold_reg    <= s_entry;
       kind_hold_reg     <= kind_in;
       count_hold_reg    <= s_count;

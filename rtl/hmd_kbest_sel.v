@@ -71,14 +71,12 @@ module hmd_kbest_sel #(
     if (!rst_n) begin
       slot_valid_reg <= {BATCH{1'b0}};
       first_reg      <= 1'b0;
+      ordered_reg    <= 1'b0;
     end else begin
       slot_valid_reg <= s_valid ? s_key_valid : {BATCH{1'b0}};
       first_reg      <= s_valid && s_first;
+      ordered_reg    <= s_ordered;
     end
-  end
-
-  always @(posedge clk) begin
-    ordered_reg <= s_ordered;
   end
 
   // Rank every slot among the valid ones
@@ -154,14 +152,12 @@ module hmd_kbest_sel #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sorted_first_reg <= 1'b0;
+      sorted_first_reg   <= 1'b0;
+      sorted_ordered_reg <= 1'b0;
     end else begin
-      sorted_first_reg <= first_reg;
+      sorted_first_reg   <= first_reg;
+      sorted_ordered_reg <= ordered_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    sorted_ordered_reg <= ordered_reg;
   end
 
   // Keep the list
