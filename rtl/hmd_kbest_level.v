@@ -647,10 +647,15 @@ module hmd_kbest_level #(
   assign m_entry = entry_reg;
   assign m_tag   = tag_reg;
 
-  // Tie off the fields that no step reads
-  // Each step reads only its own fields of the taps, and the list is read up
-  // to the levels above this one and up to the survivors that can reach it.
+  // Tie off the last taps and the unsplit phases
   wire unused_level;
-  assign unused_level = ^{s_list, side_taps, launch_taps, phase_pair, phase_square};
+  assign unused_level = ^{side_taps[LATENCY*SIDE_W-1:(LATENCY-1)*SIDE_W], launch_taps[LATENCY-1]};
+
+  generate
+    if (LEVEL == 0) begin : g_no_split
+      wire unused_split;
+      assign unused_split = ^{phase_pair, phase_square};
+    end
+  endgenerate
 
 endmodule
