@@ -315,20 +315,23 @@
 `define HMD_KB_LEVEL_W      5
 `define HMD_KB_CS_W         7
 
-// K-best search budget, and the estimate gate's search tail: the drain of
-// apply after an element's last cycle, the search and egress
+// K-best search budget and tail
+// The tail is the apply drain after an element's last cycle, then the search
+// and egress.
 `define HMD_KB_SEARCH_MAX   186
 `define HMD_KB_TAIL_CYCLES  (14 + `HMD_KB_SEARCH_MAX + 3)
 
-// Output stores, sized for the elements that start over one search tail: one
-// beat per K-best element, and for an exact or downlink job behind a K-best
-// job one beat a cycle, with a few elements of margin. Both are rounded up
-// to a power of two, the depth of whole register-file macros.
+// Output store depths
+// The stores hold the elements that start over one search tail, one beat for
+// each K-best element and one a cycle for an exact or downlink job behind a
+// K-best job, plus a few elements of margin. Both depths are rounded up to a
+// power of two to use whole register-file macros.
 `define HMD_KB_STORE_DEPTH  (1 << $clog2((`HMD_KB_TAIL_CYCLES + `HMD_KB_INTERVAL - 1) / `HMD_KB_INTERVAL))
 `define HMD_OUT_DEPTH       (1 << $clog2(`HMD_KB_TAIL_CYCLES + 8))
 
-// Search constants of one level, in level order: the row of position
-// l = L - 1 - v, with Rs[l][j] of the levels above at entry v' = L - 1 - j
+// Search constants of one level
+// Level v holds the row of position l = L - 1 - v, with Rs[l][j] of the
+// levels above at entry v' = L - 1 - j.
 `define HMD_KB_C_RS_LSB     0
 `define HMD_KB_C_GI_LSB     252
 `define HMD_KB_C_K_LSB      269
@@ -346,8 +349,9 @@
 `define HMD_KB_G_CS_LSB     20
 `define HMD_KB_G_W          27
 
-// Survivor list between level stages: survivor s holds its PED and the
-// level pair (nI, nQ) it chose at every level v so far
+// Survivor list between level stages
+// Survivor s holds its PED and the level pair (nI, nQ) it chose at every
+// level so far.
 `define HMD_KB_SV_PED_LSB   0
 `define HMD_KB_SV_LEV_LSB   40
 `define HMD_KB_SV_LEV_W     10

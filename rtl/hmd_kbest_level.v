@@ -62,8 +62,7 @@ module hmd_kbest_level #(
   localparam INTERVAL = `HMD_KB_INTERVAL;
   localparam PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
 
-  // Cycles after the start of a phase at which its steps read their inputs
-  // The first phase starts a cycle after s_valid.
+  // Read cycles of the steps
   localparam CYCLE_GAIN = TREE + 1;
   localparam CYCLE_ESTIMATE = TREE + 3;
   localparam CYCLE_PAIR = TREE + 5;
@@ -75,7 +74,7 @@ module hmd_kbest_level #(
   localparam CYCLE_WORD = TREE + 11;
   localparam LATENCY = (PHASES == 1) ? CYCLE_KEY + 3 : CYCLE_KEY + PHASES + 3;
 
-  // Elements in flight, one slot of each ring until its last read
+  // Ring slots
   localparam SLOTS = (CYCLE_KEY + PHASES + INTERVAL - 1) / INTERVAL;
   localparam SLOT_W = $clog2(SLOTS);
   localparam integer SLOT_LAST_VALUE = SLOTS - 1;
@@ -108,7 +107,7 @@ module hmd_kbest_level #(
   genvar unit;
   genvar row;
 
-  // Classify the element by the layer count of its entry
+  // Classify the element
   wire [  LIST_W-1:0] layers;
   reg  [2*LIST_W-1:0] layers_reg;
   reg  [         1:0] kind_in;
@@ -131,10 +130,9 @@ module hmd_kbest_level #(
     end
   end
 
-  // Count the phases of the element
-  // Phase p starts survivors LANES * p to LANES * p + LANES - 1 on the lanes,
-  // one phase a cycle from the cycle after s_valid, so an element is done
-  // with the lanes before the next one starts.
+  // Count the phases
+  // Phase p runs survivors LANES * p onward, one phase a cycle from the cycle
+  // after s_valid.
   reg                start_reg;
   reg  [PHASE_W-1:0] phase_reg;
   wire               launch_valid;
@@ -153,7 +151,7 @@ module hmd_kbest_level #(
 
   assign launch_valid = start_reg || phase_reg != {PHASE_W{1'b0}};
 
-  // Hold the element's side fields for its phases
+  // Hold the side fields
   reg  [    SLOT_W-1:0] write_slot_reg;
   reg  [PED_SLOT_W-1:0] ped_slot_reg;
   reg                   entry_hold_reg;
@@ -193,9 +191,8 @@ module hmd_kbest_level #(
     ped_slot_hold_reg, slot_hold_reg, count_hold_reg, kind_hold_reg, phase_reg, entry_hold_reg
   };
 
-  // Carry the phases and the element valid along the pipeline
-  // Tap k of the side and launch buses is the phase that started k cycles
-  // ago, and tap 0 the one starting now.
+  // Carry the phases along
+  // Tap k of the side and launch buses is the phase that started k cycles ago.
   reg  [           LATENCY-1:0] valid_pipe_reg;
   reg  [           LATENCY-2:0] launch_pipe_reg;
   reg  [(LATENCY-1)*SIDE_W-1:0] side_pipe_reg;
@@ -219,7 +216,7 @@ module hmd_kbest_level #(
   assign launch_taps = {launch_pipe_reg, launch_valid};
   assign side_taps   = {side_pipe_reg, side_in};
 
-  // Pick the side fields of each step
+  // Side fields of the steps
   wire                  entry_gain;
   wire                  entry_estimate;
   wire                  entry_square;
@@ -268,7 +265,7 @@ module hmd_kbest_level #(
   assign kind_out       = side_taps[(LATENCY-2)*SIDE_W+SIDE_KIND+:2];
   assign count_out      = side_taps[(LATENCY-2)*SIDE_W+SIDE_COUNT+:LIST_W];
 
-  // Register the operands of the lanes and child units
+  // Lane and child operands
   wire [LANES*PAIRS_W-1:0] lane_pairs;
   wire [       2*IQ_W-1:0] y_level;
   wire [  MULTIPLES_W-1:0] multiples;
@@ -313,7 +310,7 @@ module hmd_kbest_level #(
       .metric_shift  (metric_shift)
   );
 
-  // Targets and estimates of the lanes
+  // Lane targets
   wire [ LANES*LEVEL_W-1:0] near_i_bus;
   wire [ LANES*LEVEL_W-1:0] near_q_bus;
   wire [ LANES*LEVEL_W-1:0] neighbour_i_bus;
@@ -352,10 +349,9 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  // Store the survivors' PEDs, paths, ỹ and the tag of the elements in flight
-  // Each ring is read once in every phase, the PEDs a cycle ahead of
-  // CYCLE_PARENT and the rest a cycle ahead of CYCLE_WORD, so each takes one
-  // read a cycle. A slot is written again only after its last read.
+  // Store the elements in flight
+  // The PED ring is last read at CYCLE_PARENT - 1 of the last phase and the
+  // other ring at its CYCLE_KEY. A slot is written again only after that read.
   wire [RING_W-1:0] ring_wdata;
   wire [RING_W-1:0] ring_rdata;
   wire [PEDS_W-1:0] peds_rdata;
@@ -401,7 +397,7 @@ module hmd_kbest_level #(
       .rdata(ring_rdata)
   );
 
-  // Read the parent PEDs of the lanes
+  // Parent PEDs
   wire [LANES*PED_W-1:0] parent_bus;
 
   generate
@@ -429,12 +425,10 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  // Children of the lanes
-  // In the first phase unit u is child u, units 0 to 3 the four children of
-  // survivor 0. In phase p the units 2k + 2 and 2k + 3 of lane k > 0, and
-  // units 0 and 1 of lane 0, are the two children of survivor s = 3p + k,
-  // numbered 2s + 2 and 2s + 3, and units 2 and 3 are idle. Unit 1 is the
-  // I neighbour in the first phase and the nearer neighbour after it.
+  // Child units
+  // In the first phase unit u is child u of survivor 0. In phase p, units
+  // 2k + 2 and 2k + 3 of lane k > 0 (units 0 and 1 for lane 0) are children
+  // 2s + 2 and 2s + 3 of survivor s = 3p + k, and units 2 and 3 are idle.
   wire [UNITS*PAIR_W-1:0] pair_bus;
   wire [ UNITS*PED_W-1:0] ped_bus;
 
@@ -453,7 +447,8 @@ module hmd_kbest_level #(
       wire [SQUARE_W-1:0] square_i;
       wire [SQUARE_W-1:0] square_q;
 
-      // Take the neighbour on each axis as the shape says
+      // Pick the neighbours
+      // Unit 1 is the I neighbour in the first phase and the nearer one after.
       if (SPLIT) begin : g_split
         assign neighbour_i = (phase_pair == {PHASE_W{1'b0}}) || pick_bus[LANE];
         assign neighbour_q = (phase_pair != {PHASE_W{1'b0}}) && !pick_bus[LANE];
@@ -493,7 +488,7 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  // Hold the level pairs until the words are formed
+  // Delay the level pairs
   localparam PAIR_DELAY = CYCLE_WORD - CYCLE_PAIR;
 
   reg  [PAIR_DELAY*UNITS*PAIR_W-1:0] pair_pipe_reg;
@@ -505,9 +500,9 @@ module hmd_kbest_level #(
 
   assign pair_word = pair_pipe_reg[(PAIR_DELAY-1)*UNITS*PAIR_W+:UNITS*PAIR_W];
 
-  // Mark the valid children of the phase
-  // A last or bypass level keeps its list order, so the selection keeps
-  // the slot order of the first child of each survivor.
+  // Mark the valid children
+  // A last or bypass level keeps its list order and only the first child of
+  // each survivor.
   wire             ordered_key;
   wire [UNITS-1:0] key_valid;
 
@@ -533,8 +528,6 @@ module hmd_kbest_level #(
   endgenerate
 
   // Form the words
-  // A word is the output survivor: the PED, the parent's levels and the
-  // child's level pair at this level. A bypass word is the parent unchanged.
   wire                    bypass_word;
   reg  [ UNITS*PED_W-1:0] ped_word_reg;
   wire [UNITS*WORD_W-1:0] word_bus;
@@ -573,7 +566,7 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  // Select the kept children
+  // Select the children
   wire [KEEP*WORD_W-1:0] kept;
 
   hmd_kbest_sel #(
@@ -604,7 +597,7 @@ module hmd_kbest_level #(
     end
   endgenerate
 
-  // Count the survivors out
+  // Count the survivors
   wire [  LIST_W:0] children_word;
   reg  [LIST_W-1:0] count_next;
   reg  [LIST_W-1:0] count_reg;
@@ -633,7 +626,7 @@ module hmd_kbest_level #(
     entry_reg <= entry_out;
   end
 
-  // Take ỹ and the tag with the words of the last phase
+  // Take ỹ and the tag
   always @(posedge clk) begin
     if (launch_word && phase_word == PHASE_LAST) begin
       y_reg   <= ring_rdata[RING_W-TAG_W-Y_W+:Y_W];
@@ -647,7 +640,7 @@ module hmd_kbest_level #(
   assign m_entry = entry_reg;
   assign m_tag   = tag_reg;
 
-  // Tie off the last taps and the unsplit phases
+  // Tie off unread taps
   wire unused_level;
   assign unused_level = ^{side_taps[LATENCY*SIDE_W-1:(LATENCY-1)*SIDE_W], launch_taps[LATENCY-1]};
 

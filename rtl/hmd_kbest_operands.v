@@ -68,21 +68,17 @@ module hmd_kbest_operands #(
   genvar lane;
   genvar row;
 
-  // Copy the scalar constants of both entries
-  // An entry's constants hold still while any of its elements is in the
-  // search, so copies one cycle behind c_rows serve every step, and no step
-  // starts from an input port.
+  // Copy the scalar constants
+  // An entry's constants hold still while its elements are in the search, so
+  // a copy a cycle behind c_rows serves every step.
   reg [2*SCALAR_W-1:0] scalars_reg;
 
   always @(posedge clk) begin
     scalars_reg <= {c_rows[C_W+`HMD_KB_C_GI_LSB+:SCALAR_W], c_rows[`HMD_KB_C_GI_LSB+:SCALAR_W]};
   end
 
-  // Read the constants of each step's entry a cycle ahead of the step
-  // The entry bits are those of the cycle before each step, so the selected
-  // constants and the values formed from them are registered, and every step
-  // starts from a register that all lanes share. A bypass element gets zero
-  // gains, so that every child's PED is its parent's.
+  // Select the constants of each step
+  // A bypass element gets zero gains, so every child keeps its parent's PED.
   wire [SCALAR_W-1:0] row_gain;
   wire [SCALAR_W-1:0] row_estimate;
   wire [SCALAR_W-1:0] row_square;
@@ -128,10 +124,7 @@ module hmd_kbest_operands #(
   assign noise_shift  = noise_shift_reg;
   assign metric_shift = metric_shift_reg;
 
-  // Form the odd multiples of Rs for the element's entry
-  // The Rs of the element's entry are registered with it, and the multiples
-  // are formed from that copy in every phase, so one copy serves the phases
-  // and the next element replaces it only after the last of them.
+  // Form the odd multiples of Rs
   generate
     if (LEVEL > 0) begin : g_tables
       for (level = 0; level < LEVEL; level = level + 1) begin : g_level
@@ -174,9 +167,9 @@ module hmd_kbest_operands #(
     end
   endgenerate
 
-  // Hold the paths and this level's ỹ for the phases
-  // The held paths move down by one phase's survivors every phase, so lane
-  // k of every phase reads held survivor k.
+  // Hold the paths and ỹ
+  // The paths shift down by LANES survivors a phase, so lane k always reads
+  // held survivor k.
   reg [2*IQ_W-1:0] y_hold_reg;
 
   always @(posedge clk) begin
@@ -223,10 +216,7 @@ module hmd_kbest_operands #(
     end
   endgenerate
 
-  // Tie off the fields that no step reads
-  // Each step reads only its own fields of a row, level 0 has no Rs, and the
-  // list is read up to the levels above this one and up to the survivors that
-  // can reach it.
+  // Tie off the unread fields
   wire unused_operands;
   assign unused_operands = ^{s_entry, s_list, s_y, c_rows, row_gain, row_estimate, row_square, row_metric,
                              row_shift};

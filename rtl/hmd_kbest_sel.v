@@ -3,6 +3,7 @@
 module hmd_kbest_sel #(
     parameter BATCH  = 8,
     parameter KEEP   = 10,
+    // Most valid children of a later batch, or 0 for a single batch
     parameter MERGE  = 6,
     parameter KEY_W  = 40,
     parameter WORD_W = 120
@@ -18,11 +19,6 @@ module hmd_kbest_sel #(
     output wire [ KEEP*WORD_W-1:0] m_word
 );
 
-  // A batch of children enters with its keys in one cycle and its words,
-  // whose low KEY_W bits are the keys, one cycle later. The batch is sorted,
-  // and every batch after the first is merged into the kept list, whose
-  // words all have lower child numbers than the batch. MERGE is the most
-  // valid children of such a batch, and zero when a batch is the whole level.
   localparam PAIRS = BATCH * (BATCH - 1) / 2;
   localparam RANK_W = $clog2(BATCH);
   localparam SORTED = (BATCH < KEEP) ? BATCH : KEEP;
@@ -43,10 +39,8 @@ module hmd_kbest_sel #(
     end
   endfunction
 
-  // Compare every pair of the batch
-  // The lower slot holds the lower child number and wins a tie, so the pair
-  // first < second needs only key[first] <= key[second]. An ordered batch
-  // keeps slot order.
+  // Compare every pair
+  // The lower slot has the lower child number, so it wins a tie.
   wire [PAIRS-1:0] order_bus;
   reg  [BATCH-1:0] slot_valid_reg;
   reg              first_reg;
@@ -79,7 +73,7 @@ module hmd_kbest_sel #(
     end
   end
 
-  // Rank every slot among the valid ones
+  // Rank the valid slots
   wire [BATCH*RANK_W-1:0] rank_bus;
 
   generate
@@ -105,8 +99,8 @@ module hmd_kbest_sel #(
   endgenerate
 
   // Sort the batch
-  // Rank r takes the valid slot of rank r, and a rank with no valid slot
-  // is an all-zero invalid word.
+  // The words arrive a cycle after their keys, the key in the low KEY_W bits.
+  // A rank with no valid slot is an all-zero word.
   wire [SORTED*WORD_W-1:0] sorted_word;
   wire [       SORTED-1:0] sorted_valid;
   reg                      sorted_first_reg;
@@ -176,12 +170,9 @@ module hmd_kbest_sel #(
       reg  [       KEEP-1:0] list_valid_reg;
       wire [ KEEP*MERGE-1:0] ahead_bus;
 
-      // Compare the kept words with the first MERGE sorted words
-      // Kept word i comes ahead of batch word j when it is valid and its key
-      // is not above, because it has the lower child number. Both lists are
-      // sorted with their invalid words last, so ahead is monotonic along
-      // each and the merge below places every word exactly once. Only pairs
-      // with i + j < KEEP decide a kept place, and synthesis drops the rest.
+      // Compare kept and batch words
+      // A kept word wins a tie, because every kept word has a lower child
+      // number than the batch.
       for (row = 0; row < KEEP; row = row + 1) begin : g_row
         for (column = 0; column < MERGE; column = column + 1) begin : g_column
           wire signed [KEY_W-1:0] kept_key;
@@ -194,10 +185,9 @@ module hmd_kbest_sel #(
         end
       end
 
-      // Merge the batch into the kept list
-      // Place p takes kept word i when exactly p - i batch words come ahead
-      // of it, and batch word j when exactly p - j kept words do. The first
-      // batch of a level replaces the list.
+      // Merge the batch
+      // Place p takes kept word i when p - i batch words are ahead of it, and
+      // batch word j when p - j kept words are.
       for (rank = 0; rank < KEEP; rank = rank + 1) begin : g_place
         reg     [WORD_W-1:0] word;
         reg                  valid;
