@@ -53,6 +53,7 @@ rtl/hmd_stats.v
 
 // Input ports
 rtl/hmd_ingest_port.v
+rtl/hmd_ingest_order.v
 rtl/hmd_ce_gate.v
 rtl/hmd_sample_buf.v
 rtl/hmd_ingest.v

@@ -86,9 +86,11 @@ endmodule
 
 bind hmd_ingest hmd_ingest_chk u_ingest_chk (
     .*,
-    .ce_group_open(u_ce_port.group_open_reg),
-    .ce_out_valid (u_ce_gate.out_valid_reg),
-    .ce_exit_done (u_ce_gate.exit_done)
+    .admitted       (u_order.admitted),
+    .order_count_reg(u_order.order_count_reg),
+    .ce_group_open  (u_ce_port.group_open_reg),
+    .ce_out_valid   (u_ce_gate.out_valid_reg),
+    .ce_exit_done   (u_ce_gate.exit_done)
 );
 
 bind hmd_ingest hmd_axis_chk #(

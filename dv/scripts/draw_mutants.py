@@ -27,8 +27,8 @@ OPERATORS = [
 # Files whose logic is control rather than arithmetic
 CONTROL_FILES = {
     "hmd_axil.v", "hmd_regs.v", "hmd_queue.v", "hmd_push_check.v", "hmd_seq.v",
-    "hmd_stats.v", "hmd_ingest.v", "hmd_ingest_port.v", "hmd_ce_gate.v",
-    "hmd_sample_buf.v", "hmd_wbuf.v", "hmd_egress.v", "hmd_chol_ctrl.v",
+    "hmd_stats.v", "hmd_ingest.v", "hmd_ingest_port.v", "hmd_ingest_order.v",
+    "hmd_ce_gate.v", "hmd_sample_buf.v", "hmd_wbuf.v", "hmd_egress.v", "hmd_chol_ctrl.v",
     "hmd_chol_head.v", "hmd_fifo.v", "hmd_skid.v", "hmd_chol_sched.v", "hmd_apply_issue.v",
     "hmd_apply_reserve.v", "hmd_apply_release.v", "hmd_apply_record.v",
     "hmd_apply_pace.v", "hmd_apply_credit.v",

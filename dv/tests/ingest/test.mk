@@ -1,6 +1,6 @@
 # Ingest unit tests
 
-ingest_files = rtl/hmd_ram_sp.v rtl/hmd_skid.v rtl/hmd_ingest_port.v rtl/hmd_ce_gate.v \
+ingest_files = rtl/hmd_ram_sp.v rtl/hmd_skid.v rtl/hmd_ingest_port.v rtl/hmd_ingest_order.v rtl/hmd_ce_gate.v \
     rtl/hmd_sample_buf.v rtl/hmd_ingest.v dv/checkers/hmd_skid_chk.sv dv/checkers/hmd_axis_chk.sv \
     dv/checkers/hmd_ingest_chk.sv dv/checkers/hmd_ingest_port_chk.sv \
     dv/checkers/hmd_sample_buf_chk.sv dv/tests/ingest/tb_ingest.vlt
