@@ -146,10 +146,16 @@ module hmd_kbest_sel #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sorted_first_reg   <= 1'b0;
+      sorted_first_reg <= 1'b0;
+    end else begin
+      sorted_first_reg <= first_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       sorted_ordered_reg <= 1'b0;
     end else begin
-      sorted_first_reg   <= first_reg;
       sorted_ordered_reg <= ordered_reg;
     end
   end
