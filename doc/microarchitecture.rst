@@ -25,8 +25,9 @@ Unit            Submodules                Function
 ``hmd_stats``                             per-context counters, completion
                                           record
 ``hmd_ingest``  ``hmd_ingest_port`` (3),  input buffers, port rules, discard
-                ``hmd_ce_gate``,          windows, estimate gate, group token,
-                ``hmd_sample_buf``        sample buffer
+                ``hmd_ingest_order``,     windows, admission order, estimate
+                ``hmd_ce_gate``,          gate, group token, sample buffer
+                ``hmd_sample_buf``
 ``hmd_gram``    ``hmd_gram_stage``,       estimate buffers, Gram accumulation,
                 ``hmd_gram_array``,       block floating point, and the
                 ``hmd_gram_acc``,         128-lane matrix array
