@@ -15,9 +15,9 @@ module hmd_kbest_child_chk #(
   localparam longint LAYERS = `HMD_KB_MAX_LAYERS;
 
   // PED bound of the search
-  // The increment bounds A and D and the noise bound of a level are those of
-  // the PED range in the K-best arithmetic. The child sum is not saturated,
-  // so the bound must hold for the largest layer count.
+  // A, D and the noise bound of a level are those of Arithmetic, K-best mode,
+  // Search. The child sum is not saturated, so the bound must hold at the
+  // largest layer count.
   localparam longint INCREMENT_MAX = 64'd66_574_545_408;
   localparam longint NEIGHBOUR_MAX = 64'd4_294_049_792;
   localparam longint NOISE_MAX = 64'd22_184_100;
