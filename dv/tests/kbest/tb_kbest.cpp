@@ -25,7 +25,7 @@ constexpr int kRows = kNumLayers < 8 ? kNumLayers : 8;
 constexpr int kMaxLayers = kRows;
 constexpr int kGroups = TB_GROUPS;
 constexpr int kAnts = 16;
-constexpr int kSearchMax = 160;
+constexpr int kSearchMax = TB_SEARCH_BUDGET;
 constexpr int kInterval = 4;
 
 // Record fields
@@ -103,6 +103,7 @@ struct Group {
   int layers = 0;
   Kind kind = kNormal;
   bool mixed = false;
+  bool counter_tie = false;
   std::vector<int> mod;
   std::array<uint32_t, 6> rec{};
   std::vector<std::vector<uint32_t>> rows;
@@ -132,6 +133,9 @@ struct Stats {
   uint64_t list_bits = 0;
   uint64_t saturated = 0;
   int tie_elements = 0;
+  int counter_tie_groups = 0;
+  int counter_tie_elements = 0;
+  int counter_tie_hits = 0;
   int withdrawn = 0;
   int killed = 0;
   int overlapped_takes = 0;
@@ -146,20 +150,69 @@ struct Stats {
   int load_max = 0;
 };
 
+// Label bit ci of a level on an axis of m bits, as the Gray labeling of
+// LLR packing gives it
+int label_bit(int m, int level, int ci) {
+  const int index = (level + (1 << m) - 1) / 2;
+  const int gray = index ^ (index >> 1);
+  return ((gray >> (m - 1 - ci)) & 1) ^ 1;
+}
+
+// Find the nearest level below and above b whose bit ci is not x, or 0
+std::array<int, 2> counter_ends(int m, int64_t b, int ci, int x) {
+  std::array<int, 2> ends{0, 0};
+  for (int level = -((1 << m) - 1); level <= (1 << m) - 1; level += 2) {
+    if (label_bit(m, level, ci) == x) continue;
+    const int64_t point = int64_t{level} * 1024;
+    if (point < b) ends[0] = level;
+    if (point > b && ends[1] == 0) ends[1] = level;
+  }
+  return ends;
+}
+
+// List the positive estimates at which the counter level search of the top
+// level meets a tie: both neighbours of b share bit ci, so every candidate
+// has it, and the nearest levels without it lie equally far on both sides
+std::vector<int64_t> counter_tie_points(int mod) {
+  const int m = mod + 1;
+  std::vector<int64_t> points;
+  for (int64_t b = 2048; b < (int64_t{1} << m) * 1024; b += 2048) {
+    const int below = static_cast<int>(b / 1024) - 1;
+    for (int ci = 0; ci < m; ++ci) {
+      const int x = label_bit(m, below, ci);
+      if (label_bit(m, below + 2, ci) != x) continue;
+      const std::array<int, 2> ends = counter_ends(m, b, ci, x);
+      if (ends[0] != 0 && ends[1] != 0 && b - ends[0] * 1024 == ends[1] * 1024 - b) {
+        points.push_back(b);
+        break;
+      }
+    }
+  }
+  return points;
+}
+
+// Estimate of the top level from its apply output, F=10
+int64_t top_estimate(const hmd::KbestLevelConst& top, int64_t y) {
+  const int64_t limit = int64_t{1} << 16;
+  const int64_t b = hmd::rnd(hmd::Wide(hmd::sat(hmd::Wide(y) * 16, 24)) * top.gi, top.k);
+  return std::min(limit, std::max(-limit, b));
+}
+
 // Move the top level's estimate onto a multiple of 2^10, where the slice
 // and the counter level meet their ties, by choosing that position's apply
-// output
-std::vector<hmd::Cx> tie_outputs(PrimBench& bench, const hmd::KbestConst& c, std::vector<hmd::Cx> yt) {
+// output. A directed call aims most axes at the counter level ties above.
+std::vector<hmd::Cx> tie_outputs(PrimBench& bench, const hmd::KbestConst& c, std::vector<hmd::Cx> yt,
+                                 bool directed = false) {
   const hmd::KbestLevelConst& top = c.level[0];
   const int levels = 2 << top.mod;
-  const int64_t limit = int64_t{1} << 16;
+  const std::vector<int64_t> points = counter_tie_points(top.mod);
   for (int axis = 0; axis < 2; ++axis) {
-    const int64_t target = 1024 * static_cast<int64_t>(bench.uniform(0, 2 * levels)) - 1024 * levels;
+    int64_t target = 1024 * static_cast<int64_t>(bench.uniform(0, 2 * levels)) - 1024 * levels;
+    if (directed && !points.empty() && bench.chance(0.8)) target = points[bench.uniform(0, points.size() - 1)];
     int64_t chosen = 0;
     int64_t error = -1;
     for (int64_t y = -32768; y < 32768; ++y) {
-      int64_t b = hmd::rnd(hmd::Wide(hmd::sat(hmd::Wide(y) * 16, 24)) * top.gi, top.k);
-      b = std::min(limit, std::max(-limit, b));
+      const int64_t b = top_estimate(top, y);
       const int64_t distance = b > target ? b - target : target - b;
       if (error < 0 || distance < error) {
         chosen = y;
@@ -171,6 +224,68 @@ std::vector<hmd::Cx> tie_outputs(PrimBench& bench, const hmd::KbestConst& c, std
   return yt;
 }
 
+// Increment of a level pair against the estimate, as the search forms it
+int64_t increment(const hmd::KbestLevelConst& lc, const std::array<int64_t, 2>& b, int ni, int nq) {
+  const int64_t ei = b[0] - int64_t{ni} * 1024;
+  const int64_t eq = b[1] - int64_t{nq} * 1024;
+  const int64_t q8 = hmd::rnd(hmd::Wide(ei) * ei + hmd::Wide(eq) * eq, 12);
+  return hmd::rnd(hmd::Wide(lc.md) * q8, 40 - lc.ed) -
+         hmd::rnd(hmd::Wide(lc.mv) * (ni * ni + nq * nq), 32 - lc.ev);
+}
+
+// LLR of a bit from the best metric and the counter metric
+int list_llr(const hmd::KbestConst& c, int64_t best, int64_t counter, int x) {
+  const int64_t d = x == 0 ? counter - best : best - counter;
+  const int64_t value = hmd::rnd(hmd::Wide(d) * c.cm, c.cs);
+  return static_cast<int>(std::min<int64_t>(127, std::max<int64_t>(-127, value)));
+}
+
+// Count the top level bits that take the counter hypothesis on a tie at a
+// positive estimate, where the two counter levels give different LLRs, and
+// check that the model chose the one of smaller magnitude
+int counter_tie_hits(PrimBench& bench, const hmd::KbestConst& c, const hmd::KbestTrace& trace,
+                     const hmd::KbestReOut& out, const std::vector<int>& mod) {
+  const hmd::KbestLevelConst& top = c.level[0];
+  if (top.mv == 0) return 0;
+  const int m = top.mod + 1;
+  const hmd::KbestPath& best = trace.final_list[trace.best];
+  const hmd::Cx& y = out.yt[c.layers - 1];
+  const std::array<int64_t, 2> b = {top_estimate(top, y.re), top_estimate(top, y.im)};
+  int first = 0;
+  for (int l = 0; l < top.layer; ++l) first += hmd::bits_per_symbol(mod[l]);
+
+  int hits = 0;
+  for (int i = 0; i < 2 * m; ++i) {
+    const int axis = i % 2;
+    const int ci = i / 2;
+    const int n = best.lev[0][axis];
+    const int o = best.lev[0][1 - axis];
+    const int x = label_bit(m, n, ci);
+    if (b[axis] <= 0) continue;
+    bool listed = false;
+    for (const hmd::KbestPath& cand : trace.final_list) listed = listed || label_bit(m, cand.lev[0][axis], ci) != x;
+    if (listed) continue;
+    const std::array<int, 2> ends = counter_ends(m, b[axis], ci, x);
+    if (ends[0] == 0 || ends[1] == 0 || b[axis] - ends[0] * 1024 != ends[1] * 1024 - b[axis]) continue;
+
+    // LLR with each end as the counter level
+    std::array<int, 2> llr{};
+    for (int end = 0; end < 2; ++end) {
+      const int moved = ends[end];
+      const int64_t now = axis == 0 ? increment(top, b, n, o) : increment(top, b, o, n);
+      const int64_t then = axis == 0 ? increment(top, b, moved, o) : increment(top, b, o, moved);
+      llr[end] = list_llr(c, best.ped, hmd::sat(hmd::Wide(best.ped) - now + then, 40), x);
+    }
+    if (llr[0] == llr[1]) continue;
+    const int smaller = std::abs(ends[0]) <= std::abs(ends[1]) ? 0 : 1;
+    const int model = out.llr[first + i];
+    bench.check(model == llr[smaller], "model LLR %d of bit %d on the tie at b %lld, expected %d from level %d",
+                model, i, static_cast<long long>(b[axis]), llr[smaller], ends[smaller]);
+    ++hits;
+  }
+  return hits;
+}
+
 // Random group through the model
 Group make_group(PrimBench& bench, int id, Stats& stats) {
   std::mt19937_64 rng(bench.uniform(0, ~uint64_t{0}));
@@ -180,7 +295,15 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
   g.layers = static_cast<int>(bench.uniform(1, kMaxLayers));
   g.kind = static_cast<Kind>(bench.uniform(0, kKinds - 1));
   g.mixed = bench.chance(0.5);
-  const int common = static_cast<int>(bench.uniform(0, 3));
+  int common = static_cast<int>(bench.uniform(0, 3));
+
+  // Aim some groups of 64- or 256-QAM at the counter level ties
+  g.counter_tie = bench.chance(0.15);
+  if (g.counter_tie) {
+    g.kind = kNormal;
+    g.mixed = false;
+    common = static_cast<int>(bench.uniform(2, 3));
+  }
   g.mod.assign(16, 0);
   for (int l = 0; l < g.layers; ++l) g.mod[l] = g.mixed ? static_cast<int>(bench.uniform(0, 3)) : common;
 
@@ -222,6 +345,10 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
     default:
       in.reg = static_cast<uint32_t>(std::min(4.0e9, noise_std * noise_std));
       break;
+  }
+  if (g.counter_tie) {
+    in.reg = std::max<uint32_t>(in.reg, 1u << 12);
+    llrs = static_cast<uint32_t>(bench.uniform(16, 256));
   }
 
   const hmd::KbestOut k = hmd::kbest_build(in, g.mod, llrs);
@@ -269,7 +396,10 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
     }
     hmd::KbestTrace trace;
     hmd::KbestReOut out;
-    if (bench.chance(0.25)) {
+    if (g.counter_tie) {
+      out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt, true), &trace);
+      stats.counter_tie_elements++;
+    } else if (bench.chance(0.25)) {
       out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt), &trace);
       stats.tie_elements++;
     } else {
@@ -292,22 +422,19 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
       for (int i = 0; i < 2 * m; ++i) {
         const int axis = i % 2;
         const int ci = i / 2;
-        auto bit_of = [&](int level) {
-          const int index = (level + (1 << m) - 1) / 2;
-          const int gray = index ^ (index >> 1);
-          return ((gray >> (m - 1 - ci)) & 1) ^ 1;
-        };
-        const int x = bit_of(best.lev[v][axis]);
+        const int x = label_bit(m, best.lev[v][axis], ci);
         bool found = false;
-        for (const hmd::KbestPath& cand : trace.final_list) found = found || bit_of(cand.lev[v][axis]) != x;
+        for (const hmd::KbestPath& cand : trace.final_list) found = found || label_bit(m, cand.lev[v][axis], ci) != x;
         (found ? stats.list_bits : stats.counter_bits)++;
       }
     }
+    stats.counter_tie_hits += counter_tie_hits(bench, c, trace, out, g.mod);
     g.elements.push_back(element);
   }
   stats.layers[g.layers]++;
   stats.kinds[g.kind]++;
   stats.mixed += g.mixed;
+  stats.counter_tie_groups += g.counter_tie;
   return g;
 }
 
@@ -627,6 +754,8 @@ int main(int argc, char** argv) {
               "elements on a tie %d\n",
               static_cast<unsigned long long>(stats.list_bits), static_cast<unsigned long long>(stats.counter_bits),
               static_cast<unsigned long long>(stats.saturated), stats.tie_elements);
+  std::printf("[kbest] counter level ties: %d groups, %d elements, %d bits where the two ends give different LLRs\n",
+              stats.counter_tie_groups, stats.counter_tie_elements, stats.counter_tie_hits);
   std::printf("[kbest] offers withdrawn %d, killed %d, takes with the other entry in the search %d, "
               "takes after a drain %d\n",
               stats.withdrawn, stats.killed, stats.overlapped_takes, stats.waited_for_drain);
@@ -642,6 +771,7 @@ int main(int argc, char** argv) {
               "too little protocol coverage");
   bench.check(stats.counter_bits > 100 && stats.list_bits > 100 && stats.saturated > 100,
               "too little LLR coverage");
+  bench.check(stats.counter_tie_hits > 0, "no counter level tie at a positive estimate");
   for (int l = 1; l <= kMaxLayers; ++l) bench.check(stats.layers[l] > 0, "no group of %d layers", l);
   return bench.finish(10000);
 }

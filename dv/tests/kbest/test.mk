@@ -7,7 +7,8 @@ kbest_files = $(kbest_prims) rtl/hmd_kbest_child_target.v rtl/hmd_kbest_child.v 
 kbest_list_files = $(kbest_prims) rtl/hmd_kbest_rec.v rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v \
     dv/tests/kbest/tb_kbest_list_top.v
 kbest_bench = dv/tests/kbest/tb_kbest.cpp dv/model/hmd_arith.cpp
-kbest_flags = -GNUM_LAYERS=$(1) -CFLAGS "-O1 -DTB_NUM_LAYERS=$(1) -DTB_GROUPS=$(2) $(3) -I$(abspath dv/model)"
+kbest_search_budget = 160
+kbest_flags = -GNUM_LAYERS=$(1) -CFLAGS "-O1 -DTB_NUM_LAYERS=$(1) -DTB_GROUPS=$(2) -DTB_SEARCH_BUDGET=$(kbest_search_budget) $(3) -I$(abspath dv/model)"
 
 # The whole search on the apply outputs of the model
 $(eval $(call hmd_verilator_test,kbest,hmd_kbest,$(kbest_files),$(kbest_bench),$(call kbest_flags,16,400,),+verilator+seed+91 +seed=91))
