@@ -1160,30 +1160,29 @@ std::vector<KbestPath> kbest_level(const KbestConst& c, int v, const Cx& yt_leve
     return kept;
 }
 
-KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTrace* trace) {
-    const int layers = c.layers;
-    if (int(yt.size()) < layers) {
-        throw std::invalid_argument("kbest_search: missing position");
-    }
-    KbestReOut out{};
-    out.yt.assign(yt.begin(), yt.begin() + layers);
+namespace {
 
-    // Search the levels from the last position down
-    std::vector<std::vector<KbestPath>> lists;
-    std::vector<KbestPath> list;
-    for (int v = 0; v < layers; v++) {
-        list = kbest_level(c, v, yt[layers - 1 - v], list);
-        lists.push_back(list);
-    }
-
-    // Best candidate, the first of the smallest metric
+// Best candidate, the first of the smallest metric
+int kbest_best(const std::vector<KbestPath>& list) {
     int best = 0;
     for (size_t i = 1; i < list.size(); i++) {
         if (list[i].ped < list[best].ped) {
             best = int(i);
         }
     }
-    const KbestPath& top = list[best];
+    return best;
+}
+
+}  // namespace
+
+KbestReOut kbest_list_llrs(const KbestConst& c, const std::vector<Cx>& yt, const std::vector<KbestPath>& list) {
+    const int layers = c.layers;
+    if (int(yt.size()) < layers || list.empty()) {
+        throw std::invalid_argument("kbest_list_llrs: missing position or candidate");
+    }
+    KbestReOut out{};
+    out.yt.assign(yt.begin(), yt.begin() + layers);
+    const KbestPath& top = list[kbest_best(list)];
 
     // List LLRs per position, placed at the bit numbers of the job's layers
     std::vector<int> first_bit(layers + 1, 0);
@@ -1249,13 +1248,29 @@ KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTra
             out.llr[first_bit[lc.layer] + i] = int(value);
         }
     }
+    return out;
+}
+
+KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTrace* trace) {
+    const int layers = c.layers;
+    if (int(yt.size()) < layers) {
+        throw std::invalid_argument("kbest_search: missing position");
+    }
+
+    // Search the levels from the last position down
+    std::vector<std::vector<KbestPath>> lists;
+    std::vector<KbestPath> list;
+    for (int v = 0; v < layers; v++) {
+        list = kbest_level(c, v, yt[layers - 1 - v], list);
+        lists.push_back(list);
+    }
 
     if (trace != nullptr) {
         trace->survivors = lists;
         trace->final_list = list;
-        trace->best = best;
+        trace->best = kbest_best(list);
     }
-    return out;
+    return kbest_list_llrs(c, yt, list);
 }
 
 KbestReOut kbest_apply_re(const KbestOut& k, const KbestConst& c, const std::vector<Cx>& y,

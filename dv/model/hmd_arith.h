@@ -329,6 +329,10 @@ struct KbestReOut {
 std::vector<KbestPath> kbest_level(const KbestConst& c, int v, const Cx& yt_level,
                                    const std::vector<KbestPath>& in);
 
+// The list LLRs of one element from its apply output and a final list, which
+// need not be one that the search can form
+KbestReOut kbest_list_llrs(const KbestConst& c, const std::vector<Cx>& yt, const std::vector<KbestPath>& list);
+
 // The search and the list LLRs of one element from its apply output
 KbestReOut kbest_search(const KbestConst& c, const std::vector<Cx>& yt, KbestTrace* trace = nullptr);
 

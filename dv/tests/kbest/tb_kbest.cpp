@@ -136,6 +136,8 @@ struct Stats {
   int counter_tie_groups = 0;
   int counter_tie_elements = 0;
   int counter_tie_hits = 0;
+  int slice_tie_elements = 0;
+  int slice_tie_hits = 0;
   int withdrawn = 0;
   int killed = 0;
   int overlapped_takes = 0;
@@ -198,17 +200,28 @@ int64_t top_estimate(const hmd::KbestLevelConst& top, int64_t y) {
   return std::min(limit, std::max(-limit, b));
 }
 
+// List the positive multiples of 2^11 between two levels, where the slice
+// meets its tie
+std::vector<int64_t> slice_tie_points(int mod) {
+  std::vector<int64_t> points;
+  for (int64_t b = 2048; b < (int64_t{1} << (mod + 1)) * 1024; b += 2048) points.push_back(b);
+  return points;
+}
+
+enum Aim { kAimAny, kAimCounter, kAimSlice };
+
 // Move the top level's estimate onto a multiple of 2^10, where the slice
 // and the counter level meet their ties, by choosing that position's apply
-// output. A directed call aims most axes at the counter level ties above.
+// output. An aimed call puts most axes on the counter level or slice ties
+// above.
 std::vector<hmd::Cx> tie_outputs(PrimBench& bench, const hmd::KbestConst& c, std::vector<hmd::Cx> yt,
-                                 bool directed = false) {
+                                 Aim aim = kAimAny) {
   const hmd::KbestLevelConst& top = c.level[0];
   const int levels = 2 << top.mod;
-  const std::vector<int64_t> points = counter_tie_points(top.mod);
+  const std::vector<int64_t> points = aim == kAimSlice ? slice_tie_points(top.mod) : counter_tie_points(top.mod);
   for (int axis = 0; axis < 2; ++axis) {
     int64_t target = 1024 * static_cast<int64_t>(bench.uniform(0, 2 * levels)) - 1024 * levels;
-    if (directed && !points.empty() && bench.chance(0.8)) target = points[bench.uniform(0, points.size() - 1)];
+    if (aim != kAimAny && !points.empty() && bench.chance(0.8)) target = points[bench.uniform(0, points.size() - 1)];
     int64_t chosen = 0;
     int64_t error = -1;
     for (int64_t y = -32768; y < 32768; ++y) {
@@ -242,19 +255,25 @@ int list_llr(const hmd::KbestConst& c, int64_t best, int64_t counter, int x) {
 
 // Count the top level bits that take the counter hypothesis on a tie at a
 // positive estimate, where the two counter levels give different LLRs, and
-// check that the model chose the one of smaller magnitude
-int counter_tie_hits(PrimBench& bench, const hmd::KbestConst& c, const hmd::KbestTrace& trace,
-                     const hmd::KbestReOut& out, const std::vector<int>& mod) {
+// check that the model chose the one of smaller magnitude. A tie between the
+// two levels next to b is a slice tie, and one further out a run end tie.
+struct TieHits {
+  int slice = 0;
+  int run_end = 0;
+};
+
+TieHits counter_tie_hits(PrimBench& bench, const hmd::KbestConst& c, const std::vector<hmd::KbestPath>& list,
+                         int best_index, const hmd::KbestReOut& out, const std::vector<int>& mod) {
+  TieHits hits;
   const hmd::KbestLevelConst& top = c.level[0];
-  if (top.mv == 0) return 0;
+  if (top.mv == 0) return hits;
   const int m = top.mod + 1;
-  const hmd::KbestPath& best = trace.final_list[trace.best];
+  const hmd::KbestPath& best = list[best_index];
   const hmd::Cx& y = out.yt[c.layers - 1];
   const std::array<int64_t, 2> b = {top_estimate(top, y.re), top_estimate(top, y.im)};
   int first = 0;
   for (int l = 0; l < top.layer; ++l) first += hmd::bits_per_symbol(mod[l]);
 
-  int hits = 0;
   for (int i = 0; i < 2 * m; ++i) {
     const int axis = i % 2;
     const int ci = i / 2;
@@ -263,7 +282,7 @@ int counter_tie_hits(PrimBench& bench, const hmd::KbestConst& c, const hmd::Kbes
     const int x = label_bit(m, n, ci);
     if (b[axis] <= 0) continue;
     bool listed = false;
-    for (const hmd::KbestPath& cand : trace.final_list) listed = listed || label_bit(m, cand.lev[0][axis], ci) != x;
+    for (const hmd::KbestPath& cand : list) listed = listed || label_bit(m, cand.lev[0][axis], ci) != x;
     if (listed) continue;
     const std::array<int, 2> ends = counter_ends(m, b[axis], ci, x);
     if (ends[0] == 0 || ends[1] == 0 || b[axis] - ends[0] * 1024 != ends[1] * 1024 - b[axis]) continue;
@@ -281,10 +300,43 @@ int counter_tie_hits(PrimBench& bench, const hmd::KbestConst& c, const hmd::Kbes
     const int model = out.llr[first + i];
     bench.check(model == llr[smaller], "model LLR %d of bit %d on the tie at b %lld, expected %d from level %d",
                 model, i, static_cast<long long>(b[axis]), llr[smaller], ends[smaller]);
-    ++hits;
+    (ends[1] - ends[0] == 2 ? hits.slice : hits.run_end)++;
   }
   return hits;
 }
+
+#ifdef TB_LIST
+// Give every candidate the same top level on one axis, one whose bit ci
+// differs from that of both levels next to a slice tie at b, so that the
+// slice itself is the counter level. The search never lists such a level,
+// because its own levels lie next to their estimate, so only the LLR stage
+// on its own can be given this list.
+bool slice_tie_list(PrimBench& bench, const hmd::KbestConst& c, const std::vector<hmd::Cx>& yt,
+                    std::vector<hmd::KbestPath>& list) {
+  const hmd::KbestLevelConst& top = c.level[0];
+  const int m = top.mod + 1;
+  const int first_axis = static_cast<int>(bench.uniform(0, 1));
+  for (int turn = 0; turn < 2; ++turn) {
+    const int axis = first_axis ^ turn;
+    const int64_t b = top_estimate(top, axis == 0 ? yt[c.layers - 1].re : yt[c.layers - 1].im);
+    if (b <= 0 || b % 2048 != 0 || b >= (int64_t{1} << m) * 1024) continue;
+    const int below = static_cast<int>(b / 1024) - 1;
+    std::vector<int> choices;
+    for (int ci = 0; ci < m; ++ci) {
+      const int shared = label_bit(m, below, ci);
+      if (label_bit(m, below + 2, ci) != shared) continue;
+      for (int level = -((1 << m) - 1); level <= (1 << m) - 1; level += 2) {
+        if (label_bit(m, level, ci) != shared) choices.push_back(level);
+      }
+    }
+    if (choices.empty()) continue;
+    const int level = choices[bench.uniform(0, choices.size() - 1)];
+    for (hmd::KbestPath& cand : list) cand.lev[0][axis] = level;
+    return true;
+  }
+  return false;
+}
+#endif
 
 // Random group through the model
 Group make_group(PrimBench& bench, int id, Stats& stats) {
@@ -396,8 +448,20 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
     }
     hmd::KbestTrace trace;
     hmd::KbestReOut out;
-    if (g.counter_tie) {
-      out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt, true), &trace);
+    bool slice_tie = false;
+#ifdef TB_LIST
+    slice_tie = g.counter_tie && bench.chance(0.5);
+#endif
+    if (slice_tie) {
+      out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt, kAimSlice), &trace);
+#ifdef TB_LIST
+      if (slice_tie_list(bench, c, out.yt, trace.final_list)) {
+        out = hmd::kbest_list_llrs(c, out.yt, trace.final_list);
+        stats.slice_tie_elements++;
+      }
+#endif
+    } else if (g.counter_tie) {
+      out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt, kAimCounter), &trace);
       stats.counter_tie_elements++;
     } else if (bench.chance(0.25)) {
       out = hmd::kbest_search(c, tie_outputs(bench, c, hmd::kbest_apply_re(k, c, y).yt), &trace);
@@ -428,7 +492,9 @@ Group make_group(PrimBench& bench, int id, Stats& stats) {
         (found ? stats.list_bits : stats.counter_bits)++;
       }
     }
-    stats.counter_tie_hits += counter_tie_hits(bench, c, trace, out, g.mod);
+    const TieHits hits = counter_tie_hits(bench, c, trace.final_list, trace.best, out, g.mod);
+    stats.counter_tie_hits += hits.run_end;
+    stats.slice_tie_hits += hits.slice;
     g.elements.push_back(element);
   }
   stats.layers[g.layers]++;
@@ -754,8 +820,12 @@ int main(int argc, char** argv) {
               "elements on a tie %d\n",
               static_cast<unsigned long long>(stats.list_bits), static_cast<unsigned long long>(stats.counter_bits),
               static_cast<unsigned long long>(stats.saturated), stats.tie_elements);
-  std::printf("[kbest] counter level ties: %d groups, %d elements, %d bits where the two ends give different LLRs\n",
+  std::printf("[kbest] counter level ties: %d groups, %d elements, %d bits where the two run ends give different "
+              "LLRs\n",
               stats.counter_tie_groups, stats.counter_tie_elements, stats.counter_tie_hits);
+  std::printf("[kbest] slice ties: %d elements with the top level moved off the estimate, %d bits where the two "
+              "levels next to b give different LLRs\n",
+              stats.slice_tie_elements, stats.slice_tie_hits);
   std::printf("[kbest] offers withdrawn %d, killed %d, takes with the other entry in the search %d, "
               "takes after a drain %d\n",
               stats.withdrawn, stats.killed, stats.overlapped_takes, stats.waited_for_drain);
@@ -772,6 +842,9 @@ int main(int argc, char** argv) {
   bench.check(stats.counter_bits > 100 && stats.list_bits > 100 && stats.saturated > 100,
               "too little LLR coverage");
   bench.check(stats.counter_tie_hits > 0, "no counter level tie at a positive estimate");
+#ifdef TB_LIST
+  bench.check(stats.slice_tie_hits > 0, "no slice tie at a positive estimate");
+#endif
   for (int l = 1; l <= kMaxLayers; ++l) bench.check(stats.layers[l] > 0, "no group of %d layers", l);
   return bench.finish(10000);
 }
