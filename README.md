@@ -544,10 +544,15 @@ is weaker than it should be. The K-best items come first.
   change no output in the unit and top-level tests, and were not run again.
 - The PED saturation of a level (sat40) is not reached by any test, because
   eight QPSK levels at full-scale pivots with every estimate clipped would be
-  needed, so it has no cover point. A fault in the tie rule of the LLR
-  stage's level slicer (an estimate exactly on a positive multiple of 2^11
-  whose two nearest levels both carry the other bit value, with the bit
-  missing from the list and σ² above zero) passes `make test-kbest`.
+  needed, so it has no cover point.
+- A fault in the tie rule of the LLR stage's level slice (an estimate
+  exactly on a positive multiple of 2^11 whose two nearest levels both carry
+  the other bit value, with the bit missing from the list and σ² above zero)
+  passes `make test-kbest`, because the search never forms that list. Every
+  candidate's level lies next to its own estimate, so the slice only decides
+  the counter level when the other choice would give the same one.
+  `make test-kbest_list` catches the fault, because it also gives the LLR
+  stage lists with every candidate's top level moved off the estimate.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
