@@ -4,20 +4,18 @@
 # takes the loader together with both readers of level 0's constants in the
 # search: level 0 itself and the LLR stage. The wrapper passes the other
 # levels' constants out, because in the search each of those levels reads only
-# its own. The RAMs, multipliers, adder trees, rounders, child targets and
-# selection networks see no bit of level 0's Rs field and are black boxes on
-# both sides, and eqy proves that each sees the same inputs on both sides. The constant
-# buses, the fields that the LLR stage selects from them and the lint sinks
-# are left unmatched, so that each of their readers is proven from the
-# loader's entry registers, and every other net is matched. Registers start at
-# zero on both sides, so that a matched register starts equal. Each matched
-# net is proven as one partition rather than bit by bit. SAT induction tries
-# each partition first, and PDR the ones it leaves open. Part selects past the
-# end of a vector read zero on both sides, because PDR takes no undefined
-# bits.
+# its own. Every submodule is kept, because a black box would take the default
+# widths of its parameters. The constant buses, the fields that the LLR stage
+# selects from them and the lint sinks are left unmatched, so that each of
+# their readers is proven from the loader's entry registers, and every other
+# net is matched. Registers start at zero on both sides, so that a matched
+# register starts equal. Each matched net is proven as one partition rather
+# than bit by bit. Short SAT induction tries each partition first, and PDR the
+# ones it leaves open. Part selects past the end of a vector read zero on both
+# sides, because PDR takes no undefined bits.
 
 [gold]
-read_slang --std 1364-2005 -I rtl --top hmd_kbest_rec_eqy --blackboxed-module hmd_ram_1r1w --blackboxed-module hmd_add_tree --blackboxed-module hmd_round_sat --blackboxed-module hmd_demap_mul --blackboxed-module hmd_kbest_child_target --blackboxed-module hmd_kbest_sel rtl/hmd_ram_1r1w.v rtl/hmd_add_tree.v rtl/hmd_round_sat.v rtl/hmd_demap_mul.v rtl/hmd_kbest_child_target.v rtl/hmd_kbest_child.v rtl/hmd_kbest_sel.v rtl/hmd_kbest_level.v rtl/hmd_kbest_rec.v rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v dv/eqy/hmd_kbest_rec_eqy.v
+read_slang --std 1364-2005 -I rtl --top hmd_kbest_rec_eqy rtl/hmd_ram_1r1w.v rtl/hmd_add_tree.v rtl/hmd_round_sat.v rtl/hmd_demap_mul.v rtl/hmd_kbest_child_target.v rtl/hmd_kbest_child.v rtl/hmd_kbest_sel.v rtl/hmd_kbest_level.v rtl/hmd_kbest_rec.v rtl/hmd_kbest_llr_est.v rtl/hmd_kbest_llr_lane.v rtl/hmd_kbest_llr.v dv/eqy/hmd_kbest_rec_eqy.v
 prep -top hmd_kbest_rec_eqy
 flatten
 memory_map
@@ -26,7 +24,7 @@ setundef -zero -init
 opt_clean
 
 [gate]
-read_slang --std 1364-2005 -I @GATE@/rtl --top hmd_kbest_rec_eqy --blackboxed-module hmd_ram_1r1w --blackboxed-module hmd_add_tree --blackboxed-module hmd_round_sat --blackboxed-module hmd_demap_mul --blackboxed-module hmd_kbest_child_target --blackboxed-module hmd_kbest_sel @GATE@/rtl/hmd_ram_1r1w.v @GATE@/rtl/hmd_add_tree.v @GATE@/rtl/hmd_round_sat.v @GATE@/rtl/hmd_demap_mul.v @GATE@/rtl/hmd_kbest_child_target.v @GATE@/rtl/hmd_kbest_child.v @GATE@/rtl/hmd_kbest_sel.v @GATE@/rtl/hmd_kbest_level.v @GATE@/rtl/hmd_kbest_rec.v @GATE@/rtl/hmd_kbest_llr_est.v @GATE@/rtl/hmd_kbest_llr_lane.v @GATE@/rtl/hmd_kbest_llr.v dv/eqy/hmd_kbest_rec_eqy.v
+read_slang --std 1364-2005 -I @GATE@/rtl --top hmd_kbest_rec_eqy @GATE@/rtl/hmd_ram_1r1w.v @GATE@/rtl/hmd_add_tree.v @GATE@/rtl/hmd_round_sat.v @GATE@/rtl/hmd_demap_mul.v @GATE@/rtl/hmd_kbest_child_target.v @GATE@/rtl/hmd_kbest_child.v @GATE@/rtl/hmd_kbest_sel.v @GATE@/rtl/hmd_kbest_level.v @GATE@/rtl/hmd_kbest_rec.v @GATE@/rtl/hmd_kbest_llr_est.v @GATE@/rtl/hmd_kbest_llr_lane.v @GATE@/rtl/hmd_kbest_llr.v dv/eqy/hmd_kbest_rec_eqy.v
 prep -top hmd_kbest_rec_eqy
 flatten
 memory_map

@@ -556,7 +556,10 @@ is weaker than it should be. The K-best items come first.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
-  product is not written, so they look equivalent. No eqy proof has been run.
+  product is not written, so they look equivalent. `make eqy-M39` proves
+  every partition but the two that hold the product pipeline, which PDR had
+  not closed after 17 and 21 minutes, so the proof is undecided. `make eqy-M41` has
+  not been run.
 - `rtl/hmd_apply.v` has 935 lines, past the 600 lines of logic after which
   the house style splits a module, and the K-best additions were not split
   out.
