@@ -555,14 +555,13 @@ is weaker than it should be. The K-best items come first.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
-- A fault in the tie rule of the LLR stage's level slicer (an estimate
-  exactly on a positive multiple of 2^11 whose two nearest levels both carry
-  the other bit value, with the bit missing from the list and σ² above zero)
-  passes `make test-kbest`.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
-  product is not written, so they look equivalent. No eqy proof has been run.
+  product is not written, so they look equivalent. `make eqy-M39` proves
+  every partition but the two that hold the product pipeline, which PDR had
+  not closed after 17 and 21 minutes, so the proof is undecided. `make eqy-M41` has
+  not been run.
 - The mutant M50 of the same loader survives `make test-kbest`. It changes the
   layer taken for an unused level, which reaches the stage registers only
   through a select that writes zero for an unused level, so it looks
@@ -575,9 +574,6 @@ is weaker than it should be. The K-best items come first.
   kb_done_reg in reset and flush, which gives a done pulse in the cycle after
   a back-end flush while the head group is a K-best group. No killing test
   has been written.
-- `rtl/hmd_apply.v` has 935 lines, past the 600 lines of logic after which
-  the house style splits a module, and the K-best additions were not split
-  out.
 - The gate-level checks were not run again with the K-best mode.
 
 - The apply array still idles above the 64-cycle limit at a job boundary
