@@ -373,6 +373,26 @@ bit as in the rest of the buffer. The timing changes of the apply stage made
 the unit 122 cells smaller (`make synth SYNTH_TOP=hmd_wbuf SYNTH_PARAMS=""`
 on each version).
 
+The K-best search unit meets 575 MHz whole (`make synth SYNTH_TOP=hmd_kbest
+SYNTH_PARAMS=""`, timed flat in one OpenSTA run, worst hold +11.2 ps with
+ideal clocks). Each of its eight level stages is shared over the 4-cycle
+element interval, which brings the stages together to 41.7% of the cells
+they had when each stage finished an element in one cycle and waited three.
+
+| Part of `hmd_kbest` | Cells | Area (µm², macros included) | Macros | Worst setup slack |
+|---|---:|---:|---:|---:|
+| Record loader `hmd_kbest_rec` | 37,784 | 5,185.2 | 0 | +255.7 ps |
+| Level stages 0 to 7 | 1,085,405 | 152,269.5 | 30 | +35.6 ps |
+| LLR stage `hmd_kbest_llr` | 424,646 | 53,703.8 | 0 | +22.9 ps |
+| `hmd_kbest` total | 1,550,749 | 211,514.8 | 30 | +22.9 ps |
+| `hmd_kbest` total with one-cycle level stages | 3,068,697 | 413,294.6 | 78 | -215.6 ps |
+
+The last row is the same run on the RTL before the stages were shared and
+before the loader's ready was registered, whose port path from
+`rec_offer_valid` to `rec_ready` it fails. Its level stages were 2,603,316
+cells and 354,043.9 µm². The level stages are 38,168 cells at level 0 and
+105,361 to 172,419 at levels 1 to 7.
+
 `make synth-booth` compares Booth recoding on and off on one leaf of each
 multiplier kind, each timed alone with half a cycle on its inputs:
 
@@ -509,49 +529,26 @@ data corruption or a hang. Every line below is a target that release 1.0 or
 the K-best mode misses, with its best figure, or a check that was not run or
 is weaker than it should be. The K-best items come first.
 
-- `make synth` has not been run on the whole top with `hmd_kbest`, so the
-  K-best mode does not yet meet the requirement that the full-size design
-  is synthesized and timed at 575 MHz. Each K-best module was synthesized
-  and timed alone (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
-  SYNTH_ONLY=...` and `make syn-unit`). The worst register-to-register
-  slack of the level stages, each timed alone, is +47.9 ps at level 0,
-  +64.6 ps at level 1, +23.2 ps at level 2, +49.1 ps at level 3, +28.3 ps at
-  level 4, +26.9 ps at level 5, +43.0 ps at level 6 and +41.3 ps at level 7,
-  and every level's port paths meet the half-cycle port budget.
-  `rec_ready` is a register of the record loader that names the slot it
-  answers (`rec_ready_slot`), and apply compares that slot with its own
-  decoded offer, so no path runs from `hmd_wbuf` through the loader into
-  apply's take. In `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""
-  SYNTH_ONLY="hmd_kbest_rec"`, with the half-cycle budget of a port, the
-  path from the offer into that register has +623.3 ps and the register
-  reaches its port with +770.2 ps, where the offer to `rec_ready` was
-  -122.3 ps while `rec_ready` followed the offer. The loader also registers
-  the Rs entry it selects from the rows port before negating its imaginary
-  part, and `hmd_kbest_rec` has +250.3 ps in the same run (-154.6 ps
-  before, from the rows port into the Rs operand). The weight build's
-  changed leaves keep their release 1.0
-  slack (+18.7 ps in `hmd_chol_fact` against +20.1 ps). The path from the
+- `make synth` does not finish on the whole top with the K-best mode, so the
+  K-best mode does not yet meet the requirement that the full-size design is
+  synthesized and timed at 575 MHz. The Yosys run that maps `hmd_chol_store`
+  (the L and working stores of both build groups, which the K-best mode
+  extended with its record rows) was killed for memory in two attempts, the
+  second at 23.2 GB with little else running on the 24 GB machine. Every
+  other module of the top mapped in the first attempt. The store needs
+  its banks or its K-best rows split into modules of their own, so that
+  each is mapped in a run of its own, before the top can be timed.
+  `hmd_kbest` meets 575 MHz whole (see Synthesis). The path from the
   K-best flag to `bld_done` through `hmd_chol_wout` is -53.4 ps when that
-  leaf is timed alone with the port budgets (through two gates), and
-  +1,132.3 ps inside `hmd_chol`, from the head pointer through the flag's
-  select to the done register, so it needs no register stage. `hmd_chol`
-  was timed from the module netlists of `make synth SYNTH_TOP=hmd_chol
-  SYNTH_PARAMS=""` with `hmd_chol_store` left as a black box, because the
-  mapping of the stores ran out of memory at 13 GB beside the other jobs
-  of the machine. Its worst register-to-register path is +20.2 ps, in
-  the pivot scaling lane. The whole of `hmd_chol` has not been timed at the
-  top since the group control and the factorization were split into
-  `hmd_chol_head` and `hmd_chol_rows`.
+  leaf is timed alone with the port budgets, and +1,132.3 ps inside
+  `hmd_chol` with `hmd_chol_store` as a black box, from the head pointer
+  through the flag's select to the done register, so it needs no register
+  stage. That figure and the worst register-to-register path of
+  `hmd_chol` in the same run (+20.2 ps, in the pivot scaling lane) come
+  from a timing run outside the make targets, because the store could not
+  be mapped.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
   (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
-- `hmd_kbest` has not been synthesized whole since its level stages were
-  shared over the 4-cycle element interval. It was 3,058,617 cells and
-  412,098.1 µm² with 78 register-file macros with fully parallel stages
-  (`make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS=""`, before the register
-  stages added for timing). With the eight `hmd_kbest_level` modules
-  synthesized alone, the shared stages are 1,086,900 cells and 152,337.9 µm²
-  against 2,603,316 cells and 354,043.9 µm² for the parallel ones in the
-  same flow.
 - The 2-core time of `.ci/run` has not been measured with the K-best mode.
   The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
   cores.
