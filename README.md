@@ -180,12 +180,12 @@ the gate-level checks. None of these run in CI. The synthesis, layout and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-With the K-best mode, `.ci/run` on a clean clone took 45 minutes 44 seconds
-on 8 cores for 143 steps, with a layout and two long simulations on the same
-machine. It failed six steps: the K-best latency test, the mutants M38, M39,
-M41 and M44, which survived, and the mutant summary. The latency test and
-M39 and M41 are now listed as known issues, and M38 and M44 are waived. The
-commit with those lists has not had a run of its own.
+With the shared K-best level stages, `.ci/run` on a clean clone took
+17 minutes 25 seconds on 8 cores with nothing else running on the machine:
+157 passed, 0 failed, and the two tests of `dv/tests/known_failing.txt` reported as known issues. Its goals took
+4 minutes 53 seconds (lint), 13 minutes 29 seconds (test, with coverage),
+12 minutes 50 seconds (elab), 51 seconds (formal) and 7 minutes 15 seconds
+(mutants) of step time, side by side. Later commits change only the README.
 
 `.ci/run` on a clean clone of release 1.0 took 34 minutes 4 seconds on 8
 cores with `SUITE_MEM_GB=9` (115 passed, 0 failed, with two known issues),
@@ -265,8 +265,8 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (746 of 746) and 99.9% of branch points (1,413 of 1,414), every unit above 90% | `make coverage` |
-| Cover points of `doc/coverage.rst` | every point hit | 57 of 57 | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,063 of 1,063) and 99.7% of branch points (1,843 of 1,848), every unit above 90% | `make coverage` |
+| Cover points of `doc/coverage.rst` | every point hit | 85 of 85 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
 double-precision MMSE decisions at 10 to 30 dB for QPSK to 256-QAM. Over the
