@@ -185,7 +185,10 @@ With the shared K-best level stages, `.ci/run` on a clean clone took
 157 passed, 0 failed, and the two tests of `dv/tests/known_failing.txt` reported as known issues. Its goals took
 4 minutes 53 seconds (lint), 13 minutes 29 seconds (test, with coverage),
 12 minutes 50 seconds (elab), 51 seconds (formal) and 7 minutes 15 seconds
-(mutants) of step time, side by side. Later commits change only the README.
+(mutants) of step time, side by side. Held to two cores
+(`taskset -c 0,1 .ci/run`) on the same RTL, with nothing else running, it
+took 60 minutes 36 seconds with the same result. Later commits change only
+the README.
 
 `.ci/run` on a clean clone of release 1.0 took 34 minutes 4 seconds on 8
 cores with `SUITE_MEM_GB=9` (115 passed, 0 failed, with two known issues),
@@ -549,9 +552,6 @@ is weaker than it should be. The K-best items come first.
   be mapped.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
   (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
-- The 2-core time of `.ci/run` has not been measured with the K-best mode.
-  The instrumented full-size top took 1,093 s to build in `.ci/run` on 8
-  cores.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
