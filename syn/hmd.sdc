@@ -97,24 +97,23 @@ set_input_delay -min $hold_input_delay {*}$port_clock $chip_ready_inputs
 
 # Chip-level data and valid outputs
 # The receivers are taken to register these after a short route, so 30% of
-# the period is left to them. A receiving flip-flop holds its input for under
-# 10 ps at the fast corner, and with 10 ps of skew between its clock and ours
-# every output must keep its old value for 20 ps after our clock.
+# the period is left to them. They sit on this clock tree as the chip-level
+# sources do, so their hold is that of a port between units.
 set chip_data_outputs [get_ports -quiet {
     m_axis_*_tvalid m_axis_*_tdata m_axis_*_tkeep m_axis_*_tuser m_axis_*_tlast
     s_axil_bresp s_axil_bvalid s_axil_rdata s_axil_rresp s_axil_rvalid irq
 }]
 set_output_delay -max [expr {0.3 * $period}] {*}$port_clock $chip_data_outputs
-set_output_delay -min -20 {*}$port_clock $chip_data_outputs
+set_output_delay -min $hold_output_delay {*}$port_clock $chip_data_outputs
 
 # Chip-level ready outputs
 # A source gates the move to its next beat with TREADY, so half the period is
-# left to it. Its hold is that of any other receiving flip-flop.
+# left to it. Its hold is that of a port between units.
 set chip_ready_outputs [get_ports -quiet {
     s_axis_*_tready s_axil_awready s_axil_wready s_axil_arready
 }]
 set_output_delay -max [expr {0.5 * $period}] {*}$port_clock $chip_ready_outputs
-set_output_delay -min -20 {*}$port_clock $chip_ready_outputs
+set_output_delay -min $hold_output_delay {*}$port_clock $chip_ready_outputs
 
 # Context kill
 # kill is the output of the kill flags register in hmd_seq, with no logic
@@ -203,6 +202,8 @@ set_input_delay -max [expr {0.3 * $period}] {*}$port_clock [get_ports rst_n]
 set_input_delay -min $hold_input_delay {*}$port_clock [get_ports rst_n]
 
 # Leave out the setup check of the reset until it is buffered. Synthesis
-# leaves its fanout of many thousand flip-flops on one net, and the layout
-# flow buffers it after placement. Its hold check is kept at every stage.
+# leaves its fanout of many thousand flip-flops on one net. The layout flow
+# buffers it in placement and lifts this exception before clock-tree
+# synthesis, so every later stage and the sign-off time it. Its hold check is
+# kept at every stage.
 set_false_path -setup -from [get_ports rst_n]

@@ -84,6 +84,9 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
 export POST_FLOORPLAN_TCL    = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 export POST_DETAIL_PLACE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 export POST_CTS_TCL          = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
+
+# Reset setup timing from clock-tree synthesis on
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/reset_setup.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/stage_corners.tcl
 
 # Blocks as macros
