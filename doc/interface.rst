@@ -69,7 +69,7 @@ Bits         Field     Meaning
 [21:18]      SYMBOL    OFDM symbol index within the group, 0 to 13
 [22]         EOJ       end-of-job beat (outputs only)
 [23]         NS        the group's near-singular flag (outputs only)
-[27:24]      STATUS    end-of-job status code (outputs only)
+[27:24]      STATUS    end-of-job status code, zero on data beats
 [31:28]      --        zero on outputs
 ===========  ========  ====================================================
 
@@ -194,7 +194,8 @@ returns zero with SLVERR, and a write to one is ignored with SLVERR. Every liste
 Writes to read-only registers are ignored, and write-only registers other
 than PUSH read as zero. Byte strobes are honoured in read-write and
 write-one-to-clear registers. A write to PUSH, ABORT, WIN_CLOSE or CMP_POP acts when
-any byte strobe is set. The slave accepts the address and data of a write in
+any byte strobe is set. A write to ABORT or WIN_CLOSE must set the strobe of
+byte 0. The slave accepts the address and data of a write in
 either order, takes one transfer per channel at a time, and holds each
 response until you accept it.
 
@@ -280,14 +281,17 @@ Code  Reason        Condition
 ====  ============  ==========================================================
 
 A refused push never becomes a job. It sets ERROR.REFUSED and its reason and
-IRQ_STATUS.REFUSED.
+IRQ_STATUS.REFUSED. A push is decided before its write response, so every read
+that the slave accepts after the response shows its outcome.
 
 Jobs
 ----
 
 The block admits the queue head when CTRL.ENABLE is set, one of the two
 configuration banks is free and one of the four job contexts is free. Jobs are
-admitted, processed and retired in queue order. A bank is released when the
+admitted and processed in queue order, and retire in queue order on each output
+port. An uplink and a downlink job can retire in either order, so their
+completion records can too. A bank is released when the
 job's last group has left ingest and the weight build, so the next job's bank
 is loaded while the current job is still being applied. A context is freed
 when the job's end-of-job beat has left, every port the job uses has reached
@@ -506,7 +510,9 @@ there, which includes the two cycles of the handover before it becomes the
 head (step 2). It collects them until the port accepts its first beat or
 until it ends, and it stays the port's head until it finishes or ends
 there. A beat dropped by rules 4 and
-5 is not a stray beat, and a dead job counts none.
+5 is not a stray beat, and a dead job counts none. The beat that ends a head
+with status TAG is a stray beat of the next admitted job on the port, if there
+is one, and of no job otherwise.
 
 The cycle a job is admitted, and the cycle an abort, another port's error or a
 WIN_CLOSE write reaches a port, are not shown at the ports. The testbench
@@ -563,8 +569,8 @@ below, or both outcomes are allowed.
 =======================================  =====================================
 Requests                                 Outcome
 =======================================  =====================================
-Abort of a job in the cycle of its last  Either outcome. If the end-of-job
-output beat, or later                    beat has not yet been presented it
+Abort of a job in the cycle its last     Either outcome. If the end-of-job
+data beat is taken, or later             beat has not yet been presented it
                                          carries ABORT after the complete
                                          output. Otherwise the abort is
                                          ignored and the status is OK.
@@ -582,4 +588,6 @@ the window's tag is judged               closes.
 Staging writes around a push             Writes take effect in the order the
                                          slave accepts them. A push uses the
                                          staging values written before it.
+CMP_POP accepted in the cycle a record   The pop counts first, and the record
+meets a full FIFO                        is kept.
 =======================================  =====================================

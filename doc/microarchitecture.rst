@@ -610,8 +610,9 @@ count the wait of a Jacobi group for an empty build. Behind two small exact
 groups such a group also waits for the newest group's back stage, which the
 report leaves out (O10 in the design review).
 
-The gate exists for the latency target of 900 cycles from a group's last
-estimate beat to its first output beat. Without it the CE port runs a group
+The gate exists for the latency target of 900 cycles from the handshake of a
+group's last estimate beat to the first cycle in which its first LLR beat is
+valid. Without it the CE port runs a group
 ahead under load, and a group's estimates wait about 2,340 cycles behind two
 groups of apply (R11 in the design review). The Gram-idle term and the build
 estimate close the gap that C4 found. Under load the uplink measures 749

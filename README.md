@@ -203,7 +203,9 @@ a quiet 2-core machine will take less.
 
 Each figure names the make target that measured it. The top-level figures are
 at 64 antennas and 16 layers through `hmd_top`, with random backpressure on
-every port and the bound checkers on. Every long run below of the exact,
+every port and the bound checkers on. Latency runs from the handshake of a
+group's last estimate beat to the first cycle in which its first LLR beat
+(first TX beat on the downlink) is valid. Every long run below of the exact,
 Jacobi and downlink modes ran on the RTL of release 1.0. The K-best long
 runs (`make top-kbest-bitexact-500` and `make top-kbest-accuracy-2000`) and
 `make top-mix-200`, which draws K-best jobs, ran on the RTL with the shared
