@@ -10,6 +10,7 @@ CORNERS = ("WC", "BC")
 
 STAT_CELLS_RE = re.compile(r"^\s*(\d+)\s+([\d.]+(?:[eE][+-]?\d+)?)\s+cells$")
 CORNER_RE = re.compile(r"^corner (\S+) (setup|hold) (\S+)$")
+RESET_RE = re.compile(r"^reset (\S+) setup (\S+)$")
 ROUTED_RE = re.compile(r"^routed (yes|no)$")
 WORST_RE = re.compile(r"^worst slack (max|min) (\S+)$")
 COUNT_RE = re.compile(r"^(setup|hold) violation count (\d+)$")
@@ -119,12 +120,24 @@ def corner_report(check, lines):
         if match:
             slacks[(match.group(1), match.group(2))] = parse_number(check, match.group(3), line)
             continue
+        match = RESET_RE.match(line)
+        if match:
+            if match.group(2) == "untimed":
+                slacks[(match.group(1), "reset")] = None
+                check.miss(f"the reset has no timed setup path at corner {match.group(1)}")
+            else:
+                slacks[(match.group(1), "reset")] = parse_number(check, match.group(2), line)
+            continue
         match = ROUTED_RE.match(line)
         if match:
             routed = match.group(1) == "yes"
             continue
         check.miss(f"corner report: cannot parse '{line}'")
     for corner in CORNERS:
+        if (corner, "reset") not in slacks:
+            check.miss(f"no reset setup slack for corner {corner}")
+        elif slacks[(corner, "reset")] is not None and slacks[(corner, "reset")] < 0:
+            check.miss(f"reset setup slack {slacks[(corner, 'reset')]:.1f} ps at corner {corner}")
         for kind in ("setup", "hold"):
             slack = slacks.get((corner, kind))
             if slack is None:
@@ -231,8 +244,10 @@ def main():
     runtime = None
     runtime_path = os.path.join(args.work, "runtime.txt" if nickname == args.unit else f"runtime_{nickname}.txt")
     if os.path.isfile(runtime_path):
+        # Add up the runs of a resumed layout, one line each
         with open(runtime_path) as handle:
-            runtime = handle.read().strip()
+            runs = handle.read().split()
+        runtime = str(sum(int(run) for run in runs)) if all(run.isdigit() for run in runs) else None
 
     # Summary line
     def slack(corner, kind):
@@ -244,6 +259,7 @@ def main():
                f"area {area[0] if area else '?'} um2 at {area[1] if area else '?'}% utilization, "
                f"WC setup {slack('WC', 'setup')} hold {slack('WC', 'hold')} ps, "
                f"BC setup {slack('BC', 'setup')} hold {slack('BC', 'hold')} ps, "
+               f"reset setup WC {slack('WC', 'reset')} BC {slack('BC', 'reset')} ps, "
                f"routed {'?' if routed is None else ('yes' if routed else 'no')}, "
                f"DRC {drc_count if drc_count is not None else '?'} "
                f"(router {route_count if route_count is not None else '?'}), "

@@ -9,5 +9,15 @@ foreach corner $::env(CORNERS) {
         puts $corner_file [format "corner %s %s %.1f" $corner $check $slack]
     }
 }
+# Write the worst setup slack from the reset of every corner, which the
+# SDC leaves untimed until clock-tree synthesis
+foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -from [get_ports rst_n] -path_delay max -corner $corner]
+    if { [llength $paths] == 0 } {
+        puts $corner_file "reset $corner setup untimed"
+    } else {
+        puts $corner_file [format "reset %s setup %.1f" $corner [get_property [lindex $paths 0] slack]]
+    }
+}
 puts $corner_file "routed [expr {[design_is_routed] ? {yes} : {no}}]"
 close $corner_file
