@@ -108,17 +108,23 @@ module hmd_egress #(
 
   // Buffer the beats
   // hmd_apply reserves a beat here for every beat it issues, so a write
-  // always finds room. The head register holds the beat being offered.
+  // always finds room. The head beat is the RAM's read data, which is valid
+  // only in the cycle after a read, so the head address is read again in
+  // every cycle that the head waits. Its entry is not written meanwhile,
+  // because its credit returns only when it is taken.
   reg  [ ADDR_W-1:0] write_addr_reg;
   reg  [ ADDR_W-1:0] read_addr_reg;
+  reg  [ ADDR_W-1:0] head_addr_reg;
   reg  [LEVEL_W-1:0] unread_reg;
   reg                head_valid_reg;
   wire               read;
+  wire               exact_hold;
   wire               exact_pop;
   wire               head_pop;
   wire [ENTRY_W-1:0] exact_head;
 
   assign read = (unread_reg != {LEVEL_W{1'b0}}) && (!head_valid_reg || exact_pop);
+  assign exact_hold = head_valid_reg && !exact_pop;
 
   hmd_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -142,8 +148,8 @@ module hmd_egress #(
         s_beat_job_last,
         s_beat_sat
       }),
-      .re(read),
-      .raddr(read_addr_reg),
+      .re(read || exact_hold),
+      .raddr(exact_hold ? head_addr_reg : read_addr_reg),
       .rdata(exact_head)
   );
 
@@ -151,6 +157,7 @@ module hmd_egress #(
     if (!rst_n) begin
       write_addr_reg <= {ADDR_W{1'b0}};
       read_addr_reg  <= {ADDR_W{1'b0}};
+      head_addr_reg  <= {ADDR_W{1'b0}};
       unread_reg     <= {LEVEL_W{1'b0}};
       head_valid_reg <= 1'b0;
     end else begin
@@ -159,6 +166,7 @@ module hmd_egress #(
       end
       if (read) begin
         read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
+        head_addr_reg <= read_addr_reg;
       end
       case ({
         s_beat_valid, read
@@ -173,16 +181,20 @@ module hmd_egress #(
 
   // Buffer the K-best beats
   // hmd_apply holds a K-best credit for every K-best element it starts, so
-  // this store never fills either. Each beat is a whole LLR element.
-  reg  [   KB_ADDR_W-1:0] kb_write_addr_reg;
-  reg  [   KB_ADDR_W-1:0] kb_read_addr_reg;
-  reg  [  KB_LEVEL_W-1:0] kb_unread_reg;
-  reg                     kb_head_valid_reg;
-  wire                    kb_read;
-  wire                    kb_pop;
-  wire [  KB_ENTRY_W-1:0] kb_head;
+  // this store never fills either. Each beat is a whole LLR element. A
+  // waiting head is read again, as in the beat buffer.
+  reg  [ KB_ADDR_W-1:0] kb_write_addr_reg;
+  reg  [ KB_ADDR_W-1:0] kb_read_addr_reg;
+  reg  [ KB_ADDR_W-1:0] kb_head_addr_reg;
+  reg  [KB_LEVEL_W-1:0] kb_unread_reg;
+  reg                   kb_head_valid_reg;
+  wire                  kb_read;
+  wire                  kb_hold;
+  wire                  kb_pop;
+  wire [KB_ENTRY_W-1:0] kb_head;
 
   assign kb_read = (kb_unread_reg != {KB_LEVEL_W{1'b0}}) && (!kb_head_valid_reg || kb_pop);
+  assign kb_hold = kb_head_valid_reg && !kb_pop;
 
   hmd_ram_1r1w #(
       .DEPTH(KB_DEPTH),
@@ -204,8 +216,8 @@ module hmd_egress #(
         s_kb_job_last,
         s_kb_sat
       }),
-      .re(kb_read),
-      .raddr(kb_read_addr_reg),
+      .re(kb_read || kb_hold),
+      .raddr(kb_hold ? kb_head_addr_reg : kb_read_addr_reg),
       .rdata(kb_head)
   );
 
@@ -213,6 +225,7 @@ module hmd_egress #(
     if (!rst_n) begin
       kb_write_addr_reg <= {KB_ADDR_W{1'b0}};
       kb_read_addr_reg  <= {KB_ADDR_W{1'b0}};
+      kb_head_addr_reg  <= {KB_ADDR_W{1'b0}};
       kb_unread_reg     <= {KB_LEVEL_W{1'b0}};
       kb_head_valid_reg <= 1'b0;
     end else begin
@@ -223,6 +236,7 @@ module hmd_egress #(
       if (kb_read) begin
         kb_read_addr_reg <= (kb_read_addr_reg == KB_LAST_ADDR) ? {KB_ADDR_W{1'b0}} :
             kb_read_addr_reg + 1'b1;
+        kb_head_addr_reg <= kb_read_addr_reg;
       end
       case ({
         s_kb_valid, kb_read

@@ -6,7 +6,9 @@ module hmd_egress_chk #(
     parameter int KB_DEPTH      = 64,
     parameter int KB_LEVEL_W    = 7,
     parameter int ORDER_DEPTH   = 192,
-    parameter int ORDER_LEVEL_W = 8
+    parameter int ORDER_LEVEL_W = 8,
+    parameter int ENTRY_W       = 557,
+    parameter int KB_ENTRY_W    = 555
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -34,6 +36,10 @@ module hmd_egress_chk #(
     input logic                     head_pop,
     input logic                     exact_pop,
     input logic                     kb_pop,
+    input logic                     head_valid_reg,
+    input logic [      ENTRY_W-1:0] exact_head,
+    input logic                     kb_head_valid_reg,
+    input logic [   KB_ENTRY_W-1:0] kb_head,
     input logic [              1:0] head_ctx,
     input logic [              7:0] head_tag,
     input logic [              9:0] head_group,
@@ -81,6 +87,15 @@ module hmd_egress_chk #(
   a_order_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(order_stored_reg) + int'(order_valid_reg) <= ORDER_DEPTH);
+
+  // A waiting head beat holds until it is taken
+  a_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid_reg && !exact_pop |=> $stable(exact_head));
+
+  a_kb_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kb_head_valid_reg && !kb_pop |=> $stable(kb_head));
 
   // Elements leave in issue order
   // A model of the two stores and of the issue order names the element
@@ -289,7 +304,9 @@ bind hmd_egress hmd_egress_chk #(
     .KB_DEPTH     (KB_DEPTH),
     .KB_LEVEL_W   (KB_LEVEL_W),
     .ORDER_DEPTH  (ORDER_DEPTH),
-    .ORDER_LEVEL_W(ORDER_LEVEL_W)
+    .ORDER_LEVEL_W(ORDER_LEVEL_W),
+    .ENTRY_W      (ENTRY_W),
+    .KB_ENTRY_W   (KB_ENTRY_W)
 ) u_egress_chk (.*);
 
 bind hmd_egress hmd_axis_chk #(

@@ -18,14 +18,16 @@ module hmd_gate_ram_sp #(
   reg [WIDTH-1:0] word_reg[0:DEPTH-1];
 
   // Write or read one word
-  // A write leaves rd_out holding the word of the last read.
+  // As in the platform's own models, a write also reads the old word of its
+  // address, and rd_out is unknown after a cycle with ce_in low.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         word_reg[addr_in] <= wd_in;
-      end else begin
-        rd_out <= word_reg[addr_in];
       end
+      rd_out <= word_reg[addr_in];
+    end else begin
+      rd_out <= {WIDTH{1'bx}};
     end
   end
 
@@ -59,10 +61,14 @@ module hmd_gate_regfile #(
   end
 
   // Read the word
-  // A read of the address being written in the same cycle returns the old word.
+  // A read of the address being written in the same cycle returns the old
+  // word. rdata_out is unknown after a cycle with ren_in low, as in the
+  // platform's own models.
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= word_reg[raddr_in];
+    end else begin
+      rdata_out <= {WIDTH{1'bx}};
     end
   end
 

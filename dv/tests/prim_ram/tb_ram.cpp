@@ -76,12 +76,19 @@ int main(int argc, char** argv) {
                     static_cast<unsigned long long>(expected.value));
       }
 
+      const uint64_t rdata_before = top.rdata & kDataMask;
       bench.tick(top);
 
-      // A read returns the word as it was before a write in the same cycle
+      // A read returns the word as it was before a write in the same cycle.
+      // After a cycle without a read rdata is undefined, and the simulation
+      // model changes it so that no design can rely on a held word.
       if (do_read) {
         expected.known = written[read_address];
         expected.value = memory[read_address];
+      } else {
+        expected.known = false;
+        bench.check((top.rdata & kDataMask) != rdata_before, "rdata %llx held without a read",
+                    static_cast<unsigned long long>(rdata_before));
       }
       if (do_write) {
         memory[write_address] = data;
