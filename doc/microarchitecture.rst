@@ -169,6 +169,12 @@ Every RAM is an ``hmd_ram_sp`` (sp) or an ``hmd_ram_1r1w`` (1r1w). The other
 stores are registers, because their ops read or write them by row as well as
 by column. Sizes are at 64 antennas and 16 layers.
 
+The read data of a RAM is valid only in the cycle after a read and is
+undefined after a cycle without one, as on the fakeram macros that replace the
+wrappers in layout. A unit that needs a word for longer reads its address
+again or keeps it in a register. In simulation the wrappers change their read
+data in every cycle without a read, so that a test fails on any such use.
+
 ====================  ====================  =================  ================
 Store                 Unit                  Words x bits       Content
 ====================  ====================  =================  ================
@@ -562,21 +568,30 @@ K-best search tail.
   its group's apply cost, and adds the larger of the remaining cycles of the
   group in apply and the drain of the Jacobi loop. A group costs its cycles
   per element times 168, doubled for 24 and quadrupled for 48 subcarriers. A
-  Jacobi slot whose group is near-singular is counted at its exact cost.
+  Jacobi slot whose group is near-singular is counted at its exact cost. The
+  output backlog is added at one cycle a beat. It is the count of output
+  buffer credits in use in ``hmd_apply_credit``, which covers the beats of
+  every started exact, Jacobi or downlink element until they leave the port.
+  A later group's output leaves behind these beats, and they stay in the
+  buffer for as long as later elements bring a beat a cycle or the port
+  holds them.
 - ``build_pending_cycles`` from ``hmd_chol`` counts the groups in the weight
   build. At its take each group gets a build estimate B of 17 L plus
   max(antenna chunks, 8) L plus 50 cycles, with 30 more plus 16 per active
   block on the downlink, or of max(NUM_LAYERS (blocks + 1), 17 L) plus 30
-  cycles in Jacobi mode, an apply estimate P at the element costs above,
-  with the K-best tail for a K-best group (see K-best path), and a countdown
-  R of the build time left, all kept in its group record. With one group the
-  report is R + max(P, B), because the next group of the job needs about the
-  same build and cannot start its apply before that build ends. With two
-  groups it is max(R_head + P_head, R_newest) + max(P_newest, B_newest),
+  cycles in Jacobi mode, an apply estimate P at the element costs above, with
+  the K-best tail for a K-best group (see K-best path), and a countdown R of
+  the build time left, all kept in its group record. The record also counts
+  down F, the predicted end of the group's apply, from R + P, and stops it at
+  P. A group that waits in the build for a W slot has started none of its
+  apply, and the work ahead of it drains from ``queued_apply_cycles`` already.
+  With one group the report is R + max(P, B), because the next group of the
+  job needs about the same build and cannot start its apply before that build
+  ends. With two groups it is max(F_head, R_newest) + max(P_newest, B_newest),
   because the newest group's apply starts when both the head's apply and its
-  own build have ended. The report is all ones in the three cycles in which a new estimate
-  is formed, which leaves the gate no gap between the Gram stage and the
-  build.
+  own build have ended. The report is all ones in the three cycles in which a
+  new estimate is formed, which leaves the gate no gap between the Gram stage
+  and the build.
 
 The search tail (``HMD_KB_TAIL_CYCLES``, see K-best path) is counted once.
 ``hmd_wbuf`` reports the part of ``queued_apply_cycles`` that is the tail in
@@ -615,8 +630,8 @@ group's last estimate beat to the first cycle in which its first LLR beat is
 valid. Without it the CE port runs a group
 ahead under load, and a group's estimates wait about 2,340 cycles behind two
 groups of apply (R11 in the design review). The Gram-idle term and the build
-estimate close the gap that C4 found. Under load the uplink measures 749
-cycles (``make test-top_throughput``) and Jacobi mode 781 to 817
+estimate close the gap that C4 found. Under load the uplink measures 733
+cycles (``make test-top_throughput``) and Jacobi mode 757 to 799
 (``make test-top_jacobi_throughput``).
 
 Flow control
@@ -904,6 +919,12 @@ written as each element's last result leaves apply, which is the order of
 issue for both paths, and egress takes the next element from the store that
 the record names. An exact element behind a K-best element therefore waits in
 the output buffer until the last K-best beat ahead of it has left (KB3).
+
+The head beat of each store is the RAM's read data. While the head waits for
+its port or for its turn in the order record, egress reads its address again
+in every cycle, which costs no register for the 557-bit and 555-bit words. The
+entry is not written meanwhile, because its credit returns only when it
+leaves.
 
 Both depths follow from the search tail T = 14 + S + 3 cycles, the apply
 drain, the search budget S (``HMD_KB_SEARCH_MAX``) and egress. The last K-best

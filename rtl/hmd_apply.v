@@ -30,6 +30,7 @@ module hmd_apply #(
     output wire                                         app_release,
     output wire                                         app_release_slot,
     output wire [                         CYCLES_W-1:0] app_remaining,
+    output wire [                         CYCLES_W-1:0] out_backlog,
     input  wire                                         s_samp_valid,
     output wire                                         s_samp_ready,
     input  wire [                      `HMD_BEAT_W-1:0] s_samp_data,
@@ -481,6 +482,7 @@ module hmd_apply #(
 
   // Count store credits and elements in flight
   wire [NUM_CTX-1:0] ctx_counted;
+  wire [CREDIT_W-1:0] backlog_beats;
 
   hmd_apply_credit #(
       .OUT_DEPTH  (OUT_DEPTH),
@@ -513,8 +515,11 @@ module hmd_apply #(
       .take_credit   (take_credit),
       .cur_credit    (cur_credit),
       .entry_free    (entry_free),
-      .ctx_counted   (ctx_counted)
+      .ctx_counted   (ctx_counted),
+      .out_backlog   (backlog_beats)
   );
+
+  assign out_backlog = {{(CYCLES_W - CREDIT_W) {1'b0}}, backlog_beats};
 
   // Report the contexts with work in apply
   // A beat waiting at the sample input, or in its skid buffer, keeps its

@@ -34,7 +34,8 @@ module hmd_apply_credit #(
     output wire                    take_credit,
     output wire                    cur_credit,
     output wire                    entry_free,
-    output wire [`HMD_NUM_CTX-1:0] ctx_counted
+    output wire [`HMD_NUM_CTX-1:0] ctx_counted,
+    output wire [    CREDIT_W-1:0] out_backlog
 );
 
   localparam CTX_W = `HMD_CTX_W;
@@ -73,6 +74,21 @@ module hmd_apply_credit #(
       credit_reg <= credit_reg - start_beats + cancel_beats + {{(CREDIT_W - 1) {1'b0}}, out_credit};
     end
   end
+
+  // Count the beats owed to the output buffer
+  // The count mirrors the credits in use, in a register of its own, so that
+  // the estimate gate reads it without a subtraction in front of its sum.
+  reg [CREDIT_W-1:0] backlog_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      backlog_reg <= backlog_reg + start_beats - cancel_beats - {{(CREDIT_W - 1) {1'b0}}, out_credit};
+    end
+  end
+
+  assign out_backlog = backlog_reg;
 
   // Count K-best store credits in elements
   wire kb_start;

@@ -346,7 +346,10 @@ module hmd_chol_group #(
   // Build estimate
   // The sum and the larger of the build and apply times are formed a cycle
   // after the load, from registers. Finish is the predicted end of this
-  // group's apply if it starts as soon as its W is ready.
+  // group's apply if it starts as soon as its W is ready. It stops at the
+  // apply estimate, because none of that apply starts while the group waits
+  // in the build for a W slot, and the work ahead of it is counted down in
+  // the queued apply cycles already.
   reg load_reg;
   reg [CYCLES_W-1:0] remaining_reg;
   reg [CYCLES_W-1:0] finish_reg;
@@ -376,7 +379,7 @@ module hmd_chol_group #(
 
       if (load_reg) begin
         finish_reg <= remaining_reg + apply_reg;
-      end else if (finish_reg != {CYCLES_W{1'b0}}) begin
+      end else if (finish_reg > apply_reg) begin
         finish_reg <= finish_reg - 1'b1;
       end
     end

@@ -315,6 +315,7 @@ module hmd_top #(
   wire                              app_release;
   wire                              app_release_slot;
   wire [                      15:0] app_remaining;
+  wire [                      15:0] out_backlog;
   wire [KB_ROWS*`HMD_KB_ROW_W-1:0] app_kb_rows;
 
   // Apply to demap
@@ -804,6 +805,7 @@ module hmd_top #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
+      .out_backlog        (out_backlog),
       .app_kb_rows        (app_kb_rows),
       .queued_apply_cycles(queued_apply_cycles),
       .queued_tail_cycles (queued_tail_cycles)
@@ -830,6 +832,7 @@ module hmd_top #(
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
       .app_remaining    (app_remaining),
+      .out_backlog      (out_backlog),
       .s_samp_valid     (samp_valid),
       .s_samp_ready     (samp_ready),
       .s_samp_data      (samp_data),

@@ -54,6 +54,7 @@ module hmd_wbuf #(
     input  wire                                  app_release,
     input  wire                                  app_release_slot,
     input  wire [                  CYCLES_W-1:0] app_remaining,
+    input  wire [                  CYCLES_W-1:0] out_backlog,
     output wire [                  CYCLES_W-1:0] queued_apply_cycles,
     output wire [                  CYCLES_W-1:0] queued_tail_cycles
 );
@@ -400,6 +401,8 @@ module hmd_wbuf #(
   // the search tail is added once, because later groups leave only after
   // the search has drained. Once its last element has left apply, the tail
   // counts down, which keeps the mark until that element has left the search.
+  // The output beats of started elements are added at a cycle each, because
+  // a later group's output leaves the port behind them.
   reg [CYCLES_W:0] queued_work;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
   reg [SLOTS-1:0] slot_counted;
@@ -420,7 +423,7 @@ module hmd_wbuf #(
   end
 
   always @(*) begin
-    queued_work = {1'b0, app_remaining};
+    queued_work = {1'b0, app_remaining} + {1'b0, out_backlog};
     kb_counted = 1'b0;
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       slot_counted[queued_slot] = (is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))

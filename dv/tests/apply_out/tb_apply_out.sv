@@ -151,6 +151,7 @@ module tb_apply_out #(
   logic [   `HMD_MAX_LAYERS*`HMD_JR_W-1:0] app_jr_vec;
   logic                                    app_release_slot;
   logic [                            15:0] app_remaining;
+  logic [                            15:0] out_backlog;
   logic [                            15:0] queued_tail_cycles;
 
   hmd_wbuf #(
@@ -200,6 +201,7 @@ module tb_apply_out #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (app_remaining),
+      .out_backlog        (out_backlog),
       .queued_apply_cycles(queued_apply_cycles),
       .queued_tail_cycles (queued_tail_cycles)
   );
@@ -277,6 +279,7 @@ module tb_apply_out #(
       .app_release      (app_release),
       .app_release_slot (app_release_slot),
       .app_remaining    (app_remaining),
+      .out_backlog      (out_backlog),
       .s_samp_valid     (samp_valid),
       .s_samp_ready     (samp_ready),
       .s_samp_data      (samp_data),

@@ -306,6 +306,7 @@ module tb_chol_top #(
       .app_release        (app_release),
       .app_release_slot   (app_release_slot),
       .app_remaining      (16'd0),
+      .out_backlog        (16'd0),
       .queued_apply_cycles(queued_apply_cycles),
       .queued_tail_cycles (queued_tail_cycles)
   );

@@ -132,6 +132,7 @@ struct Inputs {
   bool release = false;
   int release_slot = 0;
   uint32_t remaining = 0;
+  uint32_t backlog = 0;
 };
 
 class Reference {
@@ -202,7 +203,7 @@ class Reference {
   }
 
   uint32_t queued(const Inputs& in) const {
-    uint32_t total = in.remaining;
+    uint32_t total = in.remaining + in.backlog;
     for (int index = 0; index < kSlots; ++index) {
       const bool written = slot[index].state == kBuilding && slot[index].w_done;
       if ((slot[index].state == kReady || written) && !killed(index, in.kill)) {
@@ -416,6 +417,7 @@ class Clients {
     in.rd_slot = static_cast<int>(bench_.uniform(0, 1));
     in.rd_block = static_cast<int>(bench_.uniform(0, 4));
     in.remaining = bench_.chance(0.02) ? 0xFFFF : static_cast<uint32_t>(bench_.uniform(0, 3000));
+    in.backlog = static_cast<uint32_t>(bench_.uniform(0, 256));
     return in;
   }
 
@@ -467,6 +469,7 @@ void drive(Vhmd_wbuf& top, const Inputs& in) {
   top.app_release = in.release;
   top.app_release_slot = in.release_slot;
   top.app_remaining = in.remaining;
+  top.out_backlog = in.backlog;
 }
 
 struct Coverage {
