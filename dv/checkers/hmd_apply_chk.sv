@@ -42,6 +42,7 @@ module hmd_apply_chk #(
     input logic                 issue_done,
     input logic                 demap_free,
     input logic [ CREDIT_W-1:0] credit_reg,
+    input logic [ CREDIT_W-1:0] backlog_beats,
     input logic [4*COUNT_W-1:0] ctx_count_reg,
     input logic [2*COUNT_W-1:0] entry_count_reg,
     input logic                  beat,
@@ -114,6 +115,10 @@ module hmd_apply_chk #(
   a_credit_return :
   assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> credit_reg < CREDIT_W'(OUT_DEPTH));
 
+  // The backlog for the estimate gate is the credit in use
+  a_backlog_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) backlog_beats + credit_reg == CREDIT_W'(OUT_DEPTH));
+
   // Elements leave only after they were counted in
   for (genvar c = 0; c < 4; c++) begin : g_ctx
     a_ctx_count :
@@ -182,13 +187,22 @@ module hmd_apply_chk #(
   a_kb_paced :
   assert property (@(posedge clk) disable iff (!rst_n) issue_done && beat_kbest |-> kb_free);
 
-  logic xa_kbest;
+  // Reset clears the pacing, so the elements before it do not count
+  logic       xa_kbest;
+  logic [2:0] xa_kbest_recent;
 
   assign xa_kbest = m_xa_valid && m_xa_kbest;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xa_kbest_recent <= '0;
+    end else begin
+      xa_kbest_recent <= {xa_kbest_recent[1:0], xa_kbest};
+    end
+  end
+
   a_kb_interval :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      xa_kbest |-> !$past(xa_kbest, 1) && !$past(xa_kbest, 2) && !$past(xa_kbest, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) xa_kbest |-> xa_kbest_recent == '0);
 
   // The K-best flag marks exactly the elements of K-best slots, one beat
   // each. An entry is taken again only after its elements have left, so the

@@ -121,7 +121,10 @@ module hmd_chol_chk #(
     input logic [          31:0] prm_req_dd,
     input logic                  prm_req_last,
     // Estimate gate
-    input logic [          15:0] build_pending_cycles
+    input logic [          15:0] build_pending_cycles,
+    input logic [          31:0] finish,
+    input logic [          31:0] apply_estimate,
+    input logic [           1:0] estimate_loaded
 );
 
   localparam logic [1:0] OP_FACT = 2'd0;
@@ -341,9 +344,20 @@ module hmd_chol_chk #(
         arr_op_a[8*16*36-1:SLOTS*16*36] == '0 && arr_op_b[8*16*48-1:SLOTS*16*48] == '0);
   end
 
+  // Reset clears the array pipeline, so an op from before it never returns
+  logic [7:0] op_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_pipe_q <= '0;
+    end else begin
+      op_pipe_q <= {op_pipe_q[6:0], arr_op_valid};
+    end
+  end
+
   a_result_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arr_res_valid |-> $past(arr_op_valid, 8) && arr_res_tag == $past(arr_op_tag, 8));
+      arr_res_valid |-> op_pipe_q[7] && arr_res_tag == $past(arr_op_tag, 8));
 
   // Ops of each group on its own store
   a_op_store :
@@ -421,10 +435,11 @@ module hmd_chol_chk #(
   for (genvar store = 0; store < 2; store++) begin : g_flag
     a_flag_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        busy[store] && !front[store] && $past(busy[store] && !front[store]) |-> $stable(ns[store]));
+        busy[store] && !front[store] && $past(rst_n && busy[store] && !front[store]) |-> $stable(ns[store]));
     a_flag_before_claim :
     assert property (@(posedge clk) disable iff (!rst_n)
-        busy[store] && !jacobi[store] && owns[store] && $past(busy[store] && owns[store]) |-> $stable(ns[store]));
+        busy[store] && !jacobi[store] && owns[store] && $past(rst_n && busy[store] && owns[store])
+        |-> $stable(ns[store]));
   end
 
   a_claim_after_pivots :
@@ -604,6 +619,14 @@ module hmd_chol_chk #(
       (|busy) && kbest[youngest] && any_busy_q && youngest_q == youngest
           |-> int'(build_pending_cycles) >= KB_PENDING_MIN);
 
+  // A group's predicted finish never counts down past its own apply
+  for (genvar s = 0; s < 2; s++) begin : g_finish
+    a_finish_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && !estimate_loaded[s] && (finish[16*s+:16] < $past(finish[16*s+:16]))
+            |-> $past(finish[16*s+:16]) > $past(apply_estimate[16*s+:16]));
+  end
+
   // Index bits above the build size
   logic unused_rows;
 
@@ -712,5 +735,8 @@ bind hmd_chol hmd_chol_chk #(
     .prm_req_layer (prm_req_layer),
     .prm_req_dd    (prm_req_dd),
     .prm_req_last  (prm_req_last),
-    .build_pending_cycles(build_pending_cycles)
+    .build_pending_cycles(build_pending_cycles),
+    .finish        (u_ctrl.g_finish),
+    .apply_estimate({u_ctrl.g_store[1].u_group.apply_reg, u_ctrl.g_store[0].u_group.apply_reg}),
+    .estimate_loaded({u_ctrl.g_store[1].u_group.load_reg, u_ctrl.g_store[0].u_group.load_reg})
 );

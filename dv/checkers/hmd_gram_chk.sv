@@ -185,7 +185,7 @@ module hmd_gram_chk #(
   ));
 
   a_drop_only_on_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) gram_group_drop |-> $past(abandon));
+  assert property (@(posedge clk) disable iff (!rst_n) gram_group_drop |-> $past(rst_n) && $past(abandon));
 
   a_busy_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,8 +201,19 @@ module hmd_gram_chk #(
       arr_op_tag, 8
   ));
 
+  // Reset clears the array pipeline, so an op from before it never returns
+  logic [7:0] op_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_pipe <= '0;
+    end else begin
+      op_pipe <= {op_pipe[6:0], arr_op_valid};
+    end
+  end
+
   a_result_from_op :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_res_valid |-> $past(arr_op_valid, 8));
+  assert property (@(posedge clk) disable iff (!rst_n) arr_res_valid |-> op_pipe[7]);
 
   // Check the exponent queue
   a_queue_bound :

@@ -39,7 +39,7 @@ module hmd_ingest_chk (
   always_ff @(posedge clk) begin
     ce_payload_old <= ce_payload;
     ce_ctx_old     <= ce_ctx;
-    ce_waiting_old <= m_ce_valid && !m_ce_ready;
+    ce_waiting_old <= rst_n && m_ce_valid && !m_ce_ready;
   end
 
   // Ready low in reset

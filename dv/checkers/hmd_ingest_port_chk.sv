@@ -48,10 +48,11 @@ module hmd_ingest_port_chk #(
   // A beat taken as the front leaves goes behind the one that stays
   assign write_slot = (held_reg == 2'd2) || ((held_reg == 2'd1) && !left);
 
+  // Reset closes the window, whatever was opening in its cycle
   always_ff @(posedge clk) begin
-    win_open_old <= win_open_reg;
-    win_tag_old  <= win_tag_reg;
-    opened_old   <= open_head || open_late;
+    win_open_old <= rst_n && win_open_reg;
+    win_tag_old  <= rst_n ? win_tag_reg : '0;
+    opened_old   <= rst_n && (open_head || open_late);
   end
 
   // Track the beats held, oldest first

@@ -56,7 +56,7 @@ module hmd_kbest_chk #(
   // before, of the slot that rec_ready_slot names, once the staging copy
   // holds its record
   a_ready_kbest :
-  assert property (rec_ready |-> $past(offer_kbest && rec_offer_slot == rec_ready_slot));
+  assert property (rec_ready |-> $past(rst_n) && $past(offer_kbest && rec_offer_slot == rec_ready_slot));
 
   a_ready_loaded :
   assert property (rec_ready |-> loader_loaded && loader_slot == rec_ready_slot);

@@ -89,9 +89,21 @@ module hmd_kbest_level_chk #(
 
   // One phase a cycle from the cycle after s_valid
   // An element starts only on free lanes and runs its phases in order, so
-  // the lanes take exactly one element per interval.
+  // the lanes take exactly one element per interval. Reset clears the start
+  // and phase, so an s_valid or start from a cycle with rst_n low counts for
+  // nothing.
+  logic [PHASES:0] settled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_reg <= '0;
+    end else begin
+      settled_reg <= {settled_reg[PHASES-1:0], 1'b1};
+    end
+  end
+
   a_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start_reg == $past(s_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) start_reg == ($past(rst_n) && $past(s_valid)));
 
   a_phase_free :
   assert property (@(posedge clk) disable iff (!rst_n) start_reg |-> phase_reg == '0);
@@ -105,7 +117,7 @@ module hmd_kbest_level_chk #(
 
     a_phase_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase_reg == PHASE_W'(phase) |-> $past(start_reg, phase));
+        phase_reg == PHASE_W'(phase) |-> settled_reg[phase-1] && $past(start_reg, phase));
   end
 
   a_phase_end :
@@ -250,7 +262,7 @@ module hmd_kbest_level_chk #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{s_list, row_in, m_list};
+  assign unused_inputs = ^{s_list, row_in, m_list, settled_reg};
 
 endmodule
 

@@ -44,9 +44,15 @@ module hmd_kbest_sel_chk #(
   assign batch_in = s_valid ? count_of(32'(s_key_valid), BATCH) : 0;
 
   always_ff @(posedge clk) begin
-    batch_pipe[0] <= batch_in;
-    for (int stage = 1; stage < SORT_DELAY; stage++) begin
-      batch_pipe[stage] <= batch_pipe[stage-1];
+    if (!rst_n) begin
+      for (int stage = 0; stage < SORT_DELAY; stage++) begin
+        batch_pipe[stage] <= 0;
+      end
+    end else begin
+      batch_pipe[0] <= batch_in;
+      for (int stage = 1; stage < SORT_DELAY; stage++) begin
+        batch_pipe[stage] <= batch_pipe[stage-1];
+      end
     end
   end
 

@@ -40,7 +40,7 @@ module hmd_sample_buf_chk (
   assert property (used_words_next <= WORDS);
 
   a_no_overflow :
-  assert property (wr_fire && !half_valid |-> $past(used_words_next) < WORDS);
+  assert property (wr_fire && !half_valid |-> !$past(rst_n) || $past(used_words_next) < WORDS);
 
   // Never read unpublished beats
   a_no_underflow :

@@ -157,7 +157,7 @@ module hmd_top_chk #(
   // registers, so a slot is taken only after it has been on offer for a
   // cycle, and a K-best slot only while the search's ready names it.
   a_take_offer_held :
-  assert property (app_take && app_valid |-> $past(app_valid) && $past(app_slot) == app_slot);
+  assert property (app_take && app_valid |-> $past(rst_n) && $past(app_valid) && $past(app_slot) == app_slot);
 
   a_kb_take_named :
   assert property (app_take && app_valid && app_kbest |-> kb_rec_ready && kb_rec_ready_slot == app_slot);

@@ -75,7 +75,7 @@ module hmd_wbuf_chk #(
 
   a_tail_counts_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !kb_counted && !$past(kb_counted) && queued_tail_cycles != '0 |=> queued_tail_cycles == $past(queued_tail_cycles) - 1'b1);
+      !kb_counted && $past(rst_n) && !$past(kb_counted) && queued_tail_cycles != '0 |=> queued_tail_cycles == $past(queued_tail_cycles) - 1'b1);
 
   // Build side
   a_claim_free :
@@ -144,7 +144,7 @@ module hmd_wbuf_chk #(
   // The record rows hold still while a K-best slot is offered
   a_kb_rows_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      app_valid && slot_kbest[app_slot] && $past(app_valid) && app_slot == $past(app_slot)
+      app_valid && slot_kbest[app_slot] && $past(rst_n && app_valid) && app_slot == $past(app_slot)
       |-> $stable(app_kb_rows));
 
   a_prm_range :
