@@ -36,6 +36,7 @@ CHECKER_MODULES := $(basename $(notdir $(LINT_CHECKERS)))
 TOP_MODULE         := hmd_top
 TOP_PARAMS_full    := $(shell grep -e '^-G' rtl/hmd_full.f)
 TOP_PARAMS_reduced := $(shell grep -e '^-G' rtl/hmd_reduced.f)
+TOP_PARAMS_smallest := $(shell grep -e '^-G' rtl/hmd_smallest.f)
 TOP_SIZES          ?= full reduced
 ELAB_TOP_SIZES     ?= $(TOP_SIZES)
 LINT_TOPS          ?= $(RTL_MODULES)
@@ -159,7 +160,7 @@ SUITE_LOCK   ?=
 
 TOP_BUILD_CORES := 6
 TOP_BUILD_MEM   := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_TOP_MEM),6)
-TOP_BUILD_STEPS := $(foreach size,full reduced,$(if $(filter $(TOP_TESTS_$(size)),$(TESTS)),top-build-$(size)))
+TOP_BUILD_STEPS := $(foreach size,full reduced smallest,$(if $(filter $(TOP_TESTS_$(size)),$(TESTS)),top-build-$(size)))
 TOP_BUILD_STEPS += $(if $(filter top-build-full,$(TOP_BUILD_STEPS)),,$(if $(filter top_%,$(TESTS)),top-build-full))
 $(foreach step,$(TOP_BUILD_STEPS),$(eval STEP_$(step) := :cores=$(TOP_BUILD_CORES):mem=$(TOP_BUILD_MEM)))
 STEP_runtime    := :cores=2:mem=1
@@ -210,10 +211,11 @@ comma := ,
 test coverage formal: suite
 	@:
 
-# Known failures are listed in dv/tests/known_failing.txt, one test name a
-# line with its reason after a '#'. Such a test is still built and run, and
-# its failure is reported as a known issue without failing the run. Set
-# VERBOSE=1 to see the output of each test as it runs.
+# Known failures are listed in dv/tests/known_failing.txt, one test a line
+# with the failure it may end on, its largest figure and a reason (the
+# file's header gives the format). Such a test is still built and run, and a
+# failure on that alone is reported as a known issue without failing the
+# run. Set VERBOSE=1 to see the output of each test as it runs.
 suite:
 	$(if $(filter 1,$(COVERAGE)),@$(COVERAGE_CLEAN))
 	@$(PYTHON) dv/scripts/run_tests.py --make "$(MAKE)" --log-dir $(BUILD_DIR)/logs \

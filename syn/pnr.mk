@@ -48,12 +48,14 @@ PNR_BLOCKS_hmd_demap = hmd_demap_param hmd_demap_llr
 
 # Square dies for units with many port bits, in microns
 # hmd_ingest needs the room of its 15 sample-buffer macros (about
-# 42,000 um2 with their halos) as well as that of its pins. hmd_demap at 2
+# 42,000 um2 with their halos) as well as that of its pins, and hmd_egress
+# that of its 27 register-file macros (7,017 um2 without their halos), which
+# left the hold buffers of their write ports no room on a 130 um die. hmd_demap at 2
 # layers (2,251 port bits, 21,400 um2 of cells and macros) and hmd_apply
 # (3,090 port bits, 40,400 um2) are sized by their cells, and hmd_gram
 # (13,656 port bits) and hmd_chol (13,984) by their pins.
 PNR_DIE_hmd_seq         = 84
-PNR_DIE_hmd_egress      = 130
+PNR_DIE_hmd_egress      = 170
 PNR_DIE_hmd_ingest      = 300
 PNR_DIE_hmd_wbuf        = 183
 PNR_DIE_hmd_chol        = 710

@@ -57,6 +57,7 @@ Options Options::parse(int argc, char** argv) {
     if (const char* text = value("+sequence=")) options.sequence = text;
     if (const char* text = value("+sequences=")) options.sequences = std::atoi(text);
     if (const char* text = value("+skip=")) options.skip = text;
+    if (const char* text = value("+first_reset=")) options.first_reset = std::atoi(text);
     if (std::strcmp(arg, "+verbose") == 0) options.verbose = true;
   }
   return options;
@@ -94,7 +95,7 @@ Bench::Bench(int argc, char** argv, const Options& options)
   std::printf("[%s] CONFIG 0x%08x, K-best mode %s\n", options.test.c_str(), config,
               kbest_built_ ? "built" : "not built");
   scoreboard_.reset(new Scoreboard(model_config(options, kbest_built_)));
-  reset(8);
+  reset(options.first_reset > 0 ? options.first_reset : 8);
 }
 
 // One CONFIG read at the pins after a reset, before the scoreboard exists
@@ -108,7 +109,8 @@ uint32_t Bench::probe_config() {
     context_->timeInc(1);
   };
   top_->rst_n = 0;
-  for (int i = 0; i < 4; ++i) cycle();
+  const int edges = options_.first_reset > 0 ? options_.first_reset : 4;
+  for (int i = 0; i < edges; ++i) cycle();
   top_->rst_n = 1;
   top_->s_axil_araddr = hmd::kRegConfig;
   top_->s_axil_arprot = 0;
@@ -428,6 +430,11 @@ void Bench::error(const std::string& text) {
   scoreboard_->harness_error(cycle_, text);
 }
 
+void Bench::miss(const std::string& kind, int64_t value, const std::string& where) {
+  misses_++;
+  std::printf("KNOWN-MISS %s %lld %s\n", kind.c_str(), (long long)value, where.c_str());
+}
+
 int Bench::finish(const std::string& summary) {
   if (scoreboard_->blocked()) error("a push was never read back");
   std::printf("[%s] %s\n", options_.test.c_str(), summary.c_str());
@@ -442,11 +449,16 @@ int Bench::finish(const std::string& summary) {
               (unsigned long long)checks.stray_slack, (unsigned long long)checks.errors_exact,
               (unsigned long long)checks.statuses, (unsigned long long)checks.status_fixed);
   const int count = errors();
-  if (count == 0 && !hung_) {
+  if (count == 0 && !hung_ && misses_ == 0) {
     std::printf("[%s] PASS\n", options_.test.c_str());
     return 0;
   }
-  std::printf("[%s] FAIL: %d error(s)%s\n", options_.test.c_str(), count, hung_ ? ", stopped" : "");
+  if (count == 0 && !hung_) {
+    std::printf("[%s] KNOWN-MISS only: %d miss(es), no error\n", options_.test.c_str(), misses_);
+    return kExitKnownMiss;
+  }
+  std::printf("[%s] FAIL: %d error(s)%s, %d miss(es)\n", options_.test.c_str(), count, hung_ ? ", stopped" : "",
+              misses_);
   return 1;
 }
 

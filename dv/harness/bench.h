@@ -26,6 +26,9 @@ constexpr int kSym = hmd::kPortSym;
 constexpr int kLlr = hmd::kOutLlr;
 constexpr int kTx = hmd::kOutTx;
 
+// Exit status of a run whose only failures are misses
+constexpr int kExitKnownMiss = 3;
+
 struct Options {
   std::string test;
   uint64_t seed = 1;
@@ -41,6 +44,7 @@ struct Options {
   std::string sequence;           // sequences of a sequence test to run, "3,17", empty for all
   int sequences = 0;              // sequence count, 0 for the test's own default
   std::string skip;               // sequences run by tests of their own, "3,17"
+  int first_reset = 0;            // rising edges of each reset at the start, 0 for 4 and then 8
   bool verbose = false;
 
   static Options parse(int argc, char** argv);
@@ -100,6 +104,14 @@ class Bench {
   int errors() const { return scoreboard_->errors(); }
   bool stopped() const { return hung_ || errors() >= kStopErrors; }
 
+  // A measured figure beyond its target, of a kind that a known issue can
+  // name (such as idle for the apply idle at a job boundary). A miss is
+  // printed apart from the errors as "KNOWN-MISS KIND VALUE WHERE" and is
+  // never counted as an error, so a run with misses and no error ends with
+  // kExitKnownMiss.
+  void miss(const std::string& kind, int64_t value, const std::string& where);
+  int misses() const { return misses_; }
+
   // Ends the run with the PASS or FAIL line
   int finish(const std::string& summary);
 
@@ -124,6 +136,7 @@ class Bench {
   bool irq_ = false;
   bool irq_reported_ = false;
   bool hung_ = false;
+  int misses_ = 0;
   uint64_t last_output_ = 0;
   uint64_t since_reset_ = 0;                  // cycles since rst_n returned high
   uint64_t taken_since_reset_[hmd::kInPorts] = {0, 0, 0};

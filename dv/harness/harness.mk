@@ -17,12 +17,15 @@ HARNESS_SRCS    += $(HARNESS_DIR)/tests_handover.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_overlap.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_kbest.cpp
 HARNESS_SRCS    += $(HARNESS_DIR)/tests_kbest_spacing.cpp
+HARNESS_SRCS    += $(HARNESS_DIR)/tests_stall.cpp
+HARNESS_SRCS    += $(HARNESS_DIR)/tests_latency_gate.cpp
+HARNESS_SRCS    += $(HARNESS_DIR)/tests_reset_short.cpp
 HARNESS_HDRS    := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard $(HMD_MODEL_DIR)/*.h)
 HARNESS_TOP     := rtl/hmd_top.v
 HARNESS_SOURCES := $(RTL_FILES) $(CHECKER_FILES)
-HARNESS_SIZES   := full reduced
+HARNESS_SIZES   := full reduced smallest
 
-# Antennas and layers of each size, from the file lists of the two builds
+# Antennas and layers of each size, from the file lists of the builds
 harness_param = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(TOP_PARAMS_$(2))))
 harness_obj   = $(BUILD_DIR)/top_$(1)/obj
 harness_bin   = $(call harness_obj,$(1))/hmd_top_tb
@@ -66,7 +69,7 @@ define hmd_top_body
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@echo "[$(1)] running"
 	@cd $(BUILD_DIR)/$(1) && $(abspath $(call harness_bin,$(3))) +verilator+rand+reset+2 $(2) \
-	    && echo "PASS $(1)" || { echo "FAIL $(1)"; exit 1; }
+	    && echo "PASS $(1)" || { echo "FAIL $(1) (exit status $$$$?)"; exit 1; }
 endef
 
 # A test.mk registers a top-level test, run by make test, with:
@@ -76,7 +79,8 @@ endef
 #   ARGS    run-time arguments, such as +test=bitexact +seed=3 +groups=40
 #   INPUTS  files the run reads, made first by the test's own rules, such as
 #           the groups that the NumPy scripts write into $(BUILD_DIR)/NAME
-#   SIZE    full (64 antennas, 16 layers, the default) or reduced (16, 4)
+#   SIZE    full (64 antennas, 16 layers, the default), reduced (16, 4) or
+#           smallest (16, 2)
 #
 # The test runner builds each size that a test uses as a step of its own and
 # starts the tests of that size only once it has passed, so that they never

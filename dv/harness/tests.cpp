@@ -1122,6 +1122,7 @@ const TestEntry kTests[] = {
     {"reconfig_r12", test_reconfig_r12, "apply idle after one 8-antenna group, then 64x16"},
     {"reconfig_sweep", test_reconfig_sweep, "apply idle into 64x16 and back, +sequences=N"},
     {"reconfig_sweep_short", test_reconfig_sweep, "the sweep's pairs with an apply shorter than the build"},
+    {"reconfig_short_jobs", test_reconfig_short_jobs, "apply idle from every short job into 64x16, 1 to 8 layers"},
     {"latency_few", test_latency_few, "latency at 8 and 16 antennas in every mode"},
     {"inbuf", test_inbuf, "input buffer review cases on every input port"},
     {"winclose", test_winclose, "WIN_CLOSE across dropped beats on every input port"},
@@ -1143,6 +1144,12 @@ const TestEntry kTests[] = {
     {"kbest_spacing", test_kbest_spacing, "search input spacing across dropping antenna counts and kills"},
     {"kbest_accuracy", test_kbest_accuracy, "NumPy groups in K-best mode, +cases="},
     {"reconfig_kbest", test_reconfig_kbest, "apply idle at every boundary into and out of a K-best job"},
+    {"stall_head", test_stall_head, "long LLR and TX stalls with beats waiting in both output stores"},
+    {"latency_gate", test_latency_gate, "latency from the last estimate handshake, jobs back to back at 64x16"},
+    {"latency_gate_streams", test_latency_gate_streams, "latency from the last estimate handshake, 64x16 streams"},
+    {"latency_gate_smallest", test_latency_gate_smallest, "latency from the last estimate handshake, 16x2 streams"},
+    {"latency_gate_mix", test_latency_gate_mix, "latency from the last estimate handshake, 16x2 mixes, +sequences=N"},
+    {"reset_short", test_reset_short, "one- and two-edge resets, the first from random state, +first_reset=N"},
 };
 
 }  // namespace

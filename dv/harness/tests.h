@@ -30,6 +30,7 @@ std::string test_mix(Bench& bench, Host& host);
 std::string test_reconfig(Bench& bench, Host& host);
 std::string test_reconfig_r12(Bench& bench, Host& host);
 std::string test_reconfig_sweep(Bench& bench, Host& host);
+std::string test_reconfig_short_jobs(Bench& bench, Host& host);
 std::string test_latency_few(Bench& bench, Host& host);
 std::string test_inbuf(Bench& bench, Host& host);
 std::string test_winclose(Bench& bench, Host& host);
@@ -55,6 +56,15 @@ std::string test_kbest_mixed(Bench& bench, Host& host);
 std::string test_kbest_spacing(Bench& bench, Host& host);
 std::string test_kbest_accuracy(Bench& bench, Host& host);
 std::string test_reconfig_kbest(Bench& bench, Host& host);
+// Output stalls
+std::string test_stall_head(Bench& bench, Host& host);
+// Estimate gate latency cases
+std::string test_latency_gate(Bench& bench, Host& host);
+std::string test_latency_gate_streams(Bench& bench, Host& host);
+std::string test_latency_gate_smallest(Bench& bench, Host& host);
+std::string test_latency_gate_mix(Bench& bench, Host& host);
+// Short resets from random state
+std::string test_reset_short(Bench& bench, Host& host);
 
 void list_tests();
 

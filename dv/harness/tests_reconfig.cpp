@@ -610,8 +610,9 @@ std::string test_reconfig_r12(Bench& bench, Host& host) {
   std::printf("  incoming weights  taken %lld cycles after the outgoing group's last issue\n", (long long)r12->take);
   std::printf("  apply idle        %lld cycles%s\n", (long long)r12->gap, r12->bound ? " (upper bound)" : "");
   if (r12->gap > kIdleLimit) {
-    bench.error(format("R12: apply array idle for %lld cycles, limit %lld", (long long)r12->gap,
-                       (long long)kIdleLimit));
+    bench.miss("idle", r12->gap,
+               format("limit %lld: design review R12, %s into %s", (long long)kIdleLimit,
+                      r12->from.describe().c_str(), r12->to.describe().c_str()));
   }
   return format("R12 idle %lld cycles (limit %lld), %d monitor mismatches", (long long)r12->gap,
                 (long long)kIdleLimit, mismatched);
@@ -736,8 +737,9 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
                 build.c_str(), above ? "  over" : "", bound ? "  (upper bound)" : "");
     if (above) {
       over++;
-      bench.error(format("pair %d (%s): apply array idle for %lld cycles, limit %lld", result.pair->number,
-                         pair_name(*result.pair).c_str(), (long long)worst->gap, (long long)kIdleLimit));
+      bench.miss("idle", worst->gap,
+                 format("limit %lld: pair %d, %s", (long long)kIdleLimit, result.pair->number,
+                        pair_name(*result.pair).c_str()));
     }
   }
   std::printf("  its apply: the outgoing group's array cycles at the stated element cost, against a 64x16 weight "
@@ -749,6 +751,102 @@ std::string test_reconfig_sweep(Bench& bench, Host& host) {
   if (measured == 0) bench.error("no pair was measured");
   return format("%d pairs measured, worst idle %lld, %d over %lld cycles, %d monitor mismatches", measured,
                 (long long)worst_all, over, (long long)kIdleLimit, mismatched);
+}
+
+// Every short outgoing job into a 64x16 job on an idle block: one group of
+// 12 subcarriers at 8 antennas with 1 to 8 layers, in each direction and
+// mode, then one 64x16 group of the same direction and mode (exact after
+// K-best, which takes at most 8 layers)
+std::string test_reconfig_short_jobs(Bench& bench, Host& host) {
+  if (!full_size(bench)) return "not run";
+  start_block(bench, host);
+  constexpr int kShortAntennas = 8;
+  constexpr int kShortLayers = 8;
+  struct ShortPair {
+    int number = 0;
+    Mode mode = Mode::kExact;
+    int layers = 0;
+    int first_antenna = 0;
+    Boundary boundary;
+    bool measured = false;
+  };
+  std::vector<ShortPair> pairs;
+  for (Mode mode : {Mode::kExact, Mode::kJacobi, Mode::kKbest, Mode::kDownlink}) {
+    for (int layers = 1; layers <= kShortLayers; ++layers) {
+      ShortPair pair;
+      pair.number = int(pairs.size());
+      pair.mode = mode;
+      pair.layers = layers;
+
+      // Eight antennas in one half of a block, moved with the layer count
+      // (antennas 16 to 23 at one layer)
+      pair.first_antenna = kShortAntennas * ((layers + 1) % (kNumAnt / kShortAntennas));
+      pairs.push_back(pair);
+    }
+  }
+  if (!bench.kbest_built()) bench.error("this build has no K-best mode, so its short jobs cannot run");
+
+  int mismatched = 0;
+  for (ShortPair& pair : pairs) {
+    if (bench.stopped()) break;
+    if (pair.mode == Mode::kKbest && !bench.kbest_built()) continue;
+    const uint64_t mask = ((uint64_t(1) << kShortAntennas) - 1) << pair.first_antenna;
+    Chain chain{format("pair %d from an idle block: %s %dx%d at antennas %d to %d, then 64x16", pair.number,
+                       mode_name(pair.mode), kShortAntennas, pair.layers, pair.first_antenna,
+                       pair.first_antenna + kShortAntennas - 1),
+                {},
+                {}};
+    add(&chain, in_mode(job(mask, pair.layers, mods_of(1), 0, 1), pair.mode, kSweepIterations), 0);
+    add(&chain, wide_job(pair.mode == Mode::kKbest ? Mode::kExact : pair.mode, 1), 1);
+    for (const Boundary& entry : run_chain(bench, host, chain, &mismatched)) {
+      if (entry.from_index == 0 && entry.to_index == 1) {
+        pair.boundary = entry;
+        pair.measured = true;
+      }
+    }
+    if (!pair.measured && !bench.stopped()) bench.error(format("pair %d was not measured", pair.number));
+  }
+
+  // Every pair against the limit
+  std::printf("apply idle cycles from a short job into a 64x16 job on an idle block "
+              "(make test-top_reconfig_short_jobs), limit %lld\n",
+              (long long)kIdleLimit);
+  std::printf("  %4s %-13s %6s %-9s %9s %6s %10s %6s\n", "pair", "mode", "layers", "antennas", "its apply", "idle",
+              "remaining", "build");
+  int measured = 0;
+  int over = 0;
+  const ShortPair* worst = nullptr;
+  for (const ShortPair& pair : pairs) {
+    if (!pair.measured) continue;
+    measured++;
+    const Boundary& entry = pair.boundary;
+    const bool above = entry.gap > kIdleLimit;
+    if (worst == nullptr || entry.gap > worst->boundary.gap) worst = &pair;
+    std::printf("  %4d %-13s %6d %2d to %-3d %9lld %6lld %10s %6s%s%s\n", pair.number, mode_name(pair.mode),
+                pair.layers, pair.first_antenna, pair.first_antenna + kShortAntennas - 1,
+                (long long)group_apply_cycles(entry.from), (long long)entry.gap,
+                entry.timed ? format("%lld", (long long)entry.remaining).c_str() : "-",
+                entry.timed ? format("%lld", (long long)entry.build).c_str() : "-", above ? "  over" : "",
+                entry.bound ? "  (upper bound)" : "");
+    if (above) {
+      over++;
+      bench.miss("idle", entry.gap,
+                 format("limit %lld: pair %d, %s %dx%d S=12 x1 at antennas %d to %d into 64x16",
+                        (long long)kIdleLimit, pair.number, mode_name(pair.mode), kShortAntennas, pair.layers,
+                        pair.first_antenna, pair.first_antenna + kShortAntennas - 1));
+    }
+  }
+  std::printf("  its apply: the outgoing group's array cycles at the stated element cost; remaining and build: the "
+              "outgoing group's issues and the incoming group's first issue counted from the incoming group's last "
+              "estimate beat\n");
+  if (measured == 0) {
+    bench.error("no pair was measured");
+    return "no pair measured";
+  }
+  return format("%d pairs measured, worst idle %lld (pair %d, %s %dx%d), %d over %lld cycles, %d monitor "
+                "mismatches",
+                measured, (long long)worst->boundary.gap, worst->number, mode_name(worst->mode), kShortAntennas,
+                worst->layers, over, (long long)kIdleLimit, mismatched);
 }
 
 // Apply idle at every boundary into and out of a K-best job: each K-best

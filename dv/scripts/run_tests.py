@@ -50,17 +50,88 @@ class Step:
         self.outcome = None
 
 
+# An entry of the known failures, TEST KIND<=FIGURE, and the lines of a
+# test's log that decide whether it failed on that alone
+KNOWN_ENTRY = re.compile(r"^(\S+)\s+([A-Za-z][\w-]*)<=(\d+)$")
+MISS_LINE = re.compile(r"^KNOWN-MISS (\S+) (-?\d+)(\s|$)")
+ERROR_LINE = re.compile(r"^ERROR\b|%Error|%Fatal")
+EXIT_LINE = re.compile(r"^FAIL (\S+) \(exit status (\d+)\)$")
+
+# Exit status of a test whose only failures are misses
+KNOWN_EXIT = 3
+
+
+class Known:
+    def __init__(self, name, kind, figure, reason):
+        self.name = name
+        self.kind = kind
+        self.figure = figure
+        self.reason = reason
+
+
 def read_known(path):
     known = {}
     if not os.path.exists(path):
         return known
     with open(path) as listing:
         for line in listing:
-            name, _, reason = line.partition("#")
-            name = name.strip()
-            if name:
-                known[name] = reason.strip() or "no reason given"
+            entry, _, reason = line.partition("#")
+            entry = entry.strip()
+            if not entry:
+                continue
+            reason = reason.strip() or "no reason given"
+            match = KNOWN_ENTRY.match(entry)
+            if match:
+                name, kind, figure = match.groups()
+                known[name] = Known(name, kind, int(figure), reason)
+            else:
+                # Listed without a failure it may end on, so any failure fails the run
+                name = entry.split()[0]
+                print("run_tests.py: %s names no failure as KIND<=FIGURE in %s" % (name, path), flush=True)
+                known[name] = Known(name, None, None, reason)
     return known
+
+
+def judge_known(entry, log_path):
+    """Status and note of a listed test that failed"""
+    if entry.kind is None:
+        return "FAIL", "its entry in the known failures names no failure as KIND<=FIGURE"
+    misses = []
+    errors = []
+    status = None
+    with open(log_path, errors="replace") as log:
+        for text in log:
+            line = text.rstrip()
+            miss = MISS_LINE.match(line)
+            ended = EXIT_LINE.match(line)
+            if miss:
+                misses.append((miss.group(1), int(miss.group(2))))
+            elif line.startswith("KNOWN-MISS"):
+                errors.append(line)
+            elif ERROR_LINE.search(line):
+                errors.append(line)
+            elif ended and ended.group(1) == entry.name:
+                status = int(ended.group(2))
+
+    problems = []
+    if errors:
+        problems.append("%d error line(s), the first '%s'" % (len(errors), errors[0]))
+    if status is None:
+        problems.append("no exit status of the test in its log")
+    elif status != KNOWN_EXIT:
+        problems.append("exit status %d, not %d of misses alone" % (status, KNOWN_EXIT))
+    others = sorted(set(kind for kind, value in misses if kind != entry.kind))
+    if others:
+        problems.append("misses of kind %s, where the entry names %s" % (" ".join(others), entry.kind))
+    values = [value for kind, value in misses if kind == entry.kind]
+    if not values:
+        problems.append("no %s miss printed" % entry.kind)
+    elif max(values) > entry.figure:
+        problems.append("%s %d above the listed %d" % (entry.kind, max(values), entry.figure))
+    if problems:
+        return "FAIL", "; ".join(problems)
+    return "KNOWN", "known issue, %d %s miss(es), worst %d of %d allowed: %s" % (
+        len(values), entry.kind, max(values), entry.figure, entry.reason)
 
 
 def step_name(target):
@@ -179,9 +250,9 @@ def main():
                 status = "PASS"
                 if step.name in known:
                     note = "listed as a known issue but passes" + ("; " + note if note else "")
-            elif step.name in known:
-                status = "KNOWN"
-                note = note or "known issue: " + known[step.name]
+            elif step.name in known and code > 0:
+                status, detail = judge_known(known[step.name], log_path)
+                note = detail + ("; " + note if note else "")
             else:
                 status = "FAIL"
                 note = note or "exit code %d" % code

@@ -1,0 +1,360 @@
+// Estimate gate latency cases
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kJobTimeout = 4000000;
+constexpr uint64_t kLatencyLimit = 900;
+constexpr uint32_t kAllQam256 = 0xFFFFFFFFu;
+constexpr uint32_t kJacobiWeight = 26214;
+constexpr int kQueueJobs = 4;
+
+uint64_t antenna_range(int first, int last) {
+  uint64_t mask = 0;
+  for (int ant = first; ant <= last; ++ant) mask |= uint64_t(1) << ant;
+  return mask;
+}
+
+JobSpec uplink(int tag, int layers, int gsize, int groups, uint64_t mask, uint32_t mod, uint32_t reg) {
+  JobSpec spec;
+  spec.tag = tag;
+  spec.layers = layers;
+  spec.gsize = gsize;
+  spec.groups = groups;
+  spec.mask = mask;
+  spec.mod = mod;
+  spec.reg = reg;
+  spec.llr_scale = 2048;
+  return spec;
+}
+
+JobSpec jacobi(JobSpec spec, int iterations, uint32_t weight) {
+  spec.jacobi = true;
+  spec.iterations = iterations;
+  spec.jacobi_weight = weight;
+  return spec;
+}
+
+JobSpec kbest(JobSpec spec) {
+  spec.kbest = true;
+  return spec;
+}
+
+void start(Bench& bench, Host& host) {
+  host.read(hmd::kRegId);
+  host.read(hmd::kRegConfig);
+  host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
+  host.enable(true);
+  for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).set_gap(0.0);
+  progress(bench, "block enabled, input ports offered at full rate");
+}
+
+bool need_size(Bench& bench, int antennas, int layers) {
+  if (kNumAnt == antennas && kNumLayers == layers) return true;
+  bench.error(format("this test runs on the %dx%d build, not %dx%d", antennas, layers, kNumAnt, kNumLayers));
+  return false;
+}
+
+bool need_kbest(Bench& bench, Host& host) {
+  const uint32_t config = host.read(hmd::kRegConfig);
+  if ((config >> 27) & 1) return true;
+  bench.error(format("CONFIG 0x%08x has bit 27 clear: this build has no K-best mode", config));
+  return false;
+}
+
+// First cycle in which each group's first LLR beat was valid. The bench is
+// also stepped by register accesses, where the pins are not watched, so a
+// group whose first beat went valid there falls back to its handshake.
+class ValidWatch {
+ public:
+  void look(Bench& bench, Host& host) {
+    const StreamSignals& pins = bench.out_pins(kLlr);
+    if (!pins.tvalid || ((pins.beat.user >> hmd::kUserEojBit) & 1)) return;
+    const JobRun* job = host.live(int(pins.beat.user & 0xFF));
+    if (job == nullptr) return;
+    const int group = int((pins.beat.user >> hmd::kUserGroupLsb) & 0x3FF);
+    first_.emplace(std::make_pair(job->serial, group), bench.cycle() - 1);
+  }
+
+  bool find(int serial, int group, uint64_t* cycle) const {
+    auto found = first_.find({serial, group});
+    if (found == first_.end()) return false;
+    *cycle = found->second;
+    return true;
+  }
+
+ private:
+  std::map<std::pair<int, int>, uint64_t> first_;
+};
+
+void step(Bench& bench, Host& host, ValidWatch& watch) {
+  if (host.ended_unread() >= 4) host.service();
+  bench.step();
+  watch.look(bench, host);
+}
+
+bool wait_room(Bench& bench, Host& host, ValidWatch& watch) {
+  const uint64_t start = bench.cycle();
+  while (host.live_count() >= size_t(kQueueJobs)) {
+    if (bench.stopped()) return false;
+    if (bench.cycle() - start > kJobTimeout) {
+      bench.error("timed out waiting for a job to end");
+      return false;
+    }
+    step(bench, host, watch);
+  }
+  return true;
+}
+
+bool finish_jobs(Bench& bench, Host& host, ValidWatch& watch) {
+  const uint64_t start = bench.cycle();
+  while (!host.all_done()) {
+    if (bench.stopped()) return false;
+    if (bench.cycle() - start > kJobTimeout) {
+      bench.error("timed out waiting for end-of-job beats");
+      return false;
+    }
+    step(bench, host, watch);
+  }
+  return host.drain(kJobTimeout);
+}
+
+const JobRun* job_of(Host& host, int serial) {
+  for (const auto& job : host.jobs()) {
+    if (job->serial == serial) return job.get();
+  }
+  return nullptr;
+}
+
+struct Figure {
+  std::string name;
+  size_t groups = 0;
+  uint64_t worst = 0;
+  int over = 0;
+  int watched = 0;
+  std::string worst_group;
+};
+
+// Holds every group of the case to the limit, from the handshake of its last
+// estimate beat to the first cycle its first LLR beat was valid
+Figure judge(Bench& bench, Host& host, const ValidWatch& watch, const std::string& name,
+             const std::vector<JobRun*>& runs, bool table) {
+  Figure figure;
+  figure.name = name;
+  size_t expected = 0;
+  for (const JobRun* job : runs) {
+    expect_complete(bench, job);
+    if (job != nullptr) expected += size_t(job->spec.groups);
+  }
+  const std::vector<Monitors::Latency>& entries = bench.monitors().latencies();
+  figure.groups = entries.size();
+  if (entries.size() != expected) {
+    bench.error(format("%s: latency measured for %zu of %zu groups", name.c_str(), entries.size(), expected));
+  }
+
+  if (table) {
+    std::printf("  %-44s %6s %14s %14s %14s %8s\n", "job", "group", "last estimate", "first valid", "handshake",
+                "latency");
+  }
+  for (const Monitors::Latency& entry : entries) {
+    const JobRun* job = job_of(host, entry.serial);
+    const uint64_t handshake = entry.estimates + entry.cycles;
+    uint64_t valid = handshake;
+    const bool seen = watch.find(entry.serial, entry.group, &valid) && valid <= handshake;
+    if (seen) {
+      figure.watched++;
+    } else {
+      valid = handshake;
+    }
+    const std::string label = job != nullptr ? job->spec.describe() : format("job %d", entry.serial);
+    if (valid < entry.estimates) {
+      bench.error(format("%s: %s group %d has its first LLR beat before its last estimate beat", name.c_str(),
+                         label.c_str(), entry.group));
+      continue;
+    }
+    const uint64_t latency = valid - entry.estimates;
+    if (table) {
+      std::printf("  %-44s %6d %14llu %14llu %14llu %8llu\n", label.c_str(), entry.group,
+                  (unsigned long long)entry.estimates, (unsigned long long)valid, (unsigned long long)handshake,
+                  (unsigned long long)latency);
+    }
+    if (latency > figure.worst || figure.worst_group.empty()) {
+      figure.worst = latency;
+      figure.worst_group = format("%s group %d", label.c_str(), entry.group);
+    }
+    if (latency > kLatencyLimit) {
+      figure.over++;
+      bench.miss("latency", int64_t(latency),
+                 format("limit %llu: case %s, %s group %d%s", (unsigned long long)kLatencyLimit, name.c_str(),
+                        label.c_str(), entry.group, seen ? "" : ", to its handshake"));
+    }
+  }
+  std::printf("[%s] %s: %zu groups, worst %llu cycles (%s), %d over %llu, %d first beats seen valid at the pins\n",
+              bench.options().test.c_str(), name.c_str(), figure.groups, (unsigned long long)figure.worst,
+              figure.worst_group.c_str(), figure.over, (unsigned long long)kLatencyLimit, figure.watched);
+  std::fflush(stdout);
+  return figure;
+}
+
+// Pushes the jobs back to back, or spacing cycles apart, each one's beats
+// offered as soon as it is pushed, and runs them to their end-of-job beats
+Figure run_case(Bench& bench, Host& host, const std::string& name, const std::vector<JobSpec>& specs,
+                double ready, int spacing = 0, bool table = true) {
+  progress(bench, format("case %s, LLR port ready %.0f%%", name.c_str(), ready * 100.0));
+  ValidWatch watch;
+  bench.monitors().restart();
+  bench.sink(kLlr).set_ready(ready);
+  std::vector<JobRun*> runs;
+  for (JobSpec spec : specs) {
+    if (spec.tag < 0) spec.tag = host.free_tag();
+    if (!wait_room(bench, host, watch)) break;
+    for (int cycle = 0; cycle < spacing && !runs.empty(); ++cycle) step(bench, host, watch);
+    ChannelSettings channel;
+    JobRun* job = host.run_job(spec, host.make_groups(spec, channel));
+    if (job == nullptr) break;
+    progress(bench, "pushed " + job->spec.describe());
+    runs.push_back(job);
+  }
+  finish_jobs(bench, host, watch);
+  return judge(bench, host, watch, name, runs, table && specs.size() <= 4);
+}
+
+std::string summarize(Bench& bench, const std::vector<Figure>& figures) {
+  std::printf("[%s] worst latency of each case, from the handshake of a group's last estimate beat to the first "
+              "cycle its first LLR beat is valid (limit %llu)\n",
+              bench.options().test.c_str(), (unsigned long long)kLatencyLimit);
+  std::printf("  %-40s %7s %8s %6s\n", "case", "groups", "worst", "over");
+  const Figure* worst = nullptr;
+  int over = 0;
+  for (const Figure& figure : figures) {
+    std::printf("  %-40s %7zu %8llu %6d\n", figure.name.c_str(), figure.groups, (unsigned long long)figure.worst,
+                figure.over);
+    if (worst == nullptr || figure.worst > worst->worst) worst = &figure;
+    over += figure.over;
+  }
+  std::fflush(stdout);
+  if (worst == nullptr) return "no case ran";
+  return format("%zu cases, worst latency %llu cycles in case %s, %d groups over %llu", figures.size(),
+                (unsigned long long)worst->worst, worst->name.c_str(), over, (unsigned long long)kLatencyLimit);
+}
+
+// Three uplink jobs, the first one exact or Jacobi
+std::vector<JobSpec> three_jobs(bool jacobi_first) {
+  JobSpec first = uplink(3, 5, 0, 1, antenna_range(0, 15) | antenna_range(48, 63), kAllQam256, 0);
+  if (jacobi_first) first = jacobi(first, 1, 32768);
+  return {first, uplink(1, 6, 0, 3, antenna_range(55, 63), kAllQam256, 2000),
+          uplink(2, 10, 0, 1, antenna_range(0, 63), kAllQam256, 2000)};
+}
+
+// A K-best job whose search leaves output beats waiting ahead of the exact
+// jobs behind it
+std::vector<JobSpec> kbest_backlog() {
+  const uint32_t reg = reg_for(20.0);
+  return {kbest(uplink(1, 8, 1, 1, antenna_range(0, 63), kAllQam256, reg)),
+          uplink(2, 4, 1, 3, antenna_range(0, 15), kAllQam256, reg),
+          uplink(3, 10, 0, 3, antenna_range(48, 63), kAllQam256, reg)};
+}
+
+// Streams of eight 256-QAM groups of one antenna block
+std::vector<JobSpec> one_block_stream(const char* mode, int first_antenna) {
+  const uint32_t reg = reg_for(20.0);
+  const uint64_t mask = antenna_range(first_antenna, first_antenna + 15);
+  const std::string kind = mode;
+  if (kind == "Jacobi") return {jacobi(uplink(-1, 2, 0, 8, mask, kAllQam256, reg), 4, kJacobiWeight)};
+  if (kind == "K-best") return {kbest(uplink(-1, 1, 0, 8, mask, kAllQam256, reg))};
+  return {uplink(-1, 1, 0, 8, mask, kAllQam256, reg)};
+}
+
+// One random uplink job of a mixed stream
+JobSpec random_uplink(Rng& rng, bool kbest_built) {
+  const int mode = uniform_int(rng, 0, kbest_built ? 2 : 1);
+  const int layers = uniform_int(rng, 1, std::min(kNumLayers, mode == 2 ? 8 : 16));
+  const int antennas = uniform_int(rng, std::max(8, layers), kNumAnt);
+  JobSpec spec = uplink(-1, layers, uniform_int(rng, 0, 2), uniform_int(rng, 1, 4), random_mask(rng, antennas),
+                        chance(rng, 0.5) ? kAllQam256 : uint32_t(rng()), reg_for(uniform(rng, 10.0, 30.0)));
+  if (mode == 1) spec = jacobi(spec, uniform_int(rng, 1, 4), uint32_t(uniform_int(rng, 16384, 32768)));
+  if (mode == 2) spec = kbest(spec);
+  spec.symbols_out = mode != 2 && chance(rng, 0.25);
+  return spec;
+}
+
+}  // namespace
+
+// Latency at 64x16 of three uplink jobs back to back with the LLR port
+// always ready, with a Jacobi or an exact job first, both again with the
+// pushes spread out, and of a K-best job whose output backlog delays the
+// exact jobs behind it, always ready and ready 95%
+std::string test_latency_gate(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_size(bench, 64, 16) || !need_kbest(bench, host)) return "wrong build";
+  std::vector<Figure> figures;
+  figures.push_back(run_case(bench, host, "three jobs, Jacobi first", three_jobs(true), 1.0));
+  figures.push_back(run_case(bench, host, "three jobs, exact first", three_jobs(false), 1.0));
+
+  // Idle cycles between the pushes move each job's estimates against the work ahead
+  for (int spacing = 40; spacing <= 200; spacing += 40) {
+    figures.push_back(run_case(bench, host, format("three jobs, Jacobi first, %d apart", spacing), three_jobs(true),
+                               1.0, spacing, false));
+    figures.push_back(run_case(bench, host, format("three jobs, exact first, %d apart", spacing), three_jobs(false),
+                               1.0, spacing, false));
+  }
+  figures.push_back(run_case(bench, host, "K-best backlog, LLR always ready", kbest_backlog(), 1.0));
+  figures.push_back(run_case(bench, host, "K-best backlog, LLR ready 95%", kbest_backlog(), 0.95));
+  return summarize(bench, figures);
+}
+
+// Streams of eight one-block groups at 64x16 in every uplink mode, LLR port
+// ready 95%
+std::string test_latency_gate_streams(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_size(bench, 64, 16) || !need_kbest(bench, host)) return "wrong build";
+  std::vector<Figure> figures;
+  figures.push_back(run_case(bench, host, "exact 16x1 stream", one_block_stream("exact", 16), 0.95));
+  figures.push_back(run_case(bench, host, "Jacobi K=4 16x2 stream", one_block_stream("Jacobi", 48), 0.95));
+  figures.push_back(run_case(bench, host, "K-best 16x1 stream", one_block_stream("K-best", 48), 0.95));
+  return summarize(bench, figures);
+}
+
+// The 256-QAM throughput streams at 16x2 in every uplink mode, LLR port
+// ready 95%
+std::string test_latency_gate_smallest(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_size(bench, 16, 2) || !need_kbest(bench, host)) return "wrong build";
+  const int groups = bench.options().groups > 0 ? bench.options().groups : 24;
+  const uint32_t reg = reg_for(20.0);
+  const JobSpec stream = uplink(-1, 2, 0, groups, kAllAntennas, kAllQam256, reg);
+  std::vector<Figure> figures;
+  figures.push_back(run_case(bench, host, "exact stream", {stream}, 0.95));
+  figures.push_back(run_case(bench, host, "Jacobi K=4 stream", {jacobi(stream, 4, kJacobiWeight)}, 0.95));
+  figures.push_back(run_case(bench, host, "K-best stream", {kbest(stream)}, 0.95));
+  return summarize(bench, figures);
+}
+
+// Random mixes of exact, Jacobi and K-best uplink jobs at 16x2, pushed as
+// the queue has room, LLR port ready 95%
+std::string test_latency_gate_mix(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_size(bench, 16, 2) || !need_kbest(bench, host)) return "wrong build";
+  const int streams = bench.options().sequences > 0 ? bench.options().sequences : 4;
+  const int jobs = bench.options().groups > 0 ? bench.options().groups : 10;
+  std::vector<Figure> figures;
+  for (int stream = 0; stream < streams && !bench.stopped(); ++stream) {
+    Rng rng(bench.options().seed * 1000 + uint64_t(stream));
+    std::vector<JobSpec> specs;
+    for (int i = 0; i < jobs; ++i) specs.push_back(random_uplink(rng, bench.kbest_built()));
+    figures.push_back(run_case(bench, host, format("mixed stream %d", stream), specs, 0.95));
+  }
+  return summarize(bench, figures);
+}
+
+}  // namespace tb
