@@ -129,8 +129,11 @@ command. The goals run as steps of one test runner, in parallel on the cores pre
 memory budget (`SUITE_JOBS` and `SUITE_MEM_GB`, 20 GB by default). Each step
 prints one line with its result and wall time, each goal its total, and the
 run closes with a line `N passed, N failed`. A test listed in
-`dv/tests/known_failing.txt` still runs, and its failure is reported as a
-known issue without failing the run. `VERBOSE=1` shows the output of each
+`dv/tests/known_failing.txt` still runs. Its entry names the one failure it
+may end on and that failure's largest figure (such as `idle<=268`), and the
+runner reports it as a known issue only when it failed on that alone and
+within the figure. Any other failure of a listed test, such as a mismatch, a
+checker that fires, the watchdog, a crash or a time-out, fails the run. `VERBOSE=1` shows the output of each
 test as it runs, and `make clean` removes the build folder.
 
 - `make lint` runs Verilator with `-Wall` and slang on every module and on
@@ -229,11 +232,15 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
 | The same, 200 groups | at most 5.99 cycles per element | 4.000 cycles per element, latency at most 749 cycles | `make top-throughput-200` |
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.216 cycles per element (136.4 M elements/s) | `make test-top_dl_throughput` |
-| Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 749 under load on every group | `make test-top_latency`, `make test-top_throughput` |
+| Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 733 under load on every group | `make test-top_latency`, `make test-top_throughput` |
+| Latency behind a Jacobi or exact job whose group waits for a W slot, and behind output beats waiting in the output buffer (K-best search, or the LLR port ready 95%) | at most 900 cycles | 818 and 769 behind the waiting group, 778 and 831 behind the buffered beats | `make test-top_latency_gate` |
+| Latency of streams of groups with one or two estimate beats, at 64x16 and at 16 antennas and 2 layers | at most 900 cycles | missed, see Known issues | `make test-top_latency_gate_streams`, `make test-top_latency_gate_smallest`, `make test-top_latency_gate_mix` |
 | Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
-| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 872 at the most over 36 cases | `make test-top_latency_few` |
+| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 865 at the most over 36 cases | `make test-top_latency_few` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 46 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
+| LLR and TX stalls of 60 to 300 cycles with a beat at the head of the output buffer and of the K-best store, with RAM models whose read data is undefined after a cycle without a read | every beat | more than 100 waits of 32 cycles or more on each port, over 100 of them on K-best beats, 0 mismatches | `make test-top_stall_head` |
+| Resets of one and two cycles from random state, with the bound checkers on from the first cycle after reset, each followed by an access in that cycle and exact, downlink and K-best jobs | no checker firing, every beat | 6 runs at 64x16, 16x4 and 16x2, each with resets of one and two cycles in K-best searches, every beat and record as the model gives | `make test-top_reset_short_121` to `make test-top_reset_short_smallest_126` |
 | Input buffer review cases I1 to I6 on every port, and a beat after a held last beat | every case | 54 cases, every outcome as the specification states | `make test-top_inbuf` |
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 54 cases with the last beat judged 2 to 9 cycles after the write and windows opened 1 and 2 cycles after it; every take and TREADY cycle as the input port rules give for the close cycles that the records allow (the fourth cycle after the write in every TAG-ended case), every count and status exact | `make test-top_winclose` |
 | Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases, all as the input port rules give. In the 27 cases of a port error after an accepted beat, the next job's first beat is accepted in the fourth cycle after the end on CE and the fifth on RX and SYM, within the hold that the rules allow | `make test-top_handover` |
@@ -247,7 +254,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
-| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 817 under load | `make test-top_jacobi_throughput` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 799 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
@@ -263,7 +270,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 779, 779, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
-| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 780 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
+| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 778 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 673,849 checks, 0 errors, with groups at the PED bound (largest PED 534,743,388,160 against 2^39 - 1) | `make test-kbest_level` |
@@ -475,17 +482,29 @@ its detailed routing finished in four passes in 59 minutes at 10.7 GB. A
 layout that must route within about 10 GB on this machine has to stay near
 that size, and the two blocks of `hmd_demap` do not.
 
-Every layout below without a note ran on the RTL of release 1.0 and the SDC
-of the synthesis results. A figure marked with a stage is the worst slack at
-the end of that stage, where the run stopped.
+The SDC leaves the reset's setup path untimed until it is buffered, and the
+layout lifts that exception before clock-tree synthesis
+(`syn/pnr/reset_setup.tcl`), so every later stage and the sign-off time it.
+`check_pnr.py` reads the reset's worst setup slack of each corner from the
+final report and fails a layout where it is missing, untimed or negative.
+The chip-level outputs keep their old value for 35 ps after the clock, as
+the ports between units do.
+
+The layouts of `hmd_seq`, `hmd_stats`, `hmd_recip`, `hmd_regs` and
+`hmd_egress` below ran on the SDC with the reset timed and that hold
+figure; the first four on RTL that is unchanged since, and `hmd_egress` on
+its RTL with the re-read head. Every other layout below ran on the RTL of
+release 1.0 and the SDC of the synthesis results of that release. A figure
+marked with a stage is the worst slack at the end of that stage, where the
+run stopped.
 
 | Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
 |---|---|---|---|---|---|---|---|
-| `hmd_seq` | full, 84 µm die | none | 3,995, 5,381 | +91.6 ps, +39.2 ps | +279.9 ps, +17.8 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq` |
-| `hmd_egress` | full, 130 µm die | none | 12,582, 14,607 | +50.1 ps, +52.7 ps | +353.9 ps, +9.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress` |
-| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps | +252.8 ps, +14.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats` |
-| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps | +728.4 ps, +5.6 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip` |
-| `hmd_regs` | full, on the RTL of the K-best mode | none | 33,835, 33,051 | +29.1 ps, +27.2 ps | +287.1 ps, +16.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2`, detailed routing resumed with `PNR_FROM=route` (59 minutes, 10.7 GB at the most) |
+| `hmd_seq` | full, 84 µm die | none | 4,033, 5,608 | +88.0 ps, +51.8 ps; reset +746.2 ps | +273.9 ps, +15.2 ps; reset +999.0 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq PNR_CORES=3` (11 minutes) |
+| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps; reset +765.6 ps | +252.8 ps, +14.6 ps; reset +991.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats PNR_CORES=3` (7 minutes) |
+| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=3` (17 minutes) |
+| `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3` (56 minutes, 11.1 GB at the most) |
+| `hmd_egress` | full, 170 µm die | none | 17,949, 22,149 | -7.4 ps, -1.9 ps after placement | +340.7 ps, -21.3 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_egress PNR_CORES=3` |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
@@ -512,12 +531,17 @@ datapath supports, the default) or `reduced` (16 antennas, 4 layers).
 `make gate-smoke` runs the smoke test on that netlist in Verilator, and
 `make gate-reset` starts it from unknown values in Icarus Verilog with the
 ASAP7 cell models and checks that every TVALID and TREADY, AWREADY, WREADY,
-BVALID, ARREADY, RVALID and `irq` is known when reset ends. Both ran on the
-RTL of release 1.0.
+BVALID, ARREADY, RVALID and `irq` is known when reset ends. The memory
+macros are simulated by `dv/gate/hmd_gate_macros.v`, whose read data is
+unknown after a cycle without a read, as in the platform's own models.
+The smoke and reset checks in the table ran on the RTL of release 1.0 with
+macro models that held their read data, and neither has been run on the
+RTL with the K-best mode (see Known issues).
 
 | Check | Size | Result | Make target |
 |---|---|---|---|
-| Netlist | smallest | 1,004,107 cells and 32 memory macros, 12 minutes | `make gate-netlist` |
+| Netlist, RTL with the K-best mode | smallest | 2,572,676 cells and 80 memory macros, setup +84.0 ps and hold +0.4 ps with ideal clocks, 21 minutes | `make gate-netlist` |
+| Netlist, release 1.0 | smallest | 1,004,107 cells and 32 memory macros, 12 minutes | `make gate-netlist` |
 | Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 794 cycles | `make gate-smoke` |
 | Reset from unknown values | smallest | every control output known from reset to 16 cycles after it, 4 minutes, 9.5 GB in Icarus | `make gate-reset` |
 
@@ -553,7 +577,16 @@ is weaker than it should be. The K-best items come first.
   from a timing run outside the make targets, because the store could not
   be mapped.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
-  (`hmd_chol`, `hmd_apply`, `hmd_egress`, `hmd_wbuf`) were not run again.
+  `hmd_chol`, `hmd_apply` and `hmd_wbuf` were not run again.
+- The layout of `hmd_egress` stops in clock-tree synthesis in two attempts,
+  on a 130 µm and a 170 µm die. The write data of its 27 register-file
+  macros (18 in the output beat buffer and 9 in the K-best store, against 9
+  when it last finished) comes straight from its input ports, and the
+  macros' clock arrives late enough that 1,247 write-data endpoints fail
+  hold by up to 47 ps. Hold repair inserts 4,409 buffers by the macro pins,
+  73 of which detailed placement cannot place (DPL-0036). The best figures
+  are those after placement on the 170 µm die in the table. The write data
+  needs a register stage placed by the macros, as `hmd_ingest` does.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
@@ -573,7 +606,6 @@ is weaker than it should be. The K-best items come first.
   kb_done_reg in reset and flush, which gives a done pulse in the cycle after
   a back-end flush while the head group is a K-best group. No killing test
   has been written.
-- The gate-level checks were not run again with the K-best mode.
 
 - The apply array still idles above the 64-cycle limit at a job boundary
   where a short outgoing job meets a 64x16 weight build. With the
@@ -587,22 +619,42 @@ is weaker than it should be. The K-best items come first.
   306 cycles, for example an uplink exact group at 8 antennas and 12
   subcarriers with 219 cycles of work left against a 488-cycle build (268
   idle), and a downlink group at 8 antennas and 12 subcarriers with 257
-  against 564 (306 idle). The test prints both figures for every pair. Both
-  tests are listed in `dv/tests/known_failing.txt`. This is the best figure
+  against 564 (306 idle). The test prints both figures for every pair. Over
+  every short outgoing job (`make test-top_reconfig_short_jobs`: one
+  12-subcarrier group at 8 antennas with 1 to 8 layers into a 64x16 job on
+  an idle block, in each direction and mode) the worst case is a downlink job
+  of one layer, which idles 372 cycles with 184 cycles of work left against
+  a 557-cycle build. Downlink jobs of 1 to 8 layers idle 252 to 372 cycles
+  and uplink exact jobs of 1 to 5 layers 76 to 315, while Jacobi and K-best
+  jobs stay within 1 cycle. The three tests are listed in
+  `dv/tests/known_failing.txt` with figures of 268, 306 and 372. This is the best figure
   after two attempts at the target (the start of the Cholesky's work ahead of
   its W slot, then the overlapped build).
+- Groups of one or two estimate beats miss the latency target of 900
+  cycles under load. The CE port's input buffer of two beats takes such a
+  group whole while the estimate gate holds its first beat at the buffer's
+  front, so its latency counts from a handshake made before the gate's
+  decision. With the LLR port ready 95%, streams of eight 256-QAM groups on
+  one antenna block at 64x16 reach 1,071 cycles (exact, one layer), 1,882
+  (Jacobi, two layers, four iterations) and 2,119 (K-best, one layer)
+  (`make test-top_latency_gate_streams`). At 16 antennas and 2 layers the
+  throughput streams reach 995, 1,883 and 1,446 cycles
+  (`make test-top_latency_gate_smallest`) and random uplink mixes 7,621
+  (`make test-top_latency_gate_mix`). The port must hold TREADY low before
+  a group's first beat while the gate is closed, which changes TREADY cycles
+  that the input port rules of the interface chapter state, so those rules,
+  `make test-top_inbuf` and `make test-top_handover` change with it. The
+  three tests are listed in `dv/tests/known_failing.txt`.
 - The estimate gate does not count a Jacobi group that waits behind two
   exact groups, because the build takes a Jacobi group only into an empty
   build and the gate cannot see the next group's descriptor. The latency
-  tests stay within 900 cycles (872 at the most in
+  tests stay within 900 cycles (865 at the most in
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_egress`,
-  `hmd_stats`, `hmd_recip` and `hmd_regs` only (see Layout). Each unit that
-  misses had at least two attempts, and the table gives its best figures.
-  `hmd_regs` finished once its detailed routing had the machine's memory
-  to itself (10.7 GB with two threads).
+- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_stats`,
+  `hmd_recip` and `hmd_regs` only (see Layout). Each unit that misses had at
+  least two attempts, and the table gives its best figures.
   - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
     storage is to be hardened as blocks, which is not set up yet; it had no
     run on the RTL of this branch.
@@ -645,6 +697,12 @@ is weaker than it should be. The K-best items come first.
     each with its operand registers inside it (`hmd_cmul` at Gram size was
     -580.1 ps alone with half a cycle on its inputs), and its die stays
     sized by its array ports, which keep the width of eight slots.
+- The gate-level smoke and reset checks have not been run on the RTL with
+  the K-best mode, whose smallest netlist has 2,572,676 cells against
+  1,004,107 in release 1.0. Icarus Verilog passed 24 GB compiling it for
+  `make gate-reset`, and the Verilator build of `make gate-smoke` passed
+  15.6 GB, on the 24 GB machine, and both were stopped. Neither has run
+  with the macro models whose read data is unknown without a read.
 - The gate-level checks run at the smallest top size (16 antennas, 2
   layers), not at the reduced size, because Icarus Verilog needs more than
   12.4 GB to compile the reduced netlist.
