@@ -183,15 +183,15 @@ the gate-level checks. None of these run in CI. The synthesis, layout and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-With the shared K-best level stages, `.ci/run` on a clean clone took
-17 minutes 25 seconds on 8 cores with nothing else running on the machine:
-157 passed, 0 failed, and the two tests of `dv/tests/known_failing.txt` reported as known issues. Its goals took
-4 minutes 53 seconds (lint), 13 minutes 29 seconds (test, with coverage),
-12 minutes 50 seconds (elab), 51 seconds (formal) and 7 minutes 15 seconds
-(mutants) of step time, side by side. Held to two cores
-(`taskset -c 0,1 .ci/run`) on the same RTL, with nothing else running, it
-took 60 minutes 36 seconds with the same result. Later commits change only
-the README.
+`.ci/run` on a clean clone of the current RTL took 19 minutes 42 seconds on 8
+cores with nothing else large running on the machine: 167 passed, 0 failed,
+and the six tests of `dv/tests/known_failing.txt` reported as known issues.
+Its goals took 4 minutes 24 seconds (lint), 16 minutes 28 seconds (test,
+with coverage), 12 minutes 47 seconds (elab), 55 seconds (formal) and
+6 minutes 52 seconds (mutants) of step time, side by side. It has not been
+run held to two cores on this RTL. With the shared K-best level stages and
+before the tests of the 16x2 size were added, it took 60 minutes 36 seconds
+held to two cores (`taskset -c 0,1 .ci/run`).
 
 `.ci/run` on a clean clone of release 1.0 took 34 minutes 4 seconds on 8
 cores with `SUITE_MEM_GB=9` (115 passed, 0 failed, with two known issues),
@@ -277,7 +277,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,063 of 1,063) and 99.7% of branch points (1,843 of 1,848), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,066 of 1,066) and 99.7% of branch points (1,857 of 1,862), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 85 of 85 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
