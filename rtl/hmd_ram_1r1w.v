@@ -17,6 +17,10 @@ module hmd_ram_1r1w #(
 
   reg [WIDTH-1:0] word_reg[0:DEPTH-1];
 
+`ifndef SYNTHESIS
+  `include "hmd_ram_scramble.vh"
+`endif
+
   // Write the word
   always @(posedge clk) begin
     if (we) begin
@@ -32,25 +36,9 @@ module hmd_ram_1r1w #(
       rdata <= word_reg[raddr];
     end
 `ifndef SYNTHESIS
-    if (!re) begin : b_scramble
-      // The macros leave their read data undefined after a cycle without a
-      // read, so simulation flips a random nonzero pattern into rdata in
-      // every such cycle. A word kept in rdata then fails a test.
-      reg     [WIDTH-1:0] pattern;
-      reg     [     31:0] draw;
-      integer             index;
-
-      draw = 32'd0;
-      for (index = 0; index < WIDTH; index = index + 1) begin
-        if (index % 32 == 0) begin
-          draw = $random;
-        end
-        pattern[index] = draw[index%32];
-      end
-      if (pattern == {WIDTH{1'b0}}) begin
-        pattern[0] = 1'b1;
-      end
-      rdata <= rdata ^ pattern;
+    // Scramble unread data
+    if (!re) begin
+      rdata <= read_scramble(rdata);
     end
 `endif
   end

@@ -16,6 +16,10 @@ module hmd_ram_sp #(
 
   reg [WIDTH-1:0] word_reg[0:DEPTH-1];
 
+`ifndef SYNTHESIS
+  `include "hmd_ram_scramble.vh"
+`endif
+
   // Access the array
   // rdata is valid only in the cycle after a read, an access with we low.
   always @(posedge clk) begin
@@ -27,25 +31,9 @@ module hmd_ram_sp #(
       end
     end
 `ifndef SYNTHESIS
-    if (!en || we) begin : b_scramble
-      // The macros leave their read data undefined after a cycle without a
-      // read, so simulation flips a random nonzero pattern into rdata in
-      // every such cycle. A word kept in rdata then fails a test.
-      reg     [WIDTH-1:0] pattern;
-      reg     [     31:0] draw;
-      integer             index;
-
-      draw = 32'd0;
-      for (index = 0; index < WIDTH; index = index + 1) begin
-        if (index % 32 == 0) begin
-          draw = $random;
-        end
-        pattern[index] = draw[index%32];
-      end
-      if (pattern == {WIDTH{1'b0}}) begin
-        pattern[0] = 1'b1;
-      end
-      rdata <= rdata ^ pattern;
+    // Scramble unread data
+    if (!en || we) begin
+      rdata <= read_scramble(rdata);
     end
 `endif
   end
