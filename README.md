@@ -183,12 +183,12 @@ the gate-level checks. None of these run in CI. The synthesis, layout and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-`.ci/run` on a clean clone of the current RTL took 19 minutes 42 seconds on 8
+`.ci/run` on a copy of the current tree took 19 minutes 15 seconds on 8
 cores with nothing else large running on the machine: 167 passed, 0 failed,
 and the six tests of `dv/tests/known_failing.txt` reported as known issues.
-Its goals took 4 minutes 24 seconds (lint), 16 minutes 28 seconds (test,
-with coverage), 12 minutes 47 seconds (elab), 55 seconds (formal) and
-6 minutes 52 seconds (mutants) of step time, side by side. It has not been
+Its goals took 4 minutes 31 seconds (lint), 15 minutes 55 seconds (test,
+with coverage), 12 minutes 12 seconds (elab), 38 seconds (formal) and
+7 minutes 3 seconds (mutants) of step time, side by side. It has not been
 run held to two cores on this RTL. With the shared K-best level stages and
 before the tests of the 16x2 size were added, it took 60 minutes 36 seconds
 held to two cores (`taskset -c 0,1 .ci/run`).
@@ -277,7 +277,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,066 of 1,066) and 99.7% of branch points (1,857 of 1,862), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,064 of 1,064) and 99.7% of branch points (1,849 of 1,854), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 85 of 85 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
