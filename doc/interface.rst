@@ -339,6 +339,15 @@ high in a cycle when rst_n is high and the buffer held at most one beat at the
 end of the previous cycle, in which rst_n was also high. It is therefore low
 throughout reset and in the first cycle after it.
 
+The CE port can also hold TREADY low while the next beat it takes starts a
+group, which is when the last beat it took had TLAST set or it has taken no
+beat since reset. It takes such a beat only when the CE limits described below
+would let the group through and the buffer holds no earlier group's first beat,
+so that a group does not wait at the limits after its beats have been taken.
+The wait therefore falls before the handshake of the group's first beat, and
+the latency target, which runs from the handshake of the group's last beat,
+does not include it. In every other cycle TREADY follows the buffer alone.
+
 The rules below judge the beat at the front of the buffer. A beat reaches the
 front in the cycle after it is taken or in the cycle after the beat ahead of
 it leaves, whichever is later, and it is judged in that cycle. A beat leaves
@@ -408,10 +417,13 @@ like any other beat, so it can end the next head with status TAG and open that
 head's windows. A beat that a window drops can count as a stray beat (see
 Completion records and statistics).
 
-Two limits hold back the input ports. The CE port holds a beat that step 6
-would accept as the first beat of the head's next group while an earlier group
-is still accumulating its Gram matrix, or while the predicted time until the
-apply stage is free for that group is above 780 cycles. The prediction counts
+Two limits hold back the input ports. The CE port holds a group's first beat
+outside the buffer, by TREADY, and holds a beat that step 6 would accept as the
+first beat of the head's next group at the front of the buffer, while an
+earlier group is still accumulating its Gram matrix, or while the predicted
+time until the apply stage is free for that group is above 780 cycles. The
+limits can change between the two, so a first beat that was taken can still
+wait at the front for a few cycles. The prediction counts
 the apply work queued in the W slots at the element costs above and the rest of
 the weight build in progress. That build is counted with the larger of its
 group's apply work and its build time, because the next group of a job needs
@@ -426,7 +438,9 @@ ahead. The RX and SYM ports hold a beat that step 6
 would accept while the sample buffer is full. The sample buffer holds 1,344
 beats, so you must offer a group's channel estimates before the RX port has
 taken 1,344 beats of that group, or the RX port stalls waiting for estimates
-that never come.
+that never come. In the same way, the samples of a group must not wait for the
+CE port to take a later group's estimates, because the CE limits wait for the
+apply work of the earlier groups.
 
 Abort and kill
 --------------
