@@ -111,7 +111,12 @@ module hmd_egress #(
   // always finds room. The head beat is the RAM's read data, which is valid
   // only in the cycle after a read, so the head address is read again in
   // every cycle that the head waits. Its entry is not written meanwhile,
-  // because its credit returns only when it is taken.
+  // because its credit returns only when it is taken. A beat is written one
+  // cycle after it arrives, from registers placed by the macros, because
+  // the macro clock arrives later than that of the registers driving the
+  // ports, and the write pins would otherwise fail hold.
+  reg                write_valid_reg;
+  reg  [ENTRY_W-1:0] write_data_reg;
   reg  [ ADDR_W-1:0] write_addr_reg;
   reg  [ ADDR_W-1:0] read_addr_reg;
   reg  [ ADDR_W-1:0] head_addr_reg;
@@ -131,9 +136,17 @@ module hmd_egress #(
       .WIDTH(ENTRY_W)
   ) u_buffer (
       .clk(clk),
-      .we(s_beat_valid),
+      .we(write_valid_reg),
       .waddr(write_addr_reg),
-      .wdata({
+      .wdata(write_data_reg),
+      .re(read || exact_hold),
+      .raddr(exact_hold ? head_addr_reg : read_addr_reg),
+      .rdata(exact_head)
+  );
+
+  always @(posedge clk) begin
+    if (s_beat_valid) begin
+      write_data_reg <= {
         s_beat_tx,
         s_beat_data,
         s_beat_bytes,
@@ -147,21 +160,21 @@ module hmd_egress #(
         s_beat_group_last,
         s_beat_job_last,
         s_beat_sat
-      }),
-      .re(read || exact_hold),
-      .raddr(exact_hold ? head_addr_reg : read_addr_reg),
-      .rdata(exact_head)
-  );
+      };
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_addr_reg <= {ADDR_W{1'b0}};
-      read_addr_reg  <= {ADDR_W{1'b0}};
-      head_addr_reg  <= {ADDR_W{1'b0}};
-      unread_reg     <= {LEVEL_W{1'b0}};
-      head_valid_reg <= 1'b0;
+      write_valid_reg <= 1'b0;
+      write_addr_reg  <= {ADDR_W{1'b0}};
+      read_addr_reg   <= {ADDR_W{1'b0}};
+      head_addr_reg   <= {ADDR_W{1'b0}};
+      unread_reg      <= {LEVEL_W{1'b0}};
+      head_valid_reg  <= 1'b0;
     end else begin
-      if (s_beat_valid) begin
+      write_valid_reg <= s_beat_valid;
+      if (write_valid_reg) begin
         write_addr_reg <= (write_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : write_addr_reg + 1'b1;
       end
       if (read) begin
@@ -169,7 +182,7 @@ module hmd_egress #(
         head_addr_reg <= read_addr_reg;
       end
       case ({
-        s_beat_valid, read
+        write_valid_reg, read
       })
         2'b10:   unread_reg <= unread_reg + 1'b1;
         2'b01:   unread_reg <= unread_reg - 1'b1;
@@ -182,7 +195,10 @@ module hmd_egress #(
   // Buffer the K-best beats
   // hmd_apply holds a K-best credit for every K-best element it starts, so
   // this store never fills either. Each beat is a whole LLR element. A
-  // waiting head is read again, as in the beat buffer.
+  // waiting head is read again, and a beat is written a cycle after it
+  // arrives, as in the beat buffer.
+  reg                   kb_write_valid_reg;
+  reg  [KB_ENTRY_W-1:0] kb_write_data_reg;
   reg  [ KB_ADDR_W-1:0] kb_write_addr_reg;
   reg  [ KB_ADDR_W-1:0] kb_read_addr_reg;
   reg  [ KB_ADDR_W-1:0] kb_head_addr_reg;
@@ -201,9 +217,17 @@ module hmd_egress #(
       .WIDTH(KB_ENTRY_W)
   ) u_kb_store (
       .clk(clk),
-      .we(s_kb_valid),
+      .we(kb_write_valid_reg),
       .waddr(kb_write_addr_reg),
-      .wdata({
+      .wdata(kb_write_data_reg),
+      .re(kb_read || kb_hold),
+      .raddr(kb_hold ? kb_head_addr_reg : kb_read_addr_reg),
+      .rdata(kb_head)
+  );
+
+  always @(posedge clk) begin
+    if (s_kb_valid) begin
+      kb_write_data_reg <= {
         s_kb_data,
         s_kb_bytes,
         s_kb_ctx,
@@ -215,21 +239,21 @@ module hmd_egress #(
         s_kb_group_last,
         s_kb_job_last,
         s_kb_sat
-      }),
-      .re(kb_read || kb_hold),
-      .raddr(kb_hold ? kb_head_addr_reg : kb_read_addr_reg),
-      .rdata(kb_head)
-  );
+      };
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      kb_write_addr_reg <= {KB_ADDR_W{1'b0}};
-      kb_read_addr_reg  <= {KB_ADDR_W{1'b0}};
-      kb_head_addr_reg  <= {KB_ADDR_W{1'b0}};
-      kb_unread_reg     <= {KB_LEVEL_W{1'b0}};
-      kb_head_valid_reg <= 1'b0;
+      kb_write_valid_reg <= 1'b0;
+      kb_write_addr_reg  <= {KB_ADDR_W{1'b0}};
+      kb_read_addr_reg   <= {KB_ADDR_W{1'b0}};
+      kb_head_addr_reg   <= {KB_ADDR_W{1'b0}};
+      kb_unread_reg      <= {KB_LEVEL_W{1'b0}};
+      kb_head_valid_reg  <= 1'b0;
     end else begin
-      if (s_kb_valid) begin
+      kb_write_valid_reg <= s_kb_valid;
+      if (kb_write_valid_reg) begin
         kb_write_addr_reg <= (kb_write_addr_reg == KB_LAST_ADDR) ? {KB_ADDR_W{1'b0}} :
             kb_write_addr_reg + 1'b1;
       end
@@ -239,7 +263,7 @@ module hmd_egress #(
         kb_head_addr_reg <= kb_read_addr_reg;
       end
       case ({
-        s_kb_valid, kb_read
+        kb_write_valid_reg, kb_read
       })
         2'b10:   kb_unread_reg <= kb_unread_reg + 1'b1;
         2'b01:   kb_unread_reg <= kb_unread_reg - 1'b1;

@@ -19,6 +19,7 @@ module hmd_egress_chk #(
     input logic [              9:0] s_beat_group,
     input logic [              3:0] s_beat_symbol,
     input logic                     s_beat_elem_last,
+    input logic                     write_valid_reg,
     input logic [      LEVEL_W-1:0] unread_reg,
     input logic                     read,
     input logic                     s_kb_valid,
@@ -26,6 +27,7 @@ module hmd_egress_chk #(
     input logic [              7:0] s_kb_tag,
     input logic [              9:0] s_kb_group,
     input logic [              3:0] s_kb_symbol,
+    input logic                     kb_write_valid_reg,
     input logic [   KB_LEVEL_W-1:0] kb_unread_reg,
     input logic                     kb_read,
     input logic                     s_xa_kbest,
@@ -72,12 +74,12 @@ module hmd_egress_chk #(
   // The output buffer never overflows
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_beat_valid |-> unread_reg < LEVEL_W'(DEPTH) || read);
+      write_valid_reg |-> unread_reg < LEVEL_W'(DEPTH) || read);
 
   // No K-best beat is written into a full store
   a_kb_store_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_kb_valid |-> kb_unread_reg < KB_LEVEL_W'(KB_DEPTH) || kb_read);
+      kb_write_valid_reg |-> kb_unread_reg < KB_LEVEL_W'(KB_DEPTH) || kb_read);
 
   // The order record never overflows
   a_order_room :
