@@ -418,12 +418,14 @@ head's windows. A beat that a window drops can count as a stray beat (see
 Completion records and statistics).
 
 Two limits hold back the input ports. The CE port holds a group's first beat
-outside the buffer, by TREADY, and holds a beat that step 6 would accept as the
-first beat of the head's next group at the front of the buffer, while an
-earlier group is still accumulating its Gram matrix, or while the predicted
-time until the apply stage is free for that group is above 780 cycles. The
-limits can change between the two, so a first beat that was taken can still
-wait at the front for a few cycles. The prediction counts
+outside the buffer, by TREADY, while an earlier group is still accumulating
+its Gram matrix, or while the predicted time until the apply stage is free for
+that group is above 780 cycles. Once taken, such a beat waits at the front
+only while an earlier group is accumulating, and not for the prediction. A
+beat that step 6 would accept as the first beat of the head's next group but
+that does not start a group by TLAST, because the head before ended in the
+middle of a group, is held at the front of the buffer by both limits instead.
+The prediction counts
 the apply work queued in the W slots at the element costs above and the rest of
 the weight build in progress. That build is counted with the larger of its
 group's apply work and its build time, because the next group of a job needs

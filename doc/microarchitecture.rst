@@ -558,9 +558,12 @@ Estimate gate
 -------------
 
 The CE port holds the first beat of a group while the estimate gate in
-``hmd_ce_gate`` is closed. The gate is open when no group is in the Gram
-stage or in the register in front of it, and the predicted work ahead of the
-group is at most 780 cycles. The prediction is the sum of two figures and the
+``hmd_ce_gate`` is closed. It holds the beat outside its input buffer, by
+TREADY. The front of the buffer tests the gate again only for a group that
+does not start after a beat with TLAST, as after a head that ended in the
+middle of a group. The gate is open when no group is in the Gram stage or in the
+register in front of it, and the predicted work ahead of the group is at most
+780 cycles. The prediction is the sum of two figures and the
 K-best search tail.
 
 - ``queued_apply_cycles`` from ``hmd_wbuf`` counts every slot that is READY,
@@ -620,19 +623,72 @@ Here q is ``queued_apply_cycles``, t is ``queued_tail_cycles``, b is
 The gate acts only on a group's first beat, and the rest of the group
 follows at the port's rate.
 
+The CE port keeps two flags for the hold. One is set when the next beat it
+takes starts a group, which is after a beat taken with TLAST and after reset.
+The other is set while its input buffer holds a group's first beat. Beats
+leave the buffer in the order they were taken, so the same TLAST test on the
+beats that leave finds the first beat at the front. In a cycle in which the
+next beat starts a group, the port sets its hold register for the next cycle
+unless all of these hold:
+
+- the gate's decision for the next cycle is open,
+- the register in front of the Gram stage is empty and takes no beat in this
+  cycle,
+- the buffer will hold no first beat at the end of this cycle.
+
+TREADY is low while the hold register is set. A first beat that is taken is
+accepted at the front without a second test of the prediction, and waits
+there only while the Gram stage or the register in front of it is busy
+(``gate_free``). Estimate beats enter the apply work only through this port,
+so the work ahead can only drain while the beat waits. The group's wait
+therefore falls before the handshake of its first beat, outside its latency. Because the buffer holds at most one
+first beat, a later group is never taken whole while an earlier one waits at
+the front.
+
+While the head goes on, and in the cycle of a load, the hold judges the next
+group by the head's mode and beat count, as the gate's registered decision
+does. With no head, and in the cycle in which the head ends, the next group
+is not known yet. The hold then judges it as the strictest group, a K-best
+group of no beats, and is open only when q − t + b + T ≤ 780. The registered
+decision that the front of the buffer sees keeps the head's settings.
+
 The gate sees only the mode and the beat count of the next group, so it cannot
 count the wait of a Jacobi group for an empty build. Behind two small exact
 groups such a group also waits for the newest group's back stage, which the
 report leaves out (O10 in the design review).
+
+The first LLR beat of a Jacobi group of three or four iterations comes about
+100 cycles after its apply starts, because the loop takes a burst of elements
+through every iteration before the first one leaves. The gate leaves 120
+cycles for that, so a small error in the work ahead takes such a group past
+900 cycles. A Jacobi group in apply is one source of such an error. Apply reports
+the larger of its remaining element costs and the drain of its loop, and as
+the loop takes its elements in bursts, that figure runs ahead of the loop (by
+34 cycles in the case of 911 cycles below). The first group of a Jacobi job in the mixed
+uplink streams takes up to 911 cycles at 16 antennas and 2 layers, 919 at
+16x4 and 902 at 64x16 (``make test-top_latency_gate_mix``,
+``make test-top_latency_gate_mix_reduced`` and
+``make test-top_latency_gate_mix_full``). The case of 911 cycles is a
+four-iteration group at 16x1 behind a three-iteration group at S = 48.
 
 The gate exists for the latency target of 900 cycles from the handshake of a
 group's last estimate beat to the first cycle in which its first LLR beat is
 valid. Without it the CE port runs a group
 ahead under load, and a group's estimates wait about 2,340 cycles behind two
 groups of apply (R11 in the design review). The Gram-idle term and the build
-estimate close the gap that C4 found. Under load the uplink measures 733
-cycles (``make test-top_throughput``) and Jacobi mode 757 to 799
-(``make test-top_jacobi_throughput``).
+estimate close the gap that C4 found, and the hold on TREADY keeps the wait
+of a group of one or two estimate beats before its handshake. The two stream
+tests send groups of one or two estimate beats with the LLR port ready in 95%
+of cycles, and measure these worst cases along with the loaded tests.
+
+========================================  ====================================
+Test                                      Worst latency (cycles)
+========================================  ====================================
+``make test-top_throughput``              729
+``make test-top_jacobi_throughput``       757 to 797 (K = 1 to 4)
+``make test-top_latency_gate_streams``    735 exact, 872 Jacobi, 777 K-best
+``make test-top_latency_gate_smallest``   818 exact, 872 Jacobi, 776 K-best
+========================================  ====================================
 
 Flow control
 ------------
@@ -644,9 +700,11 @@ units answer after a fixed latency and never hold a result.
 
 Each input port takes its beats into an ``hmd_skid`` of two entries. TREADY
 is the buffer's own ready register, high when the buffer held at most one
-beat at the end of the previous cycle. No port rule reaches it. The rules
-judge the beat at the front of the buffer, and an accepted beat leaves in the
-cycle it is judged.
+beat at the end of the previous cycle. On the CE port it is also low while
+the hold register keeps a group's first beat out of the buffer (see Estimate
+gate). Both are registers, so no port rule and no input reaches TREADY. The
+rules judge the beat at the front of the buffer, and an accepted beat leaves
+in the cycle it is judged.
 
 Estimate beats pass the gate, which zeroes the lanes of disabled antennas and
 attaches the token, into a second ``hmd_skid`` in front of ``hmd_gram``.

@@ -17,7 +17,10 @@ module hmd_ce_gate #(
     input  wire                      gram_idle,
     input  wire                      head_kbest,
     input  wire [       BEATS_W-1:0] head_beats,
+    input  wire                      head_known,
     output wire                      gate_open,
+    output wire                      gate_ahead,
+    output wire                      gate_free,
     input  wire                      s_valid,
     output wire                      s_ready,
     input  wire [   `HMD_BEAT_W-1:0] s_data,
@@ -93,6 +96,9 @@ module hmd_ce_gate #(
   wire             base_fits;
   wire             tail_fits;
   wire             own_tail_fits;
+  wire             strict_fits;
+  wire             gate_next;
+  wire             hold_fits;
 
   assign work_sum      = {2'b00, queued_apply_cycles} + {2'b00, build_pending_cycles};
   assign tail_ahead    = {2'b00, queued_tail_cycles};
@@ -100,16 +106,27 @@ module hmd_ce_gate #(
   assign base_fits     = work_sum <= GATE_LIMIT + tail_ahead;
   assign tail_fits     = work_sum <= GATE_LIMIT + beats;
   assign own_tail_fits = work_sum + KB_TAIL <= GATE_LIMIT + tail_ahead + beats;
+  assign strict_fits   = work_sum + KB_TAIL <= GATE_LIMIT + tail_ahead;
+  assign gate_next     = gram_idle && base_fits && (head_kbest ? own_tail_fits : tail_fits);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_open_reg <= 1'b0;
     end else begin
-      gate_open_reg <= gram_idle && base_fits && (head_kbest ? own_tail_fits : tail_fits);
+      gate_open_reg <= gate_next;
     end
   end
 
   assign gate_open = gate_open_reg && gram_idle && !out_valid_reg;
+  assign gate_free = gram_idle && !out_valid_reg;
+
+  // Decide the port's TREADY hold
+  // The port registers this for TREADY, so it is the gate of the next cycle,
+  // with the register in front of the Gram stage empty and no beat entering
+  // it. Without a known head the next group is judged as the strictest, a
+  // K-best group of no beats.
+  assign hold_fits  = head_known ? gate_next : (gram_idle && strict_fits);
+  assign gate_ahead = hold_fits && !out_valid_reg && !s_valid;
 
   // Zero disabled antennas
   generate

@@ -135,8 +135,11 @@ module hmd_ingest #(
   wire                        ce_drop_valid;
   wire    [        CTX_W-1:0] ce_drop_ctx;
   wire                        ce_gate_open;
+  wire                        ce_gate_free;
+  wire                        ce_gate_ahead;
   wire                        ce_gate_kbest;
   wire    [      BEATS_W-1:0] ce_gate_beats;
+  wire                        ce_gate_known;
 
   wire                        rx_beat_valid;
   wire                        rx_beat_ready;
@@ -163,6 +166,7 @@ module hmd_ingest #(
   wire    [        CTX_W-1:0] rx_drop_ctx;
   wire                        rx_gate_kbest;
   wire    [      BEATS_W-1:0] rx_gate_beats;
+  wire                        rx_gate_known;
 
   wire                        sym_beat_valid;
   wire                        sym_beat_ready;
@@ -189,6 +193,7 @@ module hmd_ingest #(
   wire    [        CTX_W-1:0] sym_drop_ctx;
   wire                        sym_gate_kbest;
   wire    [      BEATS_W-1:0] sym_gate_beats;
+  wire                        sym_gate_known;
 
   // Admission order
   wire                        ce_oldest_valid;
@@ -268,6 +273,8 @@ module hmd_ingest #(
       .win_tag         (win_tag[`HMD_PORT_CE*TAG_W+:TAG_W]),
       .win_close       (win_close[`HMD_PORT_CE]),
       .gate_open       (ce_gate_open),
+      .gate_ahead      (ce_gate_ahead),
+      .gate_free       (ce_gate_free),
       .beat_ready      (ce_beat_ready),
       .beat_valid      (ce_beat_valid),
       .beat_data       (ce_beat_data),
@@ -292,7 +299,8 @@ module hmd_ingest #(
       .drop_valid      (ce_drop_valid),
       .drop_ctx        (ce_drop_ctx),
       .gate_kbest      (ce_gate_kbest),
-      .gate_beats      (ce_gate_beats)
+      .gate_beats      (ce_gate_beats),
+      .gate_known      (ce_gate_known)
   );
 
   // Channel estimates to the Gram stage
@@ -307,7 +315,10 @@ module hmd_ingest #(
       .gram_idle           (gram_idle),
       .head_kbest          (ce_gate_kbest),
       .head_beats          (ce_gate_beats),
+      .head_known          (ce_gate_known),
       .gate_open           (ce_gate_open),
+      .gate_ahead          (ce_gate_ahead),
+      .gate_free           (ce_gate_free),
       .s_valid             (ce_beat_valid),
       .s_ready             (ce_beat_ready),
       .s_data              (ce_beat_data),
@@ -375,6 +386,8 @@ module hmd_ingest #(
       .win_tag         (win_tag[`HMD_PORT_RX*TAG_W+:TAG_W]),
       .win_close       (win_close[`HMD_PORT_RX]),
       .gate_open       (1'b1),
+      .gate_ahead      (1'b1),
+      .gate_free       (1'b1),
       .beat_ready      (rx_beat_ready),
       .beat_valid      (rx_beat_valid),
       .beat_data       (rx_beat_data),
@@ -399,7 +412,8 @@ module hmd_ingest #(
       .drop_valid      (rx_drop_valid),
       .drop_ctx        (rx_drop_ctx),
       .gate_kbest      (rx_gate_kbest),
-      .gate_beats      (rx_gate_beats)
+      .gate_beats      (rx_gate_beats),
+      .gate_known      (rx_gate_known)
   );
 
   // Downlink symbol port
@@ -442,6 +456,8 @@ module hmd_ingest #(
       .win_tag         (win_tag[`HMD_PORT_SYM*TAG_W+:TAG_W]),
       .win_close       (win_close[`HMD_PORT_SYM]),
       .gate_open       (1'b1),
+      .gate_ahead      (1'b1),
+      .gate_free       (1'b1),
       .beat_ready      (sym_beat_ready),
       .beat_valid      (sym_beat_valid),
       .beat_data       (sym_beat_data),
@@ -466,7 +482,8 @@ module hmd_ingest #(
       .drop_valid      (sym_drop_valid),
       .drop_ctx        (sym_drop_ctx),
       .gate_kbest      (sym_gate_kbest),
-      .gate_beats      (sym_gate_beats)
+      .gate_beats      (sym_gate_beats),
+      .gate_known      (sym_gate_known)
   );
 
   // Admission order
@@ -536,8 +553,10 @@ module hmd_ingest #(
     ce_ended,
     rx_gate_kbest,
     rx_gate_beats,
+    rx_gate_known,
     sym_gate_kbest,
     sym_gate_beats,
+    sym_gate_known,
     rx_beat_bank,
     rx_beat_tag,
     rx_beat_layer,

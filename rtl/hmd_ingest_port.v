@@ -43,6 +43,8 @@ module hmd_ingest_port #(
     output wire [                 `HMD_U_TAG_W-1:0] win_tag,
     input  wire                                     win_close,
     input  wire                                     gate_open,
+    input  wire                                     gate_ahead,
+    input  wire                                     gate_free,
     input  wire                                     beat_ready,
     output wire                                     beat_valid,
     output wire [                  `HMD_BEAT_W-1:0] beat_data,
@@ -67,7 +69,8 @@ module hmd_ingest_port #(
     output wire                                     drop_valid,
     output wire [                   `HMD_CTX_W-1:0] drop_ctx,
     output wire                                     gate_kbest,
-    output wire [                          BEATS_W-1:0] gate_beats
+    output wire [                          BEATS_W-1:0] gate_beats,
+    output wire                                     gate_known
 );
 
   localparam BEAT_W = `HMD_BEAT_W;
@@ -161,6 +164,18 @@ module hmd_ingest_port #(
   wire                          front_valid;
   wire                          front_ready;
   wire    [         ITEM_W-1:0] front_item;
+  wire                          input_valid;
+  wire                          input_fire;
+  wire                          front_leave;
+
+  // Group starts on the CE port
+  reg                           first_reg;
+  wire                          first_next;
+  reg                           front_first_reg;
+  reg                           first_held_reg;
+  wire                          first_held_next;
+  reg                           hold_reg;
+  wire                          hold_next;
   wire    [         BEAT_W-1:0] front_data;
   wire    [        CHECK_W-1:0] front_user;
   wire                          front_last;
@@ -181,6 +196,7 @@ module hmd_ingest_port #(
   wire                          error_event;
   wire                          accept_ok;
   wire                          can_take;
+  wire                          front_admitted;
   wire                          take;
   wire                          layer_last;
   wire                          block_last;
@@ -248,9 +264,10 @@ module hmd_ingest_port #(
   assign unused_bits = ^{s_tuser[`HMD_UIN_W-1:CHECK_W], load_desc};
 
   // Take beats into the input buffer
-  // TREADY is the buffer's own ready register, so that no rule reaches it.
-  // The reset term holds it low in the first cycle of a reset, before the
-  // register is cleared.
+  // TREADY is the buffer's own ready register and the CE hold register, so
+  // that no rule reaches it. The reset term holds it low in the first cycle
+  // of a reset, before the registers are cleared.
+  assign input_valid = s_tvalid && !hold_reg;
   assign input_item  = {s_tlast, s_tuser[CHECK_W-1:0], s_tdata};
 
   hmd_skid #(
@@ -258,7 +275,7 @@ module hmd_ingest_port #(
   ) u_input (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_tvalid),
+      .s_valid(input_valid),
       .s_ready(input_ready),
       .s_data (input_item),
       .m_valid(front_valid),
@@ -266,7 +283,35 @@ module hmd_ingest_port #(
       .m_data (front_item)
   );
 
-  assign s_tready = rst_n && input_ready;
+  assign s_tready    = rst_n && input_ready && !hold_reg;
+  assign input_fire  = s_tvalid && s_tready;
+  assign front_leave = front_valid && front_ready;
+
+  // Hold a group's first estimate beat at the port
+  // A beat starts a group when the beat taken before it had TLAST set, and
+  // beats leave the buffer in the order they were taken, so the same test on
+  // the beats that leave finds the first beat at the front. The CE port
+  // takes a first beat only when the gate will be open for it and the buffer
+  // holds no other first beat. The group then waits at the gate before its
+  // handshake, so the wait falls outside its latency.
+  assign first_next = input_fire ? s_tlast : first_reg;
+  assign first_held_next = (first_held_reg && !(front_leave && front_first_reg)) ||
+      (input_fire && first_reg);
+  assign hold_next = IS_CE && first_next && (first_held_next || !gate_ahead);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_reg       <= 1'b1;
+      front_first_reg <= 1'b1;
+      first_held_reg  <= 1'b0;
+      hold_reg        <= 1'b0;
+    end else begin
+      first_reg       <= first_next;
+      front_first_reg <= front_leave ? front_last : front_first_reg;
+      first_held_reg  <= first_held_next;
+      hold_reg        <= hold_next;
+    end
+  end
 
   // Split the beat at the front
   assign front_data   = front_item[BEAT_W-1:0];
@@ -359,18 +404,23 @@ module hmd_ingest_port #(
 
   // Judge the beat at the front
   // A beat whose head is killed in this cycle waits, so it is judged against
-  // the next head with the window that the kill opens.
+  // the next head with the window that the kill opens. A group's first beat
+  // that the CE port took under its hold met the limits then, and work only
+  // drains while it waits, so only a busy Gram stage holds it here. The limits
+  // at the front are left for a group that starts after a head ended in the
+  // middle of a group.
   assign window_drop = win_open_reg && ((front_tag == win_tag_reg) || !tag_live);
   assign live_close = front_valid && win_open_reg && !window_drop;
   assign head_kill = head_valid_reg && kill[head_ctx_reg];
   assign judge = !window_drop && head_valid_reg && !head_kill;
+  assign front_admitted = IS_CE && front_first_reg && gate_free;
   assign tag_error = judge && (front_tag != head_tag_reg);
   assign index_error = judge && !tag_error &&
       ((front_group != group_reg) || (!IS_CE && (front_symbol != symbol_reg)));
   assign short_error = judge && !tag_error && !index_error && front_last && !group_end;
   assign long_error = judge && !tag_error && !index_error && !front_last && group_end;
   assign accept_ok = judge && !tag_error && !index_error && !short_error && !long_error;
-  assign can_take = beat_ready && (group_open_reg || gate_open);
+  assign can_take = beat_ready && (group_open_reg || gate_open || front_admitted);
   assign take = rst_n && front_valid && accept_ok && can_take;
   assign error_event = front_valid && (tag_error || index_error || short_error || long_error);
 
@@ -443,6 +493,9 @@ module hmd_ingest_port #(
 
   assign gate_kbest = load ? load_kbest : head_kbest_reg;
   assign gate_beats = load ? load_beats : head_beats_reg;
+
+  // The next group is the head's own only while the head goes on
+  assign gate_known = load || (head_valid_reg && !head_end);
 
   // Step through the group
   always @(*) begin

@@ -22,6 +22,7 @@ module hmd_ingest_chk (
     input logic         ce_group_open,
     input logic         ce_out_valid,
     input logic         ce_exit_done,
+    input logic         ce_gate_ahead,
     input logic         s_axis_ce_tready,
     input logic         s_axis_rx_tready,
     input logic         s_axis_sym_tready
@@ -65,6 +66,10 @@ module hmd_ingest_chk (
   // A new group starts only with the Gram stage and the register before it empty
   a_ce_gate_idle :
   assert property (ce_beat_valid && !ce_group_open |-> gram_idle && !ce_out_valid);
+
+  // The CE port takes a group's first beat only with the same stage empty
+  a_ce_ahead_idle :
+  assert property (ce_gate_ahead |-> gram_idle && !ce_out_valid && !ce_beat_valid);
 
   // A group leaving the register and a group dropped at the port are never
   // reported in the same cycle

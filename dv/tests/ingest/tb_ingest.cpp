@@ -68,6 +68,15 @@ bool gate_admits(const Spec& spec, int queued, int tail, int pending) {
   return need <= kGateLimit;
 }
 
+// With no head the CE port judges the next group as the strictest one, a
+// K-best group of no estimate beats
+Spec strictest_spec() {
+  Spec spec;
+  spec.dir = kUplink;
+  spec.kbest = true;
+  return spec;
+}
+
 int subcarriers(const Spec& spec) { return spec.gsize == 0 ? 12 : spec.gsize == 1 ? 24 : 48; }
 
 std::vector<int> active_blocks(const Spec& spec) {
@@ -143,6 +152,7 @@ struct Beat {
   uint32_t tuser = 0;
   bool tlast = false;
   int job = -1;
+  bool first = false;  // starts a group, by the TLAST of the beat taken before
 };
 
 // Expected beats at the two outputs
@@ -215,6 +225,7 @@ struct Cycle {
   bool transfer[kPorts];
   Beat beat[kPorts];
   bool take[kPorts];
+  bool ce_out_valid;
   bool kill[kNumCtx];
   int ctx_job[kNumCtx];
   bool head_valid[kPorts];
@@ -403,7 +414,9 @@ class Bench {
       window_[port] = Window();
       held_[port].clear();
       head_[port] = -1;
+      next_first_[port] = true;
     }
+    last_ = Cycle();
     gate_queued_ = 0xffff;
     gate_tail_ = 0;
     gate_pending_ = 0xffff;
@@ -625,12 +638,18 @@ class Bench {
                    "group report or beat in the first cycle after reset");
       first_after_reset_ = false;
     } else {
-      // TREADY is high exactly while the input buffer has room
+      // TREADY is high only while the input buffer has room, and exactly then
+      // on the RX and SYM ports
       for (int port = 0; port < kPorts; ++port) {
-        bench_.check(tready(port) == (held_[port].size() < kInputBeats),
-                     "%s: TREADY %d with %zu beats in the input buffer", kPortName[port],
-                     tready(port), held_[port].size());
+        const bool room = held_[port].size() < kInputBeats;
+        bench_.check(!tready(port) || room, "%s: TREADY high with %zu beats in the input buffer",
+                     kPortName[port], held_[port].size());
+        bench_.check(tready(port) || !room || (port == kCe && next_first_[port]),
+                     "%s: TREADY low with %zu beats in the input buffer before a beat that does "
+                     "not start a group",
+                     kPortName[port], held_[port].size());
       }
+      check_ce_hold();
     }
 
     // Sample the cycle
@@ -648,6 +667,8 @@ class Bench {
     c.take[kCe] = top_->rootp->hmd_ingest__DOT__u_ce_port__DOT__take;
     c.take[kRx] = top_->rootp->hmd_ingest__DOT__u_rx_port__DOT__take;
     c.take[kSym] = top_->rootp->hmd_ingest__DOT__u_sym_port__DOT__take;
+    c.ce_out_valid = top_->rootp->hmd_ingest__DOT__u_ce_gate__DOT__out_valid_reg;
+    if (c.transfer[kCe] && next_first_[kCe]) check_ce_first_taken(c);
     for (int ctx = 0; ctx < kNumCtx; ++ctx) {
       c.ctx_job[ctx] = ctx_job_[ctx];
       c.kill[ctx] = (top_->kill >> ctx) & 1;
@@ -708,7 +729,10 @@ class Bench {
     // Beats taken in this cycle are judged from the next one
     for (int port = 0; port < kPorts; ++port) {
       if (c.transfer[port]) {
-        held_[port].push_back(c.beat[port]);
+        Beat b = c.beat[port];
+        b.first = next_first_[port];
+        next_first_[port] = b.tlast;
+        held_[port].push_back(b);
         driver_[port].offering = false;
         ++transfers_[port];
       }
@@ -721,6 +745,49 @@ class Bench {
     }
     if (c.ce_fire) ++ce_out_;
     last_ = c;
+  }
+
+  bool first_held(int port) const {
+    return std::any_of(held_[port].begin(), held_[port].end(), [](const Beat& b) { return b.first; });
+  }
+
+  // The group the CE port judges its next first beat as: the head's next
+  // group while the head goes on, otherwise the strictest
+  Spec ce_judged_spec() const {
+    return head_[kCe] >= 0 ? jobs_[head_[kCe]].spec : strictest_spec();
+  }
+
+  // A first beat taken on the CE port, by the input port rules
+  void check_ce_first_taken(const Cycle& c) {
+    bench_.check(!first_held(kCe), "CE: first beat of a group taken with another group's first "
+                                   "beat in the input buffer");
+    const Spec spec = ce_judged_spec();
+    bench_.check(gate_admits(spec, c.gate_queued, c.gate_tail, c.gate_pending),
+                 "CE: first beat of a group taken with the CE limits shut (queued %d, tail %d, "
+                 "build %d, %s head)",
+                 c.gate_queued, c.gate_tail, c.gate_pending, head_[kCe] >= 0 ? "with a" : "no");
+    count(std::string("CE first beat taken, ") + (head_[kCe] >= 0 ? "head" : "no head"));
+  }
+
+  // TREADY on the CE port, as the estimate gate decides it
+  // The port decides in the cycle before, from the limits of that cycle,
+  // with the gate's register empty and no beat entering it, so that the beat
+  // finds the gate open at the front. The bench holds the port to taking the
+  // beat whenever that allows, so that no group waits needlessly.
+  void check_ce_hold() {
+    const bool room = held_[kCe].size() < kInputBeats;
+    const bool held_first = first_held(kCe);
+    const bool admits = gate_admits(ce_judged_spec(), gate_queued_, gate_tail_, gate_pending_) &&
+                        !last_.ce_out_valid && !last_.take[kCe];
+    const bool expect = room && !(next_first_[kCe] && (held_first || !admits));
+    bench_.check(tready(kCe) == expect,
+                 "CE: TREADY %d, expected %d (%zu held, next beat %s a group, first beat held %d, "
+                 "limits admit %d)",
+                 tready(kCe), expect, held_[kCe].size(), next_first_[kCe] ? "starts" : "continues",
+                 held_first, admits);
+    if (room && !tready(kCe) && driver_[kCe].offering) {
+      count(held_first ? "CE first beat held behind a first beat" : "CE first beat held by the gate");
+    }
   }
 
   void read_reports() {
@@ -986,9 +1053,12 @@ class Bench {
     const bool job_last = pos.group_last && p.group == job.spec.groups - 1;
     if (port == kCe) {
       if (group_first) {
-        bench_.check(gate_admits(job.spec, c.gate_queued, c.gate_tail, c.gate_pending),
-                     "CE: first beat of group %d taken with the gate shut (queued %d, tail %d, build %d)", p.group,
+        // A beat taken under the hold met the limits at its take, so only a
+        // group that starts without TLAST before it is held to them here
+        bench_.check(b.first || gate_admits(job.spec, c.gate_queued, c.gate_tail, c.gate_pending),
+                     "CE: first beat of group %d accepted with the gate shut (queued %d, tail %d, build %d)", p.group,
                      c.gate_queued, c.gate_tail, c.gate_pending);
+        count(b.first ? "CE first beat accepted after its take" : "CE first beat accepted after a mid-group end");
         job.ce_group_seq = ce_seq_;
         ++job.ce_groups_started;
       }
@@ -1363,6 +1433,7 @@ class Bench {
   uint64_t transfers_[kPorts] = {0, 0, 0};
   uint64_t accepted_[kPorts] = {0, 0, 0};
   std::deque<Beat> held_[kPorts];
+  bool next_first_[kPorts] = {true, true, true};
   int head_[kPorts] = {-1, -1, -1};
   uint64_t samples_out_ = 0;
   uint64_t ce_out_ = 0;
@@ -1702,10 +1773,9 @@ void phase_gate_tail(Bench& tb) {
     int stage = 0;
     tb.run(one.name, 20000, [&]() {
       const uint64_t taken = tb.accepted(kCe) - start;
-      // A group of one beat never fills the input buffer, so count the
-      // cycles in which a beat waits there
+      // Count the cycles in which the group's first beat is held off
       if (stage == 0) {
-        if (tb.held(kCe) > 0) ++blocked;
+        if (tb.held(kCe) > 0 || (tb.driver(kCe).offering && !tb.tready(kCe))) ++blocked;
         if (blocked > 200) {
           tb.base().check(taken == 0, "%s: first beat taken one cycle over the limit", one.name);
           tb.queued_cycles -= 1;
@@ -1737,15 +1807,15 @@ void phase_gate(Bench& tb) {
   tb.queued_cycles = 700;
   tb.pending_cycles = 81;
   tb.run("CE gate", 200000, [&]() {
-    // The first beats wait at the front of the input buffer, which fills
+    // The first beat waits outside the input buffer
     const uint64_t taken = tb.accepted(kCe) - start;
     switch (stage) {
       case 0:
         // 781 cycles ahead: the first beat must wait
         if (tb.driver(kCe).offering && !tb.tready(kCe)) ++blocked;
         if (blocked > 200) {
-          tb.base().check(taken == 0 && tb.held(kCe) == kInputBeats,
-                          "CE beat accepted with the gate shut (%llu, %zu held)",
+          tb.base().check(taken == 0 && tb.held(kCe) == 0,
+                          "CE beat taken with the gate shut (%llu, %zu held)",
                           static_cast<unsigned long long>(taken), tb.held(kCe));
           tb.pending_cycles = 80;
           stage = 1;
@@ -2087,6 +2157,11 @@ int main(int argc, char** argv) {
   tb.require("CE beat dropped after kill", 1);
   tb.require("CE group cut short", 1);
   tb.require("RX held by a full buffer", 100);
+  for (const char* event : {"CE first beat held by the gate", "CE first beat held behind a first beat",
+                            "CE first beat taken, head", "CE first beat taken, no head"}) {
+    tb.require(event, 10);
+  }
+  tb.require("CE first beat accepted after a mid-group end", 1);
   for (const char* port : {"CE", "RX", "SYM"}) {
     const std::string name(port);
     for (const char* event : {" beat waits for a head", " beat waits for a killed head",
