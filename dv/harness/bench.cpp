@@ -4,6 +4,7 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -289,6 +290,9 @@ void Bench::step() {
       if (!sources_[port]->sample(in_pins_[port], &beat)) continue;
       serial_.taken(port);
       taken_since_reset_[port]++;
+      first_taken_[port] = ((first_taken_[port] << 1) | (in_group_[port] ? 0u : 1u)) & 3u;
+      in_group_[port] = !beat.last;
+      took_[port] = true;
       if (observer_ != nullptr) observer_->on_input(port, beat, cycle_);
       Event event;
       event.cycle = cycle_;
@@ -327,10 +331,15 @@ void Bench::step() {
     for (const std::string& text : violations) error(text);
     scoreboard_->end_cycle(cycle_);
 
-    // Two beats that no head can take fill the input buffer
+    // Two beats that no head can take fill the input buffer. The beat taken
+    // in this cycle and those waiting for a head are surely still in it.
     const bool current = scoreboard_->queued() == 0;
     for (int port = 0; port < hmd::kInPorts; ++port) {
-      buffer_full_[port] = current && model().waiting(port) >= 2;
+      const int waiting = current ? std::min(model().waiting(port), 2) : 0;
+      buffer_full_[port] = waiting >= 2;
+      const int held = std::max(waiting, took_[port] ? 1 : 0);
+      first_held_[port] = (first_taken_[port] & ((1u << held) - 1u)) != 0;
+      took_[port] = false;
     }
     since_reset_++;
     for (const OpPtr& op : responses) scoreboard_->response_arrived(op, cycle_);
@@ -346,17 +355,22 @@ void Bench::step() {
 }
 
 // TREADY is a register, low in the first cycle after reset and high while the
-// input buffer has room
+// input buffer has room. The CE port may also hold it low while its next beat
+// starts a group, as it does from reset until its first take, and must not
+// take such a beat while the buffer holds an earlier group's first beat.
 void Bench::check_tready() {
   static const char* const kNames[] = {"CE", "RX", "SYM"};
   for (int port = 0; port < hmd::kInPorts; ++port) {
     const bool ready = in_pins_[port].tready;
+    const bool take = ready && in_pins_[port].tvalid;
     if (since_reset_ == 0 && ready) {
       error(std::string(kNames[port]) + " TREADY high in the first cycle after reset");
-    } else if (since_reset_ > 0 && taken_since_reset_[port] == 0 && !ready) {
+    } else if (port != kCe && since_reset_ > 0 && taken_since_reset_[port] == 0 && !ready) {
       error(std::string(kNames[port]) + " TREADY low with an empty input buffer");
     } else if (buffer_full_[port] && ready) {
       error(std::string(kNames[port]) + " TREADY high while two beats wait in the input buffer with no head");
+    } else if (port == kCe && take && !in_group_[port] && first_held_[port]) {
+      error("CE took a group's first beat while the input buffer held an earlier group's first beat");
     }
   }
 }
@@ -399,6 +413,10 @@ void Bench::reset(int cycles) {
   for (int port = 0; port < hmd::kInPorts; ++port) {
     taken_since_reset_[port] = 0;
     buffer_full_[port] = false;
+    in_group_[port] = false;
+    first_held_[port] = false;
+    first_taken_[port] = 0;
+    took_[port] = false;
   }
   last_output_ = cycle_;
 }

@@ -95,6 +95,9 @@ class Bench {
   uint64_t last_output() const { return last_output_; }
   bool sources_empty() const;
 
+  // The port has taken no beat since reset or took its last one with TLAST
+  bool next_starts_group(int port) const { return !in_group_[port]; }
+
   // Direct port access for the first-cycle checks after reset
   const AxilSignals& axil_pins() const { return axil_pins_; }
   const StreamSignals& in_pins(int port) const { return in_pins_[port]; }
@@ -141,6 +144,10 @@ class Bench {
   uint64_t since_reset_ = 0;                  // cycles since rst_n returned high
   uint64_t taken_since_reset_[hmd::kInPorts] = {0, 0, 0};
   bool buffer_full_[hmd::kInPorts] = {false, false, false};
+  bool in_group_[hmd::kInPorts] = {false, false, false};     // last beat taken had TLAST clear
+  bool first_held_[hmd::kInPorts] = {false, false, false};   // a group's first beat is surely in the buffer
+  unsigned first_taken_[hmd::kInPorts] = {0, 0, 0};          // newest takes, a bit set for a group's first beat
+  bool took_[hmd::kInPorts] = {false, false, false};          // a beat taken in this cycle
 
   AxilSignals axil_pins_;
   StreamSignals in_pins_[hmd::kInPorts];

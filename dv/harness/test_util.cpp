@@ -105,8 +105,8 @@ Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag) {
 }
 
 // Input port rules
-PortRules::PortRules(uint64_t start, bool head, int window)
-    : start_(start), cycle_(start), slot_(head ? start : kNever), window_open_(window >= 0),
+PortRules::PortRules(int port, uint64_t start, bool head, int window)
+    : port_(port), start_(start), cycle_(start), slot_(head ? start : kNever), window_open_(window >= 0),
       window_tag_(window) {}
 
 int PortRules::add_job(int tag, int beats, bool ended, int limit, int group_beats) {
@@ -121,17 +121,36 @@ int PortRules::add_job(int tag, int beats, bool ended, int limit, int group_beat
   return int(jobs_.size()) - 1;
 }
 
-void PortRules::offer(int tag, uint64_t from, int error) {
+void PortRules::offer(int tag, uint64_t from, bool last, int error) {
   Offer beat;
   beat.tag = tag;
   beat.from = from;
+  beat.last = last;
   beat.error = error;
   beats_.push_back(beat);
 }
 
-bool PortRules::ready(uint64_t cycle) const {
-  if (cycle < start_ || cycle - start_ >= ready_.size()) return true;
-  return ready_[size_t(cycle - start_)];
+void PortRules::follow(const PortSeen& seen) {
+  following_ = true;
+  starts_group_ = seen.starts_group;
+  seen_takes_ = seen.takes;
+}
+
+// Past the run, TREADY follows the empty buffer, and on the CE port it is
+// free when the next beat starts a group
+PortRules::Ready PortRules::ready_at(uint64_t cycle) const {
+  if (cycle >= start_ && cycle - start_ < ready_.size()) return ready_[size_t(cycle - start_)];
+  if (cycle < start_ || port_ != kCe || !following_) return kHigh;
+  const bool next_first = beats_.empty() ? starts_group_ : beats_.back().last;
+  return next_first ? kFree : kHigh;
+}
+
+bool PortRules::low(uint64_t cycle) const {
+  return ready_at(cycle) == kLow;
+}
+
+bool PortRules::free(uint64_t cycle) const {
+  return ready_at(cycle) == kFree;
 }
 
 // A tag is live while its job is in line and has neither finished nor ended
@@ -240,29 +259,58 @@ void PortRules::run(uint64_t limit) {
       }
     }
 
-    // TREADY from the buffer at the end of the last cycle
-    const bool ready = held_ <= 1;
-    ready_.push_back(ready);
-
-    // Judge the front beat, then take the next
+    // Judge the front beat
     Offer& first = beats_[front];
     if (first.taken < cycle_) {
       if (first.judged == kNever) first.judged = cycle_;
       judge(first);
     }
+
+    // TREADY from the buffer at the end of the last cycle
     size_t next = front;
     while (next < beats_.size() && beats_[next].taken != kNever) ++next;
-    if (next < beats_.size() && ready && beats_[next].from <= cycle_ &&
-        (next == 0 || beats_[next - 1].taken < cycle_)) {
-      beats_[next].taken = cycle_;
+    const bool room = held_ <= 1;
+    const bool starts = next == 0 ? starts_group_ : beats_[next - 1].last;
+    const bool offered = next < beats_.size() && beats_[next].from <= cycle_ &&
+                         (next == 0 || beats_[next - 1].taken < cycle_);
+    Ready ready = room ? kHigh : kLow;
+    bool take = room && offered;
+
+    // Hold a group's first beat on the CE port to the take seen, and never
+    // take it behind an earlier group's first beat
+    if (port_ == kCe && starts && room) {
+      if (!offered) {
+        ready = following_ ? kFree : kHigh;
+      } else {
+        const bool allowed = !held_first_;
+        if (allowed && beats_[next].could == kNever) beats_[next].could = cycle_;
+        const bool seen = !following_ || (next < seen_takes_.size() && seen_takes_[next] <= cycle_);
+        take = allowed && seen;
+        ready = take ? kHigh : kLow;
+      }
     }
+    ready_.push_back(ready);
+    if (take) {
+      beats_[next].taken = cycle_;
+      beats_[next].first = starts;
+    }
+
+    // The buffer at the end of the cycle
     held_ = 0;
-    for (const Offer& beat : beats_) held_ += (beat.taken != kNever && beat.left == kNever) ? 1 : 0;
+    held_first_ = false;
+    for (const Offer& beat : beats_) {
+      if (beat.taken == kNever || beat.left != kNever) continue;
+      held_++;
+      held_first_ = held_first_ || beat.first;
+    }
   }
 }
 
 void PortSeen::step(Bench& bench) {
-  if (takes.empty() && ready.empty()) start = bench.cycle();
+  if (takes.empty() && ready.empty()) {
+    start = bench.cycle();
+    starts_group = bench.next_starts_group(port);
+  }
   const uint64_t before = bench.source(port).taken();
   const uint64_t now = bench.cycle();
   bench.step();
@@ -283,13 +331,25 @@ std::string port_mismatch(const PortRules& rules, const PortSeen& seen, uint64_t
     if (beat.taken != PortRules::kNever) expected_takes.push_back(beat.taken);
   }
 
-  // TREADY low over the watched cycles
+  // TREADY low over the watched cycles, leaving out those where it is free
   std::vector<uint64_t> expected_low;
   std::vector<uint64_t> seen_low;
   for (size_t i = 0; i < seen.ready.size(); ++i) {
     const uint64_t cycle = seen.start + i;
-    if (!rules.ready(cycle)) expected_low.push_back(cycle);
+    if (rules.free(cycle)) continue;
+    if (rules.low(cycle)) expected_low.push_back(cycle);
     if (!seen.ready[i]) seen_low.push_back(cycle);
+  }
+
+  // A group's first beat that the CE port could take and never took in the
+  // watch
+  const uint64_t end = seen.start + seen.ready.size();
+  for (size_t beat = 0; beat < rules.beats().size(); ++beat) {
+    const PortRules::Offer& offer = rules.beats()[beat];
+    if (offer.could == PortRules::kNever || offer.taken != PortRules::kNever || offer.could >= end) continue;
+    return format("beat %zu starts a group and the CE port could take it from %+lld, but it was not taken by %+lld",
+                  beat, (long long)(int64_t(offer.could) - int64_t(origin)),
+                  (long long)(int64_t(end) - int64_t(origin)));
   }
   if (expected_takes == seen.takes && expected_low == seen_low) return std::string();
 

@@ -1148,7 +1148,8 @@ const TestEntry kTests[] = {
     {"latency_gate", test_latency_gate, "latency from the last estimate handshake, jobs back to back at 64x16"},
     {"latency_gate_streams", test_latency_gate_streams, "latency from the last estimate handshake, 64x16 streams"},
     {"latency_gate_smallest", test_latency_gate_smallest, "latency from the last estimate handshake, 16x2 streams"},
-    {"latency_gate_mix", test_latency_gate_mix, "latency from the last estimate handshake, 16x2 mixes, +sequences=N"},
+    {"latency_gate_reduced", test_latency_gate_reduced, "latency from the last estimate handshake, 16x4 streams"},
+    {"latency_gate_mix", test_latency_gate_mix, "latency from the last estimate handshake, mixes, +sequences=N"},
     {"reset_short", test_reset_short, "one- and two-edge resets, the first from random state, +first_reset=N"},
 };
 

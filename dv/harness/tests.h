@@ -62,6 +62,7 @@ std::string test_stall_head(Bench& bench, Host& host);
 std::string test_latency_gate(Bench& bench, Host& host);
 std::string test_latency_gate_streams(Bench& bench, Host& host);
 std::string test_latency_gate_smallest(Bench& bench, Host& host);
+std::string test_latency_gate_reduced(Bench& bench, Host& host);
 std::string test_latency_gate_mix(Bench& bench, Host& host);
 // Short resets from random state
 std::string test_reset_short(Bench& bench, Host& host);
@@ -109,6 +110,18 @@ struct Planned {
 
 Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
 
+// Takes and TREADY of one input port, watched from the cycle start
+struct PortSeen {
+  int port = 0;
+  uint64_t start = 0;
+  bool starts_group = true;   // the first beat taken in the watch starts a group
+  std::vector<uint64_t> takes;
+  std::vector<bool> ready;
+
+  // Steps the bench one cycle and records the port
+  void step(Bench& bench);
+};
+
 // One input port as the input port rules run it, for the cycle in which
 // each beat of a case is taken, judged and leaves, and TREADY in every cycle.
 // Jobs are added in line order, every one of them admitted. The rules do not
@@ -119,6 +132,14 @@ Planned plan_job(Bench& bench, Host& host, JobSpec spec, int tag = -1);
 // path hold the next head's first beat that step 6 accepts to any cycle from
 // kHoldFirst to hold_last(port) after the end. One run takes it in the cycle
 // that hold_to names, so a case tries each of them and keeps those that fit.
+//
+// The CE port may hold TREADY low while the next beat it takes starts a
+// group, and takes such a beat only while its buffer holds no earlier
+// group's first beat. The rules cannot time that hold, so once they follow a
+// watch they take such a beat in the cycle the port was seen to take it, if
+// the buffer allows it then, and go on from there. TREADY must then be low
+// while the beat is offered and not taken, and may be either while the next
+// beat starts a group and is not offered.
 class PortRules {
  public:
   static constexpr uint64_t kNever = ~uint64_t(0);
@@ -147,20 +168,23 @@ class PortRules {
   struct Offer {
     int tag = 0;
     int error = hmd::kStOk;   // INDEX, SHORT or LONG for a beat that rules 4 and 5 fail
+    bool last = false;        // TLAST
     uint64_t from = 0;        // first cycle the source offers it
     uint64_t taken = kNever;
     uint64_t judged = kNever; // first cycle at the front
     uint64_t left = kNever;
     bool hold = false;        // first beat step 6 accepts after a head ended with part of a group accepted
+    bool first = false;       // starts a group
+    uint64_t could = kNever;  // first cycle the CE port could take it as a group's first beat
   };
 
   // The port at the start of cycle start, with an empty buffer. With head
   // set the first job is already the head, and a window tag of -1 leaves the
   // window closed.
-  explicit PortRules(uint64_t start, bool head = true, int window = -1);
+  PortRules(int port, uint64_t start, bool head = true, int window = -1);
 
   int add_job(int tag, int beats, bool ended = false, int limit = 0, int group_beats = 0);
-  void offer(int tag, uint64_t from, int error = hmd::kStOk);
+  void offer(int tag, uint64_t from, bool last, int error = hmd::kStOk);
   void close_at(uint64_t cycle) { close_ = cycle; }
 
   // Accepts the beat that the data path may hold in cycle at after the end
@@ -168,21 +192,34 @@ class PortRules {
   // Without it the beat is accepted in the cycle it is judged.
   void hold_to(int at) { hold_at_ = at > 0 ? at : 0; }
 
+  // Takes the CE port's first beats of groups where the watch saw them
+  // taken, and starts from the watch's group state. Without it every beat is
+  // taken in the first cycle the buffer allows.
+  void follow(const PortSeen& seen);
+
   // Runs until every beat has left or the limit
   void run(uint64_t limit);
 
   const std::vector<Job>& jobs() const { return jobs_; }
   const std::vector<Offer>& beats() const { return beats_; }
-  bool ready(uint64_t cycle) const;
+
+  // TREADY must be low in the cycle, or may be either
+  bool low(uint64_t cycle) const;
+  bool free(uint64_t cycle) const;
   uint64_t start() const { return start_; }
   uint64_t last() const { return cycle_; }
+  int port() const { return port_; }
 
  private:
+  enum Ready : uint8_t { kLow, kHigh, kFree };
+
   bool live(int tag) const;
   int counting() const;
   void judge(Offer& beat);
   void end_head(int status);
+  Ready ready_at(uint64_t cycle) const;
 
+  int port_;
   uint64_t start_;
   uint64_t cycle_;
   uint64_t close_ = kNever;
@@ -195,24 +232,19 @@ class PortRules {
   bool window_open_ = false;
   int window_tag_ = 0;
   int held_ = 0;
+  bool held_first_ = false;
+  bool starts_group_ = true;
+  bool following_ = false;
+  std::vector<uint64_t> seen_takes_;
   std::vector<Job> jobs_;
   std::vector<Offer> beats_;
-  std::vector<bool> ready_;
-};
-
-// Takes and TREADY of one input port, watched from the cycle start
-struct PortSeen {
-  int port = 0;
-  uint64_t start = 0;
-  std::vector<uint64_t> takes;
-  std::vector<bool> ready;
-
-  // Steps the bench one cycle and records the port
-  void step(Bench& bench);
+  std::vector<Ready> ready_;
 };
 
 // Empty when the port showed what the rules give, otherwise the takes and
-// TREADY low cycles expected and seen, counted from origin
+// TREADY low cycles expected and seen, counted from origin. A CE port that
+// never took a group's first beat that it could take, up to the end of the
+// watch, fails as well.
 std::string port_mismatch(const PortRules& rules, const PortSeen& seen, uint64_t origin);
 
 // Cycles counted from origin, as " +3 +4"

@@ -124,6 +124,23 @@ std::string takes_text(const std::vector<uint64_t>& takes, size_t from, const st
   return "takes" + cycle_list(shown, origin) + ", TREADY low" + cycle_list(low, origin);
 }
 
+// The cycles in which the CE port may hold TREADY low before a group's first
+// beat, as spans counted from origin
+std::string free_text(const PortRules& rules, const PortSeen& seen, uint64_t origin) {
+  std::string text;
+  uint64_t span = PortRules::kNever;
+  for (size_t i = 0; i <= seen.ready.size(); ++i) {
+    const uint64_t cycle = seen.start + i;
+    const bool free = i < seen.ready.size() && rules.free(cycle);
+    if (free && span == PortRules::kNever) span = cycle;
+    if (free || span == PortRules::kNever) continue;
+    text += format(" %+lld..%+lld", (long long)(int64_t(span) - int64_t(origin)),
+                   (long long)(int64_t(cycle) - 1 - int64_t(origin)));
+    span = PortRules::kNever;
+  }
+  return text.empty() ? std::string() : ", TREADY free" + text;
+}
+
 // The first job is the port's head and the stream of beats goes in back to
 // back behind it. With kNext it finishes and the second job's beats follow.
 // With kError the first job's second beat ends it with the given status (a
@@ -136,9 +153,11 @@ std::string takes_text(const std::vector<uint64_t>& takes, size_t from, const st
 //
 // The port must take every beat, and drive TREADY, in exactly the cycles that
 // the input port rules give with their handover, and every job must end as
-// the rules give. On the CE port the CE limits may also hold the second
-// job's first beat behind a finished group for a time that the rules leave
-// open, so the case finds the times that fit and shows them. After a port
+// the rules give. The CE port may take a beat that starts a group later than
+// its buffer allows, with TREADY low until then, and the rules go on from the
+// take seen. The CE limits may also hold the second job's first beat at the
+// front behind a finished group for a time that the rules leave open, so the
+// case finds the times that fit and shows them. After a port
 // error the first job has part of its group accepted, and the rules let the
 // data path hold the second job's first beat, where step 6 accepts it, to a
 // cycle they bound. The case finds the cycle that fits and shows it.
@@ -242,7 +261,8 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
   // The rules for the same stream, with each CE limit time tried on the CE
   // port and each cycle of the hold after a partial group
   auto build = [&](int limit, int hold) {
-    PortRules rules(seen.start);
+    PortRules rules(port, seen.start);
+    rules.follow(seen);
     rules.add_job(first_tag, int(first_beats), false, 0, group_beats_of(first.beats, port));
     if (between) {
       rules.add_job(aborted.run->spec.tag, int(beats_of(aborted.beats, port).size()), true, 0,
@@ -251,7 +271,7 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
     rules.add_job(second_tag, int(behind.size()), false, limit, group_beats_of(second.beats, port));
     rules.hold_to(hold);
     for (size_t beat = 0; beat < stream.size(); ++beat) {
-      rules.offer(int(stream[beat].user & 0xFF), seen.start, errors[beat]);
+      rules.offer(int(stream[beat].user & 0xFF), seen.start, stream[beat].last, errors[beat]);
     }
     rules.run(seen.start + limit + 2 * limit_cycles);
     return rules;
@@ -297,6 +317,13 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
     if (fit_first < 0) {
       outcome.hold = format("next job's first beat may be held, and no accept cycle from +%d to +%d fits",
                             PortRules::kHoldFirst, hold_last);
+    } else if (int64_t(beat.judged) - int64_t(origin) > hold_last) {
+      // Judged only after the hold window, as when the CE port holds TREADY
+      // before a group's first beat, so that the data path had no beat to hold
+      outcome.hold = format("next job's first beat taken at %+d and judged at %+d, after the hold window +%d to "
+                            "+%d, and accepted at %+d",
+                            int(int64_t(beat.taken) - int64_t(origin)), int(int64_t(beat.judged) - int64_t(origin)),
+                            PortRules::kHoldFirst, hold_last, int(int64_t(beat.left) - int64_t(origin)));
     } else {
       outcome.held_at = int(int64_t(beat.left) - int64_t(origin));
       outcome.hold = format("next job's first beat accepted at %+d, allowed +%d to +%d", outcome.held_at,
@@ -310,10 +337,11 @@ Outcome handover(Bench& bench, Host& host, int port, Kind kind, int extra, int e
   std::vector<uint64_t> expected_low;
   std::vector<uint64_t> seen_low;
   for (size_t i = 0; i < seen.ready.size(); ++i) {
-    if (!rules.ready(seen.start + i)) expected_low.push_back(seen.start + i);
+    if (rules.free(seen.start + i)) continue;
+    if (rules.low(seen.start + i)) expected_low.push_back(seen.start + i);
     if (!seen.ready[i]) seen_low.push_back(seen.start + i);
   }
-  outcome.expected = takes_text(expected_takes, last_of_first, expected_low, origin);
+  outcome.expected = takes_text(expected_takes, last_of_first, expected_low, origin) + free_text(rules, seen, origin);
   outcome.seen = takes_text(seen.takes, last_of_first, seen_low, origin);
   const std::string differs = port_mismatch(rules, seen, origin);
   if (!differs.empty()) mismatch(differs);

@@ -15,6 +15,12 @@ constexpr uint64_t kJobTimeout = 100000;
 constexpr int kWindowOpenLsb = 24;
 constexpr int kLeftoverBurst = 3;
 
+// Cycles the CE limits are watched holding a group's first beat outside the
+// buffer, and cycles given to them first to see the groups ahead, because a
+// group's first beat taken as they change may still wait at the front
+constexpr int kLimitWatch = 200;
+constexpr int kLimitSettle = 16;
+
 const char* port_name(int port) {
   return port == kCe ? "CE" : port == kRx ? "RX" : "SYM";
 }
@@ -223,6 +229,12 @@ Outcome live_beat(Bench& bench, Host& host, int port) {
   if (ended.run == nullptr || next.run == nullptr) return outcome;
   const int tag = ended.run->spec.tag;
 
+  // See both jobs admitted. The CE port may hold TREADY low after the ended
+  // job's last estimate beat, so it need not show when that beat left, and
+  // only the admission fixes the cycles in which the job's estimates were
+  // judged.
+  if (!wait_queue_empty(bench, host)) return outcome;
+
   // End the job on its first beat on the port, with no leftover behind it.
   // On a data port the job has finished on the CE port first, so that only
   // the data port opens a window.
@@ -296,7 +308,8 @@ Outcome ce_limit(Bench& bench, Host& host) {
   if (held.run == nullptr) return outcome;
   send_all(bench, held);
 
-  // Wait until the CE port holds a full buffer for a while
+  // Wait until the CE port holds TREADY low for a while, before a group's
+  // first beat or with a full buffer
   int low = 0;
   bench.wait_until(
       [&] {
@@ -386,13 +399,19 @@ Outcome rx_stall(Bench& bench, Host& host) {
 }
 
 // A job's last beat on a port may be held when another port's error ends
-// the job. The ports do not show whether it was held, so the job may have
-// finished on the port or left its window open there. A later beat of the
-// job's tag then either drops as a stray beat of the next job or ends that
-// job with TAG, and WIN_STATUS read before it tells which. On the CE port
-// the last beat is the only estimate of a 48-subcarrier group of one layer,
-// which the CE limits hold while two earlier groups wait for samples that
-// never come. On the RX port the whole group is taken before the CE error.
+// the job. On the RX port the whole group is taken before the CE error, and
+// the port does not show whether its last beat was held at the front, so the
+// job may have finished on the port or left its window open there. A later
+// beat of the job's tag then either drops as a stray beat of the next job or
+// ends that job with TAG, and WIN_STATUS read before it tells which.
+//
+// On the CE port the last beat is the only estimate of a 48-subcarrier group
+// of one layer. It is offered once the limits have seen the second group, and
+// the CE limits must then hold it outside the buffer, by TREADY, while the
+// two earlier groups wait for samples that never come. It is taken after the
+// error, and drops in the job's window as a stray beat of the next job
+// (surely if that job's admission has shown by then), unless the port
+// accepted it before the end reached it.
 Outcome held_last(Bench& bench, Host& host, int port) {
   Outcome outcome;
   bool clean = true;
@@ -407,19 +426,47 @@ Outcome held_last(Bench& bench, Host& host, int port) {
   const std::vector<hmd::Beat> ce = beats_of(ended.beats, kCe);
   const std::vector<hmd::Beat> rx = beats_of(ended.beats, kRx);
 
-  // Send the port's beats in full, then a wrong group index on the other port
+  // Send the port's beats in full. On the CE port the last goes in once the
+  // limits have seen the second group, and must stay outside the buffer.
   const int error_port = port == kCe ? kRx : kCe;
-  bench.source(port).push(port == kCe ? ce : rx);
-  if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+  bool outside = false;
+  if (port == kCe) {
+    bench.source(kCe).push(std::vector<hmd::Beat>(ce.begin(), ce.begin() + 2));
+    if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+    bench.run(kLimitSettle);
+    bench.source(kCe).push(ce[2]);
+    uint64_t cycle = 0;
+    bool taken = false;
+    for (int step = 0; step < kLimitWatch && !taken && !bench.stopped(); ++step) {
+      taken = step_taking(bench, kCe, &cycle);
+    }
+    outside = !taken;
+    progress(bench, outside ? format("CE port holds the third group's estimate outside the buffer for %d cycles",
+                                     kLimitWatch)
+                            : "CE port took the third group's estimate");
+    if (taken) {
+      bench.error(format("%s: the CE port took the third group's first beat while two groups waited for samples, "
+                         "expected it held outside by TREADY",
+                         outcome.row.c_str()));
+      clean = false;
+    }
+  } else {
+    bench.source(kRx).push(rx);
+    if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+  }
   bench.run(200);
   hmd::Beat wrong = error_port == kCe ? ce[0] : rx[0];
   wrong.user ^= 1u << hmd::kUserGroupLsb;
   bench.source(error_port).push(wrong);
   if (!wait_ended(bench, ended.run)) return outcome;
 
-  // Admit the next job before the late beat, and read the windows
+  // Admit the next job before the late beat, and read the windows. A beat
+  // still held outside then is dropped after the admission shows.
   Planned next = plan_job(bench, host, small_job(rng, false), unused_tag(host, {tag}));
-  if (next.run == nullptr || !wait_queue_empty(bench, host) || !wait_axil_idle(bench)) return outcome;
+  if (next.run == nullptr || !wait_queue_empty(bench, host)) return outcome;
+  const bool late_held = outside && bench.source(kCe).pending() > 0;
+  if (outside && !wait_sources_empty(bench, kJobTimeout)) return outcome;
+  if (!wait_axil_idle(bench)) return outcome;
   const uint32_t windows = host.read(hmd::kRegWinStatus);
   const bool open = window_open(windows, port);
   if (open && window_tag(windows, port) != tag) {
@@ -436,16 +483,20 @@ Outcome held_last(Bench& bench, Host& host, int port) {
   host.drain(kJobTimeout);
   clean = expect_status(bench, ended.run, hmd::kStIndex) && clean;
 
-  // Check the next job against the window the read showed
+  // Check the next job against the window the read showed. The held beat
+  // surely counts as a stray beat once the admission showed, and may count
+  // before.
   const uint32_t stray = next.run->record_errors >> 16;
   const uint32_t errors = next.run->record_errors & 0xFFFF;
+  const uint32_t fewest = late_held ? 2 : 1;
+  const uint32_t most = outside ? 2 : 1;
   if (open) {
     expect_complete(bench, next.run);
     clean = clean && next.run->status == hmd::kStOk;
-    if (!next.run->record || stray != 1 || errors != 0) {
+    if (!next.run->record || stray < fewest || stray > most || errors != 0) {
       bench.error(format("%s: the late beat met the open window, but the next job's record reads 0x%08x, expected "
-                         "one stray beat",
-                         outcome.row.c_str(), next.run->record_errors));
+                         "%u to %u stray beats",
+                         outcome.row.c_str(), next.run->record_errors, fewest, most));
       clean = false;
     }
   } else {
@@ -458,8 +509,9 @@ Outcome held_last(Bench& bench, Host& host, int port) {
     }
   }
   outcome.ok = clean;
-  outcome.text = format("window %s (WIN_STATUS 0x%08x), next job status %d, record errors 0x%08x",
-                        open ? "open" : "closed", windows, next.run->status, next.run->record_errors);
+  outcome.text = format("%swindow %s (WIN_STATUS 0x%08x), next job status %d, record errors 0x%08x",
+                        outside ? "held outside, " : "", open ? "open" : "closed", windows, next.run->status,
+                        next.run->record_errors);
   close_all(bench, host);
   return outcome;
 }
@@ -473,13 +525,23 @@ Outcome two_errors(Bench& bench, Host& host, bool downlink, int offset, bool swa
   const int port = data_port(downlink);
   outcome.row = format("I5    CE/%-3s %+d%s", port_name(port), offset, swap ? " swapped" : "");
   Rng& rng = bench.rng();
-  Planned job = plan_job(bench, host, small_job(rng, downlink));
+  Planned job = plan_job(bench, host, small_job(rng, downlink, std::min(4, kNumLayers)));
   if (job.run == nullptr) return outcome;
   if (!wait_queue_empty(bench, host) || !wait_axil_idle(bench)) return outcome;
 
-  // An index error on one port and a short group on the other, both on the
-  // job's first beat there
-  hmd::Beat ce = beats_of(job.beats, kCe)[0];
+  // Send the job's first two estimate beats ahead. The CE port may hold
+  // TREADY low before a group's first beat, and the CE limits may hold that
+  // beat at the front for a few cycles, so the timed error beat is the
+  // group's third, which the port takes and judges as soon as its buffer
+  // allows.
+  const std::vector<hmd::Beat> estimates = beats_of(job.beats, kCe);
+  bench.source(kCe).push(std::vector<hmd::Beat>(estimates.begin(), estimates.begin() + 2));
+  if (!wait_sources_empty(bench, kJobTimeout)) return outcome;
+  bench.run(4);
+
+  // An index error on one port and a short group on the other, on the job's
+  // first beat on the data port and its third on the CE port
+  hmd::Beat ce = estimates[2];
   hmd::Beat data = beats_of(job.beats, port)[0];
   hmd::Beat& index_beat = swap ? data : ce;
   hmd::Beat& short_beat = swap ? ce : data;
@@ -532,7 +594,8 @@ Outcome two_errors(Bench& bench, Host& host, bool downlink, int offset, bool swa
 }
 
 // I6: a reset with one or two beats waiting in each input buffer. TREADY must
-// be low in the first cycle after reset and high in the second, and the
+// be low in the first cycle after reset and high in the second, where the CE
+// port may still hold it low because its next beat starts a group. The
 // waiting beats must be gone, so that the jobs pushed after the reset, with
 // the same tags, complete.
 Outcome reset_buffered(Bench& bench, Host& host, int beats, int length) {
@@ -586,7 +649,10 @@ Outcome reset_buffered(Bench& bench, Host& host, int beats, int length) {
   const JobBeats down_beats = host.make_beats(shadow_down, down_groups);
   const hmd::Beat firsts[hmd::kInPorts] = {beats_of(up_beats, kCe)[0], beats_of(up_beats, kRx)[0],
                                            beats_of(down_beats, kSym)[0]};
+  // The CE port may hold TREADY low in the second cycle too, because its
+  // first beat starts a group
   for (int port = 0; port < hmd::kInPorts; ++port) bench.source(port).push(firsts[port]);
+  bool ce_held = false;
   for (int cycle = 1; cycle <= 2; ++cycle) {
     uint64_t taken[hmd::kInPorts];
     for (int port = 0; port < hmd::kInPorts; ++port) taken[port] = bench.source(port).taken();
@@ -594,13 +660,16 @@ Outcome reset_buffered(Bench& bench, Host& host, int beats, int length) {
     for (int port = 0; port < hmd::kInPorts; ++port) {
       const bool ready = bench.in_pins(port).tready;
       const bool took = bench.source(port).taken() != taken[port];
-      if (ready != (cycle == 2) || took != (cycle == 2)) {
+      if (port == kCe && cycle == 2 && !ready && !took) {
+        ce_held = true;
+      } else if (ready != (cycle == 2) || took != (cycle == 2)) {
         bench.error(format("%s: %s TREADY %d in cycle %d after reset, expected %d", outcome.row.c_str(),
                            port_name(port), int(ready), cycle, int(cycle == 2)));
         clean = false;
       }
     }
   }
+  if (ce_held) progress(bench, "CE port holds its first beat after reset outside the buffer");
 
   // Push the jobs and send the rest of their beats
   host.enable_irqs(hmd::kIrqDone | hmd::kIrqRefused | hmd::kIrqJobError | hmd::kIrqLost);
@@ -624,7 +693,8 @@ Outcome reset_buffered(Bench& bench, Host& host, int beats, int length) {
   expect_complete(bench, up_run);
   expect_complete(bench, down_run);
   outcome.ok = clean && up_run->status == hmd::kStOk && down_run->status == hmd::kStOk;
-  outcome.text = format("jobs after reset status %d and %d", up_run->status, down_run->status);
+  outcome.text = format("jobs after reset status %d and %d%s", up_run->status, down_run->status,
+                        ce_held ? ", CE first beat held" : "");
   return outcome;
 }
 

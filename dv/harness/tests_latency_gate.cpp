@@ -136,6 +136,22 @@ const JobRun* job_of(Host& host, int serial) {
   return nullptr;
 }
 
+std::string mode_of(const JobSpec& spec) {
+  if (spec.kbest) return "K-best";
+  return spec.jacobi ? "Jacobi" : "exact";
+}
+
+std::string job_label(const JobSpec& spec) {
+  return format("%s mask 0x%0*llx", spec.describe().c_str(), kNumAnt / 4, (unsigned long long)spec.mask);
+}
+
+struct Worst {
+  size_t groups = 0;
+  uint64_t latency = 0;
+  int over = 0;
+  std::string group;
+};
+
 struct Figure {
   std::string name;
   size_t groups = 0;
@@ -143,7 +159,10 @@ struct Figure {
   int over = 0;
   int watched = 0;
   std::string worst_group;
+  std::map<std::string, Worst> modes;
 };
+
+const char* const kModes[] = {"exact", "Jacobi", "K-best"};
 
 // Holds every group of the case to the limit, from the handshake of its last
 // estimate beat to the first cycle its first LLR beat was valid
@@ -176,7 +195,7 @@ Figure judge(Bench& bench, Host& host, const ValidWatch& watch, const std::strin
     } else {
       valid = handshake;
     }
-    const std::string label = job != nullptr ? job->spec.describe() : format("job %d", entry.serial);
+    const std::string label = job != nullptr ? job_label(job->spec) : format("job %d", entry.serial);
     if (valid < entry.estimates) {
       bench.error(format("%s: %s group %d has its first LLR beat before its last estimate beat", name.c_str(),
                          label.c_str(), entry.group));
@@ -192,6 +211,16 @@ Figure judge(Bench& bench, Host& host, const ValidWatch& watch, const std::strin
       figure.worst = latency;
       figure.worst_group = format("%s group %d", label.c_str(), entry.group);
     }
+
+    // Keep the worst group of each mode
+    Worst& mode = figure.modes[job != nullptr ? mode_of(job->spec) : "unknown"];
+    mode.groups++;
+    if (latency > mode.latency || mode.group.empty()) {
+      mode.latency = latency;
+      mode.group = format("%s group %d", label.c_str(), entry.group);
+    }
+    if (latency > kLatencyLimit) mode.over++;
+
     if (latency > kLatencyLimit) {
       figure.over++;
       bench.miss("latency", int64_t(latency),
@@ -222,7 +251,7 @@ Figure run_case(Bench& bench, Host& host, const std::string& name, const std::ve
     ChannelSettings channel;
     JobRun* job = host.run_job(spec, host.make_groups(spec, channel));
     if (job == nullptr) break;
-    progress(bench, "pushed " + job->spec.describe());
+    progress(bench, "pushed " + job_label(job->spec));
     runs.push_back(job);
   }
   finish_jobs(bench, host, watch);
@@ -242,10 +271,49 @@ std::string summarize(Bench& bench, const std::vector<Figure>& figures) {
     if (worst == nullptr || figure.worst > worst->worst) worst = &figure;
     over += figure.over;
   }
+
+  // Print the worst group of each mode over every case
+  std::map<std::string, Worst> modes;
+  for (const Figure& figure : figures) {
+    for (const auto& entry : figure.modes) {
+      Worst& mode = modes[entry.first];
+      mode.groups += entry.second.groups;
+      mode.over += entry.second.over;
+      if (entry.second.latency > mode.latency || mode.group.empty()) {
+        mode.latency = entry.second.latency;
+        mode.group = format("case %s, %s", figure.name.c_str(), entry.second.group.c_str());
+      }
+    }
+  }
+  std::printf("[%s] worst latency of each mode (limit %llu)\n", bench.options().test.c_str(),
+              (unsigned long long)kLatencyLimit);
+  std::printf("  %-8s %7s %8s %6s  %s\n", "mode", "groups", "worst", "over", "group");
+  for (const char* name : kModes) {
+    auto found = modes.find(name);
+    if (found == modes.end()) {
+      std::printf("  %-8s %7d %8s %6s  %s\n", name, 0, "-", "-", "no group of this mode ran");
+      continue;
+    }
+    const Worst& mode = found->second;
+    std::printf("  %-8s %7zu %8llu %6d  %s\n", name, mode.groups, (unsigned long long)mode.latency, mode.over,
+                mode.group.c_str());
+  }
   std::fflush(stdout);
   if (worst == nullptr) return "no case ran";
   return format("%zu cases, worst latency %llu cycles in case %s, %d groups over %llu", figures.size(),
                 (unsigned long long)worst->worst, worst->name.c_str(), over, (unsigned long long)kLatencyLimit);
+}
+
+// Fails the test when a mode had no group to judge
+void expect_modes(Bench& bench, const std::vector<Figure>& figures) {
+  for (const char* name : kModes) {
+    size_t groups = 0;
+    for (const Figure& figure : figures) {
+      auto found = figure.modes.find(name);
+      if (found != figure.modes.end()) groups += found->second.groups;
+    }
+    if (groups == 0) bench.error(format("no %s group was judged", name));
+  }
 }
 
 // Three uplink jobs, the first one exact or Jacobi
@@ -340,13 +408,38 @@ std::string test_latency_gate_smallest(Bench& bench, Host& host) {
   return summarize(bench, figures);
 }
 
-// Random mixes of exact, Jacobi and K-best uplink jobs at 16x2, pushed as
-// the queue has room, LLR port ready 95%
+// The 256-QAM throughput streams at 16x4 in every uplink mode, with one to
+// four layers so that a group has one to four estimate beats, LLR port ready
+// 95%
+std::string test_latency_gate_reduced(Bench& bench, Host& host) {
+  start(bench, host);
+  if (!need_size(bench, 16, 4) || !need_kbest(bench, host)) return "wrong build";
+  const int groups = bench.options().groups > 0 ? bench.options().groups : 12;
+  const uint32_t reg = reg_for(20.0);
+  std::vector<Figure> figures;
+  for (const char* mode : kModes) {
+    for (int layers = 1; layers <= kNumLayers && !bench.stopped(); ++layers) {
+      JobSpec stream = uplink(-1, layers, 0, groups, kAllAntennas, kAllQam256, reg);
+      const std::string kind = mode;
+      if (kind == "Jacobi") stream = jacobi(stream, 4, kJacobiWeight);
+      if (kind == "K-best") stream = kbest(stream);
+      const std::string name = format("%s%s stream, %d estimate %s", mode, kind == "Jacobi" ? " K=4" : "",
+                                      stream.ce_beats(), stream.ce_beats() == 1 ? "beat" : "beats");
+      figures.push_back(run_case(bench, host, name, {stream}, 0.95));
+    }
+  }
+  expect_modes(bench, figures);
+  return summarize(bench, figures);
+}
+
+// Random mixes of exact, Jacobi and K-best uplink jobs at the build's size,
+// pushed as the queue has room, LLR port ready 95%
 std::string test_latency_gate_mix(Bench& bench, Host& host) {
   start(bench, host);
-  if (!need_size(bench, 16, 2) || !need_kbest(bench, host)) return "wrong build";
+  if (!need_kbest(bench, host)) return "no K-best mode";
   const int streams = bench.options().sequences > 0 ? bench.options().sequences : 4;
   const int jobs = bench.options().groups > 0 ? bench.options().groups : 10;
+  progress(bench, format("%d mixed streams of %d jobs at %dx%d", streams, jobs, kNumAnt, kNumLayers));
   std::vector<Figure> figures;
   for (int stream = 0; stream < streams && !bench.stopped(); ++stream) {
     Rng rng(bench.options().seed * 1000 + uint64_t(stream));
@@ -354,6 +447,7 @@ std::string test_latency_gate_mix(Bench& bench, Host& host) {
     for (int i = 0; i < jobs; ++i) specs.push_back(random_uplink(rng, bench.kbest_built()));
     figures.push_back(run_case(bench, host, format("mixed stream %d", stream), specs, 0.95));
   }
+  expect_modes(bench, figures);
   return summarize(bench, figures);
 }
 

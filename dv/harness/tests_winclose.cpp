@@ -34,6 +34,11 @@ constexpr int kLastOffset = kCloseLatest + 1;
 // judgement at every offset and close cycle
 constexpr int kWatchCycles = 3 * kBurstBeats;
 
+// Cycles allowed for the CE port to take a waiting job's first estimate beat,
+// and cycles after it before the timed part of a case
+constexpr int kLeadCycles = 256;
+constexpr int kLeadSettle = 4;
+
 const char* port_name(int port) {
   return port == kCe ? "CE" : port == kRx ? "RX" : "SYM";
 }
@@ -120,7 +125,7 @@ Fit fit_close(uint64_t write, const PortSeen& seen, Build build, Records records
   for (int close = kCloseEarliest; close <= kCloseLatest; ++close) {
     PortRules rules = build();
     rules.close_at(write + uint64_t(close));
-    rules.run(seen.start + 16 * kBurstBeats);
+    rules.run(seen.start + seen.ready.size() + 16 * kBurstBeats);
     if (!records(rules)) continue;
     any_record = true;
     const std::string differs = port_mismatch(rules, seen, write);
@@ -280,9 +285,10 @@ Outcome close_across(Bench& bench, Host& host, int port, int offset, bool strang
   if (timed && waiting.run->record && (completed || tagged)) {
     const int waiting_beats = int(beats_of(waiting.beats, port).size());
     auto build = [&] {
-      PortRules rules(seen.start, true, ended_tag);
+      PortRules rules(port, seen.start, true, ended_tag);
+      rules.follow(seen);
       rules.add_job(waiting_tag, waiting_beats);
-      for (const hmd::Beat& beat : burst) rules.offer(int(beat.user & 0xFF), seen.start);
+      for (const hmd::Beat& beat : burst) rules.offer(int(beat.user & 0xFF), seen.start, beat.last);
       return rules;
     };
     auto records = [&](const PortRules& rules) {
@@ -339,7 +345,10 @@ struct EarlyOutcome {
 // job until the close, and the first one judged in the close cycle or after it
 // ends the next job with TAG. The next job is the head only from the third
 // cycle after the waiting job's end, so a beat that finds the window closed
-// before then waits at the front, and the port drops TREADY behind it.
+// before then waits at the front, and the port drops TREADY behind it. On
+// the CE port the waiting job's first estimate beat is accepted ahead of the
+// burst, so that the burst does not start a group and the port takes it in
+// the cycles its buffer gives.
 EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   EarlyOutcome outcome;
   outcome.port = port;
@@ -378,14 +387,30 @@ EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   bench.run(16);
   if (!wait_axil_idle(bench)) return outcome;
 
+  // Send the waiting job's first estimate beat on the CE port and see it
+  // taken
+  const std::vector<hmd::Beat> own = beats_of(waiting.beats, port);
+  const bool lead = port == kCe;
+  PortSeen seen;
+  seen.port = port;
+  if (lead) {
+    bench.source(port).push(own[0]);
+    for (int step = 0; step < kLeadCycles && seen.takes.empty() && !bench.stopped(); ++step) seen.step(bench);
+    if (seen.takes.empty()) {
+      mismatch(format("%s: the CE port did not take the waiting job's first estimate beat in %d cycles", row.c_str(),
+                      kLeadCycles));
+      return outcome;
+    }
+    for (int step = 0; step < kLeadSettle && !bench.stopped(); ++step) seen.step(bench);
+  }
+
   // Write WIN_CLOSE, then offer the burst so that its first beat is judged
   // opened cycles after the write
   const int stranger_tag = unused_tag(host, {waiting.run->spec.tag, next.run->spec.tag});
-  hmd::Beat stranger = beats_of(waiting.beats, port)[0];
+  hmd::Beat stranger = own[0];
   retag(&stranger, stranger_tag);
   OpPtr close;
-  PortSeen seen;
-  seen.port = port;
+  const uint64_t timed_start = bench.cycle();
   for (int step = 0; step < kWatchCycles && !bench.stopped(); ++step) {
     if (step == 0) close = bench.axil().write(hmd::kRegWinClose, 1u << port);
     if (step == opened - 1) bench.source(port).push(std::vector<hmd::Beat>(kBurstBeats, stranger));
@@ -394,7 +419,7 @@ EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   const bool timed = close != nullptr && wait_axil_idle(bench) && close->accepted;
   if (!timed) mismatch(row + ": the WIN_CLOSE write was not accepted in time");
   const uint64_t write = timed ? close->accept_cycle : 0;
-  const int placed = timed ? int(int64_t(seen.start) + opened - int64_t(write)) : 0;
+  const int placed = timed ? int(int64_t(timed_start) + opened - int64_t(write)) : 0;
   if (timed && placed != opened) {
     mismatch(format("%s: the first burst beat planned to be judged %d cycles after the write, placed at %d",
                     row.c_str(), opened, placed));
@@ -421,10 +446,14 @@ EarlyOutcome close_before_open(Bench& bench, Host& host, int port, int opened) {
   // every take and TREADY of the burst to the rules for them
   if (timed && next.run->record) {
     auto build = [&] {
-      PortRules rules(seen.start);
-      rules.add_job(waiting.run->spec.tag, int(beats_of(waiting.beats, port).size()));
+      PortRules rules(port, seen.start);
+      rules.follow(seen);
+      rules.add_job(waiting.run->spec.tag, int(own.size()));
       rules.add_job(next.run->spec.tag, int(beats_of(next.beats, port).size()));
-      for (int beat = 0; beat < kBurstBeats; ++beat) rules.offer(stranger_tag, seen.start + uint64_t(opened - 1));
+      if (lead) rules.offer(waiting.run->spec.tag, seen.start, own[0].last);
+      for (int beat = 0; beat < kBurstBeats; ++beat) {
+        rules.offer(stranger_tag, timed_start + uint64_t(opened - 1), stranger.last);
+      }
       return rules;
     };
     auto records = [&](const PortRules& rules) {

@@ -287,6 +287,7 @@ struct Model::State {
     std::deque<Taken> gone[kInPorts];    // the last few beats shown to have left
     uint64_t judged_at[kInPorts] = {0, 0, 0};
     uint64_t last_ready[kInPorts] = {0, 0, 0};
+    bool next_first[kInPorts] = {true, true, true};   // the next beat taken starts a group
     CheckCounts counts;
     std::deque<Completion> cmp;
     std::vector<Completion> lost;
@@ -1560,9 +1561,13 @@ struct Model::State {
         }
     }
 
-    // The beat ahead of this one was accepted and may still be held
+    // The beat ahead of this one was accepted and may still be held. The CE
+    // port takes a group's first beat only when the CE limits let the group
+    // through, so that beat waits at the front for a few cycles at most and
+    // is not taken to hold up the beats behind it. A job's end still allows
+    // for it (see loosen_buffered).
     bool held_ahead(int p, size_t i) const {
-        if (i == 0) {
+        if (i == 0 || p == kPortCe) {
             return false;
         }
         const Taken& ahead = taken[p][i - 1];
@@ -1661,10 +1666,11 @@ struct Model::State {
 
     // TREADY was high in this cycle. If it was low in the cycle before, the
     // buffer was full and the front beat left in exactly that cycle, so the
-    // beat behind it reaches the front now.
+    // beat behind it reaches the front now. The CE port can also hold TREADY
+    // low before a beat that starts a group, so there it shows nothing.
     void note_ready(int p, uint64_t cycle) {
         std::deque<Taken>& buffer = taken[p];
-        const bool was_low = last_ready[p] + 1 < cycle;
+        const bool was_low = last_ready[p] + 1 < cycle && !(p == kPortCe && next_first[p]);
         last_ready[p] = cycle;
 
         // The buffer held the last two beats taken, as no beat was taken since
@@ -2282,6 +2288,7 @@ InResult Model::input(uint64_t cycle, int p, const Beat& beat) {
     s.show_left(p, 1, cycle - 1);
 
     std::deque<Taken>& buffer = s.taken[p];
+    s.next_first[p] = beat.last;
     Taken entry;
     entry.beat = beat;
     entry.taken = cycle;

@@ -698,8 +698,9 @@ void test_input_buffer(std::mt19937_64& rng) {
     host.pop();
     host.pop();
 
-    // A wrong group index behind a group's first estimate, which the CE
-    // limits may hold with TREADY low, is judged once the ports show it
+    // A wrong group index behind a group's first estimate is judged at once,
+    // because the CE port took that estimate only when the limits let the
+    // group through
     Job c = base_job(92);
     c.groups = 2;
     JobData dc = make_data(c, rng);
@@ -713,15 +714,10 @@ void test_input_buffer(std::mt19937_64& rng) {
     host.model.input(host.cycle, hmd::kPortCe, dc.ce[1][0]);
     host.cycle++;
     host.model.input(host.cycle, hmd::kPortCe, regroup);
-    host.cycle += 40;
-    check(host.model.result(hmd::kPortCe).fate == InFate::kWaiting &&
-              host.model.read(host.cycle, hmd::kRegWinStatus, 0, hmd::kRespOkay) &&
-              host.model.read(host.cycle + 1, hmd::kRegWinStatus, 92u | (1u << 24), hmd::kRespOkay) && host.clean(),
-          "beat behind a held first estimate waits, with the CE window either way");
     host.tick();
     check(host.model.result(hmd::kPortCe).fate == InFate::kEnded &&
               host.model.result(hmd::kPortCe).ended_status == hmd::kStIndex && host.clean(),
-          "TREADY high shows the held estimate gone, and the wrong group then ends the job");
+          "wrong group behind a group's first estimate ends the job");
     host.quiet();
     host.read(hmd::kRegWinStatus, 0);
     check(host.flagged(), "CE window closed after the INDEX error flagged");
