@@ -62,7 +62,9 @@ def run_one(row, work, timeout, build_jobs, runtime):
     if not apply(copy_root, path, number, old, new):
         shutil.rmtree(copy_root, ignore_errors=True)
         return "line gone", 0.0
-    command = ["make", "--no-print-directory", f"test-{test}"]
+    # Build in the copy's own folder. A BUILD_DIR given to the outer make
+    # reaches this make through MAKEFLAGS, where every mutant would share it.
+    command = ["make", "--no-print-directory", f"test-{test}", "BUILD_DIR=build"]
     if build_jobs:
         command.append(f"BUILD_JOBS={build_jobs}")
     if runtime:
