@@ -8,10 +8,10 @@ VVP      ?= vvp
 # Sizes
 # GATE_SIZE is smallest (16 antennas, 2 layers, the smallest top the datapath
 # supports) or reduced (16 antennas, 4 layers, as in rtl/hmd_reduced.f). The
-# smallest top is the default because both checks fit in 10 GB there, while
-# Icarus Verilog alone passes 12 GB compiling the reduced netlist. The
-# smallest netlist has 1,004,107 cells and 32 memory macros, and gate-reset
-# holds 9.5 GB on it for 4 minutes.
+# smallest top is the default. Its netlist has 2,573,457 cells and 80 memory
+# macros. The gate-smoke build of it keeps every process near 1 GB or below,
+# while Icarus Verilog needs about 10 kB a cell, about 25 GB, to compile it
+# for gate-reset.
 GATE_SIZE            ?= smallest
 GATE_PARAMS_reduced   = $(TOP_PARAMS_reduced)
 GATE_PARAMS_smallest  = -GNUM_ANT=16 -GNUM_LAYERS=2
@@ -23,9 +23,17 @@ GATE_DIR         = $(BUILD_DIR)/gate/$(GATE_SIZE)
 GATE_NETLIST     = $(GATE_DIR)/hmd_top.v
 GATE_SYN_JOBS   ?= 1
 GATE_SYN_GB     ?= 3
-GATE_SIM_JOBS   ?= 1
+GATE_SIM_JOBS   ?= 3
+GATE_SIM_GB     ?= 9
+GATE_SIM_KB      = $(shell echo $$(( $(GATE_SIM_GB) * 1048576 / $(GATE_SIM_JOBS) )))
+GATE_RESET_GB   ?= $(GATE_SIM_GB)
+GATE_RESET_KB    = $(shell echo $$(( $(GATE_RESET_GB) * 1048576 )))
 GATE_CELL_MODELS = $(BUILD_DIR)/gate/cells.v
-GATE_BLOCKS      = $(GATE_DIR)/blocks.vlt
+GATE_SPLIT       = $(GATE_DIR)/split
+GATE_PLAN        = $(GATE_SPLIT)/plan.json
+GATE_TOP_ARGS    = $(GATE_DIR)/smoke/top.f
+GATE_VFLAGS      = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+GATE_OPT         = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 GATE_MACROS      = dv/gate/hmd_gate_macros.v
 GATE_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -62,33 +70,39 @@ $(GATE_CELL_MODELS): $(SYN_LIBS)
 	    "read_liberty -ignore_miss_func $(SYN_LIBS); write_verilog -noattr $@" \
 	    || { tail -n 20 $(basename $@).log; echo "FAIL gate-smoke (cell functions)"; exit 1; }
 
-# Choose the modules that Verilator builds apart
+# Split the netlist into the modules that Verilator builds apart
 # The netlist keeps its hierarchy, and every large or repeated module is a
-# hierarchical block of its own. Flattening the reduced top took Yosys past
-# 12 GB, and Verilator needs about 20 kB for each cell it elaborates. The
-# first Verilator run stays resident while the blocks are built (6.0 GB on the
-# smallest top, 8.7 GB on the reduced one), and every block run reads the whole
-# netlist again, which takes about 3 GB more for each of GATE_SIM_JOBS. One job
-# keeps the smallest top at 9 GB and builds it in about 90 minutes, and two
-# jobs reach 12 GB.
-$(GATE_BLOCKS): $(GATE_NETLIST) dv/gate/hier_blocks.py
-	@$(PYTHON) dv/gate/hier_blocks.py --netlist $(GATE_NETLIST) --top $(TOP_MODULE) --out $@
+# block of its own. Each block is verilated from a netlist file that holds
+# only its own modules and compiled into a library (--lib-create), which the
+# blocks and the top above it link in. Verilator's own --hierarchical mode is
+# not used, because its first run and every block run read the whole netlist,
+# which passes 9 GB at the smallest size.
+$(GATE_PLAN): $(GATE_NETLIST) dv/gate/hier_blocks.py
+	@$(PYTHON) dv/gate/hier_blocks.py --netlist $(GATE_NETLIST) --top $(TOP_MODULE) --dir $(GATE_SPLIT)
 
 # The harness at the size of the netlist, without the bound checkers, which look
 # inside the RTL units. The netlist is compiled at -O0, because its compile
-# takes far longer than the short run.
-$(GATE_SIM_BIN): $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_BLOCKS) $(GATE_MACROS) $(HARNESS_SRCS) $(HARNESS_HDRS)
-	@echo "[gate] building the harness on the netlist"
+# takes far longer than the short run. The build runs GATE_SIM_JOBS blocks or
+# compiles at a time, each held below its share of GATE_SIM_GB, so a build
+# that outgrows it fails instead of pushing the machine out of memory.
+$(GATE_SIM_BIN): $(GATE_PLAN) $(GATE_CELL_MODELS) $(GATE_MACROS) dv/gate/build_blocks.py $(HARNESS_SRCS) $(HARNESS_HDRS)
 	@mkdir -p $(GATE_SIM_OBJ)
-	@$(VERILATOR) --cc --exe --build --hierarchical -j $(GATE_SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	    --x-assign unique --x-initial unique -Mdir $(GATE_SIM_OBJ) -o hmd_top_gate_tb \
-	    --top-module $(TOP_MODULE) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
+	@rm -f $@
+	@$(PYTHON) dv/gate/build_blocks.py --plan $(GATE_PLAN) --obj $(GATE_DIR)/smoke/blocks \
+	    --verilator $(VERILATOR) --vflags "$(GATE_VFLAGS)" --makeflags "$(GATE_OPT) VK_GLOBAL_OBJS=" \
+	    --jobs $(GATE_SIM_JOBS) --mem-gb $(GATE_SIM_GB) --top-args $(GATE_TOP_ARGS) \
+	    $(GATE_CELL_MODELS) $(GATE_MACROS) || { echo "FAIL gate-smoke (block build)"; exit 1; }
+	@echo "[gate] building the harness on the netlist"
+	@ulimit -v $(GATE_SIM_KB) && /usr/bin/time -f "[gate] top: built in %e s, peak %M kB" -o $(GATE_DIR)/smoke/top.time \
+	    $(VERILATOR) --cc --exe --build -j $(GATE_SIM_JOBS) $(GATE_VFLAGS) -Mdir $(GATE_SIM_OBJ) -o hmd_top_gate_tb \
+	    --top-module $(TOP_MODULE) $(addprefix -MAKEFLAGS ,$(GATE_OPT)) \
 	    -CFLAGS "-std=c++17 -I$(abspath $(HMD_MODEL_DIR)) \
 	    -DTB_NUM_ANT=$(call gate_param,NUM_ANT) \
 	    -DTB_NUM_LAYERS=$(call gate_param,NUM_LAYERS)" \
-	    $(GATE_BLOCKS) $(GATE_CELL_MODELS) $(GATE_NETLIST) $(GATE_MACROS) $(abspath $(HARNESS_SRCS)) \
+	    -f $(GATE_TOP_ARGS) $(GATE_CELL_MODELS) $(GATE_MACROS) $(abspath $(HARNESS_SRCS)) \
 	    > $(GATE_DIR)/smoke/build.log 2>&1 \
 	    || { tail -n 40 $(GATE_DIR)/smoke/build.log; echo "FAIL gate-smoke (build)"; exit 1; }
+	@cat $(GATE_DIR)/smoke/top.time
 
 gate-smoke: $(GATE_SIM_BIN)
 	@echo "[gate_smoke] running"
@@ -101,11 +115,16 @@ gate-smoke: $(GATE_SIM_BIN)
 gate-reset: $(GATE_NETLIST) $(GATE_MACROS) dv/gate/hmd_gate_reset_tb.v
 	@test -n "$(GATE_CELLS)" || { echo "FAIL gate-reset: no ASAP7 cell models"; exit 1; }
 	@mkdir -p $(GATE_DIR)/reset
-	@echo "[gate_reset] compiling the netlist with the ASAP7 cell models"
-	@$(IVERILOG) -g2012 -o $(GATE_DIR)/reset/sim.vvp -I $(RTL_INCDIR) -s hmd_gate_reset_tb \
-	    dv/gate/hmd_gate_reset_tb.v $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
+	@echo "[gate_reset] compiling the netlist with the ASAP7 cell models, held below $(GATE_RESET_GB) GB"
+	@ulimit -v $(GATE_RESET_KB) && /usr/bin/time -f "[gate_reset] compiled in %e s, peak %M kB" \
+	    -o $(GATE_DIR)/reset/build.time $(IVERILOG) -g2012 -o $(GATE_DIR)/reset/sim.vvp -I $(RTL_INCDIR) \
+	    -s hmd_gate_reset_tb dv/gate/hmd_gate_reset_tb.v $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
 	    > $(GATE_DIR)/reset/build.log 2>&1 \
-	    || { tail -n 20 $(GATE_DIR)/reset/build.log; echo "FAIL gate_reset (build)"; exit 1; }
+	    || { tail -n 20 $(GATE_DIR)/reset/build.log; cat $(GATE_DIR)/reset/build.time; \
+	         echo "FAIL gate_reset (build)"; exit 1; }
+	@cat $(GATE_DIR)/reset/build.time
 	@echo "[gate_reset] running"
-	@$(VVP) -n $(GATE_DIR)/reset/sim.vvp | tee $(GATE_DIR)/reset/run.log
+	@ulimit -v $(GATE_RESET_KB) && $(VVP) -n $(GATE_DIR)/reset/sim.vvp | tee $(GATE_DIR)/reset/run.log
 	@grep -q "^PASS gate_reset" $(GATE_DIR)/reset/run.log || { echo "FAIL gate_reset"; exit 1; }
+
+include dv/gate/unit.mk

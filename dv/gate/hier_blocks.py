@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Choose the modules of a gate-level netlist that Verilator builds apart."""
+"""Split a gate-level netlist into the modules that Verilator builds apart."""
 
 import argparse
 import collections
 import functools
+import json
+import os
 import re
 import sys
 
@@ -12,11 +14,23 @@ INSTANCE_RE = re.compile(r"^\s+(\S+) (?:\\\S+|\S+)\s+\(", re.M)
 CELL_SUFFIX = "_ASAP7_75t_R"
 
 
+def write_if_changed(path, text):
+    """Keep the old file and its date when nothing changed, so that make rebuilds only what did."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return False
+    with open(path + ".tmp", "w") as handle:
+        handle.write(text)
+    os.replace(path + ".tmp", path)
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="hierarchical netlist of the top")
     parser.add_argument("--top", required=True, help="top module, never a block")
-    parser.add_argument("--out", required=True, help="Verilator configuration file to write")
+    parser.add_argument("--dir", required=True, help="folder for the split netlist and the build plan")
     parser.add_argument("--min-cells", type=int, default=20000,
                         help="a module of this many cells or more is a block of its own")
     parser.add_argument("--min-repeat-cells", type=int, default=1000,
@@ -24,9 +38,11 @@ def main():
     args = parser.parse_args()
 
     # Read the modules and what each one instantiates
+    print(f"[gate] reading {args.netlist}", flush=True)
     with open(args.netlist) as handle:
         text = handle.read()
     bodies = {match.group(1): match.group(0) for match in MODULE_RE.finditer(text)}
+    del text
     if args.top not in bodies:
         print(f"[gate] {args.top} not found in {args.netlist}")
         return 1
@@ -52,20 +68,73 @@ def main():
     walk(args.top, 1)
 
     # Pick the large modules and the repeated ones
-    blocks = sorted(name for name in uses if name != args.top and (
+    blocks = set(name for name in uses if name != args.top and (
         cells(name) >= args.min_cells or (uses[name] > 1 and cells(name) >= args.min_repeat_cells)))
-    with open(args.out, "w") as handle:
-        handle.write("`verilator_config\n")
-        for name in blocks:
-            handle.write(f'hier_block -module "{name}"\n')
-    # Cells that each Verilator run elaborates, the blocks below it excluded
-    def run_cells(name):
-        return own_cells[name] + sum(count * run_cells(child) for child, count in children[name].items()
+
+    # Gather the modules of each run, stopping at the blocks below it
+    def run_modules(unit):
+        modules = []
+        inner_blocks = set()
+        stack = [unit]
+        while stack:
+            name = stack.pop()
+            if name in modules:
+                continue
+            modules.append(name)
+            for child in children[name]:
+                if child in blocks:
+                    inner_blocks.add(child)
+                else:
+                    stack.append(child)
+        return modules, sorted(inner_blocks)
+
+    units = sorted(blocks) + [args.top]
+    runs = {unit: run_modules(unit) for unit in units}
+
+    # Order the blocks so that every block comes after the blocks it contains
+    order = []
+
+    def visit(unit):
+        if unit in order:
+            return
+        for inner in runs[unit][1]:
+            visit(inner)
+        order.append(unit)
+
+    visit(args.top)
+    order.remove(args.top)
+
+    # Write one netlist file for each run
+    source_dir = os.path.join(args.dir, "src")
+    os.makedirs(source_dir, exist_ok=True)
+    changed = 0
+    for unit in units:
+        modules, _ = runs[unit]
+        changed += write_if_changed(os.path.join(source_dir, unit + ".v"),
+                                    "".join(bodies[name] for name in sorted(modules)))
+
+    # Count the cells that each Verilator run elaborates, the blocks below it excluded
+    @functools.lru_cache(maxsize=None)
+    def elaborated(name):
+        return own_cells[name] + sum(count * elaborated(child) for child, count in children[name].items()
                                      if child not in blocks)
 
-    largest = max(run_cells(name) for name in blocks + [args.top])
-    print(f"[gate] {cells(args.top):,} cells, {len(blocks)} modules built apart: {' '.join(blocks)}")
-    print(f"[gate] at most {largest:,} cells in one Verilator run")
+    run_cells = {unit: elaborated(unit) for unit in units}
+
+    # Write the plan that dv/gate/build_blocks.py follows
+    plan = {
+        "top": args.top,
+        "order": order,
+        "blocks": {unit: runs[unit][1] for unit in units},
+        "cells": run_cells,
+    }
+    with open(os.path.join(args.dir, "plan.json"), "w") as handle:
+        json.dump(plan, handle, indent=1)
+
+    largest = max(units, key=lambda unit: run_cells[unit])
+    print(f"[gate] {cells(args.top):,} cells, {len(blocks)} modules built apart, "
+          f"{changed} netlist files changed")
+    print(f"[gate] at most {run_cells[largest]:,} cells in one Verilator run ({largest})")
     return 0
 
 
