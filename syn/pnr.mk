@@ -111,6 +111,13 @@ PNR_FLOW_hmd_chol  = $(PNR_FLOW_LARGE) $(PNR_FLOW_PIN_BOUND)
 PNR_FLOW_hmd_gram  = $(PNR_FLOW_LARGE) $(PNR_FLOW_PIN_BOUND)
 PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
 
+# Placement density of hmd_egress
+# Its 27 register-file macros are placed along the die edges. At the default
+# density of 0.60, detailed placement after global routing found no site for
+# 14 of the wire buffers that the routing's design repair added (DPL-0036),
+# and at 0.45 it places every one.
+PNR_FLOW_hmd_egress = PLACE_DENSITY=0.45
+
 # Hold margin of hmd_stats
 # The port-fed registers of hmd_stats (rx_stray_ctx into stray_ctx_reg, for
 # one) met hold by 0.3 ps at WC after clock-tree synthesis, and detailed
