@@ -85,9 +85,14 @@ JobSpec random_spec(Rng& rng, int groups, int index, std::vector<int>* deck, int
     for (int layers = 1; layers <= kNumLayers; ++layers) deck->push_back(layers);
     std::shuffle(deck->begin(), deck->end(), rng);
   }
+  // Keep a layer count above the antenna count for a later, wider job
   const int most = std::min(kNumLayers, antennas);
-  spec.layers = deck->back() <= most ? deck->back() : uniform_int(rng, 1, most);
-  deck->pop_back();
+  if (deck->back() <= most) {
+    spec.layers = deck->back();
+    deck->pop_back();
+  } else {
+    spec.layers = uniform_int(rng, 1, most);
+  }
   spec.gsize = index % 3;
   spec.groups = spec.gsize == 2 ? std::min(groups, 3) : groups;
   spec.mod = chance(rng, 0.5) ? uniform_mods(uniform_int(rng, 0, 3)) : uint32_t(rng());
