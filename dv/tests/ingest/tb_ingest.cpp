@@ -422,6 +422,7 @@ class Bench {
     gate_pending_ = 0xffff;
     first_after_reset_ = true;
     ce_seq_ = 0;
+    ce_ended_job_ = -1;
   }
 
   // Knobs
@@ -476,8 +477,13 @@ class Bench {
   // Coverage
   void count(const std::string& name) { ++coverage_[name]; }
 
+  uint64_t seen(const std::string& name) const {
+    const auto item = coverage_.find(name);
+    return item == coverage_.end() ? 0 : item->second;
+  }
+
   void require(const std::string& name, uint64_t minimum) {
-    const uint64_t seen = coverage_.count(name) ? coverage_[name] : 0;
+    const uint64_t seen = this->seen(name);
     bench_.check(seen >= minimum, "coverage: %s seen %llu times, expected at least %llu",
                  name.c_str(), static_cast<unsigned long long>(seen),
                  static_cast<unsigned long long>(minimum));
@@ -788,6 +794,18 @@ class Bench {
     if (room && !tready(kCe) && driver_[kCe].offering) {
       count(held_first ? "CE first beat held behind a first beat" : "CE first beat held by the gate");
     }
+
+    // In the cycle a head ends by an abort or an error the next group is not
+    // known, so the hold must judge it as the strictest group even where the
+    // limits still admit the ended head's group
+    const int ended = ce_ended_job_;
+    ce_ended_job_ = -1;
+    if (ended >= 0 && room && next_first_[kCe] && !held_first && !last_.ce_out_valid &&
+        !last_.take[kCe] &&
+        gate_admits(jobs_[ended].spec, gate_queued_, gate_tail_, gate_pending_) &&
+        !gate_admits(strictest_spec(), gate_queued_, gate_tail_, gate_pending_)) {
+      count("CE head end judged as the strictest group");
+    }
   }
 
   void read_reports() {
@@ -1037,9 +1055,15 @@ class Bench {
                  "%s: window %d tag %d, expected %d tag %d", name.c_str(), r.win_open[port],
                  r.win_tag[port], win.open, win.tag);
 
+    // Count a beat that leaves ahead of a group's first beat taken behind it
+    if (port == kCe && leaves && held.size() == kInputBeats && !held[0].first && held[1].first) {
+      count("CE beat left ahead of a held first beat");
+    }
+
     // Move the head and the buffer on
     if (head >= 0 && head_ends) {
       head_[port] = -1;
+      if (port == kCe) ce_ended_job_ = head;
     } else if (load >= 0) {
       head_[port] = load;
     }
@@ -1422,6 +1446,7 @@ class Bench {
   Cycle last_{};
   std::deque<CeBeat> ce_expect_;
   int ce_seq_ = 0;
+  int ce_ended_job_ = -1;
   size_t samp_job_ = 0;
   bool samp_element_open_ = false;
   bool last_samp_first_ = false;
@@ -2106,6 +2131,135 @@ void phase_throughput(Bench& tb) {
               static_cast<unsigned long long>(last_ce - first_ce + 1));
 }
 
+// Kill a two-beat group's head in the cycle its last beat reaches the front,
+// with the next job's one-beat groups offered behind it. The last beat waits
+// for a cycle, the next group's first beat is taken behind it, and the last
+// beat then leaves by the kill's window. The port still holds that first
+// beat, so it must keep TREADY low before the group after it.
+void phase_kill_last_estimate(Bench& tb, int rounds) {
+  set_rates(tb, 1.0, 1.0);
+  const char* const item = "CE beat left ahead of a held first beat";
+  for (int round = 0; round < rounds; ++round) {
+    Spec spec = shaped(tb, kUplink, 1, 2, 0, 1);
+    spec.layers = 1;
+    spec.mask = tb.random_mask(2, 2, false);
+    const int victim = tb.add_job(spec);
+    tb.push(victim);
+    const std::vector<Beat> victim_ce = tb.beats(victim, kCe);
+    tb.send(kCe, {victim_ce[0]});
+    tb.send(kRx, tb.beats(victim, kRx));
+    tb.job(victim).port[kCe].expect_status = kAbort;
+
+    Spec next = shaped(tb, kUplink, 1, 1, 0, 3);
+    next.layers = 1;
+    next.mask = tb.random_mask(1, 1, false);
+    const int follower = tb.add_job(next);
+    tb.push(follower);
+    tb.send(kRx, tb.beats(follower, kRx));
+    const std::vector<Beat> follower_ce = tb.beats(follower, kCe);
+    tb.job(follower).expect_complete = true;
+
+    // Send the last beat once the first has left the gate register, and
+    // abort so that the kill is up in the cycle after the beat is taken
+    const uint64_t before = tb.seen(item);
+    int quiet = 0;
+    bool sent = false;
+    tb.run("kill as the last estimate beat reaches the front", 200000, [&]() {
+      const PortProgress& p = tb.job(victim).port[kCe];
+      const Cycle& last = tb.last_cycle();
+      if (sent) return;
+      const bool idle = p.started && p.beat == 1 && !p.ended && tb.held(kCe) == 0 &&
+                        !last.ce_out_valid && !last.take[kCe];
+      quiet = idle ? quiet + 1 : 0;
+      if (quiet >= 2) {
+        tb.send(kCe, {victim_ce[1]});
+        tb.send(kCe, follower_ce);
+        tb.abort(victim);
+        sent = true;
+      }
+    });
+    tb.base().check(sent && tb.seen(item) > before,
+                    "round %d: the last estimate beat did not leave ahead of a held first beat "
+                    "(sent %d)",
+                    round, sent);
+  }
+  std::printf("[%s] kill as the last estimate beat reaches the front: %d rounds, %llu beats left "
+              "ahead of a held first beat\n",
+              tb.name(), rounds, static_cast<unsigned long long>(tb.seen(item)));
+}
+
+// End a CE head by an abort or an error while the limits admit the head's
+// group but not the strictest one. The next group is not known in the cycle
+// of the end, so the port must hold TREADY in the cycle after it.
+void phase_gate_end(Bench& tb, int rounds) {
+  set_rates(tb, 1.0, 1.0);
+  static const char* const kKind[3] = {"abort of an exact head", "SHORT of an exact head",
+                                       "abort of a K-best head"};
+  const char* const item = "CE head end judged as the strictest group";
+  for (int round = 0; round < rounds; ++round) {
+    const int kind = round % 3;
+    Spec spec = shaped(tb, kUplink, 2, 1, 0, 2);
+    spec.layers = std::min(spec.layers, 8);
+    spec.kbest = kind == 2;
+    const int beats = beats_per_group(spec, kCe);
+
+    // Pick work ahead that the head's group fits and the strictest does not
+    const int low = kGateLimit - kKbTail + 1;
+    const int high = spec.kbest ? kGateLimit - kKbTail + beats : kGateLimit;
+    const int work = static_cast<int>(tb.base().uniform(low, high));
+    tb.pending_cycles = static_cast<int>(tb.base().uniform(0, work / 4));
+    tb.queued_cycles = work - tb.pending_cycles;
+    tb.tail_cycles = 0;
+
+    const int id = tb.add_job(spec);
+    tb.push(id);
+    std::vector<Beat> list = tb.beats(id, kCe);
+    const size_t per_group = static_cast<size_t>(beats);
+    if (kind == 1) {
+      list[per_group].tlast = true;
+      list.resize(per_group + 1);
+      tb.job(id).port[kCe].expect_status = kShort;
+    } else {
+      list.resize(per_group);
+      tb.job(id).port[kCe].expect_status = kAbort;
+    }
+    tb.send(kCe, list);
+    tb.send(kRx, tb.beats(id, kRx));
+
+    // Abort between groups once the port is idle, then send a job that must
+    // complete behind the ended head
+    const uint64_t before = tb.seen(item);
+    int quiet = 0;
+    bool aborted = kind == 1;
+    bool followed = false;
+    const std::string name = std::string("CE end under the limits, ") + kKind[kind];
+    tb.run(name.c_str(), 200000, [&]() {
+      const PortProgress& p = tb.job(id).port[kCe];
+      const Cycle& last = tb.last_cycle();
+      if (!aborted) {
+        const bool idle = p.group == 1 && p.beat == 0 && !p.ended && tb.held(kCe) == 0 &&
+                          !last.ce_out_valid && !last.take[kCe];
+        quiet = idle ? quiet + 1 : 0;
+        if (quiet >= 3) {
+          tb.abort(id);
+          aborted = true;
+        }
+      } else if (!followed && p.ended) {
+        normal_job(tb, shaped(tb, kUplink, 1, 1, 0, 1));
+        followed = true;
+      }
+    });
+    tb.base().check(aborted && followed && tb.seen(item) > before,
+                    "%s: the head did not end with only its own group admitted (work %d)",
+                    name.c_str(), work);
+  }
+  tb.queued_cycles = 0;
+  tb.pending_cycles = 0;
+  tb.tail_cycles = 0;
+  std::printf("[%s] CE end under the limits: %d rounds, %llu ends judged as the strictest group\n",
+              tb.name(), rounds, static_cast<unsigned long long>(tb.seen(item)));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2135,6 +2289,8 @@ int main(int argc, char** argv) {
   phase_reset_held(tb);
   tb.reset(4);
   phase_random(tb, 60);
+  phase_kill_last_estimate(tb, 6);
+  phase_gate_end(tb, 9);
 
   // Every rule must have been exercised
   tb.report_coverage();
@@ -2162,6 +2318,8 @@ int main(int argc, char** argv) {
     tb.require(event, 10);
   }
   tb.require("CE first beat accepted after a mid-group end", 1);
+  tb.require("CE beat left ahead of a held first beat", 6);
+  tb.require("CE head end judged as the strictest group", 9);
   for (const char* port : {"CE", "RX", "SYM"}) {
     const std::string name(port);
     for (const char* event : {" beat waits for a head", " beat waits for a killed head",
