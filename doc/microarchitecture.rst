@@ -568,10 +568,22 @@ K-best search tail.
 
 - ``queued_apply_cycles`` from ``hmd_wbuf`` counts every slot that is READY,
   or BUILDING with its W rows written, and whose context is not killed, at
-  its group's apply cost, and adds the larger of the remaining cycles of the
-  group in apply and the drain of the Jacobi loop. A group costs its cycles
-  per element times 168, doubled for 24 and quadrupled for 48 subcarriers. A
-  Jacobi slot whose group is near-singular is counted at its exact cost. The
+  its group's apply cost, and adds ``app_remaining`` from ``hmd_apply`` for
+  the group in apply. A group costs its cycles per element times 168, doubled
+  for 24 and quadrupled for 48 subcarriers. A Jacobi slot whose group is
+  near-singular is counted at its exact cost. ``app_remaining`` is an upper
+  bound of the cycles until the array is free of the group in apply, as long
+  as the group's samples are there when apply can take them. It starts at
+  the group's cost and loses each element's cost at the element's last beat.
+  A Jacobi group also starts with the returns then in the loop, (K + 1) × 12
+  cycles, and 7 cycles for the wait of an exact or downlink element behind
+  a final pass. The (K + 1) × 12 cycles cover the end of the loop, where
+  the last element's K + 1 returns come 13 cycles apart and may be all that
+  is left in the array. Its elements keep their K + 1 returns in the count
+  at their last beat, and each return takes one cycle off. After the group's
+  last beat, apply reports the drain of the loop, (K + 1) × 13 + 7 cycles
+  counted down from that beat. The bound exceeds the true figure by up to
+  (K + 1) × 12 cycles when the loop is full as the last element starts. The
   output backlog is added at one cycle a beat. It is the count of output
   buffer credits in use in ``hmd_apply_credit``, which covers the beats of
   every started exact, Jacobi or downlink element until they leave the port.
@@ -660,16 +672,9 @@ report leaves out (O10 in the design review).
 The first LLR beat of a Jacobi group of three or four iterations comes about
 100 cycles after its apply starts, because the loop takes a burst of elements
 through every iteration before the first one leaves. The gate leaves 120
-cycles for that, so a small error in the work ahead takes such a group past
-900 cycles. A Jacobi group in apply is one source of such an error. Apply reports
-the larger of its remaining element costs and the drain of its loop, and as
-the loop takes its elements in bursts, that figure runs ahead of the loop (by
-34 cycles in the case of 911 cycles below). The first group of a Jacobi job in the mixed
-uplink streams takes up to 911 cycles at 16 antennas and 2 layers, 919 at
-16x4 and 902 at 64x16 (``make test-top_latency_gate_mix``,
-``make test-top_latency_gate_mix_reduced`` and
-``make test-top_latency_gate_mix_full``). The case of 911 cycles is a
-four-iteration group at 16x1 behind a three-iteration group at S = 48.
+cycles for that, so a small shortfall in the work ahead takes such a group
+past 900 cycles. For that reason apply reports a bound of its work rather
+than an estimate.
 
 The gate exists for the latency target of 900 cycles from the handshake of a
 group's last estimate beat to the first cycle in which its first LLR beat is
@@ -679,16 +684,21 @@ groups of apply (R11 in the design review). The Gram-idle term and the build
 estimate close the gap that C4 found, and the hold on TREADY keeps the wait
 of a group of one or two estimate beats before its handshake. The two stream
 tests send groups of one or two estimate beats with the LLR port ready in 95%
-of cycles, and measure these worst cases along with the loaded tests.
+of cycles, and the three mix tests send random mixes of exact, Jacobi and
+K-best uplink jobs at 16x2, 16x4 and 64x16 in the same way. They measure
+these worst cases along with the loaded tests.
 
-========================================  ====================================
-Test                                      Worst latency (cycles)
-========================================  ====================================
-``make test-top_throughput``              729
-``make test-top_jacobi_throughput``       757 to 797 (K = 1 to 4)
-``make test-top_latency_gate_streams``    735 exact, 872 Jacobi, 777 K-best
-``make test-top_latency_gate_smallest``   818 exact, 872 Jacobi, 776 K-best
-========================================  ====================================
+============================================  ================================
+Test                                          Worst latency (cycles)
+============================================  ================================
+``make test-top_throughput``                  729
+``make test-top_jacobi_throughput``           706 to 720 (K = 4 to 1)
+``make test-top_latency_gate_streams``        735 exact, 763 Jacobi, 777 K-best
+``make test-top_latency_gate_smallest``       818 exact, 782 Jacobi, 776 K-best
+``make test-top_latency_gate_mix``            830 exact, 830 Jacobi, 777 K-best
+``make test-top_latency_gate_mix_reduced``    827 exact, 836 Jacobi, 779 K-best
+``make test-top_latency_gate_mix_full``       830 exact, 858 Jacobi, 780 K-best
+============================================  ================================
 
 Flow control
 ------------

@@ -80,6 +80,7 @@ module hmd_apply #(
   localparam REMAINING_W = 13;
   localparam LOOP_W = 7;
   localparam DRAIN_W = 7;
+  localparam EXTRA_W = 8;
   localparam NEED_W = 3;
   localparam COST_W = 4;
   localparam PASSES_W = 3;
@@ -88,6 +89,9 @@ module hmd_apply #(
   localparam ORDER_W = `HMD_MAX_BLOCKS * BLOCK_W;
   localparam DEMAP_WAIT_W = 2;
   localparam SLOTS = 2;
+
+  // A Jacobi element's loop passes are its iteration field plus two
+  localparam [COST_W-1:0] FIELD_TO_PASSES = 2;
 
   // Steps reach the array's sums after the beat and operand registers, the
   // multipliers and one adder level per lane doubling but the first
@@ -219,10 +223,10 @@ module hmd_apply #(
   reg                        cur_kbest_reg;
   reg  [       LAYERS_W-1:0] cur_layers_reg;
   reg  [         NEED_W-1:0] cur_need_reg;
-  reg  [         COST_W-1:0] cur_cost_reg;
   reg  [       PASSES_W-1:0] cur_passes_reg;
   reg  [        ORDER_W-1:0] cur_order_reg;
   reg  [        STEPS_W-1:0] cur_steps_reg;
+  reg  [         COST_W-1:0] cur_step_reg;
   reg  [    REMAINING_W-1:0] remaining_reg;
   reg                        boundary_reg;
 
@@ -364,6 +368,23 @@ module hmd_apply #(
   assign app_take = take_offer;
   assign samp_ready = beat || drop;
 
+  // Count the group's apply work down
+  // A Jacobi group's count also holds the returns in the loop and the drain
+  // after its last element, from hmd_apply_reserve. Its elements keep their
+  // K + 1 returns in the count when they end, and each return takes one off.
+  wire [       EXTRA_W-1:0] take_extra;
+  wire [        COST_W-1:0] info_step;
+  wire [   REMAINING_W-1:0] take_cycles;
+  wire [   REMAINING_W-1:0] take_end_cycles;
+  wire [   REMAINING_W-1:0] end_cycles;
+
+  assign info_step = info_jacobi
+      ? info_cost - {{(COST_W - ITER_W) {1'b0}}, info_iter} - FIELD_TO_PASSES : info_cost;
+  assign take_cycles = info_jacobi
+      ? info_cycles + {{(REMAINING_W - EXTRA_W) {1'b0}}, take_extra} : info_cycles;
+  assign take_end_cycles = take_cycles - {{(REMAINING_W - COST_W) {1'b0}}, info_step};
+  assign end_cycles = remaining_reg - {{(REMAINING_W - COST_W) {1'b0}}, cur_step_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg     <= 1'b0;
@@ -391,10 +412,11 @@ module hmd_apply #(
       if (group_stop) begin
         remaining_reg <= {REMAINING_W{1'b0}};
       end else if (take) begin
-        remaining_reg <= info_cycles
-            - (elem_end ? {{(REMAINING_W - COST_W) {1'b0}}, info_cost} : {REMAINING_W{1'b0}});
+        remaining_reg <= elem_end ? take_end_cycles : take_cycles;
       end else if (elem_end) begin
-        remaining_reg <= remaining_reg - {{(REMAINING_W - COST_W) {1'b0}}, cur_cost_reg};
+        remaining_reg <= end_cycles;
+      end else if (ret_issue && active_reg && cur_jacobi_reg) begin
+        remaining_reg <= remaining_reg - 1'b1;
       end
     end
   end
@@ -409,7 +431,7 @@ module hmd_apply #(
       cur_kbest_reg  <= info_kbest;
       cur_layers_reg <= info_layers;
       cur_need_reg   <= info_need;
-      cur_cost_reg   <= info_cost;
+      cur_step_reg   <= info_step;
       cur_passes_reg <= info_passes;
       cur_order_reg  <= info_order;
       cur_steps_reg  <= info_steps;
@@ -429,7 +451,8 @@ module hmd_apply #(
       .LOOP_DELAY  (LOOP_DELAY),
       .UPDATE_DEPTH(UPDATE_DEPTH),
       .PASSES_W    (PASSES_W),
-      .DRAIN_W     (DRAIN_W)
+      .DRAIN_W     (DRAIN_W),
+      .EXTRA_W     (EXTRA_W)
   ) u_reserve (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -448,6 +471,7 @@ module hmd_apply #(
       .class_free  (class_free),
       .final_free  (final_free),
       .drain       (drain),
+      .take_extra  (take_extra),
       .reservations(reservations)
   );
 

@@ -7,7 +7,8 @@ module hmd_apply_reserve #(
     parameter UPDATE_DEPTH = 4,
     // Derived, leave at default
     parameter PASSES_W = 3,
-    parameter DRAIN_W = 7
+    parameter DRAIN_W = 7,
+    parameter EXTRA_W = 8
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -26,6 +27,7 @@ module hmd_apply_reserve #(
     output wire                     class_free,
     output wire                     final_free,
     output wire [      DRAIN_W-1:0] drain,
+    output wire [      EXTRA_W-1:0] take_extra,
     output wire [   LOOP_DELAY-1:0] reservations
 );
 
@@ -34,6 +36,7 @@ module hmd_apply_reserve #(
   localparam FINAL_W = $clog2(UPDATE_DEPTH + (1 << SLOT_PASSES_W));
   localparam [DRAIN_W-1:0] DRAIN_STEP = LOOP_DELAY[DRAIN_W-1:0];
   localparam [FINAL_W-1:0] UPDATE_STAGES = UPDATE_DEPTH[FINAL_W-1:0];
+  localparam integer FINAL_WAIT = UPDATE_DEPTH + (1 << SLOT_PASSES_W) - 1;
 
   // The final pass is the (K + 1)th, and the field holds K - 1
   localparam [DRAIN_W-1:0] FIELD_TO_PASSES = 2;
@@ -76,7 +79,8 @@ module hmd_apply_reserve #(
   // Count the cycles until the final pass of an ended Jacobi group
   // The last element issues its final pass (K + 1) loop delays after its
   // last beat. Those cycles are reported as remaining apply work, because a
-  // group of another class cannot start before then.
+  // group of another class cannot start before then. The longest wait of an
+  // exact or downlink element behind a final pass is added, see below.
   reg  [DRAIN_W-1:0] drain_reg;
   reg  [DRAIN_W-1:0] drain_start;
   wire [ ITER_W-1:0] drain_iter;
@@ -86,7 +90,7 @@ module hmd_apply_reserve #(
   assign drain_passes = {{(DRAIN_W - ITER_W) {1'b0}}, drain_iter} + FIELD_TO_PASSES;
 
   always @(*) begin
-    drain_start = drain_passes * DRAIN_STEP;
+    drain_start = drain_passes * DRAIN_STEP + FINAL_WAIT[DRAIN_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -98,6 +102,35 @@ module hmd_apply_reserve #(
       drain_reg <= drain_reg - 1'b1;
     end
   end
+
+  // Count the returns still to issue
+  reg [DRAIN_W-1:0] pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {DRAIN_W{1'b0}};
+    end else if (loop_start) begin
+      pending_reg <= pending_reg + drain_passes;
+    end else if (ret_issue) begin
+      pending_reg <= pending_reg - 1'b1;
+    end
+  end
+
+  // Add the loop's work to a Jacobi group at its take
+  // Returns already in the loop hold the array while the group issues. The
+  // last element's K + 1 returns are counted in its cost but come one loop
+  // delay apart after its last beat, so up to (K + 1) (LOOP_DELAY - 1)
+  // cycles of the loop's drain are added as well, and the wait behind the
+  // final pass.
+  localparam [EXTRA_W-1:0] IDLE_STEP = LOOP_DELAY - 1;
+
+  reg [EXTRA_W-1:0] take_idle;
+
+  always @(*) begin
+    take_idle = {{(EXTRA_W - DRAIN_W) {1'b0}}, drain_passes} * IDLE_STEP;
+  end
+
+  assign take_extra = {{(EXTRA_W - DRAIN_W) {1'b0}}, pending_reg} + take_idle + FINAL_WAIT[EXTRA_W-1:0];
 
   // Pace results behind a final pass
   // A Jacobi result leaves the update UPDATE_DEPTH cycles after the exact

@@ -52,6 +52,11 @@ module hmd_apply_chk #(
     input logic                  final_free,
     input logic                  beat_jacobi,
     input logic [LOOP_DELAY-1:0] reservations,
+    input logic [         15:0] app_remaining,
+    input logic [         12:0] remaining_reg,
+    input logic                  group_end,
+    input logic [          6:0] drain_start,
+    input logic [          6:0] pending_reg,
     input logic [ 2*LOOP_W-1:0] loop_count,
     input logic                  jacobi_valid,
     input logic                  jacobi_entry,
@@ -156,6 +161,31 @@ module hmd_apply_chk #(
         ret_valid && ret_entry == 1'(e) |-> loop_count[e*LOOP_W+:LOOP_W] != '0);
   end
 
+  // Remaining apply work
+  // The report for the estimate gate never runs ahead of the array. It is
+  // zero only with no group in apply and the loop empty, it covers every
+  // reserved return, and at a Jacobi group's end it covers the K + 1 loop
+  // delays until the group's final pass.
+  a_remaining_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      app_remaining == '0 |-> !active_reg && reservations == '0);
+
+  a_remaining_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !active_reg |-> remaining_reg == '0);
+
+  for (genvar r = 0; r < LOOP_DELAY; r++) begin : g_reserved
+    a_remaining_return :
+    assert property (@(posedge clk) disable iff (!rst_n) reservations[r] |-> app_remaining > 16'(r));
+  end
+
+  a_remaining_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_end && beat_jacobi |-> app_remaining > 16'(drain_start));
+
+  // Every counted return is in the loop, so the count empties with it
+  a_pending_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) reservations == '0 |-> pending_reg == '0);
+
   // Jacobi results never meet exact or downlink results on the xa bus
   a_xa_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(jacobi_valid && res_valid_reg && !res_jacobi));
@@ -224,7 +254,7 @@ module hmd_apply_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) xa_kbest |-> m_xa_elem_last && !m_xa_tx);
 
   logic unused_inputs;
-  assign unused_inputs = ^{take, boundary_reg, ret_final, reservations[LOOP_DELAY-1:1]};
+  assign unused_inputs = ^{take, boundary_reg, ret_final};
 
 endmodule
 
@@ -244,6 +274,8 @@ bind hmd_apply hmd_apply_chk #(
     .kb_credit_reg  (u_credit.kb_credit_reg),
     .ctx_count_reg  (u_credit.ctx_count_reg),
     .entry_count_reg(u_credit.entry_count_reg),
+    .drain_start    (u_reserve.drain_start),
+    .pending_reg    (u_reserve.pending_reg),
     .jacobi_valid   (u_result.jacobi_valid),
     .jacobi_entry   (u_result.jacobi_entry),
     .res_valid_reg  (u_result.res_valid_reg),
