@@ -156,6 +156,7 @@ struct KillPlan {
     bool mid = false;       // after the first beat of that element
     bool drain = false;     // keep presenting the element's remaining beats
     bool after_last = false;  // in the cycle after the element's last beat is taken
+    bool at_issue = false;    // in the cycle after apply issues the element's first beat
 };
 
 struct Job {
@@ -935,7 +936,10 @@ void sample() {
             skid_beats.pop_front();
             Job& job = jobs[taken.job];
             if (taken.last) job.groups[taken.group].elements[taken.element].in_cycle = cycle;
-            if (taken.abort) {
+            if (taken.abort && job.kill.at_issue) {
+                std::printf("[apply_out] job %d aborted at the first beat of element %ld\n", job.id, taken.index);
+                raise_kill(job);
+            } else if (taken.abort) {
                 std::printf("[apply_out] job %d aborted after element %ld, %s\n", job.id, taken.index,
                             top->app_take ? "taken with its group's slot" : "inside its group");
                 CHECK(top->app_take, "job %d: element %ld did not start its group", job.id, taken.index);
@@ -973,7 +977,8 @@ void sample() {
         beat.index = samp_element;
         for (int g = 0; g < samp_group; g++) beat.index += long(job.groups[g].elements.size());
         beat.last = samp_beat == beats;
-        beat.abort = beat.last && job.kill.enabled && job.kill.after_last && beat.index == job.kill.element;
+        beat.abort = job.kill.enabled && beat.index == job.kill.element &&
+                     ((beat.last && job.kill.after_last) || (samp_beat == 1 && job.kill.at_issue));
         skid_beats.push_back(beat);
         if (samp_beat == beats) {
             samp_beat = 0;
@@ -1342,7 +1347,7 @@ void drive_samples() {
     // Kill plan: the sequencer raises kill once ingest reaches the element
     long index = samp_element;
     for (int g = 0; g < samp_group; g++) index += long(job.groups[g].elements.size());
-    if (job.kill.enabled && !job.kill.after_last && !job.killed && index == job.kill.element &&
+    if (job.kill.enabled && !job.kill.after_last && !job.kill.at_issue && !job.killed && index == job.kill.element &&
         samp_beat == (job.kill.mid ? 1 : 0)) {
         raise_kill(job);
     }
@@ -1555,6 +1560,11 @@ void report_jobs(int first) {
               job.ns_expected);
         CHECK(job.groups_seen == job.groups_expected, "job %d groups out %d, expected %d", job.id, job.groups_seen,
               job.groups_expected);
+        if (job.kill.enabled && job.kill.at_issue) {
+            CHECK(job.killed && job.xa_matched == job.kill.element,
+                  "job %d killed at the first beat of element %d has %ld elements out bit-exact", job.id,
+                  job.kill.element, job.xa_matched);
+        }
         if (job.kill.enabled && job.kill.after_last) {
             CHECK(job.killed && job.xa_matched == job.kill.element + 1,
                   "job %d killed after the last beat of element %d has %ld elements out bit-exact", job.id,
@@ -1792,6 +1802,18 @@ void kbest_phases() {
         JobSpec jacobi{"Jacobi after kill", kNumLayers, -1, false, full_blocks, 0, 1, true};
         jacobi.jacobi = true;
         jobs.push_back(make_job(7, jacobi));
+
+        // Kill as apply issues an element's first beat, so that the kill
+        // finds a K-best element in the middle of its issue whatever the
+        // timing of the output credits
+        for (int offset = 1; offset <= 3; ++offset) {
+            Job again = make_job(6 + 2 * offset, kbest_spec("K-best killed at its issue", 8, full_blocks, 2, false));
+            again.kill.enabled = full_blocks > 1;
+            again.kill.element = jobs[0].kill.element + offset;
+            again.kill.at_issue = true;
+            jobs.push_back(again);
+            jobs.push_back(make_job(7 + 2 * offset, kbest_spec("K-best after kill", 8, full_blocks, 1, false)));
+        }
     }
     ready_probability = 0.7;
     sample_probability = 0.95;
