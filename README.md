@@ -178,8 +178,8 @@ Longer runs have their own targets: `make top-bitexact-500`,
 reference model's K-best LLRs of the same 2,000 groups, held to the same
 limits). `make synth` synthesizes and times the full-size
 `hmd_top` (see Synthesis), `make pnr` runs the layout flow unit by unit (see
-Layout), and `make gate-netlist`, `make gate-smoke` and `make gate-reset` run
-the gate-level checks. None of these run in CI. The synthesis, layout and
+Layout), and `make gate-netlist`, `make gate-smoke`, `make gate-reset` and
+`make gate-unit` run the gate-level checks. None of these run in CI. The synthesis, layout and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
@@ -231,12 +231,13 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0052 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
 | The same, 200 groups | at most 5.99 cycles per element | 4.000 cycles per element, latency at most 749 cycles | `make top-throughput-200` |
-| Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.216 cycles per element (136.4 M elements/s) | `make test-top_dl_throughput` |
-| Latency, last estimate beat to first LLR beat | at most 900 cycles | 512 idle, 733 under load on every group | `make test-top_latency`, `make test-top_throughput` |
-| Latency behind a Jacobi or exact job whose group waits for a W slot, and behind output beats waiting in the output buffer (K-best search, or the LLR port ready 95%) | at most 900 cycles | 818 and 769 behind the waiting group, 778 and 831 behind the buffered beats | `make test-top_latency_gate` |
-| Latency of streams of groups with one or two estimate beats, at 64x16 and at 16 antennas and 2 layers | at most 900 cycles | missed, see Known issues | `make test-top_latency_gate_streams`, `make test-top_latency_gate_smallest`, `make test-top_latency_gate_mix` |
-| Latency, last estimate beat to first TX beat | reported | 585 idle, 841 under load | `make test-top_dl_throughput` |
-| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 865 at the most over 36 cases | `make test-top_latency_few` |
+| Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.210 cycles per element (136.6 M elements/s) | `make test-top_dl_throughput` |
+| Latency, last estimate beat to first LLR beat | at most 900 cycles | 513 idle, 729 under load on every group | `make test-top_latency`, `make test-top_throughput` |
+| Latency behind a Jacobi or exact job whose group waits for a W slot, and behind output beats waiting in the output buffer (K-best search, or the LLR port ready 95%) | at most 900 cycles | 807 and 769 behind the waiting group, 778 and 810 behind the buffered beats | `make test-top_latency_gate` |
+| Latency of 256-QAM streams of groups with one to four estimate beats, LLR port ready 95%, exact, Jacobi (K = 4) and K-best | at most 900 cycles | 735, 763 and 777 at 64x16 on one antenna block; 751, 776 and 779 at 16x4; 818, 782 and 776 at 16x2 | `make test-top_latency_gate_streams`, `make test-top_latency_gate_reduced`, `make test-top_latency_gate_smallest` |
+| Latency of random uplink mixes of exact, Jacobi and K-best jobs (12 to 48 subcarriers, every antenna block and layer count the build allows), LLR port ready 95% | at most 900 cycles | 830, 858 and 780 at 64x16; 827, 836 and 779 at 16x4; 830, 830 and 777 at 16x2 (exact, Jacobi, K-best) | `make test-top_latency_gate_mix_full`, `make test-top_latency_gate_mix_reduced`, `make test-top_latency_gate_mix` |
+| Latency, last estimate beat to first TX beat | reported | 586 idle, 766 under load | `make test-top_dl_throughput` |
+| Latency at 8x8 and 16x16 in every mode, 12 to 48 subcarriers, idle and under load | at most 900 cycles | 822 at the most over 36 cases | `make test-top_latency_few` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 474 uplink, 553 downlink | `make test-chol` |
 | Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 46 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
 | LLR and TX stalls of 60 to 300 cycles with a beat at the head of the output buffer and of the K-best store, with RAM models whose read data is undefined after a cycle without a read | every beat | more than 100 waits of 32 cycles or more on each port, over 100 of them on K-best beats, 0 mismatches | `make test-top_stall_head` |
@@ -249,12 +250,12 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
 | Deliberate one-line RTL faults caught | every row, at most two waived | 57 rows: 47 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55 and M56 survivors listed in the known issues | `make mutants`, `make eqy` |
-| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 52 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
+| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 49 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
 | Jacobi element cost at 16, 32 and 64 antennas, 4 to 16 layers, K = 1 to 4 | the stated cost | every point of the sweep within its cost | `make test-apply_out_cost` |
-| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 368 to 407 idle, at most 799 under load | `make test-top_jacobi_throughput` |
+| Jacobi latency, last estimate beat to first LLR beat, K = 1 to 4 | at most 900 cycles | 369 to 408 idle, at most 720 under load | `make test-top_jacobi_throughput` |
 | Jacobi weight build at 64x16, last estimate beat to W ready | reported | 283 cycles (the exact factorization runs first to check the pivots) | `make test-chol` |
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
@@ -268,8 +269,8 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
-| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.998 cycles per element | `make test-top_kbest_throughput` |
-| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 779, 779, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
+| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.997 cycles per element | `make test-top_kbest_throughput` |
+| K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 780, 778, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
 | K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 778 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
@@ -277,7 +278,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,064 of 1,064) and 99.7% of branch points (1,849 of 1,854), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,072 of 1,072) and 99.7% of branch points (1,869 of 1,874), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 85 of 85 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
@@ -492,11 +493,15 @@ the ports between units do.
 
 The layouts of `hmd_seq`, `hmd_stats`, `hmd_recip`, `hmd_regs` and
 `hmd_egress` below ran on the SDC with the reset timed and that hold
-figure; the first four on RTL that is unchanged since, and `hmd_egress` on
-its RTL with the re-read head. Every other layout below ran on the RTL of
-release 1.0 and the SDC of the synthesis results of that release. A figure
-marked with a stage is the worst slack at the end of that stage, where the
-run stopped.
+figure, on RTL that is unchanged since. `hmd_egress` writes each beat into
+its stores from registers placed by its 27 register-file macros, one cycle
+after the beat arrives, so that the macro write pins meet hold. Its run kept
+the synthesis of a first run at the default density and ran again from the
+floorplan at 0.45 with two threads, and its detailed routing, which the
+machine stopped for memory once, was resumed from global routing. Every
+other layout below ran on the RTL of release 1.0 and the SDC of the
+synthesis results of that release. A figure marked with a stage is the
+worst slack at the end of that stage, where the run stopped.
 
 | Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
 |---|---|---|---|---|---|---|---|
@@ -504,7 +509,7 @@ run stopped.
 | `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps; reset +765.6 ps | +252.8 ps, +14.6 ps; reset +991.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats PNR_CORES=3` (7 minutes) |
 | `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=3` (17 minutes) |
 | `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3` (56 minutes, 11.1 GB at the most) |
-| `hmd_egress` | full, 170 µm die | none | 17,949, 22,149 | -7.4 ps, -1.9 ps after placement | +340.7 ps, -21.3 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_egress PNR_CORES=3` |
+| `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2` (detailed routing 57 minutes, 13.2 GB) |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die | none | 43,560, 55,160 | -115.6 ps, +58.8 ps after placement | +228.5 ps, +4.7 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_ingest` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
@@ -534,22 +539,41 @@ ASAP7 cell models and checks that every TVALID and TREADY, AWREADY, WREADY,
 BVALID, ARREADY, RVALID and `irq` is known when reset ends. The memory
 macros are simulated by `dv/gate/hmd_gate_macros.v`, whose read data is
 unknown after a cycle without a read, as in the platform's own models.
-The smoke and reset checks in the table ran on the RTL of release 1.0 with
-macro models that held their read data, and neither has been run on the
-RTL with the K-best mode (see Known issues).
+
+`make gate-smoke` splits the netlist into one file for each large or
+repeated module (83 at the smallest size). Verilator builds each of these
+blocks from its own file as a library (`--lib-create`), and the blocks and
+the top above it link it in. No Verilator run reads more than the 52,714
+cells of `hmd_gram`, so no process of the build passes about 1 GB, and with
+the default `GATE_SIM_JOBS=3` the build stays below 2.5 GB. A block is built
+again only when its part of the netlist changes. Every process is held
+below its share of `GATE_SIM_GB` (9 GB), and `make gate-reset` below
+`GATE_RESET_GB` (9 GB), so a build that outgrows its figure fails instead of
+taking the machine's memory.
+
+`make gate-unit UNIT=hmd_egress` checks one unit at gate level. It
+synthesizes the unit with `make syn-unit`, which builds every RAM wrapper
+above the size limit from the fakeram and fakeregfile macros as the layout
+does, checks that the netlist holds as many macros as the mapping names, and
+runs the unit's own testbench on the netlist in Verilator with the cell
+functions and the macro models above, without the bound checkers. Verilator
+has no unknown value, so the unknown read data of a macro becomes a random
+word drawn from `GATE_UNIT_SEED`, and a unit that uses read data in a later
+cycle than its read sends a wrong beat or stalls. With the output unit's
+head read only when the head is empty or popped, the check fails (the
+egress testbench stops with its outputs not drained). `UNIT=hmd_gram` runs
+the Gram unit's testbench at 16 antennas and 2 layers with its estimate
+buffers built from macros, as at the full size.
 
 | Check | Size | Result | Make target |
 |---|---|---|---|
-| Netlist, RTL with the K-best mode | smallest | 2,572,676 cells and 80 memory macros, setup +84.0 ps and hold +0.4 ps with ideal clocks, 21 minutes | `make gate-netlist` |
-| Netlist, release 1.0 | smallest | 1,004,107 cells and 32 memory macros, 12 minutes | `make gate-netlist` |
-| Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 794 cycles | `make gate-smoke` |
-| Reset from unknown values | smallest | every control output known from reset to 16 cycles after it, 4 minutes, 9.5 GB in Icarus | `make gate-reset` |
+| Netlist | smallest | 2,577,324 cells and 80 memory macros, setup +30.3 ps (the worst module timed alone; +84.0 ps in context), hold -8.9 ps with ideal clocks on the path from `rst_n` to `s_axis_ce_tready` against the 35 ps output hold figure, 8 minutes with the synthesis cache of an earlier run | `make gate-netlist` |
+| Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 794 cycles; the build from nothing took 19 minutes at 2.5 GB at the most | `make gate-smoke` |
+| Reset from unknown values | smallest | not run: Icarus Verilog needs about 10 kB a cell to compile the netlist, about 25 GB, and stopped at its 9 GB limit | `make gate-reset` |
+| Output unit on its netlist | full | GATE_UNIT_FIGURE | `make gate-unit UNIT=hmd_egress` |
+| Gram unit on its netlist | 16 antennas, 2 layers, estimate buffers as macros | 164,527 cells and 4 memory macros, the gram testbench passes (23,630 checks), 90 minutes, 4.0 GB | `make gate-unit UNIT=hmd_gram` |
 
-The Verilator build of the netlist takes about 90 minutes and 9 GB with
-`GATE_SIM_JOBS=1`, and it was interrupted once and resumed from Verilator's
-own hierarchical build step. The reduced size was not run, because Icarus
-Verilog needed more than 12.4 GB to compile that netlist and the shared
-24 GB machine never had the 20 GB free that it may need.
+The Gram unit's check ran on RTL of `hmd_gram` that is unchanged since.
 
 ## Known issues
 
@@ -577,16 +601,7 @@ is weaker than it should be. The K-best items come first.
   from a timing run outside the make targets, because the store could not
   be mapped.
 - `hmd_kbest` has not been laid out, and the layouts of the changed units
-  `hmd_chol`, `hmd_apply` and `hmd_wbuf` were not run again.
-- The layout of `hmd_egress` stops in clock-tree synthesis in two attempts,
-  on a 130 µm and a 170 µm die. The write data of its 27 register-file
-  macros (18 in the output beat buffer and 9 in the K-best store, against 9
-  when it last finished) comes straight from its input ports, and the
-  macros' clock arrives late enough that 1,247 write-data endpoints fail
-  hold by up to 47 ps. Hold repair inserts 4,409 buffers by the macro pins,
-  73 of which detailed placement cannot place (DPL-0036). The best figures
-  are those after placement on the 170 µm die in the table. The write data
-  needs a register stage placed by the macros, as `hmd_ingest` does.
+  `hmd_chol`, `hmd_apply`, `hmd_wbuf` and `hmd_ingest` were not run again.
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
@@ -614,46 +629,31 @@ is weaker than it should be. The K-best items come first.
   after that group's build is under way, so the incoming build outlasts the
   outgoing work that is left when its estimates arrive. The design review's
   R12 case (one 12-subcarrier group at 8 antennas on an idle block, then a
-  64x16 job) idles 268 cycles (`make test-top_reconfig_r12`, 275 before the
-  overlap). The 18 pairs of `make test-top_reconfig_sweep_short` idle 100 to
-  306 cycles, for example an uplink exact group at 8 antennas and 12
-  subcarriers with 219 cycles of work left against a 488-cycle build (268
-  idle), and a downlink group at 8 antennas and 12 subcarriers with 257
-  against 564 (306 idle). The test prints both figures for every pair. Over
+  64x16 job) idles 269 cycles (`make test-top_reconfig_r12`, 275 before the
+  overlap). The 18 pairs of `make test-top_reconfig_sweep_short` idle 101 to
+  307 cycles, for example an uplink exact group at 8 antennas and 12
+  subcarriers with 218 cycles of work left against a 488-cycle build (269
+  idle), and a downlink group at 8 antennas and 12 subcarriers with 256
+  against 564 (307 idle). The test prints both figures for every pair. Over
   every short outgoing job (`make test-top_reconfig_short_jobs`: one
   12-subcarrier group at 8 antennas with 1 to 8 layers into a 64x16 job on
   an idle block, in each direction and mode) the worst case is a downlink job
-  of one layer, which idles 372 cycles with 184 cycles of work left against
-  a 557-cycle build. Downlink jobs of 1 to 8 layers idle 252 to 372 cycles
-  and uplink exact jobs of 1 to 5 layers 76 to 315, while Jacobi and K-best
+  of one layer, which idles 373 cycles with 183 cycles of work left against
+  a 557-cycle build. Downlink jobs of 1 to 8 layers idle 252 to 373 cycles
+  and uplink exact jobs of 1 to 5 layers 78 to 316, while Jacobi and K-best
   jobs stay within 1 cycle. The three tests are listed in
-  `dv/tests/known_failing.txt` with figures of 268, 306 and 372. This is the best figure
+  `dv/tests/known_failing.txt` with figures of 269, 307 and 373. This is the best figure
   after two attempts at the target (the start of the Cholesky's work ahead of
   its W slot, then the overlapped build).
-- Groups of one or two estimate beats miss the latency target of 900
-  cycles under load. The CE port's input buffer of two beats takes such a
-  group whole while the estimate gate holds its first beat at the buffer's
-  front, so its latency counts from a handshake made before the gate's
-  decision. With the LLR port ready 95%, streams of eight 256-QAM groups on
-  one antenna block at 64x16 reach 1,071 cycles (exact, one layer), 1,882
-  (Jacobi, two layers, four iterations) and 2,119 (K-best, one layer)
-  (`make test-top_latency_gate_streams`). At 16 antennas and 2 layers the
-  throughput streams reach 995, 1,883 and 1,446 cycles
-  (`make test-top_latency_gate_smallest`) and random uplink mixes 7,621
-  (`make test-top_latency_gate_mix`). The port must hold TREADY low before
-  a group's first beat while the gate is closed, which changes TREADY cycles
-  that the input port rules of the interface chapter state, so those rules,
-  `make test-top_inbuf` and `make test-top_handover` change with it. The
-  three tests are listed in `dv/tests/known_failing.txt`.
 - The estimate gate does not count a Jacobi group that waits behind two
   exact groups, because the build takes a Jacobi group only into an empty
   build and the gate cannot see the next group's descriptor. The latency
-  tests stay within 900 cycles (865 at the most in
+  tests stay within 900 cycles (822 at the most in
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
 - Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_stats`,
-  `hmd_recip` and `hmd_regs` only (see Layout). Each unit that misses had at
+  `hmd_recip`, `hmd_regs` and `hmd_egress` only (see Layout). Each unit that misses had at
   least two attempts, and the table gives its best figures.
   - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
     storage is to be hardened as blocks, which is not set up yet; it had no
@@ -697,15 +697,13 @@ is weaker than it should be. The K-best items come first.
     each with its operand registers inside it (`hmd_cmul` at Gram size was
     -580.1 ps alone with half a cycle on its inputs), and its die stays
     sized by its array ports, which keep the width of eight slots.
-- The gate-level smoke and reset checks have not been run on the RTL with
-  the K-best mode, whose smallest netlist has 2,572,676 cells against
-  1,004,107 in release 1.0. Icarus Verilog passed 24 GB compiling it for
-  `make gate-reset`, and the Verilator build of `make gate-smoke` passed
-  15.6 GB, on the 24 GB machine, and both were stopped. Neither has run
-  with the macro models whose read data is unknown without a read.
-- The gate-level checks run at the smallest top size (16 antennas, 2
-  layers), not at the reduced size, because Icarus Verilog needs more than
-  12.4 GB to compile the reduced netlist.
+- `make gate-reset` has not been run on the RTL with the K-best mode, whose
+  smallest netlist has 2,577,324 cells against 1,004,107 in release 1.0.
+  Icarus Verilog needs about 10 kB a cell to compile it, about 25 GB, and
+  about 10 GB more to run it, which the 24 GB machine cannot give. It can
+  run on a machine with about 28 GB free (`GATE_RESET_GB=28`).
+- The gate-level checks of the whole top run at the smallest size (16
+  antennas, 2 layers), not at the reduced size.
 - Some parts of `hmd_apply` fail alone on paths from one part to another,
   which the SDC leaves half a cycle on each side, and pass in context in
   `make synth`: `hmd_apply_issue` (-275.2 ps), `hmd_apply_reserve`
