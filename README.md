@@ -183,15 +183,15 @@ Layout), and `make gate-netlist`, `make gate-smoke`, `make gate-reset` and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-`.ci/run` on a copy of the current tree took 19 minutes 15 seconds on 8
-cores with nothing else large running on the machine: 167 passed, 0 failed,
-and the six tests of `dv/tests/known_failing.txt` reported as known issues.
-Its goals took 4 minutes 31 seconds (lint), 15 minutes 55 seconds (test,
-with coverage), 12 minutes 12 seconds (elab), 38 seconds (formal) and
-7 minutes 3 seconds (mutants) of step time, side by side. It has not been
-run held to two cores on this RTL. With the shared K-best level stages and
-before the tests of the 16x2 size were added, it took 60 minutes 36 seconds
-held to two cores (`taskset -c 0,1 .ci/run`).
+`.ci/run` on a clean clone of the current tree took 20 minutes 34 seconds
+on 8 cores with nothing else large running on the machine: 186 passed,
+0 failed, and the three tests of `dv/tests/known_failing.txt` reported as
+known issues. Its goals took 4 minutes 31 seconds (lint), 16 minutes
+57 seconds (test, with coverage), 12 minutes 48 seconds (elab), 43 seconds
+(formal) and 7 minutes 18 seconds (mutants) of step time, side by side. It
+has not been run held to two cores on this RTL. With the shared K-best level
+stages and before the tests of the 16x2 size were added, it took 60 minutes
+36 seconds held to two cores (`taskset -c 0,1 .ci/run`).
 
 `.ci/run` on a clean clone of release 1.0 took 34 minutes 4 seconds on 8
 cores with `SUITE_MEM_GB=9` (115 passed, 0 failed, with two known issues),
@@ -218,9 +218,9 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Uplink bit-exact against the reference model | every beat | 150 groups in 56 jobs, 62,552 output beats, 0 mismatches | `make test-top_bitexact` |
+| Uplink bit-exact against the reference model | every beat | 150 groups in 57 jobs, 71,457 output beats, 0 mismatches | `make test-top_bitexact` |
 | Uplink bit-exact, 500 groups | every beat | 500 groups in 200 jobs, 224,480 output beats, 0 mismatches | `make top-bitexact-500` |
-| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 92 jobs, 172,472 output beats and 92 completion records, 0 mismatches | `make test-top_downlink` |
+| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 94 jobs, 142,737 output beats and 94 completion records, 0 mismatches | `make test-top_downlink` |
 | The same, 400 downlink groups | every beat | 400 downlink and 200 mixed groups in 316 jobs, 811,801 output beats and 316 completion records, 0 mismatches, layer power within 0.0032 dB | `make top-downlink-400` |
 | Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, no group flagged, and 2,673,761 LLR signs held to NumPy hard decisions with none wrong | `make test-top_accuracy` |
 | The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
@@ -228,7 +228,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, delivered power within 0.0029 dB | `make top-dl-accuracy-2000` |
 | The same at 64x2 with the two layer powers 24 dB apart | at most -40 dB | -65.13 dB over 240 groups | `make test-top_dl_accuracy_64x2` |
 | The same, 2,000 groups | at most -40 dB | -65.23 dB, delivered power within 0.0106 dB | `make top-dl-accuracy-64x2-2000` |
-| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0052 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
+| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0021 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
 | The same, 200 groups | at most 5.99 cycles per element | 4.000 cycles per element, latency at most 749 cycles | `make top-throughput-200` |
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.210 cycles per element (136.6 M elements/s) | `make test-top_dl_throughput` |
@@ -244,12 +244,12 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Resets of one and two cycles from random state, with the bound checkers on from the first cycle after reset, each followed by an access in that cycle and exact, downlink and K-best jobs | no checker firing, every beat | 6 runs at 64x16, 16x4 and 16x2, each with resets of one and two cycles in K-best searches, every beat and record as the model gives | `make test-top_reset_short_121` to `make test-top_reset_short_smallest_126` |
 | Input buffer review cases I1 to I6 on every port, and a beat after a held last beat | every case | 54 cases, every outcome as the specification states | `make test-top_inbuf` |
 | A WIN_CLOSE write meeting a burst of beats that the open window drops, on every input port | every case | 54 cases with the last beat judged 2 to 9 cycles after the write and windows opened 1 and 2 cycles after it; every take and TREADY cycle as the input port rules give for the close cycles that the records allow (the fourth cycle after the write in every TAG-ended case), every count and status exact | `make test-top_winclose` |
-| Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases, all as the input port rules give. In the 27 cases of a port error after an accepted beat, the next job's first beat is accepted in the fourth cycle after the end on CE and the fifth on RX and SYM, within the hold that the rules allow | `make test-top_handover` |
+| Head handover of each input port after a finished head, a port error and an ended job in line | every take and TREADY cycle | 51 cases, all as the input port rules give. In the 27 cases of a port error after an accepted beat, the next job's first beat is accepted in the third cycle after the end on CE and the fifth on RX and SYM, within the hold that the rules allow. After a SHORT error on CE the port holds TREADY low before the next group's first beat up to the fourth cycle after the end and accepts the beat in the cycle after its take | `make test-top_handover` |
 | Random job sequences of uplink exact, uplink Jacobi and downlink jobs, with aborts, port errors on every port, window closes and refused pushes | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, and 24 of 24 with more Jacobi jobs; the 200 sequences of `make top-mix-200` all pass | `make test-top_mix`, `make test-top_mix_jacobi`, `make top-mix-200` |
-| Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
+| Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.996 to 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 57 rows: 47 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55 and M56 survivors listed in the known issues | `make mutants`, `make eqy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 70 rows: 60 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55 and M56 survivors listed in the known issues | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 49 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
@@ -260,19 +260,19 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
 | K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches | `make top-kbest-bitexact-500` |
-| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 10,454 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
-| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 26,252 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
-| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 14 with the next job's first issue 2 to 4 cycles after the last issue of the job ahead, and 7 kills in apply with the next job ready, 14,463 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
+| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 10,422 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
+| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 25,244 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
+| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 15 with the next job's first issue 1 to 4 cycles after the last issue of the job ahead, and 7 kills in apply with the next job ready, 14,464 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
 | K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
-| Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas and K-best jobs of 8 layers at 8 and 16 antennas into an exact 64x16 job included | at most 64 cycles | 185 boundaries, worst 31 cycles; 0 cycles at each of the 16 boundaries into 64x16 (design review KS4) | `make test-top_reconfig_kbest` |
+| Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas and K-best jobs of 8 layers at 8 and 16 antennas into an exact 64x16 job included | at most 64 cycles | 185 boundaries, worst 32 cycles; 0 cycles at each of the 16 boundaries into 64x16 (design review KS4) | `make test-top_reconfig_kbest` |
 | K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
 | K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.997 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 780, 778, 778 and 778 cycles at the most | `make test-top_kbest_throughput` |
 | K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 778 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
-| K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 132,584 checks on 1,860 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
+| K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 128,862 checks on 1,805 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 673,849 checks, 0 errors, with groups at the PED bound (largest PED 534,743,388,160 against 2^39 - 1) | `make test-kbest_level` |
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 317 cycles in the 64x16 build, 392 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
@@ -711,7 +711,12 @@ is weaker than it should be. The K-best items come first.
   unit times them inside it, but it stopped before clock-tree synthesis
   ended (see above).
 - `make synth` times hold with ideal clocks only. Hold with propagated
-  clocks is met at both corners in every layout that finished.
+  clocks is met at both corners in every layout that finished. With ideal
+  clocks the smallest netlist of `make gate-netlist` misses hold by 8.9 ps
+  on the path from `rst_n` through the reset gating of the CE port's TREADY
+  to `s_axis_ce_tready`, against the 35 ps that the chip-level outputs hold.
+  `hmd_ingest`, which holds that gate, has not finished a layout, so no
+  hold repair has been run on it.
   `make synth-booth` does not finish, because the Gram array multiplier
   without Booth recoding does not finish mapping.
 - The demapper's parameter step has a reciprocal unit of its own for 1/ν²,
