@@ -697,6 +697,12 @@ is weaker than it should be. The K-best items come first.
     each with its operand registers inside it (`hmd_cmul` at Gram size was
     -580.1 ps alone with half a cycle on its inputs), and its die stays
     sized by its array ports, which keep the width of eight slots.
+- No test holds the CE port to raising TREADY in the second cycle after
+  reset, as the Reset section of the interface chapter states for every
+  stream input. The testbench lets the CE port hold TREADY low before its
+  first take after reset, because that beat starts a group and the port
+  holds such a beat until the estimate limits let the group through, which
+  they do on an idle block. The RX port is checked in that cycle.
 - `make gate-reset` has not been run on the RTL with the K-best mode, whose
   smallest netlist has 2,577,324 cells against 1,004,107 in release 1.0.
   Icarus Verilog needs about 10 kB a cell to compile it, about 25 GB, and
