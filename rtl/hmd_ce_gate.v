@@ -117,8 +117,8 @@ module hmd_ce_gate #(
     end
   end
 
-  assign gate_open = gate_open_reg && gram_idle && !out_valid_reg;
   assign gate_free = gram_idle && !out_valid_reg;
+  assign gate_open = gate_open_reg && gate_free;
 
   // Decide the port's TREADY hold
   // The port registers this for TREADY, so it is the gate of the next cycle,
