@@ -105,12 +105,12 @@ module hmd_ce_gate #(
   // Compare the work ahead with a limit
   // The sum and the limit's complement are added in one carry chain, which
   // carries out exactly when the work is above the limit.
-  function automatic within;
+  function automatic work_fits;
     input [SUM_W-1:0] limit;
     reg [SUM_W:0] total;
     begin
       total  = {3'b000, queued_apply_cycles} + {3'b000, build_pending_cycles} + {1'b0, ~limit};
-      within = !total[SUM_W];
+      work_fits = !total[SUM_W];
     end
   endfunction
 
@@ -133,10 +133,10 @@ module hmd_ce_gate #(
   assign tail_next     = (queued_tail_cycles == {CYCLES_W{1'b0}}) ? {SUM_W{1'b0}} :
       {2'b00, queued_tail_cycles - 1'b1};
   assign beats         = {{(SUM_W - BEATS_W) {1'b0}}, head_beats};
-  assign base_fits     = within(base_limit_reg);
-  assign tail_fits     = within(GATE_LIMIT + beats);
-  assign own_tail_fits = within(strict_limit_reg + beats);
-  assign strict_fits   = within(strict_limit_reg);
+  assign base_fits     = work_fits(base_limit_reg);
+  assign tail_fits     = work_fits(GATE_LIMIT + beats);
+  assign own_tail_fits = work_fits(strict_limit_reg + beats);
+  assign strict_fits   = work_fits(strict_limit_reg);
   assign gate_next     = gram_idle && base_fits && (head_kbest ? own_tail_fits : tail_fits);
 
   // Without a known head the next group is judged as the strictest, a K-best

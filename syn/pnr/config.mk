@@ -45,6 +45,10 @@ export VERILOG_FILES       := $(filter-out $(addprefix $(PNR_ROOT)/rtl/,$(addsuf
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export VERILOG_TOP_PARAMS   = $(subst =, ,$(PNR_PARAMS))
 export SYNTH_HDL_FRONTEND   = slang
+# The RTL is Verilog-2005, and the slang front end is told so, as in lint,
+# elaboration and make synth. It would otherwise read it as SystemVerilog,
+# whose keywords (within, for one) are free names in Verilog-2005.
+export SYNTH_SLANG_ARGS     = --std 1364-2005
 export SYNTH_ARGS           = -noabc
 
 # Constraints
