@@ -21,7 +21,10 @@ PNR_DIR    = $(BUILD_DIR)/pnr
 # Every unit that hmd_top instantiates, each at the smallest size that keeps
 # its structure where it is above about 40,000 cells at full size.
 PNR_UNITS ?= hmd_seq hmd_stats hmd_recip hmd_egress hmd_regs hmd_ingest hmd_wbuf \
-    hmd_demap hmd_chol hmd_gram hmd_apply
+    hmd_demap hmd_kbest hmd_chol hmd_gram hmd_apply
+
+# Units of the top, each instance's module at the start of its line
+pnr_top_units = $(sort $(shell sed -n -e 's/^  \(hmd_[a-z0-9_]*\) *\(\#\|u_\).*/\1/p' rtl/hmd_top.v))
 
 PNR_PARAMS_hmd_ingest = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_wbuf   = NUM_ANT=16 NUM_LAYERS=2
@@ -29,6 +32,7 @@ PNR_PARAMS_hmd_demap  = NUM_LAYERS=2
 PNR_PARAMS_hmd_chol   = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_gram   = NUM_ANT=16 NUM_LAYERS=2
 PNR_PARAMS_hmd_apply  = NUM_ANT=16 NUM_LAYERS=2
+PNR_PARAMS_hmd_kbest  = NUM_LAYERS=2
 
 # Blocks of the hierarchical layouts
 # A unit listed here is laid out with these modules as hard macros (the
@@ -177,6 +181,9 @@ pnr_tag     = $(PNR_UNIT)$(subst $(space),,$(subst =,,$(addprefix _,$(PNR_PARAMS
 
 ifeq ($(PNR_UNIT),)
 pnr:
+	@missing="$(filter-out $(PNR_UNITS),$(pnr_top_units))"; \
+	if [ -z "$(pnr_top_units)" ]; then echo "FAIL pnr: no unit found in rtl/hmd_top.v"; exit 1; fi; \
+	if [ -n "$$missing" ]; then echo "FAIL pnr: units of hmd_top without a layout: $$missing"; exit 1; fi
 	@failed=""; for unit in $(PNR_UNITS); do \
 	    $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \

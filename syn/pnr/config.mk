@@ -133,14 +133,18 @@ $(foreach block,$(BLOCKS),$(eval $(call pnr_block_dir,$(block))/$(block)_WC.lib 
 endif
 
 # Kept blocks
-# Add the views that the flow adds for BLOCKS, and the power grid it picks
-# for a parent of blocks. A missing view stops the flow, because no rule
-# builds it.
+# Add the views that the flow adds for BLOCKS. A missing view stops the
+# flow, because no rule builds it.
 ifneq ($(strip $(PNR_KEPT_BLOCKS)),)
 export ADDITIONAL_LEFS += $(foreach block,$(PNR_KEPT_BLOCKS),$(call pnr_block_dir,$(block))/$(block).lef)
 export ADDITIONAL_LIBS += $(PNR_BLOCK_LIBS_WC)
 export ADDITIONAL_GDS  += $(foreach block,$(PNR_KEPT_BLOCKS),$(call pnr_block_dir,$(block))/6_final.gds)
-export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+
+# A parent of blocks takes the platform's grid for a parent, with the memory
+# macros of its own logic connected on M4 (syn/pnr/blocks_pdn.tcl).
+ifneq ($(PNR_MACRO_BLOCKS),)
+export PDN_TCL = $(PNR_ROOT)/syn/pnr/blocks_pdn.tcl
 endif
 
 # A block is routed up to M5 with its own power grid up to M5, which the
