@@ -125,8 +125,10 @@ PNR_FLOW_hmd_apply = $(PNR_FLOW_LARGE)
 
 # hmd_demap on its blocks keeps 8,399 cells of its own, so it is laid out at
 # full effort, and like its blocks it has its synthesis buffers removed at
-# the floorplan.
-PNR_FLOW_hmd_demap = REMOVE_ABC_BUFFERS=1
+# the floorplan. Its hold repair and that of its blocks aim 10 ps above zero,
+# because the unit met hold by 6.4 ps at BC after detailed routing and the
+# lane by 5.4 ps.
+PNR_FLOW_hmd_demap = REMOVE_ABC_BUFFERS=1 HOLD_SLACK_MARGIN=10
 
 # Placement density of hmd_egress
 # Its 27 register-file macros are placed along the die edges. At the default
