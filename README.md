@@ -435,11 +435,18 @@ ASAP7 for one unit from `syn/pnr/config.mk` and `syn/hmd.sdc`, at 575 MHz with
 the WC and BC corners, and `syn/pnr/check_pnr.py` then fails the run on a
 negative setup or hold slack at either corner, an unrouted net, a router DRC
 violation, or a missing or unreadable report. `make pnr` runs every unit
-that `hmd_top` instantiates, from the list in `syn/pnr.mk`, with the units
-above about 40,000 cells at the smallest size their RTL supports (16
-antennas and 2 layers, or 2 layers for `hmd_demap`). `PNR_GOAL` stops a run
-after a stage and `PNR_FROM` resumes one, and every stage writes the worst
-slack of each corner to `reports/asap7/<unit>/base/<stage>_corners.rpt`.
+that `hmd_top` instantiates, from the list in `syn/pnr.mk`, and fails at once
+if a unit of `rtl/hmd_top.v` is missing from that list. The units above
+about 40,000 cells are laid out at the smallest size their RTL supports (16
+antennas and 2 layers, 2 layers for `hmd_demap` and `hmd_kbest`), and
+`hmd_demap` also unit by unit on blocks (see below). `make pnr` goes on to
+the next unit after a failure and lists every failed unit at the end.
+`PNR_GOAL` stops a run after a stage and `PNR_FROM` resumes one, and every
+stage writes the worst slack of each corner to
+`reports/asap7/<unit>/base/<stage>_corners.rpt`.
+
+The flow reads the RTL with the slang front end as Verilog-2005
+(`SYNTH_SLANG_ARGS`), as lint, elaboration and `make synth` do.
 
 In a layout the SDC counts every port delay from the clock pin of one
 register of the unit (`-reference_pin`), so the register at the far end of a
@@ -464,8 +471,13 @@ corner of the unit reads the model of its own corner. The unit's synthesis
 reads the WC model only to take the block as a black box, because the flow
 would otherwise look for a `<block>_typ.lib` that it does not write when
 there are corners. A block is routed up to M5 with the platform's power
-grid for a block, and the unit, with the platform's grid for a parent of
-blocks, meets that grid on M6 and routes over the block on M6 and M7.
+grid for a block, and the unit meets that grid on M6 and routes over the
+block on M6 and M7. The unit's grid (`syn/pnr/blocks_pdn.tcl`) is the
+platform's grid for a parent of blocks with an M4 to M5 grid added for the
+unit's own memory macros, whose supply pins are on M4. At the floorplan of
+`hmd_demap` on its blocks it connects the eight register-file macros of the
+tx store and the three blocks
+(`make pnr PNR_UNIT=hmd_demap PNR_KEEP_BLOCKS=1 PNR_GOAL=floorplan`).
 `check_pnr.py` then checks each block and the unit, each on every check.
 `make pnr-blocks PNR_UNIT=<unit>` lays out and checks the blocks alone, and
 `make pnr PNR_UNIT=<unit> PNR_KEEP_BLOCKS=1` lays out the unit on the blocks
@@ -486,14 +498,17 @@ cycle timing of the demapper is unchanged (`make test-apply_out_16x4` and
 `make test-apply_out` pass). `hmd_demap` then keeps its tx store, its group
 table and the packing of the lane outputs.
 
-Detailed routing needs about as much memory with two threads as with three.
-On `hmd_regs` (34,087 cells on an 11,386 µm² core) the first pass held
-3.5 GB and 6.6 GB 10% and 20% of the way through with `PNR_CORES=2`, against
-3.7 GB and 6.8 GB with `PNR_CORES=3`, and with three threads it passed
-10 GB at 70%. With two threads and nothing else large on the machine,
-its detailed routing finished in four passes in 59 minutes at 10.7 GB. A
-layout that must route within about 10 GB on this machine has to stay near
-that size, and the two blocks of `hmd_demap` do not.
+Detailed routing needs the most memory of any stage, about 0.3 to 0.5 MB
+for each placed instance, and more on a sparse die. In the runs below it
+peaked at 1.9 GB for `hmd_stats`, 4.5 GB for `hmd_seq`, 5.0 GB for
+`hmd_recip`, 11.4 GB for `hmd_regs` and 14.7 GB for `hmd_egress`. It needs
+about as much memory with two threads as with three. On `hmd_regs` the first
+pass held 3.5 GB and 6.6 GB 10% and 20% of the way through with
+`PNR_CORES=2`, against 3.7 GB and 6.8 GB with `PNR_CORES=3`. So on a 24 GB
+machine one route of about 50,000 instances runs at a time, and it is
+quickest to take a large unit to global routing with two threads
+(`PNR_GOAL=grt`) and to resume its detailed routing with six
+(`PNR_FROM=route PNR_CORES=6`).
 
 The SDC leaves the reset's setup path untimed until it is buffered, and the
 layout lifts that exception before clock-tree synthesis
@@ -504,35 +519,37 @@ The chip-level outputs keep their old value for 35 ps after the clock, as
 the ports between units do.
 
 The layouts of `hmd_seq`, `hmd_stats`, `hmd_recip`, `hmd_regs` and
-`hmd_egress` below ran on the SDC with the reset timed and that hold
-figure, on RTL that is unchanged since. `hmd_egress` writes each beat into
-its stores from registers placed by its 27 register-file macros, one cycle
-after the beat arrives, so that the macro write pins meet hold. Its run kept
-the synthesis of a first run at the default density and ran again from the
-floorplan at 0.45 with two threads, and its detailed routing, which the
-machine stopped for memory once, was resumed from global routing. The layout
-of `hmd_ingest` ran on the current SDC and on the RTL of the CE port's hold
-before its last two changes (see the known issues). Every other layout below
-ran on the RTL of release 1.0 and the SDC of the synthesis results of that
-release. A figure marked with a stage is the
-worst slack at the end of that stage, where the run stopped.
+`hmd_egress` below ran from a clean build folder on the current RTL, SDC and
+flow settings, side by side with other flows, so their wall times are those
+of a loaded machine. `hmd_regs` and `hmd_egress` ran to global routing with
+two threads and were resumed from there with six. `hmd_egress` writes each
+beat into its stores from registers placed by its 27 register-file macros,
+one cycle after the beat arrives, so that the macro write pins meet hold.
+The two blocks of `hmd_demap` and the layout of `hmd_ingest` ran to global
+routing on the current RTL and flow settings. The other rows ran on earlier
+RTL and were not run again after the last change: `hmd_wbuf`, `hmd_apply`,
+`hmd_chol` and `hmd_gram` on the RTL of release 1.0, and `hmd_demap` on its
+blocks before its blocks' repair margins and its power grid for a parent of
+blocks. A figure marked with a stage is the worst slack at the end of that
+stage, where the run stopped.
 
 | Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
 |---|---|---|---|---|---|---|---|
-| `hmd_seq` | full, 84 µm die | none | 4,033, 5,608 | +88.0 ps, +51.8 ps; reset +746.2 ps | +273.9 ps, +15.2 ps; reset +999.0 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq PNR_CORES=3` (11 minutes) |
-| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps; reset +765.6 ps | +252.8 ps, +14.6 ps; reset +991.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats PNR_CORES=3` (7 minutes) |
-| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=3` (17 minutes) |
-| `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=3` (56 minutes, 11.1 GB at the most) |
-| `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2` (detailed routing 57 minutes, 13.2 GB) |
+| `hmd_seq` | full, 84 µm die | none | 4,033, 5,608 | +88.0 ps, +51.8 ps; reset +746.2 ps | +273.9 ps, +15.2 ps; reset +999.0 ps | yes, 0 | `make pnr PNR_UNIT=hmd_seq PNR_CORES=2` (47 minutes, 4.5 GB at the most) |
+| `hmd_stats` | full | none | 4,024, 4,053 | +81.7 ps, +20.9 ps; reset +765.6 ps | +252.8 ps, +14.6 ps; reset +991.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_stats PNR_CORES=2` (15 minutes, 1.9 GB at the most) |
+| `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=2` (74 minutes, 5.0 GB at the most) |
+| `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (51 and 56 minutes, 11.4 GB at the most) |
+| `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (56 and 53 minutes, 14.7 GB at the most) |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 43,414, 62,029 (instances at detailed placement, tap cells and macros included) | +4.7 ps, +40.0 ps after global routing; reset not measured | +130.2 ps, -10.8 ps (3 endpoints) after global routing; reset not measured | no: stopped for memory in detailed routing at 15.6 GB, 20% through the first pass | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2` to global routing (1 hour 9 minutes, 2.2 GB), then `PNR_FROM=route` |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
-| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter) | block of `hmd_demap` | 39,596, 38,719 | +42.5 ps, +15.7 ps; reset +902.3 ps | +337.3 ps, +8.6 ps; reset +1,037.1 ps | yes, 0 | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` (up to 15 GB in detailed routing) |
-| `hmd_demap`, block `hmd_demap_llr` | full (the lane has no size parameter) | block of `hmd_demap`, one layout for both lanes | 53,704, 51,761 | +26.0 ps, +2.6 ps; no reset port | +564.3 ps, +5.4 ps; no reset port | yes, 0 | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2`, the lane resumed from clock-tree synthesis after the flow's reset step learned to skip a block without `rst_n` |
-| `hmd_demap` on its blocks | 2 layers, 60% utilization, 295 µm die | `hmd_demap_param` once and `hmd_demap_llr` twice, kept | 8,399 of its own and 3 blocks | +48.1 ps, +39.0 ps after detailed routing (reset +743.2 ps) | +60.8 ps, +6.4 ps after detailed routing (reset +977.2 ps) | yes, 0; stopped in the final report because the power grid of a parent of blocks leaves the 8 register-file macros of the tx store without VDD | `make pnr PNR_UNIT=hmd_demap PNR_KEEP_BLOCKS=1 PNR_CORES=2` (from clock-tree synthesis 1 hour 16 minutes, 15.7 GB); the routed figures come from a timing run on the flow's final netlist and parasitics, not from `check_pnr.py` |
+| `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter) | block of `hmd_demap` | 39,596, 40,538 | +14.6 ps, +24.8 ps after global routing | +330.6 ps, +13.1 ps after global routing | not yet: detailed routing needs about 16 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (27 minutes, 1.2 GB) |
+| `hmd_demap`, block `hmd_demap_llr` | full (the lane has no size parameter) | block of `hmd_demap`, one layout for both lanes | 53,704, 53,969 | +20.8 ps, +19.9 ps after global routing | +545.5 ps, +12.3 ps after global routing | not yet: detailed routing needs about 18 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (17 minutes, 1.5 GB) |
+| `hmd_demap` on its blocks | 2 layers, 60% utilization, 295 µm die | `hmd_demap_param` once and `hmd_demap_llr` twice, kept | 8,399 of its own and 3 blocks | +48.1 ps, +39.0 ps after detailed routing (reset +743.2 ps) | +60.8 ps, +6.4 ps after detailed routing (reset +977.2 ps) | yes, 0; stopped in the final report because the platform's power grid for a parent of blocks left the 8 register-file macros of the tx store without VDD, which `syn/pnr/blocks_pdn.tcl` now connects | `make pnr PNR_UNIT=hmd_demap PNR_KEEP_BLOCKS=1 PNR_CORES=2` (from clock-tree synthesis 1 hour 16 minutes, 15.7 GB); the routed figures come from a timing run on the flow's final netlist and parasitics, not from `check_pnr.py` |
 | `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
 | `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
 | `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
+| `hmd_kbest` | 2 layers (its eight level stages and its LLR stage are full size at any layer count) | none | about 1.55 million, because only its record loader shrinks with the layer count (33,796 cells at 2 layers against 37,784, `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS="-G NUM_LAYERS=2" SYNTH_ONLY=hmd_kbest_rec`) | not laid out | not laid out | no | `make pnr PNR_UNIT=hmd_kbest` (the flow's synthesis was stopped after 2 hours 35 minutes at 7.7 GB) |
 
 The four large units get lower-effort settings in `syn/pnr.mk` (no timing-
 or routability-driven global placement, and the synthesis buffers removed at
