@@ -525,10 +525,11 @@ of a loaded machine. `hmd_regs` and `hmd_egress` ran to global routing with
 two threads and were resumed from there with six. `hmd_egress` writes each
 beat into its stores from registers placed by its 27 register-file macros,
 one cycle after the beat arrives, so that the macro write pins meet hold.
-The two blocks of `hmd_demap` and the layout of `hmd_ingest` ran to global
-routing on the current RTL and flow settings. The other rows ran on earlier
-RTL and were not run again after the last change: `hmd_wbuf`, `hmd_apply`,
-`hmd_chol` and `hmd_gram` on the RTL of release 1.0, and `hmd_demap` on its
+The two blocks of `hmd_demap` and the layouts of `hmd_ingest` and
+`hmd_wbuf` ran to global routing on the current RTL and flow settings. The
+other rows ran on earlier RTL and were not run again after the last change:
+`hmd_apply`, `hmd_chol` and `hmd_gram` on the RTL of release 1.0, and
+`hmd_demap` on its
 blocks before its blocks' repair margins and its power grid for a parent of
 blocks. A figure marked with a stage is the worst slack at the end of that
 stage, where the run stopped.
@@ -540,8 +541,8 @@ stage, where the run stopped.
 | `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=2` (74 minutes, 5.0 GB at the most) |
 | `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (51 and 56 minutes, 11.4 GB at the most) |
 | `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (56 and 53 minutes, 14.7 GB at the most) |
-| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 26,782, 32,155 | +6.9 ps, +35.4 ps after global routing | +368.6 ps, +14.9 ps after global routing | stopped in detailed routing at 17 GB | `make pnr PNR_UNIT=hmd_wbuf` |
-| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 43,414, 62,029 (instances at detailed placement, tap cells and macros included) | +4.7 ps, +40.0 ps after global routing; reset not measured | +130.2 ps, -10.8 ps (3 endpoints) after global routing; reset not measured | no: stopped for memory in detailed routing at 15.6 GB, 20% through the first pass | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2` to global routing (1 hour 9 minutes, 2.2 GB), then `PNR_FROM=route` |
+| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 30,246 at the floorplan, 35,105 after global routing | -152.9 ps (16 endpoints), +33.1 ps after global routing | +369.6 ps, +13.8 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_wbuf PNR_CORES=2 PNR_GOAL=grt` (24 minutes, 1.4 GB) |
+| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 44,117, 74,983 after global routing (about 11,000 of them hold buffers) | -128.8 ps (3 endpoints), +39.6 ps after global routing | +128.9 ps, +1.6 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2 PNR_GOAL=grt` (1 hour 20 minutes, 2.2 GB) |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
 | `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter) | block of `hmd_demap` | 39,596, 40,538 | +14.6 ps, +24.8 ps after global routing | +330.6 ps, +13.1 ps after global routing | not yet: detailed routing needs about 16 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (27 minutes, 1.2 GB) |
 | `hmd_demap`, block `hmd_demap_llr` | full (the lane has no size parameter) | block of `hmd_demap`, one layout for both lanes | 53,704, 53,969 | +20.8 ps, +19.9 ps after global routing | +545.5 ps, +12.3 ps after global routing | not yet: detailed routing needs about 18 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (17 minutes, 1.5 GB) |
@@ -625,11 +626,12 @@ is weaker than it should be. The K-best items come first.
   K-best mode does not yet meet the requirement that the full-size design is
   synthesized and timed at 575 MHz. The Yosys run that maps `hmd_chol_store`
   (the L and working stores of both build groups, which the K-best mode
-  extended with its record rows) was killed for memory in two attempts, the
-  second at 23.2 GB with little else running on the 24 GB machine. Every
-  other module of the top mapped in the first attempt. The store needs
-  its banks or its K-best rows split into modules of their own, so that
-  each is mapped in a run of its own, before the top can be timed.
+  extended with its record rows) is killed for memory. In the last attempt
+  it ran alone on the 24 GB machine, with every other module of the top
+  taken from the module cache, and was killed after 17 minutes at 23.2 GB
+  (`make synth`, on the current RTL). The store needs its banks or its
+  K-best rows split into modules of their own, so that each is mapped in a
+  run of its own, before the top can be timed.
   `hmd_kbest` meets 575 MHz whole (see Synthesis). The path from the
   K-best flag to `bld_done` through `hmd_chol_wout` is -53.4 ps when that
   leaf is timed alone with the port budgets, and +1,132.3 ps inside
@@ -639,8 +641,7 @@ is weaker than it should be. The K-best items come first.
   `hmd_chol` in the same run (+20.2 ps, in the pivot scaling lane) come
   from a timing run outside the make targets, because the store could not
   be mapped.
-- `hmd_kbest` has not been laid out, and the layouts of the changed units
-  `hmd_chol`, `hmd_apply` and `hmd_wbuf` were not run again.
+- `hmd_kbest` has not been laid out (see the layout item below).
 - The mutants M39 and M41 of the K-best record loader survive
   `make test-kbest`. Both change the default operand of the loader's scalar
   multiplier, which is taken only in the steps that form Rs, whose scalar
@@ -719,41 +720,80 @@ is weaker than it should be. The K-best items come first.
   `make test-top_latency_few`), but a Jacobi group whose pivots fall back to
   the exact path behind two 8-antenna groups has a margin of about 36 cycles
   by the design review's count (O10).
-- Layout (`make pnr`) meets every check for `hmd_seq`, `hmd_stats`,
-  `hmd_recip`, `hmd_regs` and `hmd_egress` only (see Layout). Each unit that misses had at
-  least two attempts, and the table gives its best figures.
-  - `hmd_wbuf` needed more than 17 GB flat in detailed routing. Its slot
-    storage is to be hardened as blocks, which is not set up yet; it had no
-    run on the RTL of this branch.
-  - `hmd_ingest` passes clock-tree synthesis and global routing, with its
-    sample-buffer macros placed in facing column pairs and their clock pins
-    clustered by two, but misses BC hold by 10.8 ps on 3 endpoints after
-    global routing, and its detailed routing was stopped for memory at
-    15.6 GB, 20% through the first pass, while other builds ran. It needs the
-    machine nearly to itself, or a smaller routing effort. The run is on the
-    RTL before the CE port's hold inside a group was limited to a live job
-    behind the head and before the estimate gate's limits were registered,
-    which change a few gates of `hmd_ce_gate` and `hmd_ingest_port`. This is
-    the best figure after two attempts at the current RTL's layout.
-  - `hmd_demap` is laid out on its two blocks (see Layout). Both blocks
-    pass every check. The unit on the blocks is routed with 0 DRC and meets
-    setup and hold at both corners, but the flow stopped in its final
-    report, because the power grid of a parent of blocks connects macros on
-    M5 and M6 only and the VDD pins of the tx store's eight register-file
-    macros are on M4. A grid script for a parent of blocks that adds the
-    platform's M4 to M5 macro grid is needed, and the unit then has to run
-    again from the floorplan (about 1 hour 25 minutes and 16 GB). Its BC
-    hold margin is thin (+6.4 ps routed).
-  - `hmd_gram`, `hmd_apply` and `hmd_chol` are not set up as blocks yet.
-    `hmd_apply` is at -547.4 ps after placement (-243.1 ps during the setup
-    repair of clock-tree synthesis, at the output `out_busy_ctx`),
-    `hmd_chol` at -1,970.7 ps after placement, and `hmd_gram` stopped in
-    global placement (all flat, release 1.0). At 2 layers `hmd_gram` has a
-    single Gram slot (`SLOTS = NUM_LAYERS / 2`) with all 16 array
-    multipliers, so its blocks have to be the multiplier terms of that slot,
-    each with its operand registers inside it (`hmd_cmul` at Gram size was
-    -580.1 ps alone with half a cycle on its inputs), and its die stays
-    sized by its array ports, which keep the width of eight slots.
+- `make pnr` fails. It meets every check for `hmd_seq`, `hmd_stats`,
+  `hmd_recip`, `hmd_regs` and `hmd_egress` only, each laid out again on the
+  current RTL (see Layout), and the seven other units miss. The binding
+  limit is memory: detailed routing of about 50,000 instances takes 11 to
+  18 GB here, so one route runs at a time on the 24 GB machine, and the
+  large units are far above that size even at their smallest.
+  - `hmd_ingest` meets hold at both corners after global routing on the
+    current RTL but misses WC setup by 128.8 ps on 3 endpoints. The worst
+    path runs from the port `build_pending_cycles` through the estimate
+    gate's work comparison (a three-operand add and its carry, about 20
+    cell levels, 934 ps against the half cycle of an input) into the CE
+    port's hold register and the gate register, whose clock also comes
+    about 50 ps late, and `kill` to `m_samp_valid` misses by 27.0 ps. A
+    tighter synthesis target did not change the netlist, so the comparison
+    needs an RTL change that keeps its cycle behaviour. The hold repair at
+    clock-tree synthesis adds about 11,000 buffers at the port input
+    registers, whose clock skew the placement parasitics overstate (about
+    50 ps with routing parasitics against up to 250 ps before), which
+    brings the unit to 74,983 instances and its detailed routing to about
+    23 GB. It has not been routed.
+  - `hmd_wbuf` misses WC setup by 152.9 ps on 16 endpoints after global
+    routing on the current RTL, on the paths from the ports `out_backlog`
+    and `app_remaining` into `queued_apply_cycles_reg`, whose sum the K-best
+    tail lengthened by one term. Synthesis takes those ports at time zero
+    and builds the sum as a ripple chain, and a tighter synthesis target
+    (`ABC_CLOCK_PERIOD_IN_PS=870`) gave the same netlist, so the sum has to
+    be built for speed in the RTL, for example in a kept submodule of its
+    own. The unit has not been routed. Its detailed routing memory follows
+    its die, which its 4,357 port bits size at 183 µm (a core 2.8 times
+    that of `hmd_regs` at 15% utilization), and about 16 GB is expected.
+  - `hmd_demap` is laid out on its two blocks. On the current RTL both
+    blocks meet setup and hold at both corners after global routing, with
+    their setup repairs aimed 30 ps above zero, because global routing took
+    about 50 ps from the partial-product registers of their multipliers.
+    Their detailed routing needs about 16 GB (the group parameter step) and
+    18 GB (the lane), and neither ran in this attempt, so the unit on its
+    blocks was not placed or routed again. Its last routed run, on the
+    blocks before these margins, had 0 DRC and met setup and hold (BC hold
+    +6.4 ps), and stopped in the final report for the power grid that
+    `syn/pnr/blocks_pdn.tcl` now supplies. The hold repairs of the unit and
+    its blocks aim 10 ps above zero.
+  - `hmd_kbest` is in the unit list at 2 layers but has never been laid
+    out. Its eight level stages and its LLR stage do not shrink with the
+    layer count, so it is about 1.55 million cells at 2 layers, and the
+    flow's own synthesis of it was stopped after 2 hours 35 minutes at
+    7.7 GB. It has to be laid out on blocks, and the flow names a block by
+    its module, so the parts of each level, which take parameters that
+    differ from level to level, need a module of their own for each level
+    before they can be blocks. The child metric module is the only part
+    that can be a block as it stands (4,161 cells, 60 instances), and its
+    inputs go straight into adders (-279.0 ps alone with the port budgets,
+    `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS="-G NUM_LAYERS=2"
+    SYNTH_ONLY=hmd_kbest_child`).
+  - `hmd_apply`, `hmd_chol` and `hmd_gram` are laid out flat, as in
+    release 1.0, and were not run again. Flat, `hmd_apply` is at -547.4 ps
+    after placement (-243.1 ps during the setup repair of clock-tree
+    synthesis, at the output `out_busy_ctx`, which follows `s_samp_valid`
+    with no register between them), `hmd_chol` at -1,970.7 ps after
+    placement, and `hmd_gram` stopped in global placement. Each has to be
+    laid out on blocks of at most about 50,000 cells. A block's inputs and
+    outputs each have half a cycle in the SDC, so every block needs its
+    input registers inside it, moved across the boundary without a new
+    pipeline stage, as the demapper lane's were. In `hmd_apply` the natural
+    block is a group of array lanes with their operand registers, in
+    `hmd_gram` one array multiplier term with its operand registers
+    (`hmd_cmul` at Gram size is -580.1 ps alone with half a cycle on its
+    inputs), and in `hmd_chol` the factorization, the substitution, the
+    precoder and the Jacobi build, whose inputs `rsp_isqrt`, `arr_res_sum`
+    and `rsp_tag` come straight from ports of `hmd_chol` into multipliers
+    and adders, so that the response registers of `hmd_recip` and of the
+    array have to move into `hmd_chol`. The dies of `hmd_chol` (710 µm) and
+    `hmd_gram` (694 µm) are sized by their 13,984 and 13,656 port bits,
+    which keep the width of eight array slots at any size, and their
+    parents would need more memory to route than this machine has.
 - No test holds the CE port to raising TREADY in the second cycle after
   reset, as the Reset section of the interface chapter states for every
   stream input. The testbench lets the CE port hold TREADY low before its
