@@ -183,13 +183,13 @@ Layout), and `make gate-netlist`, `make gate-smoke`, `make gate-reset` and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-`.ci/run` on a clean clone of the current tree (before the last README and
-document edits) took 50 minutes 31 seconds on 8 cores, beside a layout
-run and a gate-level build: 247 passed, 0 failed, and the six tests of
-`dv/tests/known_failing.txt` reported as known issues. Its goals took
-9 minutes 29 seconds (lint), 39 minutes 24 seconds (test, with coverage),
-28 minutes 50 seconds (elab), 2 minutes 32 seconds (formal) and 20 minutes
-22 seconds (mutants) of step time, side by side. It
+`.ci/run` on a clean clone of the current tree (before the last README
+edits) took 41 minutes 38 seconds on 8 cores with nothing else running:
+247 passed, 0 failed, and the six tests of `dv/tests/known_failing.txt`
+reported as known issues. Its goals took 7 minutes 18 seconds (lint),
+30 minutes 41 seconds (test, with coverage), 26 minutes 55 seconds (elab),
+2 minutes (formal) and 16 minutes 43 seconds (mutants) of step time, side by
+side. It
 has not been run held to two cores on this RTL. With the shared K-best level
 stages and before the tests of the 16x2 size were added, it took 60 minutes
 36 seconds held to two cores (`taskset -c 0,1 .ci/run`).
