@@ -528,11 +528,10 @@ one cycle after the beat arrives, so that the macro write pins meet hold.
 The two blocks of `hmd_demap` and the layouts of `hmd_ingest` and
 `hmd_wbuf` ran to global routing on the current RTL and flow settings. The
 other rows ran on earlier RTL and were not run again after the last change:
-`hmd_apply`, `hmd_chol` and `hmd_gram` on the RTL of release 1.0, and
-`hmd_demap` on its
-blocks before its blocks' repair margins and its power grid for a parent of
-blocks. A figure marked with a stage is the worst slack at the end of that
-stage, where the run stopped.
+`hmd_apply`, `hmd_chol`, `hmd_gram` and the flat `hmd_demap` on the RTL of
+release 1.0, and `hmd_demap` on its blocks before its blocks' repair margins
+and its power grid for a parent of blocks. A figure marked with a stage is
+the worst slack at the end of that stage, where the run stopped.
 
 | Unit | Size | Blocks | Cells after synthesis, placed | WC setup, hold | BC setup, hold | Routed, DRC | Make target |
 |---|---|---|---|---|---|---|---|
