@@ -13,6 +13,7 @@ rtl/hmd_add_tree.v
 
 // Weight build
 rtl/hmd_recip.v
+rtl/hmd_wbuf_sum.v
 rtl/hmd_wbuf.v
 rtl/hmd_gram_round.v
 rtl/hmd_gram_array.v

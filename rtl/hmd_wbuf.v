@@ -406,12 +406,16 @@ module hmd_wbuf #(
   // counts down, which keeps the mark until that element has left the search.
   // The output beats of started elements are added at a cycle each, because
   // a later group's output leaves the port behind them.
-  reg [CYCLES_W:0] queued_work;
+  reg [CYCLES_W:0] slot_work;
   reg [SLOTS*GROUP_CYCLES_W-1:0] slot_cycles;
   reg [SLOTS-1:0] slot_counted;
-  reg kb_counted;
+  reg kb_queued;
+  reg kb_in_use;
   reg [TAIL_W-1:0] kb_tail_reg;
+  wire kb_counted;
   wire [TAIL_W-1:0] kb_tail_left;
+  wire [CYCLES_W:0] full_tail_work;
+  wire [CYCLES_W:0] left_tail_work;
   wire [CYCLES_W:0] queued_sum;
 
   always @(*) begin : b_slot_cycles
@@ -425,24 +429,43 @@ module hmd_wbuf #(
     end
   end
 
+  // Sum the slots
   always @(*) begin
-    queued_work = {1'b0, app_remaining} + {1'b0, out_backlog};
-    kb_counted = 1'b0;
+    slot_work = {(CYCLES_W + 1) {1'b0}};
+    kb_queued = 1'b0;
+    kb_in_use = 1'b0;
     for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
       slot_counted[queued_slot] = (is_ready[queued_slot] || (is_building[queued_slot] && w_done_reg[queued_slot]))
           && !killed[queued_slot];
       if (slot_counted[queued_slot]) begin
-        queued_work = queued_work
+        slot_work = slot_work
             + {{(CYCLES_W + 1 - GROUP_CYCLES_W) {1'b0}}, slot_cycles[queued_slot*GROUP_CYCLES_W+:GROUP_CYCLES_W]};
       end
-      kb_counted = kb_counted || (slot_kbest[queued_slot] && (slot_counted[queued_slot]
-          || (is_in_use[queued_slot] && (app_remaining != {CYCLES_W{1'b0}}))));
+      kb_queued = kb_queued || (slot_kbest[queued_slot] && slot_counted[queued_slot]);
+      kb_in_use = kb_in_use || (slot_kbest[queued_slot] && is_in_use[queued_slot]);
     end
   end
 
+  // Add the search tail both ways
+  assign full_tail_work = slot_work + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, KB_TAIL};
+  assign left_tail_work = slot_work + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, kb_tail_reg};
+
+  // Add the ports last
+  hmd_wbuf_sum #(
+      .CYCLES_W(CYCLES_W)
+  ) u_sum (
+      .app_remaining (app_remaining),
+      .out_backlog   (out_backlog),
+      .kb_queued     (kb_queued),
+      .kb_in_use     (kb_in_use),
+      .full_tail_work(full_tail_work),
+      .left_tail_work(left_tail_work),
+      .kb_counted    (kb_counted),
+      .queued_sum    (queued_sum)
+  );
+
   // Count down the search tail
   assign kb_tail_left = kb_counted ? KB_TAIL : kb_tail_reg;
-  assign queued_sum = queued_work + {{(CYCLES_W + 1 - TAIL_W) {1'b0}}, kb_tail_left};
 
   always @(posedge clk) begin
     if (!rst_n) begin

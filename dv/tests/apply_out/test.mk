@@ -1,7 +1,7 @@
 # Apply, demapper and egress, with the W slots and the reciprocal unit
 
 apply_out_files = rtl/hmd_cmul.v rtl/hmd_add_tree.v rtl/hmd_fifo.v rtl/hmd_skid.v rtl/hmd_ram_1r1w.v \
-    rtl/hmd_round_sat.v rtl/hmd_demap_mul.v rtl/hmd_recip.v rtl/hmd_wbuf.v rtl/hmd_apply_array.v rtl/hmd_jacobi.v \
+    rtl/hmd_round_sat.v rtl/hmd_demap_mul.v rtl/hmd_recip.v rtl/hmd_wbuf_sum.v rtl/hmd_wbuf.v rtl/hmd_apply_array.v rtl/hmd_jacobi.v \
     rtl/hmd_apply_record.v rtl/hmd_apply_reserve.v rtl/hmd_apply_release.v rtl/hmd_apply_issue.v \
     rtl/hmd_apply_pace.v rtl/hmd_apply_credit.v rtl/hmd_apply_result.v rtl/hmd_apply.v \
     rtl/hmd_demap_param.v rtl/hmd_demap_llr.v rtl/hmd_demap.v rtl/hmd_egress.v \

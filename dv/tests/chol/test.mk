@@ -2,7 +2,7 @@
 
 chol_files = rtl/hmd_cmul.v rtl/hmd_add_tree.v rtl/hmd_ram_sp.v rtl/hmd_fifo.v \
     rtl/hmd_gram_round.v rtl/hmd_gram_array.v rtl/hmd_gram_stage.v rtl/hmd_gram_acc.v \
-    rtl/hmd_gram_bfp.v rtl/hmd_gram.v rtl/hmd_recip.v rtl/hmd_wbuf.v \
+    rtl/hmd_gram_bfp.v rtl/hmd_gram.v rtl/hmd_recip.v rtl/hmd_wbuf_sum.v rtl/hmd_wbuf.v \
     rtl/hmd_chol_sat.v rtl/hmd_chol_lscale.v rtl/hmd_chol_wscale.v rtl/hmd_chol_cmul.v \
     rtl/hmd_chol_store.v rtl/hmd_chol_sort.v rtl/hmd_chol_rows.v rtl/hmd_chol_fact.v rtl/hmd_chol_wout.v rtl/hmd_chol_subst.v rtl/hmd_precode_norm.v rtl/hmd_precode_gain.v rtl/hmd_precode.v \
     rtl/hmd_jacobi_pivot.v rtl/hmd_jacobi_rows.v rtl/hmd_jacobi_build.v rtl/hmd_chol_sched.v rtl/hmd_chol_group.v rtl/hmd_chol_estimate.v rtl/hmd_chol_head.v rtl/hmd_chol_ctrl.v rtl/hmd_chol.v dv/tests/chol/tb_chol_top.v \

@@ -1,6 +1,6 @@
 # W slot buffer tests
 
-wbuf_files = rtl/hmd_wbuf.v dv/checkers/hmd_wbuf_chk.sv
+wbuf_files = rtl/hmd_wbuf_sum.v rtl/hmd_wbuf.v dv/checkers/hmd_wbuf_chk.sv
 wbuf_bench = dv/tests/wbuf/tb_wbuf.cpp
 wbuf_flags = -GNUM_ANT=$(1) -GNUM_LAYERS=$(2) -CFLAGS "-DTB_NUM_ANT=$(1) -DTB_NUM_LAYERS=$(2)"
 
