@@ -541,7 +541,7 @@ stage, where the run stopped.
 | `hmd_recip` | full | none | 17,156, 16,669 | +105.6 ps, +18.8 ps; reset +1,101.5 ps | +728.4 ps, +5.6 ps; reset +1,163.2 ps | yes, 0 | `make pnr PNR_UNIT=hmd_recip PNR_CORES=2` (74 minutes, 5.0 GB at the most) |
 | `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (51 and 56 minutes, 11.4 GB at the most) |
 | `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (56 and 53 minutes, 14.7 GB at the most) |
-| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 30,246 at the floorplan, 35,105 after global routing | -152.9 ps (16 endpoints), +33.1 ps after global routing | +369.6 ps, +13.8 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_wbuf PNR_CORES=2 PNR_GOAL=grt` (24 minutes, 1.4 GB) |
+| `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 30,500 at the floorplan, 34,996 after global routing | -5.2 ps (23 endpoints), +23.9 ps after global routing | +375.6 ps, +11.8 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_wbuf PNR_CORES=2 PNR_GOAL=grt` (31 minutes, 1.4 GB) |
 | `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 44,117, 74,983 after global routing (about 11,000 of them hold buffers) | -128.8 ps (3 endpoints), +39.6 ps after global routing | +128.9 ps, +1.6 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2 PNR_GOAL=grt` (1 hour 20 minutes, 2.2 GB) |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
 | `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter) | block of `hmd_demap` | 39,596, 40,538 | +14.6 ps, +24.8 ps after global routing | +330.6 ps, +13.1 ps after global routing | not yet: detailed routing needs about 16 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (27 minutes, 1.2 GB) |
@@ -740,16 +740,20 @@ is weaker than it should be. The K-best items come first.
     50 ps with routing parasitics against up to 250 ps before), which
     brings the unit to 74,983 instances and its detailed routing to about
     23 GB. It has not been routed.
-  - `hmd_wbuf` misses WC setup by 152.9 ps on 16 endpoints after global
-    routing on the current RTL, on the paths from the ports `out_backlog`
-    and `app_remaining` into `queued_apply_cycles_reg`, whose sum the K-best
-    tail lengthened by one term. Synthesis takes those ports at time zero
-    and builds the sum as a ripple chain, and a tighter synthesis target
-    (`ABC_CLOCK_PERIOD_IN_PS=870`) gave the same netlist, so the sum has to
-    be built for speed in the RTL, for example in a kept submodule of its
-    own. The unit has not been routed. Its detailed routing memory follows
-    its die, which its 4,357 port bits size at 183 µm (a core 2.8 times
-    that of `hmd_regs` at 15% utilization), and about 16 GB is expected.
+  - `hmd_wbuf` misses WC setup by 5.2 ps on 23 coefficient store
+    endpoints after global routing (setup +1.1 ps and BC hold 0.0 ps after
+    clock-tree synthesis). Before the current RTL it missed by 152.9 ps on
+    16 endpoints, on the paths from the ports `out_backlog` and
+    `app_remaining` into `queued_apply_cycles_reg`, whose sum the K-best
+    tail had lengthened by one term. Synthesis took those ports at time
+    zero and built the sum as a ripple chain, and a tighter synthesis
+    target (`ABC_CLOCK_PERIOD_IN_PS=870`) gave the same netlist, so the
+    ports are now added in a kept submodule (`hmd_wbuf_sum`), in one
+    carry-save step ahead of a single carry chain. The repair margins from
+    clock-tree synthesis have not been tried. The unit has not been routed.
+    Its detailed routing memory follows its die, which its 4,357 port bits
+    size at 183 µm (a core 2.8 times that of `hmd_regs` at 15%
+    utilization), and about 16 GB is expected.
   - `hmd_demap` is laid out on its two blocks. On the current RTL both
     blocks meet setup and hold at both corners after global routing, with
     their setup repairs aimed 30 ps above zero, because global routing took
