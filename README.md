@@ -184,12 +184,12 @@ gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
 `.ci/run` on a clean clone of the current tree (before the last README
-edits) took 41 minutes 38 seconds on 8 cores with nothing else running:
+edits) took 35 minutes 26 seconds on 8 cores with nothing else running:
 247 passed, 0 failed, and the six tests of `dv/tests/known_failing.txt`
-reported as known issues. Its goals took 7 minutes 18 seconds (lint),
-30 minutes 41 seconds (test, with coverage), 26 minutes 55 seconds (elab),
-2 minutes (formal) and 16 minutes 43 seconds (mutants) of step time, side by
-side. It
+reported as known issues. Its goals took 6 minutes 24 seconds (lint),
+24 minutes 18 seconds (test, with coverage), 22 minutes 8 seconds (elab),
+1 minute 7 seconds (formal) and 15 minutes 50 seconds (mutants) of step
+time, side by side. It
 has not been run held to two cores on this RTL. With the shared K-best level
 stages and before the tests of the 16x2 size were added, it took 60 minutes
 36 seconds held to two cores (`taskset -c 0,1 .ci/run`).
@@ -281,7 +281,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 310 cycles in the 64x16 build, 390 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,081 of 1,081) and 99.7% of branch points (1,881 of 1,886), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,081 of 1,081) and 99.7% of branch points (1,883 of 1,888), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 89 of 89 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
