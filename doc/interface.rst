@@ -361,9 +361,12 @@ TAG, and an abort of the head can reach the port after the beat was taken.
 While another job that uses the CE port is queued, or admitted and neither
 finished on the port nor ended, the port therefore takes such a beat only
 while the predicted time described below is at most 780 cycles for a K-best
-group of no beats, with the head's group in progress not counted. The hold
-can last as long as that prediction takes to drain, about 200 cycles in a
-stream of 64x16 groups. A group that such a beat starts meets the latency
+group of no beats with the build of a group of one or two estimate beats,
+with the head's group in progress not counted. Only such a short group can
+wait at the front after its last beat is taken, because the later beats of
+a longer group stay outside the buffer until its first beat is accepted. The
+hold can last as long as that prediction takes to drain, about 200 cycles in
+a stream of 64x16 groups. A group that such a beat starts meets the latency
 target. In every other cycle TREADY follows the buffer alone.
 
 A job on the port ends early when an abort or a port error on any port ends

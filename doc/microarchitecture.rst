@@ -635,6 +635,14 @@ sum of two figures and the K-best search tail.
   own build have ended. The report is all ones in the three cycles in which a
   new estimate is formed, which leaves the gate no gap between the Gram stage
   and the build.
+- ``build_short_cycles`` from ``hmd_chol`` is the same report for a group of
+  one or two estimate beats, which the CE port's hold inside a group judges
+  (see below). Its build is at most 146 cycles (a downlink group of two
+  layers at one antenna block), so the youngest group is counted at
+  max(P, 146) instead of max(P, B). Every apply estimate is at least 168
+  cycles, so that is its apply P. Builds of fewer layers take more chunks
+  a row, and the bound is 162 cycles at 4 layers and 194 at 2, where the
+  short report can be the higher one.
 
 The search tail (``HMD_KB_TAIL_CYCLES``, see K-best path) is counted once.
 ``hmd_wbuf`` reports the part of ``queued_apply_cycles`` that is the tail in
@@ -694,19 +702,34 @@ of these hold:
 In a cycle in which the next beat is not marked and another job that uses
 the port is queued or admitted and not yet done on it, the port sets its
 hold register unless the strictest group, a K-best group of no beats, would
-pass the prediction without the group in the Gram stage, q − t + b + T ≤ 780
-(``gate_cut``). With no such job, a beat with another tag cannot start a
-group and is dropped, so the port does not hold it. Such a beat continues the head's group, but it can end the
-head with TAG, or an abort of the head can reach the port after it, and it
-then starts the next job's group. The end abandons the head's group in the
-Gram stage, so that group then waits at the front until the stage is empty,
-a few cycles after the kill. Where the end also drops a group of the ended
-job from the build, the build estimate of the group ahead of it can rise by
-the difference between its build and its apply estimate, and the beat then
-waits for that too. That estimate overstates the work ahead by the same
-amount, so the group still meets the latency target. The prediction counts only work ahead of
-the head's group, which drains without the CE port, so a hold inside a group
-always ends.
+pass the prediction without the group in the Gram stage and with the build's
+short report, q − t + bs + T ≤ 780 (``gate_cut``, where bs is
+``build_short_cycles``). With no such job, a beat with another tag cannot
+start a group and is dropped, so the port does not hold it. Such a beat
+continues the head's group, but it can end the head with TAG, or an abort of
+the head can reach the port after it, and it then starts the next job's
+group. The end abandons the head's group in the Gram stage, so that group
+then waits at the front until the stage is empty, a few cycles after the
+kill, and until both limits pass with the full report b.
+
+A group of three or more estimate beats that starts this way waits at the
+front before its last beat is taken, because its third beat stays outside
+the buffer until the first is accepted, so the wait is outside its latency.
+A group of one or two beats can wait there after its last beat, and the hold
+protects its latency. Its own build is at most 146 cycles, so the hold judges
+the beat with bs. With b, the rest of a 64x16 group's estimates would wait
+while a downlink group of 16 layers is in the build, whose build estimate
+(496 cycles at one antenna block) is far above its apply, and the 64x16
+weight build would then outlast that apply. At the front b overstates the work ahead of such a group by
+B − max(P, 146) of the youngest group (328 cycles behind a downlink group of
+16 layers at one antenna block). The wait for b ends at the latest when the
+youngest group leaves the build, and the group's Gram stage and build then
+take about as long as that group's apply, so it meets the latency target.
+Where the end also drops a group of the ended job from the build,
+the report of the group ahead of it can rise, and the beat waits for that
+too. That report overstates the work ahead by the same amount. The
+prediction counts only work ahead of the head's group, which drains without
+the CE port, so a hold inside a group always ends.
 
 TREADY is low while the hold register is set. A marked beat is accepted at the
 front without a second test of the prediction, and waits there only while the
@@ -731,7 +754,8 @@ empty, and the next mark follows that beat's TLAST. A window opens only with an
 early end and closes at the latest with that acceptance, so the count never
 meets a beat that the window drops. A beat taken up to the cycle of the end
 stays unmarked, and the front tests both limits for it if it starts a group.
-The strict hold above took it, so it waits there only for the Gram stage.
+The hold above took it, so it waits there only for the Gram stage and for
+the overstatement of b described above.
 
 While the head goes on, the hold and the gate's registered decision judge the
 next group by the head's mode and beat count. With no head, in the cycle of a

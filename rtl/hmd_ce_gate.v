@@ -14,6 +14,7 @@ module hmd_ce_gate #(
     input  wire [      CYCLES_W-1:0] queued_apply_cycles,
     input  wire [      CYCLES_W-1:0] queued_tail_cycles,
     input  wire [      CYCLES_W-1:0] build_pending_cycles,
+    input  wire [      CYCLES_W-1:0] build_short_cycles,
     input  wire                      gram_idle,
     input  wire                      head_kbest,
     input  wire [       BEATS_W-1:0] head_beats,
@@ -106,10 +107,11 @@ module hmd_ce_gate #(
   // The sum and the limit's complement are added in one carry chain, which
   // carries out exactly when the work is above the limit.
   function automatic work_fits;
+    input [CYCLES_W-1:0] build;
     input [SUM_W-1:0] limit;
     reg [SUM_W:0] total;
     begin
-      total  = {3'b000, queued_apply_cycles} + {3'b000, build_pending_cycles} + {1'b0, ~limit};
+      total  = {3'b000, queued_apply_cycles} + {3'b000, build} + {1'b0, ~limit};
       work_fits = !total[SUM_W];
     end
   endfunction
@@ -133,10 +135,10 @@ module hmd_ce_gate #(
   assign tail_next     = (queued_tail_cycles == {CYCLES_W{1'b0}}) ? {SUM_W{1'b0}} :
       {2'b00, queued_tail_cycles - 1'b1};
   assign beats         = {{(SUM_W - BEATS_W) {1'b0}}, head_beats};
-  assign base_fits     = work_fits(base_limit_reg);
-  assign tail_fits     = work_fits(GATE_LIMIT + beats);
-  assign own_tail_fits = work_fits(strict_limit_reg + beats);
-  assign strict_fits   = work_fits(strict_limit_reg);
+  assign base_fits     = work_fits(build_pending_cycles, base_limit_reg);
+  assign tail_fits     = work_fits(build_pending_cycles, GATE_LIMIT + beats);
+  assign own_tail_fits = work_fits(build_pending_cycles, strict_limit_reg + beats);
+  assign strict_fits   = work_fits(build_pending_cycles, strict_limit_reg);
   assign gate_next     = gram_idle && base_fits && (head_kbest ? own_tail_fits : tail_fits);
 
   // Without a known head the next group is judged as the strictest, a K-best
@@ -165,8 +167,11 @@ module hmd_ce_gate #(
   // A beat inside a group can still turn out to start the next job's group,
   // when it ends the head with TAG or when an abort reaches the port after
   // it. Such an end abandons the group in the Gram stage, so the strictest
-  // group would then fit once that stage empties.
-  assign gate_cut = strict_fits;
+  // group would then fit once that stage empties. Only a group of one or two
+  // estimate beats can wait at the front after its last handshake, because
+  // a longer group's later beats wait outside the port's buffer, so the
+  // strictest group is judged with the work ahead of such a group.
+  assign gate_cut = work_fits(build_short_cycles, strict_limit_reg);
 
   // Zero disabled antennas
   generate

@@ -101,7 +101,8 @@ module hmd_chol #(
     output wire        [     `HMD_CTX_W-1:0] bld_group_ctx,
     output wire                              bld_group_last,
     output wire        [   `HMD_NUM_CTX-1:0] chol_busy_ctx,
-    output wire        [       CYCLES_W-1:0] build_pending_cycles
+    output wire        [       CYCLES_W-1:0] build_pending_cycles,
+    output wire        [       CYCLES_W-1:0] build_short_cycles
 );
 
   localparam SLOTS = NUM_LAYERS / 2;
@@ -378,7 +379,8 @@ module hmd_chol #(
       .bld_group_ctx       (bld_group_ctx),
       .bld_group_last      (bld_group_last),
       .chol_busy_ctx       (chol_busy_ctx),
-      .build_pending_cycles(build_pending_cycles)
+      .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles)
   );
 
   // L store, working store and array operands

@@ -145,7 +145,8 @@ module hmd_chol_ctrl #(
     output wire        [                `HMD_CTX_W-1:0] bld_group_ctx,
     output wire                                         bld_group_last,
     output wire        [              `HMD_NUM_CTX-1:0] chol_busy_ctx,
-    output wire        [                  CYCLES_W-1:0] build_pending_cycles
+    output wire        [                  CYCLES_W-1:0] build_pending_cycles,
+    output wire        [                  CYCLES_W-1:0] build_short_cycles
 );
 
   localparam ROW_W = (NUM_LAYERS > 1) ? $clog2(NUM_LAYERS) : 1;
@@ -206,6 +207,7 @@ module hmd_chol_ctrl #(
   wire [STORES*CYCLES_W-1:0] g_remaining;
   wire [STORES*CYCLES_W-1:0] g_finish;
   wire [STORES*CYCLES_W-1:0] g_charge;
+  wire [STORES*CYCLES_W-1:0] g_apply;
   wire [STORES-1:0] g_kbest;
   wire [STORES*KB_ROWS*ROW_INDEX_W-1:0] g_perm;
   wire [STORES*KB_ROWS*`HMD_RCP_IN_W-1:0] g_pivot;
@@ -298,7 +300,8 @@ module hmd_chol_ctrl #(
           .estimate_apply(estimate_apply),
           .remaining     (g_remaining[store*CYCLES_W+:CYCLES_W]),
           .finish        (g_finish[store*CYCLES_W+:CYCLES_W]),
-          .charge        (g_charge[store*CYCLES_W+:CYCLES_W])
+          .charge        (g_charge[store*CYCLES_W+:CYCLES_W]),
+          .apply         (g_apply[store*CYCLES_W+:CYCLES_W])
       );
     end
   endgenerate
@@ -654,10 +657,12 @@ module hmd_chol_ctrl #(
       .remaining           (g_remaining),
       .finish              (g_finish),
       .charge              (g_charge),
+      .apply               (g_apply),
       .estimate_load       (g_estimate),
       .estimate_build      (estimate_build),
       .estimate_apply      (estimate_apply),
-      .build_pending_cycles(build_pending_cycles)
+      .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles)
   );
 
   // Unused token fields

@@ -28,12 +28,14 @@ module hmd_chol_estimate #(
     input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] remaining,
     input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] finish,
     input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] charge,
+    input  wire [`HMD_CHOL_STORES*CYCLES_W-1:0] apply,
     // Estimate of the newest group, loaded into its record
     output wire [         `HMD_CHOL_STORES-1:0] estimate_load,
     output wire [                 CYCLES_W-1:0] estimate_build,
     output wire [                 CYCLES_W-1:0] estimate_apply,
     // Estimate gate
-    output wire [                 CYCLES_W-1:0] build_pending_cycles
+    output wire [                 CYCLES_W-1:0] build_pending_cycles,
+    output wire [                 CYCLES_W-1:0] build_short_cycles
 );
 
   localparam ELEMENT_W = 4;
@@ -65,6 +67,20 @@ module hmd_chol_estimate #(
   // next group's output waits for the search to drain
   localparam [ELEMENT_W-1:0] KB_INTERVAL = `HMD_KB_INTERVAL;
   localparam [CYCLES_W-1:0] KB_DRAIN_CYCLES = `HMD_KB_TAIL_CYCLES;
+
+  // The largest build estimate of a group of one or two estimate beats:
+  // two layers at one antenna block or one layer at two, each at the row
+  // period of two blocks (their chunks at the scheduler's NUM_LAYERS / 2
+  // slots, or its floor of 8 cycles), in each mode
+  localparam [CYCLES_W-1:0] BLOCK_LANES = `HMD_LANES;
+  localparam [CYCLES_W-1:0] SHORT_CHUNKS = 2 * BLOCK_LANES / (LAYER_ROWS / 2);
+  localparam [CYCLES_W-1:0] SHORT_ROW = (SHORT_CHUNKS > 8) ? SHORT_CHUNKS : 8;
+  localparam [CYCLES_W-1:0] SHORT_EXACT = PIVOT_CYCLES * 2 + SHORT_ROW * 2 + TAIL_CYCLES + PRECODE_CYCLES;
+  localparam [CYCLES_W-1:0] SHORT_KBEST = KB_PIVOT_CYCLES * 2 + SHORT_ROW * 3 + KB_TAIL_CYCLES;
+  localparam [CYCLES_W-1:0] SHORT_JACOBI = ((LAYER_ROWS * 3 > PIVOT_CYCLES * 2) ? LAYER_ROWS * 3 : PIVOT_CYCLES * 2)
+      + JACOBI_TAIL_CYCLES;
+  localparam [CYCLES_W-1:0] SHORT_SEARCH = (SHORT_EXACT > SHORT_KBEST) ? SHORT_EXACT : SHORT_KBEST;
+  localparam [CYCLES_W-1:0] SHORT_BUILD = (SHORT_SEARCH > SHORT_JACOBI) ? SHORT_SEARCH : SHORT_JACOBI;
 
   // Build estimate of the newest group, formed the cycle after its take
   reg estimate_reg;
@@ -138,30 +154,45 @@ module hmd_chol_estimate #(
   assign estimate_apply = kbest ? kbest_apply : exact_apply;
 
   // Pending cycles for the estimate gate
-  // With one group, its build left and the larger of its apply and build.
-  // With two, the newest group's apply starts when the head's apply and the
-  // newest group's build have both ended. The sum is formed from registers.
+  // With one group, its build left and the larger of its apply and build,
+  // because the next group's apply starts when this group's apply and the
+  // next group's build have both ended, and the next group of the same job
+  // needs about the same build. With two, the newest group's apply starts
+  // when the head's apply and the newest group's build have both ended. The
+  // sums are formed from registers.
+  //
+  // The short report is the same work ahead of a group of one or two
+  // estimate beats, whose build is at most the short build above. It
+  // judges a beat inside a group at the CE port, which can start such a
+  // group, and it counts the youngest group at its apply where its own
+  // build estimate is longer.
   reg [CYCLES_W-1:0] base_reg;
   reg [CYCLES_W-1:0] charge_reg;
+  reg [CYCLES_W-1:0] short_charge_reg;
 
   wire both_busy;
   wire youngest;
+  wire forming;
   wire [CYCLES_W-1:0] h_finish;
   wire [CYCLES_W-1:0] y_remaining;
+  wire [CYCLES_W-1:0] y_apply;
 
   assign both_busy   = &busy;
   assign youngest    = both_busy ? newest : busy[1];
   assign h_finish    = finish[head*CYCLES_W+:CYCLES_W];
   assign y_remaining = remaining[youngest*CYCLES_W+:CYCLES_W];
+  assign y_apply     = apply[youngest*CYCLES_W+:CYCLES_W];
 
   always @(posedge clk) begin
-    base_reg   <= (both_busy && (h_finish > y_remaining)) ? h_finish : y_remaining;
-    charge_reg <= charge[youngest*CYCLES_W+:CYCLES_W];
+    base_reg         <= (both_busy && (h_finish > y_remaining)) ? h_finish : y_remaining;
+    charge_reg       <= charge[youngest*CYCLES_W+:CYCLES_W];
+    short_charge_reg <= (y_apply > SHORT_BUILD) ? y_apply : SHORT_BUILD;
   end
 
   // Report the most work while the estimate is formed, so that the estimate
   // gate never sees a gap between the Gram stage and the build.
-  assign build_pending_cycles = !(|busy) ? {CYCLES_W{1'b0}}
-      : (estimate_reg || (|estimate_delay_reg)) ? {CYCLES_W{1'b1}} : base_reg + charge_reg;
+  assign forming = estimate_reg || (|estimate_delay_reg);
+  assign build_pending_cycles = !(|busy) ? {CYCLES_W{1'b0}} : forming ? {CYCLES_W{1'b1}} : base_reg + charge_reg;
+  assign build_short_cycles = !(|busy) ? {CYCLES_W{1'b0}} : forming ? {CYCLES_W{1'b1}} : base_reg + short_charge_reg;
 
 endmodule

@@ -89,7 +89,8 @@ module hmd_chol_group #(
     input  wire        [                  CYCLES_W-1:0] estimate_apply,
     output wire        [                  CYCLES_W-1:0] remaining,
     output wire        [                  CYCLES_W-1:0] finish,
-    output wire        [                  CYCLES_W-1:0] charge
+    output wire        [                  CYCLES_W-1:0] charge,
+    output wire        [                  CYCLES_W-1:0] apply
 );
 
   localparam MANT_W = `HMD_RCP_MANT_W;
@@ -400,6 +401,7 @@ module hmd_chol_group #(
   assign remaining = remaining_reg;
   assign finish    = finish_reg;
   assign charge    = charge_reg;
+  assign apply     = apply_reg;
 
   // Descriptor fields used elsewhere
   wire unused_group;

@@ -91,6 +91,7 @@ module hmd_ingest #(
     input  wire [                `HMD_CYCLES_W-1:0] queued_apply_cycles,
     input  wire [                `HMD_CYCLES_W-1:0] queued_tail_cycles,
     input  wire [                `HMD_CYCLES_W-1:0] build_pending_cycles,
+    input  wire [                `HMD_CYCLES_W-1:0] build_short_cycles,
     input  wire                                     gram_idle,
     output wire                                     ce_group_done,
     output wire [                   `HMD_CTX_W-1:0] ce_group_ctx
@@ -314,6 +315,7 @@ module hmd_ingest #(
       .queued_apply_cycles (queued_apply_cycles),
       .queued_tail_cycles  (queued_tail_cycles),
       .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles),
       .gram_idle           (gram_idle),
       .head_kbest          (ce_gate_kbest),
       .head_beats          (ce_gate_beats),

@@ -215,6 +215,7 @@ module hmd_top #(
   wire [                      15:0] queued_apply_cycles;
   wire [                      15:0] queued_tail_cycles;
   wire [                      15:0] build_pending_cycles;
+  wire [                      15:0] build_short_cycles;
   wire                              gram_idle;
 
   // Matrix array
@@ -617,6 +618,7 @@ module hmd_top #(
       .queued_apply_cycles (queued_apply_cycles),
       .queued_tail_cycles  (queued_tail_cycles),
       .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles),
       .gram_idle           (gram_idle),
       .ce_group_done       (ce_group_done),
       .ce_group_ctx        (ce_group_ctx)
@@ -738,7 +740,8 @@ module hmd_top #(
       .bld_group_ctx       (bld_group_ctx),
       .bld_group_last      (bld_group_last),
       .chol_busy_ctx       (chol_busy_ctx),
-      .build_pending_cycles(build_pending_cycles)
+      .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles)
   );
 
   hmd_recip u_recip (

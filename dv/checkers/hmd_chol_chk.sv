@@ -123,8 +123,10 @@ module hmd_chol_chk #(
     input logic                  prm_req_last,
     // Estimate gate
     input logic [          15:0] build_pending_cycles,
+    input logic [          15:0] build_short_cycles,
     input logic [          31:0] finish,
     input logic [          31:0] apply_estimate,
+    input logic [          31:0] build_estimate,
     input logic [           1:0] estimate_loaded
 );
 
@@ -676,6 +678,55 @@ module hmd_chol_chk #(
       (|busy) && kbest[youngest] && any_busy_q && youngest_q == youngest
           |-> int'(build_pending_cycles) >= KB_PENDING_MIN);
 
+  // Short report
+  // Both reports share the base and differ only in the youngest group's
+  // charge, max(P, B) against max(P, SHORT_BUILD), taken a cycle before the
+  // report. They are therefore apart by at most the distance between that
+  // group's build estimate and the short build, on the side of the larger.
+  localparam int SHORT_ROW = (2 * 16 / (NUM_LAYERS / 2) > 8) ? 2 * 16 / (NUM_LAYERS / 2) : 8;
+  localparam int SHORT_EXACT = 17 * 2 + SHORT_ROW * 2 + 50 + 46;
+  localparam int SHORT_KBEST = 27 * 2 + SHORT_ROW * 3 + 30;
+  localparam int SHORT_JACOBI = ((3 * NUM_LAYERS > 34) ? 3 * NUM_LAYERS : 34) + 30;
+  localparam int SHORT_BUILD = (SHORT_EXACT > SHORT_KBEST)
+      ? ((SHORT_EXACT > SHORT_JACOBI) ? SHORT_EXACT : SHORT_JACOBI)
+      : ((SHORT_KBEST > SHORT_JACOBI) ? SHORT_KBEST : SHORT_JACOBI);
+
+  logic [15:0] youngest_build_q;
+  logic [15:0] youngest_apply_q;
+  logic reporting;
+  int full_charge;
+  int short_charge;
+
+  always_ff @(posedge clk) begin
+    youngest_build_q <= build_estimate[16*youngest+:16];
+    youngest_apply_q <= apply_estimate[16*youngest+:16];
+  end
+
+  assign full_charge  = (youngest_apply_q > youngest_build_q) ? int'(youngest_apply_q) : int'(youngest_build_q);
+  assign short_charge = (int'(youngest_apply_q) > SHORT_BUILD) ? int'(youngest_apply_q) : SHORT_BUILD;
+
+  assign reporting = build_pending_cycles != '0 && build_pending_cycles != '1;
+
+  a_short_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (build_short_cycles == '0) == (build_pending_cycles == '0));
+  a_short_idle_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (build_short_cycles == '0) == !(|busy));
+  a_short_forming :
+  assert property (@(posedge clk) disable iff (!rst_n) (build_short_cycles == '1) == (build_pending_cycles == '1));
+  a_short_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) (|busy) |-> int'(build_short_cycles) >= SHORT_BUILD);
+  a_short_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reporting && any_busy_q |-> int'(build_short_cycles) - int'(build_pending_cycles)
+          <= ((int'(youngest_build_q) < SHORT_BUILD) ? SHORT_BUILD - int'(youngest_build_q) : 0));
+  a_short_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reporting && any_busy_q |-> int'(build_pending_cycles) - int'(build_short_cycles)
+          <= ((int'(youngest_build_q) > SHORT_BUILD) ? int'(youngest_build_q) - SHORT_BUILD : 0));
+  a_short_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reporting && any_busy_q |-> int'(build_pending_cycles) - int'(build_short_cycles) == full_charge - short_charge);
+
   // A group's predicted finish never counts down past its own apply
   for (genvar s = 0; s < 2; s++) begin : g_finish
     a_finish_floor :
@@ -794,7 +845,9 @@ bind hmd_chol hmd_chol_chk #(
     .prm_req_dd    (prm_req_dd),
     .prm_req_last  (prm_req_last),
     .build_pending_cycles(build_pending_cycles),
+    .build_short_cycles(build_short_cycles),
     .finish        (u_ctrl.g_finish),
     .apply_estimate({u_ctrl.g_store[1].u_group.apply_reg, u_ctrl.g_store[0].u_group.apply_reg}),
+    .build_estimate({u_ctrl.g_store[1].u_group.build_reg, u_ctrl.g_store[0].u_group.build_reg}),
     .estimate_loaded({u_ctrl.g_store[1].u_group.load_reg, u_ctrl.g_store[0].u_group.load_reg})
 );

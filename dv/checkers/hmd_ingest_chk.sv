@@ -22,6 +22,7 @@ module hmd_ingest_chk (
     input logic [ 15:0] queued_apply_cycles,
     input logic [ 15:0] queued_tail_cycles,
     input logic [ 15:0] build_pending_cycles,
+    input logic [ 15:0] build_short_cycles,
     input logic         ce_gate_cut,
     input logic         ce_gate_known,
     input logic         ce_gate_kbest,
@@ -45,6 +46,7 @@ module hmd_ingest_chk (
   logic [  1:0] ce_ctx;
   logic [ 15:0] tail_ahead_reg;
   logic         strict_admitted;
+  logic         short_admitted;
   logic         own_admitted;
   logic [545:0] ce_payload;
   logic [545:0] ce_payload_old;
@@ -68,18 +70,20 @@ module hmd_ingest_chk (
 
   // Predict the time until apply is free for a group
   // The search tail is counted once, as the larger of the tail ahead and a
-  // K-best group's own search, less the group's estimate beats.
-  function automatic logic admits(input logic kbest, input int beats);
+  // K-best group's own search, less the group's estimate beats. The build's
+  // short report is the work ahead of a group of one or two estimate beats.
+  function automatic logic admits(input logic kbest, input int beats, input logic [15:0] build);
     int tail;
     int counted;
     tail = int'(tail_ahead_reg);
     counted = (kbest && (KbTail > tail)) ? KbTail : tail;
     counted = (counted > beats) ? counted - beats : 0;
-    return int'(queued_apply_cycles) - tail + int'(build_pending_cycles) + counted <= GateLimit;
+    return int'(queued_apply_cycles) - tail + int'(build) + counted <= GateLimit;
   endfunction
 
-  assign strict_admitted = admits(1'b1, 0);
-  assign own_admitted = admits(ce_gate_kbest, int'(ce_gate_beats));
+  assign strict_admitted = admits(1'b1, 0, build_pending_cycles);
+  assign short_admitted = admits(1'b1, 0, build_short_cycles);
+  assign own_admitted = admits(ce_gate_kbest, int'(ce_gate_beats), build_pending_cycles);
   assign ce_payload = {m_ce_last, m_ce_layer, m_ce_block, m_ce_tok, m_ce_data};
 
   always_ff @(posedge clk) begin
@@ -117,10 +121,11 @@ module hmd_ingest_chk (
   assert property (ce_gate_ahead |-> gram_idle && !ce_out_valid && !ce_beat_valid);
 
   // Hold a beat inside a group while the strictest group would wait
-  // A K-best group of no beats is the strictest group, and the head's group
-  // in progress is not counted.
+  // A K-best group of no beats is the strictest group, judged with the work
+  // ahead of a group of one or two estimate beats, and the head's group in
+  // progress is not counted.
   a_ce_cut_strictest :
-  assert property (ce_gate_cut == strict_admitted);
+  assert property (ce_gate_cut == short_admitted);
 
   // Judge the strictest group without a known head, the head's own from the
   // cycle after its load

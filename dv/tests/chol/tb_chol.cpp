@@ -82,6 +82,30 @@ constexpr int kJacobiBlock = 4;
 constexpr int kJacobiShiftRow = 16;
 constexpr int kJrW = 24;
 
+// Estimate gate figures of the weight build
+constexpr int kPivotCycles = 17;
+constexpr int kBuildTail = 50;
+constexpr int kPrecodeCycles = 30 + 16;
+constexpr int kJacobiTail = 30;
+constexpr int kKbPivotCycles = 27;
+constexpr int kKbBuildTail = 30;
+constexpr int kApplyUnit = 168;
+constexpr int kKbInterval = 4;
+constexpr int kKbTail = 14 + 186 + 3;
+constexpr int kRowMin = 8;
+constexpr int kBlockChunks = 16 / (kNumLayers / 2);
+constexpr uint32_t kReportOnes = 0xFFFF;
+
+// The largest build estimate of a group of one or two estimate beats, with
+// the row period of two antenna blocks in each mode
+constexpr int kShortRow = std::max(2 * kBlockChunks, kRowMin);
+constexpr int kShortBuild = std::max({2 * kPivotCycles + 2 * kShortRow + kBuildTail + kPrecodeCycles,
+                                      2 * kKbPivotCycles + 3 * kShortRow + kKbBuildTail,
+                                      std::max(3 * kNumLayers, 2 * kPivotCycles) + kJacobiTail});
+static_assert(kNumLayers < 8 ? (kNumLayers == 4 ? kShortBuild == 162 : kNumLayers != 2 || kShortBuild == 194)
+                             : kShortBuild == 146,
+              "short build differs from the documented figure");
+
 template <typename W>
 void put_bits(W& word, int lsb, int width, uint64_t value) {
     for (int i = 0; i < width; i++) {
@@ -174,6 +198,10 @@ struct Group {
     uint64_t claim_cycle = 0;
     int pending_estimate = 0;
     int writes = 0;
+
+    // Estimate gate figures from the descriptor
+    int build_estimate = 0;
+    int apply_estimate = 0;
 };
 
 // What the build wrote into one W slot, checked when the slot is offered
@@ -207,6 +235,9 @@ private:
     // K-best cases are drawn from their own generator, so that the cases
     // before them see the same draws as without them
     std::mt19937_64 kb_rng_{7};
+
+    // Cases for the short build report, from a generator of their own too
+    std::mt19937_64 short_rng_{11};
     int kb_slots_checked_ = 0;
     int kb_rows_checked_ = 0;
     int dl_slots_checked_ = 0;
@@ -221,6 +252,29 @@ private:
     int seq_ = 0;
     int overlapped_ = 0;
     int kills_at_take_ = 0;
+
+    // Build report model: the groups in the build in this cycle, oldest
+    // first, and the groups that enter or leave it from the next cycle
+    std::vector<int> build_model_;
+    std::vector<int> build_entering_;
+    std::vector<int> build_killed_;
+    bool model_take_seen_ = false;
+    uint64_t model_take_cycle_ = 0;
+
+    // The build as the report registers saw it in the cycle before
+    struct ReportView {
+        bool valid = false;
+        bool both = false;
+        int head = -1;
+        int youngest = -1;
+    };
+    ReportView report_view_;
+    long report_checks_ = 0;
+    long idle_checks_ = 0;
+    long forming_checks_ = 0;
+    long work_checks_ = 0;
+    long apart_checks_ = 0;
+    int short_groups_ = 0;
 
     int head() const { return in_chol_.empty() ? -1 : in_chol_.front(); }
 
@@ -261,11 +315,19 @@ private:
     Channel kb_gaussian(int layers, double rms);
     uint64_t kb_mask(int min_antennas);
     void build_kbest_cases();
+    void build_short_cases();
     void check_kbest_slot(const Group& g, int slot);
     Channel copied(int layers, int source, int target, int how);
     void build_cases();
     bool job_alive(const Job& job) const;
     bool ctx_free(int ctx) const;
+    void estimate(Group& g) const;
+    int countdown(const Group& g, uint64_t cycle);
+    int finish(const Group& g, uint64_t cycle);
+    void clear_build_model();
+    void update_build_model();
+    void check_build_reports();
+    void report_build_checks();
 
     void kill_job(Job& job);
     void drive_kill();
@@ -670,6 +732,7 @@ void Bench::build_cases() {
     }
 
     build_kbest_cases();
+    build_short_cases();
 
     // The flag of every rank-deficient case comes from the model, which must
     // raise it
@@ -678,6 +741,28 @@ void Bench::build_cases() {
             fail("model does not flag the " + job.kind + " case", job.groups[0]);
         }
     }
+}
+
+// Groups of one or two estimate beats in each mode, and a downlink job at one
+// antenna block, whose build outlasts its apply at 12 subcarriers, so that
+// the two build reports differ
+void Bench::build_short_cases() {
+    std::swap(rng_, short_rng_);
+    const uint64_t one_block = 0xFFFF;
+    const uint64_t two_blocks = kNumBlocks > 1 ? 0xFFFFFFFFull : one_block;
+    const int short_layers = kNumBlocks > 1 ? 1 : 2;
+
+    std::vector<int> added;
+    added.push_back(add_job("dl-one-block", kNumLayers, one_block, 20000, 2, {}, true));
+    added.push_back(add_job("short-dl", 2, one_block, 20000, 1, {}, true));
+    added.push_back(add_job("short-exact", short_layers, two_blocks, 20000, 1, {}));
+    added.push_back(add_job("short-jacobi", short_layers, two_blocks, 20000, 1, {}, false, true));
+    added.push_back(add_job("short-kbest", short_layers, two_blocks, 20000, 1, {}, false, false, true));
+    for (int job : added) {
+        jobs_[job].gsize = 0;
+        jobs_[job].outsel = jobs_[job].outsel && !jobs_[job].kbest;
+    }
+    std::swap(rng_, short_rng_);
 }
 
 // A K-best job, drawn from the K-best generator
@@ -847,7 +932,173 @@ bool Bench::ctx_free(int ctx) const {
     return true;
 }
 
+// Build and apply estimates of a group at its take. A group of one or two
+// estimate beats must fit within the short build.
+void Bench::estimate(Group& g) const {
+    const Job& job = jobs_[g.job];
+    const bool jacobi = job.jacobi && !job.downlink;
+    const bool kbest = job.kbest && !job.downlink;
+    const int layers = job.layers;
+    int blocks = 0;
+    for (int b = 0; b < kNumBlocks; b++) {
+        blocks += ((job.mask >> (16 * b)) & 0xFFFF) != 0;
+    }
+    const int row = std::max(blocks * kBlockChunks, kRowMin);
+
+    if (jacobi) {
+        g.build_estimate = std::max(kNumLayers * (blocks + 1), kPivotCycles * layers) + kJacobiTail;
+    } else if (kbest) {
+        g.build_estimate = kKbPivotCycles * layers + row * (layers + 1) + kKbBuildTail;
+    } else {
+        g.build_estimate = kPivotCycles * layers + row * layers + kBuildTail + (job.downlink ? kPrecodeCycles : 0);
+    }
+
+    int element = job.downlink ? blocks : std::max((layers + 3) / 4, jacobi ? blocks + 1 + job.iter : blocks);
+    if (kbest) {
+        element = std::max(blocks, kKbInterval);
+    }
+    g.apply_estimate = (kApplyUnit * element) << job.gsize;
+    if (kbest) {
+        g.apply_estimate += kKbTail;
+    }
+}
+
+// Build cycles left, loaded two cycles after the take
+int Bench::countdown(const Group& g, uint64_t cycle) {
+    if (cycle < g.take_cycle + 2) {
+        fail("build countdown read before its load", g.id);
+        return 0;
+    }
+    return std::max(g.build_estimate - int(cycle - g.take_cycle - 2), 0);
+}
+
+// Predicted end of the apply, loaded a cycle after the countdown and held at
+// the apply estimate
+int Bench::finish(const Group& g, uint64_t cycle) {
+    if (cycle < g.take_cycle + 3) {
+        fail("predicted finish read before its load", g.id);
+        return 0;
+    }
+    return std::max(g.build_estimate + g.apply_estimate - int(cycle - g.take_cycle - 3), g.apply_estimate);
+}
+
+void Bench::clear_build_model() {
+    build_model_.clear();
+    build_entering_.clear();
+    build_killed_.clear();
+    model_take_seen_ = false;
+    report_view_ = ReportView();
+}
+
+// Bring the model to this cycle: groups taken or killed in the cycle before,
+// and a group whose completion is reported now
+void Bench::update_build_model() {
+    for (int id : build_killed_) {
+        build_model_.erase(std::remove(build_model_.begin(), build_model_.end(), id), build_model_.end());
+    }
+    build_killed_.clear();
+    build_model_.insert(build_model_.end(), build_entering_.begin(), build_entering_.end());
+    build_entering_.clear();
+
+    if (top_->bld_group_done) {
+        auto it = std::find_if(build_model_.begin(), build_model_.end(), [&](int id) {
+            return jobs_[groups_[id].job].ctx == int(top_->bld_group_ctx)
+                && groups_[id].last == bool(top_->bld_group_last);
+        });
+        if (it != build_model_.end()) {
+            build_model_.erase(it);
+        }
+    }
+    if (build_model_.size() > 2) {
+        fail("more than two groups in the build model", build_model_.back());
+    }
+}
+
+// Both build reports against the model, every cycle
+void Bench::check_build_reports() {
+    const uint32_t pending = top_->build_pending_cycles;
+    const uint32_t shorter = top_->build_short_cycles;
+    report_checks_++;
+
+    // The reports are idle and formed together
+    if ((pending == 0) != (shorter == 0)) {
+        fail("build_short_cycles " + std::to_string(shorter) + " and build_pending_cycles " + std::to_string(pending)
+                 + " disagree on idle",
+             -1);
+    }
+    if ((pending == kReportOnes) != (shorter == kReportOnes)) {
+        fail("build_short_cycles " + std::to_string(shorter) + " and build_pending_cycles " + std::to_string(pending)
+                 + " disagree on the estimate window",
+             -1);
+    }
+
+    const bool forming =
+        model_take_seen_ && cycle_ >= model_take_cycle_ + 1 && cycle_ <= model_take_cycle_ + 3;
+    uint32_t want_pending = 0;
+    uint32_t want_short = 0;
+    int youngest = -1;
+    if (build_model_.empty()) {
+        idle_checks_++;
+    } else if (forming) {
+        want_pending = kReportOnes;
+        want_short = kReportOnes;
+        forming_checks_++;
+    } else if (!report_view_.valid) {
+        fail("build report with no group in the build the cycle before", build_model_.back());
+        return;
+    } else {
+        // The registers took the youngest group and the base a cycle ago
+        const Group& y = groups_[report_view_.youngest];
+        youngest = y.id;
+        const uint64_t before = cycle_ - 1;
+        int base = countdown(y, before);
+        if (report_view_.both) {
+            base = std::max(base, finish(groups_[report_view_.head], before));
+        }
+        const int full_charge = std::max(y.apply_estimate, y.build_estimate);
+        const int short_charge = std::max(y.apply_estimate, kShortBuild);
+        want_pending = uint32_t(base + full_charge);
+        want_short = uint32_t(base + short_charge);
+        if (int(pending) - int(shorter) != full_charge - short_charge) {
+            fail("build_pending_cycles - build_short_cycles is " + std::to_string(int(pending) - int(shorter))
+                     + ", want " + std::to_string(full_charge - short_charge) + " (P " + std::to_string(y.apply_estimate)
+                     + ", B " + std::to_string(y.build_estimate) + ")",
+                 y.id);
+        }
+        work_checks_++;
+        apart_checks_ += full_charge != short_charge;
+    }
+    if (pending != want_pending || shorter != want_short) {
+        fail("build reports are " + std::to_string(pending) + " and " + std::to_string(shorter) + ", want "
+                 + std::to_string(want_pending) + " and " + std::to_string(want_short),
+             youngest);
+    }
+
+    // Keep this cycle's view, and the groups a kill takes out from the next
+    report_view_.valid = !build_model_.empty();
+    report_view_.both = build_model_.size() == 2;
+    report_view_.head = build_model_.empty() ? -1 : build_model_.front();
+    report_view_.youngest = build_model_.empty() ? -1 : build_model_.back();
+    for (int id : build_model_) {
+        if ((top_->kill >> jobs_[groups_[id].job].ctx) & 1) {
+            build_killed_.push_back(id);
+        }
+    }
+}
+
+// Counts of the build report checks, each of which must have run
+void Bench::report_build_checks() {
+    std::printf("  build reports: short build %d cycles, %ld cycles checked, %ld idle, %ld forming, %ld with work, "
+                "%ld of them with the reports apart, %d groups of one or two beats\n",
+                kShortBuild, report_checks_, idle_checks_, forming_checks_, work_checks_, apart_checks_,
+                short_groups_);
+    if (idle_checks_ == 0 || forming_checks_ == 0 || work_checks_ == 0 || apart_checks_ == 0) {
+        fail("a build report check never ran", -1);
+    }
+}
+
 void Bench::reset() {
+    clear_build_model();
     top_->rst_n = 0;
     top_->s_ce_valid = 0;
     top_->prm_req_ready = 0;
@@ -865,6 +1116,7 @@ void Bench::reset() {
 
 // Hold rst_n low for exactly one cycle, with the inputs idle
 void Bench::pulse_reset() {
+    clear_build_model();
     top_->rst_n = 0;
     top_->s_ce_valid = 0;
     top_->prm_req_ready = 0;
@@ -1666,6 +1918,8 @@ void Bench::observe_writes() {
 // Events of the current cycle, after the inputs are set
 void Bench::observe() {
     observe_writes();
+    update_build_model();
+    check_build_reports();
 
     if (top_->s_ce_valid && top_->s_ce_ready) {
         Group& g = groups_[next_group_];
@@ -1727,6 +1981,18 @@ void Bench::observe() {
             Group& g = groups_[in_chol_.back()];
             g.taken = true;
             g.take_cycle = cycle_;
+            estimate(g);
+            if (g.beats_total <= 2) {
+                short_groups_++;
+                if (g.build_estimate > kShortBuild) {
+                    fail("build estimate " + std::to_string(g.build_estimate) + " of a group of "
+                             + std::to_string(g.beats_total) + " beats above the short build",
+                         g.id);
+                }
+            }
+            build_entering_.push_back(g.id);
+            model_take_seen_ = true;
+            model_take_cycle_ = cycle_;
             if (idle && top_->build_pending_cycles != 0) {
                 fail("build_pending_cycles not zero while idle", g.id);
             }
@@ -1899,6 +2165,7 @@ int Bench::run_short_resets() {
     if (both_full == 0) {
         fail("no reset came with both stores full", -1);
     }
+    report_build_checks();
     std::printf("chol: %d groups checked after one-cycle resets, %d resets with both stores full, %llu cycles, "
                 "%d errors\n",
                 checked, both_full, (unsigned long long)cycle_, errors_);
@@ -2065,6 +2332,7 @@ void Bench::report() {
         checked += g.applied;
         dropped += g.killed;
     }
+    report_build_checks();
     std::printf("chol: %d groups checked, %d dropped by kills, %llu cycles, %d errors\n", checked, dropped,
                 (unsigned long long)cycle_, errors_);
 }

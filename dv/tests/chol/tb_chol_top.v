@@ -73,6 +73,7 @@ module tb_chol_top #(
     output wire [                          3:0] chol_busy_ctx,
     output wire [                          3:0] gram_busy_ctx,
     output wire [                         15:0] build_pending_cycles,
+    output wire [                         15:0] build_short_cycles,
     output wire                                 arr_op_valid
 );
 
@@ -236,7 +237,8 @@ module tb_chol_top #(
       .bld_group_ctx       (bld_group_ctx),
       .bld_group_last      (bld_group_last),
       .chol_busy_ctx       (chol_busy_ctx),
-      .build_pending_cycles(build_pending_cycles)
+      .build_pending_cycles(build_pending_cycles),
+      .build_short_cycles  (build_short_cycles)
   );
 
   hmd_recip u_recip (

@@ -35,6 +35,8 @@ constexpr int kGateLimit = 780;
 constexpr int kKbTail = 14 + 186 + 3;
 constexpr int kBufferBeats = 1344;
 constexpr int kBuildForming = 0xffff;
+constexpr int kShortBuild = 146;
+constexpr int kApplyElement = 168;
 constexpr size_t kInputBeats = 2;
 
 enum Status { kOk = 0, kAbort = 1, kTag = 2, kIndex = 3, kShort = 4, kLong = 5 };
@@ -68,6 +70,15 @@ bool gate_admits(const Spec& spec, int queued, int tail, int pending) {
   const int need = queued - tail + pending + std::max(0, counted_tail - beats);
   return need <= kGateLimit;
 }
+
+// A group in the weight build stand-in, with its build cycles left (R), its
+// apply estimate (P) and its build estimate (B)
+struct BuildGroup {
+  int forming = 3;
+  int left = 0;
+  int apply = 0;
+  int build = 0;
+};
 
 // With no head the CE port judges the next group as the strictest one, a
 // K-best group of no estimate beats
@@ -240,6 +251,7 @@ struct Cycle {
   int gate_queued;
   int gate_tail;
   int gate_pending;
+  int gate_short;
   bool ce_others;
 };
 
@@ -425,6 +437,8 @@ class Bench {
     gate_queued_ = 0;
     gate_tail_ = 0;
     gate_pending_ = 0;
+    gate_short_ = 0;
+    build_.clear();
     seen_tail_ = 0;
     first_after_reset_ = true;
     ce_seq_ = 0;
@@ -440,6 +454,10 @@ class Bench {
   bool samp_hold = false;
   int queued_cycles = 0;
   int pending_cycles = 0;
+  // The build's report of the work ahead of a group of one or two estimate
+  // beats. A pending report that a phase sets gets a short one drawn for it
+  // in the next step, unless the phase sets both with set_build.
+  int short_cycles = 0;
   int tail_cycles = 0;  // K-best search tail within queued_cycles
   // Hold the predicted work where the phase puts it, as the top does while
   // apply waits for an earlier group's samples. Otherwise it drains a cycle
@@ -460,6 +478,32 @@ class Bench {
 
   // Let the gate see the work just set before any beat is offered
   void settle_work() { run_cycles(4); }
+
+  // Set both build reports
+  void set_build(int pending, int short_report) {
+    pending_cycles = pending;
+    short_cycles = short_report;
+    modelled_pending_ = pending;
+  }
+
+  // Draw a group of the build as a lone group of 12, 24 or 48 subcarriers
+  // at one cycle an element, with a build estimate that is often longer
+  BuildGroup draw_build_group() {
+    BuildGroup group;
+    group.apply = kApplyElement << bench_.uniform(0, 2);
+    group.build = static_cast<int>(bench_.uniform(kShortBuild, 600));
+    return group;
+  }
+
+  // Run the weight build stand-in, or stop it and clear both reports
+  // Every CE group that leaves the block enters the build while it holds
+  // fewer than two groups. Each build follows the one ahead, and at its end
+  // the group's apply estimate joins the queued apply work.
+  void model_build(bool on) {
+    build_model_ = on;
+    build_.clear();
+    set_build(0, 0);
+  }
 
   int oldest_running() const {
     for (int id : admit_order_) {
@@ -648,7 +692,13 @@ class Bench {
     top_->m_samp_ready = !samp_hold && bench_.chance(samp_ready_rate);
     top_->queued_apply_cycles = queued_cycles;
     top_->queued_tail_cycles = tail_cycles;
+    if (build_model_) {
+      report_build();
+    } else if (pending_cycles != modelled_pending_) {
+      draw_short();
+    }
     top_->build_pending_cycles = pending_cycles;
+    top_->build_short_cycles = short_cycles;
     top_->gram_idle = 1;
     uint32_t close = 0;
     for (int port = 0; port < kPorts; ++port) {
@@ -703,9 +753,11 @@ class Bench {
     c.gate_queued = gate_queued_;
     c.gate_tail = gate_tail_;
     c.gate_pending = gate_pending_;
+    c.gate_short = gate_short_;
     gate_queued_ = queued_cycles;
     gate_tail_ = std::max(0, seen_tail_ - 1);
     gate_pending_ = pending_cycles;
+    gate_short_ = short_cycles;
     seen_tail_ = tail_cycles;
     if (!work_held) drain_work();
     c.ce_others = ce_others_;
@@ -742,6 +794,7 @@ class Bench {
       c.ce.layer = top_->m_ce_layer;
       c.ce.group_last = top_->m_ce_last;
     }
+    if (build_model_) advance_build(c);
     if (top_->m_ce_valid) {
       bench_.check(!c.kill[(top_->m_ce_tok >> 1) & 3], "CE beat offered for a killed context");
     }
@@ -798,7 +851,65 @@ class Bench {
   void drain_work() {
     queued_cycles = std::max(0, queued_cycles - 1);
     pending_cycles = std::max(0, pending_cycles - 1);
+    short_cycles = std::max(0, short_cycles - 1);
+    modelled_pending_ = pending_cycles;
     tail_cycles = std::min(tail_cycles, queued_cycles);
+  }
+
+  // Draw a short report for a pending report that a phase has set
+  // The youngest group is drawn, and the short report counts it at its
+  // apply estimate where the pending one counts a longer build estimate.
+  // Neither report can then be below that apply estimate.
+  void draw_short() {
+    modelled_pending_ = pending_cycles;
+    short_cycles = pending_cycles;
+    if (pending_cycles == 0 || pending_cycles == kBuildForming || bench_.chance(0.25)) return;
+    const BuildGroup group = draw_build_group();
+    const int excess = std::max(0, group.build - group.apply);
+    short_cycles = std::max(pending_cycles - excess, std::min(pending_cycles, group.apply));
+  }
+
+  // Form both reports of the build stand-in
+  void report_build() {
+    int pending = 0;
+    int short_report = 0;
+    const bool forming = std::any_of(build_.begin(), build_.end(),
+                                     [](const BuildGroup& group) { return group.forming > 0; });
+    if (forming) {
+      pending = kBuildForming;
+      short_report = kBuildForming;
+    } else if (!build_.empty()) {
+      const BuildGroup& youngest = build_.back();
+      const int ahead = build_.size() == 1 ? youngest.left
+                                           : std::max(build_.front().left + build_.front().apply,
+                                                      youngest.left);
+      pending = ahead + std::max(youngest.apply, youngest.build);
+      short_report = ahead + std::max(youngest.apply, kShortBuild);
+    }
+    set_build(pending, short_report);
+  }
+
+  // Advance the build stand-in by a cycle
+  void advance_build(const Cycle& c) {
+    for (BuildGroup& group : build_) {
+      if (group.forming > 0) {
+        --group.forming;
+      } else if (group.left > 0) {
+        --group.left;
+      }
+    }
+    while (!build_.empty() && build_.front().forming == 0 && build_.front().left == 0) {
+      queued_cycles += build_.front().apply;
+      build_.pop_front();
+    }
+
+    // Take a group that leaves the block
+    if (c.ce_fire && c.ce.group_last && build_.size() < 2) {
+      BuildGroup group = draw_build_group();
+      group.left = group.build + (build_.empty() ? 0 : build_.back().left);
+      build_.push_back(group);
+      count("build stand-in took a group");
+    }
   }
 
   // The group the CE port judges its next first beat as, in a cycle whose
@@ -813,8 +924,10 @@ class Bench {
 
   // Whether the limits that decide this cycle's TREADY admit the strictest
   // group, which a beat that continues a group needs
+  // A beat inside a group can start a group of one or two estimate beats at
+  // most, so the strictest group is judged with the build's short report.
   bool strict_admits_before() const {
-    return gate_admits(strictest_spec(), gate_queued_, gate_tail_, gate_pending_);
+    return gate_admits(strictest_spec(), gate_queued_, gate_tail_, gate_short_);
   }
 
   // Whether a job other than the CE head can still send estimate beats, from
@@ -854,11 +967,11 @@ class Bench {
 
   // A beat that continues a group taken on the CE port
   void check_ce_inner_taken(const Cycle& c) {
-    const bool strict = gate_admits(strictest_spec(), c.gate_queued, c.gate_tail, c.gate_pending);
+    const bool strict = gate_admits(strictest_spec(), c.gate_queued, c.gate_tail, c.gate_short);
     bench_.check(strict || !ce_others_,
                  "CE: beat inside a group taken with the strictest group shut and another job "
-                 "live (queued %d, tail %d, build %d)",
-                 c.gate_queued, c.gate_tail, c.gate_pending);
+                 "live (queued %d, tail %d, short build %d)",
+                 c.gate_queued, c.gate_tail, c.gate_short);
     if (!strict && !ce_others_) count("CE beat inside a group taken alone, strictest group shut");
   }
 
@@ -879,10 +992,20 @@ class Bench {
     const bool expect = room && (next_first_[kCe] ? !held_first && admits : inner_free());
     bench_.check(tready(kCe) == expect,
                  "CE: TREADY %d, expected %d (%zu held, next beat %s a group, first beat held %d, "
-                 "limits admit %d, strictest admitted %d, other job live %d, %s head)",
+                 "limits admit %d, strictest admitted %d, other job live %d, %s head, queued %d, "
+                 "tail %d, build %d, short build %d)",
                  tready(kCe), expect, held_[kCe].size(), next_first_[kCe] ? "starts" : "continues",
                  held_first, admits, strict, ce_others_,
-                 ce_head_known() ? "known" : head_[kCe] >= 0 ? "new" : "no");
+                 ce_head_known() ? "known" : head_[kCe] >= 0 ? "new" : "no", gate_queued_,
+                 gate_tail_, gate_pending_, gate_short_);
+
+    // Count the cycles in which only the short report lets a beat inside a
+    // group in while another job is live
+    if (!next_first_[kCe] && ce_others_ && driver_[kCe].offering && strict &&
+        !gate_admits(strictest_spec(), gate_queued_, gate_tail_, gate_pending_)) {
+      count("CE beat inside a group let in by the short build report");
+      if (tready(kCe)) count("CE beat inside a group taken by the short build report");
+    }
     if (room && !tready(kCe) && driver_[kCe].offering) {
       if (next_first_[kCe]) {
         count(held_first ? "CE first beat held behind a first beat"
@@ -1622,7 +1745,11 @@ class Bench {
   int gate_queued_ = 0;
   int gate_tail_ = 0;
   int gate_pending_ = 0;
+  int gate_short_ = 0;
   int seen_tail_ = 0;
+  int modelled_pending_ = 0;
+  bool build_model_ = false;
+  std::deque<BuildGroup> build_;
   bool first_after_reset_ = false;
   int next_tag_ = 1;
   uint64_t transfers_[kPorts] = {0, 0, 0};
@@ -2064,7 +2191,7 @@ void phase_gate(Bench& tb) {
       case 3:
         // The work drains and the group goes on once the strictest fits
         if (!opened_at &&
-            gate_admits(strictest_spec(), tb.queued_cycles, tb.tail_cycles, tb.pending_cycles)) {
+            gate_admits(strictest_spec(), tb.queued_cycles, tb.tail_cycles, tb.short_cycles)) {
           opened_at = tb.cycle();
         }
         if (!resumed_at && taken >= 2) resumed_at = tb.cycle();
@@ -2240,6 +2367,7 @@ void phase_random(Bench& tb, int jobs) {
   uint64_t last_moved = 0;
   int sweepers = 0;
   int recoveries = 0;
+  tb.model_build(true);
   tb.run("random", 4000000, [&]() {
     if (tb.base().chance(0.0005) && next_abort < ids.size()) {
       tb.abort(ids[next_abort]);
@@ -2271,8 +2399,14 @@ void phase_random(Bench& tb, int jobs) {
       stuck = 0;
     }
   });
-  std::printf("[%s] random: %d closing jobs added, %d stuck jobs aborted\n", tb.name(), sweepers,
-              recoveries);
+  tb.model_build(false);
+  tb.queued_cycles = 0;
+  std::printf("[%s] random: %d closing jobs added, %d stuck jobs aborted, %llu groups built, "
+              "%llu beats inside a group taken by the short build report\n",
+              tb.name(), sweepers, recoveries,
+              static_cast<unsigned long long>(tb.seen("build stand-in took a group")),
+              static_cast<unsigned long long>(
+                  tb.seen("CE beat inside a group taken by the short build report")));
 }
 
 // Beats held in the input buffers when reset comes are discarded
@@ -3072,7 +3206,7 @@ struct InnerWatch {
   void sample(Bench& tb) {
     const Cycle& last = tb.last_cycle();
     if (!on || !last.offered[kCe] || last.beat[kCe].job != job) return;
-    if (gate_admits(strictest_spec(), last.gate_queued, last.gate_tail, last.gate_pending)) return;
+    if (gate_admits(strictest_spec(), last.gate_queued, last.gate_tail, last.gate_short)) return;
     if (last.transfer[kCe]) {
       ++taken_shut;
       if (!last.ce_others) ++taken_alone;
@@ -3199,6 +3333,142 @@ void phase_alone_inside_group(Bench& tb, int rounds) {
   tb.work_held = false;
   tb.queued_cycles = 0;
   std::printf("[%s] beats inside a group, strictest group shut: %d rounds\n", tb.name(), rounds);
+}
+
+// Watch a job's CE beats inside a group in the cycles in which only the
+// build's short report admits the strictest group and another job is live,
+// offered in the cycle before
+struct ShortWatch {
+  int job = -1;
+  bool on = false;
+  uint64_t taken = 0;
+  uint64_t held = 0;
+
+  void sample(Bench& tb) {
+    const Cycle& last = tb.last_cycle();
+    if (!on || !last.offered[kCe] || last.beat[kCe].job != job || !last.ce_others) return;
+    const Spec strict = strictest_spec();
+    if (!gate_admits(strict, last.gate_queued, last.gate_tail, last.gate_short) ||
+        gate_admits(strict, last.gate_queued, last.gate_tail, last.gate_pending)) {
+      return;
+    }
+    if (last.transfer[kCe]) {
+      ++taken;
+    } else {
+      ++held;
+    }
+  }
+};
+
+// A head in the middle of its group with a job queued behind it, while the
+// build holds a lone group whose build estimate is longer than its apply.
+// On even rounds the work ahead admits the strictest group with the build's
+// short report but not with its pending report, so the rest of the head's
+// group must flow at full rate. On odd rounds the short report shuts the
+// strictest group too, and the rest is held until the work is released.
+void phase_short_build(Bench& tb, int rounds) {
+  set_rates(tb, 1.0, 1.0);
+  const char* const item = "CE beat inside a group taken by the short build report";
+  const uint64_t before = tb.seen(item);
+  const int room = kGateLimit - kKbTail;
+  for (int round = 0; round < rounds; ++round) {
+    const bool open = round % 2 == 0;
+    const int head = tb.add_job(long_group_spec(tb));
+    tb.push(head);
+    const std::vector<Beat> head_ce = tb.beats(head, kCe);
+    const size_t sent = static_cast<size_t>(tb.base().uniform(1, head_ce.size() - 2));
+    const std::vector<Beat> rest(head_ce.begin() + sent, head_ce.end());
+    tb.send(kCe, std::vector<Beat>(head_ce.begin(), head_ce.begin() + sent));
+    tb.send(kRx, tb.beats(head, kRx));
+    tb.job(head).expect_complete = true;
+    const int behind = tb.add_job(long_group_spec(tb));
+
+    // Draw the build's group and the work ahead of it
+    const int apply = kApplyElement << tb.base().uniform(0, 1);
+    const int build = static_cast<int>(tb.base().uniform(apply + 50, 600));
+    const int left = static_cast<int>(tb.base().uniform(0, 100));
+    const int pending = left + build;
+    const int short_report = left + apply;
+    const int work = open ? static_cast<int>(tb.base().uniform(std::max(0, room + 1 - pending),
+                                                                room - short_report))
+                          : static_cast<int>(tb.base().uniform(room + 1 - short_report,
+                                                                room + 100 - short_report));
+
+    ShortWatch watch;
+    watch.job = head;
+    InnerWatch inner;
+    inner.job = head;
+    int stage = 0;
+    int quiet = 0;
+    size_t head_taken = 0;
+    uint64_t release_at = 0;
+    tb.work_held = true;
+    const std::string name = std::string("beats inside a group under the short build report, ") +
+                             (open ? "strictest group admitted" : "strictest group shut");
+    tb.run(name.c_str(), 200000, [&]() {
+      const PortProgress& p = tb.job(head).port[kCe];
+      const Cycle& last = tb.last_cycle();
+      watch.sample(tb);
+      inner.sample(tb);
+      if (last.transfer[kCe] && last.beat[kCe].job == head) ++head_taken;
+      if (stage == 0) {
+        // Set the work and queue the job behind once the sent beats are in
+        const bool idle = p.beat == static_cast<int>(sent) && tb.held(kCe) == 0 &&
+                          !last.ce_out_valid && !last.take[kCe];
+        quiet = idle ? quiet + 1 : 0;
+        if (quiet >= 2) {
+          tb.queued_cycles = work;
+          tb.set_build(pending, short_report);
+          tb.admit_enable = false;
+          tb.push(behind);
+          quiet = 0;
+          stage = 1;
+        }
+      } else if (stage == 1) {
+        // Offer the rest once the gate has seen the work and the job is queued
+        if (tb.job(behind).pushed && ++quiet >= 4) {
+          tb.send(kCe, rest);
+          watch.on = true;
+          inner.on = true;
+          release_at = tb.cycle() + 60;
+          stage = 2;
+        }
+      } else if (stage == 2) {
+        // Release the work after a while in any case, so that a hold ends
+        if (tb.cycle() >= release_at || head_taken == head_ce.size()) {
+          watch.on = false;
+          inner.on = false;
+          tb.admit_enable = true;
+          tb.queued_cycles = 0;
+          tb.set_build(0, 0);
+          tb.work_held = false;
+          tb.send_job(behind);
+          tb.job(behind).expect_complete = true;
+          stage = 3;
+        }
+      }
+    });
+    if (open) {
+      tb.base().check(stage == 3 && watch.held == 0 && watch.taken == rest.size(),
+                      "round %d: %zu beats inside the head's group, %llu taken and %llu cycles "
+                      "held with the strictest group admitted by the short build report alone "
+                      "(work %d, build %d, short build %d)",
+                      round, rest.size(), static_cast<unsigned long long>(watch.taken),
+                      static_cast<unsigned long long>(watch.held), work, pending, short_report);
+    } else {
+      tb.base().check(stage == 3 && inner.taken_shut == 0 && inner.held_shut > 50,
+                      "round %d: the head's beats inside its group were taken %llu times and "
+                      "held %llu cycles with the strictest group shut by the short build report "
+                      "(work %d, build %d, short build %d)",
+                      round, static_cast<unsigned long long>(inner.taken_shut),
+                      static_cast<unsigned long long>(inner.held_shut), work, pending,
+                      short_report);
+    }
+  }
+  tb.work_held = false;
+  std::printf("[%s] beats inside a group under the short build report: %d rounds, %llu beats "
+              "taken by the short report alone\n",
+              tb.name(), rounds, static_cast<unsigned long long>(tb.seen(item) - before));
 }
 
 // Watch the first CE beat of a job's second group, offered in the cycle before
@@ -3485,6 +3755,7 @@ int main(int argc, char** argv) {
   phase_tag_inside_group(tb, 4);
   phase_abort_after_offer(tb, 4);
   phase_alone_inside_group(tb, 6);
+  phase_short_build(tb, 8);
   phase_build_forming(tb, 8);
   phase_tail_rises(tb, 4);
   phase_new_head_strictest(tb, 6);
@@ -3526,6 +3797,7 @@ int main(int argc, char** argv) {
   tb.require("CE beat of another tag held inside a group", 8);
   tb.require("CE beat inside a group taken alone, strictest group shut", 4);
   tb.require("CE first head cycle judged as the strictest group", 10);
+  tb.require("CE beat inside a group taken by the short build report", 100);
   tb.require("CE beat held in the first head cycle", 10);
   for (const char* port : {"CE", "RX", "SYM"}) {
     const std::string name(port);
