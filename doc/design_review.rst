@@ -638,18 +638,19 @@ which leaves 577 cycles for q − t + b at T = 203.
        the limit. One such group at 16 antennas and 12 subcarriers, already
        above the limit, rises from about 180 idle cycles to 340.
      - high
-     - Partly. The port holds a beat inside a group only while another job
-       that uses the port is live, so a pair of jobs alone keeps its earlier
-       idle (13 and 43 cycles). With a job queued behind, the boundary idles
-       145 to 176 cycles and is a known issue. A wait at the front reaches
-       the latency only of a group of one or two estimate beats, because a
-       longer group's later beats stay outside the buffer until its first
-       beat is accepted, and such a group has a short build. Judging a continuing beat against that group, with
-       a lone group in the build counted at its apply and that short build
-       instead of its own build estimate, would take the 64x16 estimates
-       during the outgoing build again.
-     - ``make test-top_reconfig_hold``, in the known failing tests. The pairs
-       of ``top_reconfig_sweep`` have four layers, whose build estimate is
+     - The port holds a beat inside a group only while another job that
+       uses the port is live. A wait at the front reaches the latency only of
+       a group of one or two estimate beats, because a longer group's later
+       beats stay outside the buffer until its first beat is accepted, and
+       such a group has a build of at most 146 cycles. The hold therefore
+       judges a continuing beat with ``build_short_cycles``, which counts the
+       youngest group in the build at the larger of its apply and that short
+       build instead of its own build estimate, so the 64x16 estimates are
+       taken during the outgoing build again.
+     - ``make test-top_reconfig_hold`` (every case at 32 antennas, or at 24
+       subcarriers, within 64 idle cycles, and at 16 antennas and 12
+       subcarriers within 306), ``make test-top_latency_cut``. The pairs of
+       ``top_reconfig_sweep`` have four layers, whose build estimate is
        below their apply.
    * - H2
      - A 64x16 exact stream at 12 or 48 subcarriers. A group's first

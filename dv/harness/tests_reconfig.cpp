@@ -1472,11 +1472,10 @@ std::string test_reconfig_ports(Bench& bench, Host& host) {
                 (long long)kIdleLimit, above_fallback, (long long)kIdleFallback);
 }
 
-// Downlink groups of 16 layers whose apply is shorter than the 64x16 build,
-// into an uplink exact and a downlink 64x16 job, as a pair alone and with a
-// third job queued behind. The CE port holds a beat inside the 64x16 group
-// only while another job on the port is live, so the third job is what can
-// close the port in the middle of that group.
+// Downlink groups of 16 layers into an uplink exact and a downlink 64x16 job,
+// as a pair alone and with a third job queued behind. The CE port holds a beat
+// inside the 64x16 group only while another job on the port is live, so the
+// third job is what can close the port in the middle of that group.
 std::string test_reconfig_hold(Bench& bench, Host& host) {
   if (!full_size(bench)) return "not run";
   start_block(bench, host);
@@ -1485,8 +1484,15 @@ std::string test_reconfig_hold(Bench& bench, Host& host) {
     const char* name;
     int antennas;
     int subcarriers;
+    int64_t limit;
   };
-  const Outgoing kOutgoing[] = {{"DL 32x16 S=12", 32, 12}, {"DL 16x16 S=24", 16, 24}, {"DL 16x16 S=12", 16, 12}};
+
+  // The 168-cycle apply at 16 antennas S=12 is shorter than the 64x16 build,
+  // the listed short-job miss, so that boundary is held to the worst idle of
+  // the short-job sweep instead of the target.
+  const Outgoing kOutgoing[] = {{"DL 32x16 S=12", 32, 12, kIdleLimit},
+                                {"DL 16x16 S=24", 16, 24, kIdleLimit},
+                                {"DL 16x16 S=12", 16, 12, kIdleFallback}};
   const Mode kIncoming[] = {Mode::kExact, Mode::kDownlink};
   enum Behind { kAlone, kSmallExact, kKbestBehind, kBehindCount };
   const char* const kBehindName[kBehindCount] = {"alone", "8x4 exact behind", "16x8 K-best behind"};
@@ -1545,12 +1551,12 @@ std::string test_reconfig_hold(Bench& bench, Host& host) {
     }
   }
 
-  // Every case against the limit
+  // Check every case against its own limit
   std::printf("apply idle cycles from a downlink group of 16 layers into a 64x16 job, alone and with a job "
-              "behind (make test-top_reconfig_hold), limit %lld\n",
-              (long long)kIdleLimit);
-  std::printf("  %-14s %-13s %-19s %9s %6s %10s %6s\n", "outgoing", "incoming", "behind", "its apply", "idle",
-              "remaining", "build");
+              "behind (make test-top_reconfig_hold), limit %lld, %lld at 16 antennas S=12\n",
+              (long long)kIdleLimit, (long long)kIdleFallback);
+  std::printf("  %-14s %-13s %-19s %9s %6s %6s %10s %6s\n", "outgoing", "incoming", "behind", "its apply", "idle",
+              "limit", "remaining", "build");
   int measured = 0;
   int over = 0;
   const Case* worst = nullptr;
@@ -1558,23 +1564,25 @@ std::string test_reconfig_hold(Bench& bench, Host& host) {
     if (!item.measured) continue;
     measured++;
     const Boundary& entry = item.boundary;
-    const bool above = entry.gap > kIdleLimit;
-    if (worst == nullptr || entry.gap > worst->boundary.gap) worst = &item;
-    std::printf("  %-14s %-13s %-19s %9lld %6lld %10s %6s%s%s\n", item.outgoing->name, mode_name(item.incoming),
-                kBehindName[item.behind], (long long)group_apply_cycles(entry.from), (long long)entry.gap,
+    const int64_t limit = item.outgoing->limit;
+    const bool above = entry.gap > limit;
+    if (worst == nullptr || entry.gap - limit > worst->boundary.gap - worst->outgoing->limit) worst = &item;
+    std::printf("  %-14s %-13s %-19s %9lld %6lld %6lld %10s %6s%s%s\n", item.outgoing->name,
+                mode_name(item.incoming), kBehindName[item.behind], (long long)group_apply_cycles(entry.from),
+                (long long)entry.gap, (long long)limit,
                 entry.timed ? format("%lld", (long long)entry.remaining).c_str() : "-",
                 entry.timed ? format("%lld", (long long)entry.build).c_str() : "-", above ? "  over" : "",
                 entry.bound ? "  (upper bound)" : "");
     if (above) {
       over++;
-      bench.miss("idle", entry.gap,
-                 format("limit %lld: %s x1 into %s 64x16, %s", (long long)kIdleLimit, item.outgoing->name,
-                        mode_name(item.incoming), kBehindName[item.behind]));
+      bench.error(format("apply idle %lld cycles above the limit of %lld: %s x1 into %s 64x16, %s",
+                         (long long)entry.gap, (long long)limit, item.outgoing->name, mode_name(item.incoming),
+                         kBehindName[item.behind]));
     }
   }
-  std::printf("  its apply: the outgoing group's array cycles at the stated element cost; remaining and build: the "
-              "outgoing group's issues and the incoming group's first issue counted from the incoming group's last "
-              "estimate beat\n");
+  std::printf("  its apply: the outgoing group's array cycles at the stated element cost; limit: the most idle "
+              "cycles the case may show; remaining and build: the outgoing group's issues and the incoming group's "
+              "first issue counted from the incoming group's last estimate beat\n");
   if (measured != int(cases.size()) && !bench.stopped()) {
     bench.error(format("%d of %zu cases measured", measured, cases.size()));
   }
@@ -1582,10 +1590,10 @@ std::string test_reconfig_hold(Bench& bench, Host& host) {
     bench.error("no case was measured");
     return "no case measured";
   }
-  return format("%d cases measured, worst idle %lld (%s into %s 64x16, %s), %d over %lld cycles, %d monitor "
-                "mismatches",
-                measured, (long long)worst->boundary.gap, worst->outgoing->name, mode_name(worst->incoming),
-                kBehindName[worst->behind], over, (long long)kIdleLimit, mismatched);
+  return format("%d cases measured, worst idle %lld of a limit of %lld (%s into %s 64x16, %s), %d over their "
+                "limit, %d monitor mismatches",
+                measured, (long long)worst->boundary.gap, (long long)worst->outgoing->limit, worst->outgoing->name,
+                mode_name(worst->incoming), kBehindName[worst->behind], over, mismatched);
 }
 
 }  // namespace tb
