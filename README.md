@@ -219,9 +219,9 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Uplink bit-exact against the reference model | every beat | 150 groups in 57 jobs, 71,457 output beats, 0 mismatches | `make test-top_bitexact` |
+| Uplink bit-exact against the reference model | every beat | 150 groups in 60 jobs, 64,236 output beats, 0 mismatches | `make test-top_bitexact` |
 | Uplink bit-exact, 500 groups | every beat | 500 groups in 200 jobs, 224,480 output beats, 0 mismatches | `make top-bitexact-500` |
-| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 94 jobs, 142,737 output beats and 94 completion records, 0 mismatches | `make test-top_downlink` |
+| Downlink bit-exact, and uplink and downlink jobs interleaved | every beat | 60 downlink and 30 mixed groups in 95 jobs, 143,771 output beats and 95 completion records, 0 mismatches | `make test-top_downlink` |
 | The same, 400 downlink groups | every beat | 400 downlink and 200 mixed groups in 316 jobs, 811,801 output beats and 316 completion records, 0 mismatches, layer power within 0.0032 dB | `make top-downlink-400` |
 | Equalized-symbol error against NumPy double-precision MMSE, from the LLR port | at most -40 dB | -72.76 dB over 200 groups, no group flagged, and 2,673,761 LLR signs held to NumPy hard decisions with none wrong | `make test-top_accuracy` |
 | The same, 2,000 groups | at most -40 dB | -72.74 dB, -71.16 dB worst group, no group flagged | `make top-accuracy-2000` |
@@ -229,7 +229,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | The same, 2,000 groups | at most -40 dB | -69.19 dB, -61.68 dB worst group, delivered power within 0.0029 dB | `make top-dl-accuracy-2000` |
 | The same at 64x2 with the two layer powers 24 dB apart | at most -40 dB | -65.13 dB over 240 groups | `make test-top_dl_accuracy_64x2` |
 | The same, 2,000 groups | at most -40 dB | -65.23 dB, delivered power within 0.0106 dB | `make top-dl-accuracy-64x2-2000` |
-| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0021 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
+| Delivered power of each layer, least squares over each group | within 0.1 dB | 0.0023 dB worst layer over 300 groups, 0.0096 dB at 64x2 with a 24 dB spread, 0.0011 dB in the downlink test | `make test-top_dl_accuracy`, `make test-top_dl_accuracy_64x2`, `make test-top_downlink` |
 | Uplink throughput, 64x16 256-QAM, LLR port ready 95% | at most 5.99 cycles per element | 4.000 cycles per element (143.8 M elements/s) | `make test-top_throughput` |
 | The same, 200 groups | at most 5.99 cycles per element | 4.000 cycles per element, latency at most 749 cycles | `make top-throughput-200` |
 | Downlink throughput, 64x16, TX port ready 95% | at most 5.99 cycles per element | 4.220 cycles per element (136.3 M elements/s) | `make test-top_dl_throughput` |
@@ -242,7 +242,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Latency of the groups of a job behind one that ended early on the CE port (an abort after 8 of 16 estimate beats, or LONG at the 16th), with one- and two-beat groups in every uplink mode | at most 900 cycles | 795 at 64x16 over 12 cases (945 to 2,105 before the port held the beat after an early end), 777 at 16x4, 789 at 16x2; 795 with the aborted job's leftover beats sent | `make test-top_latency_early_end`, `make test-top_latency_early_end_reduced`, `make test-top_latency_early_end_smallest`, `make test-top_latency_early_end_leftover` |
 | Latency of the groups of a job whose first estimate beat ends the job ahead inside its group, by TAG or by an abort raced with that beat, with one- and two-beat K-best groups, exact and Jacobi jobs | at most 900 cycles | 795 at 64x16 over 16 cases (952 and 953 before the port held a beat inside a group), 786 at 16x4 (988 before), 789 at 16x2 (991 before) | `make test-top_latency_cut`, `make test-top_latency_cut_reduced`, `make test-top_latency_cut_smallest` |
 | Weight build at 64x16, last estimate beat to W ready | at most 560 cycles | 413 uplink, 443 downlink | `make test-chol` |
-| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 3 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), and at most 5 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig` |
+| Apply array idle at a job boundary, next job's inputs waiting | at most 64 cycles | 0 to 3 cycles at every boundary of the 54 pairs of the passing sweep (one-group jobs at 8 to 64 antennas and 12 to 48 subcarriers, and jobs of 2, 4 and 8 groups at 8 and 16 antennas and 12 and 24 subcarriers, into a 64x16 job and back, in each direction and mode), at most 3 cycles over the 49 boundaries of direction, mask, layer, mode and modulation changes, and at most 63 cycles at the 12 boundaries from one downlink group of 16 layers at 32 antennas or at 24 subcarriers, alone or with a job queued behind; the 18 pairs of the short list are in the known issues | `make test-top_reconfig_sweep`, `make test-top_reconfig`, `make test-top_reconfig_hold` |
 | LLR and TX stalls of 60 to 300 cycles with a beat at the head of the output buffer and of the K-best store, with RAM models whose read data is undefined after a cycle without a read | every beat | more than 100 waits of 32 cycles or more on each port, over 100 of them on K-best beats, 0 mismatches | `make test-top_stall_head` |
 | Resets of one and two cycles from random state, with the bound checkers on from the first cycle after reset, each followed by an access in that cycle and exact, downlink and K-best jobs | no checker firing, every beat | 6 runs at 64x16, 16x4 and 16x2, each with resets of one and two cycles in K-best searches, every beat and record as the model gives | `make test-top_reset_short_121` to `make test-top_reset_short_smallest_126` |
 | Input buffer review cases I1 to I6 on every port, and a beat after a held last beat | every case | 54 cases, every outcome as the specification states | `make test-top_inbuf` |
@@ -252,8 +252,8 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.996 to 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 124 rows: 111 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55, M56, M85, M90 and M91 survivors listed in the known issues | `make mutants`, `make eqy` |
-| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 49 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 128 rows: 115 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55, M56, M85, M90 and M91 survivors listed in the known issues | `make mutants`, `make eqy` |
+| Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 46 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
 | Jacobi throughput at 64x16, K = 1 to 4 | 5 + K cycles per element | 5.998, 6.997, 7.995, 8.994 | `make test-top_jacobi_throughput` |
@@ -263,18 +263,18 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Apply array idle at a Jacobi job boundary | at most 64 cycles | 35 boundaries, none over 64 cycles with the drain at the end of the outgoing Jacobi group counted | `make test-top_jacobi_b2b` |
 | K-best mode bit-exact against the reference model | every beat | 72 groups in 64 jobs at 1 to 8 layers, 8 to 64 antennas and 12 to 48 subcarriers, every modulation and 8 groups of mixed modulation, 8 groups with copied or zero layers at zero regularization flagged near-singular, 13,440 saturated LLRs in 4 saturating jobs, 26,440 output beats, 0 mismatches | `make test-top_kbest` |
 | K-best bit-exact, 500 groups | every beat | 500 groups in 276 jobs at 1 to 8 layers and 8 to 64 antennas, 197,508 output beats, 0 mismatches | `make top-kbest-bitexact-500` |
-| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 10,422 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
-| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 25,244 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
-| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 15 with the next job's first issue 1 to 4 cycles after the last issue of the job ahead, and 7 kills in apply with the next job ready, 14,464 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
+| K-best aborts and tag errors while elements are in the search and while the next group's weights are built | every beat and record, no hang | 32 faults, each followed by a clean K-best job, 10,420 output beats and 64 records, 0 mismatches | `make test-top_kbest_errors` |
+| K-best jobs next to exact, Jacobi and downlink jobs in both orders, and consecutive K-best jobs with another σ² and a channel 6 dB apart | every beat | 12 pairs and 8 such jobs, 44 jobs and 30,620 output beats, 0 mismatches | `make test-top_kbest_neighbors` |
+| K-best jobs back to back whose antenna count drops (64 to 8, 64 to 32 and 48 to 16 antennas) with the next weights ready as the last element issues, and an abort and an RX tag error followed by a K-best job that is ready at once, random backpressure on every port | elements at least 4 cycles apart at the search input, counted between their last apply steps, and every beat | 29 cases: 14 with the next job's first issue 1 to 4 cycles after the last issue of the job ahead, and 8 kills in apply with the next job ready, 14,468 output beats, 0 mismatches, no bound checker firing | `make test-top_kbest_spacing` |
 | Refused K-best pushes | every reason as the interface chapter gives it | 16 pushes with the mode built, 0 wrong reasons | `make test-top_kbest_refusals` |
 | K-best jobs in the random job sequences | every beat, one end-of-job beat per job, every record | 24 of 24 sequences, which draw K-best jobs when CONFIG[27] is set | `make test-top_mix` |
 | Apply array idle at every boundary into and out of a K-best job, the K-best to exact boundary at 8 antennas and K-best jobs of 8 layers at 8 and 16 antennas into an exact 64x16 job included | at most 64 cycles | 185 boundaries, worst 32 cycles; 0 cycles at each of the 16 boundaries into 64x16 (design review KS4) | `make test-top_reconfig_kbest` |
 | K-best LLR-sign bit error rate at 8 antennas and 8 layers, 2,000 i.i.d. Rayleigh groups at 10 to 30 dB, from the LLR port | at most 1.1 times the double-precision K-best's and below MMSE's wherever the reference is above 1e-4 | every such point met, worst ratio 1.098 (64-QAM at 25 dB), for example 1.296e-1 against 1.409e-1 for MMSE at 64-QAM and 10 dB; the reference model gives the same figures (`make model-kbest-accuracy-2000`) | `make top-kbest-accuracy-2000` |
 | K-best LLR signs against exhaustive max-log ML at 4 layers, QPSK and 16-QAM, the same groups | at least 99% of the bits whose ML LLR exceeds 2 nats | 100.000% of 1,342,397 bits, LLR mean squared error at most 12.78 nats² (16-QAM at 10 dB, both clipped to the 8-bit range) | `make top-kbest-accuracy-2000` |
 | The same through `hmd_top`, 300 groups | at least 99% of those bits | 100.000% of 201,567 bits, with the BER table printed | `make test-top_kbest_accuracy` |
-| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 3.999, 3.998, 3.998 and 3.997 cycles per element | `make test-top_kbest_throughput` |
+| K-best throughput at 8 layers, 256-QAM, LLR port ready 95%, at 64, 32, 16 and 8 antennas | at most 5.99 cycles per element | 4.000, 3.999, 3.998 and 3.998 cycles per element | `make test-top_kbest_throughput` |
 | K-best latency, last estimate beat to first LLR beat, on every group of those streams | at most 900 cycles | 779 cycles at the most | `make test-top_kbest_throughput` |
-| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 779 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
+| K-best latency on every group of a stream of mixed K-best and exact jobs behind those streams | at most 900 cycles | 777 cycles at the most over 16 groups | `make test-top_kbest_mixed` |
 | K-best search unit against the model, with offers withdrawn before their take and takes while the other entry drains | every beat | 128,862 checks on 1,805 elements at 1 to 8 layers, 0 errors | `make test-kbest` |
 | K-best search latency, element ỹ to LLR beat | at most 192 cycles | 186 cycles for every element, one element every 4 cycles sustained | `make test-kbest` |
 | K-best level stages against the model, every level kind and layer count | every field | 673,849 checks, 0 errors, with groups at the PED bound (largest PED 534,743,388,160 against 2^39 - 1) | `make test-kbest_level` |
@@ -383,9 +383,9 @@ two-entry buffer (`make synth` on each version).
 
 `hmd_ingest` timed alone on the current RTL with the port budgets of the SDC
 meets setup and hold at the size of its layout, 16 antennas and 2 layers
-(45,444 cells, +129.6 ps, `make synth SYNTH_TOP=hmd_ingest
-SYNTH_PARAMS="-GNUM_ANT=16 -GNUM_LAYERS=2"`), and at full size (46,408 cells,
-+76.8 ps, `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""`). Hold with ideal
+(45,476 cells, +127.4 ps, `make synth SYNTH_TOP=hmd_ingest
+SYNTH_PARAMS="-GNUM_ANT=16 -GNUM_LAYERS=2"`), and at full size (46,422 cells,
++53.6 ps, `make synth SYNTH_TOP=hmd_ingest SYNTH_PARAMS=""`). Hold with ideal
 clocks is +1.7 ps in both, from `queued_tail_cycles` into the estimate gate's
 registered limits. A unit or top run fails on a negative, missing or untimed
 setup or hold slack.
@@ -526,10 +526,10 @@ two threads and were resumed from there with six. `hmd_egress` writes each
 beat into its stores from registers placed by its 27 register-file macros,
 one cycle after the beat arrives, so that the macro write pins meet hold.
 The two blocks of `hmd_demap` and the layouts of `hmd_ingest` and
-`hmd_wbuf` ran to global routing on the current RTL and flow settings. The
-other rows ran on earlier RTL and were not run again after the last change:
-`hmd_apply`, `hmd_chol`, `hmd_gram` and the flat `hmd_demap` on the RTL of
-release 1.0, and `hmd_demap` on its blocks before its blocks' repair margins
+`hmd_wbuf` ran to global routing, and `hmd_chol` to placement, on the
+current RTL and flow settings. The other rows ran on earlier RTL and were
+not run again after the last change: `hmd_apply`, `hmd_gram` and the flat
+`hmd_demap` on the RTL of release 1.0, and `hmd_demap` on its blocks before its blocks' repair margins
 and its power grid for a parent of blocks. A figure marked with a stage is
 the worst slack at the end of that stage, where the run stopped.
 
@@ -541,13 +541,13 @@ the worst slack at the end of that stage, where the run stopped.
 | `hmd_regs` | full | none | 33,835, 33,057 | +20.0 ps, +27.9 ps; reset +20.0 ps | +137.7 ps, +15.3 ps; reset +137.7 ps | yes, 0 | `make pnr PNR_UNIT=hmd_regs PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (51 and 56 minutes, 11.4 GB at the most) |
 | `hmd_egress` | full, 170 µm die, placement density 0.45 | none | 21,582, 28,570 | +11.3 ps, +36.2 ps; reset +24.2 ps | +180.5 ps, +7.0 ps; reset +180.5 ps | yes, 0 | `make pnr PNR_UNIT=hmd_egress PNR_CORES=2 PNR_GOAL=grt`, then `PNR_CORES=6 PNR_FROM=route` (56 and 53 minutes, 14.7 GB at the most) |
 | `hmd_wbuf` | 16 antennas, 2 layers, 183 µm die | none | 30,500 at the floorplan, 34,996 after global routing | -5.2 ps (23 endpoints), +23.9 ps after global routing | +375.6 ps, +11.8 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_wbuf PNR_CORES=2 PNR_GOAL=grt` (31 minutes, 1.4 GB) |
-| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 44,117, 74,983 after global routing (about 11,000 of them hold buffers) | -128.8 ps (3 endpoints), +39.6 ps after global routing | +128.9 ps, +1.6 ps after global routing | not routed | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2 PNR_GOAL=grt` (1 hour 20 minutes, 2.2 GB) |
+| `hmd_ingest` | 16 antennas, 2 layers, 300 µm die, macros placed by `syn/pnr/ingest_macros.tcl` | none | 43,937, 74,442 after global routing (about 11,000 of them hold buffers) | -108.5 ps (2 endpoints), +40.8 ps after global routing | +153.5 ps, -6.4 ps (1 endpoint) after global routing | not routed | `make pnr PNR_UNIT=hmd_ingest PNR_CORES=2 PNR_GOAL=grt` (73 minutes, 2.3 GB) |
 | `hmd_demap` | 2 layers, 233 µm die | none (flat, lanes without their input registers) | 152,307, 157,172 | -66.8 ps, +9.5 ps after clock-tree synthesis | +274.2 ps, 0.0 ps after clock-tree synthesis | stopped in global routing | `make pnr PNR_UNIT=hmd_demap`, now `make pnr PNR_UNIT=hmd_demap PNR_BLOCKS=` |
 | `hmd_demap`, block `hmd_demap_param` | full (the step has no size parameter) | block of `hmd_demap` | 39,596, 40,538 | +14.6 ps, +24.8 ps after global routing | +330.6 ps, +13.1 ps after global routing | not yet: detailed routing needs about 16 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (27 minutes, 1.2 GB) |
 | `hmd_demap`, block `hmd_demap_llr` | full (the lane has no size parameter) | block of `hmd_demap`, one layout for both lanes | 53,704, 53,969 | +20.8 ps, +19.9 ps after global routing | +545.5 ps, +12.3 ps after global routing | not yet: detailed routing needs about 18 GB | `make pnr-blocks PNR_UNIT=hmd_demap PNR_CORES=2` to global routing (17 minutes, 1.5 GB) |
 | `hmd_demap` on its blocks | 2 layers, 60% utilization, 295 µm die | `hmd_demap_param` once and `hmd_demap_llr` twice, kept | 8,399 of its own and 3 blocks | +48.1 ps, +39.0 ps after detailed routing (reset +743.2 ps) | +60.8 ps, +6.4 ps after detailed routing (reset +977.2 ps) | yes, 0; stopped in the final report because the platform's power grid for a parent of blocks left the 8 register-file macros of the tx store without VDD, which `syn/pnr/blocks_pdn.tcl` now connects | `make pnr PNR_UNIT=hmd_demap PNR_KEEP_BLOCKS=1 PNR_CORES=2` (from clock-tree synthesis 1 hour 16 minutes, 15.7 GB); the routed figures come from a timing run on the flow's final netlist and parasitics, not from `check_pnr.py` |
 | `hmd_apply` | 16 antennas, 2 layers, 322 µm die | none | 310,841, 311,105 | -547.4 ps, +17.6 ps after placement | -134.2 ps, +13.4 ps after placement | stopped in clock-tree synthesis | `make pnr PNR_UNIT=hmd_apply` |
-| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 180,416, 217,965 | -1,970.7 ps, +18.3 ps after placement | -1,185.2 ps, +13.7 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol` |
+| `hmd_chol` | 16 antennas, 2 layers, 710 µm die | none | 207,816, 244,190 | -2,528.8 ps, +25.1 ps after placement | -1,541.4 ps, +16.6 ps after placement | stopped after placement | `make pnr PNR_UNIT=hmd_chol PNR_CORES=2 PNR_GOAL=place` (45 minutes, 3.1 GB) |
 | `hmd_gram` | 16 antennas, 2 layers, 694 µm die | none | 212,726, 201,747 at the floorplan | -17,706.6 ps, +11.2 ps at the floorplan, before any repair | -17,501.7 ps, +8.2 ps at the floorplan | stopped in placement | `make pnr PNR_UNIT=hmd_gram` |
 | `hmd_kbest` | 2 layers (its eight level stages and its LLR stage are full size at any layer count) | none | about 1.55 million, because only its record loader shrinks with the layer count (33,796 cells at 2 layers against 37,784, `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS="-G NUM_LAYERS=2" SYNTH_ONLY=hmd_kbest_rec`) | not laid out | not laid out | no | `make pnr PNR_UNIT=hmd_kbest` (the flow's synthesis was stopped after 2 hours 35 minutes at 7.7 GB) |
 
@@ -600,16 +600,13 @@ buffers built from macros, as at the full size.
 
 | Check | Size | Result | Make target |
 |---|---|---|---|
-| Netlist | smallest | 2,593,788 cells and 80 memory macros, setup +6.2 ps (the worst module timed alone, in `hmd_chol_subst`; +57.8 ps in context, in the K-best LLR unit), hold +0.4 ps with ideal clocks on the path from `rst_n` to `m_axis_tx_tvalid` against the 35 ps output hold figure, 71 minutes from an empty synthesis cache at 1.7 GB on a loaded machine | `make gate-netlist` |
-| Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 791 cycles; the build from nothing took 52 minutes at 1.2 GB at the most with `GATE_SIM_JOBS=2` on a loaded machine | `make gate-smoke` |
+| Netlist | smallest | 2,593,677 cells and 80 memory macros, setup +6.2 ps (the worst module timed alone, in `hmd_chol_subst`; +57.8 ps in context, in the K-best LLR unit), hold +0.4 ps with ideal clocks on the path from `rst_n` to `m_axis_tx_tvalid` against the 35 ps output hold figure, 55 minutes from an empty synthesis cache at 1.7 GB on a loaded machine | `make gate-netlist` |
+| Smoke test on the netlist | smallest | one 16x2 QPSK group, 169 output beats checked against the model, 791 cycles; the build from nothing took 33 minutes at 1.3 GB at the most with `GATE_SIM_JOBS=2` on a loaded machine | `make gate-smoke` |
 | Reset from unknown values | smallest | not run: Icarus Verilog needs about 10 kB a cell to compile the netlist, about 25 GB, and stopped at its 9 GB limit | `make gate-reset` |
 | Output unit on its netlist | full | 18,405 cells and 27 memory macros, the egress testbench passes (76,884 checks), 46 seconds at 0.43 GB | `make gate-unit UNIT=hmd_egress` |
 | Gram unit on its netlist | 16 antennas, 2 layers, estimate buffers as macros | 164,527 cells and 4 memory macros, the gram testbench passes (23,630 checks), 90 minutes, 4.0 GB | `make gate-unit UNIT=hmd_gram` |
 
-The netlist row ran on the RTL before the estimate gate registered its limits
-instead of its work sum, a change of a few gates in `hmd_ce_gate`, and the
-smoke test on the RTL before the CE port's hold inside a group was limited
-to a live job behind the head. Synthesis maps a few K-best modules
+Both rows ran on the current RTL. Synthesis maps a few K-best modules
 differently from run to run with the same inputs, which moved the
 in-context setup figure from +84.0 ps to +57.8 ps with no change to their
 RTL. The Gram unit's check ran on the RTL before the Gram sums were rounded in two lanes (`hmd_gram_bfp`). It was not run on the current RTL, whose run had not finished mapping the unit when this release was made.
@@ -684,7 +681,7 @@ is weaker than it should be. The K-best items come first.
   (`make test-top_reconfig_short_jobs` and
   `make test-top_reconfig_short_more`; 268 at the TX port in
   `make test-top_reconfig_ports`). Uplink exact jobs of one layer idle 255.
-  Downlink jobs of 1 to 8 layers idle 155 to 270 cycles and uplink exact
+  Downlink jobs of 1 to 8 layers idle 156 to 270 cycles and uplink exact
   jobs of 1 to 4 layers 226 to 255, jobs of 5 to 8 layers 0 to 43, while
   Jacobi and K-best jobs stay within 1 cycle. At 24 subcarriers the worst
   is 102, and jobs of two groups idle up to 140. The design review's R12
@@ -692,26 +689,16 @@ is weaker than it should be. The K-best items come first.
   job) idles 226 cycles (`make test-top_reconfig_r12`), and the 18 pairs of
   `make test-top_reconfig_sweep_short` idle up to 226 on the uplink and 219
   on the downlink. The five tests are listed in `dv/tests/known_failing.txt`
-  with these figures. This is the best figure after three attempts at the
+  with these figures. One downlink group of 16 layers at 16 antennas and 12
+  subcarriers (168 apply cycles) into a 64x16 job idles 147 cycles into an
+  uplink job and 177 into a downlink job, with or without a job queued
+  behind (`make test-top_reconfig_hold`, which holds these boundaries to
+  306 cycles and the same group at 32 antennas or at 24 subcarriers to the
+  limit of 64, with 63 at the most). This is the best figure after three attempts at the
   target (the start of the Cholesky's work ahead of its W slot, the
   overlapped weight build, then a forward term of the row above through a
   lane of its own with the precoder's antenna pass over every block at
   once), and the design review finds no architectural fix for R12.
-- While another job is live on the CE port, the port takes a beat inside a
-  group only when the estimate limits leave room for a K-best group of no
-  beats, so that a group started by such a beat (after a TAG end, or an
-  abort raced with the next job's beats) meets the latency target. That hold
-  delays the rest of a 64x16 group's estimates while a downlink group of 16
-  layers ahead of it is in the weight build, whose report counts the build
-  estimate above the group's apply. With a job queued behind the 64x16 job,
-  the apply array then idles 145 to 176 cycles at the boundary from one such
-  group at 32 antennas and 12 subcarriers or at 16 antennas and 24
-  subcarriers (2 to 43 with no job behind, and before the hold), and 313 to
-  343 cycles at 16 antennas and 12 subcarriers, which misses the limit of 64
-  without the hold as well (147 and 177) (`make test-top_reconfig_hold`, listed in
-  `dv/tests/known_failing.txt`). Judging a beat inside a group against the
-  outgoing group's apply instead of its build estimate would remove most of
-  this (design review H1). It has not been tried.
 - The estimate gate does not count a Jacobi group that waits behind two
   exact groups, because the build takes a Jacobi group only into an empty
   build and the gate cannot see the next group's descriptor. The latency
@@ -725,20 +712,22 @@ is weaker than it should be. The K-best items come first.
   limit is memory: detailed routing of about 50,000 instances takes 11 to
   18 GB here, so one route runs at a time on the 24 GB machine, and the
   large units are far above that size even at their smallest.
-  - `hmd_ingest` meets hold at both corners after global routing on the
-    current RTL but misses WC setup by 128.8 ps on 3 endpoints. The worst
-    path runs from the port `build_pending_cycles` through the estimate
-    gate's work comparison (a three-operand add and its carry, about 20
-    cell levels, 934 ps against the half cycle of an input) into the CE
-    port's hold register and the gate register, whose clock also comes
-    about 50 ps late, and `kill` to `m_samp_valid` misses by 27.0 ps. A
-    tighter synthesis target did not change the netlist, so the comparison
-    needs an RTL change that keeps its cycle behaviour. The hold repair at
-    clock-tree synthesis adds about 11,000 buffers at the port input
-    registers, whose clock skew the placement parasitics overstate (about
-    50 ps with routing parasitics against up to 250 ps before), which
-    brings the unit to 74,983 instances and its detailed routing to about
-    23 GB. It has not been routed.
+  - `hmd_ingest` misses WC setup by 108.5 ps on 2 endpoints after global
+    routing on the current RTL, and BC hold by 6.4 ps on one write-data pin
+    of a sample-buffer macro. The setup paths run from the port
+    `build_pending_cycles` through the estimate gate's work comparison (a
+    three-operand add and its carry, about 20 cell levels, 921 ps against
+    the half cycle of an input) into the CE port's hold register and the
+    gate register, whose clock also comes about 40 ps late. A tighter
+    synthesis target did not change the netlist, so the comparison needs an
+    RTL change that keeps its cycle behaviour. The same run on the RTL
+    before the hold judged a beat inside a group with `build_short_cycles`
+    missed WC setup by 128.8 ps on 3 endpoints and met BC hold by 1.6 ps.
+    The hold repair at clock-tree synthesis adds about 11,000 buffers at
+    the port input registers, whose clock skew the placement parasitics
+    overstate (about 50 ps with routing parasitics against up to 250 ps
+    before), which brings the unit to 74,442 instances and its detailed
+    routing to about 23 GB. It has not been routed.
   - `hmd_wbuf` misses WC setup by 5.2 ps on 23 coefficient store
     endpoints after global routing (setup +1.1 ps and BC hold 0.0 ps after
     clock-tree synthesis). Before the current RTL it missed by 152.9 ps on
@@ -777,10 +766,11 @@ is weaker than it should be. The K-best items come first.
     `make synth SYNTH_TOP=hmd_kbest SYNTH_PARAMS="-G NUM_LAYERS=2"
     SYNTH_ONLY=hmd_kbest_child`).
   - `hmd_apply`, `hmd_chol` and `hmd_gram` are laid out flat, as in
-    release 1.0, and were not run again. Flat, `hmd_apply` is at -547.4 ps
+    release 1.0. Only `hmd_chol` was run again on the current RTL, to
+    placement. Flat, `hmd_apply` is at -547.4 ps
     after placement (-243.1 ps during the setup repair of clock-tree
     synthesis, at the output `out_busy_ctx`, which follows `s_samp_valid`
-    with no register between them), `hmd_chol` at -1,970.7 ps after
+    with no register between them), `hmd_chol` at -2,528.8 ps after
     placement, and `hmd_gram` stopped in global placement. Each has to be
     laid out on blocks of at most about 50,000 cells. A block's inputs and
     outputs each have half a cycle in the SDC, so every block needs its
