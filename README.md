@@ -183,13 +183,12 @@ Layout), and `make gate-netlist`, `make gate-smoke`, `make gate-reset` and
 gate-level targets read the ASAP7 platform of the OpenROAD flow scripts in
 `FLOW_HOME`.
 
-`.ci/run` on a clean clone of the current tree (before the last README
-edits) took 35 minutes 26 seconds on 8 cores with nothing else running:
-247 passed, 0 failed, and the six tests of `dv/tests/known_failing.txt`
-reported as known issues. Its goals took 6 minutes 24 seconds (lint),
-24 minutes 18 seconds (test, with coverage), 22 minutes 8 seconds (elab),
-1 minute 7 seconds (formal) and 15 minutes 50 seconds (mutants) of step
-time, side by side. It
+`.ci/run` on a clean clone of the current tree (before M70 was listed as a
+known survivor and before the last README edits) took 32 minutes 3 seconds
+on 8 cores with nothing else running: 250 passed and 2 failed, the
+surviving mutant M70 and the mutant summary behind it, and the five tests of
+`dv/tests/known_failing.txt` reported as known issues. M70 is now in
+`dv/mutants/known_survivors.tsv`, and the run has not been repeated. It
 has not been run held to two cores on this RTL. With the shared K-best level
 stages and before the tests of the 16x2 size were added, it took 60 minutes
 36 seconds held to two cores (`taskset -c 0,1 .ci/run`).
@@ -252,7 +251,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | Aborts, port errors and output stalls swept across the overlapped weight build | every beat and record against the model, no hang, no bound checker firing | 207 abort offsets of an 8x8 job behind a 64x16 job, 217 offsets of a downlink abort across a W slot claim, 25 offsets of an abort against a port error (with the next 64x16 job at 3.996 to 3.997 cycles per element) and 5 sweeps of LLR pauses of 1 to 40 cycles, 1,142 records, every case passes | `make test-top_overlap` |
 | Completion records: stray-beat counts, counter saturation, dead and error-ended jobs | every field exact, or within the bounds the specification states | every record of every top-level test read and checked; one allowed status in 1,262 of 1,263 end-of-job beats and an exact stray count in 923 of 1,263 record reads of the 200 sequences, where the input port rules leave the others open | `make test-top_stats`, `make top-mix-200` and every top-level test |
 | Copied and zero columns flagged near-singular at zero regularization | every one | 32,792 copies and 1,410 zero columns, all flagged, and none of 2,000 accuracy groups | `make test-model_residue` |
-| Deliberate one-line RTL faults caught | every row, at most two waived | 128 rows: 115 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55, M56, M85, M90 and M91 survivors listed in the known issues | `make mutants`, `make eqy` |
+| Deliberate one-line RTL faults caught | every row, at most two waived | 128 rows: 114 killed, M04, M29 and M35 proven equivalent by eqy, M38 and M44 waived (level 0 reads neither line's value), M39, M41, M50, M55, M56, M70, M85, M90 and M91 survivors listed in the known issues | `make mutants`, `make eqy` |
 | Jacobi mode bit-exact against the reference model | every beat | 120 random groups in 46 jobs over every iteration count and weight kind, every layer count, 8 to 64 antennas, and 86 groups of four-iteration streams, 0 mismatches | `make test-top_jacobi` |
 | The same, 500 groups | every beat | 500 groups in 205 jobs and 86 groups of four-iteration streams, 230,883 output beats, 0 mismatches | `make top-jacobi-500` |
 | Jacobi equalized-symbol error against NumPy double-precision MMSE, K = 1, 2, 3, 4 | reported | -13.92, -17.83, -21.25, -24.37 dB at weight 0.8 over 2,000 groups, the same against the exact mode, none flagged; -10.63, -11.18, -11.15, -10.74 dB at weight 1.0, which diverges on some groups | `make top-jacobi-accuracy-2000` |
@@ -281,7 +280,7 @@ antennas and 16 layers too, with K-best jobs of up to 8 layers.
 | K-best weight build at 64 antennas and 8 layers, last estimate beat to W ready | well under 560 cycles | 310 cycles in the 64x16 build, 390 in a 64x8 build | `make test-chol`, `make test-chol_64x8` |
 | Reciprocal MSE | at most -78 dB | -93.30 dB | `make test-recip` |
 | Inverse square root MSE | at most -82 dB | -103.75 dB | `make test-recip` |
-| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,081 of 1,081) and 99.7% of branch points (1,883 of 1,888), every unit above 90% | `make coverage` |
+| Line and branch coverage of `rtl/` over every test | at least 90% each | 100.0% of line points (1,081 of 1,081) and 99.7% of branch points (1,889 of 1,894), every unit above 90% | `make coverage` |
 | Cover points of `doc/coverage.rst` | every point hit | 89 of 89 | `make coverage` |
 
 Uncoded bit-error rates of the LLR port's hard decisions match NumPy's
@@ -663,6 +662,13 @@ is weaker than it should be. The K-best items come first.
   when an unmarked beat leaves the front outside a resynchronization with a
   marked beat behind it while the gate's decision is open, which the ingest
   unit tests never reach. No killing test or eqy proof exists yet.
+- The mutant M70 of the CE port survives `make test-ingest_32`. It ends the
+  port's resynchronization on a take alone, not a take into a buffer that
+  stays ready, which differs only when the head takes a beat during a
+  resynchronization while the input buffer cannot take the next one. The
+  ingest testbench killed it before its stimulus gained the build's short
+  report, and its current random sequence no longer reaches that cycle. No
+  killing test has been written yet.
 - The mutants M90 and M91 of the substitution lanes (the coefficient row
   and the rounding bias of a split backward op, which is always on the
   bottom row) survive `make test-chol`. By reading, neither changes an
