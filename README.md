@@ -680,7 +680,7 @@ is weaker than it should be. The K-best items come first.
   estimates follow the short job's, and its build (417 cycles on the uplink
   and 447 on the downlink from its last estimate beat to its first issue)
   outlasts the outgoing work that is left when they arrive, which a
-  12-subcarrier group at 8 antennas keeps to about 160 to 280 cycles. The
+  12-subcarrier group at 8 antennas keeps to about 160 to 320 cycles. The
   worst case over every short outgoing job of one 12-subcarrier group at 8
   or 16 antennas with 1 to 8 layers, in each direction and mode, is a
   downlink job of one layer, which idles 270 cycles
@@ -695,16 +695,17 @@ is weaker than it should be. The K-best items come first.
   job) idles 226 cycles (`make test-top_reconfig_r12`), and the 18 pairs of
   `make test-top_reconfig_sweep_short` idle up to 226 on the uplink and 219
   on the downlink. The five tests are listed in `dv/tests/known_failing.txt`
-  with these figures. One downlink group of 16 layers at 16 antennas and 12
-  subcarriers (168 apply cycles) into a 64x16 job idles 147 cycles into an
-  uplink job and 177 into a downlink job, with or without a job queued
-  behind (`make test-top_reconfig_hold`, which holds these boundaries to
-  306 cycles and the same group at 32 antennas or at 24 subcarriers to the
-  limit of 64, with 63 at the most). This is the best figure after three attempts at the
+  with these figures. This is the best figure after three attempts at the
   target (the start of the Cholesky's work ahead of its W slot, the
   overlapped weight build, then a forward term of the row above through a
   lane of its own with the precoder's antenna pass over every block at
-  once), and the design review finds no architectural fix for R12.
+  once), and the design review finds no architectural fix for R12. One
+  downlink group of 16 layers at 16 antennas and 12 subcarriers (168 apply
+  cycles) into a 64x16 job idles 147 cycles into an uplink job and 177 into
+  a downlink job, with or without a job queued behind
+  (`make test-top_reconfig_hold`, which holds these boundaries to 306
+  cycles and the same group at 32 antennas or at 24 subcarriers to the
+  limit of 64, with 63 at the most).
 - The estimate gate does not count a Jacobi group that waits behind two
   exact groups, because the build takes a Jacobi group only into an empty
   build and the gate cannot see the next group's descriptor. The latency
